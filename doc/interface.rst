@@ -1,0 +1,409 @@
+Olifants-BPU interface specification
+=====================================
+
+Olifants-BPU predicts the fetch path of a 4-wide RV64GC core. Every cycle it can predict one fetch
+block, request that block from the instruction cache, predecode the returned bytes and hand up to
+four instructions to decode. The back end reports branch outcomes, redirects and commits, and the
+block trains its predictors at commit. This document specifies everything that is visible at the
+ports of the top level, ``ol_bpu``, and in its registers. The internal algorithms that decide the
+predicted values are specified in the microarchitecture document, which is part of the
+specification.
+
+Conventions
+-----------
+
+The block has one clock, ``clk_i``, and one active-low asynchronous reset, ``rst_ni``. Every port
+is sampled on the rising edge of ``clk_i``. Every address is a Sv39 virtual address held as bits
+38 to 1 (type ``pc_t``, 38 bits), because every instruction starts on a 2-byte parcel. A 64-bit
+address is formed by sign-extending bit 38. Port types are packed structs from ``ol_pkg``, listed
+with their fields below. The structs of the fetch, redirect, resolution, commit, decode and CSR
+ports are type parameters of ``ol_bpu`` with these defaults.
+
+Every port uses the usual valid/ready rule. A transfer happens in a cycle where both valid and
+ready are high. A source that raises valid keeps valid high and the payload stable until the
+transfer, except where a port below says otherwise. Ready may depend on valid.
+
+Fetch blocks
+------------
+
+A fetch block starts at any parcel and covers at most 16 parcels (32 bytes) from its start. It may
+cross any aligned boundary, including a cache line or a page. It holds at most two branches that
+the predictor knows about, and it ends at the first branch predicted taken, at the end recorded
+for it in the predictor, or after 16 parcels. The number of parcels a block covers is its length.
+
+Every block in flight has a block ID (``ftq_id_t``, 6 bits): the index of its fetch target queue
+(FTQ) entry in bits 4 to 0 and a wrap bit in bit 5. IDs are handed out in program order and wrap
+modulo 64, so a younger block has the larger ID modulo 64, and at most 32 blocks are in flight.
+An instruction is named by its block ID and its parcel offset from the block start (``off``, 4
+bits).
+
+A 32-bit instruction that starts at the last parcel of a block belongs to that block. Its second
+parcel is the first parcel of the next block in address order. If the next block on the predicted
+path does not start there, the block is cut before that instruction and the instruction is
+fetched again at the start of the next block.
+
+Top-level ports
+---------------
+
+Parameters
+^^^^^^^^^^
+
+========================= ===================== ==============================================
+Parameter                 Default               Meaning
+========================= ===================== ==============================================
+``Cfg``                   ``ol_pkg::OL_CFG``    The one build configuration
+``fetch_req_t``           ``ol_fetch_req_t``    Fetch request payload
+``fetch_rsp_t``           ``ol_fetch_rsp_t``    Fetch response payload
+``redirect_t``            ``ol_redirect_t``     Back-end redirect payload
+``resolve_t``             ``ol_resolve_t``      Resolution payload
+``commit_t``              ``ol_commit_t``       Commit lane payload
+``decode_t``              ``ol_decode_t``       Decode lane payload
+``csr_req_t``             ``ol_csr_req_t``      CSR request payload
+``csr_rsp_t``             ``ol_csr_rsp_t``      CSR response payload
+========================= ===================== ==============================================
+
+Clock, reset and start
+^^^^^^^^^^^^^^^^^^^^^^
+
+=================== === ======= =======================================================
+Port                Dir Width   Description
+=================== === ======= =======================================================
+``clk_i``           in  1       Core clock
+``rst_ni``          in  1       Asynchronous reset, active low, released synchronously
+``reset_pc_i``      in  38      First fetch address, held stable from reset until the
+                                first fetch request
+=================== === ======= =======================================================
+
+Back-end redirect
+^^^^^^^^^^^^^^^^^
+
+=================== === ================== ============================================
+Port                Dir Type               Description
+=================== === ================== ============================================
+``redir_valid_i``   in  1                  A redirect is offered
+``redir_ready_o``   out 1                  High whenever the block is out of reset and
+                                           its reset sweep
+``redir_i``         in  ``ol_redirect_t``  Redirect payload
+=================== === ================== ============================================
+
+``ol_redirect_t`` fields:
+
+============== ===== ==========================================================================
+Field          Width Meaning
+============== ===== ==========================================================================
+``id``         6     Block ID of the named instruction
+``off``        4     Parcel offset of the named instruction in its block
+``rvc``        1     The named instruction is 16 bits long
+``kind``       3     Branch kind of the named instruction (``br_kind_t``), ``BR_NONE`` if it is
+                     not a branch
+``taken``      1     The named branch was taken (0 for a non-branch)
+``cut_before`` 1     The named instruction itself is removed (trap, interrupt)
+``target``     38    Address of the next instruction to execute
+``cause``      2     ``CAUSE_BRANCH``, ``CAUSE_FENCEI``, ``CAUSE_TRAP`` or ``CAUSE_SERIAL``
+``ctx``        18    Privilege (bits 17 to 16) and ASID (bits 15 to 0) of the code at ``target``
+============== ===== ==========================================================================
+
+A redirect keeps the named instruction and everything older, removes everything younger, and
+restarts prediction at ``target``. With ``cut_before`` set, the named instruction is removed too,
+together with its history, return-stack and loop effects, and it is never committed. A trap or
+interrupt is sent as a redirect with ``cut_before`` set that names the oldest instruction that did
+not commit. A trap return (``sret``, ``mret``) and a CSR write that changes the translation are
+sent as a redirect without ``cut_before`` that names the instruction itself, with cause
+``CAUSE_TRAP`` or ``CAUSE_SERIAL``. A ``fence.i`` is sent with cause ``CAUSE_FENCEI`` and
+``target`` equal to the next instruction. A mispredicted branch is sent with cause
+``CAUSE_BRANCH``. The redirect of a branch also counts as its resolution.
+
+Branch kinds (``br_kind_t``):
+
+=============== ===== ========================================================================
+Kind            Value Instructions
+=============== ===== ========================================================================
+``BR_COND``     0     Conditional branch
+``BR_JAL``      1     JAL with rd not x1 or x5
+``BR_CALL``     2     JAL with rd x1 or x5
+``BR_IJMP``     3     JALR that is neither call nor return
+``BR_ICALL``    4     JALR with rd x1 or x5, and rs1 not a link register or equal to rd
+``BR_RET``      5     JALR with rd x0 (or any non-link rd) and rs1 x1 or x5
+``BR_RETCALL``  6     JALR with rd and rs1 both link registers and different
+``BR_NONE``     7     Not a branch
+=============== ===== ========================================================================
+
+Resolutions
+^^^^^^^^^^^
+
+===================== === ==================== ==================================================
+Port                  Dir Type                 Description
+===================== === ==================== ==================================================
+``resolve_valid_i``   in  2                    One valid bit per resolution lane
+``resolve_ready_o``   out 1                    High whenever the block is out of reset and sweep
+``resolve_i``         in  2 x ``ol_resolve_t`` Outcome of an executed branch
+===================== === ==================== ==================================================
+
+``ol_resolve_t`` carries ``id``, ``off``, ``rvc`` and ``kind`` as in a redirect, ``taken``, and
+``target``, the address of the next instruction to execute after the branch. The back end sends
+one resolution for every conditional branch and every JALR it executes, in any order, in a cycle
+strictly before the commit of that branch. A resolution for a JAL is allowed and has no effect.
+The two lanes are independent and may name the same block.
+
+Commit
+^^^^^^
+
+===================== === ==================== ==================================================
+Port                  Dir Type                 Description
+===================== === ==================== ==================================================
+``commit_valid_i``    in  4                    Lane valid bits, contiguous from lane 0
+``commit_ready_o``    out 1                    High whenever the block is out of reset and sweep
+``commit_i``          in  4 x ``ol_commit_t``  Committed instructions in program order, lane 0
+                                               oldest
+===================== === ==================== ==================================================
+
+``ol_commit_t`` carries ``id``, ``off``, ``rvc``, ``branch`` (the instruction is a branch) and
+``last`` (copied from the decode lane of the instruction). At most two lanes of a cycle have
+``branch`` set. Commit never stalls, so ``commit_ready_o`` does not depend on the queue state.
+
+Fetch
+^^^^^
+
+======================== === =================== ===============================================
+Port                     Dir Type                Description
+======================== === =================== ===============================================
+``fetch_req_valid_o``    out 1                   A fetch request is offered
+``fetch_req_ready_i``    in  1                   The instruction cache accepts it
+``fetch_req_o``          out ``ol_fetch_req_t``  ``pc`` (block start) and ``id`` (block ID)
+``fetch_kill_o``         out 1                   Discard every outstanding request
+``fetch_rsp_valid_i``    in  1                   A response is offered
+``fetch_rsp_ready_o``    out 1                   The block accepts the response
+``fetch_rsp_i``          in  ``ol_fetch_rsp_t``  ``parcels``, ``err``, ``err_parcel``
+``prefetch_valid_o``     out 1                   A prefetch hint is offered
+``prefetch_ready_i``     in  1                   The cache accepts the hint
+``prefetch_o``           out ``ol_prefetch_req_t`` ``pc`` of the block to prefetch
+======================== === =================== ===============================================
+
+A fetch request asks for the 16 parcels from ``pc`` to ``pc`` + 30. Parcel ``i`` of the response
+is the halfword at ``pc`` + 2i. Responses return in request order, each after any number of
+cycles. A response with ``err`` set marks a fault at parcel ``err_parcel`` (the first parcel whose
+address could not be translated or read): parcels below ``err_parcel`` are valid, the others are
+not. The requests leave one per cycle at most, in block ID order, one per block. A request for a
+block may leave from the cycle after the block's FTQ entry is allocated.
+
+``fetch_kill_o`` is high for one cycle when a flush removes a block whose request has been accepted
+and whose response has not yet been taken. The cache then discards every request accepted before
+that cycle, including one whose response it offers in that cycle. In a kill cycle
+``fetch_req_valid_o`` and ``fetch_rsp_ready_o`` are low. After the kill, the FTQ requests again
+every surviving block whose response it had not yet taken, in order. The fetch request port may
+withdraw ``fetch_req_valid_o`` only in a cycle where ``fetch_kill_o`` is high or where a flush
+removes the offered block.
+
+A prefetch hint names a block two or more blocks ahead of the next block to be requested. Each
+block is hinted at most once. A hint may be withdrawn when its block is removed by a flush or when
+the fetch pointer reaches that block before the hint was accepted. A hint has no response.
+
+Decode
+^^^^^^
+
+===================== === ==================== ==================================================
+Port                  Dir Type                 Description
+===================== === ==================== ==================================================
+``dec_valid_o``       out 4                    Lane valid bits, contiguous from lane 0
+``dec_ready_i``       in  1                    Decode takes every valid lane of this cycle
+``dec_o``             out 4 x ``ol_decode_t``  Instructions in program order, lane 0 oldest
+===================== === ==================== ==================================================
+
+``ol_decode_t`` fields:
+
+================ ===== =========================================================================
+Field            Width Meaning
+================ ===== =========================================================================
+``insn``         32    Instruction bits, a compressed instruction in bits 15 to 0 with bits 31
+                       to 16 zero
+``pc``           38    Instruction address
+``id``           6     Block ID
+``off``          4     Parcel offset of the instruction start in its block
+``rvc``          1     16-bit instruction
+``last``         1     Last instruction delivered for this block
+``pred_taken``   1     The block ends at this instruction with a taken prediction
+``pred_target``  38    Predicted address of the next instruction (``pc`` + size unless
+                       ``last``, the next block's start for the last instruction)
+``fault``        1     The instruction could not be fetched, ``insn`` is zero
+================ ===== =========================================================================
+
+The delivered stream follows the predicted path exactly: every block in block ID order, each from
+its first instruction to its last, and a block is delivered only after its prediction is final.
+While ``dec_valid_o`` is nonzero and ``dec_ready_i`` is low, the lanes hold. Once the block is out
+of reset and its sweep, up to four instructions leave per cycle.
+
+A block whose response carries an error delivers its instructions normally up to the instruction
+that contains parcel ``err_parcel``. That instruction is delivered with ``fault`` set and ``last``
+set, and the rest of the block is dropped. A faulting parcel past the block's length has no
+effect. When the second half of a 32-bit instruction that starts at the last parcel of a block is
+the faulting parcel (parcel 0 of the next block's response), that instruction is delivered with
+``fault`` set under its own address and block.
+
+CSR port
+^^^^^^^^
+
+====================== === ================= ====================================================
+Port                   Dir Type              Description
+====================== === ================= ====================================================
+``csr_req_valid_i``    in  1                 A register access is offered
+``csr_req_ready_o``    out 1                 Low in reset, during a sweep, and while a response
+                                             is waiting
+``csr_req_i``          in  ``ol_csr_req_t``  ``write``, ``addr`` (byte address, 12 bits),
+                                             ``wdata`` (64 bits)
+``csr_rsp_valid_o``    out 1                 The response, in the cycle after the request
+``csr_rsp_ready_i``    in  1                 The requester takes the response
+``csr_rsp_o``          out ``ol_csr_rsp_t``  ``rdata`` (64 bits), ``err``
+====================== === ================= ====================================================
+
+One access is in flight at a time. The registers are listed under Registers.
+
+Verification trace
+^^^^^^^^^^^^^^^^^^
+
+``trace_o`` (``ol_trace_t``) reports internal events for the testbench and its reference model.
+It has no handshake, every field is valid only in a cycle where its valid bit is high, and
+synthesis leaves it unconnected. Its fields are described in the microarchitecture document.
+
+Back-end rules
+--------------
+
+The back end must follow three rules. The block checks them with assertions where it can see them.
+
+1. After it has sent a redirect that names instruction X, the back end sends no resolution,
+   redirect or commit for an instruction that was delivered before the redirect and is younger
+   than X (or X itself when ``cut_before`` was set).
+2. The back end sends the redirect of an instruction no later than the commit of that
+   instruction. In a cycle with both, the redirect is processed first, so the redirect of the last
+   instruction of a block is never lost.
+3. In one cycle the back end may send a redirect and resolutions. A resolution that names an
+   instruction younger than the redirected one is dropped.
+
+Under these rules an older redirect that arrives after a younger one always names a block that is
+still in flight, and it is taken.
+
+Where requests meet
+-------------------
+
+================================================ ===============================================
+Requests in one cycle                            Outcome
+================================================ ===============================================
+Back-end redirect and commit of the same block   Redirect processed first, then the commit
+Back-end redirect and resolutions                Resolutions of younger instructions dropped,
+                                                 others applied
+Back-end redirect and a decode redirect or an    The back-end redirect is taken, the others are
+override                                         dropped because their blocks are younger
+Decode redirect and an S3 or S4 override         The decode redirect is taken
+S4 override and S3 override                      The S4 override is taken
+Training write and prediction read of one array  The prediction read is done, the write waits in
+                                                 the update queue
+Update arriving at a full update queue           Dropped and counted in ``UPDATE_DROPS``, commit
+                                                 does not stall
+Two resolutions of one block                     Both applied
+Redirect during a flush command or reset sweep   Accepted, prediction restarts after the sweep
+CSR flush and a queued update of that structure  The update is discarded
+================================================ ===============================================
+
+Latency
+-------
+
+============================================================= ==========================
+Path                                                          Cycles
+============================================================= ==========================
+Back-end or decode redirect accepted to first fetch request   at most 3
+Back-end redirect to new prediction in S1                     2
+S3 override (main predictor differs from the micro-BTB)       2 bubbles
+S4 override (indirect predictor or corrector)                 3 bubbles
+Taken branch that hits the micro-BTB                          0 bubbles
+CSR request to response                                       1
+============================================================= ==========================
+
+Reset
+-----
+
+The block has one clock domain, so a reset always resets the whole block. While ``rst_ni`` is low
+every valid and ready output is low and ``fetch_kill_o`` is low. After ``rst_ni`` rises, the block
+clears every array by a sweep of 256 cycles, with the current context set to machine mode, ASID 0.
+During the sweep every ready output stays low and no valid output is raised. Every port accepts
+a transfer in the first cycle after the sweep, and the first fetch request, for the block at
+``reset_pc_i``, may leave within four cycles after it. ``STATUS.BUSY`` reads 1 during a sweep.
+A reset asserted in mid-traffic discards every block in flight, every queued update and every
+outstanding fetch, and the cache must discard its outstanding requests as for a kill.
+
+Registers
+---------
+
+Registers are 64 bits wide at 8-byte aligned byte addresses. A read of an unmapped address, a
+write to an unmapped or read-only address, and an access not aligned to 8 bytes return ``err``
+with no side effect. Counters are 64 bits, count from zero after reset and wrap.
+
+========= ================= ====== ============ ====================================================
+Address   Name              Access Reset        Description
+========= ================= ====== ============ ====================================================
+0x000     ``CTRL``          RW     0x3FF        Structure and feature enables
+0x008     ``FLUSH``         WO     0            Write 1 to a bit to flush that structure, reads 0
+0x010     ``STATUS``        RO     -            Bit 0 ``BUSY``, bits 7 to 4 current context ID
+0x018     ``COUNT_CLEAR``   WO     0            Write 1 to bit 0 to clear every counter
+0x100     ``UBTB_READS``    RO     0            Micro-BTB lookups
+0x108     ``UBTB_WRITES``   RO     0            Micro-BTB entry writes
+0x110     ``BTB_READS``     RO     0            BTB macro reads (one per way macro)
+0x118     ``BTB_WRITES``    RO     0            BTB entry writes
+0x120     ``BIM_READS``     RO     0            Bimodal macro reads (prediction and hysteresis)
+0x128     ``BIM_WRITES``    RO     0            Bimodal macro writes
+0x130     ``TAGE_READS``    RO     0            Tagged-table macro reads
+0x138     ``TAGE_WRITES``   RO     0            Tagged-table macro writes
+0x140     ``SC_READS``      RO     0            Corrector macro reads
+0x148     ``SC_WRITES``     RO     0            Corrector macro writes
+0x150     ``LOOP_READS``    RO     0            Loop predictor lookups
+0x158     ``LOOP_WRITES``   RO     0            Loop predictor entry writes
+0x160     ``ITTAGE_READS``  RO     0            Indirect-table macro reads
+0x168     ``ITTAGE_WRITES`` RO     0            Indirect-table macro writes
+0x170     ``FETCH_REQS``    RO     0            Fetch requests accepted
+0x178     ``LPBUF_INSNS``   RO     0            Instructions delivered from the loop buffer
+0x180     ``OVERRIDE_S3``   RO     0            S3 overrides taken
+0x188     ``OVERRIDE_S4``   RO     0            S4 overrides taken
+0x190     ``MISP_DECODE``   RO     0            Decode redirects taken
+0x198     ``MISP_COND``     RO     0            Back-end branch redirects of kind ``BR_COND``
+0x1A0     ``MISP_INDIRECT`` RO     0            Back-end branch redirects of ``BR_IJMP`` or
+                                                ``BR_ICALL``
+0x1A8     ``MISP_RETURN``   RO     0            Back-end branch redirects of ``BR_RET`` or
+                                                ``BR_RETCALL``
+0x1B0     ``MISP_OTHER``    RO     0            Other back-end redirects with ``CAUSE_BRANCH``
+0x1B8     ``UPDATE_DROPS``  RO     0            Updates dropped at a full update queue
+0x1C0     ``COMMIT_INSNS``  RO     0            Instructions committed
+0x1C8     ``CYCLES``        RO     0            Cycles out of reset
+========= ================= ====== ============ ====================================================
+
+``CTRL`` and ``FLUSH`` bits:
+
+=== ============ =================================================================================
+Bit Name         Effect of ``CTRL`` bit cleared (``FLUSH`` bit written 1: clear the structure)
+=== ============ =================================================================================
+0   ``UBTB``     Micro-BTB neither read nor filled, S1 predicts 32 bytes sequential
+1   ``BTB``      BTB neither read nor written, the micro-BTB is not read either
+2   ``TAGE``     Bimodal and tagged tables neither read nor written, conditionals predict not taken
+3   ``SC``       Corrector neither read nor written
+4   ``LOOP``     Loop predictor neither read nor written
+5   ``ITTAGE``   Indirect tables neither read nor written, indirect targets from the BTB
+6   ``RAS``      Return stack neither pushed nor popped, returns predict its current top
+7   ``LPBUF``    Loop buffer never locks (``FLUSH``: loop buffer and instruction buffer cleared)
+8   ``FILTER``   Lookup filtering off, every enabled structure is read for every block
+9   ``WAYPRED``  Way prediction off, every BTB way of the set is read
+=== ============ =================================================================================
+
+Clearing a ``CTRL`` bit keeps the contents of the structure, and the invalidations that keep the
+micro-BTB a subset of the BTB continue. A write to ``FLUSH`` first stops prediction at S1 and lets
+the blocks in S2 to S4 complete, discards the queued updates and pending allocations of the named
+structures, and then clears them. The flop structures clear in one cycle, the arrays in a sweep of
+256 cycles. A BTB flush also clears the micro-BTB and the region table. ``STATUS.BUSY`` reads 1
+until prediction resumes, and ``csr_req_ready_o`` stays low meanwhile.
+
+Contexts
+--------
+
+The context of the code being predicted is its privilege level together with, in user and
+supervisor mode, its ASID. Machine mode is one context whatever the ASID. Every back-end redirect
+carries the context of the code at its target, and the block takes it as the current context from
+that redirect on. Each context is mapped to one of 16 context IDs. The micro-BTB, BTB, region
+table, indirect tables and return-stack entries store the ID that trained them, and an entry whose
+ID differs from the current one never supplies a target. Blocks predicted before the change still
+train with the ID they were predicted under. The direction predictors are not tagged.

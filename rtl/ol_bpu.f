@@ -1,0 +1,16 @@
+rtl/ol_pkg.sv
+rtl/ol_sram_sp.sv
+rtl/ol_regfile.sv
+rtl/ol_clock_gate.sv
+rtl/ol_ubtb.sv
+rtl/ol_btb.sv
+rtl/ol_tage.sv
+rtl/ol_ras.sv
+rtl/ol_hist.sv
+rtl/ol_pred.sv
+rtl/ol_ftq.sv
+rtl/ol_predec.sv
+rtl/ol_lpbuf.sv
+rtl/ol_update.sv
+rtl/ol_ctl.sv
+rtl/ol_bpu.sv

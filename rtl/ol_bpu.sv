@@ -1,0 +1,663 @@
+// Olifants-BPU top level
+
+module ol_bpu
+  import ol_pkg::*;
+#(
+    parameter ol_cfg_t Cfg = OL_CFG,
+    parameter type fetch_req_t = ol_fetch_req_t,
+    parameter type fetch_rsp_t = ol_fetch_rsp_t,
+    parameter type redirect_t = ol_redirect_t,
+    parameter type resolve_t = ol_resolve_t,
+    parameter type commit_t = ol_commit_t,
+    parameter type decode_t = ol_decode_t,
+    parameter type csr_req_t = ol_csr_req_t,
+    parameter type csr_rsp_t = ol_csr_rsp_t
+) (
+    input logic clk_i,
+    input logic rst_ni,
+    input pc_t  reset_pc_i,
+
+    // Back-end redirect
+    input  logic      redir_valid_i,
+    output logic      redir_ready_o,
+    input  redirect_t redir_i,
+
+    // Resolutions
+    input  logic [ResolvePorts-1:0]     resolve_valid_i,
+    output logic                        resolve_ready_o,
+    input  resolve_t [ResolvePorts-1:0] resolve_i,
+
+    // Commit
+    input  logic [CommitWidth-1:0]    commit_valid_i,
+    output logic                      commit_ready_o,
+    input  commit_t [CommitWidth-1:0] commit_i,
+
+    // Fetch
+    output logic             fetch_req_valid_o,
+    input  logic             fetch_req_ready_i,
+    output fetch_req_t       fetch_req_o,
+    output logic             fetch_kill_o,
+    input  logic             fetch_rsp_valid_i,
+    output logic             fetch_rsp_ready_o,
+    input  fetch_rsp_t       fetch_rsp_i,
+    output logic             prefetch_valid_o,
+    input  logic             prefetch_ready_i,
+    output ol_prefetch_req_t prefetch_o,
+
+    // Decode
+    output logic [DecodeWidth-1:0]    dec_valid_o,
+    input  logic                      dec_ready_i,
+    output decode_t [DecodeWidth-1:0] dec_o,
+
+    // CSR port
+    input  logic     csr_req_valid_i,
+    output logic     csr_req_ready_o,
+    input  csr_req_t csr_req_i,
+    output logic     csr_rsp_valid_o,
+    input  logic     csr_rsp_ready_i,
+    output csr_rsp_t csr_rsp_o,
+
+    // Verification trace
+    output ol_trace_t trace_o
+);
+
+  // Control
+  ol_enable_t enable;
+  logic ready;
+  logic hold;
+  ol_sweep_t sweep;
+  ol_struct_mask_t clear;
+  ol_struct_mask_t discard;
+  ctx_id_t ctx;
+  ol_struct_mask_t clk_en;
+  ol_events_t events;
+
+  // Flush broadcast
+  ol_flush_t flush;
+  ol_flush_t ovr_s3;
+  ol_flush_t ovr_s4;
+  pc_t ras_restore_pc;
+  logic pred_idle;
+
+  // Micro-BTB
+  logic ubtb_lookup_valid;
+  pc_t ubtb_lookup_pc;
+  logic ubtb_lookup_hit;
+  ubtb_idx_t ubtb_lookup_idx;
+  ubtb_entry_t ubtb_lookup_entry;
+  logic ubtb_s3_valid;
+  pc_t ubtb_s3_pc;
+  ctx_id_t ubtb_s3_ctx;
+  logic ubtb_s3_btb_hit;
+  btb_set_t ubtb_s3_set;
+  btb_way_t ubtb_s3_way;
+  blk_desc_t ubtb_s3_desc;
+  logic [1:0] ubtb_s3_dir;
+  logic ubtb_inval_valid;
+  btb_set_t ubtb_inval_set;
+  btb_way_t ubtb_inval_way;
+  logic ubtb_read;
+  logic ubtb_write;
+
+  // BTB
+  logic btb_rd_valid;
+  pc_t btb_rd_pc;
+  ctx_id_t btb_rd_ctx;
+  ol_btb_rsp_t btb_rsp;
+  ol_btb_upd_req_t btb_upd_req;
+  ol_btb_upd_rsp_t btb_upd_rsp;
+  upper_t region_upper;
+  ctx_id_t region_ctx;
+  logic region_hit;
+  region_idx_t region_idx;
+  logic btb_wr_valid;
+  btb_set_t btb_wr_set;
+  btb_way_t btb_wr_way;
+  btb_entry_t btb_wr_entry;
+  logic [3:0] btb_read_count;
+  logic btb_write;
+
+  // Direction predictor
+  logic dir_rd_valid;
+  pc_t dir_rd_pc;
+  ol_ckpt_t dir_rd_ckpt;
+  ol_dir_rsp_t dir_rsp;
+  ol_bim_upd_req_t bim_upd_req;
+  ol_bim_upd_rsp_t bim_upd_rsp;
+  logic bim_wr_valid;
+  sram_row_t bim_wr_row;
+  logic [BimRowBits-1:0] bim_wr_pred;
+  logic [BimHystRowBits-1:0] bim_wr_hyst;
+  logic [2:0] bim_read_count;
+  logic [1:0] bim_write_count;
+
+  // Return stack
+  pc_t ras_top;
+  ras_ptr_t ras_top_ptr;
+  logic ras_s3_valid;
+  ftq_id_t ras_s3_id;
+  ras_op_t ras_s3_op;
+  pc_t ras_s3_push;
+
+  // History
+  ol_ckpt_t hist_cur;
+  logic [GhistUsedBits-1:0] ghist;
+  logic hist_push_valid;
+  ftq_id_t hist_push_id;
+  logic [1:0] hist_push_cnt;
+  logic [1:0] hist_push_bits;
+  logic hist_path_push;
+  logic [1:0] hist_path_bits;
+  ol_ckpt_t hist_stage_ckpt;
+
+  // FTQ
+  logic ftq_alloc_ready;
+  ftq_id_t ftq_alloc_id;
+  logic ftq_alloc_valid;
+  ol_pred_t ftq_alloc_pred;
+  logic ftq_s3_valid;
+  ftq_id_t ftq_s3_id;
+  ol_pred_t ftq_s3_pred;
+  logic ftq_final_valid;
+  ftq_id_t ftq_final_id;
+  ol_pred_t ftq_final_pred;
+  ol_meta_t ftq_final_meta;
+  logic fetch_rsp_fire;
+  ftq_id_t rsp_id;
+  ftq_id_t view_id;
+  logic view_final;
+  ol_pred_t view_pred;
+  ctx_id_t view_ctx;
+  logic view_next_valid;
+  pc_t view_next_start;
+  ftq_id_t ftq_head;
+  logic commit_upd_valid;
+  ol_update_t commit_upd;
+  logic retire_valid;
+  ftq_id_t retire_id;
+  logic [CtxIds-1:0] ftq_ctx_in_use;
+
+  // Predecode and buffer
+  logic dec_redir_valid;
+  redirect_t dec_redir;
+  logic dec_redir_ras;
+  logic decode_upd_valid;
+  ol_update_t decode_upd;
+  logic [PredecWidth-1:0] predec_valid;
+  logic predec_ready;
+  decode_t [PredecWidth-1:0] predec_out;
+  logic predec_rsp_ready;
+
+  // Update engine
+  logic commit_drop;
+  logic decode_drop;
+  logic update_empty;
+  logic [CtxIds-1:0] update_ctx_in_use;
+
+  // Trace pieces
+  logic trace_s1_valid;
+  ftq_id_t trace_s1_id;
+  pc_t trace_s1_pc;
+  logic trace_s1_ubtb_hit;
+  pc_t trace_s1_next;
+  logic [1:0] trace_s1_hist_cnt;
+  logic [1:0] trace_s1_hist_bits;
+  ras_ptr_t trace_final_ras_ptr;
+  pc_t trace_final_ras_top;
+
+  // Gated clocks
+  logic clk_ubtb;
+  logic clk_btb;
+  logic clk_tage;
+
+  ol_clock_gate u_cg_ubtb (
+      .clk_i    (clk_i),
+      .en_i     (clk_en.ubtb),
+      .test_en_i(1'b0),
+      .clk_o    (clk_ubtb)
+  );
+
+  ol_clock_gate u_cg_btb (
+      .clk_i    (clk_i),
+      .en_i     (clk_en.btb),
+      .test_en_i(1'b0),
+      .clk_o    (clk_btb)
+  );
+
+  ol_clock_gate u_cg_tage (
+      .clk_i    (clk_i),
+      .en_i     (clk_en.tage),
+      .test_en_i(1'b0),
+      .clk_o    (clk_tage)
+  );
+
+  // Control and registers
+  ol_ctl #(
+      .Cfg      (Cfg),
+      .csr_req_t(csr_req_t),
+      .csr_rsp_t(csr_rsp_t)
+  ) u_ctl (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .csr_req_valid_i    (csr_req_valid_i),
+      .csr_req_ready_o    (csr_req_ready_o),
+      .csr_req_i          (csr_req_i),
+      .csr_rsp_valid_o    (csr_rsp_valid_o),
+      .csr_rsp_ready_i    (csr_rsp_ready_i),
+      .csr_rsp_o          (csr_rsp_o),
+      .redir_fire_i       (redir_valid_i && redir_ready_o),
+      .redir_i            (redir_i),
+      .pred_idle_i        (pred_idle),
+      .update_empty_i     (update_empty),
+      .ftq_ctx_in_use_i   (ftq_ctx_in_use),
+      .update_ctx_in_use_i(update_ctx_in_use),
+      .enable_o           (enable),
+      .ready_o            (ready),
+      .hold_o             (hold),
+      .sweep_o            (sweep),
+      .clear_o            (clear),
+      .discard_o          (discard),
+      .ctx_o              (ctx),
+      .clk_en_o           (clk_en),
+      .events_i           (events)
+  );
+
+  // Prediction pipeline
+  ol_pred #(
+      .Cfg(Cfg)
+  ) u_pred (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .enable_i             (enable),
+      .hold_i               (hold),
+      .reset_pc_i           (reset_pc_i),
+      .ctx_i                (ctx),
+      .idle_o               (pred_idle),
+      .flush_i              (flush),
+      .ras_restore_pc_i     (ras_restore_pc),
+      .ovr_s3_o             (ovr_s3),
+      .ovr_s4_o             (ovr_s4),
+      .ubtb_lookup_valid_o  (ubtb_lookup_valid),
+      .ubtb_lookup_pc_o     (ubtb_lookup_pc),
+      .ubtb_lookup_hit_i    (ubtb_lookup_hit),
+      .ubtb_lookup_idx_i    (ubtb_lookup_idx),
+      .ubtb_lookup_entry_i  (ubtb_lookup_entry),
+      .ubtb_s3_valid_o      (ubtb_s3_valid),
+      .ubtb_s3_pc_o         (ubtb_s3_pc),
+      .ubtb_s3_ctx_o        (ubtb_s3_ctx),
+      .ubtb_s3_btb_hit_o    (ubtb_s3_btb_hit),
+      .ubtb_s3_set_o        (ubtb_s3_set),
+      .ubtb_s3_way_o        (ubtb_s3_way),
+      .ubtb_s3_desc_o       (ubtb_s3_desc),
+      .ubtb_s3_dir_o        (ubtb_s3_dir),
+      .btb_rd_valid_o       (btb_rd_valid),
+      .btb_rd_pc_o          (btb_rd_pc),
+      .btb_rd_ctx_o         (btb_rd_ctx),
+      .btb_rsp_i            (btb_rsp),
+      .dir_rd_valid_o       (dir_rd_valid),
+      .dir_rd_pc_o          (dir_rd_pc),
+      .dir_rd_ckpt_o        (dir_rd_ckpt),
+      .dir_rsp_i            (dir_rsp),
+      .ras_top_i            (ras_top),
+      .ras_top_ptr_i        (ras_top_ptr),
+      .ras_s3_valid_o       (ras_s3_valid),
+      .ras_s3_id_o          (ras_s3_id),
+      .ras_s3_op_o          (ras_s3_op),
+      .ras_s3_push_o        (ras_s3_push),
+      .hist_cur_i           (hist_cur),
+      .hist_push_valid_o    (hist_push_valid),
+      .hist_push_id_o       (hist_push_id),
+      .hist_push_cnt_o      (hist_push_cnt),
+      .hist_push_bits_o     (hist_push_bits),
+      .hist_path_push_o     (hist_path_push),
+      .hist_path_bits_o     (hist_path_bits),
+      .hist_stage_ckpt_o    (hist_stage_ckpt),
+      .ftq_alloc_ready_i    (ftq_alloc_ready),
+      .ftq_alloc_id_i       (ftq_alloc_id),
+      .ftq_alloc_valid_o    (ftq_alloc_valid),
+      .ftq_alloc_pred_o     (ftq_alloc_pred),
+      .ftq_s3_valid_o       (ftq_s3_valid),
+      .ftq_s3_id_o          (ftq_s3_id),
+      .ftq_s3_pred_o        (ftq_s3_pred),
+      .ftq_final_valid_o    (ftq_final_valid),
+      .ftq_final_id_o       (ftq_final_id),
+      .ftq_final_pred_o     (ftq_final_pred),
+      .ftq_final_meta_o     (ftq_final_meta),
+      .trace_s1_valid_o     (trace_s1_valid),
+      .trace_s1_id_o        (trace_s1_id),
+      .trace_s1_pc_o        (trace_s1_pc),
+      .trace_s1_ubtb_hit_o  (trace_s1_ubtb_hit),
+      .trace_s1_next_o      (trace_s1_next),
+      .trace_s1_hist_cnt_o  (trace_s1_hist_cnt),
+      .trace_s1_hist_bits_o (trace_s1_hist_bits),
+      .trace_final_ras_ptr_o(trace_final_ras_ptr),
+      .trace_final_ras_top_o(trace_final_ras_top)
+  );
+
+  // Micro-BTB
+  ol_ubtb #(
+      .Cfg(Cfg)
+  ) u_ubtb (
+      .clk_i         (clk_ubtb),
+      .rst_ni        (rst_ni),
+      .enable_i      (enable.ubtb && enable.btb),
+      .clear_i       (clear.ubtb || clear.btb || flush.fencei),
+      .ctx_i         (ctx),
+      .lookup_valid_i(ubtb_lookup_valid),
+      .lookup_pc_i   (ubtb_lookup_pc),
+      .lookup_hit_o  (ubtb_lookup_hit),
+      .lookup_idx_o  (ubtb_lookup_idx),
+      .lookup_entry_o(ubtb_lookup_entry),
+      .s3_valid_i    (ubtb_s3_valid),
+      .s3_pc_i       (ubtb_s3_pc),
+      .s3_ctx_i      (ubtb_s3_ctx),
+      .s3_btb_hit_i  (ubtb_s3_btb_hit),
+      .s3_set_i      (ubtb_s3_set),
+      .s3_way_i      (ubtb_s3_way),
+      .s3_desc_i     (ubtb_s3_desc),
+      .s3_dir_i      (ubtb_s3_dir),
+      .inval_valid_i (ubtb_inval_valid),
+      .inval_set_i   (ubtb_inval_set),
+      .inval_way_i   (ubtb_inval_way),
+      .read_o        (ubtb_read),
+      .write_o       (ubtb_write)
+  );
+
+  // BTB
+  ol_btb #(
+      .Cfg(Cfg)
+  ) u_btb (
+      .clk_i             (clk_btb),
+      .rst_ni            (rst_ni),
+      .enable_i          (enable.btb),
+      .clear_i           (clear.btb),
+      .sweep_i           (sweep),
+      .rd_valid_i        (btb_rd_valid),
+      .rd_pc_i           (btb_rd_pc),
+      .rd_ctx_i          (btb_rd_ctx),
+      .rsp_o             (btb_rsp),
+      .upd_req_i         (btb_upd_req),
+      .upd_rsp_o         (btb_upd_rsp),
+      .region_upper_i    (region_upper),
+      .region_ctx_i      (region_ctx),
+      .region_hit_o      (region_hit),
+      .region_idx_o      (region_idx),
+      .ubtb_inval_valid_o(ubtb_inval_valid),
+      .ubtb_inval_set_o  (ubtb_inval_set),
+      .ubtb_inval_way_o  (ubtb_inval_way),
+      .wr_valid_o        (btb_wr_valid),
+      .wr_set_o          (btb_wr_set),
+      .wr_way_o          (btb_wr_way),
+      .wr_entry_o        (btb_wr_entry),
+      .read_count_o      (btb_read_count),
+      .write_o           (btb_write)
+  );
+
+  // Direction predictor
+  ol_tage #(
+      .Cfg(Cfg)
+  ) u_tage (
+      .clk_i        (clk_tage),
+      .rst_ni       (rst_ni),
+      .enable_i     (enable.tage),
+      .sweep_i      (sweep),
+      .rd_valid_i   (dir_rd_valid),
+      .rd_pc_i      (dir_rd_pc),
+      .rd_ckpt_i    (dir_rd_ckpt),
+      .rsp_o        (dir_rsp),
+      .upd_req_i    (bim_upd_req),
+      .upd_rsp_o    (bim_upd_rsp),
+      .wr_valid_o   (bim_wr_valid),
+      .wr_row_o     (bim_wr_row),
+      .wr_pred_o    (bim_wr_pred),
+      .wr_hyst_o    (bim_wr_hyst),
+      .read_count_o (bim_read_count),
+      .write_count_o(bim_write_count)
+  );
+
+  // Return stack
+  ol_ras #(
+      .Cfg(Cfg)
+  ) u_ras (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .enable_i      (enable.ras),
+      .clear_i       (clear.ras),
+      .ctx_i         (ctx),
+      .top_o         (ras_top),
+      .top_ptr_o     (ras_top_ptr),
+      .s3_valid_i    (ras_s3_valid),
+      .s3_id_i       (ras_s3_id),
+      .s3_op_i       (ras_s3_op),
+      .s3_push_i     (ras_s3_push),
+      .flush_i       (flush),
+      .restore_pc_o  (ras_restore_pc),
+      .retire_valid_i(retire_valid),
+      .retire_id_i   (retire_id)
+  );
+
+  // History
+  ol_hist #(
+      .Cfg(Cfg)
+  ) u_hist (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .clear_i     (sweep.valid && sweep.row == '0),
+      .cur_o       (hist_cur),
+      .ghist_o     (ghist),
+      .push_valid_i(hist_push_valid),
+      .push_id_i   (hist_push_id),
+      .push_cnt_i  (hist_push_cnt),
+      .push_bits_i (hist_push_bits),
+      .path_push_i (hist_path_push),
+      .path_bits_i (hist_path_bits),
+      .flush_i     (flush),
+      .stage_ckpt_i(hist_stage_ckpt)
+  );
+
+  // Fetch target queue
+  ol_ftq #(
+      .Cfg        (Cfg),
+      .fetch_req_t(fetch_req_t),
+      .redirect_t (redirect_t),
+      .resolve_t  (resolve_t),
+      .commit_t   (commit_t)
+  ) u_ftq (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .ready_i           (ready),
+      .ctx_i             (ctx),
+      .alloc_ready_o     (ftq_alloc_ready),
+      .alloc_id_o        (ftq_alloc_id),
+      .alloc_valid_i     (ftq_alloc_valid),
+      .alloc_pred_i      (ftq_alloc_pred),
+      .s3_valid_i        (ftq_s3_valid),
+      .s3_id_i           (ftq_s3_id),
+      .s3_pred_i         (ftq_s3_pred),
+      .final_valid_i     (ftq_final_valid),
+      .final_id_i        (ftq_final_id),
+      .final_pred_i      (ftq_final_pred),
+      .final_meta_i      (ftq_final_meta),
+      .ovr_s3_i          (ovr_s3),
+      .ovr_s4_i          (ovr_s4),
+      .dec_redir_valid_i (dec_redir_valid),
+      .dec_redir_i       (dec_redir),
+      .dec_redir_ras_i   (dec_redir_ras),
+      .redir_valid_i     (redir_valid_i),
+      .redir_ready_o     (redir_ready_o),
+      .redir_i           (redir_i),
+      .ras_restore_pc_i  (ras_restore_pc),
+      .flush_o           (flush),
+      .resolve_valid_i   (resolve_valid_i),
+      .resolve_ready_o   (resolve_ready_o),
+      .resolve_i         (resolve_i),
+      .commit_valid_i    (commit_valid_i),
+      .commit_ready_o    (commit_ready_o),
+      .commit_i          (commit_i),
+      .fetch_req_valid_o (fetch_req_valid_o),
+      .fetch_req_ready_i (fetch_req_ready_i),
+      .fetch_req_o       (fetch_req_o),
+      .fetch_kill_o      (fetch_kill_o),
+      .fetch_rsp_fire_i  (fetch_rsp_fire),
+      .rsp_id_o          (rsp_id),
+      .prefetch_valid_o  (prefetch_valid_o),
+      .prefetch_ready_i  (prefetch_ready_i),
+      .prefetch_o        (prefetch_o),
+      .view_id_i         (view_id),
+      .view_final_o      (view_final),
+      .view_pred_o       (view_pred),
+      .view_ctx_o        (view_ctx),
+      .view_next_valid_o (view_next_valid),
+      .view_next_start_o (view_next_start),
+      .head_o            (ftq_head),
+      .upd_valid_o       (commit_upd_valid),
+      .upd_o             (commit_upd),
+      .retire_valid_o    (retire_valid),
+      .retire_id_o       (retire_id),
+      .ctx_in_use_o      (ftq_ctx_in_use),
+      .ev_fetch_req_o    (events.fetch_req),
+      .ev_override_s3_o  (events.override_s3),
+      .ev_override_s4_o  (events.override_s4),
+      .ev_misp_decode_o  (events.mispredict_decode),
+      .ev_misp_cond_o    (events.mispredict_cond),
+      .ev_misp_indirect_o(events.mispredict_indirect),
+      .ev_misp_return_o  (events.mispredict_return),
+      .ev_misp_other_o   (events.mispredict_other),
+      .ev_commit_insns_o (events.commit_insns)
+  );
+
+  // Responses are taken only outside a kill cycle
+  assign fetch_rsp_ready_o = predec_rsp_ready && !fetch_kill_o && ready;
+  assign fetch_rsp_fire = fetch_rsp_valid_i && fetch_rsp_ready_o;
+
+  // Predecode
+  ol_predec #(
+      .Cfg        (Cfg),
+      .fetch_rsp_t(fetch_rsp_t),
+      .redirect_t (redirect_t),
+      .decode_t   (decode_t)
+  ) u_predec (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .flush_i          (flush),
+      .ras_restore_pc_i (ras_restore_pc),
+      .rsp_valid_i      (fetch_rsp_valid_i && !fetch_kill_o && ready),
+      .rsp_ready_o      (predec_rsp_ready),
+      .rsp_i            (fetch_rsp_i),
+      .rsp_id_i         (rsp_id),
+      .view_id_o        (view_id),
+      .view_final_i     (view_final),
+      .view_pred_i      (view_pred),
+      .view_ctx_i       (view_ctx),
+      .view_next_valid_i(view_next_valid),
+      .view_next_start_i(view_next_start),
+      .dec_redir_valid_o(dec_redir_valid),
+      .dec_redir_o      (dec_redir),
+      .dec_redir_ras_o  (dec_redir_ras),
+      .upd_valid_o      (decode_upd_valid),
+      .upd_o            (decode_upd),
+      .out_valid_o      (predec_valid),
+      .out_ready_i      (predec_ready),
+      .out_o            (predec_out)
+  );
+
+  // Instruction buffer and decode port
+  ol_lpbuf #(
+      .Cfg     (Cfg),
+      .decode_t(decode_t)
+  ) u_lpbuf (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .enable_i        (enable.lpbuf),
+      .clear_i         (clear.lpbuf),
+      .flush_i         (flush),
+      .head_i          (ftq_head),
+      .in_valid_i      (predec_valid),
+      .in_ready_o      (predec_ready),
+      .in_i            (predec_out),
+      .dec_valid_o     (dec_valid_o),
+      .dec_ready_i     (dec_ready_i),
+      .dec_o           (dec_o),
+      .ev_lpbuf_insns_o(events.lpbuf_insns)
+  );
+
+  // Update engine
+  ol_update #(
+      .Cfg(Cfg)
+  ) u_update (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .enable_i      (enable),
+      .discard_i     (discard),
+      .commit_valid_i(commit_upd_valid),
+      .commit_i      (commit_upd),
+      .decode_valid_i(decode_upd_valid),
+      .decode_i      (decode_upd),
+      .commit_drop_o (commit_drop),
+      .decode_drop_o (decode_drop),
+      .btb_req_o     (btb_upd_req),
+      .btb_rsp_i     (btb_upd_rsp),
+      .region_upper_o(region_upper),
+      .region_ctx_o  (region_ctx),
+      .region_hit_i  (region_hit),
+      .region_idx_i  (region_idx),
+      .bim_req_o     (bim_upd_req),
+      .bim_rsp_i     (bim_upd_rsp),
+      .empty_o       (update_empty),
+      .ctx_in_use_o  (update_ctx_in_use)
+  );
+
+  // Counted events
+  assign events.ubtb_read = ubtb_read;
+  assign events.btb_read = btb_read_count;
+  assign events.bim_read = bim_read_count;
+  assign events.tage_read = '0;
+  assign events.sc_read = '0;
+  assign events.loop_read = 1'b0;
+  assign events.ittage_read = '0;
+  assign events.ubtb_write = ubtb_write;
+  assign events.btb_write = btb_write;
+  assign events.bim_write = bim_write_count;
+  assign events.tage_write = '0;
+  assign events.sc_write = 1'b0;
+  assign events.loop_write = 1'b0;
+  assign events.ittage_write = 1'b0;
+  assign events.update_drop = {1'b0, commit_drop} + {1'b0, decode_drop};
+
+  // Verification trace
+  always_comb begin
+    trace_o = '0;
+    trace_o.s1_valid = trace_s1_valid;
+    trace_o.s1_id = trace_s1_id;
+    trace_o.s1_pc = trace_s1_pc;
+    trace_o.s1_ubtb_hit = trace_s1_ubtb_hit;
+    trace_o.s1_next = trace_s1_next;
+    trace_o.s1_hist_cnt = trace_s1_hist_cnt;
+    trace_o.s1_hist_bits = trace_s1_hist_bits;
+    trace_o.s1_ghist = ghist;
+    trace_o.s1_path = hist_cur.path;
+    trace_o.final_valid = ftq_final_valid;
+    trace_o.final_id = ftq_final_id;
+    trace_o.final_pred = ftq_final_pred;
+    trace_o.final_ras_ptr = trace_final_ras_ptr;
+    trace_o.final_ras_top = trace_final_ras_top;
+    trace_o.flush = flush;
+    trace_o.upd_commit_valid = commit_upd_valid;
+    trace_o.upd_commit_drop = commit_drop;
+    trace_o.upd_commit = commit_upd;
+    trace_o.upd_decode_valid = decode_upd_valid;
+    trace_o.upd_decode_drop = decode_drop;
+    trace_o.upd_decode = decode_upd;
+    trace_o.btb_wr_valid = btb_wr_valid;
+    trace_o.btb_wr_set = btb_wr_set;
+    trace_o.btb_wr_way = btb_wr_way;
+    trace_o.btb_wr_entry = btb_wr_entry;
+    trace_o.bim_wr_valid = bim_wr_valid;
+    trace_o.bim_wr_row = bim_wr_row;
+    trace_o.bim_wr_pred = bim_wr_pred;
+    trace_o.bim_wr_hyst = bim_wr_hyst;
+    trace_o.retire_valid = retire_valid;
+    trace_o.retire_id = retire_id;
+  end
+
+endmodule

@@ -1,0 +1,600 @@
+// Olifants-BPU shared definitions
+
+package ol_pkg;
+
+  // Build configuration
+  typedef struct packed {
+    int unsigned vaddr_bits;
+    int unsigned block_parcels;
+    int unsigned ftq_entries;
+    int unsigned ubtb_entries;
+    int unsigned btb_sets;
+    int unsigned btb_ways;
+    int unsigned btb_tag_bits;
+    int unsigned btb_offset_bits;
+    int unsigned region_entries;
+    int unsigned bim_entries;
+    int unsigned bim_hyst_entries;
+    int unsigned tage_tables;
+    int unsigned tage_rows;
+    int unsigned ittage_tables;
+    int unsigned ittage_entries;
+    int unsigned loop_entries;
+    int unsigned ras_entries;
+    int unsigned ghist_ring_bits;
+    int unsigned ghist_used_bits;
+    int unsigned path_bits;
+    int unsigned ctx_ids;
+    int unsigned update_queue;
+    int unsigned ibuf_insns;
+    int unsigned lpbuf_insns;
+    int unsigned decode_width;
+    int unsigned predec_width;
+    int unsigned commit_width;
+    int unsigned resolve_ports;
+    int unsigned sram_rows;
+  } ol_cfg_t;
+
+  localparam ol_cfg_t OL_CFG = '{
+      vaddr_bits: 39,
+      block_parcels: 16,
+      ftq_entries: 32,
+      ubtb_entries: 32,
+      btb_sets: 512,
+      btb_ways: 4,
+      btb_tag_bits: 12,
+      btb_offset_bits: 20,
+      region_entries: 16,
+      bim_entries: 8192,
+      bim_hyst_entries: 2048,
+      tage_tables: 6,
+      tage_rows: 512,
+      ittage_tables: 3,
+      ittage_entries: 256,
+      loop_entries: 32,
+      ras_entries: 32,
+      ghist_ring_bits: 512,
+      ghist_used_bits: 256,
+      path_bits: 16,
+      ctx_ids: 16,
+      update_queue: 16,
+      ibuf_insns: 24,
+      lpbuf_insns: 64,
+      decode_width: 4,
+      predec_width: 8,
+      commit_width: 4,
+      resolve_ports: 2,
+      sram_rows: 256
+  };
+
+  // Derived sizes
+  localparam int unsigned VaddrBits = OL_CFG.vaddr_bits;
+  localparam int unsigned BlockParcels = OL_CFG.block_parcels;
+  localparam int unsigned FtqEntries = OL_CFG.ftq_entries;
+  localparam int unsigned FtqIdxBits = $clog2(OL_CFG.ftq_entries);
+  localparam int unsigned UbtbEntries = OL_CFG.ubtb_entries;
+  localparam int unsigned UbtbIdxBits = $clog2(OL_CFG.ubtb_entries);
+  localparam int unsigned BtbSets = OL_CFG.btb_sets;
+  localparam int unsigned BtbSetBits = $clog2(OL_CFG.btb_sets);
+  localparam int unsigned BtbWays = OL_CFG.btb_ways;
+  localparam int unsigned BtbWayBits = $clog2(OL_CFG.btb_ways);
+  localparam int unsigned BtbTagBits = OL_CFG.btb_tag_bits;
+  localparam int unsigned OffsetBits = OL_CFG.btb_offset_bits;
+  localparam int unsigned UpperBits = VaddrBits - 1 - OL_CFG.btb_offset_bits;
+  localparam int unsigned RegionEntries = OL_CFG.region_entries;
+  localparam int unsigned RegionIdxBits = $clog2(OL_CFG.region_entries);
+  localparam int unsigned SramRows = OL_CFG.sram_rows;
+  localparam int unsigned SramRowBits = $clog2(OL_CFG.sram_rows);
+  localparam int unsigned BimIdxBits = $clog2(OL_CFG.bim_entries);
+  localparam int unsigned BimRowBits = OL_CFG.bim_entries / OL_CFG.sram_rows;
+  localparam int unsigned BimHystRowBits = OL_CFG.bim_hyst_entries / OL_CFG.sram_rows;
+  localparam int unsigned RasEntries = OL_CFG.ras_entries;
+  localparam int unsigned RasPtrBits = $clog2(OL_CFG.ras_entries);
+  localparam int unsigned GhistRingBits = OL_CFG.ghist_ring_bits;
+  localparam int unsigned GhistPtrBits = $clog2(OL_CFG.ghist_ring_bits);
+  localparam int unsigned GhistUsedBits = OL_CFG.ghist_used_bits;
+  localparam int unsigned PathBits = OL_CFG.path_bits;
+  localparam int unsigned CtxIds = OL_CFG.ctx_ids;
+  localparam int unsigned CtxIdBits = $clog2(OL_CFG.ctx_ids);
+  localparam int unsigned UpdateQueue = OL_CFG.update_queue;
+  localparam int unsigned DecodeWidth = OL_CFG.decode_width;
+  localparam int unsigned PredecWidth = OL_CFG.predec_width;
+  localparam int unsigned CommitWidth = OL_CFG.commit_width;
+  localparam int unsigned ResolvePorts = OL_CFG.resolve_ports;
+  localparam int unsigned ParcelBits = $clog2(OL_CFG.block_parcels);
+  localparam int unsigned LenBits = ParcelBits + 1;
+  localparam int unsigned TageTables = OL_CFG.tage_tables;
+  localparam int unsigned IttageTables = OL_CFG.ittage_tables;
+
+  // Folded history widths
+  localparam int unsigned TageIdxBits = $clog2(OL_CFG.tage_rows);
+  localparam int unsigned IttageIdxBits = $clog2(OL_CFG.ittage_entries);
+  localparam int unsigned IttageTagBits = 10;
+  localparam int unsigned TageTagMax = 12;
+
+  localparam int unsigned TageHistLen[6] = '{8, 16, 32, 64, 128, 256};
+  localparam int unsigned TageTagBits[6] = '{9, 9, 10, 10, 11, 12};
+  localparam int unsigned IttageHistLen[3] = '{16, 64, 256};
+
+  // Addresses, held as pc[38:1]
+  typedef logic [VaddrBits-1:1] pc_t;
+  typedef logic [FtqIdxBits:0] ftq_id_t;
+  typedef logic [FtqIdxBits-1:0] ftq_idx_t;
+  typedef logic [ParcelBits-1:0] parcel_t;
+  typedef logic [LenBits-1:0] blk_len_t;
+  typedef logic [CtxIdBits-1:0] ctx_id_t;
+  typedef logic [BtbSetBits-1:0] btb_set_t;
+  typedef logic [BtbWayBits-1:0] btb_way_t;
+  typedef logic [BtbTagBits-1:0] btb_tag_t;
+  typedef logic [UbtbIdxBits-1:0] ubtb_idx_t;
+  typedef logic [RegionIdxBits-1:0] region_idx_t;
+  typedef logic [UpperBits-1:0] upper_t;
+  typedef logic [OffsetBits-1:0] offset_t;
+  typedef logic [RasPtrBits-1:0] ras_ptr_t;
+  typedef logic [GhistPtrBits-1:0] ghist_ptr_t;
+  typedef logic [PathBits-1:0] path_t;
+  typedef logic [SramRowBits-1:0] sram_row_t;
+
+  // Branch kinds, shared by slots, redirects and resolutions
+  typedef enum logic [2:0] {
+    BR_COND    = 3'd0,
+    BR_JAL     = 3'd1,
+    BR_CALL    = 3'd2,
+    BR_IJMP    = 3'd3,
+    BR_ICALL   = 3'd4,
+    BR_RET     = 3'd5,
+    BR_RETCALL = 3'd6,
+    BR_NONE    = 3'd7
+  } br_kind_t;
+
+  typedef enum logic [1:0] {
+    RAS_NONE    = 2'd0,
+    RAS_PUSH    = 2'd1,
+    RAS_POP     = 2'd2,
+    RAS_POPPUSH = 2'd3
+  } ras_op_t;
+
+  typedef enum logic [1:0] {
+    CAUSE_BRANCH = 2'd0,
+    CAUSE_FENCEI = 2'd1,
+    CAUSE_TRAP   = 2'd2,
+    CAUSE_SERIAL = 2'd3
+  } redirect_cause_t;
+
+  typedef enum logic [1:0] {
+    SRC_BACKEND = 2'd0,
+    SRC_DECODE  = 2'd1,
+    SRC_S4      = 2'd2,
+    SRC_S3      = 2'd3
+  } redirect_src_t;
+
+  // Privilege levels as the back end reports them
+  localparam logic [1:0] PrivUser = 2'd0;
+  localparam logic [1:0] PrivSupervisor = 2'd1;
+  localparam logic [1:0] PrivMachine = 2'd3;
+
+  typedef struct packed {
+    logic [1:0]  priv;
+    logic [15:0] asid;
+  } ol_ctx_t;
+
+  // BTB storage
+  typedef struct packed {
+    logic        valid;
+    parcel_t     pos;
+    br_kind_t    kind;
+    logic        rvc;
+    offset_t     offset;
+    logic        far_target;
+    region_idx_t region;
+  } btb_slot_t;
+
+  typedef struct packed {
+    btb_tag_t        tag;
+    ctx_id_t         ctx;
+    blk_len_t        len;
+    btb_slot_t [1:0] slot;
+  } btb_entry_t;
+
+  localparam int unsigned BtbEntryBits = $bits(btb_entry_t);
+
+  typedef struct packed {
+    upper_t  upper;
+    ctx_id_t ctx;
+  } region_entry_t;
+
+  // Slot with its target expanded
+  typedef struct packed {
+    logic     valid;
+    parcel_t  pos;
+    br_kind_t kind;
+    logic     rvc;
+    pc_t      target;
+  } slot_info_t;
+
+  // Block description as a predictor level sees it
+  typedef struct packed {
+    blk_len_t         len;
+    slot_info_t [1:0] slot;
+  } blk_desc_t;
+
+  // Block prediction
+  typedef struct packed {
+    pc_t              start;
+    blk_len_t         len;
+    slot_info_t [1:0] slot;
+    logic [1:0]       dir;
+    logic             taken;
+    logic             tslot;
+    pc_t              next;
+    logic [1:0]       hist_cnt;
+    logic [1:0]       hist_bits;
+    logic             path_push;
+    logic [1:0]       path_bits;
+    ras_op_t          ras_op;
+    pc_t              ras_push;
+  } ol_pred_t;
+
+  // History state before a block (checkpoint)
+  localparam int unsigned TageFoldBits = 9 + 9 + 10 + 10 + 11 + 12;
+  typedef struct packed {
+    ghist_ptr_t                                 head;
+    path_t                                      path;
+    logic [TageTables-1:0][TageIdxBits-1:0]     tage_idx;
+    logic [TageTables-1:0][TageTagMax-1:0]      tage_tag_a;
+    logic [TageTables-1:0][TageTagMax-2:0]      tage_tag_b;
+    logic [IttageTables-1:0][IttageIdxBits-1:0] itt_idx;
+    logic [IttageTables-1:0][IttageTagBits-1:0] itt_tag;
+  } ol_ckpt_t;
+
+  // uBTB entry
+  typedef struct packed {
+    pc_t             start;
+    ctx_id_t         ctx;
+    btb_set_t        set;
+    btb_way_t        way;
+    blk_desc_t       desc;
+    logic [1:0][1:0] ctr;
+  } ubtb_entry_t;
+
+  // Prediction-time metadata kept in the FTQ array for the update
+  typedef struct packed {
+    logic       ubtb_hit;
+    ubtb_idx_t  ubtb_idx;
+    logic       btb_hit;
+    btb_way_t   btb_way;
+    logic [1:0] bim_pred;
+    logic [1:0] bim_hyst;
+  } ol_meta_t;
+
+  // Top-level transfer structs
+  typedef struct packed {
+    pc_t     pc;
+    ftq_id_t id;
+  } ol_fetch_req_t;
+
+  typedef struct packed {
+    logic [BlockParcels-1:0][15:0] parcels;
+    logic                          err;
+    parcel_t                       err_parcel;
+  } ol_fetch_rsp_t;
+
+  typedef struct packed {
+    pc_t pc;
+  } ol_prefetch_req_t;
+
+  typedef struct packed {
+    ftq_id_t         id;
+    parcel_t         off;
+    logic            rvc;
+    br_kind_t        kind;
+    logic            taken;
+    logic            cut_before;
+    pc_t             target;
+    redirect_cause_t cause;
+    ol_ctx_t         ctx;
+  } ol_redirect_t;
+
+  typedef struct packed {
+    ftq_id_t  id;
+    parcel_t  off;
+    logic     rvc;
+    br_kind_t kind;
+    logic     taken;
+    pc_t      target;
+  } ol_resolve_t;
+
+  typedef struct packed {
+    ftq_id_t id;
+    parcel_t off;
+    logic    rvc;
+    logic    branch;
+    logic    last;
+  } ol_commit_t;
+
+  typedef struct packed {
+    logic [31:0] insn;
+    pc_t         pc;
+    ftq_id_t     id;
+    parcel_t     off;
+    logic        rvc;
+    logic        last;
+    logic        pred_taken;
+    pc_t         pred_target;
+    logic        fault;
+  } ol_decode_t;
+
+  typedef struct packed {
+    logic        write;
+    logic [11:0] addr;
+    logic [63:0] wdata;
+  } ol_csr_req_t;
+
+  typedef struct packed {
+    logic [63:0] rdata;
+    logic        err;
+  } ol_csr_rsp_t;
+
+  // Flush broadcast, one per cycle at most
+  typedef struct packed {
+    logic          valid;
+    redirect_src_t src;
+    ftq_id_t       id;
+    parcel_t       cut;
+    logic          whole;
+    pc_t           next;
+    logic          next_from_ras;
+    logic [1:0]    hist_cnt;
+    logic [1:0]    hist_bits;
+    logic          path_push;
+    logic [1:0]    path_bits;
+    ras_op_t       ras_op;
+    pc_t           ras_push;
+    logic          fencei;
+  } ol_flush_t;
+
+  // Decode-time and commit-time training requests
+  typedef enum logic {
+    UPD_COMMIT = 1'b0,
+    UPD_DECODE = 1'b1
+  } update_src_t;
+
+  typedef struct packed {
+    update_src_t      src;
+    pc_t              start;
+    ctx_id_t          ctx;
+    slot_info_t [1:0] slot;
+    logic [1:0]       cond_valid;
+    logic [1:0]       cond_taken;
+    logic             new_valid;
+    parcel_t          new_pos;
+    br_kind_t         new_kind;
+    logic             new_rvc;
+    pc_t              new_target;
+    logic             new_taken;
+    ol_meta_t         meta;
+  } ol_update_t;
+
+  // Training ports of the arrays
+  typedef struct packed {
+    logic          valid;
+    logic          write;
+    btb_set_t      set;
+    logic          alloc;
+    btb_way_t      way;
+    btb_entry_t    entry;
+    logic          region_write;
+    region_idx_t   region_idx;
+    region_entry_t region_entry;
+  } ol_btb_upd_req_t;
+
+  typedef struct packed {
+    logic                    gnt;
+    logic                    rdata_valid;
+    btb_entry_t [BtbWays-1:0] rdata;
+    logic [BtbWays-1:0]      rvalid;
+  } ol_btb_upd_rsp_t;
+
+  typedef struct packed {
+    logic                      valid;
+    logic                      write;
+    sram_row_t                 row;
+    logic [BimRowBits-1:0]     pred;
+    logic [BimHystRowBits-1:0] hyst;
+  } ol_bim_upd_req_t;
+
+  typedef struct packed {
+    logic                      gnt;
+    logic                      rdata_valid;
+    logic [BimRowBits-1:0]     pred;
+    logic [BimHystRowBits-1:0] hyst;
+  } ol_bim_upd_rsp_t;
+
+  // Direction read result at S2
+  typedef struct packed {
+    logic [1:0] dir;
+    logic [1:0] bim_pred;
+    logic [1:0] bim_hyst;
+  } ol_dir_rsp_t;
+
+  // BTB read result at S2
+  typedef struct packed {
+    logic      hit;
+    btb_way_t  way;
+    btb_set_t  set;
+    blk_desc_t desc;
+  } ol_btb_rsp_t;
+
+  // CSR control view
+  typedef struct packed {
+    logic ubtb;
+    logic btb;
+    logic tage;
+    logic sc;
+    logic loop;
+    logic ittage;
+    logic ras;
+    logic lpbuf;
+    logic filter;
+    logic waypred;
+  } ol_enable_t;
+
+  typedef struct packed {
+    logic ubtb;
+    logic btb;
+    logic tage;
+    logic sc;
+    logic loop;
+    logic ittage;
+    logic ras;
+    logic lpbuf;
+  } ol_struct_mask_t;
+
+  typedef struct packed {
+    logic            valid;
+    ol_struct_mask_t mask;
+    sram_row_t       row;
+  } ol_sweep_t;
+
+  // Counted events, pulses or small counts per cycle
+  typedef struct packed {
+    logic       ubtb_read;
+    logic [3:0] btb_read;
+    logic [2:0] bim_read;
+    logic [4:0] tage_read;
+    logic [1:0] sc_read;
+    logic       loop_read;
+    logic [2:0] ittage_read;
+    logic       ubtb_write;
+    logic       btb_write;
+    logic [1:0] bim_write;
+    logic [3:0] tage_write;
+    logic       sc_write;
+    logic       loop_write;
+    logic       ittage_write;
+    logic       fetch_req;
+    logic [2:0] lpbuf_insns;
+    logic       override_s3;
+    logic       override_s4;
+    logic       mispredict_decode;
+    logic       mispredict_cond;
+    logic       mispredict_indirect;
+    logic       mispredict_return;
+    logic       mispredict_other;
+    logic [1:0] update_drop;
+    logic [2:0] commit_insns;
+  } ol_events_t;
+
+  // Verification trace, left unconnected in synthesis
+  typedef struct packed {
+    logic       s1_valid;
+    ftq_id_t    s1_id;
+    pc_t        s1_pc;
+    logic       s1_ubtb_hit;
+    pc_t        s1_next;
+    logic [1:0] s1_hist_cnt;
+    logic [1:0] s1_hist_bits;
+    logic [GhistUsedBits-1:0] s1_ghist;
+    path_t      s1_path;
+    logic       final_valid;
+    ftq_id_t    final_id;
+    ol_pred_t   final_pred;
+    ras_ptr_t   final_ras_ptr;
+    pc_t        final_ras_top;
+    ol_flush_t  flush;
+    logic       upd_commit_valid;
+    logic       upd_commit_drop;
+    ol_update_t upd_commit;
+    logic       upd_decode_valid;
+    logic       upd_decode_drop;
+    ol_update_t upd_decode;
+    logic       btb_wr_valid;
+    btb_set_t   btb_wr_set;
+    btb_way_t   btb_wr_way;
+    btb_entry_t btb_wr_entry;
+    logic       bim_wr_valid;
+    sram_row_t  bim_wr_row;
+    logic [BimRowBits-1:0] bim_wr_pred;
+    logic [BimHystRowBits-1:0] bim_wr_hyst;
+    logic       retire_valid;
+    ftq_id_t    retire_id;
+  } ol_trace_t;
+
+  // Index and tag hashes
+  function automatic btb_set_t btb_set_of(pc_t pc);
+    return pc[BtbSetBits:1] ^ pc[2*BtbSetBits:BtbSetBits+1];
+  endfunction
+
+  function automatic btb_tag_t btb_tag_of(pc_t pc);
+    return pc[30:19] ^ {4'b0000, pc[38:31]};
+  endfunction
+
+  function automatic logic [BimIdxBits-2:0] bim_block_of(pc_t pc);
+    return pc[12:1] ^ pc[24:13];
+  endfunction
+
+  // Instruction size in parcels
+  function automatic blk_len_t insn_parcels(logic rvc);
+    return rvc ? blk_len_t'(1) : blk_len_t'(2);
+  endfunction
+
+  function automatic logic is_call(br_kind_t kind);
+    return kind == BR_CALL || kind == BR_ICALL || kind == BR_RETCALL;
+  endfunction
+
+  function automatic logic is_ret(br_kind_t kind);
+    return kind == BR_RET || kind == BR_RETCALL;
+  endfunction
+
+  function automatic logic is_indirect(br_kind_t kind);
+    return kind == BR_IJMP || kind == BR_ICALL;
+  endfunction
+
+  // Block prediction from a block description and slot directions
+  function automatic ol_pred_t predict_block(pc_t start, blk_desc_t desc, logic [1:0] dir,
+                                             pc_t ras_top);
+    ol_pred_t pred;
+    logic [1:0] slot_taken;
+    logic stop;
+    pred = '0;
+    pred.start = start;
+    pred.slot = desc.slot;
+    pred.dir = dir;
+    stop = 1'b0;
+    for (int s = 0; s < 2; s++) begin
+      slot_taken[s] = desc.slot[s].valid && (desc.slot[s].kind != BR_COND || dir[s]);
+      if (desc.slot[s].valid && !stop) begin
+        if (desc.slot[s].kind == BR_COND) begin
+          pred.hist_bits[pred.hist_cnt[0]] = dir[s];
+          pred.hist_cnt = pred.hist_cnt + 2'd1;
+        end
+        if (slot_taken[s]) begin
+          stop = 1'b1;
+          pred.taken = 1'b1;
+          pred.tslot = 1'(s);
+        end
+      end
+    end
+    if (pred.taken) begin
+      pred.len = blk_len_t'(desc.slot[pred.tslot].pos) + insn_parcels(desc.slot[pred.tslot].rvc);
+      pred.next = is_ret(desc.slot[pred.tslot].kind) ? ras_top : desc.slot[pred.tslot].target;
+      pred.path_push = 1'b1;
+      pred.path_bits = 2'(start + pc_t'(desc.slot[pred.tslot].pos));
+      if (desc.slot[pred.tslot].kind == BR_RET) begin
+        pred.ras_op = RAS_POP;
+      end else if (desc.slot[pred.tslot].kind == BR_RETCALL) begin
+        pred.ras_op = RAS_POPPUSH;
+      end else if (is_call(desc.slot[pred.tslot].kind)) begin
+        pred.ras_op = RAS_PUSH;
+      end
+      if (is_call(desc.slot[pred.tslot].kind)) begin
+        pred.ras_push = start + pc_t'(pred.len);
+      end
+    end else begin
+      pred.len = desc.len;
+      pred.next = start + pc_t'(desc.len);
+    end
+    return pred;
+  endfunction
+
+endpackage
