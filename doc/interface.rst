@@ -390,8 +390,9 @@ Bit Name         Effect of ``CTRL`` bit cleared (``FLUSH`` bit written 1: clear 
 9   ``WAYPRED``  Way prediction off, every BTB way of the set is read
 === ============ =================================================================================
 
-Clearing a ``CTRL`` bit keeps the contents of the structure, and the invalidations that keep the
-micro-BTB a subset of the BTB continue. A write to ``FLUSH`` first stops prediction at S1 and lets
+Clearing a ``CTRL`` bit keeps the contents of the structure and stops its clock, except that
+clearing ``UBTB`` or ``BTB`` invalidates every micro-BTB entry, so the micro-BTB never holds an
+entry that the BTB lost meanwhile. A write to ``FLUSH`` first stops prediction at S1 and lets
 the blocks in S2 to S4 complete, discards the queued updates and pending allocations of the named
 structures, and then clears them. The flop structures clear in one cycle, the arrays in a sweep of
 256 cycles. A BTB flush also clears the micro-BTB and the region table. ``STATUS.BUSY`` reads 1
