@@ -52,8 +52,8 @@ Parameters
 Parameter                 Default               Meaning
 ========================= ===================== ==============================================
 ``Cfg``                   ``ol_pkg::OL_CFG``    The one build configuration
-``fetch_req_t``           ``ol_fetch_req_t``    Fetch request payload
-``fetch_rsp_t``           ``ol_fetch_rsp_t``    Fetch response payload
+``fetch_req_t``           ``ol_fetch_req_t``       Fetch request payload
+``fetch_rsp_t``           ``ol_fetch_rsp_t``       Fetch response payload
 ``redirect_t``            ``ol_redirect_t``     Back-end redirect payload
 ``resolve_t``             ``ol_resolve_t``      Resolution payload
 ``commit_t``              ``ol_commit_t``       Commit lane payload
@@ -164,20 +164,20 @@ Port                  Dir Type                 Description
 Fetch
 ^^^^^
 
-======================== === =================== ===============================================
-Port                     Dir Type                Description
-======================== === =================== ===============================================
-``fetch_req_valid_o``    out 1                   A fetch request is offered
-``fetch_req_ready_i``    in  1                   The instruction cache accepts it
-``fetch_req_o``          out ``ol_fetch_req_t``  ``pc`` (block start) and ``id`` (block ID)
-``fetch_kill_o``         out 1                   Discard every outstanding request
-``fetch_rsp_valid_i``    in  1                   A response is offered
-``fetch_rsp_ready_o``    out 1                   The block accepts the response
-``fetch_rsp_i``          in  ``ol_fetch_rsp_t``  ``parcels``, ``err``, ``err_parcel``
-``prefetch_valid_o``     out 1                   A prefetch hint is offered
-``prefetch_ready_i``     in  1                   The cache accepts the hint
+======================== === ===================== ===============================================
+Port                     Dir Type                  Description
+======================== === ===================== ===============================================
+``fetch_req_valid_o``    out 1                     A fetch request is offered
+``fetch_req_ready_i``    in  1                     The instruction cache accepts it
+``fetch_req_o``          out ``ol_fetch_req_t``    ``pc`` (block start) and ``id`` (block ID)
+``fetch_kill_o``         out 1                     Discard every outstanding request
+``fetch_rsp_valid_i``    in  1                     A response is offered
+``fetch_rsp_ready_o``    out 1                     The block accepts the response
+``fetch_rsp_i``          in  ``ol_fetch_rsp_t``    ``parcels``, ``err``, ``err_parcel``
+``prefetch_valid_o``     out 1                     A prefetch hint is offered
+``prefetch_ready_i``     in  1                     The cache accepts the hint
 ``prefetch_o``           out ``ol_prefetch_req_t`` ``pc`` of the block to prefetch
-======================== === =================== ===============================================
+======================== === ===================== ===============================================
 
 A fetch request asks for the 16 parcels from ``pc`` to ``pc`` + 30. Parcel ``i`` of the response
 is the halfword at ``pc`` + 2i. Responses return in request order, each after any number of
@@ -186,10 +186,10 @@ address could not be translated or read): parcels below ``err_parcel`` are valid
 not. The requests leave one per cycle at most, in block ID order, one per block. A request for a
 block may leave from the cycle after the block's FTQ entry is allocated.
 
-``fetch_kill_o`` is high for one cycle when a flush removes a block whose request has been accepted
+``fetch_kill_o`` is high for one                   cycle when a flush removes a block whose request has been accepted
 and whose response has not yet been taken. The cache then discards every request accepted before
 that cycle, including one whose response it offers in that cycle. In a kill cycle
-``fetch_req_valid_o`` and ``fetch_rsp_ready_o`` are low. After the kill, the FTQ requests again
+``fetch_req_valid_o`` and ``fetch_rsp_ready_o``    are low. After the kill, the FTQ requests again
 every surviving block whose response it had not yet taken, in order. The fetch request port may
 withdraw ``fetch_req_valid_o`` only in a cycle where ``fetch_kill_o`` is high or where a flush
 removes the offered block.

@@ -1,0 +1,78 @@
+Design review
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 8 36 16
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - 1. Blocks 8 to 20 are in flight. A redirect on block 12 is followed by an older one on block 9. IDs 10 to 13 are reused, and a late resolution of the old block 13 trains the new one.
+     - Medium
+     - The back end sends nothing for an instruction younger than a redirect it has sent, and a same-cycle younger resolution is dropped. Port assertions check the rule.
+     - ``older_redirect``, port assertions in every test
+   * - 2. ``fence.i`` or ``sret`` ends block X and commits in the cycle its redirect arrives, so the redirect names a freed block and is lost.
+     - High
+     - A redirect is sent no later than the commit of its instruction and is processed before a commit of the same cycle.
+     - ``serial_end_of_block``
+   * - 3. A return-stack walk on redirect is overtaken by a new call or abandoned by a second redirect.
+     - High
+     - Committed stack plus pushes recorded per FTQ entry, restored exactly in one cycle.
+     - ``two_redirects``, ``test-unit-ras``
+   * - 4. A one-cycle fetch lets predecode deliver a block before S4 reverses it, and decode redirects can name blocks younger than an override.
+     - High
+     - Predecode holds each response until its block is final, so a decode redirect is always older than any override.
+     - ``s3_override``
+   * - 5. A queued update or a micro-BTB fill lands after a BTB flush and leaks a target into the next process.
+     - High
+     - A flush discards the queued updates of its structures and drains the pipeline before its sweep. A BTB flush also clears the micro-BTB.
+     - ``flush_loaded``
+   * - 6. A redirect cuts, and does not flush, the block that holds a loop count, so the count stays one too high.
+     - High
+     - A redirect rewrites the cut block's loop and return-stack records from the corrected outcome.
+     - ``loops`` program for the return stack, loop predictor *planned*
+   * - 7. Blocks fixed to aligned 32-byte regions thrash on three branches in one region and need two blocks for a loop that crosses a boundary.
+     - High
+     - Blocks start anywhere, cover at most 32 bytes and two branches, and end at the stored length.
+     - ``shortloop``, ``straight``, ``dense``
+   * - 8. The locked loop buffer predicts the other body branches not taken.
+     - Medium
+     - A loop is eligible only without other conditional or taken branches.
+     - *planned* (loop buffer)
+   * - 9. The corrector sum and threshold do not fit in S4 at 2.5 ns.
+     - Medium
+     - The corrector read starts in S2 and its sum is registered in S3.
+     - *planned* (corrector, ``make synth``)
+   * - 10. 18-bit context tags exceed the state budget.
+     - Medium
+     - A 16-entry context map gives 4-bit context IDs.
+     - *planned* (17-context isolation test)
+   * - 11. Way prediction misses on every block without a BTB entry.
+     - Low
+     - Per-set valid masks in flops, so empty sets are not read.
+     - *planned* (way prediction)
+   * - R1. A fetch error past the end of a block, or in the second half of a straddling instruction, faults the wrong instruction, and the fault repeats forever.
+     - High
+     - The response names its first faulting parcel. Earlier instructions are delivered, and the fault goes to the instruction holding that parcel under its own address.
+     - ``fetch_fault``, ``test-unit-predec``
+   * - R2. A trap on the first instruction of a block cannot be expressed, so the block never retires and the FTQ hangs. An interrupt before a call pushes the return stack twice.
+     - High
+     - Redirects carry ``cut_before``, which removes the named instruction with its history and return-stack effects. A block retires once nothing uncommitted remains in it.
+     - ``interrupt_call``
+   * - R3. Capturing a second loop overwrites the loop buffer while replayed blocks of the first loop still wait for delivery.
+     - High
+     - Capture of a new loop waits until every older replayed block has been delivered.
+     - *planned* (loop buffer)
+   * - R4. A partial-tag false hit on a 32-bit instruction at parcel 15 restarts two bytes too late and loses the second half.
+     - Medium
+     - A block whose last instruction is incomplete and whose successor does not follow it is cut before that instruction (predecode rule 4).
+     - ``test-unit-predec``
+   * - R5. Training writes of rows saved at prediction time undo the training of other counters in the same row.
+     - High
+     - Every training write reads the current row in a free port cycle, merges its own fields and writes the row back.
+     - ``test-top`` (the model compares every written row)
+   * - R6. Supervisor code of two processes shares one context, so one process's kernel-mode targets steer another's.
+     - High
+     - User and supervisor contexts are keyed by privilege and ASID, and machine mode is one context.
+     - *planned* (isolation test)
