@@ -8,13 +8,160 @@ from it and from the interface specification predicts every block bit for bit.
 Units
 -----
 
-================ ========================= ==================================== ==========
-Table         History lengths           Fold widths                          Use
-============= ========================= ==================================== ==========
-TAGE 1 to 6   8, 16, 32, 64, 128, 256   index 9, tag A 9 9 10 10 11 12, tag  direction
-              \                         B one less than tag A
-ITTAGE 1 to 3 16, 64, 256               index 8, tag 10                      indirect
-============= ========================= ==================================== ==========
+=============== ========================================================================
+Unit            Contents
+=============== ========================================================================
+``ol_bpu``      Top level, connects the units by name
+``ol_pred``     Prediction stages S1 to S4, next-block selection, stalls, overrides
+``ol_ubtb``     32-entry fully associative micro-BTB
+``ol_btb``      512-set, 4-way BTB with partial tags, region table, pseudo-LRU
+``ol_tage``     Bimodal base with shared hysteresis, tagged tables
+``ol_ras``      Return stack with per-block records and one-cycle restore
+``ol_hist``     Global and path history, folded histories, checkpoint array
+``ol_ftq``      Fetch target queue, fetch requests, redirect arbitration, commit
+``ol_predec``   Response alignment, instruction boundaries, decode-time checks
+``ol_lpbuf``    Instruction buffer and decode port, later the loop buffer
+``ol_update``   Update queue and the training writes
+``ol_ctl``      CSR registers, enables, sweeps, contexts, counters, clock enables
+=============== ========================================================================
+
+Arrays sit behind ``ol_sram_sp`` (one port, no write mask, read data in the next cycle) and
+``ol_regfile`` (one read port with read data in the next cycle, one write port).
+
+Prediction pipeline
+-------------------
+
+A block enters S1 in the cycle its FTQ entry is allocated (S1 fires). It is in S2 one cycle later,
+S3 two cycles later and S4 three cycles later, and it becomes final at the end of its S4 cycle.
+Only S1 can stall. It does not fire while the FTQ has no free entry, while ``ol_ctl`` holds
+prediction (sweep or flush), in a cycle where a flush is broadcast, and in the cycle after a
+back-end or decode redirect. S2 to S4 advance every cycle.
+
+In the cycle S1 fires for a block that starts at ``start``:
+
+1. The micro-BTB is searched with ``start`` and the current context ID. On a hit, the S1
+   prediction is ``predict_block(start, entry.desc, {ctr[1][1], ctr[0][1]}, ras_top)``, where
+   ``ras_top`` is the return-stack top at the start of the cycle. On a miss it is a block of 16
+   parcels with no slots and ``next = start + 16`` parcels.
+2. The BTB and bimodal reads are launched (when enabled).
+3. The S1 prediction's history bits and path bits are pushed, and the history before the push is
+   written to the checkpoint array at the block's ID and carried with the block through S2 to S4.
+4. The FTQ entry is allocated and holds the S1 prediction.
+5. The next cycle's S1 start is ``next`` of the S1 prediction.
+
+``predict_block`` is the function of that name in ``ol_pkg``. The slots of a description are in
+position order, and slot 1 is valid only when slot 0 is. The first valid slot that is a
+non-conditional branch or a conditional predicted taken ends the block. The block then has
+``len = pos + size`` and ``next`` equal to the slot target, or to ``ras_top`` for ``BR_RET`` and
+``BR_RETCALL``. Without a taken slot the block has the description's length and
+``next = start + len``. Every valid conditional slot up to and including the taken slot pushes one
+history bit, its direction, in slot order. A taken slot pushes path bits ``(start + pos)[2:1]``.
+The return-stack operation is a push of ``start + len`` for ``BR_CALL`` and ``BR_ICALL``, a pop
+for ``BR_RET``, and a pop then a push for ``BR_RETCALL``.
+
+In S2 the BTB and bimodal data arrive. S3 forms the main prediction
+``predict_block(start, desc, dir, ras_top)`` where ``desc`` is the BTB hit entry with its targets
+expanded (or the miss description above), ``dir[s]`` is the bimodal prediction bit of slot ``s``
+(0 when ``CTRL.TAGE`` is clear or the slot is not conditional) and ``ras_top`` is the return-stack
+top at the start of the S3 cycle. S3 applies the block's return-stack operation and writes the
+FTQ entry. If ``next``, ``hist_cnt``, ``hist_bits``, ``path_push`` or ``path_bits`` differ from
+the S1 prediction, S3 requests an override. S4 writes the final prediction to the FTQ. In this
+build S4 changes nothing and never overrides.
+
+An S3 override of block X in cycle t flushes the blocks in S1 and S2, restores the history to X's
+carried checkpoint and pushes X's S3 bits, and S1 fires for X's S3 ``next`` in cycle t + 1.
+
+Micro-BTB
+^^^^^^^^^
+
+The micro-BTB has 32 entries in flops, each valid with a key (``start``, context ID), the BTB set
+and way it was copied from, a block description with expanded targets, and a 2-bit counter per
+slot. A lookup hits an entry whose key matches. Replacement is a tree pseudo-LRU over the 32
+entries (31 bits). A hit at S1 touches the hit entry at the end of that cycle.
+
+In every S3 cycle of a block that was not flushed in that cycle, with ``CTRL.UBTB`` and
+``CTRL.BTB`` set:
+
+* BTB hit: the entry whose key equals the block's key is rewritten, or, if none, a victim is
+  filled (the lowest invalid entry, else the pseudo-LRU victim). The entry takes the BTB set, way
+  and description. Its counters become ``step(ctr[s], dir[s])`` when the key was present and
+  ``dir[s] ? 2 : 1`` when it was not. ``step`` counts up on 1 and down on 0, saturating at 0 and
+  3. The written entry is touched.
+* BTB miss: an entry whose key equals the block's key is invalidated.
+
+The S3 write lands at the end of the cycle, after the S1 touch of that cycle. Every BTB write
+invalidates, in the same cycle and after any S3 write, every entry copied from the written set and
+way. ``fence.i``, a micro-BTB flush and a BTB flush invalidate every entry.
+
+BTB
+^^^
+
+The BTB has 512 sets of 4 ways. A way holds one block entry (``btb_entry_t``: 12-bit tag, 4-bit
+context ID, 5-bit length, two slots). A slot (``btb_slot_t``) holds valid, position, kind, RVC bit,
+20-bit target offset, far bit (``far_target``) and region index. The set is ``btb_set_of(start)`` and the tag
+``btb_tag_of(start)``. Valid bits (4 per set) and the pseudo-LRU state (3 bits per set) sit in
+flops. A way hits when it is valid and its tag and context ID match. With several hits the lowest
+way is taken.
+
+The target of a slot is ``{start[38:21], offset}`` for a near slot and
+``{region[index].upper, offset}`` for a far slot. A far slot whose region entry holds a different
+context ID is treated as not valid. The region table has 16 entries (18 upper bits and a context
+ID) in flops.
+
+The pseudo-LRU state of a set is a 3-bit tree: bit 0 chooses between ways 0 and 1 (0) or 2 and 3
+(1) as the victim side, bit 1 the victim within ways 0 and 1, bit 2 the victim within ways 2 and
+3. Touching way w points every bit on its path away from w. A prediction read in cycle t that hits
+touches the hit way at the end of cycle t + 1. A write touches the written way at the end of its
+cycle, after the prediction touch of that cycle.
+
+The arrays are eight ``ol_sram_sp`` instances of 256 rows, one per way and half of the sets. The
+half is set bit 8 and the row is set bits 7 to 0. A prediction read enables the four macros of
+its half.
+
+Bimodal
+^^^^^^^
+
+The bimodal has 8,192 prediction bits and 2,048 hysteresis bits. Slot ``s`` of a block uses index
+``i = {bim_block_of(start), s}`` (13 bits). Its prediction bit is bit ``i[4:0]`` of row
+``i[12:5]`` of the prediction macro (256 x 32), and its hysteresis bit is bit ``i[4:2]`` of row
+``i[12:5]`` of the hysteresis macro (256 x 8), so four entries share a hysteresis bit. Both
+macros are read with one row address. A counter is ``{prediction, hysteresis}``. Training with
+outcome ``taken`` sets it to ``min(c + 1, 3)`` when taken and ``max(c - 1, 0)`` when not taken.
+The sweep writes prediction 0 and hysteresis 1 (weakly not taken).
+
+Return stack
+^^^^^^^^^^^^
+
+The return stack is a circular 32-entry stack with a 5-bit top pointer. A push writes position
+``top + 1`` and moves the top there, a pop moves the top down by one, and ``BR_RETCALL`` pops and
+then pushes. The value at the top is the predicted return address (zero after reset). The
+committed stack holds the values of committed pushes. The speculative value at a position is the
+value of the youngest surviving block that pushed there, or else the committed value. The block's
+record (top pointer before its operation, operation, pushed value and context ID) is kept per
+block ID. A flush that keeps block X up to a cut restores the top to X's pointer before its
+operation and applies X's rewritten operation, and removes every younger record. Each retired
+block's push writes the committed stack. Entries pushed under another context ID read as zero.
+
+History
+^^^^^^^
+
+The global history is a 512-bit ring with a head pointer. ``h[k]`` is the k-th most recent bit
+(``h[0]`` newest). A push writes the bit at the head and advances it. The path history is 16 bits
+and a path push shifts two bits in at the bottom. For every table with history length L and fold
+width W, the folded history is ``f[j] = XOR of h[k] for k < L and k mod W = j``. The folds are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Tables
+     - History lengths
+     - Fold widths
+   * - TAGE 1 to 6
+     - 8, 16, 32, 64, 128, 256
+     - index 9, tag A 9, 9, 10, 10, 11, 12, tag B one less than tag A
+   * - ITTAGE 1 to 3
+     - 16, 64, 256
+     - index 8, tag 10
 
 A checkpoint (``ol_ckpt_t``) is the head, path history and every fold before a block. After
 reset and after a sweep the ring, path and folds are zero.
