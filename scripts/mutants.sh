@@ -1,0 +1,179 @@
+#!/usr/bin/env bash
+# Mutant draw and run
+#   scripts/mutants.sh draw N UNIT...   append N rows drawn from rtl/ol_<unit>.sv
+#   scripts/mutants.sh run              run every row that names a test target
+set -euo pipefail
+
+root=$(cd "$(dirname "$0")/.." && pwd)
+table=$root/dv/mutants/mutants.tsv
+work=$root/build/mutants
+filelist=${FILELIST:-rtl/ol_bpu.f}
+timeout_seconds=${MUTANT_TIMEOUT:-1200}
+mkdir -p "$work"
+
+# Print file, line, old text and new text for every logic line with an applicable operator.
+# Comments, blank lines, declarations, loop headers, generate conditions and the assertion section
+# of each module are skipped.
+candidates() {
+  perl -e '
+    my @operators = (
+      [qr/ == /, " != "], [qr/ != /, " == "], [qr/ && /, " || "], [qr/ \|\| /, " && "],
+      [qr/ < /, " <= "], [qr/ <= /, " < "], [qr/ > /, " >= "], [qr/ >= /, " > "],
+      [qr/ \+ 1(?![\w\x27])/, " + 2"], [qr/~(?=[\w(\{])/, ""],
+      [qr/1\x27b1/, "1\x27b0"], [qr/1\x27b0/, "1\x27b1"], [qr/ & /, " | "], [qr/ \| /, " & "]);
+    my $declaration = qr/^(input|output|inout|logic|wire|reg|bit|int|integer|genvar|parameter|
+      localparam|typedef|import|module|endmodule|package|endpackage|function|endfunction|task|
+      endtask|`)\b/x;
+    for my $file (@ARGV) {
+      open(my $handle, "<", $file) or die "mutants: cannot read $file\n";
+      my ($in_comment, $in_assertions) = (0, 0);
+      while (my $line = <$handle>) {
+        chomp $line;
+        my $text = $line =~ s/^\s+|\s+$//gr;
+        $in_assertions = 0 if $text =~ /^endmodule\b/;
+        $in_assertions = 1 if $text =~ /^(\w+\s*:\s*)?(assert|assume|cover)\b|^\w+_[AM]\s*:$|^`ifndef SYNTHESIS/;
+        $in_comment = 1 if $text =~ m{^/\*};
+        my $skip = $in_comment || $in_assertions || $text eq "" || $text =~ m{^//} ||
+          $text =~ $declaration || $text =~ /^for\b|\bbegin\s*:\s*gen_|\t|\$(error|fatal|warning|info|display)/;
+        $in_comment = 0 if $text =~ m{\*/};
+        next if $skip;
+        my $code = $text =~ s{\s*//.*$}{}r;
+        # Skip the nonblocking assignment itself so that only a comparison <= is changed.
+        my $start = $code =~ /^[\w.\[\]:\x27+\-{}, ]+? <= / ? $+[0] : 0;
+        my $new;
+        for my $operator (@operators) {
+          my ($pattern, $replacement) = @$operator;
+          my $tail = substr($code, $start);
+          if ($tail =~ $pattern) {
+            $new = substr($code, 0, $start + $-[0]) . $replacement . substr($tail, $+[0]);
+            last;
+          }
+        }
+        if (!defined $new && $code =~ / \? ([^?:;()]+) : ([^?:;()]+);$/) {
+          $new = substr($code, 0, $-[0]) . " ? $2 : $1;";
+        }
+        $new .= substr($text, length($code)) if defined $new;
+        print join("\t", $file, $., $text, $new), "\n" if defined $new && $new ne $text;
+      }
+    }' "$@"
+}
+
+# Apply one row to a copy: line number first, else the one line with the old text
+apply() {
+  perl -e '
+    my ($line, $old, $new, $file) = @ARGV;
+    open(my $input, "<", $file) or die "cannot read $file\n";
+    my @lines = <$input>;
+    my @matches = grep { $lines[$_] =~ /^\s*\Q$old\E\s*$/ } 0 .. $#lines;
+    my $index = ($line <= @lines && $lines[$line - 1] =~ /^\s*\Q$old\E\s*$/) ? $line - 1 :
+      (@matches == 1 ? $matches[0] : -1);
+    die "line gone\n" if $index < 0;
+    $lines[$index] =~ s/^(\s*).*$/$1$new/;
+    open(my $output, ">", $file) or die "cannot write $file\n";
+    print $output @lines;' "$@"
+}
+
+# Copy the work tree without build outputs
+copy_tree() {
+  rm -rf "$1"
+  mkdir -p "$1"
+  tar -C "$root" --exclude=./build --exclude=./.git -cf - . | tar -C "$1" -xf -
+}
+
+# Check that a module still builds with the simulation warning set
+builds() {
+  (cd "$1" && verilator --lint-only rtl/lint/waivers.vlt -f "$filelist" --top-module "$2")
+}
+
+draw() {
+  local count=$1
+  shift
+  local files=() unit
+  for unit in "$@"; do
+    [[ -f $root/rtl/ol_$unit.sv ]] || { echo "mutants: rtl/ol_$unit.sv is missing" >&2; exit 1; }
+    files+=("rtl/ol_$unit.sv")
+  done
+
+  # Make the fixed random source
+  head -c 1M < <(yes olifants) > "$work/random-source"
+
+  # Leave out lines already in the table
+  local last available
+  last=$(awk -F'\t' '$1 ~ /^m[0-9]+$/ { n = substr($1, 2) + 0; if (n > max) max = n } END { print max + 0 }' "$table")
+  (cd "$root" && candidates "${files[@]}") |
+    awk -F'\t' 'NR == FNR { if ($1 ~ /^m[0-9]+$/) seen[$2 "\t" $4] = 1; next } !(($1 "\t" $3) in seen)' "$table" - \
+      > "$work/candidates.tsv"
+  available=$(wc -l < "$work/candidates.tsv")
+  if [[ $available -lt $count ]]; then
+    echo "mutants: only $available new candidate lines for $count rows, nothing drawn" >&2
+    exit 1
+  fi
+
+  # Draw and append
+  shuf -n "$count" --random-source="$work/random-source" "$work/candidates.tsv" |
+    awk -F'\t' -v last="$last" '{ printf "m%03d\t%s\t%s\t%s\t%s\t-\tnew\n", last + NR, $1, $2, $3, $4 }' \
+      > "$work/drawn.tsv"
+  cat "$work/drawn.tsv" >> "$table"
+  cat "$work/drawn.tsv"
+  echo "mutants: drew $count rows from $available candidate lines"
+}
+
+run() {
+  local rows
+  rows=$(awk -F'\t' '$1 ~ /^m[0-9]+$/ && $6 != "-" && $6 != ""' "$table")
+  [[ -n $rows ]] || { echo "mutants: no row names a test target" >&2; exit 1; }
+
+  # Check that every module builds and every test passes without a mutant
+  local baseline=$work/baseline target module
+  echo "mutants: baseline run"
+  copy_tree "$baseline"
+  for module in $(cut -f2 <<< "$rows" | sort -u | xargs -n1 basename | sed 's/\.sv$//'); do
+    builds "$baseline" "$module" > "$work/baseline-$module.log" 2>&1 ||
+      { echo "mutants: $module does not build without a mutant, see $work/baseline-$module.log" >&2; exit 1; }
+  done
+  for target in $(cut -f6 <<< "$rows" | sort -u); do
+    timeout "$timeout_seconds" make -C "$baseline" "$target" < /dev/null > "$work/baseline-$target.log" 2>&1 ||
+      { echo "mutants: $target fails without a mutant, see $work/baseline-$target.log" >&2; exit 1; }
+  done
+
+  # Apply each row to its own copy and run its test
+  local id file line old new status result failed=0 killed=0 total=0
+  while IFS=$'\t' read -r id file line old new target status; do
+    total=$((total + 1))
+    copy_tree "$work/$id"
+    module=$(basename "$file" .sv)
+    if ! apply "$line" "$old" "$new" "$work/$id/$file" 2> "$work/$id.log"; then
+      result=line-gone
+    elif ! builds "$work/$id" "$module" >> "$work/$id.log" 2>&1; then
+      result=no-build
+    elif timeout "$timeout_seconds" make -C "$work/$id" "$target" < /dev/null >> "$work/$id.log" 2>&1; then
+      result=survived
+    elif [[ $? -eq 124 ]]; then
+      result=timeout
+    else
+      result=killed
+    fi
+    if [[ $result == killed ]]; then
+      killed=$((killed + 1))
+    elif [[ $status != waived* && $status != equivalent* ]]; then
+      failed=$((failed + 1))
+    fi
+    if [[ $status == waived* || $status == equivalent* ]]; then
+      echo "mutants: $id $file:$line $target $result, $status"
+    else
+      echo "mutants: $id $file:$line $target $result"
+      status=$result
+    fi
+    awk -F'\t' -v OFS='\t' -v id="$id" -v status="$status" '$1 == id { $7 = status } 1' "$table" > "$work/table.tsv"
+    cp "$work/table.tsv" "$table"
+    rm -rf "${work:?}/$id"
+  done <<< "$rows"
+  echo "mutants: $killed of $total killed, $failed not killed and not waived"
+  [[ $failed -eq 0 ]]
+}
+
+case ${1:-} in
+  draw) [[ $# -ge 3 ]] || { echo "usage: $0 draw N UNIT..." >&2; exit 2; }; shift; draw "$@" ;;
+  run) run ;;
+  *) echo "usage: $0 draw N UNIT... | run" >&2; exit 2 ;;
+esac
