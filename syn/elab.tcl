@@ -34,8 +34,11 @@ foreach {match value target} [regexp -all -inline {connect \\A ([^\n]*)\n\s*conn
   }
 }
 if {[llength $undriven] > 0} {
-  puts "elab: undriven variables: [join $undriven {, }]"
-  error "found [llength $undriven] undriven variables"
+  set handle [open $outdir/undriven.txt w]
+  puts $handle [join $undriven "\n"]
+  close $handle
+  puts "elab: undriven variables, first 20: [join [lrange $undriven 0 19] {, }]"
+  error "found [llength $undriven] undriven variables, listed in $outdir/undriven.txt"
 }
 
 # Reject loops, conflicting drivers and undriven nets
