@@ -340,7 +340,7 @@ package ol_pkg;
     logic          valid;
     redirect_src_t src;
     ftq_id_t       id;
-    parcel_t       cut;
+    blk_len_t      cut;
     logic          whole;
     pc_t           next;
     logic          next_from_ras;
