@@ -1,0 +1,58 @@
+/* Test program image */
+
+OUTPUT_ARCH(riscv)
+ENTRY(_start)
+
+PHDRS
+{
+  text PT_LOAD;
+  data PT_LOAD;
+}
+
+SECTIONS
+{
+  . = 0x10000;
+
+  .text : {
+    KEEP(*(.text.start))
+    *(.text .text.*)
+  } :text
+
+  .rodata : {
+    *(.rodata .rodata.*)
+    *(.srodata .srodata.*)
+  } :text
+
+  /* Start the data segment on a fresh page so that its file offset matches its address. */
+  . = ALIGN(0x1000);
+
+  .data : {
+    *(.data .data.*)
+  } :data
+
+  .sdata : {
+    __global_pointer$ = . + 0x800;
+    *(.sdata .sdata.*)
+  } :data
+
+  .bss (NOLOAD) : {
+    __bss_start = .;
+    *(.sbss .sbss.*)
+    *(.bss .bss.*)
+    *(COMMON)
+    . = ALIGN(16);
+    __bss_end = .;
+  } :data
+
+  .stack (NOLOAD) : {
+    . = ALIGN(16);
+    . += 0x10000;
+    __stack_top = .;
+  } :data
+
+  /DISCARD/ : {
+    *(.comment)
+    *(.note .note.*)
+    *(.eh_frame .eh_frame_hdr)
+  }
+}

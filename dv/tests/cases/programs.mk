@@ -1,0 +1,53 @@
+# Test programs and their committed paths
+
+PROG_DIR ?= dv/tests/cases
+PROG_BUILD ?= build/sw
+PROG_PREFIX ?= riscv64-unknown-elf-
+PROG_QEMU ?= qemu-riscv64
+PROG_CHECK ?= scripts/check_trace.py
+PROGRAMS ?= interp tree sort fir hash loops recurse straddle callret dense shortloop straight fencei ecall
+
+PROG_CFLAGS := -march=rv64gc -mabi=lp64d -O2 -static -nostdlib -nostartfiles -ffreestanding \
+  -fno-tree-loop-distribute-patterns -Wall -Wextra -Werror -T $(PROG_DIR)/link.ld
+PROG_COMMON := $(PROG_DIR)/link.ld $(PROG_DIR)/start.S $(PROG_DIR)/prog.h $(PROG_DIR)/programs.mk
+PROG_SHORT := $(addsuffix _short,$(PROGRAMS))
+PROG_OUTPUTS = $(foreach name,$(1),$(addprefix $(PROG_BUILD)/$(name),.elf .bin .base .trace))
+
+.PHONY: programs programs-short
+.SECONDARY: $(call PROG_OUTPUTS,$(PROGRAMS) $(PROG_SHORT))
+programs: $(call PROG_OUTPUTS,$(PROGRAMS) $(PROG_SHORT))
+programs-short: $(call PROG_OUTPUTS,$(PROG_SHORT))
+
+$(PROG_BUILD):
+	mkdir -p $@
+
+# Compile each program twice, the short variant with SHORT defined
+define PROG_RULES
+$(PROG_BUILD)/$(1).elf: $(firstword $(wildcard $(PROG_DIR)/$(1).c $(PROG_DIR)/$(1).S)) $(PROG_COMMON) | $(PROG_BUILD)
+	$(PROG_PREFIX)gcc $(PROG_CFLAGS) -o $$@ $(PROG_DIR)/start.S $$<
+$(PROG_BUILD)/$(1)_short.elf: $(firstword $(wildcard $(PROG_DIR)/$(1).c $(PROG_DIR)/$(1).S)) $(PROG_COMMON) | $(PROG_BUILD)
+	$(PROG_PREFIX)gcc $(PROG_CFLAGS) -DSHORT -o $$@ $(PROG_DIR)/start.S $$<
+endef
+$(foreach name,$(PROGRAMS),$(eval $(call PROG_RULES,$(name))))
+
+# Dump every loadable section as one image from its lowest address
+$(PROG_BUILD)/%.bin: $(PROG_BUILD)/%.elf
+	$(PROG_PREFIX)objcopy -O binary $< $@
+
+# Write the lowest address of a loaded section
+$(PROG_BUILD)/%.base: $(PROG_BUILD)/%.elf
+	$(PROG_PREFIX)objdump -h $< | awk '/^ *[0-9]+ / { address = $$4; next } \
+	  /LOAD/ && /CONTENTS/ && (lowest == "" || address < lowest) { lowest = address } \
+	  END { if (lowest == "") exit 1; sub(/^0+/, "", lowest); print lowest }' > $@
+
+# Record the committed path, one pc per executed instruction, and check it
+$(PROG_BUILD)/%.trace: $(PROG_BUILD)/%.elf $(PROG_BUILD)/%.bin $(PROG_BUILD)/%.base $(PROG_CHECK)
+	@echo "programs: running $* under $(PROG_QEMU)"
+	$(PROG_QEMU) -one-insn-per-tb -d exec,nochain -D $(PROG_BUILD)/$*.log $< || \
+	  { status=$$?; echo "programs: $* failed its own check with exit status $$status" >&2; exit 1; }
+	awk '/^Trace [0-9]+: / { split($$0, field, /[[\/]/); pc = field[3]; sub(/^0+/, "", pc); print pc; next } \
+	  { print "unparsed log line: " $$0 > "/dev/stderr"; bad = 1 } END { exit bad }' \
+	  $(PROG_BUILD)/$*.log > $@.tmp
+	python3 $(PROG_CHECK) $(PROG_PREFIX)objdump $< $@.tmp $(PROG_BUILD)/$*.bin $(PROG_BUILD)/$*.base
+	rm -f $(PROG_BUILD)/$*.log
+	mv $@.tmp $@
