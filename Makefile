@@ -35,6 +35,8 @@ verilate = mkdir -p $(1) && $(VERILATOR) $(VERILATOR_SIM_FLAGS) --Mdir $(1) --to
 #   	$(call verilate,$(BUILD_DIR)/unit/ftq,tb_ftq,--binary -f $(FILELIST) dv/unit/ftq/tb_ftq.sv)
 #   	$(BUILD_DIR)/unit/ftq/Vtb_ftq $(SIM_RUN_FLAGS)
 TEST_TARGETS :=
+PROG_BUILD := $(BUILD_DIR)/sw
+include dv/tests/cases/programs.mk
 -include $(sort $(wildcard dv/unit/*/unit.mk)) $(wildcard dv/tb/top.mk)
 
 .PHONY: help lint elab test mutants clean
