@@ -9,11 +9,11 @@ module ol_pred
     input logic rst_ni,
 
     // Controls
-    input ol_enable_t enable_i,
-    input logic       hold_i,
-    input pc_t        reset_pc_i,
-    input ctx_id_t    ctx_i,
-    output logic      idle_o,
+    input  ol_enable_t enable_i,
+    input  logic       hold_i,
+    input  pc_t        reset_pc_i,
+    input  ctx_id_t    ctx_i,
+    output logic       idle_o,
 
     // Flush broadcast and override requests
     input  ol_flush_t flush_i,
@@ -22,19 +22,19 @@ module ol_pred
     output ol_flush_t ovr_s4_o,
 
     // Micro-BTB
-    output logic        ubtb_lookup_valid_o,
-    output pc_t         ubtb_lookup_pc_o,
-    input  logic        ubtb_lookup_hit_i,
-    input  ubtb_idx_t   ubtb_lookup_idx_i,
-    input  ubtb_entry_t ubtb_lookup_entry_i,
-    output logic        ubtb_s3_valid_o,
-    output pc_t         ubtb_s3_pc_o,
-    output ctx_id_t     ubtb_s3_ctx_o,
-    output logic        ubtb_s3_btb_hit_o,
-    output btb_set_t    ubtb_s3_set_o,
-    output btb_way_t    ubtb_s3_way_o,
-    output blk_desc_t   ubtb_s3_desc_o,
-    output logic [1:0]  ubtb_s3_dir_o,
+    output logic              ubtb_lookup_valid_o,
+    output pc_t               ubtb_lookup_pc_o,
+    input  logic              ubtb_lookup_hit_i,
+    input  ubtb_idx_t         ubtb_lookup_idx_i,
+    input  ubtb_entry_t       ubtb_lookup_entry_i,
+    output logic              ubtb_s3_valid_o,
+    output pc_t               ubtb_s3_pc_o,
+    output ctx_id_t           ubtb_s3_ctx_o,
+    output logic              ubtb_s3_btb_hit_o,
+    output btb_set_t          ubtb_s3_set_o,
+    output btb_way_t          ubtb_s3_way_o,
+    output blk_desc_t         ubtb_s3_desc_o,
+    output logic        [1:0] ubtb_s3_dir_o,
 
     // BTB
     output logic        btb_rd_valid_o,
@@ -57,14 +57,14 @@ module ol_pred
     output pc_t      ras_s3_push_o,
 
     // History
-    input  ol_ckpt_t   hist_cur_i,
-    output logic       hist_push_valid_o,
-    output ftq_id_t    hist_push_id_o,
-    output logic [1:0] hist_push_cnt_o,
-    output logic [1:0] hist_push_bits_o,
-    output logic       hist_path_push_o,
-    output logic [1:0] hist_path_bits_o,
-    output ol_ckpt_t   hist_stage_ckpt_o,
+    input  ol_ckpt_t       hist_cur_i,
+    output logic           hist_push_valid_o,
+    output ftq_id_t        hist_push_id_o,
+    output logic     [1:0] hist_push_cnt_o,
+    output logic     [1:0] hist_push_bits_o,
+    output logic           hist_path_push_o,
+    output logic     [1:0] hist_path_bits_o,
+    output ol_ckpt_t       hist_stage_ckpt_o,
 
     // FTQ
     input  logic     ftq_alloc_ready_i,
@@ -80,15 +80,479 @@ module ol_pred
     output ol_meta_t ftq_final_meta_o,
 
     // Trace
-    output logic       trace_s1_valid_o,
-    output ftq_id_t    trace_s1_id_o,
-    output pc_t        trace_s1_pc_o,
-    output logic       trace_s1_ubtb_hit_o,
-    output pc_t        trace_s1_next_o,
-    output logic [1:0] trace_s1_hist_cnt_o,
-    output logic [1:0] trace_s1_hist_bits_o,
-    output ras_ptr_t   trace_final_ras_ptr_o,
-    output pc_t        trace_final_ras_top_o
+    output logic           trace_s1_valid_o,
+    output ftq_id_t        trace_s1_id_o,
+    output pc_t            trace_s1_pc_o,
+    output logic           trace_s1_ubtb_hit_o,
+    output pc_t            trace_s1_next_o,
+    output logic     [1:0] trace_s1_hist_cnt_o,
+    output logic     [1:0] trace_s1_hist_bits_o,
+    output ras_ptr_t       trace_final_ras_ptr_o,
+    output pc_t            trace_final_ras_top_o
 );
+
+  // Sequential block for a lookup miss
+  localparam blk_len_t FullLen = blk_len_t'(Cfg.block_parcels);
+  localparam blk_desc_t MissDesc = '{len: FullLen, slot: '0};
+
+  // Fields of the S1 prediction that S3 compares against
+  typedef struct packed {
+    pc_t        next;
+    logic [1:0] hist_cnt;
+    logic [1:0] hist_bits;
+    logic       path_push;
+    logic [1:0] path_bits;
+  } s1_outcome_t;
+
+  typedef struct packed {
+    ftq_id_t     id;
+    pc_t         start;
+    ctx_id_t     ctx;
+    s1_outcome_t s1;
+    logic        ubtb_hit;
+    ubtb_idx_t   ubtb_idx;
+    logic        btb_read;
+    logic        dir_read;
+    ol_ckpt_t    ckpt;
+  } s2_stage_t;
+
+  typedef struct packed {
+    ftq_id_t     id;
+    pc_t         start;
+    ctx_id_t     ctx;
+    s1_outcome_t s1;
+    logic        ubtb_hit;
+    ubtb_idx_t   ubtb_idx;
+    logic        btb_hit;
+    btb_set_t    btb_set;
+    btb_way_t    btb_way;
+    blk_desc_t   desc;
+    logic [1:0]  dir;
+    logic [1:0]  bim_pred;
+    logic [1:0]  bim_hyst;
+    ol_ckpt_t    ckpt;
+  } s3_stage_t;
+
+  typedef struct packed {
+    ftq_id_t  id;
+    ol_pred_t pred;
+    ol_meta_t meta;
+    ol_ckpt_t ckpt;
+    ras_ptr_t ras_ptr;
+    pc_t      ras_top;
+  } s4_stage_t;
+
+  // Flush classes
+  logic flush_front;
+  logic flush_s4;
+  logic flush_s3;
+
+  assign flush_front = flush_i.valid && (flush_i.src == SRC_BACKEND || flush_i.src == SRC_DECODE);
+  assign flush_s4 = flush_i.valid && flush_i.src == SRC_S4;
+  assign flush_s3 = flush_i.valid && flush_i.src == SRC_S3;
+
+  // S1 stage
+
+  logic boot_q;
+  logic restart_wait_q;
+  logic restart_ras_q;
+  pc_t s1_pc_q;
+  logic ubtb_use;
+  logic s1_hit;
+  logic s1_fire;
+  ol_pred_t s1_hit_pred;
+  ol_pred_t s1_miss_pred;
+  ol_pred_t s1_pred;
+
+  assign ubtb_use = enable_i.ubtb && enable_i.btb;
+
+  // Fire condition, kept off the lookup path
+  assign s1_fire = !boot_q && !hold_i && ftq_alloc_ready_i && !flush_i.valid && !restart_wait_q;
+
+  // Predict from the micro-BTB entry or sequentially
+  assign s1_hit = ubtb_use && ubtb_lookup_hit_i;
+  assign s1_hit_pred = predict_block(
+      s1_pc_q,
+      ubtb_lookup_entry_i.desc,
+      {
+        ubtb_lookup_entry_i.ctr[1][1], ubtb_lookup_entry_i.ctr[0][1]
+      },
+      ras_top_i
+  );
+  assign s1_miss_pred = predict_block(s1_pc_q, MissDesc, 2'b00, ras_top_i);
+  assign s1_pred = s1_hit ? s1_hit_pred : s1_miss_pred;
+
+  // Track reset and the restart gap after a back-end or decode flush
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      boot_q         <= 1'b1;
+      restart_wait_q <= 1'b0;
+      restart_ras_q  <= 1'b0;
+    end else begin
+      boot_q         <= 1'b0;
+      restart_wait_q <= flush_front;
+      restart_ras_q  <= flush_front && flush_i.next_from_ras;
+    end
+  end
+
+  // Select the next start
+  // The start register has no reset. It loads reset_pc_i in every cycle of reset and in the first
+  // cycle after it, which keeps a non-constant value off the asynchronous reset.
+  always_ff @(posedge clk_i) begin
+    if (flush_i.valid) begin
+      s1_pc_q <= flush_i.next;
+    end else if (boot_q) begin
+      s1_pc_q <= reset_pc_i;
+    end else if (restart_ras_q) begin
+      s1_pc_q <= ras_restore_pc_i;
+    end else if (s1_fire) begin
+      s1_pc_q <= s1_pred.next;
+    end
+  end
+
+  // Launch lookups and allocate the block
+  assign ubtb_lookup_valid_o = s1_fire && ubtb_use;
+  assign ubtb_lookup_pc_o = s1_pc_q;
+
+  assign btb_rd_valid_o = s1_fire && enable_i.btb;
+  assign btb_rd_pc_o = s1_pc_q;
+  assign btb_rd_ctx_o = ctx_i;
+
+  assign dir_rd_valid_o = s1_fire && enable_i.tage;
+  assign dir_rd_pc_o = s1_pc_q;
+  assign dir_rd_ckpt_o = hist_cur_i;
+
+  assign hist_push_valid_o = s1_fire;
+  assign hist_push_id_o = ftq_alloc_id_i;
+  assign hist_push_cnt_o = s1_pred.hist_cnt;
+  assign hist_push_bits_o = s1_pred.hist_bits;
+  assign hist_path_push_o = s1_pred.path_push;
+  assign hist_path_bits_o = s1_pred.path_bits;
+
+  assign ftq_alloc_valid_o = s1_fire;
+  assign ftq_alloc_pred_o = s1_pred;
+
+  assign trace_s1_valid_o = s1_fire;
+  assign trace_s1_id_o = ftq_alloc_id_i;
+  assign trace_s1_pc_o = s1_pc_q;
+  assign trace_s1_ubtb_hit_o = s1_hit;
+  assign trace_s1_next_o = s1_pred.next;
+  assign trace_s1_hist_cnt_o = s1_pred.hist_cnt;
+  assign trace_s1_hist_bits_o = s1_pred.hist_bits;
+
+  // S2 stage
+
+  logic s2_valid_q;
+  s2_stage_t s2_q;
+  s2_stage_t s2_d;
+
+  // Capture the block at S1
+  always_comb begin
+    s2_d.id           = ftq_alloc_id_i;
+    s2_d.start        = s1_pc_q;
+    s2_d.ctx          = ctx_i;
+    s2_d.s1.next      = s1_pred.next;
+    s2_d.s1.hist_cnt  = s1_pred.hist_cnt;
+    s2_d.s1.hist_bits = s1_pred.hist_bits;
+    s2_d.s1.path_push = s1_pred.path_push;
+    s2_d.s1.path_bits = s1_pred.path_bits;
+    s2_d.ubtb_hit     = s1_hit;
+    s2_d.ubtb_idx     = ubtb_lookup_idx_i;
+    s2_d.btb_read     = enable_i.btb;
+    s2_d.dir_read     = enable_i.tage;
+    s2_d.ckpt         = hist_cur_i;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s1_fire) begin
+      s2_q <= s2_d;
+    end
+  end
+
+  // S3 stage
+
+  logic s3_valid_q;
+  logic s3_alive;
+  logic s3_differs;
+  logic [1:0] s2_cond;
+  s3_stage_t s3_q;
+  s3_stage_t s3_d;
+  ol_pred_t s3_pred;
+
+  // Register the array results at the end of S2
+  always_comb begin
+    s3_d.id       = s2_q.id;
+    s3_d.start    = s2_q.start;
+    s3_d.ctx      = s2_q.ctx;
+    s3_d.s1       = s2_q.s1;
+    s3_d.ubtb_hit = s2_q.ubtb_hit;
+    s3_d.ubtb_idx = s2_q.ubtb_idx;
+    s3_d.btb_hit  = s2_q.btb_read && btb_rsp_i.hit;
+    s3_d.btb_set  = btb_rsp_i.set;
+    s3_d.btb_way  = btb_rsp_i.way;
+    s3_d.desc     = s3_d.btb_hit ? btb_rsp_i.desc : MissDesc;
+    for (int s = 0; s < 2; s++) begin
+      s2_cond[s] = s3_d.desc.slot[s].valid && s3_d.desc.slot[s].kind == BR_COND;
+    end
+    s3_d.dir      = s2_q.dir_read ? dir_rsp_i.dir & s2_cond : 2'b00;
+    s3_d.bim_pred = s2_q.dir_read ? dir_rsp_i.bim_pred : 2'b00;
+    s3_d.bim_hyst = s2_q.dir_read ? dir_rsp_i.bim_hyst : 2'b00;
+    s3_d.ckpt     = s2_q.ckpt;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s2_valid_q) begin
+      s3_q <= s3_d;
+    end
+  end
+
+  // Form the main prediction
+  assign s3_pred = predict_block(s3_q.start, s3_q.desc, s3_q.dir, ras_top_i);
+
+  // Compare with S1
+  assign s3_differs = s3_pred.next != s3_q.s1.next ||
+                      s3_pred.hist_cnt != s3_q.s1.hist_cnt ||
+                      s3_pred.hist_bits != s3_q.s1.hist_bits ||
+                      s3_pred.path_push != s3_q.s1.path_push ||
+                      s3_pred.path_bits != s3_q.s1.path_bits;
+
+  // Request the override
+  // It does not look at flush_i, because ol_ftq builds flush_i from it in the same cycle. The
+  // block itself stays (whole clear) and the flush carries its S3 return-stack operation.
+  always_comb begin
+    ovr_s3_o               = '0;
+    ovr_s3_o.valid         = s3_valid_q && s3_differs;
+    ovr_s3_o.src           = SRC_S3;
+    ovr_s3_o.id            = s3_q.id;
+    ovr_s3_o.cut           = s3_pred.len;
+    ovr_s3_o.whole         = 1'b0;
+    ovr_s3_o.next          = s3_pred.next;
+    ovr_s3_o.next_from_ras = 1'b0;
+    ovr_s3_o.hist_cnt      = s3_pred.hist_cnt;
+    ovr_s3_o.hist_bits     = s3_pred.hist_bits;
+    ovr_s3_o.path_push     = s3_pred.path_push;
+    ovr_s3_o.path_bits     = s3_pred.path_bits;
+    ovr_s3_o.ras_op        = s3_pred.ras_op;
+    ovr_s3_o.ras_push      = s3_pred.ras_push;
+    ovr_s3_o.fencei        = 1'b0;
+  end
+
+  // Block survives unless an older source flushes this cycle
+  assign s3_alive = s3_valid_q && !flush_front && !flush_s4;
+
+  // Apply the return-stack operation
+  assign ras_s3_valid_o = s3_alive && s3_pred.ras_op != RAS_NONE;
+  assign ras_s3_id_o = s3_q.id;
+  assign ras_s3_op_o = s3_pred.ras_op;
+  assign ras_s3_push_o = s3_pred.ras_push;
+
+  // Fill or invalidate the micro-BTB
+  assign ubtb_s3_valid_o = s3_alive && ubtb_use;
+  assign ubtb_s3_pc_o = s3_q.start;
+  assign ubtb_s3_ctx_o = s3_q.ctx;
+  assign ubtb_s3_btb_hit_o = s3_q.btb_hit;
+  assign ubtb_s3_set_o = s3_q.btb_set;
+  assign ubtb_s3_way_o = s3_q.btb_way;
+  assign ubtb_s3_desc_o = s3_q.desc;
+  assign ubtb_s3_dir_o = s3_q.dir;
+
+  // Write the FTQ entry
+  assign ftq_s3_valid_o = s3_alive;
+  assign ftq_s3_id_o = s3_q.id;
+  assign ftq_s3_pred_o = s3_pred;
+
+  // S4 stage
+
+  logic s4_valid_q;
+  logic s4_alive;
+  s4_stage_t s4_q;
+  s4_stage_t s4_d;
+
+  // Carry the S3 result
+  always_comb begin
+    s4_d.id            = s3_q.id;
+    s4_d.pred          = s3_pred;
+    s4_d.meta.ubtb_hit = s3_q.ubtb_hit;
+    s4_d.meta.ubtb_idx = s3_q.ubtb_idx;
+    s4_d.meta.btb_hit  = s3_q.btb_hit;
+    s4_d.meta.btb_way  = s3_q.btb_way;
+    s4_d.meta.bim_pred = s3_q.bim_pred;
+    s4_d.meta.bim_hyst = s3_q.bim_hyst;
+    s4_d.ckpt          = s3_q.ckpt;
+    s4_d.ras_ptr       = ras_top_ptr_i;
+    s4_d.ras_top       = ras_top_i;
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s3_alive) begin
+      s4_q <= s4_d;
+    end
+  end
+
+  // No S4 predictor in this build
+  // The stage keeps its checkpoint and prediction so that a later S4 override has what it needs.
+  assign ovr_s4_o = '0;
+
+  assign s4_alive = s4_valid_q && !flush_front;
+
+  // Write the final prediction
+  assign ftq_final_valid_o = s4_alive;
+  assign ftq_final_id_o = s4_q.id;
+  assign ftq_final_pred_o = s4_q.pred;
+  assign ftq_final_meta_o = s4_q.meta;
+
+  assign trace_final_ras_ptr_o = s4_q.ras_ptr;
+  assign trace_final_ras_top_o = s4_q.ras_top;
+
+  // Restore history from the overriding stage
+  assign hist_stage_ckpt_o = flush_i.src == SRC_S4 ? s4_q.ckpt : s3_q.ckpt;
+
+  // Stage valid bits
+
+  // Advance S2 to S4, dropping blocks that a flush removes
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s2_valid_q <= 1'b0;
+      s3_valid_q <= 1'b0;
+      s4_valid_q <= 1'b0;
+    end else begin
+      s2_valid_q <= s1_fire;
+      s3_valid_q <= s2_valid_q && !flush_i.valid;
+      s4_valid_q <= s3_alive;
+    end
+  end
+
+  assign idle_o = !s2_valid_q && !s3_valid_q && !s4_valid_q;
+
+  // Unused fields
+  // The micro-BTB key and origin, and the history bits of a flush, are consumed by other units.
+  logic unused;
+  assign unused = ^{
+      ubtb_lookup_entry_i.start,
+      ubtb_lookup_entry_i.ctx,
+      ubtb_lookup_entry_i.set,
+      ubtb_lookup_entry_i.way,
+      ubtb_lookup_entry_i.ctr[1][0],
+      ubtb_lookup_entry_i.ctr[0][0],
+      flush_i.id,
+      flush_i.cut,
+      flush_i.whole,
+      flush_i.hist_cnt,
+      flush_i.hist_bits,
+      flush_i.path_push,
+      flush_i.path_bits,
+      flush_i.ras_op,
+      flush_i.ras_push,
+      flush_i.fencei,
+      flush_s3,
+      enable_i.sc,
+      enable_i.loop,
+      enable_i.ittage,
+      enable_i.ras,
+      enable_i.lpbuf,
+      enable_i.filter,
+      enable_i.waypred
+  };
+
+  // Assertions
+
+`ifndef SYNTHESIS
+  logic youngest_valid;
+  ftq_id_t youngest_id;
+
+  // Find the youngest block in S2 to S4
+  always_comb begin
+    youngest_valid = 1'b1;
+    youngest_id    = s4_q.id;
+    if (s2_valid_q) begin
+      youngest_id = s2_q.id;
+    end else if (s3_valid_q) begin
+      youngest_id = s3_q.id;
+    end else if (!s4_valid_q) begin
+      youngest_valid = 1'b0;
+    end
+  end
+
+  // S1 allocation
+  AllocNeedsFreeEntry_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ftq_alloc_valid_o |-> ftq_alloc_ready_i);
+
+  AllocNotHeldOrFlushed_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ftq_alloc_valid_o |-> !hold_i && !flush_i.valid);
+
+  AllocAfterFrontFlush_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) flush_front |=> !ftq_alloc_valid_o);
+
+  AllocInOrder_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ftq_alloc_valid_o && youngest_valid |-> ftq_alloc_id_i == youngest_id + ftq_id_t'(1));
+
+  // Stage order
+  StageOrderS2S3_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s2_valid_q && s3_valid_q |-> s2_q.id == s3_q.id + ftq_id_t'(1));
+
+  StageOrderS3S4_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s3_valid_q && s4_valid_q |-> s3_q.id == s4_q.id + ftq_id_t'(1));
+
+  StageOrderS2S4_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s2_valid_q && !s3_valid_q && s4_valid_q |-> s2_q.id == s4_q.id + ftq_id_t'(1));
+
+  // Stage valid bits after each flush class
+  FrontFlushEmpties_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      flush_front |=> !s2_valid_q && !s3_valid_q && !s4_valid_q);
+
+  S4FlushKeepsS4_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      flush_s4 |=> !s2_valid_q && !s3_valid_q && !s4_valid_q);
+
+  S3FlushKeepsS3_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      flush_s3 |=> !s2_valid_q && !s3_valid_q && s4_valid_q);
+
+  // Overrides name a live block and match the flush taken
+  OverrideS3Live_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ovr_s3_o.valid |-> s3_valid_q);
+
+  OverrideS4Never_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !ovr_s4_o.valid);
+
+  FlushS3IsOwn_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      flush_s3 |-> ovr_s3_o.valid && flush_i.id == s3_q.id);
+
+  FlushS4IsOwn_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      flush_s4 |-> ovr_s4_o.valid && flush_i.id == s4_q.id);
+
+  FlushRasOnlyFront_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      flush_i.valid && flush_i.next_from_ras |-> flush_front);
+
+  // Control outputs known
+  ControlKnown_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+      {
+        ftq_alloc_valid_o,
+        ftq_s3_valid_o,
+        ftq_final_valid_o,
+        ovr_s3_o.valid,
+        ras_s3_valid_o,
+        ubtb_s3_valid_o,
+        btb_rd_valid_o,
+        dir_rd_valid_o,
+        idle_o
+      }
+  ));
+
+  AllocPredKnown_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ftq_alloc_valid_o |-> !$isunknown(
+      {s1_pc_q, s1_pred}
+  ));
+`endif
 
 endmodule
