@@ -186,6 +186,12 @@ instruction's parcels:
 * The next block starts at the redirect target. For a decode redirect of an unpredicted return,
   the target is the value the return pops.
 
+A back-end redirect with ``cut_before`` at offset 0 leaves nothing of X, so it removes X as well.
+Its flush has ``whole`` set, the tail returns to X's ID, X never retires, and the history and
+return stack are restored to the state before X with nothing pushed. Every other flush has
+``whole`` clear and keeps X with length ``cut``. An S3 or S4 override keeps its block with its new
+prediction and carries that prediction's history bits and return-stack operation.
+
 A redirect accepted in cycle r is broadcast in cycle r, the checkpoint is read in cycle r and
 loaded with X's new bits at the end of cycle r + 1, the return stack is restored by the end of
 cycle r + 1, and S1 fires for the target in cycle r + 2.
