@@ -12,20 +12,265 @@ module ol_hist
     input logic clear_i,
 
     // Current state
-    output ol_ckpt_t                 cur_o,
-    output logic [GhistUsedBits-1:0] ghist_o,
+    output ol_ckpt_t                     cur_o,
+    output logic     [GhistUsedBits-1:0] ghist_o,
 
     // S1 push and checkpoint write
-    input logic       push_valid_i,
-    input ftq_id_t    push_id_i,
-    input logic [1:0] push_cnt_i,
-    input logic [1:0] push_bits_i,
-    input logic       path_push_i,
-    input logic [1:0] path_bits_i,
+    input logic          push_valid_i,
+    // The wrap bit only matters to the FTQ
+    /* verilator lint_off UNUSEDSIGNAL */
+    input ftq_id_t       push_id_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic    [1:0] push_cnt_i,
+    input logic    [1:0] push_bits_i,
+    input logic          path_push_i,
+    input logic    [1:0] path_bits_i,
 
     // Restore from a stage copy or from the checkpoint array
+    // Only the history fields of a flush are used here
+    /* verilator lint_off UNUSEDSIGNAL */
     input ol_flush_t flush_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input ol_ckpt_t  stage_ckpt_i
 );
+
+  localparam int unsigned RingBits = Cfg.ghist_ring_bits;
+  localparam int unsigned CkptEntries = Cfg.ftq_entries;
+  localparam int unsigned CkptBits = $bits(ol_ckpt_t);
+  localparam int unsigned FoldMax = TageTagMax;
+  localparam int unsigned PushMax = 2;
+
+  typedef logic [FoldMax-1:0] fold_t;
+  typedef logic [$clog2(FoldMax)-1:0] fold_bit_t;
+  typedef fold_bit_t fold_pos_t[TageTables];
+  typedef fold_bit_t itt_pos_t[IttageTables];
+
+  // Fold bit that takes the leaving history bit, for each table
+  function automatic fold_pos_t tage_out_pos(int unsigned delta);
+    fold_pos_t pos;
+    for (int t = 0; t < TageTables; t++) begin
+      pos[t] = fold_bit_t'(TageHistLen[t] % (delta == 0 ? TageIdxBits : TageTagBits[t] + 1 - delta));
+    end
+    return pos;
+  endfunction
+
+  function automatic itt_pos_t itt_out_pos(int unsigned width);
+    itt_pos_t pos;
+    for (int t = 0; t < IttageTables; t++) begin
+      pos[t] = fold_bit_t'(IttageHistLen[t] % width);
+    end
+    return pos;
+  endfunction
+
+  localparam fold_pos_t TageIdxOut = tage_out_pos(0);
+  localparam fold_pos_t TageTagAOut = tage_out_pos(1);
+  localparam fold_pos_t TageTagBOut = tage_out_pos(2);
+  localparam itt_pos_t IttIdxOut = itt_out_pos(IttageIdxBits);
+  localparam itt_pos_t IttTagOut = itt_out_pos(IttageTagBits);
+
+  // Bits pushed in one cycle
+  typedef struct packed {
+    logic [1:0] cnt;
+    logic [1:0] bits;
+    logic       path_push;
+    logic [1:0] path_bits;
+  } push_t;
+
+  // Shift one bit into a fold of the given width, and take out the bit that leaves the window
+  function automatic fold_t fold_push(fold_t fold, int unsigned width, fold_bit_t out_pos,
+                                      logic in_bit, logic out_bit);
+    fold_t shifted;
+    shifted = '0;
+    for (int unsigned j = 0; j < FoldMax; j++) begin
+      if (j < width) begin
+        shifted[j] = (j == 0) ? fold[width-1] : fold[j-1];
+      end
+    end
+    shifted[0] = shifted[0] ^ in_bit;
+    shifted[out_pos] = shifted[out_pos] ^ out_bit;
+    return shifted;
+  endfunction
+
+  // State
+  logic [RingBits-1:0] ring_q;
+  ol_ckpt_t cur_q;
+  logic [CkptEntries-1:0] stale_q;
+  logic restore_q;
+  logic restore_stale_q;
+  push_t restore_push_q;
+  ol_ckpt_t ckpt_rdata;
+
+  // Flush decode
+  logic flush_stage;
+  logic flush_array;
+  logic push_fire;
+  push_t flush_push;
+
+  assign flush_stage = flush_i.valid && (flush_i.src == SRC_S3 || flush_i.src == SRC_S4);
+  assign flush_array = flush_i.valid && (flush_i.src == SRC_BACKEND || flush_i.src == SRC_DECODE);
+  assign push_fire = push_valid_i && !flush_i.valid && !restore_q && !clear_i;
+  assign flush_push = '{
+          cnt: flush_i.hist_cnt,
+          bits: flush_i.hist_bits,
+          path_push: flush_i.path_push,
+          path_bits: flush_i.path_bits
+      };
+
+  // Select the state to push onto
+  ol_ckpt_t base;
+  push_t push;
+
+  always_comb begin
+    base = cur_q;
+    push = '{cnt: push_cnt_i, bits: push_bits_i, path_push: path_push_i, path_bits: path_bits_i};
+    if (flush_stage) begin
+      base = stage_ckpt_i;
+      push = flush_push;
+    end else if (restore_q) begin
+      base = restore_stale_q ? '0 : ckpt_rdata;
+      push = restore_push_q;
+    end else if (!push_fire) begin
+      push = '0;
+    end
+  end
+
+  // Read the bits that leave each window
+  logic [PushMax-1:0][  TageTables-1:0] tage_out;
+  logic [PushMax-1:0][IttageTables-1:0] itt_out;
+
+  always_comb begin
+    for (int p = 0; p < PushMax; p++) begin
+      for (int t = 0; t < TageTables; t++) begin
+        tage_out[p][t] = ring_q[base.head-ghist_ptr_t'(TageHistLen[t])+ghist_ptr_t'(p)];
+      end
+      for (int t = 0; t < IttageTables; t++) begin
+        itt_out[p][t] = ring_q[base.head-ghist_ptr_t'(IttageHistLen[t])+ghist_ptr_t'(p)];
+      end
+    end
+  end
+
+  // Push up to two bits, oldest first
+  ol_ckpt_t next;
+  logic [RingBits-1:0] ring_next;
+
+  always_comb begin
+    next = base;
+    ring_next = ring_q;
+    for (int p = 0; p < PushMax; p++) begin
+      if (push.cnt > 2'(p)) begin
+        ring_next[next.head] = push.bits[p];
+        for (int t = 0; t < TageTables; t++) begin
+          next.tage_idx[t] = TageIdxBits'(fold_push(fold_t'(next.tage_idx[t]), TageIdxBits,
+                                                    TageIdxOut[t], push.bits[p], tage_out[p][t]));
+          next.tage_tag_a[t] = fold_push(next.tage_tag_a[t], TageTagBits[t], TageTagAOut[t],
+                                         push.bits[p], tage_out[p][t]);
+          next.tage_tag_b[t] = (TageTagMax - 1)'(fold_push(
+            fold_t'(next.tage_tag_b[t]),
+            TageTagBits[t] - 1,
+            TageTagBOut[t],
+            push.bits[p],
+            tage_out[p][t]
+          ));
+        end
+        for (int t = 0; t < IttageTables; t++) begin
+          next.itt_idx[t] = IttageIdxBits'(fold_push(fold_t'(next.itt_idx[t]), IttageIdxBits,
+                                                     IttIdxOut[t], push.bits[p], itt_out[p][t]));
+          next.itt_tag[t] = IttageTagBits'(fold_push(fold_t'(next.itt_tag[t]), IttageTagBits,
+                                                     IttTagOut[t], push.bits[p], itt_out[p][t]));
+        end
+        next.head = next.head + ghist_ptr_t'(1);
+      end
+    end
+    if (push.path_push) begin
+      next.path = {base.path[PathBits-3:0], push.path_bits};
+    end
+  end
+
+  // Update ring, head, path and folds
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ring_q <= '0;
+      cur_q  <= '0;
+    end else if (clear_i) begin
+      ring_q <= '0;
+      cur_q  <= '0;
+    end else begin
+      ring_q <= ring_next;
+      cur_q  <= next;
+    end
+  end
+
+  // Track checkpoints written since the last clear
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stale_q <= '1;
+    end else if (clear_i) begin
+      stale_q <= '1;
+    end else if (push_fire) begin
+      stale_q[push_id_i[FtqIdxBits-1:0]] <= 1'b0;
+    end
+  end
+
+  // Load a redirect checkpoint one cycle after its read
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      restore_q       <= 1'b0;
+      restore_stale_q <= 1'b0;
+      restore_push_q  <= '0;
+    end else begin
+      restore_q <= flush_array && !clear_i;
+      if (flush_array) begin
+        restore_stale_q <= stale_q[flush_i.id[FtqIdxBits-1:0]];
+        restore_push_q  <= flush_push;
+      end
+    end
+  end
+
+  // Checkpoint array
+  logic [CkptBits-1:0] ckpt_rdata_raw;
+
+  ol_regfile #(
+      .Depth(CkptEntries),
+      .Width(CkptBits)
+  ) u_ckpt (
+      .clk_i  (clk_i),
+      .we_i   (push_fire),
+      .waddr_i(push_id_i[FtqIdxBits-1:0]),
+      .wdata_i(cur_q),
+      .re_i   (flush_array),
+      .raddr_i(flush_i.id[FtqIdxBits-1:0]),
+      .rdata_o(ckpt_rdata_raw)
+  );
+
+  assign ckpt_rdata = ol_ckpt_t'(ckpt_rdata_raw);
+
+  // Check parameters
+  if (RingBits != GhistRingBits || CkptEntries != FtqEntries) begin : gen_size_check
+    $error("ol_hist needs the package ring and FTQ sizes");
+  end
+
+  // Outputs
+  assign cur_o = cur_q;
+
+  always_comb begin
+    for (int k = 0; k < GhistUsedBits; k++) begin
+      ghist_o[k] = ring_q[cur_q.head-ghist_ptr_t'(k+1)];
+    end
+  end
+
+`ifndef SYNTHESIS
+  // Assertions
+  NoPushInFlush_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) push_valid_i |-> !flush_i.valid);
+  NoPushInRestore_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) push_valid_i |-> !restore_q);
+  PushCount_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) push_valid_i |-> push_cnt_i <= 2'd2);
+  FlushCount_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   flush_i.valid |-> flush_i.hist_cnt <= 2'd2);
+  NoStageFlushInRestore_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) flush_stage |-> !restore_q);
+`endif
 
 endmodule

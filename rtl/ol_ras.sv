@@ -24,12 +24,386 @@ module ol_ras
     input pc_t     s3_push_i,
 
     // Restore
+    // Only the return-stack fields of a flush are used here
+    /* verilator lint_off UNUSEDSIGNAL */
     input  ol_flush_t flush_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     output pc_t       restore_pc_o,
 
     // Commit
     input logic    retire_valid_i,
     input ftq_id_t retire_id_i
 );
+
+  localparam int unsigned Entries = Cfg.ras_entries;
+  localparam int unsigned Records = Cfg.ftq_entries;
+
+  // Stack value with the context that pushed it
+  typedef struct packed {
+    pc_t     value;
+    ctx_id_t ctx;
+  } ras_entry_t;
+
+  // Return-stack record of one block
+  typedef struct packed {
+    logic       valid;
+    logic       wrap;
+    ras_ptr_t   ptr;
+    ras_op_t    op;
+    logic       pushes;
+    ras_ptr_t   pos;
+    ras_entry_t entry;
+  } ras_record_t;
+
+  // Top pointer with the values at the top and the two positions below it
+  typedef struct packed {
+    ras_ptr_t   ptr;
+    ras_entry_t top;
+    ras_entry_t below;
+    ras_entry_t deep;
+  } ras_view_t;
+
+  // Speculative state kept in registers
+  typedef struct packed {
+    ras_ptr_t   ptr;
+    ras_entry_t top;
+    ras_entry_t below;
+  } ras_top_t;
+
+  typedef ras_record_t [Records-1:0] record_array_t;
+  typedef ras_entry_t [Entries-1:0] stack_array_t;
+
+  // Build the record of a block from its pointer before the operation
+  function automatic ras_record_t make_record(logic wrap, ras_ptr_t ptr, ras_op_t op,
+                                              ras_entry_t entry);
+    ras_record_t record;
+    record.valid = 1'b1;
+    record.wrap = wrap;
+    record.ptr = ptr;
+    record.op = op;
+    record.pushes = op == RAS_PUSH || op == RAS_POPPUSH;
+    record.pos = op == RAS_PUSH ? ptr + ras_ptr_t'(1) : ptr;
+    record.entry = entry;
+    return record;
+  endfunction
+
+  // Apply one operation to a view
+  function automatic ras_top_t apply_op(ras_op_t op, ras_entry_t pushed, ras_view_t base);
+    ras_top_t next;
+    next = '{ptr: base.ptr, top: base.top, below: base.below};
+    case (op)
+      RAS_PUSH: begin
+        next.ptr   = base.ptr + ras_ptr_t'(1);
+        next.top   = pushed;
+        next.below = base.top;
+      end
+      RAS_POP: begin
+        next.ptr   = base.ptr - ras_ptr_t'(1);
+        next.top   = base.below;
+        next.below = base.deep;
+      end
+      RAS_POPPUSH: begin
+        next.top = pushed;
+      end
+      default: begin
+      end
+    endcase
+    return next;
+  endfunction
+
+  // Find the value at a position: the youngest record older than the anchor that pushed there,
+  // else the committed value. Records are searched downwards from the anchor, wrapping once.
+  function automatic ras_entry_t lookup(record_array_t records, stack_array_t committed,
+                                        ras_ptr_t pos, ftq_idx_t anchor, logic skip_anchor);
+    logic [Records-1:0] hit;
+    logic [Records-1:0] select;
+    logic [Records-1:0] pick;
+    logic seen;
+    ras_entry_t found;
+    for (int i = 0; i < Records; i++) begin
+      hit[i] = records[i].valid && records[i].pushes && records[i].pos == pos &&
+          !(skip_anchor && ftq_idx_t'(i) == anchor);
+    end
+    for (int i = 0; i < Records; i++) begin
+      select[i] = hit[i] && (ftq_idx_t'(i) < anchor);
+    end
+    if (select == '0) begin
+      select = hit;
+    end
+    seen = 1'b0;
+    for (int i = Records - 1; i >= 0; i--) begin
+      pick[i] = select[i] && !seen;
+      seen = seen || select[i];
+    end
+    found = '0;
+    for (int i = 0; i < Records; i++) begin
+      found = found | (pick[i] ? records[i].entry : '0);
+    end
+    return hit == '0 ? committed[pos] : found;
+  endfunction
+
+  // Read a value as seen from the current context
+  function automatic pc_t visible(ras_entry_t entry, ctx_id_t ctx);
+    return entry.ctx == ctx ? entry.value : '0;
+  endfunction
+
+  // State
+  record_array_t record_q;
+  stack_array_t committed_q;
+  ras_ptr_t top_ptr_q;
+  ras_entry_t top_q;
+  ras_entry_t below_q;
+  ras_view_t prev_q;
+  ftq_idx_t anchor_q;
+  ras_entry_t restore_q;
+
+  // Redirect waiting for its restore in the next cycle
+  logic pend_q;
+  ftq_idx_t pend_idx_q;
+  ras_ptr_t pend_ptr_q;
+  ras_op_t pend_op_q;
+  ras_entry_t pend_entry_q;
+
+  // Retire delayed by a redirect of the same block
+  logic defer_q;
+  ftq_idx_t defer_idx_q;
+
+  // Flush decode
+  logic flush_override;
+  logic flush_redirect;
+  ftq_idx_t flush_idx;
+  ras_op_t flush_op;
+  ras_entry_t flush_entry;
+  ras_record_t flush_record;
+
+  assign flush_override = flush_i.valid && (flush_i.src == SRC_S3 || flush_i.src == SRC_S4);
+  assign flush_redirect = flush_i.valid && (flush_i.src == SRC_BACKEND || flush_i.src == SRC_DECODE);
+  assign flush_idx = flush_i.id[FtqIdxBits-1:0];
+  assign flush_op = enable_i && !flush_i.whole ? flush_i.ras_op : RAS_NONE;
+  assign flush_entry = '{value: flush_i.ras_push, ctx: ctx_i};
+
+  // Search for the value two below the top
+  // A redirect restore borrows this search, because no block is in S3 in that cycle.
+  ras_ptr_t   deep_pos;
+  ftq_idx_t   deep_anchor;
+  ras_entry_t deep_entry;
+
+  assign deep_pos = (pend_q ? pend_ptr_q : top_ptr_q) - ras_ptr_t'(2);
+  assign deep_anchor = pend_q ? pend_idx_q : anchor_q;
+  assign deep_entry = lookup(record_q, committed_q, deep_pos, deep_anchor, pend_q);
+
+  // Current view
+  ras_view_t cur_view;
+
+  assign cur_view = '{ptr: top_ptr_q, top: top_q, below: below_q, deep: deep_entry};
+
+  // Form the view before a redirected block
+  ras_view_t redirect_view;
+
+  assign redirect_view = '{
+          ptr: pend_ptr_q,
+          top: lookup(record_q, committed_q, pend_ptr_q, pend_idx_q, 1'b1),
+          below: lookup(record_q, committed_q, pend_ptr_q - ras_ptr_t'(1), pend_idx_q, 1'b1),
+          deep: deep_entry
+      };
+
+  // Form the view before an overridden block
+  // The S3 block has not applied its operation yet, and the S4 block applied it last cycle.
+  ras_view_t override_view;
+
+  assign override_view = flush_i.src == SRC_S3 ? cur_view : prev_q;
+
+  // Record rewritten by a flush
+  ras_ptr_t flush_ptr;
+
+  always_comb begin
+    if (!flush_override) begin
+      flush_ptr = record_q[flush_idx].valid ? record_q[flush_idx].ptr : '0;
+    end else begin
+      flush_ptr = override_view.ptr;
+    end
+    flush_record = make_record(flush_i.id[FtqIdxBits], flush_ptr, flush_op, flush_entry);
+    flush_record.valid = !flush_i.whole;
+  end
+
+  // Decide the retire of this cycle
+  logic retire_same;
+  logic retire_fire;
+  ftq_idx_t retire_idx;
+
+  assign retire_same = flush_i.valid && retire_id_i == flush_i.id;
+  assign retire_fire = defer_q || (retire_valid_i && !retire_same);
+  assign retire_idx  = defer_q ? defer_idx_q : retire_id_i[FtqIdxBits-1:0];
+
+  // Find the blocks younger than the flushed block
+  logic [Records-1:0] younger;
+
+  always_comb begin
+    for (int i = 0; i < Records; i++) begin
+      if (ftq_idx_t'(i) > flush_idx) begin
+        younger[i] = record_q[i].wrap == flush_i.id[FtqIdxBits];
+      end else if (ftq_idx_t'(i) < flush_idx) begin
+        younger[i] = record_q[i].wrap != flush_i.id[FtqIdxBits];
+      end else begin
+        younger[i] = 1'b0;
+      end
+    end
+  end
+
+  // Update the records
+  logic s3_fire;
+  ras_op_t s3_op;
+
+  assign s3_fire = s3_valid_i && !flush_i.valid;
+  assign s3_op   = enable_i ? s3_op_i : RAS_NONE;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      record_q <= '0;
+    end else if (clear_i) begin
+      record_q <= '0;
+    end else begin
+      if (retire_fire) begin
+        record_q[retire_idx].valid <= 1'b0;
+      end
+      if (s3_fire) begin
+        record_q[s3_id_i[FtqIdxBits-1:0]] <=
+            make_record(s3_id_i[FtqIdxBits], top_ptr_q, s3_op, '{value: s3_push_i, ctx: ctx_i});
+      end
+      if (flush_i.valid) begin
+        for (int i = 0; i < Records; i++) begin
+          if (younger[i]) begin
+            record_q[i].valid <= 1'b0;
+          end
+        end
+        record_q[flush_idx] <= flush_record;
+      end
+    end
+  end
+
+  // Write committed pushes
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      committed_q <= '0;
+    end else if (clear_i) begin
+      committed_q <= '0;
+    end else if (retire_fire && record_q[retire_idx].valid && record_q[retire_idx].pushes) begin
+      committed_q[record_q[retire_idx].pos] <= record_q[retire_idx].entry;
+    end
+  end
+
+  // Update the speculative top
+  ras_top_t next_view;
+
+  always_comb begin
+    next_view = '{ptr: top_ptr_q, top: top_q, below: below_q};
+    if (flush_override) begin
+      next_view = apply_op(flush_op, flush_entry, override_view);
+    end else if (pend_q) begin
+      next_view = apply_op(pend_op_q, pend_entry_q, redirect_view);
+    end else if (s3_fire) begin
+      next_view = apply_op(s3_op, '{value: s3_push_i, ctx: ctx_i}, cur_view);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      top_ptr_q <= '0;
+      top_q     <= '0;
+      below_q   <= '0;
+      prev_q    <= '0;
+    end else if (clear_i) begin
+      top_ptr_q <= '0;
+      top_q     <= '0;
+      below_q   <= '0;
+      prev_q    <= '0;
+    end else begin
+      top_ptr_q <= next_view.ptr;
+      top_q     <= next_view.top;
+      below_q   <= next_view.below;
+      prev_q    <= cur_view;
+    end
+  end
+
+  // Track the block after the youngest record
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      anchor_q <= '0;
+    end else if (flush_i.valid) begin
+      anchor_q <= flush_i.whole ? flush_idx : flush_idx + ftq_idx_t'(1);
+    end else if (s3_fire) begin
+      anchor_q <= s3_id_i[FtqIdxBits-1:0] + ftq_idx_t'(1);
+    end
+  end
+
+  // Hold a redirect for its restore
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pend_q       <= 1'b0;
+      pend_idx_q   <= '0;
+      pend_ptr_q   <= '0;
+      pend_op_q    <= RAS_NONE;
+      pend_entry_q <= '0;
+    end else begin
+      pend_q <= flush_redirect && !clear_i;
+      if (flush_redirect) begin
+        pend_idx_q   <= flush_idx;
+        pend_ptr_q   <= flush_ptr;
+        pend_op_q    <= flush_op;
+        pend_entry_q <= flush_entry;
+      end
+    end
+  end
+
+  // Keep the value an override pops
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      restore_q <= '0;
+    end else if (flush_override) begin
+      restore_q <= override_view.top;
+    end
+  end
+
+  // Delay a retire that meets a redirect of its own block
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      defer_q     <= 1'b0;
+      defer_idx_q <= '0;
+    end else begin
+      defer_q     <= retire_valid_i && retire_same && !flush_i.whole && !clear_i;
+      defer_idx_q <= retire_id_i[FtqIdxBits-1:0];
+    end
+  end
+
+  // Outputs
+  assign top_o = visible(top_q, ctx_i);
+  assign top_ptr_o = top_ptr_q;
+  assign restore_pc_o = visible(pend_q ? redirect_view.top : restore_q, ctx_i);
+
+  // Check parameters
+  if (Entries != RasEntries || Records != FtqEntries) begin : gen_size_check
+    $error("ol_ras needs the package stack and FTQ sizes");
+  end
+
+`ifndef SYNTHESIS
+  // Assertions
+  NoS3InRestore_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s3_valid_i |-> !pend_q);
+  NoOverrideInRestore_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) flush_override |-> !pend_q);
+  NoRetireWhileDeferred_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) defer_q |-> !retire_valid_i);
+  RetireMatchesRecord_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   retire_valid_i && record_q[retire_id_i[FtqIdxBits-1:0]].valid
+                   |-> record_q[retire_id_i[FtqIdxBits-1:0]].wrap == retire_id_i[FtqIdxBits]);
+  S4RecordMatches_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   flush_override && flush_i.src == SRC_S4 && record_q[flush_idx].valid
+                   |-> record_q[flush_idx].ptr == prev_q.ptr);
+  S3NotRecorded_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   s3_fire |-> !record_q[s3_id_i[FtqIdxBits-1:0]].valid);
+`endif
 
 endmodule
