@@ -37,12 +37,431 @@ module ol_btb
     output btb_way_t ubtb_inval_way_o,
 
     // Trace and counted events
-    output logic       wr_valid_o,
-    output btb_set_t   wr_set_o,
-    output btb_way_t   wr_way_o,
-    output btb_entry_t wr_entry_o,
-    output logic [3:0] read_count_o,
-    output logic       write_o
+    output logic             wr_valid_o,
+    output btb_set_t         wr_set_o,
+    output btb_way_t         wr_way_o,
+    output btb_entry_t       wr_entry_o,
+    output logic       [3:0] read_count_o,
+    output logic             write_o
 );
+
+  localparam int unsigned Sets = Cfg.btb_sets;
+  localparam int unsigned Ways = Cfg.btb_ways;
+  localparam int unsigned Rows = Cfg.sram_rows;
+  localparam int unsigned Regions = Cfg.region_entries;
+  localparam int unsigned Halves = Sets / Rows;
+  localparam int unsigned WayBits = $clog2(Ways);
+  localparam int unsigned TreeBits = Ways - 1;
+  localparam int unsigned EntryBits = $bits(btb_entry_t);
+  localparam int unsigned ReadCountBits = 4;
+
+  typedef logic [TreeBits-1:0] tree_t;
+  typedef logic [$clog2(TreeBits)-1:0] node_t;
+  typedef logic [Ways-1:0] way_mask_t;
+
+  // Check the build
+  if (Sets != BtbSets || Ways != BtbWays || Rows != SramRows || Halves != 2 ||
+      Regions != RegionEntries) begin : gen_size_check
+    $error("ol_btb is built for two halves of SramRows sets and the package sizes");
+  end
+
+  // Point every node on the path of a way away from it
+  function automatic tree_t tree_touch(tree_t tree, btb_way_t way);
+    node_t node;
+    for (int level = 0; level < WayBits; level++) begin
+      node = node_t'((1 << level) - 1 + (32'(way) >> (WayBits - level)));
+      tree[node] = !way[WayBits-1-level];
+    end
+    return tree;
+  endfunction
+
+  // Follow the tree to the victim
+  function automatic btb_way_t tree_victim(tree_t tree);
+    btb_way_t way;
+    node_t node;
+    way = '0;
+    for (int level = 0; level < WayBits; level++) begin
+      node = node_t'((1 << level) - 1 + (32'(way) >> (WayBits - level)));
+      way[WayBits-1-level] = tree[node];
+    end
+    return way;
+  endfunction
+
+  // Expand a slot target, dropping far slots of another context
+  function automatic slot_info_t slot_expand(btb_slot_t slot, ctx_id_t ctx, upper_t near_upper,
+                                             region_entry_t [Regions-1:0] regions);
+    slot_info_t info;
+    region_entry_t region;
+    region = regions[slot.region];
+    info.valid  = slot.valid && (!slot.far_target || region.ctx == ctx);
+    info.pos    = slot.pos;
+    info.kind   = slot.kind;
+    info.rvc    = slot.rvc;
+    info.target = {slot.far_target ? region.upper : near_upper, slot.offset};
+    return info;
+  endfunction
+
+  // Keep slot 1 valid only behind a valid slot 0
+  function automatic blk_desc_t desc_pack(blk_len_t len, slot_info_t [1:0] slot);
+    blk_desc_t desc;
+    desc.len  = len;
+    desc.slot = '0;
+    if (slot[0].valid) begin
+      desc.slot[0] = slot[0];
+      if (slot[1].valid) begin
+        desc.slot[1] = slot[1];
+      end
+    end else if (slot[1].valid) begin
+      desc.slot[0] = slot[1];
+    end
+    return desc;
+  endfunction
+
+  // Flop state
+  logic [Sets-1:0][Ways-1:0] valid_q;
+  logic [Sets-1:0][Ways-1:0] valid_d;
+  logic [Sets-1:0][TreeBits-1:0] plru_q;
+  logic [Sets-1:0][TreeBits-1:0] plru_d;
+  region_entry_t [Regions-1:0] region_q;
+  region_idx_t region_ptr_q;
+
+  // S2 stage
+  logic s2_valid_q;
+  btb_tag_t s2_tag_q;
+  upper_t s2_upper_q;
+  ctx_id_t s2_ctx_q;
+  btb_set_t s2_set_q;
+
+  // Training read in flight
+  logic train_read_q;
+  btb_set_t train_set_q;
+
+  // Macro ports
+  logic [Halves-1:0][Ways-1:0] sram_req;
+  logic [Halves-1:0][Ways-1:0] sram_we;
+  sram_row_t [Halves-1:0] sram_addr;
+  btb_entry_t sram_wdata;
+  btb_entry_t [Halves-1:0][Ways-1:0] sram_rdata;
+
+  logic sweep_active;
+  btb_set_t rd_set;
+  logic rd_fire;
+  logic upd_half;
+  logic train_read;
+  logic train_write;
+  logic [Halves-1:0] pred_half_en;
+  logic [Halves-1:0] train_half_en;
+
+  btb_entry_t [Ways-1:0] s2_entry;
+  slot_info_t [Ways-1:0][1:0] s2_slot;
+  way_mask_t s2_valid_ways;
+  way_mask_t s2_way_hit;
+  way_mask_t s2_way_sel;
+  btb_way_t s2_hit_way;
+  logic s2_hit;
+  blk_desc_t [Ways-1:0] s2_way_desc;
+  blk_desc_t s2_desc;
+  logic pred_touch;
+  tree_t pred_tree;
+
+  way_mask_t upd_valid_ways;
+  tree_t upd_tree;
+  logic free_found;
+  btb_way_t free_way;
+  btb_way_t write_way;
+
+  logic [Regions-1:0] region_match;
+
+  // Hold prediction and training during a sweep
+  assign sweep_active = sweep_i.valid && sweep_i.mask.btb;
+
+  // Launch the S1 read
+  assign rd_set = btb_set_of(rd_pc_i);
+  assign rd_fire = rd_valid_i && enable_i && !sweep_active;
+
+  // Grant training outside the half read by prediction
+  assign upd_half = upd_req_i.set[BtbSetBits-1];
+  assign upd_rsp_o.gnt = !sweep_active && !(rd_fire && upd_half == rd_set[BtbSetBits-1]);
+  assign train_read = upd_req_i.valid && !upd_req_i.write && upd_rsp_o.gnt;
+  assign train_write = upd_req_i.valid && upd_req_i.write && upd_rsp_o.gnt;
+
+  // Drive the macro ports
+  always_comb begin
+    for (int h = 0; h < Halves; h++) begin
+      pred_half_en[h]  = rd_fire && rd_set[BtbSetBits-1] == 1'(h);
+      train_half_en[h] = upd_req_i.valid && upd_rsp_o.gnt && upd_half == 1'(h);
+      if (sweep_active) begin
+        sram_addr[h] = sweep_i.row;
+      end else if (pred_half_en[h]) begin
+        sram_addr[h] = rd_set[SramRowBits-1:0];
+      end else begin
+        sram_addr[h] = upd_req_i.set[SramRowBits-1:0];
+      end
+      for (int w = 0; w < Ways; w++) begin
+        sram_we[h][w] = sweep_active ||
+            (train_half_en[h] && upd_req_i.write && write_way == btb_way_t'(w));
+        sram_req[h][w] = sram_we[h][w] || pred_half_en[h] || (train_half_en[h] && !upd_req_i.write);
+      end
+    end
+  end
+
+  assign sram_wdata = sweep_active ? '0 : upd_req_i.entry;
+
+  // Way macros, one per way and half
+  for (genvar h = 0; h < Halves; h++) begin : gen_half
+    for (genvar w = 0; w < Ways; w++) begin : gen_way
+      ol_sram_sp #(
+          .Depth(Rows),
+          .Width(EntryBits)
+      ) u_sram (
+          .clk_i  (clk_i),
+          .req_i  (sram_req[h][w]),
+          .we_i   (sram_we[h][w]),
+          .addr_i (sram_addr[h]),
+          .wdata_i(sram_wdata),
+          .rdata_o(sram_rdata[h][w])
+      );
+    end
+  end
+
+  // Register the S1 read
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s2_valid_q <= 1'b0;
+      s2_tag_q   <= '0;
+      s2_upper_q <= '0;
+      s2_ctx_q   <= '0;
+      s2_set_q   <= '0;
+    end else begin
+      s2_valid_q <= rd_fire;
+      if (rd_fire) begin
+        s2_tag_q   <= btb_tag_of(rd_pc_i);
+        s2_upper_q <= rd_pc_i[VaddrBits-1:OffsetBits+1];
+        s2_ctx_q   <= rd_ctx_i;
+        s2_set_q   <= rd_set;
+      end
+    end
+  end
+
+  // Compare the ways of the S2 set
+  assign s2_valid_ways = valid_q[s2_set_q];
+
+  always_comb begin
+    for (int w = 0; w < Ways; w++) begin
+      s2_way_hit[w] = s2_valid_q && s2_valid_ways[w] &&
+          s2_entry[w].tag == s2_tag_q && s2_entry[w].ctx == s2_ctx_q;
+    end
+  end
+
+  // Take the lowest hit way
+  always_comb begin
+    s2_way_sel = '0;
+    s2_hit_way = '0;
+    for (int w = Ways - 1; w >= 0; w--) begin
+      if (s2_way_hit[w]) begin
+        s2_way_sel = way_mask_t'(1) << w;
+        s2_hit_way = btb_way_t'(w);
+      end
+    end
+  end
+
+  assign s2_hit   = |s2_way_hit;
+
+  // Expand every way in parallel with the compare
+  assign s2_entry = sram_rdata[s2_set_q[BtbSetBits-1]];
+
+  always_comb begin
+    for (int w = 0; w < Ways; w++) begin
+      for (int s = 0; s < 2; s++) begin
+        s2_slot[w][s] = slot_expand(s2_entry[w].slot[s], s2_entry[w].ctx, s2_upper_q, region_q);
+      end
+      s2_way_desc[w] = desc_pack(s2_entry[w].len, s2_slot[w]);
+    end
+  end
+
+  always_comb begin
+    s2_desc = '0;
+    for (int w = 0; w < Ways; w++) begin
+      s2_desc = s2_desc | ({$bits(blk_desc_t) {s2_way_sel[w]}} & s2_way_desc[w]);
+    end
+    if (!s2_hit) begin
+      s2_desc.len = blk_len_t'(BlockParcels);
+    end
+  end
+
+  assign rsp_o.hit = s2_hit;
+  assign rsp_o.way = s2_hit_way;
+  assign rsp_o.set = s2_set_q;
+  assign rsp_o.desc = s2_desc;
+
+  // Touch the S2 hit way
+  assign pred_touch = s2_hit;
+  assign pred_tree = tree_touch(plru_q[s2_set_q], s2_hit_way);
+
+  // Choose the training write way after the prediction touch
+  assign upd_valid_ways = valid_q[upd_req_i.set];
+  assign upd_tree = (pred_touch && s2_set_q == upd_req_i.set) ? pred_tree : plru_q[upd_req_i.set];
+
+  always_comb begin
+    free_found = 1'b0;
+    free_way   = '0;
+    for (int w = Ways - 1; w >= 0; w--) begin
+      if (!upd_valid_ways[w]) begin
+        free_found = 1'b1;
+        free_way   = btb_way_t'(w);
+      end
+    end
+  end
+
+  always_comb begin
+    if (!upd_req_i.alloc) begin
+      write_way = upd_req_i.way;
+    end else if (free_found) begin
+      write_way = free_way;
+    end else begin
+      write_way = tree_victim(upd_tree);
+    end
+  end
+
+  // Update valid bits and trees
+  always_comb begin
+    valid_d = valid_q;
+    plru_d  = plru_q;
+    if (pred_touch) begin
+      plru_d[s2_set_q] = pred_tree;
+    end
+    if (train_write) begin
+      valid_d[upd_req_i.set][write_way] = 1'b1;
+      plru_d[upd_req_i.set] = tree_touch(upd_tree, write_way);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+      plru_q  <= '0;
+    end else if (clear_i) begin
+      valid_q <= '0;
+      plru_q  <= '0;
+    end else begin
+      valid_q <= valid_d;
+      plru_q  <= plru_d;
+    end
+  end
+
+  // Write the region table
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      region_q     <= '0;
+      region_ptr_q <= '0;
+    end else if (clear_i) begin
+      region_q     <= '0;
+      region_ptr_q <= '0;
+    end else if (train_write && upd_req_i.region_write) begin
+      region_q[upd_req_i.region_idx] <= upd_req_i.region_entry;
+      if (upd_req_i.region_idx == region_ptr_q) begin
+        region_ptr_q <= region_ptr_q + region_idx_t'(1);
+      end
+    end
+  end
+
+  // Look up the region of a training write
+  always_comb begin
+    for (int r = 0; r < Regions; r++) begin
+      region_match[r] = region_q[r].upper == region_upper_i && region_q[r].ctx == region_ctx_i;
+    end
+  end
+
+  always_comb begin
+    region_idx_o = region_ptr_q;
+    for (int r = Regions - 1; r >= 0; r--) begin
+      if (region_match[r]) begin
+        region_idx_o = region_idx_t'(r);
+      end
+    end
+  end
+
+  assign region_hit_o = |region_match;
+
+  // Return training read data
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      train_read_q <= 1'b0;
+      train_set_q  <= '0;
+    end else begin
+      train_read_q <= train_read;
+      if (train_read) begin
+        train_set_q <= upd_req_i.set;
+      end
+    end
+  end
+
+  assign upd_rsp_o.rdata_valid = train_read_q;
+  assign upd_rsp_o.rdata = sram_rdata[train_set_q[BtbSetBits-1]];
+  assign upd_rsp_o.rvalid = valid_q[train_set_q];
+
+  // Report the write
+  assign ubtb_inval_valid_o = train_write;
+  assign ubtb_inval_set_o = upd_req_i.set;
+  assign ubtb_inval_way_o = write_way;
+  assign wr_valid_o = train_write;
+  assign wr_set_o = upd_req_i.set;
+  assign wr_way_o = write_way;
+  assign wr_entry_o = upd_req_i.entry;
+
+  // Count macro reads and entry writes
+  assign read_count_o = (rd_fire ? ReadCountBits'(Ways) : '0) +
+      (train_read ? ReadCountBits'(Ways) : '0);
+  assign write_o = train_write;
+
+`ifndef SYNTHESIS
+  // Assertions
+  NoGrantOnPredHalf_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rd_fire && upd_req_i.valid && upd_rsp_o.gnt |-> upd_half != rd_set[BtbSetBits-1]);
+
+  OneOwnerPerHalf_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (pred_half_en & train_half_en) == '0);
+
+  SweepHolds_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sweep_active |-> !rd_fire && !upd_rsp_o.gnt);
+
+  ReadDataNextCycle_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) train_read |=> upd_rsp_o.rdata_valid);
+
+  ReadDataOnlyAfterRead_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) upd_rsp_o.rdata_valid |-> $past(
+      train_read
+  ));
+
+  OneHitWayUsed_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(s2_way_sel));
+
+  HitWayIsHit_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s2_hit |-> s2_way_hit[s2_hit_way]);
+
+  AllocFreeFirst_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      train_write && upd_req_i.alloc && free_found |-> !upd_valid_ways[write_way]);
+
+  OneWayWritten_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !sweep_active |-> $onehot0(sram_we));
+
+  WriteSetsValid_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) train_write && !clear_i |=> valid_q[$past(
+      upd_req_i.set
+  )][$past(
+      write_way
+  )]);
+
+  SlotOrder_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rsp_o.desc.slot[1].valid |-> rsp_o.desc.slot[0].valid);
+
+  MissIsEmpty_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !rsp_o.hit |-> rsp_o.desc.len == blk_len_t'(BlockParcels) && rsp_o.desc.slot == '0);
+`endif
 
 endmodule

@@ -21,14 +21,14 @@ module ol_ubtb
     output ubtb_entry_t lookup_entry_o,
 
     // S3 fill or invalidate
-    input logic       s3_valid_i,
-    input pc_t        s3_pc_i,
-    input ctx_id_t    s3_ctx_i,
-    input logic       s3_btb_hit_i,
-    input btb_set_t   s3_set_i,
-    input btb_way_t   s3_way_i,
-    input blk_desc_t  s3_desc_i,
-    input logic [1:0] s3_dir_i,
+    input logic            s3_valid_i,
+    input pc_t             s3_pc_i,
+    input ctx_id_t         s3_ctx_i,
+    input logic            s3_btb_hit_i,
+    input btb_set_t        s3_set_i,
+    input btb_way_t        s3_way_i,
+    input blk_desc_t       s3_desc_i,
+    input logic      [1:0] s3_dir_i,
 
     // BTB coherence
     input logic     inval_valid_i,
@@ -39,5 +39,253 @@ module ol_ubtb
     output logic read_o,
     output logic write_o
 );
+
+  localparam int unsigned Entries = Cfg.ubtb_entries;
+  localparam int unsigned IdxBits = $clog2(Entries);
+  localparam int unsigned TreeBits = Entries - 1;
+  localparam int unsigned EntryBits = $bits(ubtb_entry_t);
+
+  typedef logic [TreeBits-1:0] tree_t;
+  typedef logic [$clog2(TreeBits)-1:0] node_t;
+  typedef logic [Entries-1:0] entry_mask_t;
+
+  // Check the build
+  if (Entries != UbtbEntries || (1 << IdxBits) != Entries) begin : gen_size_check
+    $error("ol_ubtb needs a power-of-two entry count equal to UbtbEntries");
+  end
+
+  // Point every node on the path of an entry away from it
+  function automatic tree_t tree_touch(tree_t tree, ubtb_idx_t idx);
+    node_t node;
+    for (int level = 0; level < IdxBits; level++) begin
+      node = node_t'((1 << level) - 1 + (32'(idx) >> (IdxBits - level)));
+      tree[node] = !idx[IdxBits-1-level];
+    end
+    return tree;
+  endfunction
+
+  // Follow the tree to the victim
+  function automatic ubtb_idx_t tree_victim(tree_t tree);
+    ubtb_idx_t idx;
+    node_t node;
+    idx = '0;
+    for (int level = 0; level < IdxBits; level++) begin
+      node = node_t'((1 << level) - 1 + (32'(idx) >> (IdxBits - level)));
+      idx[IdxBits-1-level] = tree[node];
+    end
+    return idx;
+  endfunction
+
+  // Saturating 2-bit counter step
+  function automatic logic [1:0] counter_step(logic [1:0] counter, logic up);
+    if (up) begin
+      return (counter == 2'd3) ? counter : counter + 2'd1;
+    end
+    return (counter == 2'd0) ? counter : counter - 2'd1;
+  endfunction
+
+  entry_mask_t valid_q;
+  entry_mask_t valid_d;
+  ubtb_entry_t [Entries-1:0] entry_q;
+  tree_t plru_q;
+  tree_t plru_d;
+
+  entry_mask_t lookup_match;
+  ubtb_idx_t lookup_idx;
+  ubtb_entry_t lookup_entry;
+  logic lookup_touch;
+  tree_t plru_after_lookup;
+
+  entry_mask_t s3_match;
+  logic s3_present;
+  ubtb_idx_t s3_match_idx;
+  logic [1:0][1:0] s3_old_counter;
+  logic free_found;
+  ubtb_idx_t free_idx;
+  ubtb_idx_t fill_idx;
+  logic s3_write;
+  logic s3_drop;
+  entry_mask_t write_sel;
+  ubtb_entry_t write_entry;
+  logic inval_new_match;
+  entry_mask_t inval_match;
+
+  // Search the lookup key
+  always_comb begin
+    for (int i = 0; i < Entries; i++) begin
+      lookup_match[i] = enable_i && valid_q[i] && entry_q[i].start == lookup_pc_i &&
+          entry_q[i].ctx == ctx_i;
+    end
+  end
+
+  // Select the hit entry, keys are unique so the match is one-hot
+  always_comb begin
+    lookup_idx   = '0;
+    lookup_entry = '0;
+    for (int i = 0; i < Entries; i++) begin
+      lookup_idx   = lookup_idx | ({IdxBits{lookup_match[i]}} & ubtb_idx_t'(i));
+      lookup_entry = lookup_entry | ({EntryBits{lookup_match[i]}} & entry_q[i]);
+    end
+  end
+
+  assign lookup_hit_o = |lookup_match;
+  assign lookup_idx_o = lookup_idx;
+  assign lookup_entry_o = lookup_entry;
+
+  // Touch the S1 hit first
+  assign lookup_touch = lookup_valid_i && lookup_hit_o;
+  assign plru_after_lookup = lookup_touch ? tree_touch(plru_q, lookup_idx) : plru_q;
+
+  // Search the S3 key
+  always_comb begin
+    for (int i = 0; i < Entries; i++) begin
+      s3_match[i] = valid_q[i] && entry_q[i].start == s3_pc_i && entry_q[i].ctx == s3_ctx_i;
+    end
+  end
+
+  always_comb begin
+    s3_match_idx   = '0;
+    s3_old_counter = '0;
+    for (int i = 0; i < Entries; i++) begin
+      s3_match_idx   = s3_match_idx | ({IdxBits{s3_match[i]}} & ubtb_idx_t'(i));
+      s3_old_counter = s3_old_counter | ({4{s3_match[i]}} & entry_q[i].ctr);
+    end
+  end
+
+  assign s3_present = |s3_match;
+
+  // Find the lowest invalid entry
+  always_comb begin
+    free_found = 1'b0;
+    free_idx   = '0;
+    for (int i = Entries - 1; i >= 0; i--) begin
+      if (!valid_q[i]) begin
+        free_found = 1'b1;
+        free_idx   = ubtb_idx_t'(i);
+      end
+    end
+  end
+
+  // Choose the entry to write
+  always_comb begin
+    if (s3_present) begin
+      fill_idx = s3_match_idx;
+    end else if (free_found) begin
+      fill_idx = free_idx;
+    end else begin
+      fill_idx = tree_victim(plru_after_lookup);
+    end
+  end
+
+  assign s3_write = s3_valid_i && s3_btb_hit_i && enable_i && !clear_i;
+  assign s3_drop  = s3_valid_i && !s3_btb_hit_i && s3_present;
+
+  always_comb begin
+    write_sel = '0;
+    write_sel[fill_idx] = s3_write;
+  end
+
+  // Build the written entry
+  always_comb begin
+    write_entry.start = s3_pc_i;
+    write_entry.ctx   = s3_ctx_i;
+    write_entry.set   = s3_set_i;
+    write_entry.way   = s3_way_i;
+    write_entry.desc  = s3_desc_i;
+    for (int s = 0; s < 2; s++) begin
+      write_entry.ctr[s] = s3_present ?
+          counter_step(s3_old_counter[s], s3_dir_i[s]) : (s3_dir_i[s] ? 2'd2 : 2'd1);
+    end
+  end
+
+  // Match the coherence invalidation after the S3 write
+  assign inval_new_match = s3_set_i == inval_set_i && s3_way_i == inval_way_i;
+
+  always_comb begin
+    for (int i = 0; i < Entries; i++) begin
+      if (write_sel[i]) begin
+        inval_match[i] = inval_valid_i && inval_new_match;
+      end else begin
+        inval_match[i] = inval_valid_i && entry_q[i].set == inval_set_i &&
+            entry_q[i].way == inval_way_i;
+      end
+    end
+  end
+
+  // Apply S3 write, S3 drop and invalidation in that order
+  always_comb begin
+    valid_d = valid_q | write_sel;
+    if (s3_drop) begin
+      valid_d = valid_d & ~s3_match;
+    end
+    valid_d = valid_d & ~inval_match;
+    if (clear_i || !enable_i) begin
+      valid_d = '0;
+    end
+  end
+
+  always_comb begin
+    plru_d = plru_after_lookup;
+    if (s3_write) begin
+      plru_d = tree_touch(plru_d, fill_idx);
+    end
+    if (clear_i) begin
+      plru_d = '0;
+    end
+  end
+
+  // Update valid bits and tree
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      valid_q <= '0;
+      plru_q  <= '0;
+    end else begin
+      valid_q <= valid_d;
+      plru_q  <= plru_d;
+    end
+  end
+
+  // Write entry payload, qualified by its valid bit
+  always_ff @(posedge clk_i) begin
+    for (int i = 0; i < Entries; i++) begin
+      if (write_sel[i]) begin
+        entry_q[i] <= write_entry;
+      end
+    end
+  end
+
+  assign read_o  = lookup_valid_i && enable_i;
+  assign write_o = s3_write;
+
+`ifndef SYNTHESIS
+  // Assertions
+  LookupOneHit_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(lookup_match));
+
+  S3KeyOneHit_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(s3_match));
+
+  NoWriteWhenDisabled_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !enable_i |-> !write_o);
+
+  DisabledEmpty_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !enable_i |=> valid_q == '0);
+
+  ClearEmpty_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) clear_i |=> valid_q == '0);
+
+  WriteLands_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s3_write && !(inval_valid_i && inval_new_match) |=> valid_q[$past(
+      fill_idx
+  )]);
+
+  FillFreeFirst_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s3_write && !s3_present && free_found |-> !valid_q[fill_idx]);
+
+  HitIsValid_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lookup_hit_o |-> valid_q[lookup_idx_o]);
+`endif
 
 endmodule
