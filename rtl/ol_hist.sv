@@ -109,10 +109,11 @@ module ol_hist
   assign flush_stage = flush_i.valid && (flush_i.src == SRC_S3 || flush_i.src == SRC_S4);
   assign flush_array = flush_i.valid && (flush_i.src == SRC_BACKEND || flush_i.src == SRC_DECODE);
   assign push_fire = push_valid_i && !flush_i.valid && !restore_q && !clear_i;
+  // Push nothing for a block removed whole
   assign flush_push = '{
-          cnt: flush_i.hist_cnt,
+          cnt: flush_i.whole ? 2'd0 : flush_i.hist_cnt,
           bits: flush_i.hist_bits,
-          path_push: flush_i.path_push,
+          path_push: flush_i.path_push && !flush_i.whole,
           path_bits: flush_i.path_bits
       };
 

@@ -391,9 +391,9 @@ module tb_ras;
         end
         flush.id = target;
         flush.whole = whole;
-        flush.hist_cnt = whole ? 2'd0 : 2'(rand_below(3));
+        flush.hist_cnt = 2'(rand_below(3));
         flush.hist_bits = 2'(rand_below(4));
-        flush.path_push = !whole && chance(50);
+        flush.path_push = chance(50);
         flush.path_bits = 2'(rand_below(4));
         flush.ras_op = random_op(prof);
         flush.ras_push = random_pc();
@@ -488,8 +488,12 @@ module tb_ras;
         block_ras_valid[tidx] = !flush.whole;
 
         hist_base = block_hist_valid[tidx] ? block_hist[tidx] : '0;
-        hist_model = hist_apply(hist_base, flush.hist_cnt, flush.hist_bits, flush.path_push,
-                                flush.path_bits);
+        if (!flush.whole) begin
+          hist_model = hist_apply(hist_base, flush.hist_cnt, flush.hist_bits, flush.path_push,
+                                  flush.path_bits);
+        end else begin
+          hist_model = hist_base;
+        end
 
         // Remove the younger blocks, and the block itself when removed whole
         while (live.size() > 0 && live[live.size()-1] != flush.id) begin
