@@ -1,0 +1,1762 @@
+// Olifants-BPU reference model
+
+#include "ol_model.h"
+
+#include <cstdio>
+#include <sstream>
+
+namespace ol {
+
+namespace {
+
+constexpr uint64_t kOffsetMask = (uint64_t(1) << 20) - 1;
+constexpr int kUbtbPlruBits = kUbtbEntries - 1;
+
+// CTRL bits
+constexpr uint32_t kCtrlUbtb = 1u << 0;
+constexpr uint32_t kCtrlBtb = 1u << 1;
+constexpr uint32_t kCtrlTage = 1u << 2;
+constexpr uint32_t kCtrlSc = 1u << 3;
+constexpr uint32_t kCtrlIttage = 1u << 5;
+constexpr uint32_t kCtrlRas = 1u << 6;
+constexpr uint32_t kCtrlReset = 0x3FF;
+
+// CSR addresses
+constexpr uint16_t kCsrCtrl = 0x000;
+constexpr uint16_t kCsrFlush = 0x008;
+
+// Cycles an expected update may wait for its trace event
+constexpr uint64_t kUpdateWait = 8;
+
+uint64_t pc_add(uint64_t pc, uint64_t parcels) { return (pc + parcels) & kPcMask; }
+
+int insn_parcels(bool rvc) { return rvc ? 1 : 2; }
+
+bool is_call(uint8_t kind) { return kind == kBrCall || kind == kBrIcall || kind == kBrRetcall; }
+
+bool is_ret(uint8_t kind) { return kind == kBrRet || kind == kBrRetcall; }
+
+bool is_indirect(uint8_t kind) { return kind == kBrIjmp || kind == kBrIcall; }
+
+bool is_direct(uint8_t kind) { return kind == kBrCond || kind == kBrJal || kind == kBrCall; }
+
+bool is_link(unsigned reg) { return reg == 1 || reg == 5; }
+
+uint8_t ras_op_of(uint8_t kind) {
+  if (kind == kBrRet) return kRasPop;
+  if (kind == kBrRetcall) return kRasPopPush;
+  if (is_call(kind)) return kRasPush;
+  return kRasNone;
+}
+
+std::string hex(uint64_t value) {
+  char buffer[24];
+  std::snprintf(buffer, sizeof(buffer), "0x%llx", static_cast<unsigned long long>(value));
+  return buffer;
+}
+
+std::string slot_string(const SlotInfo& slot) {
+  if (!slot.valid) return "-";
+  std::ostringstream out;
+  out << "{pos " << int(slot.pos) << " kind " << int(slot.kind) << " rvc " << slot.rvc
+      << " target " << hex(slot.target) << "}";
+  return out.str();
+}
+
+std::string btb_slot_string(const BtbSlot& slot) {
+  if (!slot.valid) return "-";
+  std::ostringstream out;
+  out << "{pos " << int(slot.pos) << " kind " << int(slot.kind) << " rvc " << slot.rvc
+      << " offset " << hex(slot.offset) << " far " << slot.far_target << " region "
+      << int(slot.region) << "}";
+  return out.str();
+}
+
+bool same_slot(const SlotInfo& a, const SlotInfo& b) {
+  if (a.valid != b.valid) return false;
+  if (!a.valid) return true;
+  return a.pos == b.pos && a.kind == b.kind && a.rvc == b.rvc && a.target == b.target;
+}
+
+bool same_btb_slot(const BtbSlot& a, const BtbSlot& b) {
+  if (a.valid != b.valid) return false;
+  if (!a.valid) return true;
+  return a.pos == b.pos && a.kind == b.kind && a.rvc == b.rvc && a.offset == b.offset &&
+         a.far_target == b.far_target && (!a.far_target || a.region == b.region);
+}
+
+// Field-by-field difference, empty when equal. Invalid slots compare only their valid bit, and a
+// direction bit only where its slot is valid.
+std::string pred_diff(const Pred& e, const Pred& s) {
+  std::ostringstream out;
+  if (e.start != s.start) out << " start";
+  if (e.len != s.len) out << " len";
+  for (int i = 0; i < 2; i++) {
+    if (!same_slot(e.slot[i], s.slot[i])) out << " slot" << i;
+    if (e.slot[i].valid && ((e.dir >> i) & 1) != ((s.dir >> i) & 1)) out << " dir" << i;
+  }
+  if (e.taken != s.taken) out << " taken";
+  if (e.tslot != s.tslot) out << " tslot";
+  if (e.next != s.next) out << " next";
+  if (e.hist_cnt != s.hist_cnt) out << " hist_cnt";
+  if (e.hist_bits != s.hist_bits) out << " hist_bits";
+  if (e.path_push != s.path_push) out << " path_push";
+  if (e.path_bits != s.path_bits) out << " path_bits";
+  if (e.ras_op != s.ras_op) out << " ras_op";
+  if (e.ras_push != s.ras_push) out << " ras_push";
+  return out.str();
+}
+
+std::string entry_diff(const BtbEntry& e, const BtbEntry& s) {
+  std::ostringstream out;
+  if (e.tag != s.tag) out << " tag";
+  if (e.ctx != s.ctx) out << " ctx";
+  if (e.len != s.len) out << " len";
+  for (int i = 0; i < 2; i++) {
+    if (!same_btb_slot(e.slot[i], s.slot[i])) out << " slot" << i;
+  }
+  return out.str();
+}
+
+// The update's slots are those of the block's final prediction
+std::string update_diff(const Update& e, const Update& s) {
+  std::ostringstream out;
+  if (e.src != s.src) out << " src";
+  if (e.start != s.start) out << " start";
+  if (e.ctx != s.ctx) out << " ctx";
+  for (int i = 0; i < 2; i++) {
+    if (!same_slot(e.slot[i], s.slot[i])) out << " slot" << i;
+  }
+  if (e.cond_valid != s.cond_valid) out << " cond_valid";
+  if ((e.cond_taken & e.cond_valid) != (s.cond_taken & e.cond_valid)) out << " cond_taken";
+  if (e.new_valid != s.new_valid) out << " new_valid";
+  if (e.new_valid) {
+    if (e.new_pos != s.new_pos) out << " new_pos";
+    if (e.new_kind != s.new_kind) out << " new_kind";
+    if (e.new_rvc != s.new_rvc) out << " new_rvc";
+    if (e.new_target != s.new_target) out << " new_target";
+    if (e.new_taken != s.new_taken) out << " new_taken";
+  }
+  if (e.meta.ubtb_hit != s.meta.ubtb_hit) out << " meta.ubtb_hit";
+  if (e.meta.ubtb_hit && e.meta.ubtb_idx != s.meta.ubtb_idx) out << " meta.ubtb_idx";
+  if (e.meta.btb_hit != s.meta.btb_hit) out << " meta.btb_hit";
+  if (e.meta.btb_hit && e.meta.btb_way != s.meta.btb_way) out << " meta.btb_way";
+  if (e.meta.bim_pred != s.meta.bim_pred) out << " meta.bim_pred";
+  if (e.meta.bim_hyst != s.meta.bim_hyst) out << " meta.bim_hyst";
+  return out.str();
+}
+
+// Tree pseudo-LRU in heap order: node n has children 2n+1 and 2n+2, a bit of 0 puts the victim
+// in the lower half and 1 in the upper half
+unsigned plru_victim(uint64_t bits, int levels) {
+  unsigned node = 0;
+  unsigned index = 0;
+  for (int level = 0; level < levels; level++) {
+    unsigned bit = (bits >> node) & 1;
+    index = (index << 1) | bit;
+    node = 2 * node + 1 + bit;
+  }
+  return index;
+}
+
+uint64_t plru_touch(uint64_t bits, int levels, unsigned index) {
+  unsigned node = 0;
+  for (int level = 0; level < levels; level++) {
+    unsigned side = (index >> (levels - 1 - level)) & 1;
+    bits &= ~(uint64_t(1) << node);
+    bits |= uint64_t(side ^ 1) << node;
+    node = 2 * node + 1 + side;
+  }
+  return bits;
+}
+
+int sext(uint32_t value, int bits) {
+  uint32_t sign = uint32_t(1) << (bits - 1);
+  return int((value ^ sign) - sign);
+}
+
+// Instruction as predecode sees it
+struct Decoded {
+  bool rvc = false;
+  uint8_t kind = kBrNone;
+  int64_t offset_bytes = 0;
+};
+
+Decoded decode_insn(uint32_t insn) {
+  Decoded d;
+  if ((insn & 3) != 3) {
+    d.rvc = true;
+    uint32_t c = insn & 0xFFFF;
+    unsigned quadrant = c & 3;
+    unsigned funct3 = c >> 13;
+    if (quadrant == 1 && funct3 == 5) {
+      uint32_t imm = (((c >> 12) & 1) << 11) | (((c >> 11) & 1) << 4) | (((c >> 9) & 3) << 8) |
+                     (((c >> 8) & 1) << 10) | (((c >> 7) & 1) << 6) | (((c >> 6) & 1) << 7) |
+                     (((c >> 3) & 7) << 1) | (((c >> 2) & 1) << 5);
+      d.kind = kBrJal;
+      d.offset_bytes = sext(imm, 12);
+    } else if (quadrant == 1 && (funct3 == 6 || funct3 == 7)) {
+      uint32_t imm = (((c >> 12) & 1) << 8) | (((c >> 10) & 3) << 3) | (((c >> 5) & 3) << 6) |
+                     (((c >> 3) & 3) << 1) | (((c >> 2) & 1) << 5);
+      d.kind = kBrCond;
+      d.offset_bytes = sext(imm, 9);
+    } else if (quadrant == 2 && funct3 == 4) {
+      unsigned bit12 = (c >> 12) & 1;
+      unsigned rs1 = (c >> 7) & 31;
+      unsigned rs2 = (c >> 2) & 31;
+      if (rs2 == 0 && rs1 != 0) {
+        if (bit12 == 0) {
+          d.kind = is_link(rs1) ? kBrRet : kBrIjmp;
+        } else if (is_link(rs1) && rs1 != 1) {
+          d.kind = kBrRetcall;
+        } else {
+          d.kind = kBrIcall;
+        }
+      }
+    }
+    return d;
+  }
+  unsigned opcode = insn & 0x7F;
+  unsigned rd = (insn >> 7) & 31;
+  unsigned rs1 = (insn >> 15) & 31;
+  unsigned funct3 = (insn >> 12) & 7;
+  if (opcode == 0x6F) {
+    uint32_t imm = (((insn >> 31) & 1) << 20) | (((insn >> 21) & 0x3FF) << 1) |
+                   (((insn >> 20) & 1) << 11) | (((insn >> 12) & 0xFF) << 12);
+    d.kind = is_link(rd) ? kBrCall : kBrJal;
+    d.offset_bytes = sext(imm, 21);
+  } else if (opcode == 0x67 && funct3 == 0) {
+    if (is_link(rd) && is_link(rs1) && rs1 != rd) {
+      d.kind = kBrRetcall;
+    } else if (is_link(rd)) {
+      d.kind = kBrIcall;
+    } else if (is_link(rs1)) {
+      d.kind = kBrRet;
+    } else {
+      d.kind = kBrIjmp;
+    }
+  } else if (opcode == 0x63) {
+    uint32_t imm = (((insn >> 31) & 1) << 12) | (((insn >> 25) & 0x3F) << 5) |
+                   (((insn >> 8) & 0xF) << 1) | (((insn >> 7) & 1) << 11);
+    d.kind = kBrCond;
+    d.offset_bytes = sext(imm, 13);
+  }
+  return d;
+}
+
+}  // namespace
+
+// Shared helpers
+
+uint16_t btb_set_of(uint64_t pc) { return uint16_t((pc & 0x1FF) ^ ((pc >> 9) & 0x1FF)); }
+
+uint16_t btb_tag_of(uint64_t pc) { return uint16_t(((pc >> 18) & 0xFFF) ^ ((pc >> 30) & 0xFF)); }
+
+uint16_t bim_block_of(uint64_t pc) { return uint16_t((pc & 0xFFF) ^ ((pc >> 12) & 0xFFF)); }
+
+Pred predict_block(uint64_t start, const BlkDesc& desc, uint8_t dir, uint64_t ras_top) {
+  Pred pred;
+  pred.start = start;
+  pred.slot[0] = desc.slot[0];
+  pred.slot[1] = desc.slot[1];
+  pred.dir = dir & 3;
+  bool stop = false;
+  for (int s = 0; s < 2; s++) {
+    const SlotInfo& slot = desc.slot[s];
+    bool slot_taken = slot.valid && (slot.kind != kBrCond || ((dir >> s) & 1));
+    if (slot.valid && !stop) {
+      if (slot.kind == kBrCond) {
+        pred.hist_bits |= uint8_t(((dir >> s) & 1) << (pred.hist_cnt & 1));
+        pred.hist_cnt = (pred.hist_cnt + 1) & 3;
+      }
+      if (slot_taken) {
+        stop = true;
+        pred.taken = true;
+        pred.tslot = uint8_t(s);
+      }
+    }
+  }
+  if (pred.taken) {
+    const SlotInfo& slot = desc.slot[pred.tslot];
+    pred.len = uint8_t((slot.pos + insn_parcels(slot.rvc)) & 31);
+    pred.next = is_ret(slot.kind) ? ras_top : slot.target;
+    pred.path_push = true;
+    pred.path_bits = uint8_t((start + slot.pos) & 3);
+    pred.ras_op = ras_op_of(slot.kind);
+    if (is_call(slot.kind)) pred.ras_push = pc_add(start, pred.len);
+  } else {
+    pred.len = desc.len;
+    pred.next = pc_add(start, desc.len);
+  }
+  return pred;
+}
+
+std::string to_string(const Pred& pred) {
+  std::ostringstream out;
+  out << "{start " << hex(pred.start) << " len " << int(pred.len) << " slot0 "
+      << slot_string(pred.slot[0]) << " slot1 " << slot_string(pred.slot[1]) << " dir "
+      << int(pred.dir) << " taken " << pred.taken << " tslot " << int(pred.tslot) << " next "
+      << hex(pred.next) << " hist " << int(pred.hist_cnt) << "/" << int(pred.hist_bits)
+      << " path " << pred.path_push << "/" << int(pred.path_bits) << " ras "
+      << int(pred.ras_op) << "/" << hex(pred.ras_push) << "}";
+  return out.str();
+}
+
+std::string to_string(const Flush& flush) {
+  if (!flush.valid) return "{none}";
+  std::ostringstream out;
+  out << "{src " << int(flush.src) << " id " << int(flush.id) << " cut " << int(flush.cut)
+      << " whole " << flush.whole << " next " << hex(flush.next) << " next_from_ras "
+      << flush.next_from_ras << " hist " << int(flush.hist_cnt) << "/" << int(flush.hist_bits)
+      << " path " << flush.path_push << "/" << int(flush.path_bits) << " ras "
+      << int(flush.ras_op) << "/" << hex(flush.ras_push) << " fencei " << flush.fencei << "}";
+  return out.str();
+}
+
+std::string to_string(const Update& update) {
+  std::ostringstream out;
+  out << "{src " << int(update.src) << " start " << hex(update.start) << " ctx "
+      << int(update.ctx) << " slot0 " << slot_string(update.slot[0]) << " slot1 "
+      << slot_string(update.slot[1]) << " cond " << int(update.cond_valid) << "/"
+      << int(update.cond_taken) << " new ";
+  if (update.new_valid) {
+    out << "{pos " << int(update.new_pos) << " kind " << int(update.new_kind) << " rvc "
+        << update.new_rvc << " target " << hex(update.new_target) << " taken "
+        << update.new_taken << "}";
+  } else {
+    out << "-";
+  }
+  out << " meta {ubtb " << update.meta.ubtb_hit << "/" << int(update.meta.ubtb_idx) << " btb "
+      << update.meta.btb_hit << "/" << int(update.meta.btb_way) << " bim "
+      << int(update.meta.bim_pred) << "/" << int(update.meta.bim_hyst) << "}}";
+  return out.str();
+}
+
+std::string to_string(const BtbEntry& entry) {
+  std::ostringstream out;
+  out << "{tag " << hex(entry.tag) << " ctx " << int(entry.ctx) << " len " << int(entry.len)
+      << " slot0 " << btb_slot_string(entry.slot[0]) << " slot1 "
+      << btb_slot_string(entry.slot[1]) << "}";
+  return out.str();
+}
+
+// Model state
+
+struct UbtbEntry {
+  bool valid = false;
+  uint64_t start = 0;
+  uint8_t ctx = 0;
+  uint16_t set = 0;
+  uint8_t way = 0;
+  BlkDesc desc;
+  uint8_t ctr[2] = {0, 0};
+};
+
+struct Outcome {
+  uint8_t kind = kBrNone;
+  bool rvc = false;
+  bool taken = false;
+  uint64_t target = 0;
+};
+
+struct NamedInsn {
+  uint8_t off = 0;
+  bool rvc = false;
+  uint8_t kind = kBrNone;
+  bool taken = false;
+  bool cut_before = false;
+  uint64_t target = 0;
+};
+
+struct Block {
+  uint8_t id = 0;
+  uint64_t start = 0;
+  uint8_t ctx = 0;
+  uint64_t s1_cycle = 0;
+  Pred s1;
+  Meta meta;
+  BlkDesc desc;
+  bool bim_read = false;
+  uint16_t ckpt_head = 0;
+  uint16_t ckpt_path = 0;
+
+  bool s3_done = false;
+  Pred s3;
+  uint8_t s3_ras_ptr = 0;
+  uint64_t s3_ras_top = 0;
+  bool is_final = false;
+
+  // Return-stack record
+  bool ras_rec = false;
+  uint8_t ras_ptr_before = 0;
+  uint8_t ras_op = kRasNone;
+  uint64_t ras_value = 0;
+
+  uint8_t len = 0;
+  std::map<uint8_t, Outcome> outcomes;
+  bool cut_branch = false;
+  Redirect cut_redirect;
+  bool cut_before = false;
+  uint8_t cut_off = 0;
+
+  bool saw_last = false;
+  int committed_end = 0;
+  bool any_commit = false;
+
+  // Predecode view
+  bool walked = false;
+  uint8_t first_off = 0;
+  bool straddle_out = false;
+  bool walk_found = false;
+  NamedInsn walk_named;
+  bool decode_flushed = false;
+  bool complete = false;
+  uint64_t complete_cycle = 0;
+};
+
+struct PendingUpdate {
+  Update update;
+  uint64_t cycle = 0;
+};
+
+class OlModelImpl {
+ public:
+  OlModelImpl() = default;
+  explicit OlModelImpl(uint64_t reset_pc) { reset(reset_pc); }
+
+  void reset(uint64_t reset_pc);
+  bool step(uint64_t cycle, const Inputs& in, const Trace& trace);
+
+  std::string error;
+  Stats stats;
+  bool verbose = false;
+  std::function<bool(uint64_t, uint16_t*)> read_parcel;
+
+ private:
+  // Failure reporting
+  bool fail(const std::string& what, const std::string& expected, const std::string& seen);
+  void note(const std::string& text);
+
+  // Contexts
+  uint8_t context_id(const Context& ctx);
+
+  // Reads
+  int ubtb_lookup(uint64_t start, uint8_t ctx) const;
+  bool btb_lookup(uint64_t start, uint8_t ctx, uint8_t* way, BlkDesc* desc) const;
+  BlkDesc expand(uint64_t start, const BtbEntry& entry, uint8_t ctx) const;
+  uint64_t ras_value_at(uint8_t pos, const Block* below) const;
+  uint64_t ras_top() const { return ras_value_at(ras_ptr_, nullptr); }
+  std::array<uint64_t, 4> ghist() const;
+
+  // Blocks
+  Block* find_block(uint8_t id);
+  int block_index(uint8_t id) const;
+  void remove_younger(int index);
+
+  // Steps
+  bool check_s1(const Trace& trace);
+  Pred s3_predict(const Block& block) const;
+  bool expected_redirect_flush(const Redirect& redirect, Flush* flush, NamedInsn* named);
+  bool expected_decode_flush(const Trace& trace, Flush* flush, NamedInsn* named,
+                             Update* decode_update, bool* checked);
+  bool compare_flush(const Flush& expected, const Flush& seen, unsigned checks);
+  void apply_cut_flush(Block& block, const Flush& flush, const NamedInsn& named,
+                       uint64_t next_start);
+  void do_s3(Block& block);
+  void do_s3_ubtb(const Block& block, uint8_t dir);
+  void walk_block(Block& block);
+  bool form_commit_update(Block& block, Update* update);
+  bool check_retire(const Trace& trace);
+  bool check_updates(const Trace& trace);
+  bool check_btb_write(const Trace& trace);
+  bool check_bim_write(const Trace& trace);
+  void apply_csr(const CsrReq& req);
+  void apply_flush_command();
+
+  // History
+  void push_hist(unsigned bit);
+  void push_path(unsigned bits) { path_ = uint16_t(((path_ << 2) | (bits & 3)) & 0xFFFF); }
+
+  uint64_t cycle_ = 0;
+  uint32_t ctrl_ = kCtrlReset;
+
+  // Contexts
+  bool ctx_valid_[kCtxIds] = {};
+  Context ctx_key_[kCtxIds];
+  uint8_t ctx_cur_ = 0;
+  uint8_t ctx_reclaim_ = 0;
+
+  // Micro-BTB
+  UbtbEntry ubtb_[kUbtbEntries];
+  uint64_t ubtb_plru_ = 0;
+  uint64_t ubtb_plru_start_ = 0;
+
+  // BTB
+  BtbEntry btb_[kBtbSets][kBtbWays];
+  uint8_t btb_valid_[kBtbSets] = {};
+  uint8_t btb_plru_[kBtbSets] = {};
+  RegionEntry region_[kRegionEntries];
+  uint8_t region_rr_ = 0;
+  struct Touch {
+    uint64_t cycle;
+    uint16_t set;
+    uint8_t way;
+  };
+  std::deque<Touch> btb_touches_;
+
+  // Bimodal
+  uint8_t bim_pred_[kSramRows * kBimRowBits] = {};
+  uint8_t bim_hyst_[kSramRows * kBimHystRowBits] = {};
+
+  // Return stack
+  uint64_t ras_value_[kRasEntries] = {};
+  uint8_t ras_ctx_[kRasEntries] = {};
+  uint8_t ras_ptr_ = 0;
+
+  // History
+  uint8_t ring_[kGhistRingBits] = {};
+  uint16_t head_ = 0;
+  uint16_t path_ = 0;
+
+  // FTQ mirror, oldest first
+  std::deque<Block> blocks_;
+  bool have_next_id_ = false;
+  uint8_t next_id_ = 0;
+  uint64_t next_start_ = 0;
+  uint64_t last_s1_cycle_ = 0;
+  bool any_s1_ = false;
+  uint64_t no_s1_cycle_ = ~uint64_t(0);
+  bool prev_straddle_out_ = false;
+  uint64_t prev_end_ = 0;
+
+  // Update path
+  std::deque<PendingUpdate> expect_commit_;
+  std::deque<PendingUpdate> expect_decode_;
+  std::deque<PendingUpdate> btb_queue_;
+  std::deque<PendingUpdate> bim_queue_;
+
+  // Flush command in progress
+  bool flush_cmd_ = false;
+  uint64_t flush_cmd_cycle_ = 0;
+  uint32_t flush_cmd_mask_ = 0;
+};
+
+void OlModelImpl::reset(uint64_t reset_pc) {
+  Stats kept_stats = stats;
+  bool kept_verbose = verbose;
+  std::function<bool(uint64_t, uint16_t*)> kept_reader = read_parcel;
+  *this = OlModelImpl();
+  stats = kept_stats;
+  verbose = kept_verbose;
+  read_parcel = kept_reader;
+  ctx_valid_[0] = true;
+  ctx_key_[0] = Context{3, 0};
+  next_start_ = reset_pc & kPcMask;
+  for (auto& bit : bim_hyst_) bit = 1;
+}
+
+// Failure reporting
+
+bool OlModelImpl::fail(const std::string& what, const std::string& expected,
+                       const std::string& seen) {
+  std::ostringstream out;
+  out << "cycle " << cycle_ << ": " << what << "\n  expected " << expected << "\n  seen     "
+      << seen;
+  error = out.str();
+  return false;
+}
+
+void OlModelImpl::note(const std::string& text) {
+  if (verbose) {
+    std::fprintf(stderr, "model %llu: %s\n", static_cast<unsigned long long>(cycle_),
+                 text.c_str());
+  }
+}
+
+// Contexts
+
+// Reclaim is not specified beyond the invalidation sweep. The model takes the IDs other than the
+// current one in turn and invalidates what they trained.
+uint8_t OlModelImpl::context_id(const Context& ctx) {
+  Context key = ctx;
+  if (key.priv == 3) key.asid = 0;
+  for (int i = 0; i < kCtxIds; i++) {
+    if (ctx_valid_[i] && ctx_key_[i].priv == key.priv && ctx_key_[i].asid == key.asid) {
+      return uint8_t(i);
+    }
+  }
+  for (int i = 0; i < kCtxIds; i++) {
+    if (!ctx_valid_[i]) {
+      ctx_valid_[i] = true;
+      ctx_key_[i] = key;
+      return uint8_t(i);
+    }
+  }
+  do {
+    ctx_reclaim_ = uint8_t((ctx_reclaim_ + 1) % kCtxIds);
+  } while (ctx_reclaim_ == ctx_cur_);
+  uint8_t id = ctx_reclaim_;
+  for (auto& entry : ubtb_) {
+    if (entry.ctx == id) entry.valid = false;
+  }
+  for (int set = 0; set < kBtbSets; set++) {
+    for (int way = 0; way < kBtbWays; way++) {
+      if (btb_[set][way].ctx == id) btb_valid_[set] &= uint8_t(~(1u << way));
+    }
+  }
+  for (int i = 0; i < kRasEntries; i++) {
+    if (ras_ctx_[i] == id) ras_value_[i] = 0;
+  }
+  ctx_key_[id] = key;
+  note("context ID " + std::to_string(id) + " reclaimed");
+  return id;
+}
+
+// Reads
+
+int OlModelImpl::ubtb_lookup(uint64_t start, uint8_t ctx) const {
+  if (!(ctrl_ & kCtrlUbtb) || !(ctrl_ & kCtrlBtb)) return -1;
+  for (int i = 0; i < kUbtbEntries; i++) {
+    if (ubtb_[i].valid && ubtb_[i].start == start && ubtb_[i].ctx == ctx) return i;
+  }
+  return -1;
+}
+
+BlkDesc OlModelImpl::expand(uint64_t start, const BtbEntry& entry, uint8_t ctx) const {
+  BlkDesc desc;
+  desc.len = entry.len;
+  for (int s = 0; s < 2; s++) {
+    const BtbSlot& slot = entry.slot[s];
+    SlotInfo& info = desc.slot[s];
+    info.valid = slot.valid;
+    info.pos = slot.pos;
+    info.kind = slot.kind;
+    info.rvc = slot.rvc;
+    uint64_t upper = slot.far_target ? region_[slot.region].upper : (start >> 20);
+    info.target = ((upper << 20) | (slot.offset & kOffsetMask)) & kPcMask;
+    if (slot.far_target && region_[slot.region].ctx != ctx) info.valid = false;
+  }
+  return desc;
+}
+
+bool OlModelImpl::btb_lookup(uint64_t start, uint8_t ctx, uint8_t* way, BlkDesc* desc) const {
+  uint16_t set = btb_set_of(start);
+  uint16_t tag = btb_tag_of(start);
+  for (int w = 0; w < kBtbWays; w++) {
+    const BtbEntry& entry = btb_[set][w];
+    if (((btb_valid_[set] >> w) & 1) && entry.tag == tag && entry.ctx == ctx) {
+      *way = uint8_t(w);
+      *desc = expand(start, entry, ctx);
+      return true;
+    }
+  }
+  return false;
+}
+
+// Value at a stack position: the youngest surviving block that pushed there, else the committed
+// value. With below set, only blocks older than it count.
+uint64_t OlModelImpl::ras_value_at(uint8_t pos, const Block* below) const {
+  bool skipping = below != nullptr;
+  for (auto it = blocks_.rbegin(); it != blocks_.rend(); ++it) {
+    if (skipping) {
+      if (&*it == below) skipping = false;
+      continue;
+    }
+    if (!it->ras_rec) continue;
+    int push_pos = -1;
+    if (it->ras_op == kRasPush) push_pos = (it->ras_ptr_before + 1) % kRasEntries;
+    if (it->ras_op == kRasPopPush) push_pos = it->ras_ptr_before;
+    if (push_pos == pos) return it->ctx == ctx_cur_ ? it->ras_value : 0;
+  }
+  return ras_ctx_[pos] == ctx_cur_ ? ras_value_[pos] : 0;
+}
+
+std::array<uint64_t, 4> OlModelImpl::ghist() const {
+  std::array<uint64_t, 4> bits{};
+  for (int k = 0; k < kGhistUsedBits; k++) {
+    unsigned index = (head_ + kGhistRingBits - 1 - k) % kGhistRingBits;
+    if (ring_[index]) bits[k / 64] |= uint64_t(1) << (k % 64);
+  }
+  return bits;
+}
+
+void OlModelImpl::push_hist(unsigned bit) {
+  ring_[head_] = uint8_t(bit & 1);
+  head_ = uint16_t((head_ + 1) % kGhistRingBits);
+}
+
+// Blocks
+
+int OlModelImpl::block_index(uint8_t id) const {
+  for (size_t i = 0; i < blocks_.size(); i++) {
+    if (blocks_[i].id == id) return int(i);
+  }
+  return -1;
+}
+
+Block* OlModelImpl::find_block(uint8_t id) {
+  int index = block_index(id);
+  return index < 0 ? nullptr : &blocks_[index];
+}
+
+void OlModelImpl::remove_younger(int index) {
+  blocks_.erase(blocks_.begin() + index + 1, blocks_.end());
+}
+
+// S1
+
+bool OlModelImpl::check_s1(const Trace& trace) {
+  if (!trace.s1_valid) return true;
+  stats.s1_checks++;
+  std::string id_text = "block " + std::to_string(trace.s1_id);
+  if (trace.flush.valid) return fail("S1 fired in a flush cycle", "no S1", id_text);
+  if (cycle_ == no_s1_cycle_) {
+    return fail("S1 fired in the cycle after a redirect", "no S1", id_text);
+  }
+  if (blocks_.size() >= size_t(kFtqEntries)) {
+    return fail("S1 fired with every FTQ entry in use", "no S1", id_text);
+  }
+  if (flush_cmd_ && cycle_ >= flush_cmd_cycle_ + 2) {
+    return fail("S1 fired during a flush command", "no S1", id_text);
+  }
+  if (have_next_id_ && trace.s1_id != next_id_) {
+    return fail("S1 block ID", std::to_string(next_id_), std::to_string(trace.s1_id));
+  }
+  if (trace.s1_pc != next_start_) {
+    return fail("S1 start of " + id_text, hex(next_start_), hex(trace.s1_pc));
+  }
+
+  Block block;
+  block.id = trace.s1_id;
+  block.start = trace.s1_pc;
+  block.ctx = ctx_cur_;
+  block.s1_cycle = cycle_;
+  block.ckpt_head = head_;
+  block.ckpt_path = path_;
+
+  // Compare the history before the block
+  std::array<uint64_t, 4> bits = ghist();
+  for (int word = 0; word < 4; word++) {
+    if (bits[word] != trace.s1_ghist[word]) {
+      std::string expected;
+      std::string seen;
+      for (int w = 3; w >= 0; w--) {
+        expected += hex(bits[w]) + " ";
+        seen += hex(trace.s1_ghist[w]) + " ";
+      }
+      return fail("S1 global history of " + id_text + " (words 3 to 0)", expected, seen);
+    }
+  }
+  if (path_ != trace.s1_path) {
+    return fail("S1 path history of " + id_text, hex(path_), hex(trace.s1_path));
+  }
+
+  // Search the micro-BTB
+  BlkDesc miss;
+  miss.len = kBlockParcels;
+  int hit = ubtb_lookup(block.start, block.ctx);
+  uint8_t dir = 0;
+  if (hit >= 0) {
+    dir = uint8_t((((ubtb_[hit].ctr[1] >> 1) & 1) << 1) | ((ubtb_[hit].ctr[0] >> 1) & 1));
+  }
+  block.s1 = predict_block(block.start, hit >= 0 ? ubtb_[hit].desc : miss, dir, ras_top());
+  block.meta.ubtb_hit = hit >= 0;
+  block.meta.ubtb_idx = hit >= 0 ? uint8_t(hit) : 0;
+  if (trace.s1_ubtb_hit != (hit >= 0)) {
+    return fail("S1 micro-BTB hit of " + id_text + " at " + hex(block.start),
+                std::to_string(hit >= 0), std::to_string(trace.s1_ubtb_hit));
+  }
+  unsigned mask = (1u << block.s1.hist_cnt) - 1;
+  if (trace.s1_next != block.s1.next || trace.s1_hist_cnt != block.s1.hist_cnt ||
+      (trace.s1_hist_bits & mask) != (block.s1.hist_bits & mask)) {
+    std::ostringstream expected;
+    std::ostringstream seen;
+    expected << "next " << hex(block.s1.next) << " hist " << int(block.s1.hist_cnt) << "/"
+             << int(block.s1.hist_bits);
+    seen << "next " << hex(trace.s1_next) << " hist " << int(trace.s1_hist_cnt) << "/"
+         << int(trace.s1_hist_bits);
+    return fail("S1 prediction of " + id_text + " at " + hex(block.start), expected.str(),
+                seen.str());
+  }
+
+  // Launch the BTB and bimodal reads
+  block.desc = miss;
+  if (ctrl_ & kCtrlBtb) {
+    uint8_t way = 0;
+    if (btb_lookup(block.start, block.ctx, &way, &block.desc)) {
+      block.meta.btb_hit = true;
+      block.meta.btb_way = way;
+      btb_touches_.push_back(Touch{cycle_ + 1, btb_set_of(block.start), way});
+    }
+  }
+  if (ctrl_ & kCtrlTage) {
+    block.bim_read = true;
+    for (int s = 0; s < 2; s++) {
+      unsigned index = (unsigned(bim_block_of(block.start)) << 1) | unsigned(s);
+      block.meta.bim_pred |= uint8_t(bim_pred_[index] << s);
+      block.meta.bim_hyst |= uint8_t(bim_hyst_[index >> 2] << s);
+    }
+  }
+
+  // Touch the hit entry and push the S1 bits
+  if (hit >= 0) ubtb_plru_ = plru_touch(ubtb_plru_, 5, unsigned(hit));
+  for (int k = 0; k < block.s1.hist_cnt; k++) push_hist((block.s1.hist_bits >> k) & 1);
+  if (block.s1.path_push) push_path(block.s1.path_bits);
+
+  note("S1 block " + std::to_string(block.id) + " " + to_string(block.s1));
+  next_id_ = uint8_t((block.id + 1) & 63);
+  have_next_id_ = true;
+  next_start_ = block.s1.next;
+  last_s1_cycle_ = cycle_;
+  any_s1_ = true;
+  blocks_.push_back(block);
+  return true;
+}
+
+// S3
+
+Pred OlModelImpl::s3_predict(const Block& block) const {
+  uint8_t dir = 0;
+  if (block.bim_read) {
+    for (int s = 0; s < 2; s++) {
+      const SlotInfo& slot = block.desc.slot[s];
+      if (slot.valid && slot.kind == kBrCond) dir |= uint8_t(block.meta.bim_pred & (1u << s));
+    }
+  }
+  return predict_block(block.start, block.desc, dir, ras_top());
+}
+
+void OlModelImpl::do_s3(Block& block) {
+  Pred pred = s3_predict(block);
+  block.s3 = pred;
+  block.s3_ras_ptr = ras_ptr_;
+  block.s3_ras_top = ras_top();
+  block.s3_done = true;
+  block.len = pred.len;
+
+  // Apply the return-stack operation
+  block.ras_rec = true;
+  block.ras_ptr_before = ras_ptr_;
+  block.ras_op = (ctrl_ & kCtrlRas) ? pred.ras_op : uint8_t(kRasNone);
+  block.ras_value = pred.ras_push;
+  if (block.ras_op == kRasPush) ras_ptr_ = uint8_t((ras_ptr_ + 1) % kRasEntries);
+  if (block.ras_op == kRasPop) ras_ptr_ = uint8_t((ras_ptr_ + kRasEntries - 1) % kRasEntries);
+
+  if ((ctrl_ & kCtrlUbtb) && (ctrl_ & kCtrlBtb)) do_s3_ubtb(block, pred.dir);
+}
+
+// The victim comes from the pseudo-LRU state at the start of the cycle, and the write's touch
+// lands after the S1 touch of the same cycle.
+void OlModelImpl::do_s3_ubtb(const Block& block, uint8_t dir) {
+  int match = -1;
+  for (int i = 0; i < kUbtbEntries; i++) {
+    if (ubtb_[i].valid && ubtb_[i].start == block.start && ubtb_[i].ctx == block.ctx) {
+      match = i;
+      break;
+    }
+  }
+  if (!block.meta.btb_hit) {
+    if (match >= 0) ubtb_[match].valid = false;
+    return;
+  }
+  UbtbEntry entry;
+  int index = match;
+  for (int s = 0; s < 2; s++) {
+    unsigned taken = (dir >> s) & 1;
+    if (match >= 0) {
+      uint8_t ctr = ubtb_[match].ctr[s];
+      entry.ctr[s] = taken ? uint8_t(ctr < 3 ? ctr + 1 : 3) : uint8_t(ctr > 0 ? ctr - 1 : 0);
+    } else {
+      entry.ctr[s] = taken ? 2 : 1;
+    }
+  }
+  if (index < 0) {
+    for (int i = 0; i < kUbtbEntries && index < 0; i++) {
+      if (!ubtb_[i].valid) index = i;
+    }
+    if (index < 0) index = int(plru_victim(ubtb_plru_start_, 5));
+  }
+  entry.valid = true;
+  entry.start = block.start;
+  entry.ctx = block.ctx;
+  entry.set = btb_set_of(block.start);
+  entry.way = block.meta.btb_way;
+  entry.desc = block.desc;
+  ubtb_[index] = entry;
+  ubtb_plru_ = plru_touch(ubtb_plru_, 5, unsigned(index));
+}
+
+// Flushes
+
+// Flush fields of a redirect that names one instruction of its block
+static void cut_fields(const Block& block, const NamedInsn& named, Flush* flush) {
+  int size = insn_parcels(named.rvc);
+  flush->cut = uint8_t(named.cut_before ? named.off : named.off + size);
+  flush->hist_cnt = 0;
+  flush->hist_bits = 0;
+  for (int s = 0; s < 2; s++) {
+    const SlotInfo& slot = block.s3.slot[s];
+    if (slot.valid && slot.kind == kBrCond && slot.pos < named.off && flush->hist_cnt < 2) {
+      flush->hist_cnt++;
+    }
+  }
+  if (named.kind == kBrCond && !named.cut_before && flush->hist_cnt < 2) {
+    flush->hist_bits |= uint8_t(named.taken << flush->hist_cnt);
+    flush->hist_cnt++;
+  }
+  uint64_t pc = pc_add(block.start, named.off);
+  bool taken = named.kind != kBrNone && named.taken && !named.cut_before;
+  flush->path_push = taken;
+  flush->path_bits = taken ? uint8_t(pc & 3) : 0;
+  flush->ras_op = taken ? ras_op_of(named.kind) : uint8_t(kRasNone);
+  flush->ras_push = taken && is_call(named.kind) ? pc_add(pc, size) : 0;
+}
+
+bool OlModelImpl::expected_redirect_flush(const Redirect& redirect, Flush* flush,
+                                          NamedInsn* named) {
+  Block* block = find_block(redirect.id);
+  if (block == nullptr || !block->is_final) {
+    return fail("back-end redirect names a block that is not final and in flight",
+                "a final block", "block " + std::to_string(redirect.id));
+  }
+  named->off = redirect.off;
+  named->rvc = redirect.rvc;
+  named->kind = redirect.kind;
+  named->taken = redirect.taken;
+  named->cut_before = redirect.cut_before;
+  named->target = redirect.target;
+  flush->valid = true;
+  flush->src = kSrcBackend;
+  flush->id = redirect.id;
+  flush->next = redirect.target;
+  flush->next_from_ras = false;
+  flush->fencei = redirect.cause == kCauseFencei;
+  cut_fields(*block, *named, flush);
+  return true;
+}
+
+bool OlModelImpl::expected_decode_flush(const Trace& trace, Flush* flush, NamedInsn* named,
+                                        Update* decode_update, bool* checked) {
+  Block* block = find_block(trace.flush.id);
+  if (block == nullptr || !block->is_final) {
+    return fail("decode redirect names a block that is not final and in flight",
+                "a final block", "block " + std::to_string(trace.flush.id));
+  }
+  *checked = bool(read_parcel);
+  if (!*checked) {
+    *flush = trace.flush;
+    named->off = trace.flush.cut;
+    named->cut_before = false;
+    if (trace.flush.next_from_ras) flush->next = ras_value_at(block->ras_ptr_before, block);
+    return true;
+  }
+  if (!block->walk_found) {
+    return fail("decode redirect of block " + std::to_string(block->id) + " at " +
+                    hex(block->start),
+                "no predecode rule applies", to_string(trace.flush));
+  }
+  *named = block->walk_named;
+  bool from_ras = is_ret(named->kind) && named->taken;
+  if (from_ras) named->target = ras_value_at(block->ras_ptr_before, block);
+  flush->valid = true;
+  flush->src = kSrcDecode;
+  flush->id = block->id;
+  flush->next = named->target;
+  flush->next_from_ras = from_ras;
+  flush->fencei = false;
+  cut_fields(*block, *named, flush);
+  if (named->taken) {
+    decode_update->src = kUpdDecode;
+    decode_update->start = block->start;
+    decode_update->ctx = block->ctx;
+    decode_update->slot[0] = block->s3.slot[0];
+    decode_update->slot[1] = block->s3.slot[1];
+    decode_update->new_valid = true;
+    decode_update->new_pos = named->off;
+    decode_update->new_kind = named->kind;
+    decode_update->new_rvc = named->rvc;
+    decode_update->new_target = named->target;
+    decode_update->new_taken = true;
+    decode_update->meta = block->meta;
+  }
+  return true;
+}
+
+// Check bits of compare_flush
+enum : unsigned { kCheckCut = 1, kCheckNext = 2, kCheckFromRas = 4 };
+
+bool OlModelImpl::compare_flush(const Flush& e, const Flush& s, unsigned checks) {
+  std::ostringstream diff;
+  if (e.src != s.src) diff << " src";
+  if (e.id != s.id) diff << " id";
+  if ((checks & kCheckCut) && e.cut != s.cut) diff << " cut";
+  if ((checks & kCheckNext) && e.next != s.next) diff << " next";
+  if ((checks & kCheckFromRas) && e.next_from_ras != s.next_from_ras) diff << " next_from_ras";
+  unsigned mask = (1u << e.hist_cnt) - 1;
+  if (e.hist_cnt != s.hist_cnt) diff << " hist_cnt";
+  if ((e.hist_bits & mask) != (s.hist_bits & mask)) diff << " hist_bits";
+  if (e.path_push != s.path_push) diff << " path_push";
+  if (e.path_push && e.path_bits != s.path_bits) diff << " path_bits";
+  if (e.ras_op != s.ras_op) diff << " ras_op";
+  if ((e.ras_op == kRasPush || e.ras_op == kRasPopPush) && e.ras_push != s.ras_push) {
+    diff << " ras_push";
+  }
+  if (e.fencei != s.fencei) diff << " fencei";
+  if (diff.str().empty()) return true;
+  return fail("flush fields differ:" + diff.str(), to_string(e), to_string(s));
+}
+
+void OlModelImpl::apply_cut_flush(Block& block, const Flush& flush, const NamedInsn& named,
+                                  uint64_t next_start) {
+  remove_younger(block_index(block.id));
+  block.len = flush.cut;
+  for (auto it = block.outcomes.begin(); it != block.outcomes.end();) {
+    bool removed = it->first > named.off || (it->first == named.off && named.cut_before);
+    it = removed ? block.outcomes.erase(it) : std::next(it);
+  }
+
+  // Restore the history and push the block's new bits
+  head_ = block.ckpt_head;
+  path_ = block.ckpt_path;
+  for (int k = 0; k < flush.hist_cnt; k++) push_hist((flush.hist_bits >> k) & 1);
+  if (flush.path_push) push_path(flush.path_bits);
+
+  // Restore the return stack and apply the rewritten operation
+  ras_ptr_ = block.ras_ptr_before;
+  block.ras_op = (ctrl_ & kCtrlRas) ? flush.ras_op : uint8_t(kRasNone);
+  block.ras_value = flush.ras_push;
+  if (block.ras_op == kRasPush) ras_ptr_ = uint8_t((ras_ptr_ + 1) % kRasEntries);
+  if (block.ras_op == kRasPop) ras_ptr_ = uint8_t((ras_ptr_ + kRasEntries - 1) % kRasEntries);
+
+  block.straddle_out = false;
+  prev_straddle_out_ = false;
+  prev_end_ = pc_add(block.start, block.len);
+  next_start_ = next_start;
+  next_id_ = uint8_t((block.id + 1) & 63);
+  have_next_id_ = true;
+  no_s1_cycle_ = cycle_ + 1;
+}
+
+// Predecode walk of a final block, finding the first instruction that a decode redirect names.
+// A parcel that read_parcel cannot supply ends the walk, as a fetch fault would.
+void OlModelImpl::walk_block(Block& block) {
+  block.walked = true;
+  block.first_off = (prev_straddle_out_ && prev_end_ == block.start) ? 1 : 0;
+  block.straddle_out = false;
+  block.walk_found = false;
+  int length = block.s3.len;
+  const SlotInfo* taken_slot = block.s3.taken ? &block.s3.slot[block.s3.tslot] : nullptr;
+  int off = block.first_off;
+  while (off < length) {
+    uint64_t pc = pc_add(block.start, uint64_t(off));
+    uint16_t low = 0;
+    if (!read_parcel(pc, &low)) break;
+    bool rvc = (low & 3) != 3;
+    int size = insn_parcels(rvc);
+    uint32_t insn = low;
+    bool complete = true;
+    if (!rvc) {
+      uint16_t high = 0;
+      if (read_parcel(pc_add(pc, 1), &high)) {
+        insn |= uint32_t(high) << 16;
+      } else if (off + 1 < length) {
+        break;
+      } else {
+        complete = false;
+      }
+    }
+    Decoded decoded = complete ? decode_insn(insn) : Decoded{false, kBrNone, 0};
+    uint64_t direct_target = (pc + uint64_t(decoded.offset_bytes / 2)) & kPcMask;
+    NamedInsn named;
+    named.off = uint8_t(off);
+    named.rvc = rvc;
+    named.kind = decoded.kind;
+    bool found = false;
+
+    // Rule 1, unpredicted or wrong direct jump
+    if (decoded.kind == kBrJal || decoded.kind == kBrCall) {
+      if (!(taken_slot && taken_slot->pos == off && taken_slot->kind == decoded.kind &&
+            taken_slot->target == direct_target)) {
+        named.taken = true;
+        named.target = direct_target;
+        found = true;
+      }
+    } else if (is_ret(decoded.kind)) {
+      // Rule 2, unpredicted return
+      if (!(taken_slot && taken_slot->pos == off && taken_slot->kind == decoded.kind)) {
+        named.taken = true;
+        found = true;
+      }
+    }
+
+    // Rule 3, the predicted taken slot is not this branch
+    if (!found && taken_slot && taken_slot->pos >= off && taken_slot->pos < off + size) {
+      bool same = taken_slot->pos == off && taken_slot->kind == decoded.kind &&
+                  (!is_direct(decoded.kind) || taken_slot->target == direct_target);
+      if (!same) {
+        named.taken = false;
+        named.target = pc_add(pc, uint64_t(size));
+        found = true;
+      }
+    }
+
+    // Rule 4, incomplete last instruction without its successor
+    if (!found && off + size > length) {
+      if (block.s3.next != pc_add(block.start, uint64_t(length))) {
+        named.taken = false;
+        named.cut_before = true;
+        named.target = pc;
+        found = true;
+      } else {
+        block.straddle_out = true;
+      }
+    }
+
+    if (found) {
+      block.walk_found = true;
+      block.walk_named = named;
+      block.straddle_out = false;
+      return;
+    }
+    off += size;
+  }
+}
+
+// Training
+
+bool OlModelImpl::form_commit_update(Block& block, Update* update) {
+  update->src = kUpdCommit;
+  update->start = block.start;
+  update->ctx = block.ctx;
+  update->slot[0] = block.s3.slot[0];
+  update->slot[1] = block.s3.slot[1];
+  update->meta = block.meta;
+  for (int s = 0; s < 2; s++) {
+    const SlotInfo& slot = block.s3.slot[s];
+    if (!slot.valid || slot.kind != kBrCond || slot.pos >= block.len) continue;
+    auto found = block.outcomes.find(slot.pos);
+    if (found == block.outcomes.end()) continue;
+    update->cond_valid |= uint8_t(1u << s);
+    update->cond_taken |= uint8_t(unsigned(found->second.taken) << s);
+  }
+
+  // New branch from a back-end cut
+  const Redirect& cut = block.cut_redirect;
+  if (block.cut_branch && cut.kind != kBrNone && cut.taken && !cut.cut_before) {
+    bool known = false;
+    for (const SlotInfo& slot : block.s3.slot) {
+      if (slot.valid && slot.pos == cut.off && slot.kind == cut.kind) known = true;
+    }
+    if (!known) {
+      update->new_valid = true;
+      update->new_pos = cut.off;
+      update->new_kind = cut.kind;
+      update->new_rvc = cut.rvc;
+      update->new_target = cut.target;
+      update->new_taken = true;
+    }
+  }
+
+  // New target of an indirect slot
+  for (int s = 0; s < 2 && !update->new_valid; s++) {
+    const SlotInfo& slot = block.s3.slot[s];
+    if (!slot.valid || !is_indirect(slot.kind) || slot.pos >= block.len) continue;
+    auto found = block.outcomes.find(slot.pos);
+    if (found == block.outcomes.end() || found->second.target == slot.target) continue;
+    update->new_valid = true;
+    update->new_pos = slot.pos;
+    update->new_kind = found->second.kind;
+    update->new_rvc = found->second.rvc;
+    update->new_target = found->second.target;
+    update->new_taken = found->second.taken;
+  }
+  return update->new_valid || update->cond_valid != 0;
+}
+
+bool OlModelImpl::check_retire(const Trace& trace) {
+  if (!trace.retire_valid) return true;
+  if (blocks_.empty()) {
+    return fail("retire with no block in flight", "no retire",
+                "block " + std::to_string(trace.retire_id));
+  }
+  Block& block = blocks_.front();
+  if (block.id != trace.retire_id) {
+    return fail("retire order", "block " + std::to_string(block.id),
+                "block " + std::to_string(trace.retire_id));
+  }
+  if (!block.is_final || !block.complete) {
+    return fail("retire of block " + std::to_string(block.id) + " before it is done",
+                "its last instruction committed or cut away", "retire");
+  }
+  if (read_parcel && block.walk_found && !block.decode_flushed) {
+    const NamedInsn& named = block.walk_named;
+    bool cut_earlier = block.cut_redirect.off < named.off ||
+                       (block.cut_redirect.off == named.off && block.cut_before);
+    if (!(block.cut_branch && cut_earlier)) {
+      return fail("block " + std::to_string(block.id) + " at " + hex(block.start) +
+                      " retired without its decode redirect",
+                  "decode redirect at offset " + std::to_string(named.off), "none");
+    }
+  }
+
+  // Write the committed return stack
+  if (block.ras_rec && (block.ras_op == kRasPush || block.ras_op == kRasPopPush)) {
+    unsigned pos = block.ras_op == kRasPush ? (block.ras_ptr_before + 1) % kRasEntries
+                                            : block.ras_ptr_before;
+    ras_value_[pos] = block.ras_value;
+    ras_ctx_[pos] = block.ctx;
+  }
+
+  Update update;
+  if (form_commit_update(block, &update)) expect_commit_.push_back(PendingUpdate{update, cycle_});
+  note("retire block " + std::to_string(block.id));
+  stats.retires++;
+  blocks_.pop_front();
+  return true;
+}
+
+bool OlModelImpl::check_updates(const Trace& trace) {
+  if (trace.upd_commit_valid) {
+    if (expect_commit_.empty()) {
+      return fail("commit update that no retired block needs", "none",
+                  to_string(trace.upd_commit));
+    }
+    Update expected = expect_commit_.front().update;
+    expect_commit_.pop_front();
+    std::string diff = update_diff(expected, trace.upd_commit);
+    if (!diff.empty()) {
+      return fail("commit update fields differ:" + diff, to_string(expected),
+                  to_string(trace.upd_commit));
+    }
+    stats.update_checks++;
+    if (trace.upd_commit_drop) {
+      stats.update_drops++;
+    } else {
+      if (expected.new_valid) btb_queue_.push_back(PendingUpdate{expected, cycle_});
+      if (expected.cond_valid) bim_queue_.push_back(PendingUpdate{expected, cycle_});
+    }
+  }
+  if (trace.upd_decode_valid) {
+    Update expected = trace.upd_decode;
+    if (read_parcel) {
+      if (expect_decode_.empty()) {
+        return fail("decode update without a decode redirect that adds a branch", "none",
+                    to_string(trace.upd_decode));
+      }
+      expected = expect_decode_.front().update;
+      expect_decode_.pop_front();
+      std::string diff = update_diff(expected, trace.upd_decode);
+      if (!diff.empty()) {
+        return fail("decode update fields differ:" + diff, to_string(expected),
+                    to_string(trace.upd_decode));
+      }
+      stats.update_checks++;
+    }
+    if (trace.upd_decode_drop) {
+      stats.update_drops++;
+    } else {
+      btb_queue_.push_back(PendingUpdate{expected, cycle_});
+    }
+  }
+  if (!expect_commit_.empty() && cycle_ > expect_commit_.front().cycle + kUpdateWait) {
+    return fail("commit update missing", to_string(expect_commit_.front().update), "none");
+  }
+  if (!expect_decode_.empty() && cycle_ > expect_decode_.front().cycle + kUpdateWait) {
+    return fail("decode update missing", to_string(expect_decode_.front().update), "none");
+  }
+  return true;
+}
+
+// The write's victim comes from the valid bits and pseudo-LRU state at the start of its cycle.
+bool OlModelImpl::check_btb_write(const Trace& trace) {
+  bool written = false;
+  uint16_t set = 0;
+  uint8_t way = 0;
+  BtbEntry entry;
+  bool region_write = false;
+  uint8_t region_index = 0;
+  RegionEntry region_entry;
+
+  if (trace.btb_wr_valid) {
+    if (!(ctrl_ & kCtrlBtb)) {
+      return fail("BTB write while CTRL.BTB is clear", "no write", to_string(trace.btb_wr_entry));
+    }
+    if (btb_queue_.empty()) {
+      return fail("BTB write with no pending update", "none", to_string(trace.btb_wr_entry));
+    }
+    Update update = btb_queue_.front().update;
+    btb_queue_.pop_front();
+    set = btb_set_of(update.start);
+    uint16_t tag = btb_tag_of(update.start);
+    int match = -1;
+    for (int w = 0; w < kBtbWays && match < 0; w++) {
+      const BtbEntry& old = btb_[set][w];
+      if (((btb_valid_[set] >> w) & 1) && old.tag == tag && old.ctx == update.ctx) match = w;
+    }
+    if (match >= 0) {
+      entry = btb_[set][match];
+    } else {
+      for (int w = 0; w < kBtbWays && match < 0; w++) {
+        if (!((btb_valid_[set] >> w) & 1)) match = w;
+      }
+      if (match < 0) match = int(plru_victim(btb_plru_[set], 2));
+      entry = BtbEntry{};
+      entry.tag = tag;
+      entry.ctx = update.ctx;
+      entry.len = kBlockParcels;
+    }
+    way = uint8_t(match);
+
+    // Merge the new slot
+    std::vector<BtbSlot> slots;
+    for (const BtbSlot& slot : entry.slot) {
+      if (slot.valid) slots.push_back(slot);
+    }
+    if (!update.new_rvc && update.new_pos == kBlockParcels - 1) {
+      entry.len = kBlockParcels - 1;
+      std::vector<BtbSlot> kept;
+      for (const BtbSlot& slot : slots) {
+        if (slot.pos < kBlockParcels - 1) kept.push_back(slot);
+      }
+      slots = kept;
+    } else {
+      BtbSlot added;
+      added.valid = true;
+      added.pos = update.new_pos;
+      added.kind = update.new_kind;
+      added.rvc = update.new_rvc;
+      added.offset = uint32_t(update.new_target & kOffsetMask);
+      uint32_t upper = uint32_t(update.new_target >> 20);
+      added.far_target = upper != uint32_t(update.start >> 20);
+      if (added.far_target) {
+        int found = -1;
+        for (int i = 0; i < kRegionEntries && found < 0; i++) {
+          if (region_[i].upper == upper && region_[i].ctx == update.ctx) found = i;
+        }
+        if (found < 0) {
+          found = region_rr_;
+          region_write = true;
+          region_index = uint8_t(found);
+          region_entry.upper = upper;
+          region_entry.ctx = update.ctx;
+        }
+        added.region = uint8_t(found);
+      }
+      bool replaced = false;
+      for (BtbSlot& slot : slots) {
+        if (slot.pos == added.pos) {
+          slot = added;
+          replaced = true;
+        }
+      }
+      if (!replaced) {
+        size_t at = 0;
+        while (at < slots.size() && slots[at].pos < added.pos) at++;
+        slots.insert(slots.begin() + long(at), added);
+      }
+      if (added.pos >= entry.len) entry.len = kBlockParcels;
+      if (slots.size() > 2) {
+        entry.len = slots[2].pos;
+        slots.resize(2);
+      }
+    }
+    for (int s = 0; s < 2; s++) {
+      entry.slot[s] = s < int(slots.size()) ? slots[s] : BtbSlot{};
+    }
+
+    stats.btb_write_checks++;
+    std::string diff = entry_diff(entry, trace.btb_wr_entry);
+    if (trace.btb_wr_set != set || trace.btb_wr_way != way || !diff.empty()) {
+      return fail("BTB write for the update of " + hex(update.start) + diff,
+                  "set " + std::to_string(set) + " way " + std::to_string(way) + " " +
+                      to_string(entry),
+                  "set " + std::to_string(trace.btb_wr_set) + " way " +
+                      std::to_string(trace.btb_wr_way) + " " + to_string(trace.btb_wr_entry));
+    }
+    written = true;
+  }
+
+  // Apply the prediction touches due now, then the write and its touch
+  while (!btb_touches_.empty() && btb_touches_.front().cycle <= cycle_) {
+    const Touch& touch = btb_touches_.front();
+    btb_plru_[touch.set] = uint8_t(plru_touch(btb_plru_[touch.set], 2, touch.way));
+    btb_touches_.pop_front();
+  }
+  if (written) {
+    btb_[set][way] = entry;
+    btb_valid_[set] |= uint8_t(1u << way);
+    btb_plru_[set] = uint8_t(plru_touch(btb_plru_[set], 2, way));
+    if (region_write) {
+      region_[region_index] = region_entry;
+      region_rr_ = uint8_t((region_rr_ + 1) % kRegionEntries);
+    }
+    for (auto& cached : ubtb_) {
+      if (cached.valid && cached.set == set && cached.way == way) cached.valid = false;
+    }
+    note("BTB write set " + std::to_string(set) + " way " + std::to_string(way) + " " +
+         to_string(entry));
+  }
+  return true;
+}
+
+bool OlModelImpl::check_bim_write(const Trace& trace) {
+  if (!trace.bim_wr_valid) return true;
+  if (!(ctrl_ & kCtrlTage)) {
+    return fail("bimodal write while CTRL.TAGE is clear", "no write",
+                "row " + std::to_string(trace.bim_wr_row));
+  }
+  if (bim_queue_.empty()) {
+    return fail("bimodal write with no pending update", "none",
+                "row " + std::to_string(trace.bim_wr_row));
+  }
+  Update update = bim_queue_.front().update;
+  bim_queue_.pop_front();
+  unsigned block = bim_block_of(update.start);
+  unsigned row = block >> 4;
+  uint8_t pred[kBimRowBits];
+  uint8_t hyst[kBimHystRowBits];
+  for (int i = 0; i < kBimRowBits; i++) pred[i] = bim_pred_[row * kBimRowBits + i];
+  for (int i = 0; i < kBimHystRowBits; i++) hyst[i] = bim_hyst_[row * kBimHystRowBits + i];
+
+  // Train the counters in slot order
+  for (int s = 0; s < 2; s++) {
+    if (!((update.cond_valid >> s) & 1)) continue;
+    unsigned index = ((block << 1) | unsigned(s)) & 31;
+    unsigned counter = (unsigned(pred[index]) << 1) | hyst[index >> 2];
+    if ((update.cond_taken >> s) & 1) {
+      counter = counter < 3 ? counter + 1 : 3;
+    } else {
+      counter = counter > 0 ? counter - 1 : 0;
+    }
+    pred[index] = uint8_t(counter >> 1);
+    hyst[index >> 2] = uint8_t(counter & 1);
+  }
+  uint32_t pred_bits = 0;
+  uint32_t hyst_bits = 0;
+  for (int i = 0; i < kBimRowBits; i++) pred_bits |= uint32_t(pred[i]) << i;
+  for (int i = 0; i < kBimHystRowBits; i++) hyst_bits |= uint32_t(hyst[i]) << i;
+
+  stats.bim_write_checks++;
+  if (trace.bim_wr_row != row || trace.bim_wr_pred != pred_bits ||
+      trace.bim_wr_hyst != hyst_bits) {
+    return fail("bimodal write for the update of " + hex(update.start),
+                "row " + std::to_string(row) + " pred " + hex(pred_bits) + " hyst " +
+                    hex(hyst_bits),
+                "row " + std::to_string(trace.bim_wr_row) + " pred " + hex(trace.bim_wr_pred) +
+                    " hyst " + hex(trace.bim_wr_hyst));
+  }
+  for (int i = 0; i < kBimRowBits; i++) bim_pred_[row * kBimRowBits + i] = pred[i];
+  for (int i = 0; i < kBimHystRowBits; i++) bim_hyst_[row * kBimHystRowBits + i] = hyst[i];
+  return true;
+}
+
+// Registers
+
+void OlModelImpl::apply_csr(const CsrReq& req) {
+  if (!req.write || (req.addr & 7) != 0) return;
+  if (req.addr == kCsrCtrl) {
+    ctrl_ = uint32_t(req.wdata & kCtrlReset);
+    if (!(ctrl_ & kCtrlUbtb) || !(ctrl_ & kCtrlBtb)) {
+      for (auto& entry : ubtb_) entry.valid = false;
+    }
+    note("CTRL " + hex(ctrl_));
+  } else if (req.addr == kCsrFlush && (req.wdata & 0xFF) != 0) {
+    flush_cmd_ = true;
+    flush_cmd_cycle_ = cycle_;
+    flush_cmd_mask_ = uint32_t(req.wdata & 0xFF);
+    note("FLUSH " + hex(flush_cmd_mask_));
+  }
+}
+
+// The clear is applied once S1 has stopped and every block has passed S3. Updates queued until
+// then are discarded with it.
+void OlModelImpl::apply_flush_command() {
+  uint32_t mask = flush_cmd_mask_;
+  flush_cmd_ = false;
+  if (mask & (kCtrlUbtb | kCtrlBtb)) {
+    for (auto& entry : ubtb_) entry.valid = false;
+    ubtb_plru_ = 0;
+  }
+  if (mask & kCtrlBtb) {
+    for (auto& set : btb_) {
+      for (auto& entry : set) entry = BtbEntry{};
+    }
+    for (auto& valid : btb_valid_) valid = 0;
+    for (auto& plru : btb_plru_) plru = 0;
+    for (auto& region : region_) region = RegionEntry{};
+    region_rr_ = 0;
+    btb_touches_.clear();
+    btb_queue_.clear();
+  }
+  if (mask & kCtrlTage) {
+    for (auto& bit : bim_pred_) bit = 0;
+    for (auto& bit : bim_hyst_) bit = 1;
+    bim_queue_.clear();
+  }
+  if (mask & kCtrlRas) {
+    for (auto& value : ras_value_) value = 0;
+    for (auto& ctx : ras_ctx_) ctx = 0;
+    for (auto& block : blocks_) block.ras_value = 0;
+    ras_ptr_ = 0;
+  }
+  if (mask & (kCtrlBtb | kCtrlTage | kCtrlSc | kCtrlIttage)) {
+    for (auto& bit : ring_) bit = 0;
+    head_ = 0;
+    path_ = 0;
+  }
+  note("flush command applied");
+}
+
+// One cycle
+
+bool OlModelImpl::step(uint64_t cycle, const Inputs& in, const Trace& trace) {
+  if (!error.empty()) return false;
+  cycle_ = cycle;
+  stats.cycles++;
+  if (flush_cmd_ && cycle_ >= flush_cmd_cycle_ + 3 && (!any_s1_ || cycle_ >= last_s1_cycle_ + 3)) {
+    apply_flush_command();
+  }
+  ubtb_plru_start_ = ubtb_plru_;
+
+  // Find the block in S3 and whether it overrides
+  int s3_id = -1;
+  Pred s3_pred;
+  bool override = false;
+  for (const Block& block : blocks_) {
+    if (block.s3_done) continue;
+    if (block.s1_cycle + 2 < cycle_) {
+      return fail("model lost block " + std::to_string(block.id), "S3", "none");
+    }
+    if (block.s1_cycle + 2 == cycle_) {
+      s3_id = block.id;
+      s3_pred = s3_predict(block);
+      override = s3_pred.next != block.s1.next || s3_pred.hist_cnt != block.s1.hist_cnt ||
+                 s3_pred.hist_bits != block.s1.hist_bits ||
+                 s3_pred.path_push != block.s1.path_push ||
+                 s3_pred.path_bits != block.s1.path_bits;
+    }
+  }
+
+  // Expected flush by priority
+  enum { kNone, kBackend, kDecode, kOverride } source = kNone;
+  Flush expected;
+  NamedInsn named;
+  Update decode_update;
+  bool decode_checked = false;
+  unsigned checks = 0;
+  if (in.redirect_fire) {
+    source = kBackend;
+    if (!expected_redirect_flush(in.redirect, &expected, &named)) return false;
+    checks = kCheckCut | kCheckNext | kCheckFromRas;
+  } else if (trace.flush.valid && trace.flush.src == kSrcDecode) {
+    source = kDecode;
+    if (!expected_decode_flush(trace, &expected, &named, &decode_update, &decode_checked)) {
+      return false;
+    }
+    checks = kCheckCut | kCheckFromRas | (expected.next_from_ras ? 0u : unsigned(kCheckNext));
+  } else if (override) {
+    source = kOverride;
+    expected.valid = true;
+    expected.src = kSrcS3;
+    expected.id = uint8_t(s3_id);
+    expected.next = s3_pred.next;
+    expected.hist_cnt = s3_pred.hist_cnt;
+    expected.hist_bits = s3_pred.hist_bits;
+    expected.path_push = s3_pred.path_push;
+    expected.path_bits = s3_pred.path_bits;
+    expected.ras_op = s3_pred.ras_op;
+    expected.ras_push = s3_pred.ras_push;
+    checks = kCheckNext;
+  }
+  if (trace.flush.valid != expected.valid) {
+    return fail("flush", to_string(expected), to_string(trace.flush));
+  }
+  if (expected.valid) {
+    if (source != kDecode || decode_checked) {
+      stats.flush_checks++;
+      if (!compare_flush(expected, trace.flush, checks)) return false;
+    }
+  }
+
+  if (!check_s1(trace)) return false;
+
+  // Record resolutions, dropping those younger than a redirect of this cycle
+  int redirect_index = in.redirect_fire ? block_index(in.redirect.id) : -1;
+  for (int lane = 0; lane < kResolvePorts; lane++) {
+    if (!in.resolve_fire[lane]) continue;
+    const Resolve& res = in.resolve[lane];
+    int index = block_index(res.id);
+    if (index < 0) {
+      return fail("resolution names a block not in flight", "a block in flight",
+                  "block " + std::to_string(res.id));
+    }
+    if (in.redirect_fire) {
+      const Redirect& redirect = in.redirect;
+      bool younger = index > redirect_index ||
+                     (index == redirect_index &&
+                      (res.off > redirect.off || (res.off == redirect.off && redirect.cut_before)));
+      if (younger) continue;
+    }
+    if (res.kind == kBrJal || res.kind == kBrCall) continue;
+    blocks_[index].outcomes[res.off] = Outcome{res.kind, res.rvc, res.taken, res.target};
+  }
+
+  // Apply the flush
+  std::vector<uint8_t> removed_s4;
+  if (source == kBackend || source == kDecode) {
+    Block& block = *find_block(expected.id);
+    for (const Block& other : blocks_) {
+      if (other.s1_cycle + 3 == cycle_ && &other != &block) removed_s4.push_back(other.id);
+    }
+    if (source == kBackend) {
+      stats.backend_flushes++;
+      const Redirect& redirect = in.redirect;
+      if (redirect.kind != kBrNone && !redirect.cut_before) {
+        block.outcomes[redirect.off] =
+            Outcome{redirect.kind, redirect.rvc, redirect.taken, redirect.target};
+      }
+      block.cut_branch = true;
+      block.cut_redirect = redirect;
+      block.cut_before = redirect.cut_before;
+      block.cut_off = redirect.off;
+      apply_cut_flush(block, expected, named, redirect.target);
+      ctx_cur_ = context_id(redirect.ctx);
+      if (redirect.cause == kCauseFencei) {
+        for (auto& entry : ubtb_) entry.valid = false;
+      }
+      note("back-end flush " + to_string(expected));
+    } else {
+      stats.decode_flushes++;
+      block.decode_flushed = true;
+      if (named.cut_before) {
+        block.cut_before = true;
+        block.cut_off = named.off;
+      }
+      apply_cut_flush(block, expected, named, expected.next);
+      if (decode_checked && decode_update.new_valid) {
+        expect_decode_.push_back(PendingUpdate{decode_update, cycle_});
+      }
+      note("decode flush " + to_string(expected));
+    }
+  }
+
+  // S3 of the surviving block
+  Block* s3_block = s3_id >= 0 ? find_block(uint8_t(s3_id)) : nullptr;
+  if (s3_block != nullptr && !s3_block->s3_done && s3_block->s1_cycle + 2 == cycle_) {
+    do_s3(*s3_block);
+    if (source == kOverride) {
+      stats.s3_overrides++;
+      remove_younger(block_index(s3_block->id));
+      head_ = s3_block->ckpt_head;
+      path_ = s3_block->ckpt_path;
+      for (int k = 0; k < s3_pred.hist_cnt; k++) push_hist((s3_pred.hist_bits >> k) & 1);
+      if (s3_pred.path_push) push_path(s3_pred.path_bits);
+      next_start_ = s3_pred.next;
+      next_id_ = uint8_t((s3_block->id + 1) & 63);
+      have_next_id_ = true;
+      note("S3 override " + to_string(expected));
+    }
+  }
+
+  // Final predictions
+  Block* final_block = nullptr;
+  for (Block& block : blocks_) {
+    if (block.s3_done && !block.is_final && block.s1_cycle + 3 == cycle_) final_block = &block;
+  }
+  if (trace.final_valid) {
+    bool tolerated = false;
+    for (uint8_t id : removed_s4) tolerated |= id == trace.final_id;
+    if (final_block == nullptr && !tolerated) {
+      return fail("final prediction of a block not in S4", "none",
+                  "block " + std::to_string(trace.final_id));
+    }
+  }
+  if (final_block != nullptr) {
+    std::string name = "block " + std::to_string(final_block->id);
+    if (!trace.final_valid || trace.final_id != final_block->id) {
+      return fail("final prediction", name,
+                  trace.final_valid ? "block " + std::to_string(trace.final_id) : "none");
+    }
+    stats.final_checks++;
+    std::string diff = pred_diff(final_block->s3, trace.final_pred);
+    if (!diff.empty()) {
+      return fail("final prediction of " + name + " differs:" + diff,
+                  to_string(final_block->s3), to_string(trace.final_pred));
+    }
+    if (trace.final_ras_ptr != final_block->s3_ras_ptr ||
+        trace.final_ras_top != final_block->s3_ras_top) {
+      return fail("return-stack top used by the S3 of " + name,
+                  std::to_string(final_block->s3_ras_ptr) + " " + hex(final_block->s3_ras_top),
+                  std::to_string(trace.final_ras_ptr) + " " + hex(trace.final_ras_top));
+    }
+    final_block->is_final = true;
+    if (read_parcel) {
+      walk_block(*final_block);
+      prev_straddle_out_ = final_block->straddle_out;
+      prev_end_ = pc_add(final_block->start, final_block->s3.len);
+    }
+  }
+
+  // Commits, after the redirect of the same cycle
+  for (int lane = 0; lane < kCommitWidth; lane++) {
+    if (!in.commit_fire[lane]) continue;
+    const Commit& commit = in.commit[lane];
+    Block* block = find_block(commit.id);
+    if (block == nullptr || !block->is_final) {
+      return fail("commit names a block that is not final and in flight", "a final block",
+                  "block " + std::to_string(commit.id));
+    }
+    block->any_commit = true;
+    int end = commit.off + insn_parcels(commit.rvc);
+    if (end > block->committed_end) block->committed_end = end;
+    if (commit.last) block->saw_last = true;
+  }
+  for (Block& block : blocks_) {
+    if (block.complete || !block.is_final) continue;
+    bool done = block.saw_last || (block.any_commit && block.committed_end >= block.len);
+    if (block.cut_before) {
+      int first = block.walked ? block.first_off : 1;
+      done |= block.committed_end >= block.cut_off || block.cut_off <= first;
+    }
+    if (done) {
+      block.complete = true;
+      block.complete_cycle = cycle_;
+    }
+  }
+
+  if (!check_retire(trace)) return false;
+  if (!blocks_.empty() && blocks_.front().complete &&
+      cycle_ > blocks_.front().complete_cycle + 64) {
+    return fail("block " + std::to_string(blocks_.front().id) + " never retired", "retire",
+                "none");
+  }
+  if (!check_updates(trace)) return false;
+  if (!check_btb_write(trace)) return false;
+  if (!check_bim_write(trace)) return false;
+  if (in.csr_fire) apply_csr(in.csr);
+  return true;
+}
+
+// Public face
+
+OlModel::OlModel(uint64_t reset_pc) : impl_(new OlModelImpl(reset_pc)) {}
+
+OlModel::~OlModel() = default;
+
+void OlModel::reset(uint64_t reset_pc) { impl_->reset(reset_pc); }
+
+bool OlModel::step(uint64_t cycle, const Inputs& in, const Trace& trace) {
+  return impl_->step(cycle, in, trace);
+}
+
+const std::string& OlModel::error() const { return impl_->error; }
+
+void OlModel::set_memory(std::function<bool(uint64_t pc, uint16_t* parcel)> read_parcel) {
+  impl_->read_parcel = std::move(read_parcel);
+}
+
+void OlModel::set_verbose(bool verbose) { impl_->verbose = verbose; }
+
+const Stats& OlModel::stats() const { return impl_->stats; }
+
+}  // namespace ol

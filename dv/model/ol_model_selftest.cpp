@@ -1,0 +1,321 @@
+// Reference model self-test
+
+#include <cstdio>
+#include <functional>
+#include <map>
+#include <string>
+
+#include "ol_model.h"
+
+namespace {
+
+using ol::Inputs;
+using ol::Trace;
+
+struct Cycle {
+  Inputs in;
+  Trace trace;
+};
+
+using Script = std::map<uint64_t, Cycle>;
+
+// Block start used by the scenario (byte address 0x80001234) and the branch target
+constexpr uint64_t kStart = 0x4000091A;
+constexpr uint64_t kTarget = 0x40000A1A;
+constexpr uint64_t kLastCycle = 30;
+
+uint64_t add(uint64_t pc, uint64_t parcels) { return (pc + parcels) & ol::kPcMask; }
+
+void s1(Script& script, uint64_t cycle, uint8_t id, uint64_t pc, uint64_t next, uint64_t ghist,
+        uint16_t path, bool ubtb_hit = false, uint8_t hist_cnt = 0, uint8_t hist_bits = 0) {
+  Trace& trace = script[cycle].trace;
+  trace.s1_valid = true;
+  trace.s1_id = id;
+  trace.s1_pc = pc;
+  trace.s1_next = next;
+  trace.s1_ghist[0] = ghist;
+  trace.s1_path = path;
+  trace.s1_ubtb_hit = ubtb_hit;
+  trace.s1_hist_cnt = hist_cnt;
+  trace.s1_hist_bits = hist_bits;
+}
+
+// Final event of a block with no taken slot
+ol::Pred& final_pred(Script& script, uint64_t cycle, uint8_t id, uint64_t start) {
+  Trace& trace = script[cycle].trace;
+  trace.final_valid = true;
+  trace.final_id = id;
+  trace.final_pred = ol::Pred{};
+  trace.final_pred.start = start;
+  trace.final_pred.len = 16;
+  trace.final_pred.next = add(start, 16);
+  return trace.final_pred;
+}
+
+ol::Flush& flush(Script& script, uint64_t cycle, uint8_t src, uint8_t id, uint8_t cut,
+                 uint64_t next) {
+  ol::Flush& value = script[cycle].trace.flush;
+  value = ol::Flush{};
+  value.valid = true;
+  value.src = src;
+  value.id = id;
+  value.cut = cut;
+  value.next = next;
+  return value;
+}
+
+ol::Redirect& redirect(Script& script, uint64_t cycle, uint8_t id, uint8_t off, bool rvc,
+                       uint8_t kind, uint64_t target) {
+  Inputs& in = script[cycle].in;
+  in.redirect_fire = true;
+  in.redirect = ol::Redirect{};
+  in.redirect.id = id;
+  in.redirect.off = off;
+  in.redirect.rvc = rvc;
+  in.redirect.kind = kind;
+  in.redirect.taken = true;
+  in.redirect.target = target;
+  in.redirect.ctx = ol::Context{3, 5};
+  return in.redirect;
+}
+
+void commit(Script& script, uint64_t cycle, int lane, uint8_t id, uint8_t off, bool rvc,
+            bool branch, bool last) {
+  Inputs& in = script[cycle].in;
+  in.commit_fire[lane] = true;
+  in.commit[lane] = ol::Commit{id, off, rvc, branch, last};
+}
+
+ol::Update& update(Script& script, uint64_t cycle, uint64_t start) {
+  Trace& trace = script[cycle].trace;
+  trace.upd_commit_valid = true;
+  trace.upd_commit = ol::Update{};
+  trace.upd_commit.start = start;
+  trace.upd_commit.meta.bim_hyst = 3;
+  return trace.upd_commit;
+}
+
+ol::BtbSlot& btb_write(Script& script, uint64_t cycle, uint16_t set, uint8_t way) {
+  Trace& trace = script[cycle].trace;
+  trace.btb_wr_valid = true;
+  trace.btb_wr_set = set;
+  trace.btb_wr_way = way;
+  trace.btb_wr_entry = ol::BtbEntry{};
+  trace.btb_wr_entry.tag = 1;
+  trace.btb_wr_entry.len = 16;
+  trace.btb_wr_entry.slot[0].valid = true;
+  return trace.btb_wr_entry.slot[0];
+}
+
+// Blocks at kStart, a taken branch learned by a back-end redirect, an S3 override from the new
+// BTB entry, a bimodal write and finally a micro-BTB hit
+Script scenario() {
+  Script script;
+  const uint64_t p16 = add(kStart, 16);
+  const uint64_t p32 = add(kStart, 32);
+
+  // Three sequential blocks
+  s1(script, 0, 0, kStart, p16, 0, 0);
+  s1(script, 1, 1, p16, p32, 0, 0);
+  s1(script, 2, 2, p32, add(kStart, 48), 0, 0);
+  final_pred(script, 3, 0, kStart);
+  final_pred(script, 4, 1, p16);
+  final_pred(script, 5, 2, p32);
+
+  // Taken conditional at offset 4 of block 0, with a dropped younger resolution
+  redirect(script, 6, 0, 4, false, ol::kBrCond, kTarget);
+  Inputs& in6 = script[6].in;
+  in6.resolve_fire[0] = true;
+  in6.resolve[0] = ol::Resolve{0, 4, false, ol::kBrCond, true, kTarget};
+  in6.resolve_fire[1] = true;
+  in6.resolve[1] = ol::Resolve{1, 0, true, ol::kBrCond, false, add(p16, 1)};
+  ol::Flush& f6 = flush(script, 6, ol::kSrcBackend, 0, 6, kTarget);
+  f6.hist_cnt = 1;
+  f6.hist_bits = 1;
+  f6.path_push = true;
+  f6.path_bits = 2;
+  commit(script, 6, 0, 0, 0, false, false, false);
+  commit(script, 6, 1, 0, 2, false, false, false);
+  commit(script, 6, 2, 0, 4, false, true, false);
+
+  // Retire block 0 and learn the branch
+  script[7].trace.retire_valid = true;
+  script[7].trace.retire_id = 0;
+  ol::Update& u7 = update(script, 7, kStart);
+  u7.new_valid = true;
+  u7.new_pos = 4;
+  u7.new_kind = ol::kBrCond;
+  u7.new_target = kTarget;
+  u7.new_taken = true;
+  s1(script, 8, 1, kTarget, add(kTarget, 16), 1, 2);
+  ol::BtbSlot& w8 = btb_write(script, 8, 0x11E, 0);
+  w8.pos = 4;
+  w8.kind = ol::kBrCond;
+  w8.offset = 0x00A1A;
+  final_pred(script, 11, 1, kTarget);
+
+  // Indirect jump at offset 0 of the block at kTarget back to kStart
+  redirect(script, 12, 1, 0, true, ol::kBrIjmp, kStart);
+  ol::Flush& f12 = flush(script, 12, ol::kSrcBackend, 1, 1, kStart);
+  f12.path_push = true;
+  f12.path_bits = 2;
+  commit(script, 13, 0, 1, 0, true, true, false);
+  script[14].trace.retire_valid = true;
+  script[14].trace.retire_id = 1;
+  ol::Update& u14 = update(script, 14, kTarget);
+  u14.new_valid = true;
+  u14.new_pos = 0;
+  u14.new_kind = ol::kBrIjmp;
+  u14.new_rvc = true;
+  u14.new_target = kStart;
+  u14.new_taken = true;
+  ol::BtbSlot& w15 = btb_write(script, 15, 0x01F, 0);
+  w15.pos = 0;
+  w15.kind = ol::kBrIjmp;
+  w15.rvc = true;
+  w15.offset = 0x0091A;
+
+  // BTB hit at kStart, the main prediction pushes a history bit the micro-BTB missed
+  s1(script, 14, 2, kStart, p16, 1, 0xA);
+  s1(script, 15, 3, p16, p32, 1, 0xA);
+  ol::Flush& f16 = flush(script, 16, ol::kSrcS3, 2, 16, p16);
+  f16.whole = true;
+  f16.hist_cnt = 1;
+  s1(script, 17, 3, p16, p32, 2, 0xA);
+  ol::Pred& p17 = final_pred(script, 17, 2, kStart);
+  p17.slot[0] = ol::SlotInfo{true, 4, ol::kBrCond, false, kTarget};
+  p17.hist_cnt = 1;
+
+  // Resolve and commit block 2, the conditional was not taken
+  Inputs& in18 = script[18].in;
+  in18.resolve_fire[0] = true;
+  in18.resolve[0] = ol::Resolve{2, 4, false, ol::kBrCond, false, add(kStart, 6)};
+  commit(script, 19, 0, 2, 0, false, false, false);
+  commit(script, 19, 1, 2, 2, false, false, false);
+  commit(script, 19, 2, 2, 4, false, true, false);
+  commit(script, 19, 3, 2, 6, false, false, false);
+  commit(script, 20, 0, 2, 8, false, false, false);
+  commit(script, 20, 1, 2, 10, false, false, false);
+  commit(script, 20, 2, 2, 12, false, false, false);
+  commit(script, 20, 3, 2, 14, false, false, true);
+  final_pred(script, 20, 3, p16);
+  script[20].trace.retire_valid = true;
+  script[20].trace.retire_id = 2;
+  ol::Update& u20 = update(script, 20, kStart);
+  u20.slot[0] = p17.slot[0];
+  u20.cond_valid = 1;
+  u20.meta.btb_hit = true;
+  Trace& t21 = script[21].trace;
+  t21.bim_wr_valid = true;
+  t21.bim_wr_row = 0x91;
+  t21.bim_wr_pred = 0;
+  t21.bim_wr_hyst = 0xDF;
+
+  // Taken conditional at offset 0 of block 3 loops back to kStart
+  redirect(script, 22, 3, 0, false, ol::kBrCond, kStart);
+  ol::Flush& f22 = flush(script, 22, ol::kSrcBackend, 3, 2, kStart);
+  f22.hist_cnt = 1;
+  f22.hist_bits = 1;
+  f22.path_push = true;
+  f22.path_bits = 2;
+  commit(script, 23, 0, 3, 0, false, true, false);
+  script[23].trace.retire_valid = true;
+  script[23].trace.retire_id = 3;
+  ol::Update& u23 = update(script, 23, p16);
+  u23.new_valid = true;
+  u23.new_pos = 0;
+  u23.new_kind = ol::kBrCond;
+  u23.new_target = kStart;
+  u23.new_taken = true;
+  ol::BtbSlot& w24 = btb_write(script, 24, 0x12E, 0);
+  w24.pos = 0;
+  w24.kind = ol::kBrCond;
+  w24.offset = 0x0091A;
+
+  // Micro-BTB hit at kStart, both levels predict not taken
+  s1(script, 24, 4, kStart, p16, 5, 0x2A, true, 1, 0);
+  ol::Pred& p27 = final_pred(script, 27, 4, kStart);
+  p27.slot[0] = p17.slot[0];
+  p27.hist_cnt = 1;
+  return script;
+}
+
+// Run a script, returning the cycle of the first mismatch or -1
+long run(const Script& script, std::string* error) {
+  ol::OlModel model(kStart);
+  for (uint64_t cycle = 0; cycle <= kLastCycle; cycle++) {
+    auto found = script.find(cycle);
+    Cycle empty;
+    const Cycle& now = found == script.end() ? empty : found->second;
+    if (!model.step(cycle, now.in, now.trace)) {
+      *error = model.error();
+      return long(cycle);
+    }
+  }
+  return -1;
+}
+
+struct Mutant {
+  const char* name;
+  uint64_t cycle;
+  std::function<void(Cycle&)> apply;
+};
+
+}  // namespace
+
+int main() {
+  int failures = 0;
+  std::string error;
+
+  // Run the correct sequence
+  std::printf("selftest: scenario with a learned branch, an S3 override and a micro-BTB hit\n");
+  long bad = run(scenario(), &error);
+  if (bad >= 0) {
+    std::printf("selftest: FAIL, the model rejects the correct sequence\n%s\n", error.c_str());
+    failures++;
+  } else {
+    std::printf("selftest: correct sequence accepted\n");
+  }
+
+  // Check that every planted fault is caught in its own cycle
+  const Mutant mutants[] = {
+      {"S1 history misses the redirect bit", 8, [](Cycle& c) { c.trace.s1_ghist[0] = 0; }},
+      {"S1 start", 8, [](Cycle& c) { c.trace.s1_pc = add(kTarget, 1); }},
+      {"back-end flush history bit", 6, [](Cycle& c) { c.trace.flush.hist_bits = 0; }},
+      {"back-end flush cut", 6, [](Cycle& c) { c.trace.flush.cut = 5; }},
+      {"resolution of a block not in flight", 6, [](Cycle& c) { c.in.resolve[1].id = 9; }},
+      {"BTB write way", 8, [](Cycle& c) { c.trace.btb_wr_way = 1; }},
+      {"BTB write offset", 15, [](Cycle& c) { c.trace.btb_wr_entry.slot[0].offset = 0x91B; }},
+      {"commit update new position", 7, [](Cycle& c) { c.trace.upd_commit.new_pos = 5; }},
+      {"commit update missing", 7, [](Cycle& c) { c.trace.upd_commit_valid = false; }},
+      {"S3 override missing", 16, [](Cycle& c) { c.trace.flush = ol::Flush{}; }},
+      {"final prediction next", 17, [](Cycle& c) { c.trace.final_pred.next = 0; }},
+      {"final prediction slot", 17, [](Cycle& c) { c.trace.final_pred.slot[0].pos = 2; }},
+      {"bimodal hysteresis", 21, [](Cycle& c) { c.trace.bim_wr_hyst = 0xFF; }},
+      {"micro-BTB hit missing", 24, [](Cycle& c) { c.trace.s1_ubtb_hit = false; }},
+      {"retire out of order", 23, [](Cycle& c) { c.trace.retire_id = 4; }},
+      {"S1 in the cycle after a redirect", 13,
+       [](Cycle& c) {
+         c.trace.s1_valid = true;
+         c.trace.s1_id = 2;
+         c.trace.s1_pc = kStart;
+       }},
+  };
+  for (const Mutant& mutant : mutants) {
+    Script script = scenario();
+    mutant.apply(script[mutant.cycle]);
+    long cycle = run(script, &error);
+    // A missing update is noticed once its wait has passed
+    bool caught = cycle == long(mutant.cycle) ||
+                  (std::string(mutant.name) == "commit update missing" && cycle > 7);
+    std::printf("selftest: %-36s %s", mutant.name, caught ? "caught" : "MISSED");
+    if (cycle >= 0) std::printf(" at cycle %ld", cycle);
+    std::printf("\n");
+    if (!caught) {
+      if (cycle >= 0) std::printf("%s\n", error.c_str());
+      failures++;
+    }
+  }
+  std::printf("selftest: %d failed\n", failures);
+  return failures == 0 ? 0 : 1;
+}
