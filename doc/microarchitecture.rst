@@ -89,7 +89,9 @@ In every S3 cycle of a block that was not flushed in that cycle, with ``CTRL.UBT
   3. The written entry is touched.
 * BTB miss: an entry whose key equals the block's key is invalidated.
 
-The S3 write lands at the end of the cycle, after the S1 touch of that cycle. Every BTB write
+The S3 write lands at the end of the cycle, after the S1 touch of that cycle, and a victim is
+picked from the tree with that touch applied. The invalidations take the lowest invalid entry
+from the valid bits at the start of the cycle. The tree state is cleared with the entries. Every BTB write
 invalidates, in the same cycle and after any S3 write, every entry copied from the written set and
 way. ``fence.i``, a micro-BTB flush and a BTB flush invalidate every entry.
 
@@ -113,6 +115,10 @@ The pseudo-LRU state of a set is a 3-bit tree: bit 0 chooses between ways 0 and 
 3. Touching way w points every bit on its path away from w. A prediction read in cycle t that hits
 touches the hit way at the end of cycle t + 1. A write touches the written way at the end of its
 cycle, after the prediction touch of that cycle.
+
+A training write that allocates picks its victim after the prediction touch of the same cycle.
+The region table is read in S2, so a region entry written in the S1 cycle of a block is already
+used for that block's targets.
 
 The arrays are eight ``ol_sram_sp`` instances of 256 rows, one per way and half of the sets. The
 half is set bit 8 and the row is set bits 7 to 0. A prediction read enables the four macros of
