@@ -90,7 +90,7 @@ In every S3 cycle of a block that was not flushed in that cycle, with ``CTRL.UBT
 * BTB miss: an entry whose key equals the block's key is invalidated.
 
 The S3 write lands at the end of the cycle, after the S1 touch of that cycle, and a victim is
-picked from the tree with that touch applied. The invalidations take the lowest invalid entry
+picked from the tree with that touch applied. The lowest invalid entry is found
 from the valid bits at the start of the cycle. The tree state is cleared with the entries. Every BTB write
 invalidates, in the same cycle and after any S3 write, every entry copied from the written set and
 way. ``fence.i``, a micro-BTB flush and a BTB flush invalidate every entry.
