@@ -931,6 +931,7 @@ bool OlModelImpl::expected_redirect_flush(const Redirect& redirect, Flush* flush
   flush->next = redirect.target;
   flush->next_from_ras = false;
   flush->fencei = redirect.cause == kCauseFencei;
+  flush->whole = redirect.cut_before && redirect.off == 0;
   cut_fields(*block, *named, flush);
   return true;
 }
@@ -1001,13 +1002,29 @@ bool OlModelImpl::compare_flush(const Flush& e, const Flush& s, unsigned checks)
   if ((e.ras_op == kRasPush || e.ras_op == kRasPopPush) && e.ras_push != s.ras_push) {
     diff << " ras_push";
   }
+  if (e.whole != s.whole) diff << " whole";
   if (e.fencei != s.fencei) diff << " fencei";
   if (diff.str().empty()) return true;
   return fail("flush fields differ:" + diff.str(), to_string(e), to_string(s));
 }
 
+// A whole-block flush removes the block too and restores the state from before it
 void OlModelImpl::apply_cut_flush(Block& block, const Flush& flush, const NamedInsn& named,
                                   uint64_t next_start) {
+  if (flush.whole) {
+    int index = block_index(block.id);
+    uint8_t id = block.id;
+    head_ = block.ckpt_head;
+    path_ = block.ckpt_path;
+    ras_ptr_ = block.ras_ptr_before;
+    blocks_.erase(blocks_.begin() + index, blocks_.end());
+    prev_straddle_out_ = false;
+    next_start_ = next_start;
+    next_id_ = id;
+    have_next_id_ = true;
+    no_s1_cycle_ = cycle_ + 1;
+    return;
+  }
   remove_younger(block_index(block.id));
   block.len = flush.cut;
   for (auto it = block.outcomes.begin(); it != block.outcomes.end();) {
@@ -1559,6 +1576,7 @@ bool OlModelImpl::step(uint64_t cycle, const Inputs& in, const Trace& trace) {
     expected.valid = true;
     expected.src = kSrcS3;
     expected.id = uint8_t(s3_id);
+    expected.cut = s3_pred.len;
     expected.next = s3_pred.next;
     expected.hist_cnt = s3_pred.hist_cnt;
     expected.hist_bits = s3_pred.hist_bits;
@@ -1566,7 +1584,7 @@ bool OlModelImpl::step(uint64_t cycle, const Inputs& in, const Trace& trace) {
     expected.path_bits = s3_pred.path_bits;
     expected.ras_op = s3_pred.ras_op;
     expected.ras_push = s3_pred.ras_push;
-    checks = kCheckNext;
+    checks = kCheckCut | kCheckNext;
   }
   if (trace.flush.valid != expected.valid) {
     return fail("flush", to_string(expected), to_string(trace.flush));

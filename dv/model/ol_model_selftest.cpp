@@ -179,7 +179,6 @@ Script scenario() {
   s1(script, 14, 2, kStart, p16, 1, 0xA);
   s1(script, 15, 3, p16, p32, 1, 0xA);
   ol::Flush& f16 = flush(script, 16, ol::kSrcS3, 2, 16, p16);
-  f16.whole = true;
   f16.hist_cnt = 1;
   s1(script, 17, 3, p16, p32, 2, 0xA);
   ol::Pred& p17 = final_pred(script, 17, 2, kStart);
@@ -237,6 +236,15 @@ Script scenario() {
   ol::Pred& p27 = final_pred(script, 27, 4, kStart);
   p27.slot[0] = p17.slot[0];
   p27.hist_cnt = 1;
+
+  // Interrupt before the first instruction of block 4 removes the block
+  ol::Redirect& r28 = redirect(script, 28, 4, 0, false, ol::kBrNone, kStart);
+  r28.taken = false;
+  r28.cut_before = true;
+  r28.cause = ol::kCauseTrap;
+  ol::Flush& f28 = flush(script, 28, ol::kSrcBackend, 4, 0, kStart);
+  f28.whole = true;
+  s1(script, 30, 4, kStart, p16, 5, 0x2A, true, 1, 0);
   return script;
 }
 
@@ -289,11 +297,14 @@ int main() {
       {"commit update new position", 7, [](Cycle& c) { c.trace.upd_commit.new_pos = 5; }},
       {"commit update missing", 7, [](Cycle& c) { c.trace.upd_commit_valid = false; }},
       {"S3 override missing", 16, [](Cycle& c) { c.trace.flush = ol::Flush{}; }},
+      {"S3 override cut", 16, [](Cycle& c) { c.trace.flush.cut = 15; }},
       {"final prediction next", 17, [](Cycle& c) { c.trace.final_pred.next = 0; }},
       {"final prediction slot", 17, [](Cycle& c) { c.trace.final_pred.slot[0].pos = 2; }},
       {"bimodal hysteresis", 21, [](Cycle& c) { c.trace.bim_wr_hyst = 0xFF; }},
       {"micro-BTB hit missing", 24, [](Cycle& c) { c.trace.s1_ubtb_hit = false; }},
       {"retire out of order", 23, [](Cycle& c) { c.trace.retire_id = 4; }},
+      {"whole-block flush flag", 28, [](Cycle& c) { c.trace.flush.whole = false; }},
+      {"block ID after a whole-block flush", 30, [](Cycle& c) { c.trace.s1_id = 5; }},
       {"S1 in the cycle after a redirect", 13,
        [](Cycle& c) {
          c.trace.s1_valid = true;
