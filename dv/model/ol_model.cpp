@@ -376,6 +376,7 @@ struct Block {
   Pred s1;
   Meta meta;
   BlkDesc desc;
+  BtbEntry btb_entry;
   bool bim_read = false;
   uint16_t ckpt_head = 0;
   uint16_t ckpt_path = 0;
@@ -442,7 +443,7 @@ class OlModelImpl {
 
   // Reads
   int ubtb_lookup(uint64_t start, uint8_t ctx) const;
-  bool btb_lookup(uint64_t start, uint8_t ctx, uint8_t* way, BlkDesc* desc) const;
+  bool btb_lookup(uint64_t start, uint8_t ctx, uint8_t* way, BtbEntry* entry) const;
   BlkDesc expand(uint64_t start, const BtbEntry& entry, uint8_t ctx) const;
   uint64_t ras_value_at(uint8_t pos, const Block* below) const;
   uint64_t ras_top() const { return ras_value_at(ras_ptr_, nullptr); }
@@ -471,6 +472,7 @@ class OlModelImpl {
   bool check_btb_write(const Trace& trace);
   bool check_bim_write(const Trace& trace);
   void apply_csr(const CsrReq& req);
+  void clear_ubtb();
   void apply_flush_command();
 
   // History
@@ -489,7 +491,6 @@ class OlModelImpl {
   // Micro-BTB
   UbtbEntry ubtb_[kUbtbEntries];
   uint64_t ubtb_plru_ = 0;
-  uint64_t ubtb_plru_start_ = 0;
 
   // BTB
   BtbEntry btb_[kBtbSets][kBtbWays];
@@ -639,14 +640,14 @@ BlkDesc OlModelImpl::expand(uint64_t start, const BtbEntry& entry, uint8_t ctx) 
   return desc;
 }
 
-bool OlModelImpl::btb_lookup(uint64_t start, uint8_t ctx, uint8_t* way, BlkDesc* desc) const {
+bool OlModelImpl::btb_lookup(uint64_t start, uint8_t ctx, uint8_t* way, BtbEntry* found) const {
   uint16_t set = btb_set_of(start);
   uint16_t tag = btb_tag_of(start);
   for (int w = 0; w < kBtbWays; w++) {
     const BtbEntry& entry = btb_[set][w];
     if (((btb_valid_[set] >> w) & 1) && entry.tag == tag && entry.ctx == ctx) {
       *way = uint8_t(w);
-      *desc = expand(start, entry, ctx);
+      *found = entry;
       return true;
     }
   }
@@ -783,7 +784,8 @@ bool OlModelImpl::check_s1(const Trace& trace) {
   block.desc = miss;
   if (ctrl_ & kCtrlBtb) {
     uint8_t way = 0;
-    if (btb_lookup(block.start, block.ctx, &way, &block.desc)) {
+    if (btb_lookup(block.start, block.ctx, &way, &block.btb_entry)) {
+      block.desc = expand(block.start, block.btb_entry, block.ctx);
       block.meta.btb_hit = true;
       block.meta.btb_way = way;
       btb_touches_.push_back(Touch{cycle_ + 1, btb_set_of(block.start), way});
@@ -845,8 +847,7 @@ void OlModelImpl::do_s3(Block& block) {
   if ((ctrl_ & kCtrlUbtb) && (ctrl_ & kCtrlBtb)) do_s3_ubtb(block, pred.dir);
 }
 
-// The victim comes from the pseudo-LRU state at the start of the cycle, and the write's touch
-// lands after the S1 touch of the same cycle.
+// The victim comes from the pseudo-LRU tree with the S1 touch of the cycle applied
 void OlModelImpl::do_s3_ubtb(const Block& block, uint8_t dir) {
   int match = -1;
   for (int i = 0; i < kUbtbEntries; i++) {
@@ -874,7 +875,7 @@ void OlModelImpl::do_s3_ubtb(const Block& block, uint8_t dir) {
     for (int i = 0; i < kUbtbEntries && index < 0; i++) {
       if (!ubtb_[i].valid) index = i;
     }
-    if (index < 0) index = int(plru_victim(ubtb_plru_start_, 5));
+    if (index < 0) index = int(plru_victim(ubtb_plru_, 5));
   }
   entry.valid = true;
   entry.start = block.start;
@@ -1284,7 +1285,7 @@ bool OlModelImpl::check_updates(const Trace& trace) {
   return true;
 }
 
-// The write's victim comes from the valid bits and pseudo-LRU state at the start of its cycle.
+// An allocating write picks its victim after the prediction touch of its cycle
 bool OlModelImpl::check_btb_write(const Trace& trace) {
   bool written = false;
   uint16_t set = 0;
@@ -1293,6 +1294,13 @@ bool OlModelImpl::check_btb_write(const Trace& trace) {
   bool region_write = false;
   uint8_t region_index = 0;
   RegionEntry region_entry;
+
+  // Apply the prediction touches due now
+  while (!btb_touches_.empty() && btb_touches_.front().cycle <= cycle_) {
+    const Touch& touch = btb_touches_.front();
+    btb_plru_[touch.set] = uint8_t(plru_touch(btb_plru_[touch.set], 2, touch.way));
+    btb_touches_.pop_front();
+  }
 
   if (trace.btb_wr_valid) {
     if (!(ctrl_ & kCtrlBtb)) {
@@ -1393,12 +1401,7 @@ bool OlModelImpl::check_btb_write(const Trace& trace) {
     written = true;
   }
 
-  // Apply the prediction touches due now, then the write and its touch
-  while (!btb_touches_.empty() && btb_touches_.front().cycle <= cycle_) {
-    const Touch& touch = btb_touches_.front();
-    btb_plru_[touch.set] = uint8_t(plru_touch(btb_plru_[touch.set], 2, touch.way));
-    btb_touches_.pop_front();
-  }
+  // Apply the write and its touch
   if (written) {
     btb_[set][way] = entry;
     btb_valid_[set] |= uint8_t(1u << way);
@@ -1469,13 +1472,16 @@ bool OlModelImpl::check_bim_write(const Trace& trace) {
 
 // Registers
 
+void OlModelImpl::clear_ubtb() {
+  for (auto& entry : ubtb_) entry.valid = false;
+  ubtb_plru_ = 0;
+}
+
 void OlModelImpl::apply_csr(const CsrReq& req) {
   if (!req.write || (req.addr & 7) != 0) return;
   if (req.addr == kCsrCtrl) {
     ctrl_ = uint32_t(req.wdata & kCtrlReset);
-    if (!(ctrl_ & kCtrlUbtb) || !(ctrl_ & kCtrlBtb)) {
-      for (auto& entry : ubtb_) entry.valid = false;
-    }
+    if (!(ctrl_ & kCtrlUbtb) || !(ctrl_ & kCtrlBtb)) clear_ubtb();
     note("CTRL " + hex(ctrl_));
   } else if (req.addr == kCsrFlush && (req.wdata & 0xFF) != 0) {
     flush_cmd_ = true;
@@ -1490,10 +1496,7 @@ void OlModelImpl::apply_csr(const CsrReq& req) {
 void OlModelImpl::apply_flush_command() {
   uint32_t mask = flush_cmd_mask_;
   flush_cmd_ = false;
-  if (mask & (kCtrlUbtb | kCtrlBtb)) {
-    for (auto& entry : ubtb_) entry.valid = false;
-    ubtb_plru_ = 0;
-  }
+  if (mask & (kCtrlUbtb | kCtrlBtb)) clear_ubtb();
   if (mask & kCtrlBtb) {
     for (auto& set : btb_) {
       for (auto& entry : set) entry = BtbEntry{};
@@ -1533,7 +1536,6 @@ bool OlModelImpl::step(uint64_t cycle, const Inputs& in, const Trace& trace) {
   if (flush_cmd_ && cycle_ >= flush_cmd_cycle_ + 3 && (!any_s1_ || cycle_ >= last_s1_cycle_ + 3)) {
     apply_flush_command();
   }
-  ubtb_plru_start_ = ubtb_plru_;
 
   // Find the block in S3 and whether it overrides
   int s3_id = -1;
@@ -1639,9 +1641,7 @@ bool OlModelImpl::step(uint64_t cycle, const Inputs& in, const Trace& trace) {
       block.cut_off = redirect.off;
       apply_cut_flush(block, expected, named, redirect.target);
       ctx_cur_ = context_id(redirect.ctx);
-      if (redirect.cause == kCauseFencei) {
-        for (auto& entry : ubtb_) entry.valid = false;
-      }
+      if (redirect.cause == kCauseFencei) clear_ubtb();
       note("back-end flush " + to_string(expected));
     } else {
       stats.decode_flushes++;
@@ -1751,6 +1751,13 @@ bool OlModelImpl::step(uint64_t cycle, const Inputs& in, const Trace& trace) {
   if (!check_updates(trace)) return false;
   if (!check_btb_write(trace)) return false;
   if (!check_bim_write(trace)) return false;
+
+  // Expand the targets of this cycle's BTB hit, because the region table is read in S2
+  for (Block& block : blocks_) {
+    if (block.s1_cycle == cycle_ && block.meta.btb_hit) {
+      block.desc = expand(block.start, block.btb_entry, block.ctx);
+    }
+  }
   if (in.csr_fire) apply_csr(in.csr);
   return true;
 }
