@@ -1056,7 +1056,8 @@ void OlModelImpl::apply_cut_flush(Block& block, const Flush& flush, const NamedI
 }
 
 // Predecode walk of a final block, finding the first instruction that a decode redirect names.
-// A parcel that read_parcel cannot supply ends the walk, as a fetch fault would.
+// The walk reads through fetch faults. A fault can only hide a redirect at or after the faulting
+// instruction, and the back end then traps that instruction, which the retire check allows for.
 void OlModelImpl::walk_block(Block& block) {
   block.walked = true;
   block.first_off = (prev_straddle_out_ && prev_end_ == block.start) ? 1 : 0;
@@ -1068,22 +1069,16 @@ void OlModelImpl::walk_block(Block& block) {
   while (off < length) {
     uint64_t pc = pc_add(block.start, uint64_t(off));
     uint16_t low = 0;
-    if (!read_parcel(pc, &low)) break;
+    uint16_t high = 0;
+    read_parcel(pc, &low);
     bool rvc = (low & 3) != 3;
     int size = insn_parcels(rvc);
     uint32_t insn = low;
-    bool complete = true;
     if (!rvc) {
-      uint16_t high = 0;
-      if (read_parcel(pc_add(pc, 1), &high)) {
-        insn |= uint32_t(high) << 16;
-      } else if (off + 1 < length) {
-        break;
-      } else {
-        complete = false;
-      }
+      read_parcel(pc_add(pc, 1), &high);
+      insn |= uint32_t(high) << 16;
     }
-    Decoded decoded = complete ? decode_insn(insn) : Decoded{false, kBrNone, 0};
+    Decoded decoded = decode_insn(insn);
     uint64_t direct_target = (pc + uint64_t(decoded.offset_bytes / 2)) & kPcMask;
     NamedInsn named;
     named.off = uint8_t(off);

@@ -292,8 +292,8 @@ class OlModel {
   bool step(uint64_t cycle, const Inputs& in, const Trace& trace);
   const std::string& error() const;
 
-  // Optional program image, used to check decode redirects (parcel at pc[38:1], false if
-  // unmapped)
+  // Optional program image, used to check decode redirects. The reader stores the image's
+  // parcel at pc[38:1]. Its result is not used, because the check reads through fetch faults.
   void set_memory(std::function<bool(uint64_t pc, uint16_t* parcel)> read_parcel);
 
   // Print one line per checked event on stderr

@@ -1,0 +1,186 @@
+Olifants-BPU verification
+=========================
+
+Olifants-BPU is verified at the top level by a C++ testbench on Verilator. The testbench runs
+test programs through ``ol_bpu``. Its back-end model walks the committed path of each program,
+and its fetch model serves the program image. A transaction-level reference model watches the
+same cycles and predicts every block bit for bit. The harness and the model are written from the
+interface and microarchitecture specifications only, and where they disagree with the RTL, the
+specification decides which side is fixed.
+
+Testbench
+---------
+
+The testbench wrapper (``dv/tb/tb_top.sv``) flattens every struct port of ``ol_bpu``, including
+the verification trace, into plain signals. The C++ side drives the inputs, samples the outputs on
+every rising edge, and calls the reference model once per cycle with the transfers of that cycle
+and the trace.
+
+============== ==============================================================================
+Part           Function
+============== ==============================================================================
+Fetch model    Serves the program image with random latency, misses, backpressure, kill and
+               fault injection
+Back-end model Checks the delivered stream against the recorded path, resolves branches 8 to 40
+               cycles after decode out of order, redirects the oldest mispredicted branch, sends
+               traps, interrupts and serializing redirects, and commits in order
+Model check    Calls ``OlModel::step`` every cycle and fails the run at the first mismatch
+============== ==============================================================================
+
+The committed path of each program is recorded by QEMU's riscv64 user-mode emulator with one
+instruction per translation block, because Spike is not served by the package registries that the
+project installs from.
+
+Reference model
+---------------
+
+The model (``dv/model/ol_model.h``, ``dv/model/ol_model.cpp``) holds its own copy of the
+micro-BTB, the BTB with its valid bits, pseudo-LRU trees and region table, the bimodal table, the
+return stack with per-block records, the global history ring, the path history, the context map
+and a mirror of the FTQ. It takes from the trace only the facts that depend on fetch and decode
+timing: the cycle and ID of each S1, the decode redirects, the cycle of each training write, and
+which updates were dropped at a full queue. Everything else it computes and compares.
+
+========================== ======================================================================
+Trace event                Checks
+========================== ======================================================================
+``s1_*``                   S1 does not fire in a flush cycle, in the cycle after a back-end or
+                           decode redirect, with 32 blocks in flight or while a flush command
+                           holds prediction. The block ID follows the previous one, the start
+                           equals the expected next address, and the micro-BTB hit, next
+                           address, history bits, 256 newest history bits and path history
+                           match the model.
+``final_*``                Every surviving block is final exactly three cycles after its S1. The
+                           whole prediction, the return-stack pointer and the top value used by
+                           its S3 match.
+``flush``                  A back-end redirect gives a flush in the same cycle whose cut,
+                           ``whole``, next address, history bits, path bits, return-stack
+                           operation and ``fencei`` match. An S3 override is raised exactly when
+                           the main prediction differs from S1, with the S3 fields. A decode
+                           redirect is checked against the predecode rules applied to the
+                           program image. No other flush appears.
+``retire_*``               Blocks retire oldest first, once each, after their last instruction
+                           committed or was cut away, and within 64 cycles of that.
+``upd_commit_*``           Each retired block that needs a write gives exactly one update, with
+                           the slots of its final prediction, the conditional outcomes below its
+                           length, the new branch and the prediction metadata.
+``upd_decode_*``           Each decode redirect of an unpredicted jump, call or return gives one
+                           update with that instruction as the new branch.
+``btb_wr_*``               Each write belongs to the oldest queued update that needs the BTB. Its
+                           set, way (hit, lowest invalid or pseudo-LRU victim) and merged entry
+                           match.
+``bim_wr_*``               Each write belongs to the oldest queued update that needs the bimodal
+                           table. Its row and both data words match the trained counters.
+========================== ======================================================================
+
+Where the specification leaves a detail open, the model takes the readings below.
+
+============================================ ===================================================
+Detail                                       Reading
+============================================ ===================================================
+Micro-BTB pseudo-LRU bit order               As in the BTB: heap order from the root, a bit of
+                                             0 puts the victim in the lower half
+Invalid slots in a prediction or BTB entry   Only their valid bit is compared
+Direction bit of an invalid slot             Not compared
+History and path bits past ``hist_cnt`` or   Not compared
+without ``path_push``
+``ras_push`` without a push                  Not compared in a flush, compared as
+                                             ``predict_block`` gives it in a prediction
+``next`` of a flush with ``next_from_ras``   Not compared, the next S1 start is checked
+                                             against the value the return pops
+Update metadata                              Hit index and way only on a hit, bimodal bits as
+                                             read in S1 for both slots, zero when not read
+Commit update slots                          The slots of the final prediction, unchanged by a
+                                             later cut
+New branch of a mispredicted indirect slot   Kind, size, target and direction of the
+                                             resolution
+Target of a decode update for a return       The value the return pops
+Predecode rule 3 match                       The instruction must start at the slot position
+Training writes while the array is disabled  They wait in the queue
+Flush command                                Applied once S1 has stopped and every block has
+                                             passed S3, discarding the updates queued until
+                                             then. An array flush also clears the history
+                                             ring and path history.
+Return-stack flush                           Committed stack, pointer and in-flight pushes
+                                             cleared
+Context ID reclaim                           The IDs other than the current one are taken in
+                                             turn, and their micro-BTB, BTB and return-stack
+                                             entries are invalidated
+============================================ ===================================================
+
+The model does not yet check the fetch and prefetch requests, the kill, the decode lanes, the CSR
+responses and counters, or the loop buffer. The harness checks the delivered stream against the
+recorded path. Folded histories are not modelled, because every fold follows from the 256 history
+bits that the trace reports at S1.
+
+Tests
+-----
+
+============================= ==================================================== ==========
+Test                          Purpose                                              Result
+============================= ==================================================== ==========
+``test-model``                Model self-test: a hand-written event sequence and
+                              planted faults that the model must catch
+``random``                    Every program on fixed seeds with random timing,
+                              faults, interrupts and context switches
+``older_redirect``            Older redirect after a younger one with same-cycle
+                              resolutions
+``serial_end_of_block``       ``fence.i`` and ``ecall`` ending a block, redirect
+                              in the commit cycle
+``consecutive_redirects``     Redirects in consecutive cycles after a wrong path
+                              with calls and returns
+``s3_override``               One-cycle fetch hits with overrides of every taken
+                              branch that misses the micro-BTB
+``flush_btb``                 BTB flush command with the update queue loaded and
+                              a fill in flight
+``throughput``                Short loops at every alignment and straight-line
+                              code (at least 3.5 instructions per cycle)
+``fetch_fault_page``          Fetch error at a page boundary inside a block and in
+                              a straddling instruction
+``interrupt_before_call``     Interrupt before a call, return stack compared after
+``reset_mid_traffic``         Reset in mid-traffic, then the program again
+``reset_first_access``        Transfers offered in the first cycle after the sweep
+``perf``, ``perf_ipc``        Accuracy, return targets and throughput figures
+============================= ==================================================== ==========
+
+Cover points
+------------
+
+Every cover point is counted from the trace and the port transfers of the top-level runs.
+
+================================== =============================================================
+Cover point                        Hit when
+================================== =============================================================
+Older redirect after younger       A back-end redirect names a block older than the previous
+                                   redirect's block
+Resolution dropped                 A resolution in a redirect cycle names a younger instruction
+Redirect and commit of one block   Both in one cycle
+Whole-block flush                  ``cut_before`` at offset 0
+Decode redirect, rules 1 to 4      Each predecode rule fires at least once
+Straddling branch                  A predicted taken slot is a 32-bit branch at position 15
+Call and return in one window      Two consecutive blocks within 32 bytes, one ending in a call
+                                   and the next in a return
+S3 override                        Each of next, history and path differences
+Micro-BTB writes                   Fill, rewrite and invalidation in S3, and a coherence
+                                   invalidation by a BTB write
+BTB allocation                     Lowest invalid way and pseudo-LRU victim
+BTB merge                          Slot replaced, slot added, third slot truncating, 32-bit slot
+                                   at position 15, new slot past the length
+Far target                         Region entry matched and region entry allocated
+Update queue full                  An update dropped and counted
+Return-stack wrap                  Recursion deeper than 32 levels
+Context switch in flight           A redirect changes the context with older blocks in flight
+Context ID reclaim                 A 17th context
+Flush command                      Each ``FLUSH`` bit under traffic
+================================== =============================================================
+
+Running
+-------
+
+You run every test with ``make test``. The reference model self-test alone is
+``make test-model``, which builds ``build/model/selftest`` and prints one line per planted fault.
+The top-level tests are ``make test-top`` and ``make test-top-directed``, and ``make perf``
+prints the throughput and accuracy figures. A failing run prints the program, the seed, the cycle,
+and the expected and seen values of the first mismatch. To follow the model cycle by cycle, you
+set the harness's verbose option, which prints every S1, flush, retire and training write that the
+model checks.
