@@ -4,6 +4,7 @@
 #include <functional>
 #include <map>
 #include <string>
+#include <vector>
 
 #include "ol_model.h"
 
@@ -248,9 +249,58 @@ Script scenario() {
   return script;
 }
 
+// Program image of the decode scenario: a 32-bit nop, then a JAL 256 bytes ahead
+using Image = std::map<uint64_t, uint16_t>;
+constexpr uint64_t kJalTarget = 0x4000099C;
+
+Image decode_image() {
+  return Image{{kStart, 0x0013}, {add(kStart, 1), 0x0000}, {add(kStart, 2), 0x006F},
+               {add(kStart, 3), 0x1000}};
+}
+
+// The predicted path misses the JAL at offset 2, predecode redirects and trains the BTB
+Script decode_scenario() {
+  Script script;
+  s1(script, 0, 0, kStart, add(kStart, 16), 0, 0);
+  s1(script, 1, 1, add(kStart, 16), add(kStart, 32), 0, 0);
+  final_pred(script, 3, 0, kStart);
+  final_pred(script, 4, 1, add(kStart, 16));
+  ol::Flush& f5 = flush(script, 5, ol::kSrcDecode, 0, 4, kJalTarget);
+  f5.path_push = true;
+  f5.path_bits = 0;
+  Trace& t5 = script[5].trace;
+  t5.upd_decode_valid = true;
+  t5.upd_decode.src = ol::kUpdDecode;
+  t5.upd_decode.start = kStart;
+  t5.upd_decode.new_valid = true;
+  t5.upd_decode.new_pos = 2;
+  t5.upd_decode.new_kind = ol::kBrJal;
+  t5.upd_decode.new_target = kJalTarget;
+  t5.upd_decode.new_taken = true;
+  t5.upd_decode.meta.bim_hyst = 3;
+  ol::BtbSlot& w6 = btb_write(script, 6, 0x11E, 0);
+  w6.pos = 2;
+  w6.kind = ol::kBrJal;
+  w6.offset = 0x0099C;
+  s1(script, 7, 1, kJalTarget, add(kJalTarget, 16), 0, 0);
+  commit(script, 8, 0, 0, 0, false, false, false);
+  commit(script, 8, 1, 0, 2, false, false, true);
+  script[9].trace.retire_valid = true;
+  script[9].trace.retire_id = 0;
+  final_pred(script, 10, 1, kJalTarget);
+  return script;
+}
+
 // Run a script, returning the cycle of the first mismatch or -1
-long run(const Script& script, std::string* error) {
+long run(const Script& script, std::string* error, const Image* image = nullptr) {
   ol::OlModel model(kStart);
+  if (image != nullptr) {
+    model.set_memory([image](uint64_t pc, uint16_t* parcel) {
+      auto found = image->find(pc);
+      *parcel = found == image->end() ? 0 : found->second;
+      return true;
+    });
+  }
   for (uint64_t cycle = 0; cycle <= kLastCycle; cycle++) {
     auto found = script.find(cycle);
     Cycle empty;
@@ -267,26 +317,46 @@ struct Mutant {
   const char* name;
   uint64_t cycle;
   std::function<void(Cycle&)> apply;
+  uint64_t caught_by = 0;
 };
 
-}  // namespace
-
-int main() {
+// Plant each fault in a copy of the script and check that the model stops where it should
+int run_mutants(const char* title, const std::function<Script()>& make, const Image* image,
+                const std::vector<Mutant>& mutants) {
   int failures = 0;
   std::string error;
-
-  // Run the correct sequence
-  std::printf("selftest: scenario with a learned branch, an S3 override and a micro-BTB hit\n");
-  long bad = run(scenario(), &error);
+  std::printf("selftest: %s\n", title);
+  long bad = run(make(), &error, image);
   if (bad >= 0) {
     std::printf("selftest: FAIL, the model rejects the correct sequence\n%s\n", error.c_str());
     failures++;
   } else {
     std::printf("selftest: correct sequence accepted\n");
   }
+  for (const Mutant& mutant : mutants) {
+    Script script = make();
+    mutant.apply(script[mutant.cycle]);
+    long cycle = run(script, &error, image);
+    uint64_t expected = mutant.caught_by != 0 ? mutant.caught_by : mutant.cycle;
+    bool caught = cycle == long(expected);
+    std::printf("selftest: %-40s %s", mutant.name, caught ? "caught" : "MISSED");
+    if (cycle >= 0) std::printf(" at cycle %ld", cycle);
+    std::printf("\n");
+    if (!caught) {
+      if (cycle >= 0) std::printf("%s\n", error.c_str());
+      failures++;
+    }
+  }
+  return failures;
+}
 
-  // Check that every planted fault is caught in its own cycle
-  const Mutant mutants[] = {
+}  // namespace
+
+int main() {
+  int failures = 0;
+
+  // Learned branch, S3 override, micro-BTB hit and a whole-block flush
+  const std::vector<Mutant> mutants = {
       {"S1 history misses the redirect bit", 8, [](Cycle& c) { c.trace.s1_ghist[0] = 0; }},
       {"S1 start", 8, [](Cycle& c) { c.trace.s1_pc = add(kTarget, 1); }},
       {"back-end flush history bit", 6, [](Cycle& c) { c.trace.flush.hist_bits = 0; }},
@@ -295,7 +365,7 @@ int main() {
       {"BTB write way", 8, [](Cycle& c) { c.trace.btb_wr_way = 1; }},
       {"BTB write offset", 15, [](Cycle& c) { c.trace.btb_wr_entry.slot[0].offset = 0x91B; }},
       {"commit update new position", 7, [](Cycle& c) { c.trace.upd_commit.new_pos = 5; }},
-      {"commit update missing", 7, [](Cycle& c) { c.trace.upd_commit_valid = false; }},
+      {"commit update missing", 7, [](Cycle& c) { c.trace.upd_commit_valid = false; }, 8},
       {"S3 override missing", 16, [](Cycle& c) { c.trace.flush = ol::Flush{}; }},
       {"S3 override cut", 16, [](Cycle& c) { c.trace.flush.cut = 15; }},
       {"final prediction next", 17, [](Cycle& c) { c.trace.final_pred.next = 0; }},
@@ -312,21 +382,25 @@ int main() {
          c.trace.s1_pc = kStart;
        }},
   };
-  for (const Mutant& mutant : mutants) {
-    Script script = scenario();
-    mutant.apply(script[mutant.cycle]);
-    long cycle = run(script, &error);
-    // A missing update is noticed once its wait has passed
-    bool caught = cycle == long(mutant.cycle) ||
-                  (std::string(mutant.name) == "commit update missing" && cycle > 7);
-    std::printf("selftest: %-36s %s", mutant.name, caught ? "caught" : "MISSED");
-    if (cycle >= 0) std::printf(" at cycle %ld", cycle);
-    std::printf("\n");
-    if (!caught) {
-      if (cycle >= 0) std::printf("%s\n", error.c_str());
-      failures++;
-    }
-  }
+  failures += run_mutants("scenario with a learned branch, an S3 override and a micro-BTB hit",
+                          scenario, nullptr, mutants);
+
+  // Decode redirect of an unpredicted JAL
+  const Image image = decode_image();
+  const std::vector<Mutant> decode_mutants = {
+      {"decode flush cut", 5, [](Cycle& c) { c.trace.flush.cut = 3; }},
+      {"decode flush next", 5, [](Cycle& c) { c.trace.flush.next = kTarget; }},
+      {"decode update target", 5, [](Cycle& c) { c.trace.upd_decode.new_target = kTarget; }},
+      {"decode redirect missing", 5,
+       [](Cycle& c) {
+         c.trace.flush = ol::Flush{};
+         c.trace.upd_decode_valid = false;
+       },
+       6},
+  };
+  failures += run_mutants("scenario with a decode redirect of an unpredicted jump",
+                          decode_scenario, &image, decode_mutants);
+
   std::printf("selftest: %d failed\n", failures);
   return failures == 0 ? 0 : 1;
 }
