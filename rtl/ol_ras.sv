@@ -118,7 +118,7 @@ module ol_ras
     logic [Records-1:0] hit;
     logic [Records-1:0] select;
     logic [Records-1:0] pick;
-    logic seen;
+    logic [Records-1:0] above;
     ras_entry_t found;
     for (int i = 0; i < Records; i++) begin
       hit[i] = records[i].valid && records[i].pushes && records[i].pos == pos &&
@@ -130,11 +130,12 @@ module ol_ras
     if (select == '0) begin
       select = hit;
     end
-    seen = 1'b0;
-    for (int i = Records - 1; i >= 0; i--) begin
-      pick[i] = select[i] && !seen;
-      seen = seen || select[i];
+    // Keep the highest selected record, with the bits above each one found in log steps
+    above = select;
+    for (int span = 1; span < Records; span = span * 2) begin
+      above = above | (above >> span);
     end
+    pick  = select & ~(above >> 1);
     found = '0;
     for (int i = 0; i < Records; i++) begin
       found = found | (pick[i] ? records[i].entry : '0);
