@@ -94,9 +94,7 @@ module ol_hist
   // State
   logic [RingBits-1:0] ring_q;
   ol_ckpt_t cur_q;
-  logic [CkptEntries-1:0] stale_q;
   logic restore_q;
-  logic restore_stale_q;
   push_t restore_push_q;
   ol_ckpt_t ckpt_rdata;
 
@@ -128,7 +126,7 @@ module ol_hist
       base = stage_ckpt_i;
       push = flush_push;
     end else if (restore_q) begin
-      base = restore_stale_q ? '0 : ckpt_rdata;
+      base = ckpt_rdata;
       push = restore_push_q;
     end else if (!push_fire) begin
       push = '0;
@@ -201,28 +199,15 @@ module ol_hist
     end
   end
 
-  // Track checkpoints written since the last clear
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      stale_q <= '1;
-    end else if (clear_i) begin
-      stale_q <= '1;
-    end else if (push_fire) begin
-      stale_q[push_id_i[FtqIdxBits-1:0]] <= 1'b0;
-    end
-  end
-
   // Load a redirect checkpoint one cycle after its read
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      restore_q       <= 1'b0;
-      restore_stale_q <= 1'b0;
-      restore_push_q  <= '0;
+      restore_q      <= 1'b0;
+      restore_push_q <= '0;
     end else begin
       restore_q <= flush_array && !clear_i;
       if (flush_array) begin
-        restore_stale_q <= stale_q[flush_i.id[FtqIdxBits-1:0]];
-        restore_push_q  <= flush_push;
+        restore_push_q <= flush_push;
       end
     end
   end

@@ -219,7 +219,7 @@ module ol_ras
 
   always_comb begin
     if (!flush_override) begin
-      flush_ptr = record_q[flush_idx].valid ? record_q[flush_idx].ptr : '0;
+      flush_ptr = record_q[flush_idx].ptr;
     end else begin
       flush_ptr = override_view.ptr;
     end
@@ -261,8 +261,6 @@ module ol_ras
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       record_q <= '0;
-    end else if (clear_i) begin
-      record_q <= '0;
     end else begin
       if (retire_fire) begin
         record_q[retire_idx].valid <= 1'b0;
@@ -279,8 +277,16 @@ module ol_ras
         end
         record_q[flush_idx] <= flush_record;
       end
+      // A clear keeps the pointers of the blocks in flight, so that a later redirect of one of
+      // them restores its pointer as usual, and zeroes every value they pushed.
+      if (clear_i) begin
+        for (int i = 0; i < Records; i++) begin
+          record_q[i].entry.value <= '0;
+        end
+      end
     end
   end
+
 
   // Write committed pushes
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -317,7 +323,7 @@ module ol_ras
       top_ptr_q <= '0;
       top_q     <= '0;
       below_q   <= '0;
-      prev_q    <= '0;
+      prev_q    <= '{ptr: top_ptr_q, default: '0};
     end else begin
       top_ptr_q <= next_view.ptr;
       top_q     <= next_view.top;
@@ -371,7 +377,7 @@ module ol_ras
       defer_q     <= 1'b0;
       defer_idx_q <= '0;
     end else begin
-      defer_q     <= retire_valid_i && retire_same && !flush_i.whole && !clear_i;
+      defer_q     <= retire_valid_i && retire_same && !flush_i.whole;
       defer_idx_q <= retire_id_i[FtqIdxBits-1:0];
     end
   end
@@ -398,10 +404,14 @@ module ol_ras
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    retire_valid_i && record_q[retire_id_i[FtqIdxBits-1:0]].valid
                    |-> record_q[retire_id_i[FtqIdxBits-1:0]].wrap == retire_id_i[FtqIdxBits]);
+  RedirectRecorded_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   flush_redirect |-> record_q[flush_idx].valid &&
+                   record_q[flush_idx].wrap == flush_i.id[FtqIdxBits]);
   S4RecordMatches_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   flush_override && flush_i.src == SRC_S4 && record_q[flush_idx].valid
-                   |-> record_q[flush_idx].ptr == prev_q.ptr);
+                   flush_override && flush_i.src == SRC_S4
+                   |-> record_q[flush_idx].valid && record_q[flush_idx].ptr == prev_q.ptr);
   S3NotRecorded_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    s3_fire |-> !record_q[s3_id_i[FtqIdxBits-1:0]].valid);

@@ -146,7 +146,6 @@ module tb_ras;
   ras_state_t block_ras[FtqEntries];
   logic block_ras_valid[FtqEntries];
   hist_state_t block_hist[FtqEntries];
-  logic block_hist_valid[FtqEntries];
   ol_ckpt_t block_ckpt[FtqEntries];
 
   // Checks of the cycle
@@ -157,6 +156,8 @@ module tb_ras;
   int unsigned count_restore;
   int unsigned count_back_to_back;
   int unsigned count_full;
+  int unsigned count_ras_clear;
+  int unsigned count_hist_clear;
   logic trace = 1'b0;
   int unsigned errors;
   logic skip_next;
@@ -313,7 +314,10 @@ module tb_ras;
     hist_state_t hist_base;
     ras_op_t op;
     logic redirect_last;
-    logic clear_hold;
+    logic oldest_final;
+    logic same_block;
+    logic draining;
+    logic s1_allowed;
     ol_ckpt_t s1_ckpt;
 
     rng_state = seed;
@@ -325,6 +329,8 @@ module tb_ras;
     count_restore = 0;
     count_back_to_back = 0;
     count_full = 0;
+    count_ras_clear = 0;
+    count_hist_clear = 0;
 
     // Reset in the middle of whatever the previous run left
     rst_n = 1'b0;
@@ -341,10 +347,10 @@ module tb_ras;
     skip_next = 1'b0;
     restore_check = 1'b0;
     redirect_last = 1'b0;
+    draining = 1'b0;
     for (int i = 0; i < FtqEntries; i++) begin
       stage[i] = 0;
       block_ras_valid[i] = 1'b0;
-      block_hist_valid[i] = 1'b0;
     end
 
     for (int unsigned cycle = 0; cycle < Cycles; cycle++) begin
@@ -412,36 +418,29 @@ module tb_ras;
       end
 
       // Retire the oldest final block, sometimes the redirected one
-      if (live.size() > 0 && stage[idx_of(live[0])] == 5 && chance(prof.retire)) begin
-        if (!(flush.valid && flush.id == live[0]) || (!flush.whole && chance(
-                prof.same_retire
-            ))) begin
+      oldest_final = live.size() > 0 && stage[idx_of(live[0])] == 5;
+      same_block   = flush.valid && live.size() > 0 && flush.id == live[0];
+      if (oldest_final && (draining || chance(prof.retire))) begin
+        if (!same_block || (!flush.whole && chance(prof.same_retire))) begin
           retire_valid = 1'b1;
           retire_id = live[0];
         end
       end
 
-      // Clears, with history cleared only while S1 to S4 are empty
-      clear_hold = 1'b0;
-      if (chance(prof.clear)) begin
-        ras_clear = 1'b1;
+      // Clear the return stack at any time, and the history once every block has left
+      ras_clear = chance(prof.clear);
+      if (prof.clear > 0 && chance(prof.clear)) begin
+        draining = 1'b1;
       end
-      if (prof.clear > 0 && chance(
-              prof.clear
-          ) && find_stage(
-              1
-          ) < 0 && find_stage(
-              2
-          ) < 0 && s3_pos < 0 && s4_pos < 0 && !flush.valid) begin
+      if (draining && live.size() == 0) begin
         hist_clear = 1'b1;
-        clear_hold = 1'b1;
+        draining   = 1'b0;
       end
 
       // S1 fires outside flush cycles and the cycle after a redirect
-      if (!flush.valid && !redirect_last && !clear_hold && live.size() < FtqEntries &&
-          (cycle == 0 || chance(
-              prof.s1
-          ))) begin
+      s1_allowed = !flush.valid && !redirect_last && !draining && !hist_clear &&
+          live.size() < FtqEntries;
+      if (s1_allowed && (cycle == 0 || chance(prof.s1))) begin
         push_valid = 1'b1;
         push_id = next_id;
         push_cnt = 2'(rand_below(3));
@@ -469,16 +468,19 @@ module tb_ras;
         if (redirect_last) count_back_to_back++;
       end
       if (live.size() == FtqEntries) count_full++;
+      if (ras_clear) count_ras_clear++;
+      if (hist_clear) count_hist_clear++;
 
       // Model the edge: flush first
       if (flush.valid) begin
         tidx = idx_of(flush.id);
         if (block_ras_valid[tidx]) begin
           ras_base = block_ras[tidx];
-        end else if (flush.src == SRC_S3) begin
-          ras_base = ras_model;
         end else begin
-          ras_base = '0;
+          if (flush.src != SRC_S3) begin
+            report("return-stack copy of the flushed block", 0, 1);
+          end
+          ras_base = ras_model;
         end
         restore_check = !flush.whole && (flush.ras_op == RAS_POP || flush.ras_op == RAS_POPPUSH);
         restore_expect = ras_base.values[ras_base.ptr];
@@ -487,7 +489,7 @@ module tb_ras;
         block_ras[tidx] = ras_base;
         block_ras_valid[tidx] = !flush.whole;
 
-        hist_base = block_hist_valid[tidx] ? block_hist[tidx] : '0;
+        hist_base = block_hist[tidx];
         if (!flush.whole) begin
           hist_model = hist_apply(hist_base, flush.hist_cnt, flush.hist_bits, flush.path_push,
                                   flush.path_bits);
@@ -501,7 +503,6 @@ module tb_ras;
         end
         if (flush.whole) begin
           void'(live.pop_back());
-          block_hist_valid[tidx] = 1'b0;
           next_id = flush.id;
         end else begin
           next_id = flush.id + 1'b1;
@@ -518,7 +519,6 @@ module tb_ras;
       if (push_valid) begin
         tidx = idx_of(push_id);
         block_hist[tidx] = hist_model;
-        block_hist_valid[tidx] = 1'b1;
         block_ras_valid[tidx] = 1'b0;
         block_ckpt[tidx] = s1_ckpt;
         stage[tidx] = 1;
@@ -532,15 +532,14 @@ module tb_ras;
         void'(live.pop_front());
       end
 
-      // Clears
+      // Clears keep the pointers recorded for the blocks in flight and zero their values
       if (ras_clear) begin
         ras_model = '0;
-        for (int i = 0; i < FtqEntries; i++) block_ras_valid[i] = 1'b0;
+        for (int i = 0; i < FtqEntries; i++) block_ras[i].values = '0;
         restore_check = 1'b0;
       end
       if (hist_clear) begin
         hist_model = '0;
-        for (int i = 0; i < FtqEntries; i++) block_hist_valid[i] = 1'b0;
       end
 
       // Advance the pipeline
@@ -563,6 +562,7 @@ module tb_ras;
     $display(
         "  %0d retires with a redirect of the same block, %0d restore targets, %0d full cycles",
         count_same_retire, count_restore, count_full);
+    $display("  %0d return-stack clears, %0d history clears", count_ras_clear, count_hist_clear);
   endtask
 
   // Fixed seeds, two per profile
