@@ -1,0 +1,71 @@
+#!/usr/bin/env python3
+"""Summarize the perf runs of the top-level harness against the stated targets."""
+
+import re
+import sys
+
+IPC_TARGET = 3.5
+COND_TARGET = 96.0
+RETURN_TARGET = 99.0
+IPC_PROGRAMS = {"straight", "shortloop"}
+RETURN_PROGRAMS = {"recurse"}
+
+
+def parse(path):
+    """Return the perf fields and the verdict of one log."""
+    fields, verdict = None, None
+    with open(path) as handle:
+        for line in handle:
+            if line.startswith("perf: "):
+                fields = dict(item.split("=", 1) for item in line.split()[1:])
+            elif re.match(r"^(PASS|FAIL) ", line):
+                verdict = line.strip()
+    return fields, verdict
+
+
+def main():
+    problems = []
+    rows = []
+    for path in sys.argv[1:]:
+        fields, verdict = parse(path)
+        if fields is None or verdict is None:
+            problems.append(f"{path}: no perf line or verdict")
+            continue
+        if not verdict.startswith("PASS"):
+            problems.append(f"{path}: {verdict}")
+        rows.append(fields)
+    if not rows:
+        problems.append("no perf logs")
+
+    print(f"{'program':<10} {'test':<9} {'ipc':>5} {'cond misses (warm)':>20} {'cond acc':>9} "
+          f"{'returns':>12} {'ret acc':>8} {'MISP c/i/r/o/d':>20}")
+    for row in rows:
+        warm, warm_miss = int(row["cond_warm"]), int(row["cond_warm_miss"])
+        ret, ret_miss = int(row["ret"]), int(row["ret_miss"])
+        cond_acc = 100.0 * (warm - warm_miss) / warm if warm else None
+        ret_acc = 100.0 * (ret - ret_miss) / ret if ret else None
+        ipc = float(row["ipc"])
+        misp = "/".join(row[key] for key in ("misp_cond", "misp_indirect", "misp_return",
+                                             "misp_other", "misp_decode"))
+        print(f"{row['program']:<10} {row['test']:<9} {ipc:5.2f} "
+              f"{warm_miss:>9} of {warm:<8} {cond_acc if cond_acc is not None else float('nan'):8.2f}% "
+              f"{ret_miss:>4} of {ret:<5} {ret_acc if ret_acc is not None else float('nan'):7.2f}% {misp:>20}")
+
+        # Compare with the targets
+        name = row["program"]
+        if row["test"] == "perf_ipc" and name in IPC_PROGRAMS and ipc < IPC_TARGET:
+            problems.append(f"{name}: {ipc:.2f} instructions per cycle, target {IPC_TARGET}")
+        if row["test"] == "perf" and cond_acc is not None and cond_acc < COND_TARGET:
+            problems.append(f"{name}: conditional accuracy {cond_acc:.2f}% after the warmup, "
+                            f"target {COND_TARGET}%")
+        if row["test"] == "perf" and name in RETURN_PROGRAMS and (ret_acc is None or ret_acc < RETURN_TARGET):
+            problems.append(f"{name}: return accuracy {ret_acc}%, target {RETURN_TARGET}%")
+
+    for problem in problems:
+        print(f"perf: target not met or run failed: {problem}")
+    print(f"perf: {len(rows)} runs, {len(problems)} problems")
+    return 1 if problems else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

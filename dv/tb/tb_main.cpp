@@ -1,0 +1,950 @@
+// Top-level harness: runs one program against the design and the reference model
+
+#include <cstdio>
+#include <cstring>
+#include <deque>
+#include <functional>
+#include <iostream>
+#include <map>
+#include <memory>
+#include <string>
+#include <vector>
+
+#include "tb_backend.h"
+#include "tb_blocks.h"
+#include "tb_dut.h"
+#include "tb_env.h"
+#include "tb_fetch.h"
+#include "tb_model.h"
+#include "tb_program.h"
+
+namespace tb {
+
+std::unique_ptr<Dut> make_stub_dut(const Program& program, const Knobs& knobs, uint64_t seed);
+
+namespace {
+
+// CSR register addresses
+constexpr uint16_t kCtrl = 0x000;
+constexpr uint16_t kFlush = 0x008;
+constexpr uint16_t kStatus = 0x010;
+constexpr uint16_t kCounterFirst = 0x100;
+constexpr uint16_t kCounterLast = 0x1c8;
+
+const char* counter_name(uint16_t addr) {
+  static const char* const names[] = {
+      "UBTB_READS",   "UBTB_WRITES",   "BTB_READS",     "BTB_WRITES",    "BIM_READS",
+      "BIM_WRITES",   "TAGE_READS",    "TAGE_WRITES",   "SC_READS",      "SC_WRITES",
+      "LOOP_READS",   "LOOP_WRITES",   "ITTAGE_READS",  "ITTAGE_WRITES", "FETCH_REQS",
+      "LPBUF_INSNS",  "OVERRIDE_S3",   "OVERRIDE_S4",   "MISP_DECODE",   "MISP_COND",
+      "MISP_INDIRECT", "MISP_RETURN",  "MISP_OTHER",    "UPDATE_DROPS",  "COMMIT_INSNS",
+      "CYCLES"};
+  return names[(addr - kCounterFirst) / 8];
+}
+
+// Set the knob defaults shared by every test
+void default_knobs(Knobs& knobs) {
+  // Fetch model
+  knobs.set_default("hit_latency", 1);
+  knobs.set_default("miss_rate", 20);
+  knobs.set_default("miss_min", 5);
+  knobs.set_default("miss_max", 30);
+  knobs.set_default("req_ready", 80);
+  knobs.set_default("prefetch_ready", 70);
+  knobs.set_default("fault_rate", 0);
+  knobs.set_default("unmap", 0);
+  knobs.set_default("remap_delay", 0);
+
+  // Back-end model
+  knobs.set_default("dec_ready", 80);
+  knobs.set_default("rob_size", 160);
+  knobs.set_default("exec_min", 1);
+  knobs.set_default("exec_max", 6);
+  knobs.set_default("resolve_min", 8);
+  knobs.set_default("resolve_max", 40);
+  knobs.set_default("wrong_resolve_min", 8);
+  knobs.set_default("wrong_resolve_max", 40);
+  knobs.set_default("wrong_misp", 40);
+  knobs.set_default("younger_resolve", 30);
+  knobs.set_default("redirect_commit", 30);
+  knobs.set_default("serial_at_commit", 50);
+  knobs.set_default("irq_rate", 0);
+  knobs.set_default("irq_call", 0);
+  knobs.set_default("ctx_switch", 0);
+  knobs.set_default("pair", 0);
+  knobs.set_default("commit_stall", 10);
+  knobs.set_default("trap_min", 1);
+  knobs.set_default("trap_max", 12);
+  knobs.set_default("jal_resolve", 10);
+  knobs.set_default("priv", 0);
+  knobs.set_default("asid", 1);
+
+  // CSR traffic
+  knobs.set_default("ctrl", 0x3ff);
+  knobs.set_default("flush_rate", 0);
+  knobs.set_default("flush_mask", 0x2);
+  knobs.set_default("csr_rsp_ready", 70);
+
+  // Run control
+  knobs.set_default("warmup", 50000);
+  knobs.set_default("watchdog", 20000);
+  knobs.set_default("max_cycles", 0);
+  knobs.set_default("reset_at", 0);
+  knobs.set_default("reset_random", 0);
+  knobs.set_default("reset_cycles", 3);
+  knobs.set_default("first_access", 0);
+  knobs.set_default("model", 1);
+  knobs.set_default("stub", 0);
+  knobs.set_default("verbose", 0);
+  knobs.set_default("progress", 20000);
+
+  // Minimum event counts a directed test must reach
+  knobs.set_default("min_older_after_younger", 0);
+  knobs.set_default("min_younger_resolutions_dropped", 0);
+  knobs.set_default("min_serial_at_block_end", 0);
+  knobs.set_default("min_consecutive_after_callret", 0);
+  knobs.set_default("min_s3_overrides", 0);
+  knobs.set_default("min_flushes", 0);
+  knobs.set_default("min_faults", 0);
+  knobs.set_default("min_faults_inside_block", 0);
+  knobs.set_default("min_faults_straddling", 0);
+  knobs.set_default("min_faults_page_boundary", 0);
+  knobs.set_default("min_interrupts_before_call", 0);
+  knobs.set_default("min_resets", 0);
+  knobs.set_default("min_context_switches", 0);
+  knobs.set_default("min_ipc_x100", 0);
+}
+
+// Apply a test's own knob values
+bool apply_test(const std::string& test, Knobs& knobs) {
+  std::map<std::string, std::map<std::string, int64_t>> presets = {
+      {"random",
+       {{"fault_rate", 20}, {"irq_rate", 5}, {"ctx_switch", 30}}},
+      {"older_redirect",
+       {{"wrong_misp", 70},
+        {"wrong_resolve_min", 8},
+        {"wrong_resolve_max", 12},
+        {"resolve_min", 20},
+        {"resolve_max", 40},
+        {"younger_resolve", 100},
+        {"min_older_after_younger", 20},
+        {"min_younger_resolutions_dropped", 20}}},
+      {"serial_end_of_block",
+       {{"serial_at_commit", 100}, {"min_serial_at_block_end", 10}}},
+      {"consecutive_redirects",
+       {{"pair", 100},
+        {"wrong_misp", 60},
+        {"wrong_resolve_min", 8},
+        {"wrong_resolve_max", 12},
+        {"resolve_min", 20},
+        {"resolve_max", 40},
+        {"min_consecutive_after_callret", 5}}},
+      {"s3_override",
+       {{"miss_rate", 0}, {"req_ready", 100}, {"hit_latency", 1}, {"min_s3_overrides", 50}}},
+      {"flush_btb", {{"flush_rate", 8}, {"min_flushes", 3}}},
+      {"throughput",
+       {{"miss_rate", 0},
+        {"req_ready", 100},
+        {"dec_ready", 100},
+        {"resolve_min", 8},
+        {"resolve_max", 12},
+        {"exec_min", 1},
+        {"exec_max", 2},
+        {"commit_stall", 0},
+        {"rob_size", 256},
+        {"min_ipc_x100", 350}}},
+      {"fetch_fault_page",
+       {{"unmap", 6},
+        {"remap_delay", 400},
+        {"min_faults", 5},
+        {"min_faults_page_boundary", 3},
+        {"min_faults_inside_block", 1}}},
+      {"interrupt_before_call", {{"irq_call", 50}, {"min_interrupts_before_call", 10}}},
+      {"reset_mid_traffic", {{"reset_random", 1}, {"min_resets", 1}}},
+      {"reset_first_access", {{"first_access", 1}, {"reset_random", 1}, {"min_resets", 1}}},
+      {"perf", {{"fault_rate", 0}}},
+      {"perf_ipc",
+       {{"miss_rate", 0},
+        {"req_ready", 100},
+        {"dec_ready", 100},
+        {"resolve_min", 8},
+        {"resolve_max", 12},
+        {"exec_min", 1},
+        {"exec_max", 2},
+        {"commit_stall", 0},
+        {"rob_size", 256}}},
+  };
+  auto found = presets.find(test);
+  if (found == presets.end()) return false;
+  for (const auto& value : found->second) knobs.set(value.first, value.second);
+  return true;
+}
+
+// One CSR access at a time, with the response in the next cycle
+class CsrDriver {
+ public:
+  CsrDriver(Rng& rng, const Knobs& knobs, Failure& failure)
+      : rng_(rng), knobs_(knobs), failure_(failure) {}
+
+  struct Op {
+    bool write = false;
+    uint16_t addr = 0;
+    uint64_t wdata = 0;
+    std::function<void(uint64_t cycle, uint64_t rdata, bool err)> done;
+  };
+
+  void reset() {
+    ops_.clear();
+    in_flight_ = false;
+  }
+  void push(const Op& op) { ops_.push_back(op); }
+  uint64_t request_cycle() const { return request_cycle_; }
+  bool idle() const { return ops_.empty() && !in_flight_; }
+
+  void drive(DutInputs& in) {
+    in.csr_req_valid = !in_flight_ && !ops_.empty();
+    if (in.csr_req_valid) {
+      in.csr_req.write = ops_.front().write;
+      in.csr_req.addr = ops_.front().addr;
+      in.csr_req.wdata = ops_.front().wdata;
+    }
+    in.csr_rsp_ready = rng_.percent(int(knobs_["csr_rsp_ready"]));
+  }
+
+  // Returns true when a request was accepted this cycle
+  bool observe(uint64_t cycle, const DutInputs& in, const DutOutputs& out) {
+    if (out.csr_rsp_valid && !in_flight_) {
+      failure_.fail(cycle, "ctl", "CSR response without a request");
+    }
+    if (in_flight_ && cycle == request_cycle_ + 1 && !out.csr_rsp_valid) {
+      failure_.fail(cycle, "ctl", "CSR response not in the cycle after the request");
+    }
+    if (out.csr_rsp_valid && out.csr_req_ready) {
+      failure_.fail(cycle, "ctl", "csr_req_ready_o high while a response is waiting");
+    }
+    if (in_flight_ && out.csr_rsp_valid && in.csr_rsp_ready) {
+      in_flight_ = false;
+      if (current_.done) current_.done(cycle, out.csr_rdata, out.csr_err);
+    }
+    if (in.csr_req_valid && out.csr_req_ready) {
+      current_ = ops_.front();
+      ops_.pop_front();
+      in_flight_ = true;
+      request_cycle_ = cycle;
+      return true;
+    }
+    return false;
+  }
+
+ private:
+  Rng& rng_;
+  const Knobs& knobs_;
+  Failure& failure_;
+  std::deque<Op> ops_;
+  Op current_;
+  bool in_flight_ = false;
+  uint64_t request_cycle_ = 0;
+};
+
+// Counts since the last reset, compared with the CSR counters
+struct Since {
+  uint64_t committed = 0;
+  uint64_t fetch_requests = 0;
+  uint64_t branch_redirects[8] = {};
+  uint64_t decode_flushes = 0;
+  uint64_t s3_flushes = 0;
+  uint64_t s4_flushes = 0;
+  uint64_t backend_flushes = 0;
+  uint64_t update_drops = 0;
+  uint64_t btb_writes = 0;
+  uint64_t csr_flushes = 0;
+  uint64_t release_cycle = 0;
+};
+
+class Harness {
+ public:
+  Harness(const Program& program, Knobs& knobs, const std::string& test, uint64_t seed,
+          std::unique_ptr<Dut> dut)
+      : program_(program),
+        knobs_(knobs),
+        test_(test),
+        seed_(seed),
+        rng_(seed * 0x9e3779b97f4a7c15ull + 1),
+        dut_(std::move(dut)),
+        fetch_(program, knobs, rng_, failure_),
+        backend_(program, knobs, rng_, failure_),
+        csr_(rng_, knobs, failure_),
+        model_(to_port(program.entry())) {
+    backend_.on_fault_trap = [this](uint64_t cycle, uint64_t pc) {
+      fetch_.map(cycle, pc);
+      fetch_.map(cycle, pc + 2);
+    };
+    model_.set_memory([this](uint64_t pc, uint16_t* parcel) {
+      const uint64_t byte_pc = from_port(pc);
+      *parcel = program_.parcel(byte_pc);
+      return fetch_.mapped(byte_pc);
+    });
+    model_.set_verbose(knobs_["verbose"] > 1);
+  }
+
+  bool run();
+
+ private:
+  enum class Phase { kReset, kSweep, kRun, kDrain, kDone };
+
+  void start_reset(uint64_t cycle);
+  void check_quiet(const DutOutputs& out, bool in_reset);
+  void observe_trace(const DutInputs& in, const DutOutputs& out, bool redirect_fired);
+  void queue_final_reads();
+  void maybe_flush_command(const DutOutputs& out);
+  bool report();
+  void line(const std::string& text) { std::printf("%s\n", text.c_str()); std::fflush(stdout); }
+
+  const Program& program_;
+  Knobs& knobs_;
+  std::string test_;
+  uint64_t seed_;
+  Rng rng_;
+  Failure failure_;
+  std::unique_ptr<Dut> dut_;
+  FetchModel fetch_;
+  Backend backend_;
+  CsrDriver csr_;
+  ModelCheck model_;
+  BlockTracker blocks_;
+
+  Phase phase_ = Phase::kReset;
+  uint64_t cycle_ = 0;
+  uint64_t phase_cycle_ = 0;
+  uint64_t reset_cycles_left_ = 0;
+  uint64_t resets_ = 0;
+  uint64_t mid_reset_at_ = 0;
+  bool first_access_pending_ = false;
+  bool ctrl_written_ = false;
+  uint64_t run_start_ = 0;
+  uint64_t first_fetch_cycle_ = 0;
+  bool first_fetch_seen_ = false;
+  uint64_t sweep_cycles_ = 0;
+  uint64_t model_steps_ = 0;
+  Since since_;
+  Since at_reset_;
+  uint64_t last_update_cycle_ = 0;
+  uint64_t flush_busy_from_ = 0;
+  bool flush_busy_ = false;
+  bool flush_needs_sweep_ = false;
+  uint64_t flush_busy_cycles_min_ = ~uint64_t(0);
+  std::map<uint16_t, uint64_t> counters_;
+  std::map<uint16_t, bool> counter_errors_;
+  uint64_t counters_read_cycle_ = 0;
+  uint64_t cycles_read_at_ = 0;
+  uint64_t fetch_requests_at_reset_ = 0;
+  uint64_t committed_at_reset_ = 0;
+};
+
+void Harness::start_reset(uint64_t cycle) {
+  phase_ = Phase::kReset;
+  phase_cycle_ = cycle;
+  reset_cycles_left_ = uint64_t(knobs_["reset_cycles"]);
+  fetch_.reset();
+  backend_.reset();
+  blocks_.reset();
+  csr_.reset();
+  model_.reset(to_port(program_.entry()));
+  since_ = Since();
+  first_fetch_seen_ = false;
+  ctrl_written_ = false;
+  flush_busy_ = false;
+  fetch_requests_at_reset_ = fetch_.stats().requests;
+  committed_at_reset_ = backend_.stats().committed;
+  resets_++;
+}
+
+void Harness::check_quiet(const DutOutputs& out, bool in_reset) {
+  const char* when = in_reset ? " in reset" : " during the reset sweep";
+  std::string high;
+  auto note = [&high](bool value, const char* name) {
+    if (value) high += std::string(high.empty() ? "" : ", ") + name;
+  };
+  note(out.fetch_req_valid, "fetch_req_valid_o");
+  note(out.prefetch_valid, "prefetch_valid_o");
+  note(out.csr_rsp_valid, "csr_rsp_valid_o");
+  note(out.dec_valid[0] || out.dec_valid[1] || out.dec_valid[2] || out.dec_valid[3], "dec_valid_o");
+  note(out.redir_ready, "redir_ready_o");
+  note(out.resolve_ready, "resolve_ready_o");
+  note(out.commit_ready, "commit_ready_o");
+  note(out.csr_req_ready, "csr_req_ready_o");
+  note(out.fetch_rsp_ready, "fetch_rsp_ready_o");
+  note(out.fetch_kill, "fetch_kill_o");
+  if (!high.empty()) failure_.fail(cycle_, "ctl", high + " high" + when);
+}
+
+void Harness::queue_final_reads() {
+  counters_read_cycle_ = cycle_;
+  CsrDriver::Op status;
+  status.addr = kStatus;
+  status.done = [this](uint64_t cycle, uint64_t rdata, bool err) {
+    if (err) failure_.fail(cycle, "ctl", "STATUS read returned err");
+    if (rdata & 1) failure_.fail(cycle, "ctl", "STATUS.BUSY reads 1 at the end of the run");
+  };
+  csr_.push(status);
+  for (uint16_t addr = kCounterFirst; addr <= kCounterLast; addr += 8) {
+    CsrDriver::Op op;
+    op.addr = addr;
+    op.done = [this, addr](uint64_t, uint64_t rdata, bool err) {
+      counters_[addr] = rdata;
+      counter_errors_[addr] = err;
+      if (addr == kCounterLast) cycles_read_at_ = csr_.request_cycle();
+    };
+    csr_.push(op);
+  }
+
+  // Check an unmapped and an unaligned address
+  CsrDriver::Op unmapped;
+  unmapped.addr = 0x020;
+  unmapped.done = [this](uint64_t cycle, uint64_t, bool err) {
+    if (!err) failure_.fail(cycle, "ctl", "read of unmapped CSR address 0x020 returned no err");
+  };
+  csr_.push(unmapped);
+  CsrDriver::Op unaligned;
+  unaligned.addr = 0x104;
+  unaligned.done = [this](uint64_t cycle, uint64_t, bool err) {
+    if (!err) failure_.fail(cycle, "ctl", "read of unaligned CSR address 0x104 returned no err");
+  };
+  csr_.push(unaligned);
+}
+
+void Harness::maybe_flush_command(const DutOutputs& out) {
+  if (knobs_["flush_rate"] <= 0 || !csr_.idle() || flush_busy_) return;
+
+  // Flush while an update is queued and a fill is in flight
+  const bool loaded = cycle_ - last_update_cycle_ <= 2 && out.trace.s1_valid;
+  if (!loaded || !rng_.per_10k(int(knobs_["flush_rate"]) * 20)) return;
+  CsrDriver::Op op;
+  op.write = true;
+  op.addr = kFlush;
+  op.wdata = uint64_t(knobs_["flush_mask"]);
+  op.done = [this](uint64_t cycle, uint64_t, bool err) {
+    if (err) failure_.fail(cycle, "ctl", "FLUSH write returned err");
+  };
+  csr_.push(op);
+  CsrDriver::Op status;
+  status.addr = kStatus;
+  status.done = [this](uint64_t cycle, uint64_t rdata, bool err) {
+    if (err || (rdata & 1)) {
+      failure_.fail(cycle, "ctl", "STATUS read after a flush returned err or BUSY set");
+    }
+  };
+  csr_.push(status);
+}
+
+void Harness::observe_trace(const DutInputs& in, const DutOutputs& out, bool redirect_fired) {
+  const ol::Trace& trace = out.trace;
+
+  // Check that a back-end redirect is broadcast in its own cycle
+  if (redirect_fired) {
+    if (!trace.flush.valid || trace.flush.src != ol::kSrcBackend || trace.flush.id != in.redir.id) {
+      failure_.fail(cycle_, "ftq",
+                    "back-end redirect naming block " + std::to_string(in.redir.id) +
+                        " is not the flush of its cycle (flush valid " +
+                        std::to_string(trace.flush.valid) + " src " +
+                        std::to_string(trace.flush.src) + " id " + std::to_string(trace.flush.id) +
+                        ")");
+    }
+  }
+
+  // Apply the flush
+  if (trace.flush.valid) {
+    if (trace.s1_valid) failure_.fail(cycle_, "pred", "S1 fired in a flush cycle");
+    const std::vector<Block> removed = blocks_.flush(cycle_, trace.flush.id, failure_);
+    fetch_.flushed(cycle_, removed);
+    switch (trace.flush.src) {
+      case ol::kSrcBackend: since_.backend_flushes++; break;
+      case ol::kSrcDecode: since_.decode_flushes++; break;
+      case ol::kSrcS4: since_.s4_flushes++; break;
+      default: since_.s3_flushes++; break;
+    }
+  }
+
+  // Retire the oldest block once its last instruction has committed
+  if (trace.retire_valid) {
+    Block retired;
+    if (blocks_.retire(cycle_, trace.retire_id, &retired, failure_)) {
+      if (!backend_.retire_allowed(retired.serial)) {
+        failure_.fail(cycle_, "ftq",
+                      "block " + std::to_string(trace.retire_id) + " at " + hex(retired.start) +
+                          " retired before its last instruction committed");
+      }
+      backend_.retired(retired.serial);
+    }
+  }
+
+  // Allocate the block of S1
+  if (trace.s1_valid) blocks_.allocate(cycle_, trace.s1_id, from_port(trace.s1_pc), failure_);
+
+  // Count updates and array writes
+  if (trace.upd_commit_valid || trace.upd_decode_valid) last_update_cycle_ = cycle_;
+  since_.update_drops += (trace.upd_commit_valid && trace.upd_commit_drop) +
+                         (trace.upd_decode_valid && trace.upd_decode_drop);
+  since_.btb_writes += trace.btb_wr_valid;
+}
+
+bool Harness::run() {
+  const uint64_t path_length = program_.path().size();
+  uint64_t max_cycles = uint64_t(knobs_["max_cycles"]);
+  if (max_cycles == 0) max_cycles = 60 * path_length + 400000;
+  if (knobs_["reset_at"] > 0) mid_reset_at_ = uint64_t(knobs_["reset_at"]);
+  if (knobs_["reset_random"] > 0) mid_reset_at_ = uint64_t(rng_.range(1500, 1500 + int64_t(path_length) / 3));
+  first_access_pending_ = knobs_["first_access"] > 0;
+  if (!model_.available() && knobs_["model"] > 0) {
+    line("harness: the reference model is not built, so its checks cannot run");
+  }
+
+  start_reset(0);
+  resets_ = 0;
+  while (phase_ != Phase::kDone && !failure_.failed) {
+    DutInputs in;
+    in.reset_pc = to_port(program_.entry());
+    in.rst_n = phase_ != Phase::kReset;
+    BackendDrive drive;
+
+    // Decide the inputs of this cycle
+    if (phase_ != Phase::kReset) {
+      fetch_.drive(cycle_, phase_ != Phase::kDrain, in);
+      drive = backend_.drive(cycle_);
+      in.dec_ready = drive.dec_ready;
+      in.redir_valid = drive.redir_valid;
+      in.redir = drive.redir;
+      for (int i = 0; i < 2; i++) {
+        in.resolve_valid[i] = drive.resolve_valid[i];
+        in.resolve[i] = drive.resolve[i];
+      }
+      for (int i = 0; i < 4; i++) {
+        in.commit_valid[i] = i < drive.commit_lanes;
+        in.commit[i] = drive.commit[i];
+      }
+      if (phase_ == Phase::kSweep && first_access_pending_ && csr_.idle()) {
+        // Offer a transfer on every port that can legally take one during the sweep
+        CsrDriver::Op status;
+        status.addr = kStatus;
+        status.done = [this](uint64_t cycle, uint64_t rdata, bool err) {
+          if (err || (rdata & 1)) {
+            failure_.fail(cycle, "ctl", "STATUS read in the first cycle after the sweep returned "
+                                        "err or BUSY set");
+          }
+        };
+        csr_.push(status);
+      }
+      if (phase_ == Phase::kSweep && first_access_pending_) {
+        in.dec_ready = true;
+        in.fetch_req_ready = true;
+        in.prefetch_ready = true;
+      }
+      csr_.drive(in);
+    }
+
+    const DutOutputs& out = dut_->evaluate(in);
+    if (dut_->assertion_failed()) {
+      failure_.fail(cycle_, "rtl assertion", "an assertion in the design failed, its message is in the log above");
+      break;
+    }
+
+    // Check the reset and the sweep
+    if (phase_ == Phase::kReset) {
+      check_quiet(out, true);
+    } else if (phase_ == Phase::kSweep) {
+      const bool any_ready = out.redir_ready || out.resolve_ready || out.commit_ready || out.csr_req_ready;
+      if (!any_ready) {
+        check_quiet(out, false);
+      } else {
+        sweep_cycles_ = cycle_ - phase_cycle_;
+        if (!(out.redir_ready && out.resolve_ready && out.commit_ready && out.csr_req_ready)) {
+          failure_.fail(cycle_, "ctl", "the ready outputs did not rise together after the sweep");
+        }
+        if (sweep_cycles_ < 256 || sweep_cycles_ > 258) {
+          failure_.fail(cycle_, "ctl",
+                        "ports opened " + std::to_string(sweep_cycles_) +
+                            " cycles after reset, expected a sweep of 256 cycles");
+        }
+        if (first_access_pending_ && !(in.csr_req_valid && out.csr_req_ready)) {
+          failure_.fail(cycle_, "ctl", "CSR request not accepted in the first cycle after the sweep");
+        }
+        if (first_access_pending_ && in.dec_ready && (out.dec_valid[0])) {
+          failure_.fail(cycle_, "lpbuf", "decode lane valid in the first cycle after the sweep");
+        }
+        if (first_access_pending_) {
+          line("harness: the first cycle after the sweep accepted a CSR access with every ready high (" +
+               std::to_string(sweep_cycles_) + " cycles after reset)");
+        }
+        first_access_pending_ = false;
+        phase_ = Phase::kRun;
+        run_start_ = cycle_;
+        since_.release_cycle = phase_cycle_;
+        backend_.open();
+      }
+    } else {
+      // Ports stay open once the sweep ended, outside a flush command
+      if (!out.redir_ready || !out.resolve_ready || !out.commit_ready) {
+        failure_.fail(cycle_, "ctl", "redirect, resolution or commit ready low after the sweep");
+      }
+    }
+
+    // Check the first fetch request after the sweep
+    if (phase_ == Phase::kRun && !first_fetch_seen_ && out.fetch_req_valid) {
+      first_fetch_seen_ = true;
+      if (cycle_ - run_start_ > 4) {
+        failure_.fail(cycle_, "ftq",
+                      "first fetch request " + std::to_string(cycle_ - run_start_) +
+                          " cycles after the sweep, allowed 4");
+      }
+      if (from_port(out.fetch_req_pc) != program_.entry()) {
+        failure_.fail(cycle_, "ftq", "first fetch request is not for the reset pc");
+      }
+    }
+    if (phase_ == Phase::kRun && !first_fetch_seen_ && cycle_ - run_start_ > 4) {
+      failure_.fail(cycle_, "ftq", "no fetch request within 4 cycles after the sweep");
+    }
+
+    // Take the transfers of this cycle
+    if (phase_ != Phase::kReset) {
+      const bool redirect_fired = in.redir_valid && out.redir_ready;
+      if (in.redir_valid && !out.redir_ready) {
+        failure_.fail(cycle_, "ctl", "redirect offered while redir_ready_o is low");
+      }
+
+      // Look up the blocks of the delivered lanes before this cycle's flush
+      DecodeLane lanes[4];
+      uint64_t lane_blocks[4] = {0, 0, 0, 0};
+      int lane_count = 0;
+      if (in.dec_ready) {
+        for (int i = 0; i < 4; i++) {
+          if (!out.dec_valid[i]) {
+            for (int j = i + 1; j < 4; j++) {
+              if (out.dec_valid[j]) failure_.fail(cycle_, "lpbuf", "decode lanes not contiguous");
+            }
+            break;
+          }
+          const DecodeLane& lane = out.dec[i];
+          const Block* block = blocks_.find(lane.id);
+          if (block == nullptr) {
+            failure_.fail(cycle_, "lpbuf", "decode lane names block " + std::to_string(lane.id) + ", which is not live");
+            break;
+          }
+          if (block->start + 2 * lane.off != from_port(lane.pc)) {
+            failure_.fail(cycle_, "lpbuf",
+                          "decode lane pc " + hex(from_port(lane.pc)) + " is not block " +
+                              std::to_string(lane.id) + " start " + hex(block->start) +
+                              " plus offset " + std::to_string(lane.off));
+            break;
+          }
+          lanes[lane_count] = lane;
+          lane_blocks[lane_count] = block->serial;
+          lane_count++;
+        }
+      }
+
+      // Check that a redirect names a live block
+      if (redirect_fired && blocks_.find(in.redir.id) == nullptr) {
+        failure_.fail(cycle_, "backend model", "redirect names block " + std::to_string(in.redir.id) + ", which is not live");
+      }
+
+      fetch_.observe(cycle_, in, out, blocks_);
+      if (redirect_fired && in.redir.cause == ol::kCauseBranch) since_.branch_redirects[in.redir.kind & 7]++;
+      backend_.observe(cycle_, drive, lanes, lane_count, lane_blocks);
+      const bool csr_fired = csr_.observe(cycle_, in, out);
+      observe_trace(in, out, redirect_fired);
+      fetch_.end_cycle(cycle_);
+
+      // Measure the busy time of a flush command
+      if (csr_fired && in.csr_req.write && in.csr_req.addr == kFlush) {
+        flush_busy_ = true;
+        flush_busy_from_ = cycle_;
+        flush_needs_sweep_ = (in.csr_req.wdata & 0x2e) != 0;
+        since_.csr_flushes++;
+      } else if (flush_busy_ && out.csr_req_ready) {
+        const uint64_t busy = cycle_ - flush_busy_from_;
+        flush_busy_ = false;
+        if (flush_needs_sweep_ && busy < 256) {
+          failure_.fail(cycle_, "ctl", "CSR port reopened " + std::to_string(busy) + " cycles after an array flush, the sweep takes 256");
+        }
+        if (busy < flush_busy_cycles_min_) flush_busy_cycles_min_ = busy;
+        if (knobs_["verbose"] > 0) line("harness: flush command busy for " + std::to_string(busy) + " cycles");
+      }
+
+      // Step the reference model with the transfers of this cycle
+      if (knobs_["model"] > 0 && model_.available()) {
+        ol::Inputs inputs;
+        inputs.redirect_fire = redirect_fired;
+        inputs.redirect = in.redir;
+        for (int i = 0; i < 2; i++) {
+          inputs.resolve_fire[i] = in.resolve_valid[i] && out.resolve_ready;
+          inputs.resolve[i] = in.resolve[i];
+        }
+        for (int i = 0; i < 4; i++) {
+          inputs.commit_fire[i] = in.commit_valid[i] && out.commit_ready;
+          inputs.commit[i] = in.commit[i];
+        }
+        inputs.csr_fire = in.csr_req_valid && out.csr_req_ready;
+        inputs.csr = in.csr_req;
+        model_steps_++;
+        if (!model_.step(cycle_, inputs, out.trace)) {
+          failure_.fail(cycle_, "reference model", model_.error());
+        }
+      }
+    }
+    if (failure_.failed) break;
+
+    // Write CTRL at the start of a run when a test asks for other enables
+    if (phase_ == Phase::kRun && !ctrl_written_) {
+      ctrl_written_ = true;
+      if (knobs_["ctrl"] != 0x3ff) {
+        CsrDriver::Op op;
+        op.write = true;
+        op.addr = kCtrl;
+        op.wdata = uint64_t(knobs_["ctrl"]);
+        csr_.push(op);
+      }
+    }
+    if (phase_ == Phase::kRun) maybe_flush_command(out);
+
+    // Finish the program, then read the counters
+    if (phase_ == Phase::kRun && backend_.done()) {
+      phase_ = Phase::kDrain;
+      queue_final_reads();
+    } else if (phase_ == Phase::kDrain && csr_.idle()) {
+      phase_ = Phase::kDone;
+    }
+
+    // Check progress
+    if (phase_ == Phase::kRun) {
+      const uint64_t last = std::max(backend_.last_commit_cycle(), run_start_);
+      if (cycle_ - last > uint64_t(knobs_["watchdog"])) {
+        failure_.fail(cycle_, "harness", "nothing committed for " + std::to_string(knobs_["watchdog"]) + " cycles");
+      }
+    }
+    if (cycle_ >= max_cycles) failure_.fail(cycle_, "harness", "run exceeded " + std::to_string(max_cycles) + " cycles");
+    if (knobs_["progress"] > 0 && cycle_ > 0 && cycle_ % uint64_t(knobs_["progress"]) == 0) {
+      line("  cycle " + std::to_string(cycle_) + ": committed " + std::to_string(backend_.trace_position()) +
+           " of " + std::to_string(path_length) + ", " + std::to_string(backend_.in_flight()) +
+           " in flight, " + std::to_string(blocks_.size()) + " blocks");
+    }
+
+    dut_->tick();
+    if (dut_->assertion_failed()) {
+      failure_.fail(cycle_, "rtl assertion", "an assertion in the design failed, its message is in the log above");
+      break;
+    }
+    cycle_++;
+
+    // Step the reset sequence
+    if (phase_ == Phase::kReset) {
+      if (--reset_cycles_left_ == 0) {
+        phase_ = Phase::kSweep;
+        phase_cycle_ = cycle_;
+      }
+    } else if (phase_ == Phase::kRun && mid_reset_at_ > 0 && cycle_ == mid_reset_at_) {
+      line("harness: asserting reset in mid-traffic at cycle " + std::to_string(cycle_) +
+           " with " + std::to_string(backend_.in_flight()) + " instructions and " +
+           std::to_string(fetch_.outstanding()) + " fetches in flight");
+      mid_reset_at_ = 0;
+      start_reset(cycle_);
+      if (knobs_["first_access"] > 0) first_access_pending_ = true;
+    }
+  }
+  dut_->finish();
+  return report();
+}
+
+bool Harness::report() {
+  const BackendStats& stats = backend_.stats();
+  const FetchStats& fetch = fetch_.stats();
+  bool pass = !failure_.failed;
+  std::vector<std::string> problems;
+
+  // Compare the counters with what the harness saw since the last reset
+  if (pass) {
+    auto check = [&](uint16_t addr, uint64_t expected) {
+      if (counters_.count(addr) == 0 || counter_errors_[addr]) {
+        problems.push_back(std::string(counter_name(addr)) + " could not be read");
+      } else if (counters_[addr] != expected) {
+        problems.push_back(std::string(counter_name(addr)) + " reads " + std::to_string(counters_[addr]) +
+                           ", the harness counted " + std::to_string(expected));
+      }
+    };
+    const uint64_t* redirects = since_.branch_redirects;
+    check(0x1c0, stats.committed - committed_at_reset_);
+    check(0x170, fetch.requests - fetch_requests_at_reset_);
+    check(0x198, redirects[kCond]);
+    check(0x1a0, redirects[kIjmp] + redirects[kIcall]);
+    check(0x1a8, redirects[kRet] + redirects[kRetcall]);
+    check(0x1b0, redirects[kJal] + redirects[kCall] + redirects[kNone]);
+    check(0x190, since_.decode_flushes);
+    check(0x180, since_.s3_flushes);
+    check(0x188, since_.s4_flushes);
+    check(0x1b8, since_.update_drops);
+    if (since_.csr_flushes == 0) check(0x118, since_.btb_writes);
+    if (counters_.count(0x1c8)) {
+      const uint64_t expected = cycles_read_at_ - since_.release_cycle;
+      const uint64_t seen = counters_[0x1c8];
+      if (seen + 2 < expected || seen > expected + 2) {
+        problems.push_back("CYCLES reads " + std::to_string(seen) + ", about " + std::to_string(expected) + " expected");
+      }
+    }
+  }
+
+  // Check that the directed events happened
+  auto require = [&](const char* knob, uint64_t seen, const char* what) {
+    const int64_t minimum = knobs_[knob];
+    if (minimum > 0 && seen < uint64_t(minimum)) {
+      problems.push_back(std::string(what) + ": " + std::to_string(seen) + ", the test needs " + std::to_string(minimum));
+    }
+  };
+  const uint64_t span = stats.last_correct_delivery > stats.first_delivery ? stats.last_correct_delivery - stats.first_delivery + 1 : 1;
+  const double ipc = double(stats.delivered_correct) / double(span);
+  if (pass) {
+    require("min_older_after_younger", stats.older_after_younger, "older redirects after younger ones");
+    require("min_younger_resolutions_dropped", stats.younger_resolutions_dropped, "younger resolutions in a redirect cycle");
+    require("min_serial_at_block_end", stats.serial_at_block_end, "serializing redirects in the commit cycle at a block end");
+    require("min_consecutive_after_callret", stats.consecutive_after_callret, "consecutive redirects after a wrong path with calls or returns");
+    require("min_s3_overrides", since_.s3_flushes, "S3 overrides");
+    require("min_flushes", since_.csr_flushes, "flush commands");
+    require("min_faults", stats.faults_correct_path, "fetch faults on the committed path");
+    require("min_faults_inside_block", stats.faults_inside_block, "fetch faults inside a block");
+    require("min_faults_straddling", stats.faults_straddling, "faults on instructions straddling a page");
+    require("min_faults_page_boundary", stats.faults_page_boundary, "faults at a page boundary");
+    require("min_interrupts_before_call", stats.interrupts_before_call, "interrupts before a call");
+    require("min_resets", resets_, "resets in mid-traffic");
+    require("min_context_switches", stats.context_switches, "context switches");
+    require("min_ipc_x100", uint64_t(ipc * 100.0), "instructions per cycle to decode (x100)");
+  }
+  if (knobs_["model"] > 0 && !model_.available()) problems.push_back("reference model not built, its checks did not run");
+  if (!problems.empty()) pass = false;
+
+  // Print the measurements
+  line("  delivered " + std::to_string(stats.delivered) + " (" + std::to_string(stats.delivered_correct) +
+       " on the committed path), committed " + std::to_string(stats.committed) + ", ipc to decode " +
+       std::to_string(ipc).substr(0, 5));
+  line("  redirects " + std::to_string(stats.redirects) + " (" + std::to_string(stats.redirects_wrong_path) +
+       " from wrong paths), interrupts " + std::to_string(stats.interrupts) + ", fault traps " +
+       std::to_string(stats.fault_traps) + ", fence.i " + std::to_string(stats.fencei_redirects) + ", ecall " +
+       std::to_string(stats.ecall_redirects) + ", context switches " + std::to_string(stats.context_switches));
+  line("  fetch: " + std::to_string(fetch.requests) + " requests, " + std::to_string(fetch.misses) + " misses, " +
+       std::to_string(fetch.kills) + " kills (" + std::to_string(fetch.killed) + " requests), " +
+       std::to_string(fetch.error_responses) + " error responses, " + std::to_string(fetch.prefetches) + " prefetches");
+  line("  events: older-after-younger " + std::to_string(stats.older_after_younger) + ", younger resolutions dropped " +
+       std::to_string(stats.younger_resolutions_dropped) + ", serializing in commit cycle " +
+       std::to_string(stats.serial_in_commit_cycle) + " (" + std::to_string(stats.serial_at_block_end) +
+       " at a block end), consecutive after call/return " + std::to_string(stats.consecutive_after_callret) +
+       ", interrupts before a call " + std::to_string(stats.interrupts_before_call) + ", faults " +
+       std::to_string(stats.faults_correct_path) + " (inside a block " + std::to_string(stats.faults_inside_block) +
+       ", straddling a page " + std::to_string(stats.faults_straddling) + "), S3 overrides " +
+       std::to_string(since_.s3_flushes) + ", decode redirects " + std::to_string(since_.decode_flushes) +
+       ", flush commands " + std::to_string(since_.csr_flushes) + ", resets " + std::to_string(resets_));
+  const auto percent = [](uint64_t miss, uint64_t total) {
+    if (total == 0) return std::string("n/a");
+    char text[32];
+    std::snprintf(text, sizeof text, "%.2f%%", 100.0 * double(total - miss) / double(total));
+    return std::string(text);
+  };
+  line("  accuracy: conditional " + std::to_string(stats.cond_mispredicted) + " misses of " +
+       std::to_string(stats.cond_committed) + " (" + percent(stats.cond_mispredicted, stats.cond_committed) +
+       "), after warmup " + std::to_string(stats.cond_mispredicted_warm) + " of " +
+       std::to_string(stats.cond_committed_warm) + " (" +
+       percent(stats.cond_mispredicted_warm, stats.cond_committed_warm) + "); returns " +
+       std::to_string(stats.returns_mispredicted) + " misses of " + std::to_string(stats.returns_committed) +
+       " (" + percent(stats.returns_mispredicted, stats.returns_committed) + "); indirect " +
+       std::to_string(stats.indirect_mispredicted) + " of " + std::to_string(stats.indirect_committed));
+  if (!counters_.empty()) {
+    std::string text = "  counters:";
+    for (const auto& counter : counters_) {
+      text += std::string(" ") + counter_name(counter.first) + "=" + std::to_string(counter.second);
+    }
+    line(text);
+  }
+  if (model_.available()) line("  model checks: " + model_.summary());
+  auto counter = [&](uint16_t addr) {
+    return counters_.count(addr) ? std::to_string(counters_[addr]) : std::string("none");
+  };
+  line("perf: program=" + program_.name() + " test=" + test_ + " seed=" + std::to_string(seed_) +
+       " ipc=" + std::to_string(ipc) + " cond=" + std::to_string(stats.cond_committed) +
+       " cond_miss=" + std::to_string(stats.cond_mispredicted) + " cond_warm=" +
+       std::to_string(stats.cond_committed_warm) + " cond_warm_miss=" +
+       std::to_string(stats.cond_mispredicted_warm) + " ret=" + std::to_string(stats.returns_committed) +
+       " ret_miss=" + std::to_string(stats.returns_mispredicted) + " misp_cond=" + counter(0x198) +
+       " misp_indirect=" + counter(0x1a0) + " misp_return=" + counter(0x1a8) + " misp_other=" +
+       counter(0x1b0) + " misp_decode=" + counter(0x190) + " override_s3=" + counter(0x180));
+  for (const std::string& problem : problems) line("  problem: " + problem);
+
+  // Print the verdict
+  std::string verdict = std::string(pass ? "PASS" : "FAIL") + " " + test_ + " " + program_.name() + " seed " +
+                        std::to_string(seed_) + ": " + std::to_string(cycle_) + " cycles";
+  if (failure_.failed) {
+    verdict += ", failed at cycle " + std::to_string(failure_.cycle) + " [" + failure_.unit + "] " + failure_.message;
+  } else if (!problems.empty()) {
+    verdict += ", " + problems.front();
+  }
+  line(verdict);
+  return pass;
+}
+
+}  // namespace
+
+}  // namespace tb
+
+int main(int argc, char** argv) {
+  using namespace tb;
+  Knobs knobs;
+  default_knobs(knobs);
+  std::string program_path;
+  std::string test = "random";
+  uint64_t seed = 1;
+
+  // Take the test first, so that explicit knobs override its presets
+  for (int i = 1; i < argc; i++) {
+    const std::string arg = argv[i];
+    if (arg.rfind("+test=", 0) == 0) test = arg.substr(6);
+  }
+  if (!apply_test(test, knobs)) {
+    std::fprintf(stderr, "harness: unknown test %s\n", test.c_str());
+    return 2;
+  }
+  for (int i = 1; i < argc; i++) {
+    const std::string arg = argv[i];
+    if (arg.rfind("+verilator+", 0) == 0 || arg.rfind("+test=", 0) == 0) continue;
+    if (arg.rfind("+program=", 0) == 0) {
+      program_path = arg.substr(9);
+    } else if (arg.rfind("+seed=", 0) == 0) {
+      seed = std::stoull(arg.substr(6));
+    } else if (arg.size() > 1 && arg[0] == '+' && arg.find('=') != std::string::npos) {
+      const size_t equals = arg.find('=');
+      const std::string name = arg.substr(1, equals - 1);
+      if (!knobs.set(name, std::stoll(arg.substr(equals + 1), nullptr, 0))) {
+        std::fprintf(stderr, "harness: unknown knob %s\n", name.c_str());
+        return 2;
+      }
+    } else {
+      std::fprintf(stderr, "harness: unparsed argument %s\n", arg.c_str());
+      return 2;
+    }
+  }
+  if (program_path.empty()) {
+    std::fprintf(stderr, "harness: +program=<build/sw/NAME> is required\n");
+    return 2;
+  }
+
+  Program program;
+  std::string error;
+  if (!program.load(program_path, &error)) {
+    std::fprintf(stderr, "harness: %s\n", error.c_str());
+    std::printf("FAIL %s %s seed %llu: %s\n", test.c_str(), program_path.c_str(),
+                static_cast<unsigned long long>(seed), error.c_str());
+    return 1;
+  }
+  std::printf("harness: test %s, program %s (%zu instructions), seed %llu\n", test.c_str(),
+              program.name().c_str(), program.path().size(), static_cast<unsigned long long>(seed));
+  std::fflush(stdout);
+
+  std::unique_ptr<Dut> dut = knobs["stub"] > 0 ? make_stub_dut(program, knobs, seed)
+                                               : make_rtl_dut(argc, argv, seed);
+  Harness harness(program, knobs, test, seed, std::move(dut));
+  return harness.run() ? 0 : 1;
+}

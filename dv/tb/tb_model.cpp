@@ -1,0 +1,55 @@
+// Reference model adapter
+
+#include "tb_model.h"
+
+#include <sstream>
+
+namespace tb {
+
+#ifdef OL_HAVE_MODEL
+
+ModelCheck::ModelCheck(uint64_t reset_pc) : model_(new ol::OlModel(reset_pc)) {}
+ModelCheck::~ModelCheck() = default;
+bool ModelCheck::available() const { return true; }
+void ModelCheck::reset(uint64_t reset_pc) { model_->reset(reset_pc); }
+
+bool ModelCheck::step(uint64_t cycle, const ol::Inputs& inputs, const ol::Trace& trace) {
+  return model_->step(cycle, inputs, trace);
+}
+
+std::string ModelCheck::error() const { return model_->error(); }
+
+void ModelCheck::set_memory(std::function<bool(uint64_t pc, uint16_t* parcel)> read_parcel) {
+  model_->set_memory(std::move(read_parcel));
+}
+
+void ModelCheck::set_verbose(bool verbose) { model_->set_verbose(verbose); }
+
+std::string ModelCheck::summary() const {
+  const ol::Stats& stats = model_->stats();
+  std::ostringstream text;
+  text << "s1 " << stats.s1_checks << ", final " << stats.final_checks << ", flush "
+       << stats.flush_checks << " (backend " << stats.backend_flushes << ", decode "
+       << stats.decode_flushes << ", s3 " << stats.s3_overrides << "), updates "
+       << stats.update_checks << " (dropped " << stats.update_drops << "), btb writes "
+       << stats.btb_write_checks << ", bimodal writes " << stats.bim_write_checks << ", retires "
+       << stats.retires;
+  return text.str();
+}
+
+#else
+
+// The model sources are not built yet, so every run that needs it fails
+ModelCheck::ModelCheck(uint64_t) {}
+ModelCheck::~ModelCheck() = default;
+bool ModelCheck::available() const { return false; }
+void ModelCheck::reset(uint64_t) {}
+bool ModelCheck::step(uint64_t, const ol::Inputs&, const ol::Trace&) { return true; }
+std::string ModelCheck::error() const { return "reference model not built"; }
+void ModelCheck::set_memory(std::function<bool(uint64_t pc, uint16_t* parcel)>) {}
+void ModelCheck::set_verbose(bool) {}
+std::string ModelCheck::summary() const { return "reference model not built"; }
+
+#endif
+
+}  // namespace tb

@@ -1,0 +1,37 @@
+// Reference model adapter
+
+#ifndef TB_MODEL_H
+#define TB_MODEL_H
+
+#include <cstdint>
+#include <functional>
+#include <memory>
+#include <string>
+
+#include "ol_model.h"
+
+namespace tb {
+
+// Calls the reference model when it is linked in (OL_HAVE_MODEL), else reports that it is absent
+class ModelCheck {
+ public:
+  explicit ModelCheck(uint64_t reset_pc);
+  ~ModelCheck();
+
+  bool available() const;
+  void reset(uint64_t reset_pc);
+  bool step(uint64_t cycle, const ol::Inputs& inputs, const ol::Trace& trace);
+  std::string error() const;
+  void set_memory(std::function<bool(uint64_t pc, uint16_t* parcel)> read_parcel);
+  void set_verbose(bool verbose);
+  std::string summary() const;
+
+ private:
+#ifdef OL_HAVE_MODEL
+  std::unique_ptr<ol::OlModel> model_;
+#endif
+};
+
+}  // namespace tb
+
+#endif  // TB_MODEL_H

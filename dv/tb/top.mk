@@ -1,0 +1,106 @@
+# Top-level harness
+
+-include dv/model/model.mk
+
+HARNESS_BUILD := $(BUILD_DIR)/harness
+HARNESS_OBJ := $(HARNESS_BUILD)/obj
+HARNESS_BIN := $(HARNESS_OBJ)/Vtb_top
+HARNESS_LOGS := $(HARNESS_BUILD)/logs
+HARNESS_CPP := $(addprefix dv/tb/,tb_main.cpp tb_backend.cpp tb_fetch.cpp tb_program.cpp tb_rtl.cpp \
+  tb_stub.cpp tb_model.cpp)
+HARNESS_HDRS := $(wildcard dv/tb/*.h)
+HARNESS_RTL := $(shell cat $(FILELIST) 2>/dev/null) dv/tb/tb_top.sv
+HARNESS_SEEDS ?= 1 2 3
+
+# Link the reference model when its sources exist
+HARNESS_MODEL_SRCS := $(wildcard $(MODEL_SRCS))
+HARNESS_MODEL_FLAGS := $(if $(HARNESS_MODEL_SRCS),-CFLAGS -DOL_HAVE_MODEL $(abspath $(HARNESS_MODEL_SRCS)))
+
+# Directed test program
+$(eval $(call PROG_RULES,pagecross))
+.SECONDARY: $(call PROG_OUTPUTS,pagecross pagecross_short)
+
+# Every program's short variant on fixed seeds with random timing, faults and interrupts
+TOP_CASES := $(foreach name,$(PROGRAMS) pagecross,$(foreach seed,$(HARNESS_SEEDS),random/$(name)_short/$(seed)))
+
+# One directed case per line: test/program/seed[/+knob=value...]
+TOP_DIRECTED_CASES := \
+  older_redirect/interp_short/1 \
+  older_redirect/dense_short/2 \
+  older_redirect/sort_short/3 \
+  serial_end_of_block/fencei_short/1 \
+  serial_end_of_block/ecall_short/2 \
+  consecutive_redirects/callret/1/+resolve_min=8 \
+  consecutive_redirects/recurse_short/2/+resolve_min=8 \
+  s3_override/dense_short/1/+ctrl=0x3fe \
+  s3_override/callret_short/2/+ctrl=0x3fe \
+  s3_override/interp_short/3 \
+  flush_btb/interp_short/1 \
+  flush_btb/tree_short/2/+flush_mask=0xff \
+  throughput/shortloop/1 \
+  throughput/straight/1 \
+  fetch_fault_page/pagecross_short/1/+unmap=0x28/+min_faults_straddling=1 \
+  fetch_fault_page/straight_short/2 \
+  interrupt_before_call/callret_short/1 \
+  interrupt_before_call/recurse_short/2 \
+  reset_mid_traffic/interp_short/1 \
+  reset_mid_traffic/dense_short/2 \
+  reset_first_access/straight_short/1 \
+  reset_first_access/loops_short/2
+
+# Throughput with ideal fetch and decode, and accuracy on the full programs
+PERF_CASES := perf_ipc/straight/1 perf_ipc/shortloop/1 \
+  $(foreach name,interp tree sort fir hash loops recurse dense straddle callret,perf/$(name)/1)
+
+TOP_PROGRAMS := $(call PROG_OUTPUTS,$(PROG_SHORT) pagecross_short)
+DIRECTED_PROGRAMS := $(call PROG_OUTPUTS,$(PROG_SHORT) pagecross_short shortloop straight callret)
+PERF_PROGRAMS := $(call PROG_OUTPUTS,straight shortloop interp tree sort fir hash loops recurse dense \
+  straddle callret)
+
+$(HARNESS_BIN): $(HARNESS_RTL) $(HARNESS_CPP) $(HARNESS_HDRS) $(HARNESS_MODEL_SRCS) $(MODEL_HDRS) \
+  $(WAIVERS) dv/tb/top.mk
+	@echo "harness: building $@"
+	$(call verilate,$(HARNESS_OBJ),tb_top,--cc --exe -Wno-fatal -f $(FILELIST) dv/tb/tb_top.sv \
+	  $(abspath $(HARNESS_CPP)) $(HARNESS_MODEL_FLAGS) -CFLAGS -std=c++17 \
+	  -CFLAGS -I$(abspath dv/tb) -CFLAGS -I$(abspath dv/model))
+
+# Run cases given as test/program/seed[/+knob=value...] and print the totals
+define harness_cases
+	@mkdir -p $(HARNESS_LOGS); passed=0; failed=0; index=0; \
+	for spec in $(1); do \
+	  index=$$((index + 1)); \
+	  IFS=/ read -r test program seed extra <<< "$$spec"; \
+	  log=$(HARNESS_LOGS)/$(2)-$$index-$$test-$$program-$$seed.log; \
+	  echo "$(2): $$test on $$program, seed $$seed $${extra//\// }"; \
+	  if $(HARNESS_BIN) +test=$$test +program=$(PROG_BUILD)/$$program +seed=$$seed \
+	      $${extra//\// } +verilator+rand+reset+2 +verilator+seed+$$seed > $$log 2>&1; then \
+	    passed=$$((passed + 1)); \
+	  else \
+	    failed=$$((failed + 1)); \
+	  fi; \
+	  grep -E '^(PASS|FAIL) ' $$log || { echo "FAIL $$test $$program seed $$seed: no verdict, see $$log"; \
+	    tail -n 5 $$log; }; \
+	done; \
+	echo "$(2): $$passed passed, $$failed failed"; \
+	[ $$failed -eq 0 ]
+endef
+
+TEST_TARGETS += test-top test-top-directed
+.PHONY: harness test-top test-top-directed perf harness-selftest
+
+harness: $(HARNESS_BIN)
+
+test-top: $(HARNESS_BIN) $(TOP_PROGRAMS)
+	$(call harness_cases,$(TOP_CASES),test-top)
+
+test-top-directed: $(HARNESS_BIN) $(DIRECTED_PROGRAMS)
+	$(call harness_cases,$(TOP_DIRECTED_CASES),test-top-directed)
+
+# Print throughput and accuracy against the targets
+perf: $(HARNESS_BIN) $(PERF_PROGRAMS)
+	-$(call harness_cases,$(PERF_CASES),perf)
+	@python3 dv/tb/perf_report.py $(HARNESS_LOGS)/perf-*.log
+
+# Check the harness against its behavioural front end, without the design
+harness-selftest: $(HARNESS_BIN) $(TOP_PROGRAMS)
+	$(call harness_cases,$(foreach name,$(PROGRAMS),random/$(name)_short/1/+stub=1/+model=0/+irq_rate=20),harness-selftest)
