@@ -181,7 +181,11 @@ module ol_ras
   assign flush_redirect = flush_i.valid && (flush_i.src == SRC_BACKEND || flush_i.src == SRC_DECODE);
   assign flush_idx = flush_i.id[FtqIdxBits-1:0];
   assign flush_op = enable_i && !flush_i.whole ? flush_i.ras_op : RAS_NONE;
-  assign flush_entry = '{value: flush_i.ras_push, ctx: ctx_i};
+  // A flushed block keeps the context of its S3, which an S3 override is in now
+  assign flush_entry = '{
+          value: flush_i.ras_push,
+          ctx: flush_i.src == SRC_S3 ? ctx_i : record_q[flush_idx].entry.ctx
+      };
 
   // Search for the value two below the top
   // A redirect restore borrows this search, because no block is in S3 in that cycle.

@@ -147,6 +147,7 @@ module tb_ras;
   logic block_ras_valid[FtqEntries];
   hist_state_t block_hist[FtqEntries];
   ol_ckpt_t block_ckpt[FtqEntries];
+  ctx_id_t block_ctx[FtqEntries];
 
   // Checks of the cycle
   int unsigned checks;
@@ -485,7 +486,10 @@ module tb_ras;
         restore_check = !flush.whole && (flush.ras_op == RAS_POP || flush.ras_op == RAS_POPPUSH);
         restore_expect = ras_base.values[ras_base.ptr];
         op = enable && !flush.whole ? flush.ras_op : RAS_NONE;
-        ras_model = ras_apply(ras_base, op, {flush.ras_push, ctx});
+        if (flush.src == SRC_S3) begin
+          block_ctx[tidx] = ctx;
+        end
+        ras_model = ras_apply(ras_base, op, {flush.ras_push, block_ctx[tidx]});
         block_ras[tidx] = ras_base;
         block_ras_valid[tidx] = !flush.whole;
 
@@ -512,6 +516,7 @@ module tb_ras;
         block_ras[tidx] = ras_model;
         block_ras_valid[tidx] = 1'b1;
         op = enable ? s3_op : RAS_NONE;
+        block_ctx[tidx] = ctx;
         ras_model = ras_apply(ras_model, op, {s3_push, ctx});
       end
 
