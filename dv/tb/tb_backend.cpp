@@ -66,7 +66,7 @@ ol::Redirect Backend::redirect_of(const Entry& entry, bool interrupt) const {
   redirect.id = entry.lane.id;
   redirect.off = entry.lane.off;
   redirect.rvc = entry.lane.rvc;
-  redirect.kind = entry.lane.fault ? kNone : entry.insn.kind;
+  redirect.kind = entry.lane.fault ? uint8_t(kNone) : entry.insn.kind;
   redirect.ctx.priv = priv_;
   redirect.ctx.asid = asid_;
   if (interrupt) {

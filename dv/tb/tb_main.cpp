@@ -6,6 +6,7 @@
 #include <functional>
 #include <iostream>
 #include <map>
+#include <set>
 #include <memory>
 #include <string>
 #include <vector>
@@ -312,6 +313,7 @@ class Harness {
   CsrDriver csr_;
   ModelCheck model_;
   BlockTracker blocks_;
+  std::set<uint64_t> hinted_;
 
   Phase phase_ = Phase::kReset;
   uint64_t cycle_ = 0;
@@ -645,6 +647,26 @@ bool Harness::run() {
       // Check that a redirect names a live block
       if (redirect_fired && blocks_.find(in.redir.id) == nullptr) {
         failure_.fail(cycle_, "backend model", "redirect names block " + std::to_string(in.redir.id) + ", which is not live");
+      }
+
+      // Check that a prefetch hint names a block in flight that was not hinted before
+      if (out.prefetch_valid && in.prefetch_ready) {
+        const uint64_t pc = from_port(out.prefetch_pc);
+        bool live = out.trace.s1_valid && from_port(out.trace.s1_pc) == pc;
+        bool fresh = live;
+        for (const Block& block : blocks_.live()) {
+          if (block.start != pc) continue;
+          live = true;
+          if (hinted_.count(block.serial) == 0 && !fresh) {
+            hinted_.insert(block.serial);
+            fresh = true;
+          }
+        }
+        if (!live) {
+          failure_.fail(cycle_, "ftq", "prefetch hint for " + hex(pc) + ", which starts no block in flight");
+        } else if (!fresh) {
+          failure_.fail(cycle_, "ftq", "prefetch hint for " + hex(pc) + " repeats a hinted block");
+        }
       }
 
       fetch_.observe(cycle_, in, out, blocks_);
