@@ -12,5 +12,6 @@ rtl/ol_ftq.sv
 rtl/ol_predec.sv
 rtl/ol_lpbuf.sv
 rtl/ol_update.sv
+rtl/ol_ctl_counters.sv
 rtl/ol_ctl.sv
 rtl/ol_bpu.sv

@@ -1,0 +1,10 @@
+# Update engine unit test
+
+UPDATE_UNIT_SOURCES := rtl/ol_pkg.sv rtl/ol_update.sv dv/unit/update/tb_update.sv
+
+TEST_TARGETS += test-unit-update
+
+.PHONY: test-unit-update
+test-unit-update:
+	$(call verilate,$(BUILD_DIR)/unit/update,tb_update,--binary --timing $(UPDATE_UNIT_SOURCES))
+	$(BUILD_DIR)/unit/update/Vtb_update $(SIM_RUN_FLAGS)

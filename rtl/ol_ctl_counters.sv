@@ -1,0 +1,119 @@
+// Event counters
+
+module ol_ctl_counters
+  import ol_pkg::*;
+#(
+    parameter int unsigned Counters = 26
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Events and clear
+    input ol_events_t events_i,
+    input logic       clear_i,
+
+    // Read of one counter
+    input  logic [$clog2(Counters)-1:0] sel_i,
+    output logic [                63:0] value_o
+);
+
+  localparam int unsigned HalfBits = 32;
+  localparam int unsigned IncBits = 5;
+
+  // Counter order, one register each from address 0x100
+  localparam int unsigned CntUbtbReads = 0;
+  localparam int unsigned CntUbtbWrites = 1;
+  localparam int unsigned CntBtbReads = 2;
+  localparam int unsigned CntBtbWrites = 3;
+  localparam int unsigned CntBimReads = 4;
+  localparam int unsigned CntBimWrites = 5;
+  localparam int unsigned CntTageReads = 6;
+  localparam int unsigned CntTageWrites = 7;
+  localparam int unsigned CntScReads = 8;
+  localparam int unsigned CntScWrites = 9;
+  localparam int unsigned CntLoopReads = 10;
+  localparam int unsigned CntLoopWrites = 11;
+  localparam int unsigned CntIttageReads = 12;
+  localparam int unsigned CntIttageWrites = 13;
+  localparam int unsigned CntFetchReqs = 14;
+  localparam int unsigned CntLpbufInsns = 15;
+  localparam int unsigned CntOverrideS3 = 16;
+  localparam int unsigned CntOverrideS4 = 17;
+  localparam int unsigned CntMispDecode = 18;
+  localparam int unsigned CntMispCond = 19;
+  localparam int unsigned CntMispIndirect = 20;
+  localparam int unsigned CntMispReturn = 21;
+  localparam int unsigned CntMispOther = 22;
+  localparam int unsigned CntUpdateDrops = 23;
+  localparam int unsigned CntCommitInsns = 24;
+  localparam int unsigned CntCycles = 25;
+
+  typedef logic [HalfBits-1:0] half_t;
+  typedef logic [IncBits-1:0] inc_t;
+
+  half_t count_low_q[Counters];
+  half_t count_high_q[Counters];
+  logic [Counters-1:0] carry_q;
+  inc_t count_inc[Counters];
+
+  // Gather increments in register order
+  always_comb begin
+    count_inc[CntUbtbReads] = inc_t'(events_i.ubtb_read);
+    count_inc[CntUbtbWrites] = inc_t'(events_i.ubtb_write);
+    count_inc[CntBtbReads] = inc_t'(events_i.btb_read);
+    count_inc[CntBtbWrites] = inc_t'(events_i.btb_write);
+    count_inc[CntBimReads] = inc_t'(events_i.bim_read);
+    count_inc[CntBimWrites] = inc_t'(events_i.bim_write);
+    count_inc[CntTageReads] = inc_t'(events_i.tage_read);
+    count_inc[CntTageWrites] = inc_t'(events_i.tage_write);
+    count_inc[CntScReads] = inc_t'(events_i.sc_read);
+    count_inc[CntScWrites] = inc_t'(events_i.sc_write);
+    count_inc[CntLoopReads] = inc_t'(events_i.loop_read);
+    count_inc[CntLoopWrites] = inc_t'(events_i.loop_write);
+    count_inc[CntIttageReads] = inc_t'(events_i.ittage_read);
+    count_inc[CntIttageWrites] = inc_t'(events_i.ittage_write);
+    count_inc[CntFetchReqs] = inc_t'(events_i.fetch_req);
+    count_inc[CntLpbufInsns] = inc_t'(events_i.lpbuf_insns);
+    count_inc[CntOverrideS3] = inc_t'(events_i.override_s3);
+    count_inc[CntOverrideS4] = inc_t'(events_i.override_s4);
+    count_inc[CntMispDecode] = inc_t'(events_i.mispredict_decode);
+    count_inc[CntMispCond] = inc_t'(events_i.mispredict_cond);
+    count_inc[CntMispIndirect] = inc_t'(events_i.mispredict_indirect);
+    count_inc[CntMispReturn] = inc_t'(events_i.mispredict_return);
+    count_inc[CntMispOther] = inc_t'(events_i.mispredict_other);
+    count_inc[CntUpdateDrops] = inc_t'(events_i.update_drop);
+    count_inc[CntCommitInsns] = inc_t'(events_i.commit_insns);
+    count_inc[CntCycles] = inc_t'(1);
+  end
+
+  // Count in two halves, the carry into the high half lands one cycle later
+  for (genvar k = 0; k < Counters; k++) begin : gen_counter
+    logic [HalfBits:0] low_sum;
+    assign low_sum = {1'b0, count_low_q[k]} + (HalfBits + 1)'(count_inc[k]);
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        count_low_q[k] <= '0;
+        count_high_q[k] <= '0;
+        carry_q[k] <= 1'b0;
+      end else if (clear_i) begin
+        count_low_q[k] <= '0;
+        count_high_q[k] <= '0;
+        carry_q[k] <= 1'b0;
+      end else begin
+        count_low_q[k] <= low_sum[HalfBits-1:0];
+        count_high_q[k] <= count_high_q[k] + half_t'(carry_q[k]);
+        carry_q[k] <= low_sum[HalfBits];
+      end
+    end
+  end
+
+  // Read one counter, adding a carry still on its way to the high half
+  assign value_o = {count_high_q[sel_i] + half_t'(carry_q[sel_i]), count_low_q[sel_i]};
+
+`ifndef SYNTHESIS
+  SelectInRange_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) int'(sel_i) < Counters);
+`endif
+
+endmodule
