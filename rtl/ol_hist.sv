@@ -133,6 +133,19 @@ module ol_hist
     end
   end
 
+  // Rotate the ring so that its top bit is the newest one before the push
+  // One log shifter serves every window and the trace output, instead of a wide mux per bit.
+  logic [RingBits-1:0] window;
+
+  always_comb begin
+    window = ring_q;
+    for (int b = 0; b < GhistPtrBits; b++) begin
+      if (base.head[b]) begin
+        window = (window >> (1 << b)) | (window << (RingBits - (1 << b)));
+      end
+    end
+  end
+
   // Read the bits that leave each window
   logic [PushMax-1:0][  TageTables-1:0] tage_out;
   logic [PushMax-1:0][IttageTables-1:0] itt_out;
@@ -140,10 +153,10 @@ module ol_hist
   always_comb begin
     for (int p = 0; p < PushMax; p++) begin
       for (int t = 0; t < TageTables; t++) begin
-        tage_out[p][t] = ring_q[base.head-ghist_ptr_t'(TageHistLen[t])+ghist_ptr_t'(p)];
+        tage_out[p][t] = window[RingBits-TageHistLen[t]+p];
       end
       for (int t = 0; t < IttageTables; t++) begin
-        itt_out[p][t] = ring_q[base.head-ghist_ptr_t'(IttageHistLen[t])+ghist_ptr_t'(p)];
+        itt_out[p][t] = window[RingBits-IttageHistLen[t]+p];
       end
     end
   end
@@ -238,9 +251,10 @@ module ol_hist
   // Outputs
   assign cur_o = cur_q;
 
+  // The newest bits, valid whenever S1 can fire (no flush or restore in the cycle)
   always_comb begin
     for (int k = 0; k < GhistUsedBits; k++) begin
-      ghist_o[k] = ring_q[cur_q.head-ghist_ptr_t'(k+1)];
+      ghist_o[k] = window[RingBits-1-k];
     end
   end
 

@@ -355,11 +355,12 @@ module tb_ras;
     end
 
     for (int unsigned cycle = 0; cycle < Cycles; cycle++) begin
-      // Compare before driving this cycle
+      // Compare with idle inputs, because the trace history follows a flush of the cycle
+      idle_inputs();
+      #1;
       check_outputs();
       restore_check = 1'b0;
       skip_next = 1'b0;
-      idle_inputs();
 
       // Occasional controls
       if (chance(prof.ctx)) ctx = ctx_id_t'(rand_below(3));
