@@ -161,13 +161,13 @@ module ol_tage
   assign upd_rsp_o.pred = pred_rdata;
   assign upd_rsp_o.hyst = hyst_rdata;
 
-  // Trace and counted events
-  assign wr_valid_o = macro_we;
+  // Trace and counted events, training writes only as for the BTB
+  assign wr_valid_o = train_write;
   assign wr_row_o = macro_row;
   assign wr_pred_o = pred_wdata;
   assign wr_hyst_o = hyst_wdata;
   assign read_count_o = pred_read || train_read ? 3'(BimMacros) : '0;
-  assign write_count_o = macro_we ? 2'(BimMacros) : '0;
+  assign write_count_o = train_write ? 2'(BimMacros) : '0;
 
   // Check parameters
   if (PredBits != BimRowBits || HystBits != BimHystRowBits || BimRows != SramRows) begin : gen_size_check
