@@ -248,9 +248,14 @@ it allocates the lowest invalid way, else the pseudo-LRU victim, as an entry of 
 slots. The new slot N takes U's new branch (offset ``target[20:1]``, far when
 ``target[38:21]`` differs from ``start[38:21]``, region entry matched by upper bits and context
 ID, else allocated round-robin). If N is a 32-bit instruction at position 15, N is not inserted,
-the length becomes 15 and slots from position 15 on are removed. Otherwise N replaces the slot at
+the length becomes 15 and slots from position 15 on are removed. A return slot (``BR_RET``,
+``BR_RETCALL``) stores offset 0 as a near slot and takes no region entry. Otherwise N replaces the slot at
 its position, or is added. With three slots, the two lowest positions are kept and the length
 becomes the position of the third. With N past the entry's length, the length becomes 16.
+
+While ``CTRL.BTB`` or ``CTRL.TAGE`` is clear, the writes of that array are skipped, including
+those already queued. The queue decides a drop on its occupancy at the start of the cycle, and an
+entry's place is free from the cycle after its last write.
 
 A bimodal write trains, in slot order, the counter of every slot with ``cond_valid`` set.
 
@@ -274,3 +279,18 @@ Field                               Meaning
 ``bim_wr_*``                        A bimodal write with row and data
 ``retire_valid``, ``retire_id``     A block retired
 =================================== ==========================================================
+
+Flush commands and contexts
+---------------------------
+
+A ``FLUSH`` write accepted in cycle c holds S1 from cycle c + 1. In the first cycle d after c in
+which S2 to S4 are empty, the queued updates of the named structures are discarded, together with
+those that reach the queue up to and including cycle d. The structures are cleared in cycle d + 1,
+and the arrays among them are swept over the following 256 cycles before S1 is released.
+
+The context of a back-end redirect is looked up in the cycle after the redirect, so the blocks
+that S1 predicts from two cycles after the redirect carry the new context ID. The map gives a
+context already in it its ID, and a new context the lowest free ID. When no ID is free, the least
+recently used ID that no block in flight and no queued update carries is reclaimed. Because the
+selective invalidation sweep is not built yet, a reclaim flushes the micro-BTB, BTB, region table
+and return stack as a ``FLUSH`` of those structures would, with prediction held meanwhile.
