@@ -58,8 +58,9 @@ module ol_ctl
 
   localparam logic [CtrlBits-1:0] CtrlReset = 10'h3FF;
 
-  // A context reclaim flushes like a BTB flush, which also clears the micro-BTB and regions
-  localparam ol_struct_mask_t ReclaimMask = '{btb: 1'b1, default: 1'b0};
+  // A context reclaim flushes like a BTB and return-stack flush, which also clears the micro-BTB
+  // and regions, because entries of the reclaimed ID must never reach the new context
+  localparam ol_struct_mask_t ReclaimMask = '{btb: 1'b1, ras: 1'b1, default: 1'b0};
 
   typedef logic [$clog2(SweepRows)-1:0] row_t;
   typedef logic [CtrlBits-1:0] ctrl_t;
