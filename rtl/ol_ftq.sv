@@ -42,12 +42,12 @@ module ol_ftq
     output ol_flush_t flush_o,
 
     // Resolutions and commit
-    input  logic [ResolvePorts-1:0]          resolve_valid_i,
-    output logic                             resolve_ready_o,
-    input  resolve_t [ResolvePorts-1:0]      resolve_i,
-    input  logic [CommitWidth-1:0]           commit_valid_i,
-    output logic                             commit_ready_o,
-    input  commit_t [CommitWidth-1:0]        commit_i,
+    input  logic     [ResolvePorts-1:0] resolve_valid_i,
+    output logic                        resolve_ready_o,
+    input  resolve_t [ResolvePorts-1:0] resolve_i,
+    input  logic     [ CommitWidth-1:0] commit_valid_i,
+    output logic                        commit_ready_o,
+    input  commit_t  [ CommitWidth-1:0] commit_i,
 
     // Fetch requests, kill and response tracking
     output logic             fetch_req_valid_o,
@@ -70,11 +70,11 @@ module ol_ftq
     output ftq_id_t  head_o,
 
     // Training and retirement
-    output logic       upd_valid_o,
-    output ol_update_t upd_o,
-    output logic       retire_valid_o,
-    output ftq_id_t    retire_id_o,
-    output logic [CtxIds-1:0] ctx_in_use_o,
+    output logic                    upd_valid_o,
+    output ol_update_t              upd_o,
+    output logic                    retire_valid_o,
+    output ftq_id_t                 retire_id_o,
+    output logic       [CtxIds-1:0] ctx_in_use_o,
 
     // Counted events
     output logic       ev_fetch_req_o,
@@ -87,5 +87,893 @@ module ol_ftq
     output logic       ev_misp_other_o,
     output logic [2:0] ev_commit_insns_o
 );
+
+
+  localparam int unsigned Entries = Cfg.ftq_entries;
+  localparam int unsigned MetaBits = $bits(ol_meta_t);
+
+  // Branch a back-end redirect cut the block at
+  typedef struct packed {
+    parcel_t  pos;
+    br_kind_t kind;
+    logic     rvc;
+    pc_t      target;
+  } new_branch_t;
+
+  // Queue pointers (block IDs with wrap bit)
+  ftq_id_t head_q, head_d;
+  ftq_id_t tail_q, tail_d;
+  ftq_id_t fetch_q, fetch_d;
+  ftq_id_t rsp_q, rsp_d;
+  ftq_id_t prefetch_q, prefetch_d;
+  logic prefetch_offered_q;
+  ftq_id_t used;
+
+  // Entry storage
+  ol_pred_t pred_q[Entries];
+  ctx_id_t ctx_q[Entries];
+  logic [Entries-1:0] final_q;
+  logic [Entries-1:0] done_q;
+  logic [Entries-1:0] live_mask;
+
+  // Commit progress of the youngest block with a committed instruction
+  logic progress_valid_q;
+  ftq_id_t progress_id_q;
+  blk_len_t progress_q;
+
+  // Pending next address from the return stack after a decode redirect
+  logic ras_fix_q;
+  ftq_idx_t ras_fix_idx_q;
+
+  // Metadata array read control
+  logic meta_reread_q;
+  ol_meta_t meta_rdata;
+
+  // Age of a block ID relative to the oldest entry
+  function automatic ftq_id_t age_of(ftq_id_t id, ftq_id_t base);
+    return id - base;
+  endfunction
+
+  // Entry index of a block ID, dropping the wrap bit
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic ftq_idx_t idx_of(ftq_id_t id);
+    return id[FtqIdxBits-1:0];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Queue occupancy and allocation
+  logic flush_take;
+  ftq_id_t flush_tail;
+  logic alloc_fire;
+
+  assign used = tail_q - head_q;
+  assign alloc_ready_o = used != ftq_id_t'(Entries);
+  assign alloc_id_o = tail_q;
+  assign alloc_fire = alloc_valid_i && alloc_ready_o && !flush_take;
+
+  // Mark live entries
+  always_comb begin
+    for (int e = 0; e < Entries; e++) begin
+      live_mask[e] = {1'b0, ftq_idx_t'(e) - idx_of(head_q)} < used;
+    end
+  end
+
+  // Port readiness
+  assign redir_ready_o   = ready_i;
+  assign resolve_ready_o = ready_i;
+  assign commit_ready_o  = ready_i;
+
+  // Select the flush of this cycle
+  logic backend_take;
+  logic decode_take;
+  logic s4_take;
+  logic s3_take;
+  logic redir_take;
+
+  assign backend_take = redir_valid_i && ready_i;
+  assign decode_take = !backend_take && dec_redir_valid_i;
+  assign s4_take = !backend_take && !dec_redir_valid_i && ovr_s4_i.valid;
+  assign s3_take = !backend_take && !dec_redir_valid_i && !ovr_s4_i.valid && ovr_s3_i.valid;
+  assign redir_take = backend_take || decode_take;
+
+  // Form the redirect flush from the named block's final prediction
+  // The redirect context goes to ol_ctl, not to the queue
+  /* verilator lint_off UNUSEDSIGNAL */
+  redirect_t redir;
+  /* verilator lint_on UNUSEDSIGNAL */
+  ftq_idx_t redir_idx;
+  pc_t redir_start;
+  slot_info_t [1:0] redir_slots;
+  blk_len_t redir_len;
+  blk_len_t redir_size;
+  blk_len_t redir_end;
+  blk_len_t redir_cut;
+  logic redir_taken;
+  logic redir_cond;
+  logic [1:0] redir_slot_hit;
+  logic [1:0] older_conds;
+  logic redir_push;
+  ol_flush_t redir_flush;
+
+  assign redir = backend_take ? redir_i : dec_redir_i;
+  assign redir_idx = idx_of(redir.id);
+  assign redir_start = pred_q[redir_idx].start;
+  assign redir_slots = pred_q[redir_idx].slot;
+  assign redir_len = pred_q[redir_idx].len;
+  assign redir_size = insn_parcels(redir.rvc);
+  assign redir_end = blk_len_t'(redir.off) + redir_size;
+  assign redir_cut = redir.cut_before ? blk_len_t'(redir.off) : redir_end;
+  assign redir_taken = redir.taken && redir.kind != BR_NONE && !redir.cut_before;
+  assign redir_cond = redir.kind == BR_COND && !redir.cut_before;
+  assign redir_push = redir_taken && is_call(redir.kind);
+
+  always_comb begin
+    for (int s = 0; s < 2; s++) begin
+      older_conds[s] = redir_slots[s].valid && redir_slots[s].kind == BR_COND &&
+          redir_slots[s].pos < redir.off;
+      redir_slot_hit[s] = redir_slots[s].valid && redir_slots[s].pos == redir.off &&
+          redir_slots[s].kind == redir.kind;
+    end
+  end
+
+  always_comb begin
+    redir_flush = '0;
+    redir_flush.valid = 1'b1;
+    redir_flush.src = backend_take ? SRC_BACKEND : SRC_DECODE;
+    redir_flush.id = redir.id;
+    redir_flush.cut = redir_cut;
+    redir_flush.next = redir.target;
+    redir_flush.next_from_ras = !backend_take && dec_redir_ras_i;
+    redir_flush.fencei = backend_take && redir.cause == CAUSE_FENCEI;
+
+    // Push a zero per older conditional slot, then the named outcome, two bits at most
+    case (older_conds)
+      2'b00: begin
+        redir_flush.hist_cnt  = {1'b0, redir_cond};
+        redir_flush.hist_bits = {1'b0, redir_cond && redir.taken};
+      end
+      2'b01, 2'b10: begin
+        redir_flush.hist_cnt  = redir_cond ? 2'd2 : 2'd1;
+        redir_flush.hist_bits = {redir_cond && redir.taken, 1'b0};
+      end
+      default: begin
+        redir_flush.hist_cnt  = 2'd2;
+        redir_flush.hist_bits = 2'b00;
+      end
+    endcase
+
+    // Push the path bits of a taken branch
+    redir_flush.path_push = redir_taken;
+    redir_flush.path_bits = redir_taken ? redir_start[2:1] + redir.off[1:0] : 2'b00;
+
+    // Replace the return-stack operation
+    if (redir_taken) begin
+      case (redir.kind)
+        BR_CALL, BR_ICALL: redir_flush.ras_op = RAS_PUSH;
+        BR_RET: redir_flush.ras_op = RAS_POP;
+        BR_RETCALL: redir_flush.ras_op = RAS_POPPUSH;
+        default: redir_flush.ras_op = RAS_NONE;
+      endcase
+    end
+    redir_flush.ras_push = redir_push ? redir_start + pc_t'(redir_end) : '0;
+  end
+
+  // Broadcast the flush
+  always_comb begin
+    if (redir_take) begin
+      flush_o = redir_flush;
+    end else if (s4_take) begin
+      flush_o = ovr_s4_i;
+    end else if (s3_take) begin
+      flush_o = ovr_s3_i;
+    end else begin
+      flush_o = '0;
+    end
+  end
+
+  assign flush_take = flush_o.valid;
+  assign flush_tail = flush_o.whole ? flush_o.id : flush_o.id + ftq_id_t'(1);
+
+  // Resolutions, minus those younger than a same-cycle back-end redirect
+  logic [ResolvePorts-1:0] resolve_fire;
+  logic [ResolvePorts-1:0][1:0] resolve_cond_hit;
+  logic [ResolvePorts-1:0][1:0] resolve_target_hit;
+
+  always_comb begin
+    for (int l = 0; l < ResolvePorts; l++) begin
+      slot_info_t [1:0] res_slots;
+      logic younger;
+      younger = age_of(resolve_i[l].id, head_q) > age_of(redir_i.id, head_q) ||
+          (resolve_i[l].id == redir_i.id &&
+           (resolve_i[l].off > redir_i.off ||
+            (resolve_i[l].off == redir_i.off && redir_i.cut_before)));
+      resolve_fire[l] = resolve_valid_i[l] && ready_i && !(backend_take && younger);
+      res_slots = pred_q[idx_of(resolve_i[l].id)].slot;
+      for (int s = 0; s < 2; s++) begin
+        logic hit;
+        hit = res_slots[s].valid && res_slots[s].pos == resolve_i[l].off &&
+            res_slots[s].kind == resolve_i[l].kind;
+        resolve_cond_hit[l][s] = hit && resolve_i[l].kind == BR_COND;
+        resolve_target_hit[l][s] = hit && is_indirect(resolve_i[l].kind);
+      end
+    end
+  end
+
+  // Commit lanes, after a redirect of the same cycle
+  logic [CommitWidth-1:0] commit_fire;
+  logic [CommitWidth-1:0] commit_ends_block;
+  blk_len_t [CommitWidth-1:0] commit_end;
+  logic redir_empties;
+  blk_len_t redir_progress;
+
+  always_comb begin
+    for (int l = 0; l < CommitWidth; l++) begin
+      blk_len_t block_len;
+      commit_fire[l] = commit_valid_i[l] && ready_i;
+      commit_end[l] = blk_len_t'(commit_i[l].off) + insn_parcels(commit_i[l].rvc);
+      block_len = pred_q[idx_of(commit_i[l].id)].len;
+      if (redir_take && redir.id == commit_i[l].id) begin
+        block_len = redir_cut;
+      end
+      commit_ends_block[l] = commit_fire[l] && (commit_i[l].last || commit_end[l] >= block_len);
+    end
+  end
+
+  // Retire a cut block with nothing left to commit
+  assign redir_progress = progress_valid_q && progress_id_q == redir.id ? progress_q : '0;
+  assign redir_empties  = redir_take && redir_cut <= redir_progress;
+
+  // Retire the oldest entry once it is done
+  logic retire;
+  ftq_idx_t head_idx;
+
+  assign head_idx = idx_of(head_q);
+  assign retire   = head_q != tail_q && done_q[head_idx];
+  assign head_d   = head_q + ftq_id_t'(retire);
+
+  // Select the entries each event writes
+  logic [Entries-1:0] alloc_sel;
+  logic [Entries-1:0] redir_sel;
+  logic [ResolvePorts-1:0][Entries-1:0] resolve_sel;
+  logic [1:0] redir_cond_hit;
+  logic [1:0] redir_target_hit;
+  logic redir_new;
+
+  always_comb begin
+    for (int e = 0; e < Entries; e++) begin
+      alloc_sel[e] = alloc_fire && idx_of(tail_q) == ftq_idx_t'(e);
+      redir_sel[e] = redir_take && redir_idx == ftq_idx_t'(e);
+      for (int l = 0; l < ResolvePorts; l++) begin
+        resolve_sel[l][e] = resolve_fire[l] && idx_of(resolve_i[l].id) == ftq_idx_t'(e);
+      end
+    end
+  end
+
+  // Only a back-end redirect of a branch reports an outcome
+  always_comb begin
+    for (int s = 0; s < 2; s++) begin
+      redir_cond_hit[s] = backend_take && redir_cond && redir_slot_hit[s];
+      redir_target_hit[s] = backend_take && !redir.cut_before && is_indirect(redir.kind) &&
+          redir_slot_hit[s];
+    end
+  end
+  assign redir_new = redir_taken && redir_slot_hit == 2'b00;
+
+  // Track commit progress
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      progress_valid_q <= 1'b0;
+      progress_id_q <= '0;
+      progress_q <= '0;
+    end else begin
+      if (retire && progress_id_q == head_q) begin
+        progress_valid_q <= 1'b0;
+      end
+      for (int l = 0; l < CommitWidth; l++) begin
+        if (commit_fire[l]) begin
+          progress_valid_q <= 1'b1;
+          progress_id_q <= commit_i[l].id;
+          progress_q <= commit_end[l];
+        end
+      end
+    end
+  end
+
+  // Update entry control flags
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      final_q <= '0;
+      done_q  <= '0;
+    end else begin
+      for (int e = 0; e < Entries; e++) begin
+        if (alloc_sel[e]) begin
+          final_q[e] <= 1'b0;
+          done_q[e]  <= 1'b0;
+        end
+        if (final_valid_i && idx_of(final_id_i) == ftq_idx_t'(e)) begin
+          final_q[e] <= 1'b1;
+        end
+        if (redir_sel[e] && redir_empties) begin
+          done_q[e] <= 1'b1;
+        end
+        for (int l = 0; l < CommitWidth; l++) begin
+          if (commit_ends_block[l] && idx_of(commit_i[l].id) == ftq_idx_t'(e)) begin
+            done_q[e] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // Record conditional outcomes
+  logic [1:0] cond_valid_q[Entries];
+  logic [1:0] cond_taken_q[Entries];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int e = 0; e < Entries; e++) begin
+        cond_valid_q[e] <= '0;
+      end
+    end else begin
+      for (int e = 0; e < Entries; e++) begin
+        for (int s = 0; s < 2; s++) begin
+          if (alloc_sel[e]) begin
+            cond_valid_q[e][s] <= 1'b0;
+          end
+          for (int l = 0; l < ResolvePorts; l++) begin
+            if (resolve_sel[l][e] && resolve_cond_hit[l][s]) begin
+              cond_valid_q[e][s] <= 1'b1;
+            end
+          end
+          if (redir_sel[e] && redir_cond_hit[s]) begin
+            cond_valid_q[e][s] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int e = 0; e < Entries; e++) begin
+      for (int s = 0; s < 2; s++) begin
+        for (int l = 0; l < ResolvePorts; l++) begin
+          if (resolve_sel[l][e] && resolve_cond_hit[l][s]) begin
+            cond_taken_q[e][s] <= resolve_i[l].taken;
+          end
+        end
+        if (redir_sel[e] && redir_cond_hit[s]) begin
+          cond_taken_q[e][s] <= redir.taken;
+        end
+      end
+    end
+  end
+
+  // Record resolved indirect targets
+  logic [Entries-1:0] target_valid_q;
+  logic [Entries-1:0] target_slot_q;
+  pc_t target_q[Entries];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      target_valid_q <= '0;
+    end else begin
+      for (int e = 0; e < Entries; e++) begin
+        if (alloc_sel[e]) begin
+          target_valid_q[e] <= 1'b0;
+        end
+        for (int l = 0; l < ResolvePorts; l++) begin
+          if (resolve_sel[l][e] && resolve_target_hit[l] != 2'b00) begin
+            target_valid_q[e] <= 1'b1;
+          end
+        end
+        if (redir_sel[e] && redir_target_hit != 2'b00) begin
+          target_valid_q[e] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int e = 0; e < Entries; e++) begin
+      for (int l = 0; l < ResolvePorts; l++) begin
+        if (resolve_sel[l][e] && resolve_target_hit[l] != 2'b00) begin
+          target_slot_q[e] <= resolve_target_hit[l][1];
+          target_q[e] <= resolve_i[l].target;
+        end
+      end
+      if (redir_sel[e] && redir_target_hit != 2'b00) begin
+        target_slot_q[e] <= redir_target_hit[1];
+        target_q[e] <= redir.target;
+      end
+    end
+  end
+
+  // Record the branch a back-end redirect cut the block at
+  logic [Entries-1:0] new_valid_q;
+  new_branch_t new_q[Entries];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      new_valid_q <= '0;
+    end else begin
+      for (int e = 0; e < Entries; e++) begin
+        if (alloc_sel[e]) begin
+          new_valid_q[e] <= 1'b0;
+        end
+        if (redir_sel[e] && backend_take) begin
+          new_valid_q[e] <= redir_new;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int e = 0; e < Entries; e++) begin
+      if (redir_sel[e] && backend_take && redir_new) begin
+        new_q[e].pos <= redir.off;
+        new_q[e].kind <= redir.kind;
+        new_q[e].rvc <= redir.rvc;
+        new_q[e].target <= redir.target;
+      end
+    end
+  end
+
+  // Write predictions, context IDs and redirect corrections
+  always_ff @(posedge clk_i) begin
+    for (int e = 0; e < Entries; e++) begin
+      if (alloc_sel[e]) begin
+        pred_q[e] <= alloc_pred_i;
+        ctx_q[e]  <= ctx_i;
+      end
+      if (s3_valid_i && idx_of(s3_id_i) == ftq_idx_t'(e)) begin
+        pred_q[e] <= s3_pred_i;
+      end
+      if (final_valid_i && idx_of(final_id_i) == ftq_idx_t'(e)) begin
+        pred_q[e] <= final_pred_i;
+      end
+      if (ras_fix_q && ras_fix_idx_q == ftq_idx_t'(e)) begin
+        pred_q[e].next <= ras_restore_pc_i;
+      end
+      if (redir_sel[e]) begin
+        pred_q[e].len <= redir_cut;
+        pred_q[e].taken <= redir_taken;
+        pred_q[e].tslot <= redir_taken && redir_slot_hit[1];
+        pred_q[e].next <= redir.target;
+        pred_q[e].hist_cnt <= redir_flush.hist_cnt;
+        pred_q[e].hist_bits <= redir_flush.hist_bits;
+        pred_q[e].path_push <= redir_flush.path_push;
+        pred_q[e].path_bits <= redir_flush.path_bits;
+        pred_q[e].ras_op <= redir_flush.ras_op;
+        pred_q[e].ras_push <= redir_flush.ras_push;
+      end
+    end
+  end
+
+  // Take the return-stack value as next address one cycle after a decode redirect
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ras_fix_q <= 1'b0;
+      ras_fix_idx_q <= '0;
+    end else begin
+      ras_fix_q <= decode_take && dec_redir_ras_i;
+      ras_fix_idx_q <= redir_idx;
+    end
+  end
+
+  // Fetch requests, kill and response tracking
+  ftq_id_t fetch_age;
+  ftq_id_t rsp_age;
+  ftq_id_t flush_tail_age;
+  logic fetch_removed;
+  logic kill;
+  logic fetch_fire;
+  ftq_id_t fetch_next;
+  ftq_id_t rsp_next;
+
+  assign fetch_age = age_of(fetch_q, head_q);
+  assign rsp_age = age_of(rsp_q, head_q);
+  assign flush_tail_age = age_of(flush_tail, head_q);
+  assign fetch_removed = flush_take && fetch_age >= flush_tail_age;
+  assign kill = flush_take && flush_tail_age < fetch_age && rsp_q != fetch_q;
+
+  assign fetch_kill_o = kill;
+  assign fetch_req_valid_o = ready_i && fetch_q != tail_q && !fetch_removed;
+  always_comb begin
+    fetch_req_o = '0;
+    fetch_req_o.pc = pred_q[idx_of(fetch_q)].start;
+    fetch_req_o.id = fetch_q;
+  end
+  assign fetch_fire = fetch_req_valid_o && fetch_req_ready_i;
+  assign rsp_id_o   = rsp_q;
+
+  assign fetch_next = fetch_q + ftq_id_t'(fetch_fire);
+  assign rsp_next   = rsp_q + ftq_id_t'(fetch_rsp_fire_i);
+
+  // Rewind fetch to the oldest unanswered request after a kill
+  always_comb begin
+    fetch_d = fetch_next;
+    rsp_d   = rsp_next;
+    if (kill) begin
+      fetch_d = rsp_age < flush_tail_age ? rsp_q : flush_tail;
+      rsp_d   = fetch_d;
+    end else if (flush_take) begin
+      fetch_d = fetch_removed ? flush_tail : fetch_next;
+      rsp_d   = age_of(rsp_next, head_q) > flush_tail_age ? flush_tail : rsp_next;
+    end
+  end
+
+  // Prefetch the block two or more ahead of the fetch pointer
+  ftq_id_t prefetch_cand;
+  ftq_id_t prefetch_min;
+  logic prefetch_hold;
+  logic prefetch_fire;
+
+  assign prefetch_min = fetch_q + ftq_id_t'(2);
+  assign prefetch_hold = prefetch_offered_q && age_of(
+      prefetch_q, head_q
+  ) < used && age_of(
+      prefetch_q, head_q
+  ) > fetch_age;
+  always_comb begin
+    prefetch_cand = prefetch_q;
+    if (!prefetch_hold && age_of(prefetch_q, head_q) < age_of(prefetch_min, head_q)) begin
+      prefetch_cand = prefetch_min;
+    end
+  end
+  assign prefetch_valid_o = ready_i && age_of(prefetch_cand, head_q) < used;
+  always_comb begin
+    prefetch_o = '0;
+    prefetch_o.pc = pred_q[idx_of(prefetch_cand)].start;
+  end
+  assign prefetch_fire = prefetch_valid_o && prefetch_ready_i;
+
+  always_comb begin
+    prefetch_d = prefetch_cand + ftq_id_t'(prefetch_fire);
+    if (flush_take && age_of(prefetch_d, head_q) > flush_tail_age) begin
+      prefetch_d = flush_tail;
+    end
+  end
+
+  // Advance pointers
+  assign tail_d = flush_take ? flush_tail : tail_q + ftq_id_t'(alloc_fire);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_q <= '0;
+      tail_q <= '0;
+      fetch_q <= '0;
+      rsp_q <= '0;
+      prefetch_q <= '0;
+      prefetch_offered_q <= 1'b0;
+    end else begin
+      head_q <= head_d;
+      tail_q <= tail_d;
+      fetch_q <= fetch_d;
+      rsp_q <= rsp_d;
+      prefetch_q <= prefetch_d;
+      prefetch_offered_q <= prefetch_valid_o && !prefetch_ready_i;
+    end
+  end
+
+  // Metadata array, read for the next head ahead of its retirement
+  logic meta_we;
+  logic meta_re;
+
+  assign meta_we = final_valid_i;
+  assign meta_re = head_d != head_q || meta_reread_q;
+
+  ol_regfile #(
+      .Depth(Entries),
+      .Width(MetaBits)
+  ) u_meta (
+      .clk_i  (clk_i),
+      .we_i   (meta_we),
+      .waddr_i(idx_of(final_id_i)),
+      .wdata_i(final_meta_i),
+      .re_i   (meta_re),
+      .raddr_i(idx_of(head_d)),
+      .rdata_o(meta_rdata)
+  );
+
+  // Read the head row again after a write to it
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      meta_reread_q <= 1'b0;
+    end else begin
+      meta_reread_q <= meta_we && idx_of(final_id_i) == idx_of(head_d);
+    end
+  end
+
+  // Form the commit update of the retiring entry
+  pc_t head_start;
+  slot_info_t [1:0] head_slots;
+  blk_len_t head_len;
+  logic head_target_slot;
+  logic [1:0] head_below;
+  slot_info_t target_slot;
+  logic indirect_new;
+  logic recorded_new;
+
+  assign head_start = pred_q[head_idx].start;
+  assign head_slots = pred_q[head_idx].slot;
+  assign head_len = pred_q[head_idx].len;
+  assign head_target_slot = target_slot_q[head_idx];
+  assign target_slot = head_slots[head_target_slot];
+
+  always_comb begin
+    for (int s = 0; s < 2; s++) begin
+      head_below[s] = head_slots[s].valid && blk_len_t'(head_slots[s].pos) < head_len;
+    end
+  end
+
+  assign indirect_new = target_valid_q[head_idx] && target_slot.valid &&
+      blk_len_t'(target_slot.pos) < head_len &&
+      is_indirect(
+      target_slot.kind
+  ) && target_q[head_idx] != target_slot.target;
+  assign recorded_new = new_valid_q[head_idx] && blk_len_t'(new_q[head_idx].pos) < head_len;
+
+  always_comb begin
+    upd_o = '0;
+    upd_o.src = UPD_COMMIT;
+    upd_o.start = head_start;
+    upd_o.ctx = ctx_q[head_idx];
+    upd_o.slot = head_slots;
+    for (int s = 0; s < 2; s++) begin
+      upd_o.cond_valid[s] = head_below[s] && head_slots[s].kind == BR_COND &&
+          cond_valid_q[head_idx][s];
+      upd_o.cond_taken[s] = upd_o.cond_valid[s] && cond_taken_q[head_idx][s];
+    end
+    if (recorded_new) begin
+      upd_o.new_valid = 1'b1;
+      upd_o.new_pos = new_q[head_idx].pos;
+      upd_o.new_kind = new_q[head_idx].kind;
+      upd_o.new_rvc = new_q[head_idx].rvc;
+      upd_o.new_target = new_q[head_idx].target;
+      upd_o.new_taken = 1'b1;
+    end else if (indirect_new) begin
+      upd_o.new_valid = 1'b1;
+      upd_o.new_pos = target_slot.pos;
+      upd_o.new_kind = target_slot.kind;
+      upd_o.new_rvc = target_slot.rvc;
+      upd_o.new_target = target_q[head_idx];
+      upd_o.new_taken = 1'b1;
+    end
+    upd_o.meta = meta_rdata;
+  end
+
+  assign upd_valid_o = retire && (upd_o.new_valid || upd_o.cond_valid != 2'b00);
+  assign retire_valid_o = retire;
+  assign retire_id_o = head_q;
+
+  // Entry view for predecode
+  ftq_idx_t view_idx;
+  ftq_id_t  view_next_id;
+
+  assign view_idx = idx_of(view_id_i);
+  assign view_next_id = view_id_i + ftq_id_t'(1);
+  assign view_final_o = age_of(view_id_i, head_q) < used && final_q[view_idx];
+  always_comb begin
+    view_pred_o = pred_q[view_idx];
+    if (ras_fix_q && ras_fix_idx_q == view_idx) begin
+      view_pred_o.next = ras_restore_pc_i;
+    end
+  end
+  assign view_ctx_o = ctx_q[view_idx];
+  assign view_next_valid_o = age_of(view_next_id, head_q) < used;
+  assign view_next_start_o = pred_q[idx_of(view_next_id)].start;
+  assign head_o = head_q;
+
+  // Context IDs held by live entries
+  always_comb begin
+    ctx_in_use_o = '0;
+    for (int e = 0; e < Entries; e++) begin
+      if (live_mask[e]) begin
+        ctx_in_use_o[ctx_q[e]] = 1'b1;
+      end
+    end
+  end
+
+  // Counted events
+  logic mispredict;
+
+  assign mispredict = backend_take && redir_i.cause == CAUSE_BRANCH;
+  assign ev_fetch_req_o = fetch_fire;
+  assign ev_override_s3_o = s3_take;
+  assign ev_override_s4_o = s4_take;
+  assign ev_misp_decode_o = decode_take;
+  assign ev_misp_cond_o = mispredict && redir_i.kind == BR_COND;
+  assign ev_misp_indirect_o = mispredict && is_indirect(redir_i.kind);
+  assign ev_misp_return_o = mispredict && is_ret(redir_i.kind);
+  assign ev_misp_other_o = mispredict && redir_i.kind != BR_COND && !is_indirect(
+      redir_i.kind
+  ) && !is_ret(
+      redir_i.kind
+  );
+  always_comb begin
+    ev_commit_insns_o = '0;
+    for (int l = 0; l < CommitWidth; l++) begin
+      ev_commit_insns_o = ev_commit_insns_o + 3'(commit_fire[l]);
+    end
+  end
+
+  // Assertions
+`ifndef SYNTHESIS
+  ftq_idx_t commit_idx[CommitWidth];
+  blk_len_t commit_len[CommitWidth];
+  logic [2:0] commit_branches;
+  ftq_idx_t resolve_idx[ResolvePorts];
+  blk_len_t resolve_len[ResolvePorts];
+  logic [Entries-1:0] pending_q;
+  logic [Entries-1:0] flushed;
+
+  always_comb begin
+    commit_branches = '0;
+    for (int l = 0; l < CommitWidth; l++) begin
+      commit_idx[l] = idx_of(commit_i[l].id);
+      commit_len[l] = redir_take && redir.id == commit_i[l].id ? redir_cut :
+          pred_q[commit_idx[l]].len;
+      commit_branches = commit_branches + 3'(commit_fire[l] && commit_i[l].branch);
+    end
+    for (int l = 0; l < ResolvePorts; l++) begin
+      resolve_idx[l] = idx_of(resolve_i[l].id);
+      resolve_len[l] = backend_take && redir_i.id == resolve_i[l].id ? redir_cut :
+          pred_q[resolve_idx[l]].len;
+    end
+  end
+
+  // Track every allocation until it retires or is flushed
+  always_comb begin
+    for (int e = 0; e < Entries; e++) begin
+      flushed[e] = flush_take && live_mask[e] &&
+          {1'b0, ftq_idx_t'(e) - head_idx} >= age_of(flush_tail, head_q);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pending_q <= '0;
+    end else begin
+      for (int e = 0; e < Entries; e++) begin
+        if ((retire && head_idx == ftq_idx_t'(e)) || flushed[e]) begin
+          pending_q[e] <= 1'b0;
+        end
+        if (alloc_sel[e]) begin
+          pending_q[e] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  AllocOnlyWhenFree_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_valid_i |-> alloc_ready_o);
+  AllocNotInFlush_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_valid_i |-> !flush_take);
+  AllocNotPending_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) alloc_fire |-> !pending_q[idx_of(
+      tail_q
+  )]);
+  RetireOnce_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) retire |-> pending_q[head_idx]);
+  LiveIsPending_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (live_mask & ~pending_q) == '0);
+  UsedInRange_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) used <= ftq_id_t'(Entries));
+
+  // Prediction writes
+  S3WriteLive_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s3_valid_i |-> age_of(
+      s3_id_i, head_q
+  ) < used && s3_pred_i.start == pred_q[idx_of(
+      s3_id_i
+  )].start);
+  FinalWriteLive_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) final_valid_i |-> age_of(
+      final_id_i, head_q
+  ) < used && !final_q[idx_of(
+      final_id_i
+  )] && final_pred_i.start == pred_q[idx_of(
+      final_id_i
+  )].start);
+
+  // Redirects name a live, final block and an instruction inside it
+  RedirectLive_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) backend_take |-> age_of(
+      redir_i.id, head_q
+  ) < used && final_q[redir_idx] && !done_q[redir_idx] && blk_len_t'(redir_i.off) < redir_len);
+  RedirectResponded_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) backend_take |-> age_of(
+      redir_i.id, head_q
+  ) < rsp_age);
+  DecodeRedirectLive_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) decode_take |-> age_of(
+      dec_redir_i.id, head_q
+  ) < used && final_q[redir_idx] && !done_q[redir_idx] && blk_len_t'(dec_redir_i.off) < redir_len);
+  OverrideLive_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (s3_take || s4_take) |-> age_of(
+      flush_o.id, head_q
+  ) < used);
+  RedirectRestartsFetch_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) redir_take |=> fetch_q == tail_q);
+
+  // Resolutions and commits stay inside their blocks, older than any redirect
+  for (genvar l = 0; l < ResolvePorts; l++) begin : gen_resolve_asserts
+    ResolveLive_A :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) resolve_fire[l] |-> age_of(
+        resolve_i[l].id, head_q
+    ) < used && final_q[resolve_idx[l]] && !done_q[resolve_idx[l]] &&
+        blk_len_t'(resolve_i[l].off) < resolve_len[l]);
+  end
+
+  for (genvar l = 0; l < CommitWidth; l++) begin : gen_commit_asserts
+    CommitLive_A :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) commit_fire[l] |-> age_of(
+        commit_i[l].id, head_q
+    ) < used && final_q[commit_idx[l]] && !done_q[commit_idx[l]] &&
+        blk_len_t'(commit_i[l].off) < commit_len[l]);
+    if (l > 0) begin : gen_order
+      CommitContiguous_A :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          commit_valid_i[l] |-> commit_valid_i[l-1]);
+      CommitInOrder_A :
+      assert property (@(posedge clk_i) disable iff (!rst_ni) commit_fire[l] |-> age_of(
+          commit_i[l].id, head_q
+      ) > age_of(
+          commit_i[l-1].id, head_q
+      ) || (commit_i[l].id == commit_i[l-1].id && commit_i[l].off > commit_i[l-1].off));
+    end
+  end
+
+  CommitAfterProgress_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      commit_fire[0] && progress_valid_q |->
+      (commit_i[0].id == progress_id_q && blk_len_t'(commit_i[0].off) >= progress_q) ||
+      (commit_i[0].id != progress_id_q && done_q[idx_of(
+      progress_id_q
+  )]));
+  CommitTwoBranches_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) commit_branches <= 3'd2);
+
+  // Fetch handshake and response tracking
+  FetchReqStable_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fetch_req_valid_o && !fetch_req_ready_i |=>
+      fetch_removed || (fetch_req_valid_o && $stable(
+      fetch_req_o
+  )));
+  KillQuiet_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fetch_kill_o |-> !fetch_req_valid_o && !fetch_rsp_fire_i);
+  ResponseOutstanding_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fetch_rsp_fire_i |-> rsp_q != fetch_q);
+  FetchPointerOrder_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_age <= fetch_age && fetch_age <= used);
+  PrefetchAhead_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      prefetch_valid_o && !prefetch_hold |-> age_of(
+      prefetch_cand, head_q
+  ) >= fetch_age + 2);
+  PrefetchStable_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      prefetch_valid_o && !prefetch_ready_i |=>
+      (prefetch_valid_o && $stable(
+      prefetch_o
+  )) || age_of(
+      prefetch_q, head_q
+  ) >= used || age_of(
+      prefetch_q, head_q
+  ) <= fetch_age);
+
+  // Retirement reads a fresh metadata row of a final entry
+  RetireFinal_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) retire |-> final_q[head_idx]);
+  RetireMetaFresh_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      retire |-> !meta_reread_q && !(meta_we && idx_of(
+      final_id_i
+  ) == head_idx));
+  UpdateOnRetire_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) upd_valid_o |-> retire_valid_o);
+`endif
 
 endmodule
