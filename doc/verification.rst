@@ -96,16 +96,12 @@ New branch of a mispredicted indirect slot   Kind, size, target and direction of
                                              resolution
 Target of a decode update for a return       The value the return pops
 Predecode rule 3 match                       The instruction must start at the slot position
-Training writes while the array is disabled  They wait in the queue
-Flush command                                Applied once S1 has stopped and every block has
-                                             passed S3, discarding the updates queued until
-                                             then. An array flush also clears the history
-                                             ring and path history.
+Flush command of an array                    The sweep also clears the history ring and path
+                                             history
 Return-stack flush                           Committed stack, pointer and in-flight pushes
                                              cleared
-Context ID reclaim                           The IDs other than the current one are taken in
-                                             turn, and their micro-BTB, BTB and return-stack
-                                             entries are invalidated
+Least recently used context ID               Use is the cycle an ID last became or stopped
+                                             being the current context
 ============================================ ===================================================
 
 The model does not yet check the fetch and prefetch requests, the kill, the decode lanes, the CSR

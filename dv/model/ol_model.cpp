@@ -439,7 +439,7 @@ class OlModelImpl {
   void note(const std::string& text);
 
   // Contexts
-  uint8_t context_id(const Context& ctx);
+  int context_id(const Context& ctx);
 
   // Reads
   int ubtb_lookup(uint64_t start, uint8_t ctx) const;
@@ -473,7 +473,10 @@ class OlModelImpl {
   bool check_bim_write(const Trace& trace);
   void apply_csr(const CsrReq& req);
   void clear_ubtb();
+  void start_flush_command(uint32_t mask, uint64_t cycle);
+  bool discards(uint32_t array) const;
   void apply_flush_command();
+  void queue_update(const Update& update);
 
   // History
   void push_hist(unsigned bit);
@@ -486,7 +489,7 @@ class OlModelImpl {
   bool ctx_valid_[kCtxIds] = {};
   Context ctx_key_[kCtxIds];
   uint8_t ctx_cur_ = 0;
-  uint8_t ctx_reclaim_ = 0;
+  uint64_t ctx_last_use_[kCtxIds] = {};
 
   // Micro-BTB
   UbtbEntry ubtb_[kUbtbEntries];
@@ -540,6 +543,7 @@ class OlModelImpl {
   bool flush_cmd_ = false;
   uint64_t flush_cmd_cycle_ = 0;
   uint32_t flush_cmd_mask_ = 0;
+  bool flush_cmd_discard_ = false;
 };
 
 void OlModelImpl::reset(uint64_t reset_pc) {
@@ -576,40 +580,37 @@ void OlModelImpl::note(const std::string& text) {
 
 // Contexts
 
-// Reclaim is not specified beyond the invalidation sweep. The model takes the IDs other than the
-// current one in turn and invalidates what they trained.
-uint8_t OlModelImpl::context_id(const Context& ctx) {
+// A new context takes the lowest free ID. Without one, the least recently used ID that no block
+// in flight and no queued update carries is reclaimed, which flushes the micro-BTB, BTB, region
+// table and return stack like a flush command issued in the lookup cycle.
+int OlModelImpl::context_id(const Context& ctx) {
   Context key = ctx;
   if (key.priv == 3) key.asid = 0;
-  for (int i = 0; i < kCtxIds; i++) {
-    if (ctx_valid_[i] && ctx_key_[i].priv == key.priv && ctx_key_[i].asid == key.asid) {
-      return uint8_t(i);
+  int id = -1;
+  for (int i = 0; i < kCtxIds && id < 0; i++) {
+    if (ctx_valid_[i] && ctx_key_[i].priv == key.priv && ctx_key_[i].asid == key.asid) id = i;
+  }
+  for (int i = 0; i < kCtxIds && id < 0; i++) {
+    if (!ctx_valid_[i]) id = i;
+  }
+  if (id < 0) {
+    bool carried[kCtxIds] = {};
+    carried[ctx_cur_] = true;
+    for (const Block& block : blocks_) carried[block.ctx] = true;
+    for (const auto* queue : {&btb_queue_, &bim_queue_, &expect_commit_, &expect_decode_}) {
+      for (const PendingUpdate& pending : *queue) carried[pending.update.ctx] = true;
     }
-  }
-  for (int i = 0; i < kCtxIds; i++) {
-    if (!ctx_valid_[i]) {
-      ctx_valid_[i] = true;
-      ctx_key_[i] = key;
-      return uint8_t(i);
+    for (int i = 0; i < kCtxIds; i++) {
+      if (!carried[i] && (id < 0 || ctx_last_use_[i] < ctx_last_use_[id])) id = i;
     }
+    if (id < 0) return -1;
+    start_flush_command(kCtrlUbtb | kCtrlBtb | kCtrlRas, cycle_ + 1);
+    note("context ID " + std::to_string(id) + " reclaimed");
   }
-  do {
-    ctx_reclaim_ = uint8_t((ctx_reclaim_ + 1) % kCtxIds);
-  } while (ctx_reclaim_ == ctx_cur_);
-  uint8_t id = ctx_reclaim_;
-  for (auto& entry : ubtb_) {
-    if (entry.ctx == id) entry.valid = false;
-  }
-  for (int set = 0; set < kBtbSets; set++) {
-    for (int way = 0; way < kBtbWays; way++) {
-      if (btb_[set][way].ctx == id) btb_valid_[set] &= uint8_t(~(1u << way));
-    }
-  }
-  for (int i = 0; i < kRasEntries; i++) {
-    if (ras_ctx_[i] == id) ras_value_[i] = 0;
-  }
+  ctx_valid_[id] = true;
   ctx_key_[id] = key;
-  note("context ID " + std::to_string(id) + " reclaimed");
+  ctx_last_use_[ctx_cur_] = cycle_;
+  ctx_last_use_[id] = cycle_;
   return id;
 }
 
@@ -717,7 +718,7 @@ bool OlModelImpl::check_s1(const Trace& trace) {
   if (blocks_.size() >= size_t(kFtqEntries)) {
     return fail("S1 fired with every FTQ entry in use", "no S1", id_text);
   }
-  if (flush_cmd_ && cycle_ >= flush_cmd_cycle_ + 2) {
+  if (flush_cmd_ && cycle_ > flush_cmd_cycle_) {
     return fail("S1 fired during a flush command", "no S1", id_text);
   }
   if (have_next_id_ && trace.s1_id != next_id_) {
@@ -1228,6 +1229,16 @@ bool OlModelImpl::check_retire(const Trace& trace) {
   return true;
 }
 
+// Writes of a disabled array are skipped
+void OlModelImpl::queue_update(const Update& update) {
+  if (update.new_valid && (ctrl_ & kCtrlBtb) && !discards(kCtrlBtb)) {
+    btb_queue_.push_back(PendingUpdate{update, cycle_});
+  }
+  if (update.cond_valid && (ctrl_ & kCtrlTage) && !discards(kCtrlTage)) {
+    bim_queue_.push_back(PendingUpdate{update, cycle_});
+  }
+}
+
 bool OlModelImpl::check_updates(const Trace& trace) {
   if (trace.upd_commit_valid) {
     if (expect_commit_.empty()) {
@@ -1245,8 +1256,7 @@ bool OlModelImpl::check_updates(const Trace& trace) {
     if (trace.upd_commit_drop) {
       stats.update_drops++;
     } else {
-      if (expected.new_valid) btb_queue_.push_back(PendingUpdate{expected, cycle_});
-      if (expected.cond_valid) bim_queue_.push_back(PendingUpdate{expected, cycle_});
+      queue_update(expected);
     }
   }
   if (trace.upd_decode_valid) {
@@ -1268,7 +1278,7 @@ bool OlModelImpl::check_updates(const Trace& trace) {
     if (trace.upd_decode_drop) {
       stats.update_drops++;
     } else {
-      btb_queue_.push_back(PendingUpdate{expected, cycle_});
+      queue_update(expected);
     }
   }
   if (!expect_commit_.empty() && cycle_ > expect_commit_.front().cycle + kUpdateWait) {
@@ -1348,6 +1358,12 @@ bool OlModelImpl::check_btb_write(const Trace& trace) {
       added.offset = uint32_t(update.new_target & kOffsetMask);
       uint32_t upper = uint32_t(update.new_target >> 20);
       added.far_target = upper != uint32_t(update.start >> 20);
+
+      // A return keeps no target
+      if (is_ret(update.new_kind)) {
+        added.offset = 0;
+        added.far_target = false;
+      }
       if (added.far_target) {
         int found = -1;
         for (int i = 0; i < kRegionEntries && found < 0; i++) {
@@ -1477,20 +1493,35 @@ void OlModelImpl::apply_csr(const CsrReq& req) {
   if (req.addr == kCsrCtrl) {
     ctrl_ = uint32_t(req.wdata & kCtrlReset);
     if (!(ctrl_ & kCtrlUbtb) || !(ctrl_ & kCtrlBtb)) clear_ubtb();
+    if (!(ctrl_ & kCtrlBtb)) btb_queue_.clear();
+    if (!(ctrl_ & kCtrlTage)) bim_queue_.clear();
     note("CTRL " + hex(ctrl_));
   } else if (req.addr == kCsrFlush && (req.wdata & 0xFF) != 0) {
-    flush_cmd_ = true;
-    flush_cmd_cycle_ = cycle_;
-    flush_cmd_mask_ = uint32_t(req.wdata & 0xFF);
-    note("FLUSH " + hex(flush_cmd_mask_));
+    start_flush_command(uint32_t(req.wdata & 0xFF), cycle_);
   }
 }
 
-// The clear is applied once S1 has stopped and every block has passed S3. Updates queued until
-// then are discarded with it.
+void OlModelImpl::start_flush_command(uint32_t mask, uint64_t cycle) {
+  flush_cmd_ = true;
+  flush_cmd_cycle_ = cycle;
+  flush_cmd_mask_ |= mask;
+  flush_cmd_discard_ = false;
+  note("flush command " + hex(flush_cmd_mask_));
+}
+
+// Updates of the named arrays are discarded from the first cycle after the command in which S2
+// to S4 are empty, through the end of that cycle
+bool OlModelImpl::discards(uint32_t array) const {
+  return flush_cmd_ && flush_cmd_discard_ && (flush_cmd_mask_ & array);
+}
+
+// The structures clear at the end of the discard cycle. Prediction is held until the sweep
+// ends, so a later clear within the sweep would look the same.
 void OlModelImpl::apply_flush_command() {
   uint32_t mask = flush_cmd_mask_;
   flush_cmd_ = false;
+  flush_cmd_discard_ = false;
+  flush_cmd_mask_ = 0;
   if (mask & (kCtrlUbtb | kCtrlBtb)) clear_ubtb();
   if (mask & kCtrlBtb) {
     for (auto& set : btb_) {
@@ -1528,8 +1559,12 @@ bool OlModelImpl::step(uint64_t cycle, const Inputs& in, const Trace& trace) {
   if (!error.empty()) return false;
   cycle_ = cycle;
   stats.cycles++;
-  if (flush_cmd_ && cycle_ >= flush_cmd_cycle_ + 3 && (!any_s1_ || cycle_ >= last_s1_cycle_ + 3)) {
-    apply_flush_command();
+  if (flush_cmd_ && cycle_ > flush_cmd_cycle_) {
+    bool busy = false;
+    for (const Block& block : blocks_) {
+      busy |= block.s1_cycle + 3 >= cycle_ && block.s1_cycle < cycle_;
+    }
+    flush_cmd_discard_ = !busy;
   }
 
   // Find the block in S3 and whether it overrides
@@ -1635,7 +1670,11 @@ bool OlModelImpl::step(uint64_t cycle, const Inputs& in, const Trace& trace) {
       block.cut_before = redirect.cut_before;
       block.cut_off = redirect.off;
       apply_cut_flush(block, expected, named, redirect.target);
-      ctx_cur_ = context_id(redirect.ctx);
+      int ctx = context_id(redirect.ctx);
+      if (ctx < 0) {
+        return fail("context map full with every ID in use", "an ID to reclaim", "none");
+      }
+      ctx_cur_ = uint8_t(ctx);
       if (redirect.cause == kCauseFencei) clear_ubtb();
       note("back-end flush " + to_string(expected));
     } else {
@@ -1753,6 +1792,7 @@ bool OlModelImpl::step(uint64_t cycle, const Inputs& in, const Trace& trace) {
       block.desc = expand(block.start, block.btb_entry, block.ctx);
     }
   }
+  if (flush_cmd_ && flush_cmd_discard_) apply_flush_command();
   if (in.csr_fire) apply_csr(in.csr);
   return true;
 }
