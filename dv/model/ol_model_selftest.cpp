@@ -291,6 +291,45 @@ Script decode_scenario() {
   return script;
 }
 
+// A branch is learned, then a CSR write in the retire cycle either flushes or disables the BTB
+Script csr_scenario(bool flush_command) {
+  Script script;
+  s1(script, 0, 0, kStart, add(kStart, 16), 0, 0);
+  final_pred(script, 3, 0, kStart);
+  redirect(script, 4, 0, 4, false, ol::kBrCond, kTarget);
+  ol::Flush& f4 = flush(script, 4, ol::kSrcBackend, 0, 6, kTarget);
+  f4.hist_cnt = 1;
+  f4.hist_bits = 1;
+  f4.path_push = true;
+  f4.path_bits = 2;
+  commit(script, 4, 0, 0, 0, false, false, false);
+  commit(script, 4, 1, 0, 2, false, false, false);
+  commit(script, 4, 2, 0, 4, false, true, false);
+  script[5].trace.retire_valid = true;
+  script[5].trace.retire_id = 0;
+  ol::Update& u5 = update(script, 5, kStart);
+  u5.new_valid = true;
+  u5.new_pos = 4;
+  u5.new_kind = ol::kBrCond;
+  u5.new_target = kTarget;
+  u5.new_taken = true;
+  Inputs& in5 = script[5].in;
+  in5.csr_fire = true;
+  in5.csr.write = true;
+  in5.csr.addr = flush_command ? 0x008 : 0x000;
+  in5.csr.wdata = flush_command ? 0x2 : 0x3FD;
+
+  // The array flush clears the history, the disabled BTB keeps it
+  if (flush_command) {
+    s1(script, 7, 1, kTarget, add(kTarget, 16), 0, 0);
+    final_pred(script, 10, 1, kTarget);
+  } else {
+    s1(script, 6, 1, kTarget, add(kTarget, 16), 1, 2);
+    final_pred(script, 9, 1, kTarget);
+  }
+  return script;
+}
+
 // Run a script, returning the cycle of the first mismatch or -1
 long run(const Script& script, std::string* error, const Image* image = nullptr) {
   ol::OlModel model(kStart);
@@ -400,6 +439,33 @@ int main() {
   };
   failures += run_mutants("scenario with a decode redirect of an unpredicted jump",
                           decode_scenario, &image, decode_mutants);
+
+  // Flush command and disabled BTB
+  const std::vector<Mutant> flush_mutants = {
+      {"S1 while a flush command holds it", 6,
+       [](Cycle& c) {
+         c.trace.s1_valid = true;
+         c.trace.s1_id = 1;
+         c.trace.s1_pc = kTarget;
+       }},
+      {"BTB write of a discarded update", 8,
+       [](Cycle& c) {
+         c.trace.btb_wr_valid = true;
+         c.trace.btb_wr_set = 0x11E;
+       }},
+      {"history kept over an array flush", 7, [](Cycle& c) { c.trace.s1_ghist[0] = 1; }},
+  };
+  failures += run_mutants("scenario with a BTB flush command after a learned branch",
+                          [] { return csr_scenario(true); }, nullptr, flush_mutants);
+  const std::vector<Mutant> disable_mutants = {
+      {"BTB write while the BTB is disabled", 7,
+       [](Cycle& c) {
+         c.trace.btb_wr_valid = true;
+         c.trace.btb_wr_set = 0x11E;
+       }},
+  };
+  failures += run_mutants("scenario with the BTB disabled after a learned branch",
+                          [] { return csr_scenario(false); }, nullptr, disable_mutants);
 
   std::printf("selftest: %d failed\n", failures);
   return failures == 0 ? 0 : 1;
