@@ -103,10 +103,6 @@ module ol_ftq
   // Queue pointers (block IDs with wrap bit)
   ftq_id_t head_q, head_d;
   ftq_id_t tail_q, tail_d;
-  ftq_id_t fetch_q, fetch_d;
-  ftq_id_t rsp_q, rsp_d;
-  ftq_id_t prefetch_q, prefetch_d;
-  logic prefetch_offered_q;
   ftq_id_t used;
 
   // Entry storage
@@ -193,6 +189,7 @@ module ol_ftq
   logic [1:0] redir_slot_hit;
   logic [1:0] older_conds;
   logic redir_push;
+  logic redir_whole;
   ol_flush_t redir_flush;
 
   assign redir = backend_take ? redir_i : dec_redir_i;
@@ -206,6 +203,9 @@ module ol_ftq
   assign redir_taken = redir.taken && redir.kind != BR_NONE && !redir.cut_before;
   assign redir_cond = redir.kind == BR_COND && !redir.cut_before;
   assign redir_push = redir_taken && is_call(redir.kind);
+
+  // A trap at the first parcel leaves nothing of a back-end redirected block, so remove it
+  assign redir_whole = backend_take && redir.cut_before && redir.off == '0;
 
   always_comb begin
     for (int s = 0; s < 2; s++) begin
@@ -225,6 +225,7 @@ module ol_ftq
     redir_flush.next = redir.target;
     redir_flush.next_from_ras = !backend_take && dec_redir_ras_i;
     redir_flush.fencei = backend_take && redir.cause == CAUSE_FENCEI;
+    redir_flush.whole = redir_whole;
 
     // Push a zero per older conditional slot, then the named outcome, two bits at most
     case (older_conds)
@@ -321,7 +322,7 @@ module ol_ftq
 
   // Retire a cut block with nothing left to commit
   assign redir_progress = progress_valid_q && progress_id_q == redir.id ? progress_q : '0;
-  assign redir_empties  = redir_take && redir_cut <= redir_progress;
+  assign redir_empties  = redir_take && !redir_whole && redir_cut <= redir_progress;
 
   // Retire the oldest entry once it is done
   logic retire;
@@ -451,6 +452,7 @@ module ol_ftq
   // Record resolved indirect targets
   logic [Entries-1:0] target_valid_q;
   logic [Entries-1:0] target_slot_q;
+  logic [Entries-1:0] target_rvc_q;
   pc_t target_q[Entries];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -478,11 +480,13 @@ module ol_ftq
       for (int l = 0; l < ResolvePorts; l++) begin
         if (resolve_sel[l][e] && resolve_target_hit[l] != 2'b00) begin
           target_slot_q[e] <= resolve_target_hit[l][1];
+          target_rvc_q[e] <= resolve_i[l].rvc;
           target_q[e] <= resolve_i[l].target;
         end
       end
       if (redir_sel[e] && redir_target_hit != 2'b00) begin
         target_slot_q[e] <= redir_target_hit[1];
+        target_rvc_q[e] <= redir.rvc;
         target_q[e] <= redir.target;
       end
     end
@@ -560,79 +564,38 @@ module ol_ftq
     end
   end
 
-  // Fetch requests, kill and response tracking
-  ftq_id_t fetch_age;
-  ftq_id_t rsp_age;
-  ftq_id_t flush_tail_age;
-  logic fetch_removed;
-  logic kill;
+  // Fetch requests, kill and prefetch hints
+  ftq_id_t fetch_id;
+  ftq_id_t prefetch_id;
   logic fetch_fire;
-  ftq_id_t fetch_next;
-  ftq_id_t rsp_next;
 
-  assign fetch_age = age_of(fetch_q, head_q);
-  assign rsp_age = age_of(rsp_q, head_q);
-  assign flush_tail_age = age_of(flush_tail, head_q);
-  assign fetch_removed = flush_take && fetch_age >= flush_tail_age;
-  assign kill = flush_take && flush_tail_age < fetch_age && rsp_q != fetch_q;
+  ol_ftq_fetch u_fetch (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .ready_i         (ready_i),
+      .head_i          (head_q),
+      .tail_i          (tail_q),
+      .flush_valid_i   (flush_take),
+      .flush_tail_i    (flush_tail),
+      .req_valid_o     (fetch_req_valid_o),
+      .req_ready_i     (fetch_req_ready_i),
+      .req_id_o        (fetch_id),
+      .kill_o          (fetch_kill_o),
+      .rsp_fire_i      (fetch_rsp_fire_i),
+      .rsp_id_o        (rsp_id_o),
+      .prefetch_valid_o(prefetch_valid_o),
+      .prefetch_ready_i(prefetch_ready_i),
+      .prefetch_id_o   (prefetch_id)
+  );
 
-  assign fetch_kill_o = kill;
-  assign fetch_req_valid_o = ready_i && fetch_q != tail_q && !fetch_removed;
   always_comb begin
     fetch_req_o = '0;
-    fetch_req_o.pc = pred_q[idx_of(fetch_q)].start;
-    fetch_req_o.id = fetch_q;
+    fetch_req_o.pc = pred_q[idx_of(fetch_id)].start;
+    fetch_req_o.id = fetch_id;
+    prefetch_o = '0;
+    prefetch_o.pc = pred_q[idx_of(prefetch_id)].start;
   end
   assign fetch_fire = fetch_req_valid_o && fetch_req_ready_i;
-  assign rsp_id_o   = rsp_q;
-
-  assign fetch_next = fetch_q + ftq_id_t'(fetch_fire);
-  assign rsp_next   = rsp_q + ftq_id_t'(fetch_rsp_fire_i);
-
-  // Rewind fetch to the oldest unanswered request after a kill
-  always_comb begin
-    fetch_d = fetch_next;
-    rsp_d   = rsp_next;
-    if (kill) begin
-      fetch_d = rsp_age < flush_tail_age ? rsp_q : flush_tail;
-      rsp_d   = fetch_d;
-    end else if (flush_take) begin
-      fetch_d = fetch_removed ? flush_tail : fetch_next;
-      rsp_d   = age_of(rsp_next, head_q) > flush_tail_age ? flush_tail : rsp_next;
-    end
-  end
-
-  // Prefetch the block two or more ahead of the fetch pointer
-  ftq_id_t prefetch_cand;
-  ftq_id_t prefetch_min;
-  logic prefetch_hold;
-  logic prefetch_fire;
-
-  assign prefetch_min = fetch_q + ftq_id_t'(2);
-  assign prefetch_hold = prefetch_offered_q && age_of(
-      prefetch_q, head_q
-  ) < used && age_of(
-      prefetch_q, head_q
-  ) > fetch_age;
-  always_comb begin
-    prefetch_cand = prefetch_q;
-    if (!prefetch_hold && age_of(prefetch_q, head_q) < age_of(prefetch_min, head_q)) begin
-      prefetch_cand = prefetch_min;
-    end
-  end
-  assign prefetch_valid_o = ready_i && age_of(prefetch_cand, head_q) < used;
-  always_comb begin
-    prefetch_o = '0;
-    prefetch_o.pc = pred_q[idx_of(prefetch_cand)].start;
-  end
-  assign prefetch_fire = prefetch_valid_o && prefetch_ready_i;
-
-  always_comb begin
-    prefetch_d = prefetch_cand + ftq_id_t'(prefetch_fire);
-    if (flush_take && age_of(prefetch_d, head_q) > flush_tail_age) begin
-      prefetch_d = flush_tail;
-    end
-  end
 
   // Advance pointers
   assign tail_d = flush_take ? flush_tail : tail_q + ftq_id_t'(alloc_fire);
@@ -641,17 +604,9 @@ module ol_ftq
     if (!rst_ni) begin
       head_q <= '0;
       tail_q <= '0;
-      fetch_q <= '0;
-      rsp_q <= '0;
-      prefetch_q <= '0;
-      prefetch_offered_q <= 1'b0;
     end else begin
       head_q <= head_d;
       tail_q <= tail_d;
-      fetch_q <= fetch_d;
-      rsp_q <= rsp_d;
-      prefetch_q <= prefetch_d;
-      prefetch_offered_q <= prefetch_valid_o && !prefetch_ready_i;
     end
   end
 
@@ -690,7 +645,9 @@ module ol_ftq
   blk_len_t head_len;
   logic head_target_slot;
   logic [1:0] head_below;
-  slot_info_t target_slot;
+  parcel_t target_pos;
+  br_kind_t target_kind;
+  pc_t predicted_target;
   logic indirect_new;
   logic recorded_new;
 
@@ -698,7 +655,9 @@ module ol_ftq
   assign head_slots = pred_q[head_idx].slot;
   assign head_len = pred_q[head_idx].len;
   assign head_target_slot = target_slot_q[head_idx];
-  assign target_slot = head_slots[head_target_slot];
+  assign target_pos = head_slots[head_target_slot].pos;
+  assign target_kind = head_slots[head_target_slot].kind;
+  assign predicted_target = head_slots[head_target_slot].target;
 
   always_comb begin
     for (int s = 0; s < 2; s++) begin
@@ -706,11 +665,9 @@ module ol_ftq
     end
   end
 
-  assign indirect_new = target_valid_q[head_idx] && target_slot.valid &&
-      blk_len_t'(target_slot.pos) < head_len &&
-      is_indirect(
-      target_slot.kind
-  ) && target_q[head_idx] != target_slot.target;
+  // The recorded slot was a valid indirect slot of the final prediction, which never changes
+  assign indirect_new = target_valid_q[head_idx] && head_below[head_target_slot] &&
+      target_q[head_idx] != predicted_target;
   assign recorded_new = new_valid_q[head_idx] && blk_len_t'(new_q[head_idx].pos) < head_len;
 
   always_comb begin
@@ -733,9 +690,9 @@ module ol_ftq
       upd_o.new_taken = 1'b1;
     end else if (indirect_new) begin
       upd_o.new_valid = 1'b1;
-      upd_o.new_pos = target_slot.pos;
-      upd_o.new_kind = target_slot.kind;
-      upd_o.new_rvc = target_slot.rvc;
+      upd_o.new_pos = target_pos;
+      upd_o.new_kind = target_kind;
+      upd_o.new_rvc = target_rvc_q[head_idx];
       upd_o.new_target = target_q[head_idx];
       upd_o.new_taken = 1'b1;
     end
@@ -799,26 +756,49 @@ module ol_ftq
 
   // Assertions
 `ifndef SYNTHESIS
+  ftq_id_t redir_age;
+  ftq_id_t flush_age;
+  ftq_id_t rsp_age;
+  ftq_id_t s3_age;
+  ftq_id_t final_age;
+  ftq_idx_t s3_idx;
+  ftq_idx_t final_idx;
+  ftq_id_t resolve_age[ResolvePorts];
+  ftq_idx_t resolve_idx[ResolvePorts];
+  blk_len_t resolve_len[ResolvePorts];
+  ftq_id_t commit_age[CommitWidth];
   ftq_idx_t commit_idx[CommitWidth];
   blk_len_t commit_len[CommitWidth];
   logic [2:0] commit_branches;
-  ftq_idx_t resolve_idx[ResolvePorts];
-  blk_len_t resolve_len[ResolvePorts];
   logic [Entries-1:0] pending_q;
   logic [Entries-1:0] flushed;
+
+  assign redir_age = age_of(redir.id, head_q);
+  assign flush_age = age_of(flush_o.id, head_q);
+  assign rsp_age = age_of(rsp_id_o, head_q);
+  assign s3_age = age_of(s3_id_i, head_q);
+  assign final_age = age_of(final_id_i, head_q);
+  assign s3_idx = idx_of(s3_id_i);
+  assign final_idx = idx_of(final_id_i);
 
   always_comb begin
     commit_branches = '0;
     for (int l = 0; l < CommitWidth; l++) begin
+      commit_age[l] = age_of(commit_i[l].id, head_q);
       commit_idx[l] = idx_of(commit_i[l].id);
-      commit_len[l] = redir_take && redir.id == commit_i[l].id ? redir_cut :
-          pred_q[commit_idx[l]].len;
+      commit_len[l] = pred_q[commit_idx[l]].len;
+      if (redir_take && redir.id == commit_i[l].id) begin
+        commit_len[l] = redir_cut;
+      end
       commit_branches = commit_branches + 3'(commit_fire[l] && commit_i[l].branch);
     end
     for (int l = 0; l < ResolvePorts; l++) begin
+      resolve_age[l] = age_of(resolve_i[l].id, head_q);
       resolve_idx[l] = idx_of(resolve_i[l].id);
-      resolve_len[l] = backend_take && redir_i.id == resolve_i[l].id ? redir_cut :
-          pred_q[resolve_idx[l]].len;
+      resolve_len[l] = pred_q[resolve_idx[l]].len;
+      if (backend_take && redir_i.id == resolve_i[l].id) begin
+        resolve_len[l] = redir_cut;
+      end
     end
   end
 
@@ -860,67 +840,49 @@ module ol_ftq
   UsedInRange_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni) used <= ftq_id_t'(Entries));
 
-  // Prediction writes
+  // Prediction writes keep the block start
   S3WriteLive_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) s3_valid_i |-> age_of(
-      s3_id_i, head_q
-  ) < used && s3_pred_i.start == pred_q[idx_of(
-      s3_id_i
-  )].start);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s3_valid_i |-> s3_age < used && s3_pred_i.start == pred_q[s3_idx].start);
   FinalWriteLive_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) final_valid_i |-> age_of(
-      final_id_i, head_q
-  ) < used && !final_q[idx_of(
-      final_id_i
-  )] && final_pred_i.start == pred_q[idx_of(
-      final_id_i
-  )].start);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      final_valid_i |-> final_age < used && !final_q[final_idx] &&
+      final_pred_i.start == pred_q[final_idx].start);
 
   // Redirects name a live, final block and an instruction inside it
   RedirectLive_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) backend_take |-> age_of(
-      redir_i.id, head_q
-  ) < used && final_q[redir_idx] && !done_q[redir_idx] && blk_len_t'(redir_i.off) < redir_len);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      redir_take |-> redir_age < used && final_q[redir_idx] && !done_q[redir_idx] &&
+      blk_len_t'(redir.off) < redir_len);
   RedirectResponded_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) backend_take |-> age_of(
-      redir_i.id, head_q
-  ) < rsp_age);
-  DecodeRedirectLive_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) decode_take |-> age_of(
-      dec_redir_i.id, head_q
-  ) < used && final_q[redir_idx] && !done_q[redir_idx] && blk_len_t'(dec_redir_i.off) < redir_len);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) redir_take |-> redir_age < rsp_age);
   OverrideLive_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (s3_take || s4_take) |-> age_of(
-      flush_o.id, head_q
-  ) < used);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (s3_take || s4_take) |-> flush_age < used);
   RedirectRestartsFetch_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) redir_take |=> fetch_q == tail_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      redir_take |=> fetch_req_o.id == tail_q && rsp_id_o == tail_q);
 
   // Resolutions and commits stay inside their blocks, older than any redirect
   for (genvar l = 0; l < ResolvePorts; l++) begin : gen_resolve_asserts
     ResolveLive_A :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) resolve_fire[l] |-> age_of(
-        resolve_i[l].id, head_q
-    ) < used && final_q[resolve_idx[l]] && !done_q[resolve_idx[l]] &&
-        blk_len_t'(resolve_i[l].off) < resolve_len[l]);
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        resolve_fire[l] |-> resolve_age[l] < used && final_q[resolve_idx[l]] &&
+        !done_q[resolve_idx[l]] && blk_len_t'(resolve_i[l].off) < resolve_len[l]);
   end
 
   for (genvar l = 0; l < CommitWidth; l++) begin : gen_commit_asserts
     CommitLive_A :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) commit_fire[l] |-> age_of(
-        commit_i[l].id, head_q
-    ) < used && final_q[commit_idx[l]] && !done_q[commit_idx[l]] &&
-        blk_len_t'(commit_i[l].off) < commit_len[l]);
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        commit_fire[l] |-> commit_age[l] < used && final_q[commit_idx[l]] &&
+        !done_q[commit_idx[l]] && blk_len_t'(commit_i[l].off) < commit_len[l]);
     if (l > 0) begin : gen_order
       CommitContiguous_A :
       assert property (@(posedge clk_i) disable iff (!rst_ni)
           commit_valid_i[l] |-> commit_valid_i[l-1]);
       CommitInOrder_A :
-      assert property (@(posedge clk_i) disable iff (!rst_ni) commit_fire[l] |-> age_of(
-          commit_i[l].id, head_q
-      ) > age_of(
-          commit_i[l-1].id, head_q
-      ) || (commit_i[l].id == commit_i[l-1].id && commit_i[l].off > commit_i[l-1].off));
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+          commit_fire[l] |-> commit_age[l] > commit_age[l-1] ||
+          (commit_i[l].id == commit_i[l-1].id && commit_i[l].off > commit_i[l-1].off));
     end
   end
 
@@ -934,44 +896,19 @@ module ol_ftq
   CommitTwoBranches_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni) commit_branches <= 3'd2);
 
-  // Fetch handshake and response tracking
+  // Fetch payload follows its block ID
   FetchReqStable_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      fetch_req_valid_o && !fetch_req_ready_i |=>
-      fetch_removed || (fetch_req_valid_o && $stable(
+      fetch_req_valid_o && !fetch_req_ready_i |=> !fetch_req_valid_o || $stable(
       fetch_req_o
-  )));
-  KillQuiet_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      fetch_kill_o |-> !fetch_req_valid_o && !fetch_rsp_fire_i);
-  ResponseOutstanding_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) fetch_rsp_fire_i |-> rsp_q != fetch_q);
-  FetchPointerOrder_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_age <= fetch_age && fetch_age <= used);
-  PrefetchAhead_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      prefetch_valid_o && !prefetch_hold |-> age_of(
-      prefetch_cand, head_q
-  ) >= fetch_age + 2);
-  PrefetchStable_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      prefetch_valid_o && !prefetch_ready_i |=>
-      (prefetch_valid_o && $stable(
-      prefetch_o
-  )) || age_of(
-      prefetch_q, head_q
-  ) >= used || age_of(
-      prefetch_q, head_q
-  ) <= fetch_age);
+  ));
 
   // Retirement reads a fresh metadata row of a final entry
   RetireFinal_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni) retire |-> final_q[head_idx]);
   RetireMetaFresh_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      retire |-> !meta_reread_q && !(meta_we && idx_of(
-      final_id_i
-  ) == head_idx));
+      retire |-> !meta_reread_q && !(meta_we && final_idx == head_idx));
   UpdateOnRetire_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni) upd_valid_o |-> retire_valid_o);
 `endif

@@ -174,6 +174,7 @@ module tb_ftq;
   bit m_ct[Ids][2];
   bit m_tv[Ids];
   bit m_ts[Ids];
+  bit m_trvc[Ids];
   pc_t m_tgt[Ids];
   bit m_nv[Ids];
   parcel_t m_npos[Ids];
@@ -468,6 +469,7 @@ module tb_ftq;
     f.next = rd.target;
     f.next_from_ras = !backend && ras;
     f.fencei = backend && rd.cause == CAUSE_FENCEI;
+    f.whole = backend && rd.cut_before && rd.off == '0;
     cnt = 0;
     for (int s = 0; s < 2; s++) begin
       if (pred.slot[s].valid && pred.slot[s].kind == BR_COND && pred.slot[s].pos < rd.off &&
@@ -536,7 +538,7 @@ module tb_ftq;
         u.new_valid = 1'b1;
         u.new_pos = slot.pos;
         u.new_kind = slot.kind;
-        u.new_rvc = slot.rvc;
+        u.new_rvc = m_trvc[id];
         u.new_target = m_tgt[id];
         u.new_taken = 1'b1;
       end
@@ -879,7 +881,7 @@ module tb_ftq;
     end else if (s3o) begin
       flush_exp = ovr_s3;
     end
-    keep_tail = flush_exp.id + 1'b1;
+    keep_tail = flush_exp.whole ? flush_exp.id : flush_exp.id + 1'b1;
 
     // S1 allocates when no flush is broadcast and the queue has room
     alloc = 1'b0;
@@ -1073,7 +1075,8 @@ module tb_ftq;
         end
         if (!rd.cut_before && s >= 0 && is_indirect(rd.kind)) begin
           m_tv[x]  = 1'b1;
-          m_ts[x]  = 1'(s);
+          m_ts[x] = 1'(s);
+          m_trvc[x] = rd.rvc;
           m_tgt[x] = rd.target;
         end
         m_nv[x] = m_pred[x].taken && s < 0;
@@ -1090,7 +1093,7 @@ module tb_ftq;
           ras_fix_id = x;
         end
       end
-      if (int'(flush_exp.cut) <= m_prog[x]) begin
+      if (!flush_exp.whole && int'(flush_exp.cut) <= m_prog[x]) begin
         m_done[x] = 1'b1;
       end
     end else if (s4o || s3o) begin
@@ -1118,7 +1121,8 @@ module tb_ftq;
         end
         if (s >= 0 && is_indirect(resolve[l].kind)) begin
           m_tv[x]  = 1'b1;
-          m_ts[x]  = 1'(s);
+          m_ts[x] = 1'(s);
+          m_trvc[x] = resolve[l].rvc;
           m_tgt[x] = resolve[l].target;
         end
         rob[res_rob[l]].resolved = 1'b1;

@@ -1,0 +1,149 @@
+// Fetch and prefetch pointers of the fetch target queue
+
+module ol_ftq_fetch
+  import ol_pkg::*;
+(
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Queue state and flush
+    input logic    ready_i,
+    input ftq_id_t head_i,
+    input ftq_id_t tail_i,
+    input logic    flush_valid_i,
+    input ftq_id_t flush_tail_i,
+
+    // Fetch requests, kill and responses
+    output logic    req_valid_o,
+    input  logic    req_ready_i,
+    output ftq_id_t req_id_o,
+    output logic    kill_o,
+    input  logic    rsp_fire_i,
+    output ftq_id_t rsp_id_o,
+
+    // Prefetch hints
+    output logic    prefetch_valid_o,
+    input  logic    prefetch_ready_i,
+    output ftq_id_t prefetch_id_o
+);
+
+  // Next block to request, oldest unanswered request, next block to hint
+  ftq_id_t fetch_q;
+  ftq_id_t fetch_d;
+  ftq_id_t rsp_q;
+  ftq_id_t rsp_d;
+  ftq_id_t prefetch_q;
+  ftq_id_t prefetch_d;
+  logic prefetch_offered_q;
+
+  // Measure ages from the oldest entry
+  ftq_id_t used;
+  ftq_id_t fetch_age;
+  ftq_id_t rsp_age;
+  ftq_id_t flush_tail_age;
+  ftq_id_t prefetch_age;
+
+  assign used = tail_i - head_i;
+  assign fetch_age = fetch_q - head_i;
+  assign rsp_age = rsp_q - head_i;
+  assign flush_tail_age = flush_tail_i - head_i;
+  assign prefetch_age = prefetch_q - head_i;
+
+  // Kill when a flush removes a block with an unanswered request
+  logic fetch_removed;
+
+  assign fetch_removed = flush_valid_i && fetch_age >= flush_tail_age;
+  assign kill_o = flush_valid_i && flush_tail_age < fetch_age && rsp_q != fetch_q;
+
+  // Offer the oldest block not yet requested
+  logic req_fire;
+  ftq_id_t fetch_next;
+  ftq_id_t rsp_next;
+
+  assign req_valid_o = ready_i && fetch_q != tail_i && !fetch_removed;
+  assign req_id_o = fetch_q;
+  assign req_fire = req_valid_o && req_ready_i;
+  assign rsp_id_o = rsp_q;
+  assign fetch_next = fetch_q + ftq_id_t'(req_fire);
+  assign rsp_next = rsp_q + ftq_id_t'(rsp_fire_i);
+
+  // Rewind fetch to the oldest unanswered request after a kill
+  always_comb begin
+    fetch_d = fetch_next;
+    rsp_d   = rsp_next;
+    if (kill_o) begin
+      fetch_d = rsp_age < flush_tail_age ? rsp_q : flush_tail_i;
+      rsp_d   = fetch_d;
+    end else if (flush_valid_i) begin
+      fetch_d = fetch_removed ? flush_tail_i : fetch_next;
+      rsp_d   = rsp_next - head_i > flush_tail_age ? flush_tail_i : rsp_next;
+    end
+  end
+
+  // Hint the block two or more ahead of the fetch pointer, holding an offer until fetch reaches it
+  ftq_id_t prefetch_cand;
+  ftq_id_t prefetch_min;
+  logic prefetch_hold;
+  logic prefetch_fire;
+
+  assign prefetch_min  = fetch_q + ftq_id_t'(2);
+  assign prefetch_hold = prefetch_offered_q && prefetch_age < used && prefetch_age > fetch_age;
+  always_comb begin
+    prefetch_cand = prefetch_q;
+    if (!prefetch_hold && prefetch_age < fetch_age + ftq_id_t'(2)) begin
+      prefetch_cand = prefetch_min;
+    end
+  end
+
+  assign prefetch_valid_o = ready_i && prefetch_cand - head_i < used;
+  assign prefetch_id_o = prefetch_cand;
+  assign prefetch_fire = prefetch_valid_o && prefetch_ready_i;
+
+  always_comb begin
+    prefetch_d = prefetch_cand + ftq_id_t'(prefetch_fire);
+    if (flush_valid_i && prefetch_d - head_i > flush_tail_age) begin
+      prefetch_d = flush_tail_i;
+    end
+  end
+
+  // Advance pointers
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fetch_q <= '0;
+      rsp_q <= '0;
+      prefetch_q <= '0;
+      prefetch_offered_q <= 1'b0;
+    end else begin
+      fetch_q <= fetch_d;
+      rsp_q <= rsp_d;
+      prefetch_q <= prefetch_d;
+      prefetch_offered_q <= prefetch_valid_o && !prefetch_ready_i;
+    end
+  end
+
+  // Assertions
+`ifndef SYNTHESIS
+  ReqStable_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      req_valid_o && !req_ready_i |=> fetch_removed || (req_valid_o && $stable(
+      req_id_o
+  )));
+  KillQuiet_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) kill_o |-> !req_valid_o && !rsp_fire_i);
+  ResponseOutstanding_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_fire_i |-> rsp_q != fetch_q);
+  PointerOrder_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rsp_age <= fetch_age && fetch_age <= used && fetch_age <= prefetch_age);
+  PrefetchAhead_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      prefetch_valid_o && !prefetch_hold |-> prefetch_cand - head_i >= fetch_age + ftq_id_t'(2));
+  PrefetchStable_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      prefetch_valid_o && !prefetch_ready_i |=>
+      (prefetch_valid_o && $stable(
+      prefetch_id_o
+  )) || prefetch_age >= used || prefetch_age <= fetch_age);
+`endif
+
+endmodule
