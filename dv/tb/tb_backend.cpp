@@ -261,9 +261,12 @@ void Backend::apply_redirect(uint64_t now, size_t index, const ol::Redirect& red
   last_redirect_cycle_ = now;
   last_redirect_wrong_ = !entry.correct;
 
-  // Mark where the block now ends for the retire check
+  // Mark where the block now ends for the retire check; a cut at offset 0 removes the block
   const bool cut_before = redirect.cut_before;
-  if (cut_before) {
+  const bool whole = cut_before && redirect.off == 0;
+  if (whole) {
+    retire_ok_.erase(entry.block);
+  } else if (cut_before) {
     int older = -1;
     for (size_t i = 0; i < index; i++) {
       if (rob_[i].block == entry.block) older = int(i);
@@ -291,7 +294,7 @@ void Backend::apply_redirect(uint64_t now, size_t index, const ol::Redirect& red
   expect_pc_ = from_port(redirect.target);
   expect_new_block_ = true;
   expect_id_known_ = true;
-  expect_id_ = uint8_t((entry.lane.id + 1) & 63);
+  expect_id_ = uint8_t((entry.lane.id + (whole ? 0 : 1)) & 63);
   expect_off_ = 0;
   prev_valid_ = false;
 

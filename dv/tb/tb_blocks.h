@@ -56,8 +56,8 @@ class BlockTracker {
     have_next_ = true;
   }
 
-  // Remove every block younger than the named one and return them
-  std::vector<Block> flush(uint64_t cycle, uint8_t id, Failure& failure) {
+  // Remove every block younger than the named one, and the named one too when whole
+  std::vector<Block> flush(uint64_t cycle, uint8_t id, bool whole, Failure& failure) {
     std::vector<Block> removed;
     size_t keep = live_.size();
     for (size_t i = 0; i < live_.size(); i++) {
@@ -67,9 +67,10 @@ class BlockTracker {
       failure.fail(cycle, "ftq", "flush names block " + std::to_string(id) + ", which is not live");
       return removed;
     }
-    removed.assign(live_.begin() + keep + 1, live_.end());
-    live_.erase(live_.begin() + keep + 1, live_.end());
-    next_id_ = uint8_t((id + 1) & 63);
+    const size_t first = whole ? keep : keep + 1;
+    removed.assign(live_.begin() + first, live_.end());
+    live_.erase(live_.begin() + first, live_.end());
+    next_id_ = uint8_t((whole ? id : id + 1) & 63);
     have_next_ = true;
     return removed;
   }

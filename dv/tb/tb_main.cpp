@@ -457,7 +457,7 @@ void Harness::observe_trace(const DutInputs& in, const DutOutputs& out, bool red
   // Apply the flush
   if (trace.flush.valid) {
     if (trace.s1_valid) failure_.fail(cycle_, "pred", "S1 fired in a flush cycle");
-    const std::vector<Block> removed = blocks_.flush(cycle_, trace.flush.id, failure_);
+    const std::vector<Block> removed = blocks_.flush(cycle_, trace.flush.id, trace.flush.whole, failure_);
     fetch_.flushed(cycle_, removed);
     switch (trace.flush.src) {
       case ol::kSrcBackend: since_.backend_flushes++; break;

@@ -66,6 +66,7 @@ class StubDut : public Dut {
       out_.trace.flush.valid = true;
       out_.trace.flush.src = ol::kSrcBackend;
       out_.trace.flush.id = in.redir.id;
+      out_.trace.flush.whole = in.redir.cut_before && in.redir.off == 0;
     }
 
     // Retire the oldest block when it is complete
@@ -160,24 +161,28 @@ class StubDut : public Dut {
             in.redir.id, in.redir.off);
       size_t index = 0;
       while (index < blocks_.size() && blocks_[index].id != in.redir.id) index++;
+      const bool whole = in.redir.cut_before && in.redir.off == 0;
       if (index < blocks_.size()) {
-        Block& block = blocks_[index];
-        const int size = in.redir.rvc ? 1 : 2;
-        block.len = in.redir.off + (in.redir.cut_before ? 0 : size);
-        block.formed_len_known = true;
-        std::vector<DecodeLane> kept;
-        for (const DecodeLane& lane : block.insns) {
-          if (lane.off < block.len) kept.push_back(lane);
+        if (!whole) {
+          Block& block = blocks_[index];
+          const int size = in.redir.rvc ? 1 : 2;
+          block.len = in.redir.off + (in.redir.cut_before ? 0 : size);
+          block.formed_len_known = true;
+          std::vector<DecodeLane> kept;
+          for (const DecodeLane& lane : block.insns) {
+            if (lane.off < block.len) kept.push_back(lane);
+          }
+          block.insns = kept;
+          if (block.delivered > block.insns.size()) block.delivered = block.insns.size();
         }
-        block.insns = kept;
-        if (block.delivered > block.insns.size()) block.delivered = block.insns.size();
-        for (size_t i = index + 1; i < blocks_.size(); i++) {
+        const size_t first = whole ? index : index + 1;
+        for (size_t i = first; i < blocks_.size(); i++) {
           if (blocks_[i].requested && !blocks_[i].have_rsp) kill_ = true;
         }
-        blocks_.erase(blocks_.begin() + long(index) + 1, blocks_.end());
+        blocks_.erase(blocks_.begin() + long(first), blocks_.end());
       }
       pc_ = from_port(in.redir.target);
-      next_id_ = uint8_t((in.redir.id + 1) & 63);
+      next_id_ = uint8_t((in.redir.id + (whole ? 0 : 1)) & 63);
       stall_ = 2;
     }
 
