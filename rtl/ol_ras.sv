@@ -143,6 +143,14 @@ module ol_ras
     return hit == '0 ? committed[pos] : found;
   endfunction
 
+  // Tell whether block a is b or one of the 31 blocks after it
+  // The anchor can be a full queue ahead of the oldest block, so older means 1 to 32 behind.
+  function automatic logic at_or_after(ftq_id_t a, ftq_id_t b);
+    ftq_id_t distance;
+    distance = a - b;
+    return !distance[FtqIdxBits];
+  endfunction
+
   // Read a value as seen from the current context
   function automatic pc_t visible(ras_entry_t entry, ctx_id_t ctx);
     return entry.ctx == ctx ? entry.value : '0;
@@ -155,7 +163,7 @@ module ol_ras
   ras_entry_t top_q;
   ras_entry_t below_q;
   ras_view_t prev_q;
-  ftq_idx_t anchor_q;
+  ftq_id_t anchor_q;
   ras_entry_t restore_q;
 
   // Redirect waiting for its restore in the next cycle
@@ -181,10 +189,16 @@ module ol_ras
   assign flush_redirect = flush_i.valid && (flush_i.src == SRC_BACKEND || flush_i.src == SRC_DECODE);
   assign flush_idx = flush_i.id[FtqIdxBits-1:0];
   assign flush_op = enable_i && !flush_i.whole ? flush_i.ras_op : RAS_NONE;
+
+  // Blocks from the anchor on passed S3 without an operation and have no record yet
+  logic flush_recorded;
+
+  assign flush_recorded = !at_or_after(flush_i.id, anchor_q);
+
   // A flushed block keeps the context of its S3, which an S3 override is in now
   assign flush_entry = '{
           value: flush_i.ras_push,
-          ctx: flush_i.src == SRC_S3 ? ctx_i : record_q[flush_idx].entry.ctx
+          ctx: flush_i.src != SRC_S3 && flush_recorded ? record_q[flush_idx].entry.ctx : ctx_i
       };
 
   // Search for the value two below the top
@@ -194,7 +208,7 @@ module ol_ras
   ras_entry_t deep_entry;
 
   assign deep_pos = (pend_q ? pend_ptr_q : top_ptr_q) - ras_ptr_t'(2);
-  assign deep_anchor = pend_q ? pend_idx_q : anchor_q;
+  assign deep_anchor = pend_q ? pend_idx_q : anchor_q[FtqIdxBits-1:0];
   assign deep_entry = lookup(record_q, committed_q, deep_pos, deep_anchor, pend_q);
 
   // Current view
@@ -222,10 +236,12 @@ module ol_ras
   ras_ptr_t flush_ptr;
 
   always_comb begin
-    if (!flush_override) begin
+    if (flush_override) begin
+      flush_ptr = override_view.ptr;
+    end else if (flush_recorded) begin
       flush_ptr = record_q[flush_idx].ptr;
     end else begin
-      flush_ptr = override_view.ptr;
+      flush_ptr = top_ptr_q;
     end
     flush_record = make_record(flush_i.id[FtqIdxBits], flush_ptr, flush_op, flush_entry);
     flush_record.valid = !flush_i.whole;
@@ -262,24 +278,57 @@ module ol_ras
   assign s3_fire = s3_valid_i && !flush_i.valid;
   assign s3_op   = enable_i ? s3_op_i : RAS_NONE;
 
+  // Fill in the records of the blocks that passed S3 silently, from the anchor up to the block
+  // recorded now. None of them moved the pointer, so the current pointer and context are theirs.
+  logic fill_valid;
+  ftq_id_t fill_end;
+  ftq_id_t fill_span;
+  logic [Records-1:0] fill;
+  ras_record_t [Records-1:0] fill_record;
+
+  assign fill_valid = flush_i.valid ? !flush_recorded : s3_fire;
+  assign fill_end   = flush_i.valid ? flush_i.id : s3_id_i;
+  assign fill_span  = fill_end - anchor_q;
+
+  always_comb begin
+    for (int i = 0; i < Records; i++) begin
+      fill[i] = fill_valid && !fill_span[FtqIdxBits] &&
+          (ftq_idx_t'(i) - anchor_q[FtqIdxBits-1:0]) < fill_span[FtqIdxBits-1:0];
+      fill_record[i] = make_record(
+        ftq_idx_t'(i) < fill_end[FtqIdxBits-1:0] ? fill_end[FtqIdxBits] : !fill_end[FtqIdxBits],
+        top_ptr_q,
+        RAS_NONE,
+        '{value: '0, ctx: ctx_i}
+      );
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       record_q <= '0;
     end else begin
-      if (retire_fire) begin
-        record_q[retire_idx].valid <= 1'b0;
-      end
-      if (s3_fire) begin
-        record_q[s3_id_i[FtqIdxBits-1:0]] <=
-            make_record(s3_id_i[FtqIdxBits], top_ptr_q, s3_op, '{value: s3_push_i, ctx: ctx_i});
-      end
+      // Drop the younger blocks, then write the records of this cycle
       if (flush_i.valid) begin
         for (int i = 0; i < Records; i++) begin
           if (younger[i]) begin
             record_q[i].valid <= 1'b0;
           end
         end
+      end
+      for (int i = 0; i < Records; i++) begin
+        if (fill[i]) begin
+          record_q[i] <= fill_record[i];
+        end
+      end
+      if (s3_fire) begin
+        record_q[s3_id_i[FtqIdxBits-1:0]] <=
+            make_record(s3_id_i[FtqIdxBits], top_ptr_q, s3_op, '{value: s3_push_i, ctx: ctx_i});
+      end
+      if (flush_i.valid) begin
         record_q[flush_idx] <= flush_record;
+      end
+      if (retire_fire) begin
+        record_q[retire_idx].valid <= 1'b0;
       end
       // A clear keeps the pointers of the blocks in flight, so that a later redirect of one of
       // them restores its pointer as usual, and zeroes every value they pushed.
@@ -290,7 +339,6 @@ module ol_ras
       end
     end
   end
-
 
   // Write committed pushes
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -336,14 +384,26 @@ module ol_ras
     end
   end
 
-  // Track the block after the youngest record
+  // Track the block after the youngest record, and after the youngest retired block
+  ftq_id_t anchor_next;
+
+  always_comb begin
+    anchor_next = anchor_q;
+    if (flush_i.valid) begin
+      anchor_next = flush_i.whole ? flush_i.id : flush_i.id + ftq_id_t'(1);
+    end else if (s3_fire) begin
+      anchor_next = s3_id_i + ftq_id_t'(1);
+    end
+    if (retire_valid_i && at_or_after(retire_id_i, anchor_next)) begin
+      anchor_next = retire_id_i + ftq_id_t'(1);
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       anchor_q <= '0;
-    end else if (flush_i.valid) begin
-      anchor_q <= flush_i.whole ? flush_idx : flush_idx + ftq_idx_t'(1);
-    end else if (s3_fire) begin
-      anchor_q <= s3_id_i[FtqIdxBits-1:0] + ftq_idx_t'(1);
+    end else begin
+      anchor_q <= anchor_next;
     end
   end
 
@@ -410,11 +470,18 @@ module ol_ras
                    |-> record_q[retire_id_i[FtqIdxBits-1:0]].wrap == retire_id_i[FtqIdxBits]);
   RedirectRecorded_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   flush_redirect |-> record_q[flush_idx].valid &&
+                   flush_redirect && flush_recorded |-> record_q[flush_idx].valid &&
                    record_q[flush_idx].wrap == flush_i.id[FtqIdxBits]);
+  RedirectInRestoreRecorded_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   flush_redirect && pend_q |-> flush_recorded);
+  S3AfterAnchor_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s3_fire |-> at_or_after(
+      s3_id_i, anchor_q
+  ));
   S4RecordMatches_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   flush_override && flush_i.src == SRC_S4
+                   flush_override && flush_i.src == SRC_S4 && flush_recorded
                    |-> record_q[flush_idx].valid && record_q[flush_idx].ptr == prev_q.ptr);
   S3NotRecorded_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -301,7 +301,8 @@ module tb_ras;
   endfunction
 
   // Run one seed and return its error count
-  task automatic run(int unsigned number, profile_t prof, longint unsigned seed);
+  // A sparse run shows the S3 operation only when there is one, as the prediction pipeline does
+  task automatic run(int unsigned number, profile_t prof, longint unsigned seed, logic sparse);
     int s3_pos;
     int s4_pos;
     int final_count;
@@ -318,7 +319,12 @@ module tb_ras;
     logic oldest_final;
     logic same_block;
     logic draining;
+    logic drain_clear;
+    logic drain_ctx;
+    logic drain_ras;
+    string mode;
     logic s1_allowed;
+    logic s3_block;
     ol_ckpt_t s1_ckpt;
 
     rng_state = seed;
@@ -349,6 +355,9 @@ module tb_ras;
     restore_check = 1'b0;
     redirect_last = 1'b0;
     draining = 1'b0;
+    drain_clear = 1'b0;
+    drain_ctx = 1'b0;
+    drain_ras = 1'b0;
     for (int i = 0; i < FtqEntries; i++) begin
       stage[i] = 0;
       block_ras_valid[i] = 1'b0;
@@ -363,11 +372,20 @@ module tb_ras;
       skip_next = 1'b0;
 
       // Occasional controls
-      if (chance(prof.ctx)) ctx = ctx_id_t'(rand_below(3));
+      // A sparse run changes the context only with no block in flight, as a trap would, because
+      // a block that passed S3 without an operation has no record of its context.
+      if (chance(prof.ctx)) begin
+        if (sparse) begin
+          drain_ctx = 1'b1;
+        end else begin
+          ctx = ctx_id_t'(rand_below(3));
+        end
+      end
       if (chance(prof.enable_off)) enable = !enable;
       if (!enable && chance(10)) enable = 1'b1;
 
       // Pick at most one flush, oldest source first
+      s3_block = 1'b0;
       s3_pos = find_stage(3);
       s4_pos = find_stage(4);
       final_count = 0;
@@ -413,15 +431,17 @@ module tb_ras;
           s3_push = random_pc();
         end
       end else if (s3_pos >= 0) begin
-        s3_valid = 1'b1;
+        s3_block = 1'b1;
         s3_id = live[s3_pos];
         s3_op = random_op(prof);
         s3_push = random_pc();
+        s3_valid = !sparse || s3_op != RAS_NONE;
       end
 
       // Retire the oldest final block, sometimes the redirected one
       oldest_final = live.size() > 0 && stage[idx_of(live[0])] == 5;
-      same_block   = flush.valid && live.size() > 0 && flush.id == live[0];
+      same_block = flush.valid && live.size() > 0 && flush.id == live[0];
+      draining = drain_clear || drain_ctx || drain_ras;
       if (oldest_final && (draining || chance(prof.retire))) begin
         if (!same_block || (!flush.whole && chance(prof.same_retire))) begin
           retire_valid = 1'b1;
@@ -430,14 +450,29 @@ module tb_ras;
       end
 
       // Clear the return stack at any time, and the history once every block has left
-      ras_clear = chance(prof.clear);
+      // A sparse run clears the return stack only with no block in flight too, because a block
+      // that passed S3 without an operation before the clear takes the pointer after the clear.
+      if (chance(prof.clear)) begin
+        if (sparse) begin
+          drain_ras = 1'b1;
+        end else begin
+          ras_clear = 1'b1;
+        end
+      end
       if (prof.clear > 0 && chance(prof.clear)) begin
-        draining = 1'b1;
+        drain_clear = 1'b1;
       end
-      if (draining && live.size() == 0) begin
-        hist_clear = 1'b1;
-        draining   = 1'b0;
+      if (live.size() == 0 && !flush.valid) begin
+        hist_clear = drain_clear;
+        ras_clear  = ras_clear || drain_ras;
+        if (drain_ctx) begin
+          ctx = ctx_id_t'(rand_below(3));
+        end
+        drain_clear = 1'b0;
+        drain_ctx   = 1'b0;
+        drain_ras   = 1'b0;
       end
+      draining = drain_clear || drain_ctx || drain_ras;
 
       // S1 fires outside flush cycles and the cycle after a redirect
       s1_allowed = !flush.valid && !redirect_last && !draining && !hist_clear &&
@@ -512,7 +547,7 @@ module tb_ras;
         end else begin
           next_id = flush.id + 1'b1;
         end
-      end else if (s3_valid) begin
+      end else if (s3_block) begin
         tidx = idx_of(s3_id);
         block_ras[tidx] = ras_model;
         block_ras_valid[tidx] = 1'b1;
@@ -560,8 +595,12 @@ module tb_ras;
       @(negedge clk);
     end
 
-    $display("run %0d (%s, seed %0h): %0d cycles, %0d checks, %0d errors", number, prof.name, seed,
-             Cycles, checks, errors);
+    mode = "every";
+    if (sparse) begin
+      mode = "sparse";
+    end
+    $display("run %0d (%s, %s S3, seed %0h): %0d cycles, %0d checks, %0d errors", number,
+             prof.name, mode, seed, Cycles, checks, errors);
     $display("  flushes: %0d back end, %0d decode, %0d S4, %0d S3, %0d whole, %0d back to back",
              count_flush[SRC_BACKEND], count_flush[SRC_DECODE], count_flush[SRC_S4],
              count_flush[SRC_S3], count_whole, count_back_to_back);
@@ -571,7 +610,7 @@ module tb_ras;
     $display("  %0d return-stack clears, %0d history clears", count_ras_clear, count_hist_clear);
   endtask
 
-  // Fixed seeds, two per profile
+  // Fixed seeds, two per profile, the second with sparse S3 operations
   initial begin
     int unsigned passed;
     int unsigned failed;
@@ -587,7 +626,7 @@ module tb_ras;
     @(negedge clk);
     for (int p = 0; p < Profiles; p++) begin
       for (int s = 0; s < 2; s++) begin
-        run(number, profiles[p], 64'h9E3779B97F4A7C15 * (longint'(number) + 64'd1));
+        run(number, profiles[p], 64'h9E3779B97F4A7C15 * (longint'(number) + 64'd1), s == 1);
         if (errors == 0) begin
           passed++;
         end else begin
