@@ -501,6 +501,11 @@ bool Harness::run() {
     line("harness: the reference model is not built, so its checks cannot run");
   }
 
+  // Settle with reset released, so that asserting it is an edge the asynchronous reset sees
+  DutInputs power_on;
+  power_on.rst_n = true;
+  power_on.reset_pc = to_port(program_.entry());
+  dut_->evaluate(power_on);
   start_reset(0);
   resets_ = 0;
   while (phase_ != Phase::kDone && !failure_.failed) {
