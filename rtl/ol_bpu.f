@@ -10,6 +10,7 @@ rtl/ol_hist.sv
 rtl/ol_pred.sv
 rtl/ol_ftq_fetch.sv
 rtl/ol_ftq.sv
+rtl/ol_predec_insn.sv
 rtl/ol_predec.sv
 rtl/ol_lpbuf.sv
 rtl/ol_update.sv

@@ -12,7 +12,10 @@ module ol_predec
     input logic rst_ni,
 
     // Flush broadcast
+    // Predecode reads only the block, cut and source of a flush.
+    /* verilator lint_off UNUSEDSIGNAL */
     input ol_flush_t flush_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input pc_t       ras_restore_pc_i,
 
     // Fetch responses
@@ -24,7 +27,10 @@ module ol_predec
     // FTQ entry view
     output ftq_id_t  view_id_o,
     input  logic     view_final_i,
+    // History, path and return-stack fields of the prediction are not needed here.
+    /* verilator lint_off UNUSEDSIGNAL */
     input  ol_pred_t view_pred_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  ctx_id_t  view_ctx_i,
     input  logic     view_next_valid_i,
     input  pc_t      view_next_start_i,
@@ -37,9 +43,740 @@ module ol_predec
     output ol_update_t upd_o,
 
     // Instructions to the buffer
-    output logic [PredecWidth-1:0]    out_valid_o,
+    output logic    [PredecWidth-1:0] out_valid_o,
     input  logic                      out_ready_i,
     output decode_t [PredecWidth-1:0] out_o
 );
+
+  localparam int unsigned Parcels = Cfg.block_parcels;
+  localparam int unsigned Lanes = Cfg.predec_width;
+  localparam int unsigned RspEntries = 4;
+  localparam int unsigned RspIdxBits = $clog2(RspEntries);
+  localparam int unsigned LaneCountBits = $clog2(Parcels + 1);
+
+  typedef logic [Parcels-1:0] parcel_mask_t;
+  typedef logic [RspIdxBits-1:0] rsp_idx_t;
+  typedef logic [RspIdxBits:0] rsp_count_t;
+  typedef logic [LaneCountBits-1:0] lane_count_t;
+
+  // Final prediction fields used here
+  typedef struct packed {
+    pc_t              start;
+    blk_len_t         len;
+    slot_info_t [1:0] slot;
+    logic             taken;
+    logic             tslot;
+    pc_t              next;
+    ctx_id_t          ctx;
+  } block_t;
+
+  // Rule that names an instruction
+  typedef enum logic [2:0] {
+    RULE_JAL        = 3'd0,
+    RULE_RET        = 3'd1,
+    RULE_MISMATCH   = 3'd2,
+    RULE_INCOMPLETE = 3'd3,
+    RULE_EMPTY      = 3'd4
+  } rule_t;
+
+  // How the last delivered instruction of a block ends it
+  typedef enum logic [1:0] {
+    LAST_NATURAL = 2'd0,
+    LAST_NAMED   = 2'd1,
+    LAST_FALL    = 2'd2,
+    LAST_FAULT   = 2'd3
+  } last_t;
+
+  // Decode redirect progress
+  typedef enum logic [2:0] {
+    REDIR_NONE  = 3'd0,
+    REDIR_LOAD  = 3'd1,
+    REDIR_RAISE = 3'd2,
+    REDIR_RAS   = 3'd3,
+    REDIR_DONE  = 3'd4
+  } redir_state_t;
+
+  // Age order of two live block IDs, at most 32 apart
+  function automatic logic younger(ftq_id_t a, ftq_id_t b);
+    ftq_id_t diff;
+    diff = a - b;
+    return diff != '0 && (!diff[FtqIdxBits] || diff[FtqIdxBits-1:0] == '0);
+  endfunction
+
+  // A flush removes every younger block, and its own block too when whole is set
+  function automatic logic removed(ftq_id_t a, logic valid, ftq_id_t id, logic whole);
+    return valid && (younger(a, id) || (a == id && whole));
+  endfunction
+
+  function automatic pc_t insn_size(logic rvc);
+    return rvc ? pc_t'(1) : pc_t'(2);
+  endfunction
+
+  // Flush decode
+  logic flush_decode;
+  assign flush_decode = flush_i.valid && flush_i.src == SRC_DECODE;
+
+  // ---------------------------------------------------------------------------------------------
+  // Response queue
+  // ---------------------------------------------------------------------------------------------
+
+  fetch_rsp_t rsp_q[RspEntries];
+  ftq_id_t rsp_id_q[RspEntries];
+  rsp_idx_t rsp_head_q;
+  rsp_count_t rsp_count_q;
+  logic rsp_push;
+  logic rsp_pop;
+  logic rsp_head_valid;
+  fetch_rsp_t rsp_head;
+  ftq_id_t rsp_head_id;
+  rsp_count_t rsp_kept;
+  rsp_idx_t rsp_write_idx;
+
+  assign rsp_ready_o = rsp_count_q != rsp_count_t'(RspEntries);
+  assign rsp_head_valid = rsp_count_q != '0;
+  assign rsp_head = rsp_q[rsp_head_q];
+  assign rsp_head_id = rsp_id_q[rsp_head_q];
+
+  // Drop a response offered in a flush cycle for a removed block
+  assign rsp_push = rsp_valid_i && rsp_ready_o && !removed(
+      rsp_id_i, flush_i.valid, flush_i.id, flush_i.whole
+  );
+
+  // Count the responses a flush keeps, a prefix in block order
+  always_comb begin
+    rsp_kept = '0;
+    for (int unsigned e = 0; e < RspEntries; e++) begin
+      if (rsp_count_t'(e) < rsp_count_q && !removed(
+              rsp_id_q[rsp_head_q+rsp_idx_t'(e)], flush_i.valid, flush_i.id, flush_i.whole
+          )) begin
+        rsp_kept = rsp_kept + rsp_count_t'(1);
+      end
+    end
+  end
+
+  assign rsp_write_idx = flush_i.valid ? rsp_head_q + rsp_idx_t'(rsp_kept) :
+                                         rsp_head_q + rsp_idx_t'(rsp_count_q);
+
+  // Update queue pointers
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rsp_head_q  <= '0;
+      rsp_count_q <= '0;
+    end else begin
+      if (flush_i.valid) begin
+        rsp_count_q <= rsp_kept + rsp_count_t'(rsp_push);
+      end else begin
+        rsp_head_q  <= rsp_head_q + rsp_idx_t'(rsp_pop);
+        rsp_count_q <= rsp_count_q - rsp_count_t'(rsp_pop) + rsp_count_t'(rsp_push);
+      end
+    end
+  end
+
+  // Store responses
+  always_ff @(posedge clk_i) begin
+    if (rsp_push) begin
+      rsp_q[rsp_write_idx] <= rsp_i;
+      rsp_id_q[rsp_write_idx] <= rsp_id_i;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Final prediction capture
+  // ---------------------------------------------------------------------------------------------
+
+  ftq_id_t load_id_q;
+  logic b_valid_q;
+  ftq_id_t b_id_q;
+  block_t b_blk_q;
+  logic b_load;
+  logic b_to_c;
+  logic c_free;
+
+  assign view_id_o = load_id_q;
+  assign b_load = view_final_i && (!b_valid_q || b_to_c) && !flush_i.valid;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      load_id_q <= '0;
+      b_valid_q <= 1'b0;
+      b_id_q    <= '0;
+    end else if (flush_i.valid) begin
+      if (removed(load_id_q, flush_i.valid, flush_i.id, flush_i.whole)) begin
+        load_id_q <= flush_i.whole ? flush_i.id : flush_i.id + ftq_id_t'(1);
+      end
+      if (removed(b_id_q, flush_i.valid, flush_i.id, flush_i.whole)) begin
+        b_valid_q <= 1'b0;
+      end
+    end else if (b_load) begin
+      load_id_q <= load_id_q + ftq_id_t'(1);
+      b_valid_q <= 1'b1;
+      b_id_q    <= load_id_q;
+    end else if (b_to_c) begin
+      b_valid_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (b_load) begin
+      b_blk_q.start <= view_pred_i.start;
+      b_blk_q.len   <= view_pred_i.len;
+      b_blk_q.slot  <= view_pred_i.slot;
+      b_blk_q.taken <= view_pred_i.taken;
+      b_blk_q.tslot <= view_pred_i.tslot;
+      b_blk_q.next  <= view_pred_i.next;
+      b_blk_q.ctx   <= view_ctx_i;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Block scan: boundaries, faults and the rules, one block per cycle
+  // ---------------------------------------------------------------------------------------------
+
+  logic [Parcels-1:0][15:0] scan_parcel;
+  parcel_mask_t scan_rvc;
+  parcel_mask_t scan_start;
+  parcel_mask_t scan_inside;
+  parcel_mask_t scan_fault;
+  parcel_mask_t scan_strad;
+  parcel_mask_t scan_full;
+  parcel_mask_t scan_jal;
+  parcel_mask_t scan_ret;
+  parcel_mask_t scan_contains;
+  parcel_mask_t scan_fire;
+  parcel_mask_t scan_incomplete;
+  parcel_mask_t scan_ge_err;
+  parcel_mask_t scan_keep;
+  br_kind_t [Parcels-1:0] scan_kind;
+  pc_t [Parcels-1:0] scan_imm;
+  logic scan_skip;
+  logic scan_err;
+  slot_info_t scan_tslot;
+  logic scan_taken;
+  pc_t scan_tpc;
+  logic scan_match;
+  logic scan_seq;
+  logic scan_empty;
+  logic scan_named;
+  parcel_t scan_named_off;
+  rule_t scan_rule;
+  logic scan_fault_kept;
+  logic scan_fault_rvc;
+  logic scan_strad_kept;
+  last_t scan_last;
+
+  // Carry from a straddling instruction of the previous block
+  logic carry_q;
+  ftq_id_t carry_id_q;
+  logic c_valid_q;
+  logic c_strad_q;
+  logic c_named_q;
+  logic carry_out;
+
+  assign carry_out = c_strad_q && !c_named_q;
+  assign scan_skip = c_valid_q ? carry_out : carry_q && carry_id_q == b_id_q;
+
+  assign scan_parcel = rsp_head.parcels;
+  assign scan_err = rsp_head.err && blk_len_t'(rsp_head.err_parcel) < b_blk_q.len;
+  assign scan_tslot = b_blk_q.slot[b_blk_q.tslot];
+  assign scan_taken = b_blk_q.taken && scan_tslot.valid;
+
+  // Decode every parcel position
+  for (genvar i = 0; i < Parcels; i++) begin : gen_scan_insn
+    logic [15:0] upper;
+    if (i + 1 < Parcels) begin : gen_upper
+      assign upper = scan_parcel[i+1];
+    end else begin : gen_last
+      assign upper = '0;
+    end
+    ol_predec_insn u_insn (
+        .insn_i({upper, scan_parcel[i]}),
+        .rvc_o (scan_rvc[i]),
+        .kind_o(scan_kind[i]),
+        .imm_o (scan_imm[i])
+    );
+  end
+
+  // Walk instruction starts from parcel 0, or 1 after a straddling instruction
+  always_comb begin
+    scan_start = '0;
+    for (int unsigned i = 0; i < Parcels; i++) begin
+      if (i == 0) begin
+        scan_start[i] = !scan_skip;
+      end else if (i == 1) begin
+        scan_start[i] = scan_skip || (scan_start[0] && scan_rvc[0]);
+      end else begin
+        scan_start[i] = (scan_start[i-1] && scan_rvc[i-1]) || (scan_start[i-2] && !scan_rvc[i-2]);
+      end
+    end
+  end
+
+  // Classify each instruction start
+  always_comb begin
+    for (int unsigned i = 0; i < Parcels; i++) begin
+      scan_inside[i] = scan_start[i] && blk_len_t'(i) < b_blk_q.len;
+      scan_ge_err[i] = parcel_t'(i) >= rsp_head.err_parcel;
+      scan_fault[i] = scan_inside[i] && scan_err &&
+          (scan_ge_err[i] || (!scan_rvc[i] && parcel_t'(i + 1) == rsp_head.err_parcel));
+      scan_strad[i] = scan_inside[i] && !scan_rvc[i] && !scan_fault[i] &&
+          blk_len_t'(i + 1) == b_blk_q.len;
+      scan_full[i] = scan_inside[i] && !scan_fault[i] && !scan_strad[i];
+      scan_jal[i] = scan_kind[i] == BR_JAL || scan_kind[i] == BR_CALL;
+      scan_ret[i] = scan_kind[i] == BR_RET || scan_kind[i] == BR_RETCALL;
+      scan_contains[i] = scan_tslot.pos == parcel_t'(i) ||
+          (!scan_rvc[i] && i + 1 < Parcels && scan_tslot.pos == parcel_t'(i + 1));
+    end
+  end
+
+  // Compare the predicted taken slot with the instruction at its position
+  assign scan_tpc = b_blk_q.start + pc_t'(scan_tslot.pos);
+  always_comb begin
+    scan_match = scan_kind[scan_tslot.pos] == scan_tslot.kind &&
+        scan_rvc[scan_tslot.pos] == scan_tslot.rvc;
+    if (scan_tslot.kind == BR_COND || scan_tslot.kind == BR_JAL || scan_tslot.kind == BR_CALL) begin
+      scan_match = scan_match && scan_tpc + scan_imm[scan_tslot.pos] == scan_tslot.target;
+    end
+  end
+
+  // Apply rules 1 to 3 to complete instructions, rule 4 to an incomplete last one
+  assign scan_seq = b_blk_q.next == b_blk_q.start + pc_t'(b_blk_q.len);
+  always_comb begin
+    for (int unsigned i = 0; i < Parcels; i++) begin
+      logic matched;
+      matched = scan_taken && scan_tslot.pos == parcel_t'(i) && scan_match;
+      scan_fire[i] = scan_full[i] && !matched &&
+          (scan_jal[i] || scan_ret[i] || (scan_taken && scan_contains[i]));
+      scan_incomplete[i] = scan_strad[i] && !scan_seq;
+    end
+  end
+
+  // A block that holds only the tail of the previous instruction, or whose taken slot sits on it
+  assign scan_empty = scan_skip &&
+      (b_blk_q.len <= blk_len_t'(1) || (scan_taken && scan_tslot.pos == '0));
+
+  // Pick the first instruction that ends the block
+  always_comb begin
+    logic stopped;
+    stopped = 1'b0;
+    scan_named = scan_empty;
+    scan_named_off = '0;
+    scan_rule = RULE_EMPTY;
+    scan_keep = '0;
+    scan_fault_kept = 1'b0;
+    scan_fault_rvc = 1'b0;
+    scan_strad_kept = 1'b0;
+    for (int unsigned i = 0; i < Parcels; i++) begin
+      if (!stopped && !scan_empty && scan_inside[i]) begin
+        if (scan_incomplete[i]) begin
+          scan_named = 1'b1;
+          scan_named_off = parcel_t'(i);
+          scan_rule = RULE_INCOMPLETE;
+          stopped = 1'b1;
+        end else begin
+          scan_keep[i] = 1'b1;
+          if (scan_fire[i]) begin
+            scan_named = 1'b1;
+            scan_named_off = parcel_t'(i);
+            scan_rule = scan_jal[i] ? RULE_JAL : scan_ret[i] ? RULE_RET : RULE_MISMATCH;
+            stopped = 1'b1;
+          end else if (scan_fault[i]) begin
+            scan_fault_kept = 1'b1;
+            scan_fault_rvc = scan_ge_err[i];
+            stopped = 1'b1;
+          end else if (scan_strad[i]) begin
+            scan_strad_kept = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    if (scan_named) begin
+      scan_last = scan_rule == RULE_INCOMPLETE ? LAST_FALL : LAST_NAMED;
+    end else if (scan_fault_kept) begin
+      scan_last = LAST_FAULT;
+    end else if (scan_strad_kept) begin
+      scan_last = LAST_FALL;
+    end else begin
+      scan_last = LAST_NATURAL;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Delivery stage
+  // ---------------------------------------------------------------------------------------------
+
+  ftq_id_t c_id_q;
+  block_t c_blk_q;
+  logic [Parcels-1:0][15:0] c_parcel_q;
+  parcel_mask_t c_keep_q;
+  parcel_mask_t c_rem_q;
+  logic c_strad_wait_q;
+  logic [15:0] c_strad_upper_q;
+  last_t c_last_q;
+  logic c_fault_rvc_q;
+  parcel_t c_named_off_q;
+  rule_t c_rule_q;
+  redir_state_t c_redir_q;
+  redirect_t redir_q;
+  logic upd_valid_q;
+
+  parcel_mask_t c_rvc;
+  parcel_t strad_off;
+  logic [Parcels-1:0][31:0] c_word;
+  parcel_mask_t last_mask;
+  parcel_t last_off;
+  logic hold_last;
+  parcel_mask_t allowed;
+  parcel_mask_t delivered;
+  parcel_t [Lanes-1:0] lane_off;
+  logic out_fire;
+  parcel_mask_t rem_next;
+  logic c_finish;
+  logic c_kill;
+  logic c_ack;
+
+  assign strad_off = parcel_t'(c_blk_q.len - blk_len_t'(1));
+
+  // Instruction words, the straddling one completed from the next response
+  for (genvar i = 0; i < Parcels; i++) begin : gen_word
+    logic [15:0] upper;
+    if (i + 1 < Parcels) begin : gen_upper
+      assign upper = c_strad_q && strad_off == parcel_t'(i) ? c_strad_upper_q : c_parcel_q[i+1];
+    end else begin : gen_last
+      assign upper = c_strad_upper_q;
+    end
+    assign c_word[i] = {upper, c_parcel_q[i]};
+    assign c_rvc[i]  = c_parcel_q[i][1:0] != 2'b11;
+  end
+
+  // Find the last instruction to deliver
+  always_comb begin
+    last_mask = '0;
+    last_off  = '0;
+    for (int unsigned i = 0; i < Parcels; i++) begin
+      if (c_keep_q[i]) begin
+        last_mask = parcel_mask_t'(1) << i;
+        last_off  = parcel_t'(i);
+      end
+    end
+  end
+
+  // Hold the last instruction until its redirect is taken or its second half is known
+  assign hold_last = (c_named_q && c_redir_q != REDIR_DONE) || c_strad_wait_q;
+  assign allowed   = c_valid_q ? c_rem_q & ~(hold_last ? last_mask : '0) : '0;
+
+  // Pack up to eight instructions into the lanes
+  always_comb begin
+    lane_count_t count;
+    count = '0;
+    delivered = '0;
+    out_valid_o = '0;
+    lane_off = '0;
+    for (int unsigned i = 0; i < Parcels; i++) begin
+      if (allowed[i] && count < lane_count_t'(Lanes)) begin
+        delivered[i] = 1'b1;
+        out_valid_o[count[$clog2(Lanes)-1:0]] = 1'b1;
+        lane_off[count[$clog2(Lanes)-1:0]] = parcel_t'(i);
+        count = count + lane_count_t'(1);
+      end
+    end
+  end
+
+  // Fill the lanes
+  always_comb begin
+    for (int unsigned k = 0; k < Lanes; k++) begin
+      logic last;
+      logic rvc;
+      pc_t  pc;
+      last = lane_off[k] == last_off;
+      rvc = c_rvc[lane_off[k]];
+      pc = c_blk_q.start + pc_t'(lane_off[k]);
+      out_o[k] = '0;
+      out_o[k].pc = pc;
+      out_o[k].id = c_id_q;
+      out_o[k].off = lane_off[k];
+      out_o[k].rvc = rvc;
+      out_o[k].last = last;
+      out_o[k].insn = rvc ? {16'h0000, c_word[lane_off[k]][15:0]} : c_word[lane_off[k]];
+      out_o[k].pred_target = pc + insn_size(rvc);
+      if (last) begin
+        case (c_last_q)
+          LAST_NATURAL: begin
+            out_o[k].pred_taken  = c_blk_q.taken;
+            out_o[k].pred_target = c_blk_q.next;
+          end
+          LAST_NAMED: begin
+            out_o[k].pred_taken  = redir_q.taken;
+            out_o[k].pred_target = redir_q.target;
+          end
+          LAST_FAULT: begin
+            out_o[k].insn = '0;
+            out_o[k].rvc = c_fault_rvc_q;
+            out_o[k].fault = 1'b1;
+            out_o[k].pred_target = c_blk_q.next;
+          end
+          default: ;
+        endcase
+      end
+    end
+  end
+
+  assign out_fire = out_valid_o[0] && out_ready_i;
+  assign rem_next = out_fire ? c_rem_q & ~delivered : c_rem_q;
+  assign c_finish = c_valid_q && rem_next == '0 &&
+      (c_redir_q == REDIR_NONE || c_redir_q == REDIR_DONE);
+  assign c_free = !c_valid_q || c_finish;
+  assign b_to_c = b_valid_q && rsp_head_valid && c_free && !flush_i.valid;
+  assign rsp_pop = b_to_c;
+
+  // Flush outcome for the block in delivery
+  assign c_kill = c_valid_q && (removed(
+      c_id_q, flush_i.valid, flush_i.id, flush_i.whole
+  ) || (flush_i.valid && c_id_q == flush_i.id && !flush_decode));
+  assign c_ack = flush_decode && c_valid_q && c_redir_q == REDIR_RAISE && !c_kill;
+
+  // ---------------------------------------------------------------------------------------------
+  // Second half of a straddling instruction, and the redirect payload
+  // ---------------------------------------------------------------------------------------------
+
+  logic strad_check;
+  logic [31:0] check_word;
+  logic check_rvc;
+  br_kind_t check_kind;
+  pc_t check_imm;
+  logic late_fault;
+  logic late_jal;
+  logic late_ret;
+  logic late_named;
+  pc_t named_pc;
+  pc_t named_add;
+
+  assign strad_check = c_valid_q && c_strad_wait_q && rsp_head_valid && !flush_i.valid;
+  assign check_word = c_redir_q == REDIR_LOAD ? c_word[c_named_off_q] :
+                                                {rsp_head.parcels[0], c_parcel_q[strad_off]};
+
+  ol_predec_insn u_check_insn (
+      .insn_i(check_word),
+      .rvc_o (check_rvc),
+      .kind_o(check_kind),
+      .imm_o (check_imm)
+  );
+
+  assign late_fault = rsp_head.err && rsp_head.err_parcel == '0;
+  assign late_jal = check_kind == BR_JAL || check_kind == BR_CALL;
+  assign late_ret = check_kind == BR_RET || check_kind == BR_RETCALL;
+  assign late_named = !late_fault && (late_jal || late_ret ||
+      (c_blk_q.taken && c_blk_q.slot[c_blk_q.tslot].pos == strad_off));
+
+  // Form the redirect target
+  assign named_pc = c_blk_q.start + pc_t'(c_named_off_q);
+  always_comb begin
+    case (c_rule_q)
+      RULE_JAL:        named_add = check_imm;
+      RULE_INCOMPLETE: named_add = '0;
+      RULE_EMPTY:      named_add = pc_t'(1);
+      default:         named_add = insn_size(check_rvc);
+    endcase
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Delivery state
+  // ---------------------------------------------------------------------------------------------
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      c_valid_q      <= 1'b0;
+      c_id_q         <= '0;
+      c_rem_q        <= '0;
+      c_keep_q       <= '0;
+      c_strad_q      <= 1'b0;
+      c_strad_wait_q <= 1'b0;
+      c_named_q      <= 1'b0;
+      c_named_off_q  <= '0;
+      c_rule_q       <= RULE_JAL;
+      c_last_q       <= LAST_NATURAL;
+      c_fault_rvc_q  <= 1'b0;
+      c_redir_q      <= REDIR_NONE;
+      carry_q        <= 1'b0;
+      carry_id_q     <= '0;
+      upd_valid_q    <= 1'b0;
+    end else begin
+      upd_valid_q <= c_ack && (c_rule_q == RULE_JAL || c_rule_q == RULE_RET);
+
+      // Remember a straddle into the next block
+      if (c_finish && !flush_i.valid) begin
+        carry_q    <= carry_out;
+        carry_id_q <= c_id_q + ftq_id_t'(1);
+      end else if (removed(carry_id_q, flush_i.valid, flush_i.id, flush_i.whole)) begin
+        carry_q <= 1'b0;
+      end
+
+      if (c_kill) begin
+        c_valid_q <= 1'b0;
+        c_redir_q <= REDIR_NONE;
+      end else if (b_to_c) begin
+        c_valid_q      <= 1'b1;
+        c_id_q         <= b_id_q;
+        c_keep_q       <= scan_keep;
+        c_rem_q        <= scan_keep;
+        c_strad_q      <= scan_strad_kept;
+        c_strad_wait_q <= scan_strad_kept;
+        c_named_q      <= scan_named;
+        c_named_off_q  <= scan_named_off;
+        c_rule_q       <= scan_rule;
+        c_last_q       <= scan_last;
+        c_fault_rvc_q  <= scan_fault_rvc;
+        c_redir_q      <= scan_named ? REDIR_LOAD : REDIR_NONE;
+      end else if (c_valid_q) begin
+        c_rem_q <= rem_next;
+        if (c_finish && !flush_i.valid) begin
+          c_valid_q <= 1'b0;
+        end
+
+        // Resolve the straddling instruction
+        if (strad_check) begin
+          c_strad_wait_q <= 1'b0;
+          if (late_fault) begin
+            c_last_q      <= LAST_FAULT;
+            c_fault_rvc_q <= 1'b0;
+          end else if (late_named) begin
+            c_named_q     <= 1'b1;
+            c_named_off_q <= strad_off;
+            c_rule_q      <= late_jal ? RULE_JAL : late_ret ? RULE_RET : RULE_MISMATCH;
+            c_last_q      <= LAST_NAMED;
+            c_redir_q     <= REDIR_LOAD;
+          end
+        end
+
+        // Advance the decode redirect
+        case (c_redir_q)
+          REDIR_LOAD: c_redir_q <= REDIR_RAISE;
+          REDIR_RAISE: begin
+            if (c_ack) begin
+              c_redir_q <= c_rule_q == RULE_RET ? REDIR_RAS : REDIR_DONE;
+            end
+          end
+          REDIR_RAS:  c_redir_q <= REDIR_DONE;
+          default:    ;
+        endcase
+      end
+    end
+  end
+
+  // Block data
+  always_ff @(posedge clk_i) begin
+    if (b_to_c) begin
+      c_blk_q    <= b_blk_q;
+      c_parcel_q <= rsp_head.parcels;
+    end
+    if (strad_check) begin
+      c_strad_upper_q <= rsp_head.parcels[0];
+    end
+  end
+
+  // Redirect payload, the return target replaced once the return stack gives it
+  always_ff @(posedge clk_i) begin
+    if (c_valid_q && c_redir_q == REDIR_LOAD) begin
+      redir_q <= '0;
+      redir_q.id <= c_id_q;
+      redir_q.off <= c_named_off_q;
+      redir_q.rvc <= c_rule_q == RULE_EMPTY || (c_rule_q != RULE_INCOMPLETE && check_rvc);
+      redir_q.kind <= c_rule_q == RULE_INCOMPLETE || c_rule_q == RULE_EMPTY ? BR_NONE : check_kind;
+      redir_q.taken <= c_rule_q == RULE_JAL || c_rule_q == RULE_RET;
+      redir_q.cut_before <= c_rule_q == RULE_INCOMPLETE || c_rule_q == RULE_EMPTY;
+      redir_q.target <= named_pc + named_add;
+      redir_q.cause <= CAUSE_BRANCH;
+    end else if (c_valid_q && c_redir_q == REDIR_RAS) begin
+      redir_q.target <= ras_restore_pc_i;
+    end
+  end
+
+  // ---------------------------------------------------------------------------------------------
+  // Decode redirect and training outputs
+  // ---------------------------------------------------------------------------------------------
+
+  assign dec_redir_valid_o = c_valid_q && c_redir_q == REDIR_RAISE;
+  assign dec_redir_o = redir_q;
+  assign dec_redir_ras_o = dec_redir_valid_o && c_rule_q == RULE_RET;
+
+  always_comb begin
+    upd_o = '0;
+    upd_o.src = UPD_DECODE;
+    upd_o.start = c_blk_q.start;
+    upd_o.ctx = c_blk_q.ctx;
+    upd_o.slot = c_blk_q.slot;
+    upd_o.new_valid = 1'b1;
+    upd_o.new_pos = redir_q.off;
+    upd_o.new_kind = redir_q.kind;
+    upd_o.new_rvc = redir_q.rvc;
+    upd_o.new_target = c_rule_q == RULE_RET ? ras_restore_pc_i : redir_q.target;
+    upd_o.new_taken = 1'b1;
+  end
+  assign upd_valid_o = upd_valid_q;
+
+  // ---------------------------------------------------------------------------------------------
+  // Assertions
+  // ---------------------------------------------------------------------------------------------
+
+`ifndef SYNTHESIS
+  // Response queue
+  RspNoOverflow_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rsp_push |-> rsp_count_q < rsp_count_t'(RspEntries));
+  RspPopNonEmpty_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_pop |-> rsp_head_valid);
+  RspInOrder_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      b_valid_q && rsp_head_valid |-> rsp_head_id == b_id_q);
+  StradNextResponse_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      strad_check |-> rsp_head_id == c_id_q + ftq_id_t'(1));
+
+  // The next block starts where the final prediction says
+  NextStart_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      view_final_i && view_next_valid_i && !flush_i.valid |->
+      view_next_start_i == view_pred_i.next);
+
+  // A latched final block is never named by a flush
+  FlushSparesLatched_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      flush_i.valid && b_valid_q |-> flush_i.id != b_id_q);
+
+  // Every decode redirect is taken or overtaken by a back-end redirect in its cycle
+  RedirTaken_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      dec_redir_valid_o |-> flush_i.valid &&
+      (flush_i.src == SRC_DECODE || flush_i.src == SRC_BACKEND));
+  DecodeFlushIsOurs_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      flush_decode |-> dec_redir_valid_o && flush_i.id == dec_redir_o.id);
+
+  // A back-end redirect names only delivered instructions of the block in delivery
+  parcel_mask_t below_cut;
+  assign below_cut = (parcel_mask_t'(1) << flush_i.cut) - parcel_mask_t'(1);
+  BackendCutDelivered_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      flush_i.valid && flush_i.src == SRC_BACKEND && c_valid_q && flush_i.id == c_id_q &&
+      !flush_i.whole |-> (c_rem_q & below_cut) == '0);
+
+  // Lanes
+  LanesContiguous_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (out_valid_o & (out_valid_o + PredecWidth'(1))) == '0);
+  NoTransferInFlush_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) flush_i.valid |-> !out_fire);
+  LanesHold_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      out_valid_o[0] && !out_ready_i && !flush_i.valid |=>
+      out_valid_o[0] && out_o[0] == $past(
+      out_o[0]
+  ));
+  NamedLast_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      c_valid_q && c_named_q && c_rule_q != RULE_INCOMPLETE && c_rule_q != RULE_EMPTY |->
+      last_off == c_named_off_q);
+`endif
 
 endmodule
