@@ -1,0 +1,1265 @@
+// Predecode and instruction buffer unit test
+
+module tb_predec;
+  import ol_pkg::*;
+
+  // Test plan
+  localparam int unsigned Seeds = 8;
+  localparam int unsigned RandomCycles = 12000;
+  localparam int unsigned ResetCycle = 7000;
+  localparam int unsigned StreamCycles = 3000;
+  localparam int unsigned StreamWarmup = 200;
+  localparam int unsigned RegionParcels = 8192;
+  localparam int unsigned Ids = 2 * FtqEntries;
+  localparam int unsigned CandidateMax = 64;
+  localparam real StreamIpcTarget = 3.5;
+  localparam real ShortBlockRateTarget = 0.95;
+
+  // Expected instruction at the decode port
+  typedef struct packed {
+    logic [31:0] insn;
+    pc_t         pc;
+    parcel_t     off;
+    logic        rvc;
+    logic        last;
+    logic        pred_taken;
+    pc_t         pred_target;
+    logic        fault;
+  } exp_lane_t;
+
+  // Expected decode redirect
+  typedef struct packed {
+    logic     valid;
+    parcel_t  off;
+    logic     rvc;
+    br_kind_t kind;
+    logic     taken;
+    logic     cut_before;
+    pc_t      target;
+    logic     ras;
+    logic     update;
+  } exp_redir_t;
+
+  // Delivered instruction a back-end redirect may name
+  typedef struct packed {
+    ftq_id_t id;
+    parcel_t off;
+    logic    rvc;
+  } candidate_t;
+
+  // -----------------------------------------------------------------------------------------------
+  // Design under test
+  // -----------------------------------------------------------------------------------------------
+
+  logic clk;
+  logic rst_n;
+  ol_flush_t flush;
+  pc_t ras_pc;
+  logic rsp_valid;
+  logic rsp_ready;
+  ol_fetch_rsp_t rsp;
+  ftq_id_t rsp_id;
+  ftq_id_t view_id;
+  logic view_final;
+  ol_pred_t view_pred;
+  ctx_id_t view_ctx;
+  logic view_next_valid;
+  pc_t view_next_start;
+  logic dec_redir_valid;
+  ol_redirect_t dec_redir;
+  logic dec_redir_ras;
+  logic upd_valid;
+  ol_update_t upd;
+  logic [PredecWidth-1:0] pd_valid;
+  logic pd_ready;
+  ol_decode_t [PredecWidth-1:0] pd_out;
+  logic clear;
+  ftq_id_t head_id;
+  logic [DecodeWidth-1:0] dec_valid;
+  logic dec_ready;
+  ol_decode_t [DecodeWidth-1:0] dec;
+  logic [2:0] ev_lpbuf;
+
+  ol_predec u_predec (
+      .clk_i            (clk),
+      .rst_ni           (rst_n),
+      .flush_i          (flush),
+      .ras_restore_pc_i (ras_pc),
+      .rsp_valid_i      (rsp_valid),
+      .rsp_ready_o      (rsp_ready),
+      .rsp_i            (rsp),
+      .rsp_id_i         (rsp_id),
+      .view_id_o        (view_id),
+      .view_final_i     (view_final),
+      .view_pred_i      (view_pred),
+      .view_ctx_i       (view_ctx),
+      .view_next_valid_i(view_next_valid),
+      .view_next_start_i(view_next_start),
+      .dec_redir_valid_o(dec_redir_valid),
+      .dec_redir_o      (dec_redir),
+      .dec_redir_ras_o  (dec_redir_ras),
+      .upd_valid_o      (upd_valid),
+      .upd_o            (upd),
+      .out_valid_o      (pd_valid),
+      .out_ready_i      (pd_ready),
+      .out_o            (pd_out)
+  );
+
+  ol_lpbuf u_lpbuf (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .enable_i        (1'b1),
+      .clear_i         (clear),
+      .flush_i         (flush),
+      .head_i          (head_id),
+      .in_valid_i      (pd_valid),
+      .in_ready_o      (pd_ready),
+      .in_i            (pd_out),
+      .dec_valid_o     (dec_valid),
+      .dec_ready_i     (dec_ready),
+      .dec_o           (dec),
+      .ev_lpbuf_insns_o(ev_lpbuf)
+  );
+
+  initial clk = 1'b0;
+  always #5 clk = ~clk;
+
+  // -----------------------------------------------------------------------------------------------
+  // Random numbers, memory image and faults
+  // -----------------------------------------------------------------------------------------------
+
+  longint unsigned rng;
+  longint unsigned salt;
+
+  function automatic int unsigned rnd(int unsigned n);
+    rng = rng ^ (rng << 13);
+    rng = rng ^ (rng >> 7);
+    rng = rng ^ (rng << 17);
+    return int'((rng >> 11) % longint'(n));
+  endfunction
+
+  function automatic bit chance(int unsigned percent);
+    return rnd(100) < percent;
+  endfunction
+
+  function automatic longint unsigned mix(longint unsigned x);
+    x = (x ^ salt) * 64'h9E37_79B9_7F4A_7C15;
+    x = x ^ (x >> 29);
+    x = x * 64'hBF58_476D_1CE4_E5B9;
+    return x ^ (x >> 32);
+  endfunction
+
+  logic [15:0] region[RegionParcels];
+  pc_t base;
+  bit stream_mode;
+  int unsigned fault_rate;
+
+  function automatic logic [15:0] mem(pc_t a);
+    pc_t rel;
+    rel = a - base;
+    if (stream_mode) begin
+      // c.nop, then addi a0, a0, 1 in two parcels
+      case (a % 3)
+        0: return 16'h0001;
+        1: return 16'h0513;
+        default: return 16'h0015;
+      endcase
+    end
+    if (rel < pc_t'(RegionParcels)) return region[rel[$clog2(RegionParcels):1]];
+    return 16'(mix(longint'(a)));
+  endfunction
+
+  // Faults cover whole 16-byte granules
+  function automatic bit addr_fault(pc_t a);
+    if (stream_mode || fault_rate == 0) return 1'b0;
+    return mix(longint'(a[VaddrBits-1:4]) + 64'h1234) % 1000 < longint'(fault_rate);
+  endfunction
+
+  function automatic pc_t region_pc();
+    return base + pc_t'(rnd(RegionParcels - 32));
+  endfunction
+
+  // -----------------------------------------------------------------------------------------------
+  // Instruction encodings and the reference decoder
+  // -----------------------------------------------------------------------------------------------
+
+  function automatic bit is_link(logic [4:0] r);
+    return r == 5'd1 || r == 5'd5;
+  endfunction
+
+  function automatic logic [31:0] enc_jal(logic [4:0] rd, int imm);
+    logic [20:0] i;
+    i = 21'(imm);
+    return {i[20], i[10:1], i[11], i[19:12], rd, 7'b1101111};
+  endfunction
+
+  function automatic logic [31:0] enc_branch(logic [2:0] f3, int imm);
+    logic [12:0] i;
+    i = 13'(imm);
+    return {i[12], i[10:5], 5'd9, 5'd8, f3, i[4:1], i[11], 7'b1100011};
+  endfunction
+
+  function automatic logic [31:0] enc_jalr(logic [4:0] rd, logic [4:0] rs1, logic [2:0] f3);
+    return {12'h010, rs1, f3, rd, 7'b1100111};
+  endfunction
+
+  function automatic logic [15:0] enc_cj(int imm);
+    logic [11:0] i;
+    i = 12'(imm);
+    return {3'b101, i[11], i[4], i[9:8], i[10], i[6], i[7], i[3:1], i[5], 2'b01};
+  endfunction
+
+  function automatic logic [15:0] enc_cb(bit bnez, int imm);
+    logic [8:0] i;
+    i = 9'(imm);
+    return {2'b11, bnez, i[8], i[4:3], 3'd2, i[7:6], i[2:1], i[5], 2'b01};
+  endfunction
+
+  // Branch kind, size and immediate in bytes, from the ISA encodings
+  function automatic void ref_decode(input logic [31:0] w, output br_kind_t kind, output bit rvc,
+                                     output longint imm);
+    logic [4:0] rd;
+    logic [4:0] rs1;
+    kind = BR_NONE;
+    imm  = 0;
+    rvc  = w[1:0] != 2'b11;
+    if (rvc) begin
+      rs1 = w[11:7];
+      if (w[1:0] == 2'b01 && w[15:13] == 3'b101) begin
+        kind = BR_JAL;
+        imm  = longint'($signed({w[12], w[8], w[10:9], w[6], w[7], w[2], w[11], w[5:3], 1'b0}));
+      end else if (w[1:0] == 2'b01 && w[15:14] == 2'b11) begin
+        kind = BR_COND;
+        imm  = longint'($signed({w[12], w[6:5], w[2], w[11:10], w[4:3], 1'b0}));
+      end else if (w[1:0] == 2'b10 && w[15:13] == 3'b100 && w[6:2] == 5'd0 && rs1 != 5'd0) begin
+        // c.jr writes x0, c.jalr writes x1
+        rd = w[12] ? 5'd1 : 5'd0;
+        if (!is_link(rd)) begin
+          kind = is_link(rs1) ? BR_RET : BR_IJMP;
+        end else begin
+          kind = (is_link(rs1) && rs1 != rd) ? BR_RETCALL : BR_ICALL;
+        end
+      end
+    end else begin
+      rd  = w[11:7];
+      rs1 = w[19:15];
+      if (w[6:0] == 7'b1101111) begin
+        kind = is_link(rd) ? BR_CALL : BR_JAL;
+        imm  = longint'($signed({w[31], w[19:12], w[20], w[30:21], 1'b0}));
+      end else if (w[6:0] == 7'b1100111 && w[14:12] == 3'b000) begin
+        if (!is_link(rd)) begin
+          kind = is_link(rs1) ? BR_RET : BR_IJMP;
+        end else begin
+          kind = (is_link(rs1) && rs1 != rd) ? BR_RETCALL : BR_ICALL;
+        end
+      end else if (w[6:0] == 7'b1100011 && w[14:12] != 3'b010 && w[14:12] != 3'b011) begin
+        kind = BR_COND;
+        imm  = longint'($signed({w[31], w[7], w[30:25], w[11:8], 1'b0}));
+      end
+    end
+  endfunction
+
+  function automatic bit is_direct(br_kind_t kind);
+    return kind == BR_COND || kind == BR_JAL || kind == BR_CALL;
+  endfunction
+
+  // Fill the memory image with a random instruction stream
+  task automatic build_region();
+    int unsigned p;
+    p = 0;
+    while (p < RegionParcels - 1) begin
+      int unsigned pick;
+      int dest;
+      int imm;
+      logic [4:0] regs[4];
+      logic [31:0] w;
+      bit wide;
+      regs[0] = 5'd0;
+      regs[1] = 5'd1;
+      regs[2] = 5'd5;
+      regs[3] = 5'd6;
+      pick = rnd(100);
+      dest = int'(rnd(RegionParcels - 16));
+      imm = (dest - int'(p)) * 2;
+      wide = 1'b1;
+      if (pick < 30) begin
+        w = {16'h0000, 16'(mix(longint'(p) + 77))};
+        if (w[1:0] == 2'b11) w[1:0] = 2'b00;
+        wide = 1'b0;
+      end else if (pick < 58) begin
+        w = 32'(mix(longint'(p) + 99));
+        w[6:0] = 7'b0010011;
+      end else if (pick < 65) begin
+        if (imm > 1048000 || imm < -1048000) imm = 16;
+        w = enc_jal(regs[rnd(4)], imm);
+      end else if (pick < 70) begin
+        if (imm > 2000 || imm < -2000) imm = -2 * int'(rnd(64));
+        w = {16'h0000, enc_cj(imm)};
+        wide = 1'b0;
+      end else if (pick < 78) begin
+        if (imm > 4000 || imm < -4000) imm = 2 * int'(rnd(200)) - 200;
+        w = enc_branch(3'(rnd(8)), imm);
+      end else if (pick < 83) begin
+        if (imm > 250 || imm < -250) imm = 2 * int'(rnd(100)) - 100;
+        w = {16'h0000, enc_cb(rnd(2) == 1, imm)};
+        wide = 1'b0;
+      end else if (pick < 89) begin
+        w = enc_jalr(regs[rnd(4)], regs[rnd(4)], chance(90) ? 3'b000 : 3'b001);
+      end else if (pick < 95) begin
+        w = {16'h0000, 3'b100, rnd(2) == 1, regs[1+rnd(3)], 5'd0, 2'b10};
+        if (chance(10)) w[11:7] = 5'd0;
+        wide = 1'b0;
+      end else begin
+        // c.addiw, once c.jal on RV32
+        w = {16'h0000, 3'b001, 13'(mix(longint'(p) + 5)) | 13'h0001};
+        w[1:0] = 2'b01;
+        wide = 1'b0;
+      end
+      region[p] = w[15:0];
+      if (wide) begin
+        region[p+1] = w[31:16];
+        p += 2;
+      end else begin
+        p += 1;
+      end
+    end
+    region[RegionParcels-1] = 16'h0001;
+  endtask
+
+  // -----------------------------------------------------------------------------------------------
+  // Block records of the FTQ model
+  // -----------------------------------------------------------------------------------------------
+
+  bit b_live[Ids];
+  bit b_final[Ids];
+  int b_final_at[Ids];
+  pc_t b_start[Ids];
+  ol_pred_t b_pred[Ids];
+  ctx_id_t b_ctx[Ids];
+  logic [15:0] b_parcel[Ids][BlockParcels];
+  bit b_err[Ids];
+  int b_err_parcel[Ids];
+  bit b_first[Ids];
+
+  // Expectations
+  bit x_valid[Ids];
+  int x_count[Ids];
+  int x_checked[Ids];
+  exp_lane_t x_lane[Ids][BlockParcels];
+  exp_redir_t x_redir[Ids];
+  int x_redir_lane[Ids];
+  bit x_carry[Ids];
+  bit x_raised[Ids];
+  bit x_acked[Ids];
+  bit x_cut[Ids];
+
+  // FTQ model state
+  ftq_id_t head;
+  ftq_id_t tail;
+  pc_t next_start;
+  bit next_first;
+  ftq_id_t fetch_ptr;
+  bit rsp_offer;
+  ftq_id_t rsp_offer_id;
+  ftq_id_t check_id;
+  candidate_t candidate[$];
+  bit ras_due;
+  pc_t ras_value;
+  logic [DecodeWidth-1:0] held_valid;
+  ol_decode_t [DecodeWidth-1:0] held;
+  bit upd_due;
+  ol_update_t upd_exp;
+  int cycle;
+  int errors;
+
+  // Cases the reference model reached
+  typedef enum int {
+    CASE_JAL,
+    CASE_RET,
+    CASE_MISMATCH,
+    CASE_INCOMPLETE,
+    CASE_EMPTY,
+    CASE_STRAD_JAL,
+    CASE_STRAD_RET,
+    CASE_STRAD_MISMATCH,
+    CASE_STRAD_FAULT,
+    CASE_STRAD_PLAIN,
+    CASE_FAULT,
+    CASE_FAULT_SPLIT,
+    CASE_TAKEN_END,
+    CASE_PLAIN_END,
+    CASE_LATE_ERR,
+    CASE_COUNT
+  } case_t;
+  localparam string CaseName[CASE_COUNT] = '{
+      "jal",
+      "return",
+      "mismatch",
+      "incomplete",
+      "empty",
+      "straddling jal",
+      "straddling return",
+      "straddling mismatch",
+      "straddling fault",
+      "straddling plain",
+      "fault",
+      "split fault",
+      "taken end",
+      "fall-through end",
+      "fault past the length"
+  };
+  int coverage[CASE_COUNT];
+
+  // Statistics
+  int st_blocks;
+  int st_lanes;
+  int st_dec_redirects;
+  int st_preempted;
+  int st_backend;
+  int st_overrides;
+  int st_faults;
+  int st_straddles;
+  int st_updates;
+  int st_clears;
+
+  function automatic int live_count();
+    return int'(ftq_id_t'(tail - head));
+  endfunction
+
+  function automatic bit id_live(ftq_id_t id);
+    return ftq_id_t'(id - head) < ftq_id_t'(tail - head);
+  endfunction
+
+  // Form a prediction for a block the way the predictor would, from slots of the image
+  function automatic ol_pred_t make_pred(pc_t start);
+    blk_desc_t desc;
+    logic [1:0] dir;
+    int o;
+    int found;
+    desc = '0;
+    desc.len = chance(50) ? blk_len_t'(16) : blk_len_t'(1 + rnd(16));
+    o = 0;
+    found = 0;
+    while (o < int'(BlockParcels) && found < 2) begin
+      br_kind_t kind;
+      bit rvc;
+      longint imm;
+      ref_decode({mem(start + pc_t'(o) + pc_t'(1)), mem(start + pc_t'(o))}, kind, rvc, imm);
+      if (kind != BR_NONE && chance(60)) begin
+        slot_info_t slot;
+        slot.valid = 1'b1;
+        slot.pos = parcel_t'(o);
+        slot.kind = kind;
+        slot.rvc = rvc;
+        slot.target = is_direct(kind) ? start + pc_t'(o) + pc_t'(imm / 2) : region_pc();
+        // Partial-tag false hits
+        if (chance(8)) slot.kind = br_kind_t'(rnd(7));
+        if (chance(5)) slot.rvc = !slot.rvc;
+        if (chance(5)) slot.target = slot.target + pc_t'(1);
+        if (chance(4)) slot.target = start + pc_t'(o) + (slot.rvc ? pc_t'(1) : pc_t'(2));
+        if (chance(4) && o < int'(BlockParcels) - 1) slot.pos = parcel_t'(o + 1);
+        desc.slot[found] = slot;
+        found++;
+      end
+      o += rvc ? 1 : 2;
+    end
+    if (found < 2 && chance(8)) begin
+      slot_info_t slot;
+      slot.valid = 1'b1;
+      slot.pos = parcel_t'(rnd(BlockParcels));
+      slot.kind = br_kind_t'(rnd(7));
+      slot.rvc = chance(50);
+      slot.target = region_pc();
+      if (found == 0 || slot.pos > desc.slot[0].pos) begin
+        desc.slot[found] = slot;
+        found++;
+      end
+    end
+    if (found == 2 && desc.slot[1].pos <= desc.slot[0].pos) desc.slot[1] = '0;
+    // A 32-bit slot never sits in the last parcel of an entry
+    for (int s = 1; s >= 0; s--) begin
+      if (desc.slot[s].valid && desc.slot[s].pos == parcel_t'(BlockParcels - 1) &&
+          !desc.slot[s].rvc) begin
+        desc.slot[s] = '0;
+        if (s == 0) begin
+          desc.slot[0] = desc.slot[1];
+          desc.slot[1] = '0;
+        end
+      end
+    end
+    dir = 2'(rnd(4));
+    return predict_block(start, desc, dir, region_pc());
+  endfunction
+
+  // Straight-line block for the throughput runs
+  function automatic ol_pred_t stream_pred(pc_t start, int len);
+    blk_desc_t desc;
+    desc = '0;
+    desc.len = blk_len_t'(len);
+    return predict_block(start, desc, 2'b00, '0);
+  endfunction
+
+  // Fill the response of a block, faulting from the first unreadable parcel
+  task automatic fill_response(ftq_id_t id);
+    b_err[id] = 1'b0;
+    b_err_parcel[id] = BlockParcels;
+    if (chance(4)) begin
+      b_err[id] = 1'b1;
+      b_err_parcel[id] = 1 + int'(rnd(BlockParcels - 1));
+      // An error just past the block length leaves the block whole
+      if (chance(40) && b_pred[id].len < blk_len_t'(BlockParcels)) begin
+        b_err_parcel[id] = int'(b_pred[id].len);
+      end
+    end
+    for (int i = 0; i < int'(BlockParcels); i++) begin
+      if (addr_fault(b_start[id] + pc_t'(i)) && i < b_err_parcel[id]) begin
+        b_err[id] = 1'b1;
+        b_err_parcel[id] = i;
+      end
+    end
+    for (int i = 0; i < int'(BlockParcels); i++) begin
+      b_parcel[id][i] = i < b_err_parcel[id] ? mem(b_start[id] + pc_t'(i)) :
+          16'(mix(longint'(cycle) + longint'(i)));
+    end
+  endtask
+
+  task automatic allocate(ol_pred_t pred, int final_delay);
+    ftq_id_t id;
+    id = tail;
+    b_live[id] = 1'b1;
+    b_final[id] = 1'b0;
+    b_final_at[id] = cycle + final_delay;
+    b_start[id] = pred.start;
+    b_pred[id] = pred;
+    b_ctx[id] = ctx_id_t'(rnd(CtxIds));
+    b_first[id] = next_first;
+    x_valid[id] = 1'b0;
+    x_count[id] = 0;
+    x_checked[id] = 0;
+    x_redir[id] = '0;
+    x_raised[id] = 1'b0;
+    x_acked[id] = 1'b0;
+    x_cut[id] = 1'b0;
+    x_carry[id] = 1'b0;
+    fill_response(id);
+    tail = tail + ftq_id_t'(1);
+    next_start = pred.next;
+    next_first = 1'b0;
+  endtask
+
+  // -----------------------------------------------------------------------------------------------
+  // Reference predecode of one final block
+  // -----------------------------------------------------------------------------------------------
+
+  function automatic void push_lane(ftq_id_t id, logic [31:0] insn, parcel_t off, bit rvc, bit last,
+                                    bit taken, pc_t target, bit fault);
+    exp_lane_t lane;
+    lane.insn = insn;
+    lane.pc = b_start[id] + pc_t'(off);
+    lane.off = off;
+    lane.rvc = rvc;
+    lane.last = last;
+    lane.pred_taken = taken;
+    lane.pred_target = target;
+    lane.fault = fault;
+    x_lane[id][x_count[id]] = lane;
+    x_count[id]++;
+  endfunction
+
+  function automatic void name_insn(ftq_id_t id, parcel_t off, bit rvc, br_kind_t kind, bit taken,
+                                    bit cut_before, pc_t target, bit ras, bit update);
+    x_redir[id].valid = 1'b1;
+    x_redir[id].off = off;
+    x_redir[id].rvc = rvc;
+    x_redir[id].kind = kind;
+    x_redir[id].taken = taken;
+    x_redir[id].cut_before = cut_before;
+    x_redir[id].target = target;
+    x_redir[id].ras = ras;
+    x_redir[id].update = update;
+  endfunction
+
+  task automatic model_block(ftq_id_t id);
+    ol_pred_t pred;
+    pc_t start;
+    int len;
+    int skip;
+    int o;
+    bit err;
+    int err_parcel;
+    bit taken;
+    slot_info_t tslot;
+    pred = b_pred[id];
+    start = b_start[id];
+    len = int'(pred.len);
+    err = b_err[id];
+    err_parcel = b_err_parcel[id];
+    taken = pred.taken && pred.slot[pred.tslot].valid;
+    tslot = pred.slot[pred.tslot];
+    skip = b_first[id] ? 0 : int'(x_carry[id-ftq_id_t'(1)]);
+    x_valid[id] = 1'b1;
+    x_count[id] = 0;
+    x_redir_lane[id] = -1;
+    x_carry[id] = 1'b0;
+    if (skip == 1) st_straddles++;
+
+    // Nothing of the block left but the tail of the previous instruction
+    if (err && err_parcel >= len) coverage[CASE_LATE_ERR]++;
+    if (skip == 1 && (len <= 1 || (taken && tslot.pos == 0))) begin
+      coverage[CASE_EMPTY]++;
+      name_insn(id, 0, 1'b1, BR_NONE, 1'b0, 1'b1, start + 1, 1'b0, 1'b0);
+      return;
+    end
+
+    o = skip;
+    while (o < len) begin
+      logic [15:0] p;
+      logic [31:0] w;
+      bit rvc;
+      br_kind_t kind;
+      longint imm;
+      pc_t pc;
+      int size;
+      bit matched;
+      bit contains;
+      p   = b_parcel[id][o];
+      rvc = p[1:0] != 2'b11;
+      pc  = start + pc_t'(o);
+
+      // Instruction with an unreadable parcel ends the block
+      if (err && err_parcel < len && (o >= err_parcel || (!rvc && o + 1 == err_parcel))) begin
+        push_lane(id, '0, parcel_t'(o), o >= err_parcel, 1'b1, 1'b0, pred.next, 1'b1);
+        coverage[o>=err_parcel?CASE_FAULT : CASE_FAULT_SPLIT]++;
+        st_faults++;
+        return;
+      end
+
+      // 32-bit instruction in the last parcel
+      if (!rvc && o == len - 1) begin
+        if (pred.next != start + pc_t'(len)) begin
+          coverage[CASE_INCOMPLETE]++;
+          name_insn(id, parcel_t'(o), 1'b0, BR_NONE, 1'b0, 1'b1, pc, 1'b0, 1'b0);
+          if (x_count[id] > 0) x_lane[id][x_count[id]-1].last = 1'b1;
+          return;
+        end
+        if (addr_fault(start + pc_t'(len))) begin
+          push_lane(id, '0, parcel_t'(o), 1'b0, 1'b1, 1'b0, pred.next, 1'b1);
+          coverage[CASE_STRAD_FAULT]++;
+          x_carry[id] = 1'b1;
+          st_faults++;
+          return;
+        end
+        w = {mem(start + pc_t'(len)), p};
+        ref_decode(w, kind, rvc, imm);
+        if (kind == BR_JAL || kind == BR_CALL) begin
+          coverage[CASE_STRAD_JAL]++;
+          name_insn(id, parcel_t'(o), 1'b0, kind, 1'b1, 1'b0, pc + pc_t'(imm / 2), 1'b0, 1'b1);
+          x_redir_lane[id] = x_count[id];
+          push_lane(id, w, parcel_t'(o), 1'b0, 1'b1, 1'b1, pc + pc_t'(imm / 2), 1'b0);
+        end else if (kind == BR_RET || kind == BR_RETCALL) begin
+          coverage[CASE_STRAD_RET]++;
+          name_insn(id, parcel_t'(o), 1'b0, kind, 1'b1, 1'b0, '0, 1'b1, 1'b1);
+          x_redir_lane[id] = x_count[id];
+          push_lane(id, w, parcel_t'(o), 1'b0, 1'b1, 1'b1, '0, 1'b0);
+        end else if (taken && int'(tslot.pos) == o) begin
+          coverage[CASE_STRAD_MISMATCH]++;
+          name_insn(id, parcel_t'(o), 1'b0, kind, 1'b0, 1'b0, pc + 2, 1'b0, 1'b0);
+          x_redir_lane[id] = x_count[id];
+          push_lane(id, w, parcel_t'(o), 1'b0, 1'b1, 1'b0, pc + 2, 1'b0);
+        end else begin
+          push_lane(id, w, parcel_t'(o), 1'b0, 1'b1, 1'b0, pc + 2, 1'b0);
+          coverage[CASE_STRAD_PLAIN]++;
+          x_carry[id] = 1'b1;
+        end
+        return;
+      end
+
+      // Complete instruction inside the block
+      w = rvc ? {16'h0000, p} : {b_parcel[id][o+1], p};
+      ref_decode(w, kind, rvc, imm);
+      size = rvc ? 1 : 2;
+      matched = taken && int'(tslot.pos) == o && kind == tslot.kind && rvc == tslot.rvc &&
+          (!is_direct(tslot.kind) || pc + pc_t'(imm / 2) == tslot.target);
+      contains = taken && int'(tslot.pos) >= o && int'(tslot.pos) < o + size;
+      if (!matched && (kind == BR_JAL || kind == BR_CALL)) begin
+        coverage[CASE_JAL]++;
+        name_insn(id, parcel_t'(o), rvc, kind, 1'b1, 1'b0, pc + pc_t'(imm / 2), 1'b0, 1'b1);
+        x_redir_lane[id] = x_count[id];
+        push_lane(id, w, parcel_t'(o), rvc, 1'b1, 1'b1, pc + pc_t'(imm / 2), 1'b0);
+        return;
+      end
+      if (!matched && (kind == BR_RET || kind == BR_RETCALL)) begin
+        coverage[CASE_RET]++;
+        name_insn(id, parcel_t'(o), rvc, kind, 1'b1, 1'b0, '0, 1'b1, 1'b1);
+        x_redir_lane[id] = x_count[id];
+        push_lane(id, w, parcel_t'(o), rvc, 1'b1, 1'b1, '0, 1'b0);
+        return;
+      end
+      if (!matched && contains) begin
+        coverage[CASE_MISMATCH]++;
+        name_insn(id, parcel_t'(o), rvc, kind, 1'b0, 1'b0, pc + pc_t'(size), 1'b0, 1'b0);
+        x_redir_lane[id] = x_count[id];
+        push_lane(id, w, parcel_t'(o), rvc, 1'b1, 1'b0, pc + pc_t'(size), 1'b0);
+        return;
+      end
+      push_lane(id, w, parcel_t'(o), rvc, 1'b0, 1'b0, pc + pc_t'(size), 1'b0);
+      o += size;
+    end
+
+    // The block ends where the prediction says
+    if (x_count[id] > 0) begin
+      coverage[taken?CASE_TAKEN_END : CASE_PLAIN_END]++;
+      x_lane[id][x_count[id]-1].last = 1'b1;
+      x_lane[id][x_count[id]-1].pred_taken = taken;
+      x_lane[id][x_count[id]-1].pred_target = pred.next;
+    end
+  endtask
+
+  // -----------------------------------------------------------------------------------------------
+  // Checks
+  // -----------------------------------------------------------------------------------------------
+
+  function automatic void fail(string what);
+    errors++;
+    if (errors <= 10) $display("  cycle %0d: %s", cycle, what);
+  endfunction
+
+  function automatic bit block_done(ftq_id_t id);
+    return b_final[id] && x_valid[id] && x_checked[id] >= x_count[id] &&
+        (!x_redir[id].valid || x_acked[id] || x_cut[id]);
+  endfunction
+
+  task automatic check_lane(ol_decode_t got);
+    exp_lane_t want;
+    while (check_id != got.id) begin
+      if (!block_done(check_id)) begin
+        fail($sformatf(
+             "block %0d delivered while block %0d is incomplete (%0d of %0d lanes)",
+             got.id,
+             check_id,
+             x_checked[check_id],
+             x_count[check_id]
+             ));
+        check_id = got.id;
+        break;
+      end
+      check_id = check_id + ftq_id_t'(1);
+    end
+    if (!id_live(got.id) || !b_final[got.id] || !x_valid[got.id]) begin
+      fail($sformatf("instruction of block %0d, which is not final", got.id));
+      return;
+    end
+    if (x_checked[got.id] >= x_count[got.id]) begin
+      fail($sformatf("extra instruction at offset %0d of block %0d", got.off, got.id));
+      return;
+    end
+    if (x_checked[got.id] == x_redir_lane[got.id] && !x_acked[got.id]) begin
+      fail($sformatf("named instruction of block %0d delivered before its redirect", got.id));
+    end
+    want = x_lane[got.id][x_checked[got.id]];
+    if (got.insn != want.insn || got.pc != want.pc || got.off != want.off ||
+        got.rvc != want.rvc || got.last != want.last || got.pred_taken != want.pred_taken ||
+        got.pred_target != want.pred_target || got.fault != want.fault) begin
+      fail({
+           $sformatf(
+               "block %0d lane %0d: got insn %h pc %h off %0d rvc %0d last %0d",
+               got.id,
+               x_checked[got.id],
+               got.insn,
+               got.pc,
+               got.off,
+               got.rvc,
+               got.last
+           ),
+           $sformatf(" taken %0d target %h fault %0d,", got.pred_taken, got.pred_target, got.fault),
+           $sformatf(
+               " want insn %h pc %h off %0d rvc %0d last %0d taken %0d target %h fault %0d",
+               want.insn,
+               want.pc,
+               want.off,
+               want.rvc,
+               want.last,
+               want.pred_taken,
+               want.pred_target,
+               want.fault
+           )
+           });
+    end
+    x_checked[got.id]++;
+    st_lanes++;
+    if (candidate.size() >= CandidateMax) void'(candidate.pop_front());
+    candidate.push_back('{id: got.id, off: got.off, rvc: got.rvc});
+  endtask
+
+  task automatic check_redirect();
+    exp_redir_t want;
+    ftq_id_t id;
+    id = dec_redir.id;
+    if (!id_live(id) || !x_valid[id]) begin
+      fail($sformatf("decode redirect for block %0d, which is not final", id));
+      return;
+    end
+    want = x_redir[id];
+    if (!want.valid || x_raised[id]) begin
+      fail($sformatf("unexpected decode redirect for block %0d offset %0d", id, dec_redir.off));
+      return;
+    end
+    if (dec_redir.off != want.off || dec_redir.rvc != want.rvc || dec_redir.kind != want.kind ||
+        dec_redir.taken != want.taken || dec_redir.cut_before != want.cut_before ||
+        (!want.ras && dec_redir.target != want.target) || dec_redir_ras != want.ras ||
+        dec_redir.cause != CAUSE_BRANCH) begin
+      fail({
+           $sformatf(
+               "block %0d redirect: got off %0d rvc %0d kind %0d taken %0d cut %0d",
+               id,
+               dec_redir.off,
+               dec_redir.rvc,
+               dec_redir.kind,
+               dec_redir.taken,
+               dec_redir.cut_before
+           ),
+           $sformatf(" target %h ras %0d,", dec_redir.target, dec_redir_ras),
+           $sformatf(
+               " want off %0d rvc %0d kind %0d taken %0d cut %0d target %h ras %0d",
+               want.off,
+               want.rvc,
+               want.kind,
+               want.taken,
+               want.cut_before,
+               want.target,
+               want.ras
+           )
+           });
+    end
+    x_raised[id] = 1'b1;
+  endtask
+
+  task automatic check_update();
+    if (upd_valid && !upd_due) begin
+      fail("unexpected decode update");
+    end else if (!upd_valid && upd_due) begin
+      fail("missing decode update");
+    end else if (upd_valid && upd != upd_exp) begin
+      fail($sformatf(
+           "decode update: got start %h pos %0d kind %0d rvc %0d target %h, want %h %0d %0d %0d %h",
+           upd.start,
+           upd.new_pos,
+           upd.new_kind,
+           upd.new_rvc,
+           upd.new_target,
+           upd_exp.start,
+           upd_exp.new_pos,
+           upd_exp.new_kind,
+           upd_exp.new_rvc,
+           upd_exp.new_target
+           ));
+    end
+    if (upd_valid) st_updates++;
+  endtask
+
+  // -----------------------------------------------------------------------------------------------
+  // One cycle of the environment
+  // -----------------------------------------------------------------------------------------------
+
+  task automatic remove_from(ftq_id_t first);
+    for (ftq_id_t id = first; id != tail; id++) begin
+      b_live[id] = 1'b0;
+    end
+    tail = first;
+    if (!id_live(fetch_ptr) && fetch_ptr != tail) fetch_ptr = tail;
+    if (rsp_offer && !id_live(rsp_offer_id)) rsp_offer = 1'b0;
+  endtask
+
+  task automatic step(bit stream, int stream_len);
+    bit backend;
+    bit decode_ack;
+    bit override;
+    ftq_id_t flush_id;
+    candidate_t named;
+    pc_t target;
+    ftq_id_t override_id;
+    bit rsp_fire;
+
+    @(negedge clk);
+    cycle++;
+    flush = '0;
+    clear = 1'b0;
+    backend = 1'b0;
+    decode_ack = 1'b0;
+    override = 1'b0;
+
+    // Check the outputs of this cycle
+    if (dec_redir_valid) check_redirect();
+    for (int k = 0; k < int'(DecodeWidth); k++) begin
+      if (held_valid[k] && (!dec_valid[k] || dec[k] != held[k])) begin
+        fail($sformatf("decode lane %0d changed while waiting", k));
+      end
+    end
+    if ((dec_valid & ~held_valid) != '0 && held_valid != '0) begin
+      fail("decode lanes added while waiting");
+    end
+
+    // Choose the flush of this cycle
+    if (!stream) begin
+      bit want_backend;
+      want_backend = dec_redir_valid ? chance(15) : chance(3);
+      if (want_backend && candidate.size() > 0) begin
+        int pick;
+        // Often name the newest delivered instruction, whose block may still be in predecode
+        pick = chance(50) ? candidate.size() - 1 - int'(rnd(2)) : int'(rnd(candidate.size()));
+        if (pick < 0) pick = 0;
+        named = candidate[pick];
+        if (id_live(named.id)) begin
+          backend = 1'b1;
+          clear   = pick == candidate.size() - 1 && chance(20);
+        end
+      end
+      if (!backend && dec_redir_valid) begin
+        decode_ack = 1'b1;
+      end
+      if (!backend && !decode_ack && chance(4)) begin
+        for (ftq_id_t id = head; id != tail; id++) begin
+          if (!b_final[id] && chance(40)) begin
+            override = 1'b1;
+            override_id = id;
+            break;
+          end
+        end
+      end
+    end
+
+    if (backend) begin
+      bit cut_before;
+      cut_before = chance(30);
+      flush.valid = 1'b1;
+      flush.src = SRC_BACKEND;
+      flush.id = named.id;
+      flush.cut = cut_before ? blk_len_t'(named.off) :
+                               blk_len_t'(named.off) + (named.rvc ? blk_len_t'(1) : blk_len_t'(2));
+      flush.whole = cut_before && named.off == '0;
+      flush.next = region_pc();
+    end else if (decode_ack) begin
+      flush.valid = 1'b1;
+      flush.src = SRC_DECODE;
+      flush.id = dec_redir.id;
+      flush.cut = dec_redir.cut_before ? blk_len_t'(dec_redir.off) :
+          blk_len_t'(dec_redir.off) + (dec_redir.rvc ? blk_len_t'(1) : blk_len_t'(2));
+      flush.next = dec_redir.target;
+      flush.next_from_ras = dec_redir_ras;
+    end else if (override) begin
+      flush.valid = 1'b1;
+      flush.src = chance(50) ? SRC_S3 : SRC_S4;
+      flush.id = override_id;
+    end
+
+    // Return-stack value in the cycle after a decode redirect of a return
+    ras_pc = ras_due ? ras_value : region_pc();
+
+    // Decode port and buffer head, lanes taken with a back-end redirect are wrong-path ones
+    dec_ready = stream || chance(backend ? 50 : 70);
+    head_id = head;
+
+    // Entry view
+    view_final = id_live(view_id) && b_final[view_id];
+    view_pred = b_pred[view_id];
+    view_ctx = b_ctx[view_id];
+    view_next_valid = id_live(view_id + ftq_id_t'(1));
+    view_next_start = b_start[view_id+ftq_id_t'(1)];
+
+    // Fetch responses in block order
+    if (!rsp_offer && id_live(fetch_ptr) && (stream || chance(60))) begin
+      rsp_offer = 1'b1;
+      rsp_offer_id = fetch_ptr;
+    end
+    rsp_valid = rsp_offer;
+    rsp_id = rsp_offer_id;
+    rsp.parcels = '0;
+    for (int i = 0; i < int'(BlockParcels); i++) begin
+      rsp.parcels[i] = b_parcel[rsp_offer_id][i];
+    end
+    rsp.err = b_err[rsp_offer_id];
+    rsp.err_parcel = parcel_t'(b_err_parcel[rsp_offer_id]);
+
+    #1;
+    check_update();
+    upd_due = 1'b0;
+    ras_due = 1'b0;
+    rsp_fire = rsp_valid && rsp_ready;
+    held_valid = dec_ready || backend || clear ? '0 : dec_valid;
+    held = dec;
+    if (dec_ready) begin
+      for (int k = 0; k < int'(DecodeWidth); k++) begin
+        if (dec_valid[k]) check_lane(dec[k]);
+      end
+    end
+
+    // Apply the flush at the end of the cycle
+    if (rsp_fire) begin
+      rsp_offer = 1'b0;
+      fetch_ptr = rsp_offer_id + ftq_id_t'(1);
+    end
+    if (backend) begin
+      ftq_id_t first;
+      st_backend++;
+      if (clear) st_clears++;
+      if (dec_redir_valid) st_preempted++;
+      first = flush.whole ? flush.id : flush.id + ftq_id_t'(1);
+      if (!flush.whole) begin
+        int kept;
+        kept = 0;
+        for (int i = 0; i < x_count[flush.id]; i++) begin
+          if (blk_len_t'(x_lane[flush.id][i].off) < flush.cut) kept = i + 1;
+        end
+        x_count[flush.id] = kept;
+        x_cut[flush.id]   = 1'b1;
+      end
+      remove_from(first);
+      if (ftq_id_t'(check_id - head) > ftq_id_t'(first - head)) check_id = first;
+      // Forget delivered instructions younger than the named one
+      for (int i = candidate.size() - 1; i >= 0; i--) begin
+        if (ftq_id_t'(candidate[i].id - head) > ftq_id_t'(flush.id - head) ||
+            (candidate[i].id == flush.id && blk_len_t'(candidate[i].off) >= flush.cut)) begin
+          candidate.delete(i);
+        end
+      end
+      next_start = flush.next;
+      next_first = 1'b1;
+    end else if (decode_ack) begin
+      ftq_id_t id;
+      id = flush.id;
+      st_dec_redirects++;
+      x_acked[id] = 1'b1;
+      next_start  = flush.next;
+      if (x_redir[id].ras) begin
+        ras_due = 1'b1;
+        ras_value = region_pc();
+        next_start = ras_value;
+        x_lane[id][x_redir_lane[id]].pred_target = ras_value;
+      end
+      if (x_redir[id].update) begin
+        upd_due = 1'b1;
+        upd_exp = '0;
+        upd_exp.src = UPD_DECODE;
+        upd_exp.start = b_start[id];
+        upd_exp.ctx = b_ctx[id];
+        upd_exp.slot = b_pred[id].slot;
+        upd_exp.new_valid = 1'b1;
+        upd_exp.new_pos = x_redir[id].off;
+        upd_exp.new_kind = x_redir[id].kind;
+        upd_exp.new_rvc = x_redir[id].rvc;
+        upd_exp.new_target = x_redir[id].ras ? ras_value : x_redir[id].target;
+        upd_exp.new_taken = 1'b1;
+      end
+      remove_from(id + ftq_id_t'(1));
+      next_first = 1'b0;
+    end else if (override) begin
+      st_overrides++;
+      remove_from(override_id + ftq_id_t'(1));
+      b_pred[override_id] = make_pred(b_start[override_id]);
+      b_final_at[override_id] = cycle + 2;
+      next_start = b_pred[override_id].next;
+      next_first = 1'b0;
+    end
+
+    // Retire finished blocks from the head
+    if (head != tail && block_done(head) && (stream || chance(50))) begin
+      if (x_redir[head].valid && !x_acked[head] && !x_cut[head]) begin
+        fail($sformatf("block %0d retired without its decode redirect", head));
+      end
+      if (check_id == head) check_id = head + ftq_id_t'(1);
+      while (candidate.size() > 0 && candidate[0].id == head) void'(candidate.pop_front());
+      b_live[head] = 1'b0;
+      head = head + ftq_id_t'(1);
+    end
+
+    // Make the oldest waiting block final
+    for (ftq_id_t id = head; id != tail; id++) begin
+      if (!b_final[id]) begin
+        if (cycle >= b_final_at[id] && (stream || chance(70))) begin
+          b_final[id] = 1'b1;
+          model_block(id);
+          st_blocks++;
+        end
+        break;
+      end
+    end
+
+    // Allocate a new block
+    if (!flush.valid && live_count() < int'(FtqEntries) && (stream || chance(80))) begin
+      allocate(stream ? stream_pred(next_start, stream_len) : make_pred(next_start),
+               stream ? 3 : 2 + int'(rnd(6)));
+    end
+  endtask
+
+  // -----------------------------------------------------------------------------------------------
+  // Test sequence
+  // -----------------------------------------------------------------------------------------------
+
+  task automatic reset_env();
+    for (int i = 0; i < int'(Ids); i++) begin
+      b_live[i]  = 1'b0;
+      b_final[i] = 1'b0;
+      x_valid[i] = 1'b0;
+    end
+    head = '0;
+    tail = '0;
+    fetch_ptr = '0;
+    check_id = '0;
+    rsp_offer = 1'b0;
+    rsp_offer_id = '0;
+    candidate.delete();
+    ras_due = 1'b0;
+    upd_due = 1'b0;
+    held_valid = '0;
+    next_first = 1'b1;
+  endtask
+
+  task automatic apply_reset();
+    @(negedge clk);
+    rst_n = 1'b0;
+    flush = '0;
+    rsp_valid = 1'b0;
+    dec_ready = 1'b0;
+    clear = 1'b0;
+    view_final = 1'b0;
+    repeat (3) @(negedge clk);
+    if (dec_valid != '0 || dec_redir_valid || upd_valid || pd_valid != '0) begin
+      fail("valid output high in reset");
+    end
+    rst_n = 1'b1;
+    reset_env();
+  endtask
+
+  task automatic run_random(int unsigned seed);
+    rng = 64'h2545_F491_4F6C_DD1D ^ (longint'(seed) * 64'h9E37_79B9);
+    salt = mix(longint'(seed));
+    stream_mode = 1'b0;
+    fault_rate = seed % 2 == 0 ? 80 : 10;
+    base = pc_t'(mix(longint'(seed) + 3)) & ~pc_t'(16'hFFFF);
+    if (seed % 3 == 0) base = (base | pc_t'(20'hFFFFF)) - pc_t'(RegionParcels) / pc_t'(2);
+    build_region();
+    apply_reset();
+    next_start = region_pc();
+    for (int c = 0; c < int'(RandomCycles); c++) begin
+      if (c == int'(ResetCycle)) begin
+        apply_reset();
+        next_start = region_pc();
+      end
+      step(1'b0, 0);
+    end
+  endtask
+
+  // Measure delivered instructions per cycle on sequential blocks
+  task automatic run_stream(int len, output real insn_rate, output real block_rate);
+    int insns;
+    int blocks;
+    stream_mode = 1'b1;
+    salt = 64'd7;
+    base = '0;
+    apply_reset();
+    next_start = pc_t'(3 * 1000);
+    for (int c = 0; c < int'(StreamWarmup); c++) step(1'b1, len);
+    insns  = st_lanes;
+    blocks = st_blocks;
+    for (int c = 0; c < int'(StreamCycles); c++) step(1'b1, len);
+    insn_rate   = real'(st_lanes - insns) / real'(StreamCycles);
+    block_rate  = real'(st_blocks - blocks) / real'(StreamCycles);
+    stream_mode = 1'b0;
+  endtask
+
+  function automatic void clear_stats();
+    st_blocks = 0;
+    st_lanes = 0;
+    st_dec_redirects = 0;
+    st_preempted = 0;
+    st_backend = 0;
+    st_overrides = 0;
+    st_faults = 0;
+    st_straddles = 0;
+    st_updates = 0;
+    st_clears = 0;
+  endfunction
+
+  initial begin
+    int  passed;
+    int  failed;
+    real insn_rate;
+    real block_rate;
+    passed = 0;
+    failed = 0;
+    cycle = 0;
+    rst_n = 1'b0;
+    flush = '0;
+    ras_pc = '0;
+    rsp_valid = 1'b0;
+    rsp = '0;
+    rsp_id = '0;
+    view_final = 1'b0;
+    view_pred = '0;
+    view_ctx = '0;
+    view_next_valid = 1'b0;
+    view_next_start = '0;
+    clear = 1'b0;
+    head_id = '0;
+    dec_ready = 1'b0;
+    for (int c = 0; c < int'(CASE_COUNT); c++) coverage[c] = 0;
+
+    // Random traffic with flushes, faults and a reset in the middle
+    for (int unsigned seed = 1; seed <= Seeds; seed++) begin
+      errors = 0;
+      clear_stats();
+      run_random(seed);
+      $display("seed %0d: %0d blocks, %0d instructions, %0d faults, %0d straddles", seed,
+               st_blocks, st_lanes, st_faults, st_straddles);
+      $display("seed %0d: %0d decode redirects (%0d overtaken), %0d updates", seed,
+               st_dec_redirects, st_preempted, st_updates);
+      $display("seed %0d: %0d back-end redirects (%0d with clear), %0d overrides: %s", seed,
+               st_backend, st_clears, st_overrides, errors == 0 ? "passed" : "FAILED");
+      if (errors == 0 && st_lanes > 1000 && st_dec_redirects > 10) begin
+        passed++;
+      end else begin
+        failed++;
+      end
+    end
+
+    // Throughput on straight-line code, 32-byte blocks
+    errors = 0;
+    clear_stats();
+    run_stream(16, insn_rate, block_rate);
+    $display("stream of 32-byte blocks: %0.2f instructions per cycle, target %0.2f: %s", insn_rate,
+             StreamIpcTarget, errors == 0 && insn_rate >= StreamIpcTarget ? "passed" : "FAILED");
+    if (errors == 0 && insn_rate >= StreamIpcTarget) passed++;
+    else failed++;
+
+    // One block per cycle with short blocks
+    errors = 0;
+    clear_stats();
+    run_stream(3, insn_rate, block_rate);
+    $display("stream of 6-byte blocks: %0.2f blocks per cycle, target %0.2f: %s", block_rate,
+             ShortBlockRateTarget,
+             errors == 0 && block_rate >= ShortBlockRateTarget ? "passed" : "FAILED");
+    if (errors == 0 && block_rate >= ShortBlockRateTarget) passed++;
+    else failed++;
+
+    // Every case of the rules must have been reached
+    begin
+      int missed;
+      missed = 0;
+      for (int c = 0; c < int'(CASE_COUNT); c++) begin
+        $display("case %s: %0d blocks", CaseName[c], coverage[c]);
+        if (coverage[c] == 0) missed++;
+      end
+      $display("rule cases reached: %0d of %0d: %s", int'(CASE_COUNT) - missed, int'(CASE_COUNT),
+               missed == 0 ? "passed" : "FAILED");
+      if (missed == 0) passed++;
+      else failed++;
+    end
+
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) begin
+      $fatal(1, "predecode test failed");
+    end
+    $finish;
+  end
+
+endmodule
