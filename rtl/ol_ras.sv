@@ -49,7 +49,6 @@ module ol_ras
     logic       valid;
     logic       wrap;
     ras_ptr_t   ptr;
-    ras_op_t    op;
     logic       pushes;
     ras_ptr_t   pos;
     ras_entry_t entry;
@@ -80,7 +79,6 @@ module ol_ras
     record.valid = 1'b1;
     record.wrap = wrap;
     record.ptr = ptr;
-    record.op = op;
     record.pushes = op == RAS_PUSH || op == RAS_POPPUSH;
     record.pos = op == RAS_PUSH ? ptr + ras_ptr_t'(1) : ptr;
     record.entry = entry;
