@@ -340,8 +340,8 @@ module ol_pred
   // Block survives unless an older source flushes this cycle
   assign s3_alive = s3_valid_q && !flush_front && !flush_s4;
 
-  // Apply the return-stack operation
-  assign ras_s3_valid_o = s3_alive && s3_pred.ras_op != RAS_NONE;
+  // Present every S3 block so that each has a return-stack record
+  assign ras_s3_valid_o = s3_alive;
   assign ras_s3_id_o = s3_q.id;
   assign ras_s3_op_o = s3_pred.ras_op;
   assign ras_s3_push_o = s3_pred.ras_push;
