@@ -5,3 +5,14 @@
 
 // Assertions take the asynchronous reset in disable iff, which is not a synchronous use.
 lint_off -rule SYNCASYNCNET -file "*" -match "*: 'rst_ni'"
+
+// The package keeps every derived size of the configuration, and not every unit uses each one.
+lint_off -rule UNUSEDPARAM -file "*rtl/ol_pkg.sv"
+
+// Index and tag hashes take the whole pc and use only the bits of their formula.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ol_pkg.sv" -match "*function variable*'pc'*"
+
+// The corrector, loop predictor, indirect tables and loop buffer are not built yet, so their
+// clock enables and clear pulses have no load.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ol_bpu.sv" -match "*'clk_en'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ol_bpu.sv" -match "*'clear'*"
