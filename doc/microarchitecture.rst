@@ -220,7 +220,8 @@ stops at the first of these, which raises a decode redirect naming the instructi
 4. A last instruction that is an incomplete 32-bit instruction while the next block on the path
    does not start right after the block: ``cut_before``, target the instruction's own address.
 
-Rules 1 and 2 also send a decode update to ``ol_update`` with the instruction as the new branch.
+Rules 1 and 2 also send a decode update to ``ol_update`` with the instruction as the new branch,
+the block's final slots, no conditional outcomes and zero metadata.
 The instructions after the named one are not delivered, and the named one is the block's last.
 
 Training
