@@ -222,8 +222,8 @@ Field            Width Meaning
 ``rvc``          1     16-bit instruction
 ``last``         1     Last instruction delivered for this block
 ``pred_taken``   1     The block ends at this instruction with a taken prediction
-``pred_target``  38    Predicted address of the next instruction (``pc`` + size unless
-                       ``last``, the next block's start for the last instruction)
+``pred_target``  38    Predicted address of the next instruction, ``pc`` + size unless the
+                       instruction ends its block with a taken prediction
 ``fault``        1     The instruction could not be fetched, ``insn`` is zero
 ================ ===== =========================================================================
 
