@@ -980,7 +980,7 @@ bool OlModelImpl::expected_decode_flush(const Trace& trace, Flush* flush, NamedI
     decode_update->new_rvc = named->rvc;
     decode_update->new_target = named->target;
     decode_update->new_taken = true;
-    decode_update->meta = block->meta;
+    decode_update->meta = Meta{};
   }
   return true;
 }
