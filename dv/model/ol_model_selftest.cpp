@@ -277,7 +277,6 @@ Script decode_scenario() {
   t5.upd_decode.new_kind = ol::kBrJal;
   t5.upd_decode.new_target = kJalTarget;
   t5.upd_decode.new_taken = true;
-  t5.upd_decode.meta.bim_hyst = 3;
   ol::BtbSlot& w6 = btb_write(script, 6, 0x11E, 0);
   w6.pos = 2;
   w6.kind = ol::kBrJal;
