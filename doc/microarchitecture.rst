@@ -192,7 +192,8 @@ instruction's parcels:
 * The next block starts at the redirect target. For a decode redirect of an unpredicted return,
   the target is the value the return pops.
 
-A back-end redirect with ``cut_before`` at offset 0 leaves nothing of X, so it removes X as well.
+A back-end or decode redirect with ``cut_before`` at offset 0 leaves nothing of X, so it removes
+X as well.
 Its flush has ``whole`` set, the tail returns to X's ID, X never retires, and the history and
 return stack are restored to the state before X with nothing pushed. Every other flush has
 ``whole`` clear and keeps X with length ``cut``. An S3 or S4 override keeps its block with its new
@@ -219,6 +220,10 @@ stops at the first of these, which raises a decode redirect naming the instructi
    for a non-branch), target ``pc + size``, unless rule 1 or 2 applies to it.
 4. A last instruction that is an incomplete 32-bit instruction while the next block on the path
    does not start right after the block: ``cut_before``, target the instruction's own address.
+5. A block that starts with the second half of the previous block's last instruction and whose
+   prediction ends inside that half (length 1, or a taken slot at position 0): ``cut_before`` at
+   offset 0, kind ``BR_NONE``, target the block start plus one parcel. The block holds no
+   instruction of its own, so it is removed whole.
 
 Rules 1 and 2 also send a decode update to ``ol_update`` with the instruction as the new branch,
 the block's final slots, no conditional outcomes and zero metadata.
