@@ -238,9 +238,91 @@ module tb_ftq;
   int n_ovr;
   int n_dropped_res;
   int n_latency_checks;
+  int cov_multi_done;
+  int cov_redirect_commit;
+  int cov_whole;
+  int cov_empty_retire;
+  int cov_indirect_new;
+  int cov_full;
+  int cov_older_after_younger;
+  int cov_straddle_retire;
+  bit last_be_valid;
+  ftq_id_t last_be_id;
+  parcel_t last_be_off;
   int latency_alloc_at;
   ftq_id_t latency_id;
   int be_at;
+
+  // Print transfers by field
+  function automatic string fmt_flush(ol_flush_t f);
+    return $sformatf(
+        "{valid %0d src %0d id %0d cut %0d whole %0d next %h ras_next %0d hist %0d:%b path %0d:%b ras %0d:%h fencei %0d}",
+        f.valid,
+        f.src,
+        f.id,
+        f.cut,
+        f.whole,
+        f.next,
+        f.next_from_ras,
+        f.hist_cnt,
+        f.hist_bits,
+        f.path_push,
+        f.path_bits,
+        f.ras_op,
+        f.ras_push,
+        f.fencei
+    );
+  endfunction
+
+  function automatic string fmt_slot(slot_info_t slot);
+    return
+        $sformatf("%0d@%0d k%0d r%0d t%h", slot.valid, slot.pos, slot.kind, slot.rvc, slot.target);
+  endfunction
+
+  function automatic string fmt_pred(ol_pred_t p);
+    return $sformatf(
+        "{start %h len %0d slots [%s, %s] dir %b taken %0d next %h hist %0d:%b path %0d:%b ras %0d:%h}",
+        p.start,
+        p.len,
+        fmt_slot(
+            p.slot[0]
+        ),
+        fmt_slot(
+            p.slot[1]
+        ),
+        p.dir,
+        p.taken,
+        p.next,
+        p.hist_cnt,
+        p.hist_bits,
+        p.path_push,
+        p.path_bits,
+        p.ras_op,
+        p.ras_push
+    );
+  endfunction
+
+  function automatic string fmt_update(ol_update_t u);
+    return $sformatf(
+        "{start %h ctx %0d slots [%s, %s] cond %b:%b new %0d@%0d k%0d r%0d t%h meta %h}",
+        u.start,
+        u.ctx,
+        fmt_slot(
+            u.slot[0]
+        ),
+        fmt_slot(
+            u.slot[1]
+        ),
+        u.cond_valid,
+        u.cond_taken,
+        u.new_valid,
+        u.new_pos,
+        u.new_kind,
+        u.new_rvc,
+        u.new_target,
+        u.meta
+    );
+  endfunction
 
   // Report a mismatch
   task automatic fail(string what);
@@ -595,6 +677,7 @@ module tb_ftq;
     rob.delete();
     ras_fix_pending = 1'b0;
     pf_offered = 1'b0;
+    last_be_valid = 1'b0;
     be_at = -10;
     latency_alloc_at = -10;
   endtask
@@ -680,10 +763,13 @@ module tb_ftq;
     bit alloc;
     pc_t ras_value;
     int misp_kind;
+    int blocks_done;
 
     @(negedge clk);
     idle_inputs();
     ready = 1'b1;
+    blocks_done = 0;
+    cov_full += int'(used() == FtqEntries);
     ctx = ctx_id_t'(seq % CtxIds);
     ras_value = random_pc();
     ras_restore_pc = ras_value;
@@ -902,7 +988,8 @@ module tb_ftq;
     #1;
 
     // Check the flush, kill and fetch request
-    check(flush == flush_exp, $sformatf("flush %p expected %p", flush, flush_exp));
+    check(flush == flush_exp, $sformatf(
+          "flush %s expected %s", fmt_flush(flush), fmt_flush(flush_exp)));
     kill_expected = 1'b0;
     if (flush_expected) begin
       for (int a = int'(age(keep_tail)); a < used(); a++) begin
@@ -978,8 +1065,11 @@ module tb_ftq;
       u = expected_update(m_head);
       check(upd_valid == (u.new_valid || u.cond_valid != 2'b00), $sformatf(
             "update valid %0b for block %0d", upd_valid, m_head));
+      if (u.new_valid && !(m_nv[m_head] && blk_len_t'(m_npos[m_head]) < m_pred[m_head].len)) begin
+        cov_indirect_new++;
+      end
       if (upd_valid) begin
-        check(upd == u, $sformatf("update %p expected %p", upd, u));
+        check(upd == u, $sformatf("update %s expected %s", fmt_update(upd), fmt_update(u)));
         n_updates++;
       end
     end else begin
@@ -996,7 +1086,7 @@ module tb_ftq;
         expected.next = ras_value;
       end
       check(same_pred(view_pred, expected), $sformatf(
-            "view of block %0d %p expected %p", view_id, view_pred, expected));
+            "view of block %0d %s expected %s", view_id, fmt_pred(view_pred), fmt_pred(expected)));
       check(view_ctx == m_ctx[view_id], "view context");
     end
     check(view_next_valid == is_live(view_id + 1'b1), "view next valid");
@@ -1040,6 +1130,8 @@ module tb_ftq;
 
     // Retire the oldest block
     if (retire_valid && used() > 0 && retire_id == m_head) begin
+      cov_empty_retire += int'(m_prog[m_head] == 0);
+      cov_straddle_retire += int'(m_prog[m_head] == 17);
       m_live[m_head] = 1'b0;
       m_head = m_head + 1'b1;
       n_retired++;
@@ -1074,10 +1166,10 @@ module tb_ftq;
           m_ct[x][s] = rd.taken;
         end
         if (!rd.cut_before && s >= 0 && is_indirect(rd.kind)) begin
-          m_tv[x]  = 1'b1;
-          m_ts[x] = 1'(s);
+          m_tv[x]   = 1'b1;
+          m_ts[x]   = 1'(s);
           m_trvc[x] = rd.rvc;
-          m_tgt[x] = rd.target;
+          m_tgt[x]  = rd.target;
         end
         m_nv[x] = m_pred[x].taken && s < 0;
         m_npos[x] = rd.off;
@@ -1085,6 +1177,19 @@ module tb_ftq;
         m_nrvc[x] = rd.rvc;
         m_ntgt[x] = rd.target;
         n_be++;
+        cov_whole += int'(flush_exp.whole);
+        if (last_be_valid && is_live(
+                last_be_id
+            ) && (age(
+                x
+            ) < age(
+                last_be_id
+            ) || (x == last_be_id && rd.off < last_be_off))) begin
+          cov_older_after_younger++;
+        end
+        last_be_valid = 1'b1;
+        last_be_id = x;
+        last_be_off = rd.off;
         be_at = cycle;
       end else begin
         n_de++;
@@ -1095,6 +1200,7 @@ module tb_ftq;
       end
       if (!flush_exp.whole && int'(flush_exp.cut) <= m_prog[x]) begin
         m_done[x] = 1'b1;
+        blocks_done++;
       end
     end else if (s4o || s3o) begin
       n_ovr++;
@@ -1120,10 +1226,10 @@ module tb_ftq;
           m_ct[x][s] = resolve[l].taken;
         end
         if (s >= 0 && is_indirect(resolve[l].kind)) begin
-          m_tv[x]  = 1'b1;
-          m_ts[x] = 1'(s);
+          m_tv[x]   = 1'b1;
+          m_ts[x]   = 1'(s);
           m_trvc[x] = resolve[l].rvc;
-          m_tgt[x] = resolve[l].target;
+          m_tgt[x]  = resolve[l].target;
         end
         rob[res_rob[l]].resolved = 1'b1;
         rob[res_rob[l]].resolved_at = cycle;
@@ -1140,7 +1246,14 @@ module tb_ftq;
       m_prog[x] = int'(commit[l].off) + size_of(commit[l].rvc);
       if (commit[l].last || m_prog[x] >= int'(m_pred[x].len)) begin
         m_done[x] = 1'b1;
+        blocks_done++;
       end
+      if (be && commit[l].id == redir.id && commit[l].off == redir.off) begin
+        cov_redirect_commit++;
+      end
+    end
+    if (blocks_done >= 2) begin
+      cov_multi_done++;
     end
     for (int l = 0; l < lanes; l++) begin
       void'(rob.pop_front());
@@ -1406,6 +1519,19 @@ module tb_ftq;
     reset_at = 3000;
     run_scenario("mixed_with_reset", 8000);
 
+    // Every corner case must have been reached
+    $display("coverage: several blocks done in a cycle %0d, redirect with its commit %0d,",
+             cov_multi_done, cov_redirect_commit);
+    $display("  whole-block flushes %0d, emptied blocks retired %0d, indirect new branches %0d,",
+             cov_whole, cov_empty_retire, cov_indirect_new);
+    $display("  queue full %0d, older redirect after younger %0d, straddling ends retired %0d",
+             cov_full, cov_older_after_younger, cov_straddle_retire);
+    if (cov_multi_done == 0 || cov_redirect_commit == 0 || cov_whole == 0 || cov_empty_retire == 0 ||
+        cov_indirect_new == 0 || cov_full == 0 || cov_older_after_younger == 0 ||
+        cov_straddle_retire == 0) begin
+      $display("coverage: FAILED, a corner case was never reached");
+      n_failed++;
+    end
     $display("%0d checks, %0d errors", checks, errors);
     $display("%0d passed, %0d failed", n_passed, n_failed);
     if (n_failed != 0) begin
