@@ -28,6 +28,9 @@ constexpr uint16_t kCsrFlush = 0x008;
 // Cycles an expected update may wait for its trace event
 constexpr uint64_t kUpdateWait = 8;
 
+// Cycles the oldest block may wait to retire once it is done
+constexpr uint64_t kRetireWait = 64;
+
 uint64_t pc_add(uint64_t pc, uint64_t parcels) { return (pc + parcels) & kPcMask; }
 
 int insn_parcels(bool rvc) { return rvc ? 1 : 2; }
@@ -412,6 +415,7 @@ struct Block {
   NamedInsn walk_named;
   bool decode_flushed = false;
   bool complete = false;
+  bool oldest_done = false;
   uint64_t complete_cycle = 0;
 };
 
@@ -1066,6 +1070,16 @@ void OlModelImpl::walk_block(Block& block) {
   block.walk_found = false;
   int length = block.s3.len;
   const SlotInfo* taken_slot = block.s3.taken ? &block.s3.slot[block.s3.tslot] : nullptr;
+
+  // A taken slot at parcel 0 of a block that starts inside the previous block's last
+  // instruction is rule 3 on that instruction. The redirect keeps nothing of this block and
+  // restarts after the instruction.
+  if (block.first_off == 1 && taken_slot != nullptr && taken_slot->pos == 0) {
+    block.walk_found = true;
+    block.walk_named = NamedInsn{0, false, kBrNone, false, true, pc_add(block.start, 1)};
+    return;
+  }
+
   int off = block.first_off;
   while (off < length) {
     uint64_t pc = pc_add(block.start, uint64_t(off));
@@ -1770,17 +1784,20 @@ bool OlModelImpl::step(uint64_t cycle, const Inputs& in, const Trace& trace) {
       int first = block.walked ? block.first_off : 1;
       done |= block.committed_end >= block.cut_off || block.cut_off <= first;
     }
-    if (done) {
-      block.complete = true;
-      block.complete_cycle = cycle_;
-    }
+    block.complete = done;
   }
 
   if (!check_retire(trace)) return false;
-  if (!blocks_.empty() && blocks_.front().complete &&
-      cycle_ > blocks_.front().complete_cycle + 64) {
-    return fail("block " + std::to_string(blocks_.front().id) + " never retired", "retire",
-                "none");
+  // Expect the oldest block to retire soon after it is done
+  if (!blocks_.empty() && blocks_.front().complete) {
+    Block& oldest = blocks_.front();
+    if (!oldest.oldest_done) {
+      oldest.oldest_done = true;
+      oldest.complete_cycle = cycle_;
+    }
+    if (cycle_ > oldest.complete_cycle + kRetireWait) {
+      return fail("block " + std::to_string(oldest.id) + " never retired", "retire", "none");
+    }
   }
   if (!check_updates(trace)) return false;
   if (!check_btb_write(trace)) return false;
