@@ -252,7 +252,7 @@ module ol_predec
   logic scan_err;
   slot_info_t scan_tslot;
   logic scan_taken;
-  pc_t scan_tpc;
+  pc_t scan_toffset;
   logic scan_match;
   logic scan_seq;
   logic scan_empty;
@@ -328,12 +328,13 @@ module ol_predec
   end
 
   // Compare the predicted taken slot with the instruction at its position
-  assign scan_tpc = b_blk_q.start + pc_t'(scan_tslot.pos);
+  // The slot offset is formed from registers alone, so that no adder follows the decode.
+  assign scan_toffset = scan_tslot.target - (b_blk_q.start + pc_t'(scan_tslot.pos));
   always_comb begin
     scan_match = scan_kind[scan_tslot.pos] == scan_tslot.kind &&
         scan_rvc[scan_tslot.pos] == scan_tslot.rvc;
     if (scan_tslot.kind == BR_COND || scan_tslot.kind == BR_JAL || scan_tslot.kind == BR_CALL) begin
-      scan_match = scan_match && scan_tpc + scan_imm[scan_tslot.pos] == scan_tslot.target;
+      scan_match = scan_match && scan_imm[scan_tslot.pos] == scan_toffset;
     end
   end
 
@@ -514,7 +515,7 @@ module ol_predec
             out_o[k].insn = '0;
             out_o[k].rvc = c_fault_rvc_q;
             out_o[k].fault = 1'b1;
-            out_o[k].pred_target = c_blk_q.next;
+            out_o[k].pred_target = pc + insn_size(c_fault_rvc_q);
           end
           default: ;
         endcase
