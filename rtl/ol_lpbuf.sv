@@ -10,11 +10,12 @@ module ol_lpbuf
     input logic rst_ni,
 
     // Controls
-    // The loop buffer that will use the enable is not built yet.
+    // The enable and the clear belong to the loop buffer, which is not built yet. A clear never
+    // empties the instruction buffer, whose instructions nothing would fetch again.
     /* verilator lint_off UNUSEDSIGNAL */
     input logic      enable_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     input logic      clear_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     // Only the block, cut and whole fields of a flush matter to the buffer.
     /* verilator lint_off UNUSEDSIGNAL */
     input ol_flush_t flush_i,
@@ -93,8 +94,8 @@ module ol_lpbuf
     end
   end
 
-  // Take a full beat only when it fits and no flush or clear is under way
-  assign in_ready_o = count_q <= count_t'(Entries - InLanes) && !flush_i.valid && !clear_i;
+  // Take a full beat only when it fits and no flush is under way
+  assign in_ready_o = count_q <= count_t'(Entries - InLanes) && !flush_i.valid;
   assign in_fire = in_ready_o && in_valid_i[0];
 
   // Decode port
@@ -140,20 +141,18 @@ module ol_lpbuf
 
   // Next occupancy
   always_comb begin
-    if (clear_i) begin
-      count_next = '0;
-    end else if (flush_i.valid) begin
+    if (flush_i.valid) begin
       count_next = count_q - count_t'(pop_count) - drop_count;
     end else begin
       count_next = count_q - count_t'(pop_count) + (in_fire ? count_t'(in_count) : '0);
     end
   end
 
-  // Lanes shown to decode change only after a transfer, a flush or a clear
+  // Lanes shown to decode change only after a transfer or a flush
   always_comb begin
     out_count_t limit;
     limit = count_next > count_t'(OutLanes) ? out_count_t'(OutLanes) : out_count_t'(count_next);
-    if (dec_fire || shown_q == '0 || clear_i) begin
+    if (dec_fire || shown_q == '0) begin
       shown_next = limit;
     end else if (flush_i.valid && limit < shown_q) begin
       shown_next = limit;
@@ -213,7 +212,7 @@ module ol_lpbuf
   for (genvar k = 0; k < OutLanes; k++) begin : gen_hold
     LaneHold_A :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        dec_valid_o[k] && !dec_ready_i && !flush_i.valid && !clear_i |=>
+        dec_valid_o[k] && !dec_ready_i && !flush_i.valid |=>
         dec_valid_o[k] && $stable(
         dec_o[k]
     ));
