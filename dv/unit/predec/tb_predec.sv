@@ -628,7 +628,8 @@ module tb_predec;
 
       // Instruction with an unreadable parcel ends the block
       if (err && err_parcel < len && (o >= err_parcel || (!rvc && o + 1 == err_parcel))) begin
-        push_lane(id, '0, parcel_t'(o), o >= err_parcel, 1'b1, 1'b0, pred.next, 1'b1);
+        push_lane(id, '0, parcel_t'(o), o >= err_parcel, 1'b1, 1'b0,
+                  pc + (o >= err_parcel ? pc_t'(1) : pc_t'(2)), 1'b1);
         coverage[o>=err_parcel?CASE_FAULT : CASE_FAULT_SPLIT]++;
         st_faults++;
         return;
@@ -643,7 +644,7 @@ module tb_predec;
           return;
         end
         if (addr_fault(start + pc_t'(len))) begin
-          push_lane(id, '0, parcel_t'(o), 1'b0, 1'b1, 1'b0, pred.next, 1'b1);
+          push_lane(id, '0, parcel_t'(o), 1'b0, 1'b1, 1'b0, pc + 2, 1'b1);
           coverage[CASE_STRAD_FAULT]++;
           x_carry[id] = 1'b1;
           st_faults++;
@@ -909,10 +910,7 @@ module tb_predec;
         pick = chance(50) ? candidate.size() - 1 - int'(rnd(2)) : int'(rnd(candidate.size()));
         if (pick < 0) pick = 0;
         named = candidate[pick];
-        if (id_live(named.id)) begin
-          backend = 1'b1;
-          clear   = pick == candidate.size() - 1 && chance(20);
-        end
+        if (id_live(named.id)) backend = 1'b1;
       end
       if (!backend && dec_redir_valid) begin
         decode_ack = 1'b1;
@@ -952,6 +950,9 @@ module tb_predec;
       flush.id = override_id;
     end
 
+    // A clear of the loop buffer never drops instructions
+    clear = !stream && chance(2);
+
     // Return-stack value in the cycle after a decode redirect of a return
     ras_pc = ras_due ? ras_value : region_pc();
 
@@ -982,10 +983,11 @@ module tb_predec;
 
     #1;
     check_update();
-    upd_due = 1'b0;
-    ras_due = 1'b0;
+    upd_due  = 1'b0;
+    ras_due  = 1'b0;
     rsp_fire = rsp_valid && rsp_ready;
-    held_valid = dec_ready || backend || clear ? '0 : dec_valid;
+    if (clear) st_clears++;
+    held_valid = dec_ready || backend ? '0 : dec_valid;
     held = dec;
     if (dec_ready) begin
       for (int k = 0; k < int'(DecodeWidth); k++) begin
@@ -1001,7 +1003,6 @@ module tb_predec;
     if (backend) begin
       ftq_id_t first;
       st_backend++;
-      if (clear) st_clears++;
       if (dec_redir_valid) st_preempted++;
       first = flush.whole ? flush.id : flush.id + ftq_id_t'(1);
       if (!flush.whole) begin
@@ -1213,8 +1214,8 @@ module tb_predec;
                st_blocks, st_lanes, st_faults, st_straddles);
       $display("seed %0d: %0d decode redirects (%0d overtaken), %0d updates", seed,
                st_dec_redirects, st_preempted, st_updates);
-      $display("seed %0d: %0d back-end redirects (%0d with clear), %0d overrides: %s", seed,
-               st_backend, st_clears, st_overrides, errors == 0 ? "passed" : "FAILED");
+      $display("seed %0d: %0d back-end redirects, %0d clears, %0d overrides: %s", seed, st_backend,
+               st_clears, st_overrides, errors == 0 ? "passed" : "FAILED");
       if (errors == 0 && st_lanes > 1000 && st_dec_redirects > 10) begin
         passed++;
       end else begin
