@@ -31,6 +31,7 @@ constexpr uint64_t kUpdateWait = 8;
 // Cycles the oldest block may wait to retire once it is done
 constexpr uint64_t kRetireWait = 64;
 
+
 uint64_t pc_add(uint64_t pc, uint64_t parcels) { return (pc + parcels) & kPcMask; }
 
 int insn_parcels(bool rvc) { return rvc ? 1 : 2; }
@@ -548,6 +549,7 @@ class OlModelImpl {
   uint64_t flush_cmd_cycle_ = 0;
   uint32_t flush_cmd_mask_ = 0;
   bool flush_cmd_discard_ = false;
+
 };
 
 void OlModelImpl::reset(uint64_t reset_pc) {
@@ -1559,6 +1561,7 @@ void OlModelImpl::apply_flush_command() {
     for (auto& block : blocks_) block.ras_value = 0;
     ras_ptr_ = 0;
   }
+  // Clear the history with an array, so that only redirect restores after the clear survive
   if (mask & (kCtrlBtb | kCtrlTage | kCtrlSc | kCtrlIttage)) {
     for (auto& bit : ring_) bit = 0;
     head_ = 0;
