@@ -60,7 +60,8 @@ Trace event                Checks
                            redirect is checked against the predecode rules applied to the
                            program image. No other flush appears.
 ``retire_*``               Blocks retire oldest first, once each, after their last instruction
-                           committed or was cut away, and within 64 cycles of that.
+                           committed or was cut away, and the oldest block retires within 64
+                           cycles of being done.
 ``upd_commit_*``           Each retired block that needs a write gives exactly one update, with
                            the slots of its final prediction, the conditional outcomes below its
                            length, the new branch and the prediction metadata.
@@ -96,8 +97,14 @@ New branch of a mispredicted indirect slot   Kind, size, target and direction of
                                              resolution
 Target of a decode update for a return       The value the return pops
 Predecode rule 3 match                       The instruction must start at the slot position
-Flush command of an array                    The sweep also clears the history ring and path
-                                             history
+Predecode rules on one instruction           The lowest-numbered rule that applies is taken
+Taken slot at parcel 0 of a block that       Rule 3 on the straddling instruction: the block
+starts inside a straddling instruction       keeps nothing and the next block starts after
+                                             that instruction
+Flush command of an array                    The history ring and path history are cleared
+                                             with the structures in cycle d + 1, so the
+                                             restore of a redirect accepted from then on
+                                             stands
 Return-stack flush                           Committed stack, pointer and in-flight pushes
                                              cleared
 Least recently used context ID               Use is the cycle an ID last became or stopped
