@@ -170,7 +170,7 @@ width W, the folded history is ``f[j] = XOR of h[k] for k < L and k mod W = j``.
      - index 8, tag 10
 
 A checkpoint (``ol_ckpt_t``) is the head, path history and every fold before a block. After
-reset and after a sweep the ring, path and folds are zero.
+reset the ring, path and folds are zero. A ``FLUSH`` command leaves the history alone.
 
 Flushes and redirects
 ---------------------
@@ -209,7 +209,8 @@ Predecode
 ``ol_predec`` takes the responses in order, holds each until its block is final, and finds the
 instruction boundaries from the block start, or from parcel 1 when the previous block's last
 instruction straddled into it. It walks the instructions in order up to the block's length and
-stops at the first of these, which raises a decode redirect naming the instruction:
+stops at the first instruction to which one of these rules applies. The rule with the lowest
+number is applied, and it raises a decode redirect naming the instruction:
 
 1. A JAL that is not the predicted taken slot with the same kind and target: taken, kind
    ``BR_JAL`` or ``BR_CALL``, target ``pc + imm``.

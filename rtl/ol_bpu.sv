@@ -442,7 +442,7 @@ module ol_bpu
   ) u_hist (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .clear_i     (sweep.valid && sweep.row == '0),
+      .clear_i     (sweep.valid && sweep.row == '0 && !ready),
       .cur_o       (hist_cur),
       .ghist_o     (ghist),
       .push_valid_i(hist_push_valid),

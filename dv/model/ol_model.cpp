@@ -1561,12 +1561,7 @@ void OlModelImpl::apply_flush_command() {
     for (auto& block : blocks_) block.ras_value = 0;
     ras_ptr_ = 0;
   }
-  // Clear the history with an array, so that only redirect restores after the clear survive
-  if (mask & (kCtrlBtb | kCtrlTage | kCtrlSc | kCtrlIttage)) {
-    for (auto& bit : ring_) bit = 0;
-    head_ = 0;
-    path_ = 0;
-  }
+  // The history is cleared only by the reset sweep
   note("flush command applied");
 }
 
