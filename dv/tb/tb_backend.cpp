@@ -43,6 +43,7 @@ void Backend::reset() {
   expect_new_block_ = true;
   expect_id_known_ = false;
   expect_off_ = 0;
+  expect_straddle_ = false;
   prev_valid_ = false;
   last_redirect_serial_ = 0;
   last_redirect_wrong_ = false;
@@ -296,6 +297,7 @@ void Backend::apply_redirect(uint64_t now, size_t index, const ol::Redirect& red
   expect_id_known_ = true;
   expect_id_ = uint8_t((entry.lane.id + (whole ? 0 : 1)) & 63);
   expect_off_ = 0;
+  expect_straddle_ = false;
   prev_valid_ = false;
 
   // Map the page of a trapped fetch fault
@@ -407,7 +409,7 @@ void Backend::deliver(uint64_t now, const DecodeLane& lane, uint64_t block) {
                         std::to_string(expect_id_));
       return;
     }
-    if (expect_pc_known_ && lane.off != expect_off_) {
+    if (expect_pc_known_ && lane.off != expect_off_ && !(expect_straddle_ && lane.off == 1)) {
       failure_.fail(now, "decode stream",
                     "delivered " + where + ", expected offset " + std::to_string(expect_off_));
       return;
@@ -454,9 +456,14 @@ void Backend::deliver(uint64_t now, const DecodeLane& lane, uint64_t block) {
                     "32-bit instruction at the last parcel is not the block's last: " + where);
       return;
     }
-  } else if (!lane.fault && !lane.rvc && !lane.pred_taken && pred_next == pc + 2) {
-    straddle = true;
-    pred_next = pc + 4;
+  } else if (!lane.fault && !lane.pred_taken) {
+    if (pred_next != pc + size) {
+      failure_.fail(now, "decode stream",
+                    "last instruction without a taken prediction does not predict pc plus size: " + where);
+      return;
+    }
+    // A 32-bit instruction may end in the next block, which then starts at its second half
+    straddle = !lane.rvc;
   }
 
   // Place the instruction on the committed path or on a wrong path
@@ -505,7 +512,8 @@ void Backend::deliver(uint64_t now, const DecodeLane& lane, uint64_t block) {
     } else {
       const uint64_t actual = path[next_idx_ + 1];
       entry.next = actual;
-      entry.taken = branch && actual != pc + size;
+      // Jumps are taken even when their target is the next instruction
+      entry.taken = branch && (insn.kind != kCond || actual != pc + size);
       next_idx_++;
       if (entry.needs_resolve) {
         entry.resolve_at = now + uint64_t(rng_.range(knobs_["resolve_min"], knobs_["resolve_max"]));
@@ -592,7 +600,8 @@ void Backend::deliver(uint64_t now, const DecodeLane& lane, uint64_t block) {
     expect_new_block_ = true;
     expect_id_known_ = true;
     expect_id_ = uint8_t((lane.id + 1) & 63);
-    expect_off_ = straddle ? 1 : 0;
+    expect_off_ = 0;
+    expect_straddle_ = straddle;
   } else {
     expect_pc_known_ = true;
     expect_pc_ = pc + size;

@@ -171,6 +171,7 @@ class Backend {
   bool expect_id_known_ = false;
   uint8_t expect_id_ = 0;
   uint8_t expect_off_ = 0;
+  bool expect_straddle_ = false;
   bool prev_valid_ = false;
   DecodeLane prev_;
 

@@ -98,6 +98,8 @@ void default_knobs(Knobs& knobs) {
   knobs.set_default("stub", 0);
   knobs.set_default("verbose", 0);
   knobs.set_default("progress", 20000);
+  knobs.set_default("debug_from", -1);
+  knobs.set_default("debug_to", -1);
 
   // Minimum event counts a directed test must reach
   knobs.set_default("min_older_after_younger", 0);
@@ -298,6 +300,8 @@ class Harness {
   void observe_trace(const DutInputs& in, const DutOutputs& out, bool redirect_fired);
   void queue_final_reads();
   void maybe_flush_command(const DutOutputs& out);
+  void debug_cycle(const DutInputs& in, const DutOutputs& out);
+  std::map<uint16_t, uint64_t> expected_counters() const;
   bool report();
   void line(const std::string& text) { std::printf("%s\n", text.c_str()); std::fflush(stdout); }
 
@@ -338,7 +342,8 @@ class Harness {
   std::map<uint16_t, uint64_t> counters_;
   std::map<uint16_t, bool> counter_errors_;
   uint64_t counters_read_cycle_ = 0;
-  uint64_t cycles_read_at_ = 0;
+  std::map<uint16_t, uint64_t> read_at_;
+  std::map<uint64_t, std::map<uint16_t, uint64_t>> history_;
   uint64_t fetch_requests_at_reset_ = 0;
   uint64_t committed_at_reset_ = 0;
 };
@@ -395,7 +400,7 @@ void Harness::queue_final_reads() {
     op.done = [this, addr](uint64_t, uint64_t rdata, bool err) {
       counters_[addr] = rdata;
       counter_errors_[addr] = err;
-      if (addr == kCounterLast) cycles_read_at_ = csr_.request_cycle();
+      read_at_[addr] = csr_.request_cycle();
     };
     csr_.push(op);
   }
@@ -413,6 +418,91 @@ void Harness::queue_final_reads() {
     if (!err) failure_.fail(cycle, "ctl", "read of unaligned CSR address 0x104 returned no err");
   };
   csr_.push(unaligned);
+}
+
+std::map<uint16_t, uint64_t> Harness::expected_counters() const {
+  const uint64_t* redirects = since_.branch_redirects;
+  return {
+      {0x1c0, backend_.stats().committed - committed_at_reset_},
+      {0x170, fetch_.stats().requests - fetch_requests_at_reset_},
+      {0x198, redirects[kCond]},
+      {0x1a0, redirects[kIjmp] + redirects[kIcall]},
+      {0x1a8, redirects[kRet] + redirects[kRetcall]},
+      {0x1b0, redirects[kJal] + redirects[kCall] + redirects[kNone]},
+      {0x190, since_.decode_flushes},
+      {0x180, since_.s3_flushes},
+      {0x188, since_.s4_flushes},
+      {0x1b8, since_.update_drops},
+      {0x118, since_.btb_writes},
+      {0x1c8, cycle_ + 1 - since_.release_cycle},
+  };
+}
+
+void Harness::debug_cycle(const DutInputs& in, const DutOutputs& out) {
+  const ol::Trace& trace = out.trace;
+  std::string text;
+  auto add = [&text](const std::string& part) { text += "\n    " + part; };
+  if (trace.s1_valid) {
+    add("s1 block " + std::to_string(trace.s1_id) + " pc " + hex(from_port(trace.s1_pc)) + " next " +
+        hex(from_port(trace.s1_next)) + (trace.s1_ubtb_hit ? " ubtb hit" : ""));
+  }
+  if (trace.final_valid) {
+    const ol::Pred& pred = trace.final_pred;
+    std::string slots;
+    for (int s = 0; s < 2; s++) {
+      if (!pred.slot[s].valid) continue;
+      slots += " slot" + std::to_string(s) + " pos " + std::to_string(pred.slot[s].pos) + " " +
+               kind_name(pred.slot[s].kind) + (pred.slot[s].rvc ? " rvc" : "") + " target " +
+               hex(from_port(pred.slot[s].target));
+    }
+    add("final block " + std::to_string(trace.final_id) + " start " + hex(from_port(pred.start)) +
+        " len " + std::to_string(pred.len) + (pred.taken ? " taken" : "") + " next " +
+        hex(from_port(pred.next)) + slots);
+  }
+  if (trace.flush.valid) {
+    static const char* const sources[] = {"backend", "decode", "s4", "s3"};
+    add(std::string("flush ") + sources[trace.flush.src & 3] + " block " + std::to_string(trace.flush.id) +
+        " cut " + std::to_string(trace.flush.cut) + (trace.flush.whole ? " whole" : "") + " next " +
+        hex(from_port(trace.flush.next)));
+  }
+  if (trace.retire_valid) add("retire block " + std::to_string(trace.retire_id));
+  if (out.fetch_req_valid) {
+    add("fetch request block " + std::to_string(out.fetch_req_id) + " pc " + hex(from_port(out.fetch_req_pc)) +
+        (in.fetch_req_ready ? " accepted" : " held"));
+  }
+  if (in.fetch_rsp_valid) {
+    add(std::string("fetch response") + (in.fetch_err ? " err at " + std::to_string(in.fetch_err_parcel) : "") +
+        (out.fetch_rsp_ready ? " taken" : " held"));
+  }
+  if (out.fetch_kill) add("fetch kill");
+  for (int i = 0; i < 4; i++) {
+    if (!out.dec_valid[i]) break;
+    const DecodeLane& lane = out.dec[i];
+    add(std::string("decode") + (in.dec_ready ? "" : " (held)") + " block " + std::to_string(lane.id) +
+        " off " + std::to_string(lane.off) + " pc " + hex(from_port(lane.pc)) + " insn " + hex(lane.insn) +
+        (lane.last ? " last" : "") + (lane.pred_taken ? " taken" : "") + " pred " +
+        hex(from_port(lane.pred_target)) + (lane.fault ? " fault" : ""));
+  }
+  if (in.redir_valid) {
+    add("redirect block " + std::to_string(in.redir.id) + " off " + std::to_string(in.redir.off) + " " +
+        kind_name(in.redir.kind) + (in.redir.taken ? " taken" : "") + (in.redir.cut_before ? " cut_before" : "") +
+        " cause " + std::to_string(in.redir.cause) + " target " + hex(from_port(in.redir.target)));
+  }
+  for (int i = 0; i < 2; i++) {
+    if (!in.resolve_valid[i]) continue;
+    add("resolve block " + std::to_string(in.resolve[i].id) + " off " + std::to_string(in.resolve[i].off) + " " +
+        kind_name(in.resolve[i].kind) + (in.resolve[i].taken ? " taken" : "") + " target " +
+        hex(from_port(in.resolve[i].target)));
+  }
+  for (int i = 0; i < 4; i++) {
+    if (!in.commit_valid[i]) break;
+    add("commit block " + std::to_string(in.commit[i].id) + " off " + std::to_string(in.commit[i].off) +
+        (in.commit[i].last ? " last" : ""));
+  }
+  if (trace.upd_commit_valid) add(std::string("commit update") + (trace.upd_commit_drop ? " dropped" : "") + " start " + hex(from_port(trace.upd_commit.start)));
+  if (trace.upd_decode_valid) add(std::string("decode update") + (trace.upd_decode_drop ? " dropped" : "") + " start " + hex(from_port(trace.upd_decode.start)));
+  if (trace.btb_wr_valid) add("btb write set " + std::to_string(trace.btb_wr_set) + " way " + std::to_string(trace.btb_wr_way));
+  if (!text.empty()) std::printf("  cycle %llu:%s\n", static_cast<unsigned long long>(cycle_), text.c_str());
 }
 
 void Harness::maybe_flush_command(const DutOutputs& out) {
@@ -553,6 +643,10 @@ bool Harness::run() {
     if (dut_->assertion_failed()) {
       failure_.fail(cycle_, "rtl assertion", "an assertion in the design failed, its message is in the log above");
       break;
+    }
+
+    if (uint64_t(knobs_["debug_from"]) <= cycle_ && cycle_ <= uint64_t(knobs_["debug_to"])) {
+      debug_cycle(in, out);
     }
 
     // Check the reset and the sweep
@@ -733,6 +827,12 @@ bool Harness::run() {
     }
     if (phase_ == Phase::kRun) maybe_flush_command(out);
 
+    // Keep the counts of recent cycles for the counter reads at the end
+    if (phase_ == Phase::kRun || phase_ == Phase::kDrain) {
+      history_[cycle_] = expected_counters();
+      if (phase_ == Phase::kRun) history_.erase(cycle_ - 4);
+    }
+
     // Finish the program, then read the counters
     if (phase_ == Phase::kRun && backend_.done()) {
       phase_ = Phase::kDrain;
@@ -787,33 +887,31 @@ bool Harness::report() {
   bool pass = !failure_.failed;
   std::vector<std::string> problems;
 
-  // Compare the counters with what the harness saw since the last reset
+  // Compare each counter with the harness's counts around the cycle it was read in
   if (pass) {
-    auto check = [&](uint16_t addr, uint64_t expected) {
-      if (counters_.count(addr) == 0 || counter_errors_[addr]) {
+    for (const auto& expected : expected_counters()) {
+      const uint16_t addr = expected.first;
+      if (addr == 0x118 && since_.csr_flushes > 0) continue;
+      if (counters_.count(addr) == 0 || counter_errors_[addr] || read_at_.count(addr) == 0) {
         problems.push_back(std::string(counter_name(addr)) + " could not be read");
-      } else if (counters_[addr] != expected) {
-        problems.push_back(std::string(counter_name(addr)) + " reads " + std::to_string(counters_[addr]) +
-                           ", the harness counted " + std::to_string(expected));
+        continue;
       }
-    };
-    const uint64_t* redirects = since_.branch_redirects;
-    check(0x1c0, stats.committed - committed_at_reset_);
-    check(0x170, fetch.requests - fetch_requests_at_reset_);
-    check(0x198, redirects[kCond]);
-    check(0x1a0, redirects[kIjmp] + redirects[kIcall]);
-    check(0x1a8, redirects[kRet] + redirects[kRetcall]);
-    check(0x1b0, redirects[kJal] + redirects[kCall] + redirects[kNone]);
-    check(0x190, since_.decode_flushes);
-    check(0x180, since_.s3_flushes);
-    check(0x188, since_.s4_flushes);
-    check(0x1b8, since_.update_drops);
-    if (since_.csr_flushes == 0) check(0x118, since_.btb_writes);
-    if (counters_.count(0x1c8)) {
-      const uint64_t expected = cycles_read_at_ - since_.release_cycle;
-      const uint64_t seen = counters_[0x1c8];
-      if (seen + 2 < expected || seen > expected + 2) {
-        problems.push_back("CYCLES reads " + std::to_string(seen) + ", about " + std::to_string(expected) + " expected");
+      uint64_t low = ~uint64_t(0);
+      uint64_t high = 0;
+      const uint64_t at = read_at_[addr];
+      for (uint64_t cycle = at - 2; cycle <= at + 1; cycle++) {
+        auto found = history_.find(cycle);
+        if (found == history_.end()) continue;
+        low = std::min(low, found->second[addr]);
+        high = std::max(high, found->second[addr]);
+      }
+      const uint64_t seen = counters_[addr];
+      if (low > high) {
+        problems.push_back(std::string(counter_name(addr)) + " has no harness count for its read cycle");
+      } else if (seen < low || seen > high) {
+        problems.push_back(std::string(counter_name(addr)) + " reads " + std::to_string(seen) +
+                           " in cycle " + std::to_string(at) + ", the harness counted " +
+                           std::to_string(low) + (high != low ? " to " + std::to_string(high) : ""));
       }
     }
   }

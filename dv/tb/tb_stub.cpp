@@ -332,7 +332,7 @@ class StubDut : public Dut {
         lane.fault = true;
         lane.last = true;
         lane.insn = 0;
-        lane.pred_target = to_port(block.next);
+        lane.pred_target = to_port(pc + 2 * size);
         block.insns.push_back(lane);
         block.len = parcel + size;
         break;
@@ -341,7 +341,7 @@ class StubDut : public Dut {
       parcel += size;
       lane.last = parcel >= block.len;
       lane.pred_taken = lane.last && block.taken;
-      lane.pred_target = to_port(lane.last ? block.next : pc + 2 * size);
+      lane.pred_target = to_port(lane.pred_taken ? block.next : pc + 2 * size);
       block.insns.push_back(lane);
     }
   }
