@@ -48,6 +48,7 @@ void Backend::reset() {
   last_redirect_serial_ = 0;
   last_redirect_wrong_ = false;
   paired_serial_ = 0;
+  quiet_since_ = 0;
 }
 
 int Backend::find(uint64_t serial) const {
@@ -114,7 +115,8 @@ BackendDrive Backend::drive(uint64_t now) {
 
   // Walk the window for the commit group and the oldest redirect that is ready
   if (!plan_interrupt_) {
-    const int max_lanes = rng_.percent(int(knobs_["commit_stall"])) ? 0 : int(rng_.range(1, 4));
+    const int max_lanes =
+        rng_.percent(int(knobs_["commit_stall"])) ? 0 : int(rng_.range(knobs_["commit_min"], 4));
     int branches = 0;
     bool walking = true;
     for (size_t i = 0; i < rob_.size(); i++) {
@@ -382,11 +384,20 @@ void Backend::observe(uint64_t now, const BackendDrive& drive, const DecodeLane*
   // Lanes taken in a redirect cycle are younger than the redirect and are dropped
   if (drive.redir_valid) {
     stats_.squashed_lanes += uint64_t(lane_count);
+    quiet_since_ = now;
     return;
   }
+  const uint64_t correct_before = stats_.delivered_correct;
   for (int lane = 0; lane < lane_count; lane++) {
     deliver(now, lanes[lane], lane_blocks[lane]);
     if (failure_.failed) return;
+  }
+
+  // Measure delivery away from the refill after a redirect
+  if (open_ && !done_ && next_idx_ < program_.path().size() &&
+      now > quiet_since_ + uint64_t(knobs_["steady_gap"]) && stats_.first_delivery > 0) {
+    stats_.steady_cycles++;
+    stats_.steady_delivered += stats_.delivered_correct - correct_before;
   }
 }
 

@@ -24,6 +24,8 @@ struct BackendStats {
   uint64_t committed = 0;
   uint64_t first_delivery = 0;
   uint64_t last_correct_delivery = 0;
+  uint64_t steady_cycles = 0;
+  uint64_t steady_delivered = 0;
 
   // Redirects sent, by cause and kind
   uint64_t redirects = 0;
@@ -178,6 +180,7 @@ class Backend {
   // Redirect history for the directed-test events
   uint64_t last_redirect_serial_ = 0;
   uint64_t last_redirect_cycle_ = 0;
+  uint64_t quiet_since_ = 0;
   bool last_redirect_wrong_ = false;
   uint64_t paired_serial_ = 0;
   uint64_t paired_cycle_ = 0;

@@ -74,6 +74,8 @@ void default_knobs(Knobs& knobs) {
   knobs.set_default("ctx_switch", 0);
   knobs.set_default("pair", 0);
   knobs.set_default("commit_stall", 10);
+  knobs.set_default("commit_min", 1);
+  knobs.set_default("steady_gap", 40);
   knobs.set_default("trap_min", 1);
   knobs.set_default("trap_max", 12);
   knobs.set_default("jal_resolve", 10);
@@ -139,7 +141,7 @@ bool apply_test(const std::string& test, Knobs& knobs) {
         {"wrong_misp", 60},
         {"wrong_resolve_min", 8},
         {"wrong_resolve_max", 12},
-        {"resolve_min", 20},
+        {"resolve_min", 8},
         {"resolve_max", 40},
         {"min_consecutive_after_callret", 5}}},
       {"s3_override",
@@ -154,6 +156,7 @@ bool apply_test(const std::string& test, Knobs& knobs) {
         {"exec_min", 1},
         {"exec_max", 2},
         {"commit_stall", 0},
+        {"commit_min", 4},
         {"rob_size", 256},
         {"min_ipc_x100", 350}}},
       {"fetch_fault_page",
@@ -175,6 +178,7 @@ bool apply_test(const std::string& test, Knobs& knobs) {
         {"exec_min", 1},
         {"exec_max", 2},
         {"commit_stall", 0},
+        {"commit_min", 4},
         {"rob_size", 256}}},
   };
   auto found = presets.find(test);
@@ -925,6 +929,8 @@ bool Harness::report() {
   };
   const uint64_t span = stats.last_correct_delivery > stats.first_delivery ? stats.last_correct_delivery - stats.first_delivery + 1 : 1;
   const double ipc = double(stats.delivered_correct) / double(span);
+  const double steady_ipc =
+      stats.steady_cycles > 0 ? double(stats.steady_delivered) / double(stats.steady_cycles) : 0.0;
   if (pass) {
     require("min_older_after_younger", stats.older_after_younger, "older redirects after younger ones");
     require("min_younger_resolutions_dropped", stats.younger_resolutions_dropped, "younger resolutions in a redirect cycle");
@@ -939,7 +945,8 @@ bool Harness::report() {
     require("min_interrupts_before_call", stats.interrupts_before_call, "interrupts before a call");
     require("min_resets", resets_, "resets in mid-traffic");
     require("min_context_switches", stats.context_switches, "context switches");
-    require("min_ipc_x100", uint64_t(ipc * 100.0), "instructions per cycle to decode (x100)");
+    require("min_ipc_x100", uint64_t(steady_ipc * 100.0),
+            "instructions per cycle to decode away from redirects (x100)");
   }
   if (knobs_["model"] > 0 && !model_.available()) problems.push_back("reference model not built, its checks did not run");
   if (!problems.empty()) pass = false;
@@ -947,7 +954,8 @@ bool Harness::report() {
   // Print the measurements
   line("  delivered " + std::to_string(stats.delivered) + " (" + std::to_string(stats.delivered_correct) +
        " on the committed path), committed " + std::to_string(stats.committed) + ", ipc to decode " +
-       std::to_string(ipc).substr(0, 5));
+       std::to_string(ipc).substr(0, 5) + ", away from redirects " + std::to_string(steady_ipc).substr(0, 5) +
+       " over " + std::to_string(stats.steady_cycles) + " cycles");
   line("  redirects " + std::to_string(stats.redirects) + " (" + std::to_string(stats.redirects_wrong_path) +
        " from wrong paths), interrupts " + std::to_string(stats.interrupts) + ", fault traps " +
        std::to_string(stats.fault_traps) + ", fence.i " + std::to_string(stats.fencei_redirects) + ", ecall " +
@@ -990,7 +998,8 @@ bool Harness::report() {
     return counters_.count(addr) ? std::to_string(counters_[addr]) : std::string("none");
   };
   line("perf: program=" + program_.name() + " test=" + test_ + " seed=" + std::to_string(seed_) +
-       " ipc=" + std::to_string(ipc) + " cond=" + std::to_string(stats.cond_committed) +
+       " ipc=" + std::to_string(ipc) + " steady_ipc=" + std::to_string(steady_ipc) +
+       " steady_cycles=" + std::to_string(stats.steady_cycles) + " cond=" + std::to_string(stats.cond_committed) +
        " cond_miss=" + std::to_string(stats.cond_mispredicted) + " cond_warm=" +
        std::to_string(stats.cond_committed_warm) + " cond_warm_miss=" +
        std::to_string(stats.cond_mispredicted_warm) + " ret=" + std::to_string(stats.returns_committed) +

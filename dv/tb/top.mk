@@ -30,8 +30,9 @@ TOP_DIRECTED_CASES := \
   older_redirect/sort_short/3 \
   serial_end_of_block/fencei_short/1 \
   serial_end_of_block/ecall_short/2 \
-  consecutive_redirects/callret/1/+resolve_min=8 \
-  consecutive_redirects/recurse_short/2/+resolve_min=8 \
+  consecutive_redirects/tree_short/1 \
+  consecutive_redirects/recurse_short/2 \
+  consecutive_redirects/interp_short/3 \
   s3_override/dense_short/1/+ctrl=0x3fe \
   s3_override/callret_short/2/+ctrl=0x3fe \
   s3_override/interp_short/3 \
@@ -53,7 +54,7 @@ PERF_CASES := perf_ipc/straight/1 perf_ipc/shortloop/1 \
   $(foreach name,interp tree sort fir hash loops recurse dense straddle callret,perf/$(name)/1)
 
 TOP_PROGRAMS := $(call PROG_OUTPUTS,$(PROG_SHORT) pagecross_short)
-DIRECTED_PROGRAMS := $(call PROG_OUTPUTS,$(PROG_SHORT) pagecross_short shortloop straight callret)
+DIRECTED_PROGRAMS := $(call PROG_OUTPUTS,$(PROG_SHORT) pagecross_short shortloop straight)
 PERF_PROGRAMS := $(call PROG_OUTPUTS,straight shortloop interp tree sort fir hash loops recurse dense \
   straddle callret)
 
