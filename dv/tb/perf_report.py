@@ -64,7 +64,8 @@ def main():
             unmet.append(f"{name}: conditional accuracy {cond_acc:.2f}% after the warmup, "
                          f"target {COND_TARGET}%")
         if row["test"] == "perf" and name in RETURN_PROGRAMS and (ret_acc is None or ret_acc < RETURN_TARGET):
-            unmet.append(f"{name}: return accuracy {ret_acc}%, target {RETURN_TARGET}%")
+            shown = "n/a" if ret_acc is None else f"{ret_acc:.2f}%"
+            unmet.append(f"{name}: return accuracy {shown}, target {RETURN_TARGET}%")
 
     # Accuracy targets fail the report only when PERF_STRICT is set
     for problem in problems:

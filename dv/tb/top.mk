@@ -86,7 +86,7 @@ define harness_cases
 	[ $$failed -eq 0 ]
 endef
 
-TEST_TARGETS += test-top test-top-directed
+TEST_TARGETS += test-top test-top-directed perf
 .PHONY: harness test-top test-top-directed perf harness-selftest
 
 harness: $(HARNESS_BIN)
