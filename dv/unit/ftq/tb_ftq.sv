@@ -516,6 +516,10 @@ module tb_ftq;
             r.taken  = 1'b1;
             r.misp   = chance(p_misp);
             r.target = r.misp ? random_pc() : pred.slot[s].target;
+            // Give some mispredicted indirect slots a shorter instruction than the slot records
+            if (r.misp && !r.rvc && chance(30)) begin
+              r.rvc = 1'b1;
+            end
           end
         endcase
       end else if (r.kind == BR_COND) begin
