@@ -97,16 +97,17 @@ New branch of a mispredicted indirect slot   Kind, size, target and direction of
                                              resolution
 Target of a decode update for a return       The value the return pops
 Predecode rule 3 match                       The instruction must start at the slot position
-Predecode rules on one instruction           The lowest-numbered rule that applies is taken
-Taken slot at parcel 0 of a block that       Rule 3 on the straddling instruction: the block
-starts inside a straddling instruction       keeps nothing and the next block starts after
-                                             that instruction
-Flush command of an array                    The history ring and path history are cleared
-                                             with the structures in cycle d + 1, so the
-                                             restore of a redirect accepted from then on
-                                             stands
-Return-stack flush                           Committed stack, pointer and in-flight pushes
-                                             cleared
+Restart at the start of a block removed      Read from parcel 1 again when the removed block
+whole                                        started inside the previous block's last
+                                             instruction
+Return-stack flush                           The committed stack, the top pointer and the
+                                             values pushed by blocks in flight are cleared at
+                                             the end of the clear cycle (d + 1 of the flush
+                                             command), after the restores and retires of that
+                                             cycle. The blocks keep their pointers for later
+                                             restores.
+Writes queued when ``CTRL.BTB`` or           Dropped when the bit clears, so none is written
+``CTRL.TAGE`` clears                         after the bit is set again
 Least recently used context ID               Use is the cycle an ID last became or stopped
                                              being the current context
 ============================================ ===================================================

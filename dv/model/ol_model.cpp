@@ -31,7 +31,6 @@ constexpr uint64_t kUpdateWait = 8;
 // Cycles the oldest block may wait to retire once it is done
 constexpr uint64_t kRetireWait = 64;
 
-
 uint64_t pc_add(uint64_t pc, uint64_t parcels) { return (pc + parcels) & kPcMask; }
 
 int insn_parcels(bool rvc) { return rvc ? 1 : 2; }
@@ -481,6 +480,7 @@ class OlModelImpl {
   void start_flush_command(uint32_t mask, uint64_t cycle);
   bool discards(uint32_t array) const;
   void apply_flush_command();
+  void clear_ras();
   void queue_update(const Update& update);
 
   // History
@@ -549,7 +549,8 @@ class OlModelImpl {
   uint64_t flush_cmd_cycle_ = 0;
   uint32_t flush_cmd_mask_ = 0;
   bool flush_cmd_discard_ = false;
-
+  bool ras_clear_ = false;
+  uint64_t ras_clear_cycle_ = 0;
 };
 
 void OlModelImpl::reset(uint64_t reset_pc) {
@@ -973,6 +974,7 @@ bool OlModelImpl::expected_decode_flush(const Trace& trace, Flush* flush, NamedI
   flush->next = named->target;
   flush->next_from_ras = from_ras;
   flush->fencei = false;
+  flush->whole = named->cut_before && named->off == 0;
   cut_fields(*block, *named, flush);
   if (named->taken) {
     decode_update->src = kUpdDecode;
@@ -1025,8 +1027,11 @@ void OlModelImpl::apply_cut_flush(Block& block, const Flush& flush, const NamedI
     head_ = block.ckpt_head;
     path_ = block.ckpt_path;
     ras_ptr_ = block.ras_ptr_before;
+
+    // The older block still straddles into a restart at the same start
+    prev_straddle_out_ = block.walked && block.first_off == 1;
+    prev_end_ = block.start;
     blocks_.erase(blocks_.begin() + index, blocks_.end());
-    prev_straddle_out_ = false;
     next_start_ = next_start;
     next_id_ = id;
     have_next_id_ = true;
@@ -1073,10 +1078,8 @@ void OlModelImpl::walk_block(Block& block) {
   int length = block.s3.len;
   const SlotInfo* taken_slot = block.s3.taken ? &block.s3.slot[block.s3.tslot] : nullptr;
 
-  // A taken slot at parcel 0 of a block that starts inside the previous block's last
-  // instruction is rule 3 on that instruction. The redirect keeps nothing of this block and
-  // restarts after the instruction.
-  if (block.first_off == 1 && taken_slot != nullptr && taken_slot->pos == 0) {
+  // Rule 5, the prediction ends inside the carried half
+  if (block.first_off == 1 && (length <= 1 || (taken_slot != nullptr && taken_slot->pos == 0))) {
     block.walk_found = true;
     block.walk_named = NamedInsn{0, false, kBrNone, false, true, pc_add(block.start, 1)};
     return;
@@ -1235,6 +1238,7 @@ bool OlModelImpl::check_retire(const Trace& trace) {
                                             : block.ras_ptr_before;
     ras_value_[pos] = block.ras_value;
     ras_ctx_[pos] = block.ctx;
+    note("committed return stack " + std::to_string(pos) + " " + hex(block.ras_value));
   }
 
   Update update;
@@ -1556,13 +1560,24 @@ void OlModelImpl::apply_flush_command() {
     bim_queue_.clear();
   }
   if (mask & kCtrlRas) {
-    for (auto& value : ras_value_) value = 0;
-    for (auto& ctx : ras_ctx_) ctx = 0;
-    for (auto& block : blocks_) block.ras_value = 0;
-    ras_ptr_ = 0;
+    ras_clear_ = true;
+    ras_clear_cycle_ = cycle_ + 1;
   }
   // The history is cleared only by the reset sweep
   note("flush command applied");
+}
+
+// The return stack clears at the end of cycle d + 1, over the restores and committed pushes of
+// that cycle. The other structures cannot change in d + 1, so only this one waits. The values
+// pushed by blocks in flight are cleared too, so no return address from before the clear
+// survives. Their records keep the pointers, which a later restore still uses.
+void OlModelImpl::clear_ras() {
+  ras_clear_ = false;
+  for (auto& value : ras_value_) value = 0;
+  for (auto& ctx : ras_ctx_) ctx = 0;
+  for (auto& block : blocks_) block.ras_value = 0;
+  ras_ptr_ = 0;
+  note("return stack cleared");
 }
 
 // One cycle
@@ -1807,6 +1822,7 @@ bool OlModelImpl::step(uint64_t cycle, const Inputs& in, const Trace& trace) {
       block.desc = expand(block.start, block.btb_entry, block.ctx);
     }
   }
+  if (ras_clear_ && cycle_ >= ras_clear_cycle_) clear_ras();
   if (flush_cmd_ && flush_cmd_discard_) apply_flush_command();
   if (in.csr_fire) apply_csr(in.csr);
   return true;

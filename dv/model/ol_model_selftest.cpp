@@ -290,6 +290,74 @@ Script decode_scenario() {
   return script;
 }
 
+// Program images of the learned-jump scenario. A 32-bit nop either sits at the last parcel of
+// the block at kStart, so the block after it starts with the nop's second half, or starts the
+// block after it.
+Image straddle_image() { return Image{{add(kStart, 15), 0x0013}, {add(kStart, 16), 0x0000}}; }
+
+Image nop_image() { return Image{{add(kStart, 16), 0x0013}, {add(kStart, 17), 0x0000}}; }
+
+// A jump is learned at the start of the block after kStart. Predecode then finds there either
+// only the carried half of the nop, and removes the block whole by rule 5, or the whole nop, an
+// incomplete instruction that holds the slot, and keeps it by rule 3.
+Script learned_jump_scenario(bool carried) {
+  Script script;
+  const uint64_t half = add(kStart, 16);
+
+  // The back end finds a 16-bit jump at the first parcel of a block at half
+  s1(script, 0, 0, half, add(half, 16), 0, 0);
+  final_pred(script, 3, 0, half);
+  ol::Redirect& r4 = redirect(script, 4, 0, 0, true, ol::kBrJal, kStart);
+  r4.ctx = ol::Context{3, 0};
+  ol::Flush& f4 = flush(script, 4, ol::kSrcBackend, 0, 1, kStart);
+  f4.path_push = true;
+  f4.path_bits = 2;
+  commit(script, 4, 0, 0, 0, true, true, false);
+  script[5].trace.retire_valid = true;
+  script[5].trace.retire_id = 0;
+  ol::Update& u5 = update(script, 5, half);
+  u5.new_valid = true;
+  u5.new_pos = 0;
+  u5.new_kind = ol::kBrJal;
+  u5.new_rvc = true;
+  u5.new_target = kStart;
+  u5.new_taken = true;
+  ol::BtbSlot& w6 = btb_write(script, 6, 0x12E, 0);
+  w6.kind = ol::kBrJal;
+  w6.rvc = true;
+  w6.offset = 0x0091A;
+
+  // The block at kStart straddles into half, whose BTB hit overrides in S3
+  s1(script, 6, 1, kStart, half, 0, 2);
+  s1(script, 7, 2, half, add(half, 16), 0, 2);
+  s1(script, 8, 3, add(half, 16), add(half, 32), 0, 2);
+  final_pred(script, 9, 1, kStart);
+  ol::Flush& f9 = flush(script, 9, ol::kSrcS3, 2, 1, kStart);
+  f9.path_push = true;
+  f9.path_bits = 2;
+  s1(script, 10, 3, kStart, half, 0, 0xA);
+  ol::Pred& p10 = final_pred(script, 10, 2, half);
+  p10.len = 1;
+  p10.slot[0] = ol::SlotInfo{true, 0, ol::kBrJal, true, kStart};
+  p10.taken = true;
+  p10.next = kStart;
+  p10.path_push = true;
+  p10.path_bits = 2;
+
+  // Rule 5 removes the block whole and restarts one parcel on, rule 3 keeps the nop
+  if (carried) {
+    ol::Flush& f11 = flush(script, 11, ol::kSrcDecode, 2, 0, add(half, 1));
+    f11.whole = true;
+    s1(script, 13, 2, add(half, 1), add(half, 17), 0, 2);
+    final_pred(script, 16, 2, add(half, 1));
+  } else {
+    flush(script, 11, ol::kSrcDecode, 2, 2, add(half, 2));
+    s1(script, 13, 3, add(half, 2), add(half, 18), 0, 2);
+    final_pred(script, 16, 3, add(half, 2));
+  }
+  return script;
+}
+
 // A branch is learned, then a CSR write in the retire cycle either flushes or disables the BTB
 Script csr_scenario(bool flush_command) {
   Script script;
@@ -318,9 +386,9 @@ Script csr_scenario(bool flush_command) {
   in5.csr.addr = flush_command ? 0x008 : 0x000;
   in5.csr.wdata = flush_command ? 0x2 : 0x3FD;
 
-  // The array flush clears the history, the disabled BTB keeps it
+  // Both keep the history
   if (flush_command) {
-    s1(script, 7, 1, kTarget, add(kTarget, 16), 0, 0);
+    s1(script, 7, 1, kTarget, add(kTarget, 16), 1, 2);
     final_pred(script, 10, 1, kTarget);
   } else {
     s1(script, 6, 1, kTarget, add(kTarget, 16), 1, 2);
@@ -330,8 +398,9 @@ Script csr_scenario(bool flush_command) {
 }
 
 // Run a script, returning the cycle of the first mismatch or -1
-long run(const Script& script, std::string* error, const Image* image = nullptr) {
-  ol::OlModel model(kStart);
+long run(const Script& script, std::string* error, const Image* image = nullptr,
+         uint64_t reset_pc = kStart) {
+  ol::OlModel model(reset_pc);
   if (image != nullptr) {
     model.set_memory([image](uint64_t pc, uint16_t* parcel) {
       auto found = image->find(pc);
@@ -360,11 +429,11 @@ struct Mutant {
 
 // Plant each fault in a copy of the script and check that the model stops where it should
 int run_mutants(const char* title, const std::function<Script()>& make, const Image* image,
-                const std::vector<Mutant>& mutants) {
+                const std::vector<Mutant>& mutants, uint64_t reset_pc = kStart) {
   int failures = 0;
   std::string error;
   std::printf("selftest: %s\n", title);
-  long bad = run(make(), &error, image);
+  long bad = run(make(), &error, image, reset_pc);
   if (bad >= 0) {
     std::printf("selftest: FAIL, the model rejects the correct sequence\n%s\n", error.c_str());
     failures++;
@@ -374,7 +443,7 @@ int run_mutants(const char* title, const std::function<Script()>& make, const Im
   for (const Mutant& mutant : mutants) {
     Script script = make();
     mutant.apply(script[mutant.cycle]);
-    long cycle = run(script, &error, image);
+    long cycle = run(script, &error, image, reset_pc);
     uint64_t expected = mutant.caught_by != 0 ? mutant.caught_by : mutant.cycle;
     bool caught = cycle == long(expected);
     std::printf("selftest: %-40s %s", mutant.name, caught ? "caught" : "MISSED");
@@ -439,6 +508,33 @@ int main() {
   failures += run_mutants("scenario with a decode redirect of an unpredicted jump",
                           decode_scenario, &image, decode_mutants);
 
+  // Block that holds only the carried half of an instruction
+  const Image carried = straddle_image();
+  const std::vector<Mutant> carried_mutants = {
+      {"whole flag of a carried-half decode flush", 11,
+       [](Cycle& c) { c.trace.flush.whole = false; }},
+      {"next of a carried-half decode flush", 11,
+       [](Cycle& c) { c.trace.flush.next = add(kStart, 16); }},
+      {"block ID after a whole decode flush", 13, [](Cycle& c) { c.trace.s1_id = 3; }},
+  };
+  failures += run_mutants("scenario with a block that holds only a carried half",
+                          [] { return learned_jump_scenario(true); }, &carried, carried_mutants,
+                          add(kStart, 16));
+
+  // Incomplete instruction that holds the predicted slot
+  const Image nop = nop_image();
+  const std::vector<Mutant> nop_mutants = {
+      {"rule 4 applied before rule 3", 11,
+       [](Cycle& c) {
+         c.trace.flush.cut = 0;
+         c.trace.flush.whole = true;
+         c.trace.flush.next = add(kStart, 16);
+       }},
+  };
+  failures += run_mutants("scenario with a slot inside an incomplete instruction",
+                          [] { return learned_jump_scenario(false); }, &nop, nop_mutants,
+                          add(kStart, 16));
+
   // Flush command and disabled BTB
   const std::vector<Mutant> flush_mutants = {
       {"S1 while a flush command holds it", 6,
@@ -452,7 +548,7 @@ int main() {
          c.trace.btb_wr_valid = true;
          c.trace.btb_wr_set = 0x11E;
        }},
-      {"history kept over an array flush", 7, [](Cycle& c) { c.trace.s1_ghist[0] = 1; }},
+      {"history cleared by an array flush", 7, [](Cycle& c) { c.trace.s1_ghist[0] = 0; }},
   };
   failures += run_mutants("scenario with a BTB flush command after a learned branch",
                           [] { return csr_scenario(true); }, nullptr, flush_mutants);
