@@ -156,12 +156,19 @@ BackendDrive Backend::drive(uint64_t now) {
     drive.redir_valid = true;
     drive.redir = redirect_of(entry, plan_interrupt_);
     if (plan_switch_) {
-      static const uint8_t privs[] = {0, 0, 1};
-      static const uint16_t asids[] = {1, 2, 1};
-      int choice = int(rng_.range(0, 2));
-      if (privs[choice] == priv_ && asids[choice] == asid_) choice = (choice + 1) % 3;
-      drive.redir.ctx.priv = privs[choice];
-      drive.redir.ctx.asid = asids[choice];
+      // Switch to another user ASID, or to supervisor or machine mode
+      const int64_t asids = std::max<int64_t>(2, knobs_["asids"]);
+      uint8_t priv = 0;
+      uint16_t asid = uint16_t(rng_.range(1, asids));
+      const int64_t pick = rng_.range(0, 9);
+      if (pick == 0) priv = 1;
+      if (pick == 1) priv = 3;
+      if (priv == priv_ && (priv != 0 || asid == asid_)) {
+        priv = 0;
+        asid = uint16_t(asid_ % asids + 1);
+      }
+      drive.redir.ctx.priv = priv;
+      drive.redir.ctx.asid = asid;
     }
   }
 

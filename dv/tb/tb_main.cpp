@@ -81,6 +81,7 @@ void default_knobs(Knobs& knobs) {
   knobs.set_default("jal_resolve", 10);
   knobs.set_default("priv", 0);
   knobs.set_default("asid", 1);
+  knobs.set_default("asids", 2);
 
   // CSR traffic
   knobs.set_default("ctrl", 0x3ff);
@@ -99,6 +100,7 @@ void default_knobs(Knobs& knobs) {
   knobs.set_default("model", 1);
   knobs.set_default("stub", 0);
   knobs.set_default("verbose", 0);
+  knobs.set_default("vary", 0);
   knobs.set_default("progress", 20000);
   knobs.set_default("debug_from", -1);
   knobs.set_default("debug_to", -1);
@@ -124,7 +126,7 @@ void default_knobs(Knobs& knobs) {
 bool apply_test(const std::string& test, Knobs& knobs) {
   std::map<std::string, std::map<std::string, int64_t>> presets = {
       {"random",
-       {{"fault_rate", 20}, {"irq_rate", 5}, {"ctx_switch", 30}}},
+       {{"fault_rate", 20}, {"irq_rate", 5}, {"ctx_switch", 30}, {"vary", 1}}},
       {"older_redirect",
        {{"wrong_misp", 70},
         {"wrong_resolve_min", 8},
@@ -166,6 +168,8 @@ bool apply_test(const std::string& test, Knobs& knobs) {
         {"min_faults_page_boundary", 3},
         {"min_faults_inside_block", 1}}},
       {"interrupt_before_call", {{"irq_call", 50}, {"min_interrupts_before_call", 10}}},
+      {"context_reclaim",
+       {{"irq_rate", 60}, {"ctx_switch", 100}, {"asids", 24}, {"min_context_switches", 40}}},
       {"reset_mid_traffic", {{"reset_random", 1}, {"min_resets", 1}}},
       {"reset_first_access", {{"first_access", 1}, {"reset_random", 1}, {"min_resets", 1}}},
       {"perf", {{"fault_rate", 0}}},
@@ -185,6 +189,24 @@ bool apply_test(const std::string& test, Knobs& knobs) {
   if (found == presets.end()) return false;
   for (const auto& value : found->second) knobs.set(value.first, value.second);
   return true;
+}
+
+// Draw the timing knobs of a random run from its seed
+void vary_timing(Knobs& knobs, uint64_t seed) {
+  Rng rng(seed * 0x2545f4914f6cdd1dull + 7);
+  knobs.set("miss_rate", rng.range(0, 60));
+  knobs.set("req_ready", rng.range(30, 100));
+  knobs.set("prefetch_ready", rng.range(0, 100));
+  knobs.set("dec_ready", rng.range(30, 100));
+  knobs.set("commit_stall", rng.range(0, 40));
+  knobs.set("irq_rate", rng.range(0, 40));
+  knobs.set("ctx_switch", rng.range(0, 80));
+  knobs.set("fault_rate", rng.range(0, 200));
+  knobs.set("wrong_misp", rng.range(10, 80));
+  knobs.set("younger_resolve", rng.range(0, 100));
+  knobs.set("redirect_commit", rng.range(0, 100));
+  knobs.set("serial_at_commit", rng.range(0, 100));
+  knobs.set("csr_rsp_ready", rng.range(20, 100));
 }
 
 // One CSR access at a time, with the response in the next cycle
@@ -1043,11 +1065,16 @@ int main(int argc, char** argv) {
   }
   for (int i = 1; i < argc; i++) {
     const std::string arg = argv[i];
+    if (arg.rfind("+seed=", 0) == 0) seed = std::stoull(arg.substr(6));
+  }
+  if (knobs["vary"] > 0) vary_timing(knobs, seed);
+  for (int i = 1; i < argc; i++) {
+    const std::string arg = argv[i];
     if (arg.rfind("+verilator+", 0) == 0 || arg.rfind("+test=", 0) == 0) continue;
     if (arg.rfind("+program=", 0) == 0) {
       program_path = arg.substr(9);
     } else if (arg.rfind("+seed=", 0) == 0) {
-      seed = std::stoull(arg.substr(6));
+      continue;
     } else if (arg.size() > 1 && arg[0] == '+' && arg.find('=') != std::string::npos) {
       const size_t equals = arg.find('=');
       const std::string name = arg.substr(1, equals - 1);
@@ -1075,6 +1102,11 @@ int main(int argc, char** argv) {
   }
   std::printf("harness: test %s, program %s (%zu instructions), seed %llu\n", test.c_str(),
               program.name().c_str(), program.path().size(), static_cast<unsigned long long>(seed));
+  std::string settings = "harness: knobs";
+  for (const auto& knob : knobs.all()) {
+    settings += " " + knob.first + "=" + std::to_string(knob.second);
+  }
+  std::printf("%s\n", settings.c_str());
   std::fflush(stdout);
 
   std::unique_ptr<Dut> dut = knobs["stub"] > 0 ? make_stub_dut(program, knobs, seed)

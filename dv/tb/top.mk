@@ -10,7 +10,7 @@ HARNESS_CPP := $(addprefix dv/tb/,tb_main.cpp tb_backend.cpp tb_fetch.cpp tb_pro
   tb_stub.cpp tb_model.cpp)
 HARNESS_HDRS := $(wildcard dv/tb/*.h)
 HARNESS_RTL := $(shell cat $(FILELIST) 2>/dev/null) dv/tb/tb_top.sv
-HARNESS_SEEDS ?= 1 2 3
+HARNESS_SEEDS ?= 1 2 3 4
 
 # Link the reference model when its sources exist
 HARNESS_MODEL_SRCS := $(wildcard $(MODEL_SRCS))
@@ -44,6 +44,8 @@ TOP_DIRECTED_CASES := \
   fetch_fault_page/straight_short/2 \
   interrupt_before_call/callret_short/1 \
   interrupt_before_call/recurse_short/2 \
+  context_reclaim/interp_short/1 \
+  context_reclaim/callret_short/2 \
   reset_mid_traffic/interp_short/1 \
   reset_mid_traffic/dense_short/2 \
   reset_first_access/straight_short/1 \
