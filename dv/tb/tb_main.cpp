@@ -99,6 +99,8 @@ void default_knobs(Knobs& knobs) {
   knobs.set_default("first_access", 0);
   knobs.set_default("model", 1);
   knobs.set_default("stub", 0);
+  knobs.set_default("stub_bug", 0);
+  knobs.set_default("stub_bug_at", 1000);
   knobs.set_default("verbose", 0);
   knobs.set_default("vary", 0);
   knobs.set_default("progress", 20000);

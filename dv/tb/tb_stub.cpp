@@ -34,12 +34,14 @@ class StubDut : public Dut {
     out_.csr_err = csr_err_;
 
     // Offer the oldest unrequested block, or kill
+    const bool bug = cycle_ >= uint64_t(knobs_["stub_bug_at"]);
+    const int64_t bug_kind = knobs_["stub_bug"];
     out_.fetch_kill = kill_;
     if (!kill_) {
       for (const Block& block : blocks_) {
         if (!block.requested) {
           out_.fetch_req_valid = true;
-          out_.fetch_req_pc = to_port(block.start);
+          out_.fetch_req_pc = to_port(block.start + (bug && bug_kind == 5 ? 2 : 0));
           out_.fetch_req_id = block.id;
           break;
         }
@@ -55,6 +57,19 @@ class StubDut : public Dut {
       while (i < block.insns.size() && lane < 4) {
         out_.dec_valid[lane] = true;
         out_.dec[lane] = block.insns[i];
+        if (bug && !bug_done_) {
+          // Plant one fault in the delivered stream
+          if (bug_kind == 1 && lane == 0 && i + 1 < block.insns.size()) {
+            out_.dec[lane] = block.insns[i + 1];
+            bug_done_ = true;
+          } else if (bug_kind == 2) {
+            out_.dec[lane].insn ^= 0x100;
+            bug_done_ = true;
+          } else if (bug_kind == 3 && !out_.dec[lane].last) {
+            out_.dec[lane].pred_target += 2;
+            bug_done_ = true;
+          }
+        }
         lane++;
         i++;
       }
@@ -70,8 +85,11 @@ class StubDut : public Dut {
     }
 
     // Retire the oldest block when it is complete
-    if (!blocks_.empty() && blocks_.front().committed >= blocks_.front().len &&
-        blocks_.front().formed_len_known) {
+    const bool early = bug && bug_kind == 4 && !bug_done_ && blocks_.size() > 1 &&
+                       blocks_.front().committed > 0 && blocks_.front().committed < blocks_.front().len;
+    if (early) bug_done_ = true;
+    if (early || (!blocks_.empty() && blocks_.front().committed >= blocks_.front().len &&
+                  blocks_.front().formed_len_known)) {
       out_.trace.retire_valid = true;
       out_.trace.retire_id = blocks_.front().id;
     }
@@ -91,6 +109,7 @@ class StubDut : public Dut {
 
   void tick() override {
     const DutInputs& in = in_;
+    cycle_++;
     if (!in.rst_n) {
       reset();
       return;
@@ -178,6 +197,9 @@ class StubDut : public Dut {
         const size_t first = whole ? index : index + 1;
         for (size_t i = first; i < blocks_.size(); i++) {
           if (blocks_[i].requested && !blocks_[i].have_rsp) kill_ = true;
+          if (kill_ && cycle_ >= uint64_t(knobs_["stub_bug_at"]) && knobs_["stub_bug"] == 6) {
+            kill_ = false;
+          }
         }
         blocks_.erase(blocks_.begin() + long(first), blocks_.end());
       }
@@ -365,6 +387,8 @@ class StubDut : public Dut {
   uint64_t csr_rdata_ = 0;
   bool csr_err_ = false;
   std::map<uint16_t, uint64_t> counters_;
+  uint64_t cycle_ = 0;
+  bool bug_done_ = false;
 };
 
 }  // namespace

@@ -88,8 +88,8 @@ define harness_cases
 	[ $$failed -eq 0 ]
 endef
 
-TEST_TARGETS += test-top test-top-directed perf
-.PHONY: harness test-top test-top-directed perf harness-selftest
+TEST_TARGETS += test-top-selftest test-top test-top-directed perf
+.PHONY: harness test-top-selftest test-top test-top-directed perf
 
 harness: $(HARNESS_BIN)
 
@@ -104,6 +104,27 @@ perf: $(HARNESS_BIN) $(PERF_PROGRAMS)
 	-$(call harness_cases,$(PERF_CASES),perf)
 	@python3 dv/tb/perf_report.py $(HARNESS_LOGS)/perf-*.log
 
-# Check the harness against its behavioural front end, without the design
-harness-selftest: $(HARNESS_BIN) $(TOP_PROGRAMS)
-	$(call harness_cases,$(foreach name,$(PROGRAMS),random/$(name)_short/1/+stub=1/+model=0/+irq_rate=20),harness-selftest)
+# Check the harness against its behavioural front end, without the design, and check that
+# every fault planted in that front end fails the run
+STUB_BUGS := 1 2 3 4 5 6
+
+test-top-selftest: $(HARNESS_BIN) $(TOP_PROGRAMS)
+	@mkdir -p $(HARNESS_LOGS); passed=0; failed=0; \
+	for name in $(PROGRAMS); do \
+	  log=$(HARNESS_LOGS)/selftest-$$name.log; \
+	  if $(HARNESS_BIN) +program=$(PROG_BUILD)/$${name}_short +stub=1 +model=0 +irq_rate=20 > $$log 2>&1; then \
+	    passed=$$((passed + 1)); echo "test-top-selftest: $$name passes on the stub front end"; \
+	  else \
+	    failed=$$((failed + 1)); echo "test-top-selftest: $$name FAILED on the stub front end, see $$log"; \
+	  fi; \
+	done; \
+	for bug in $(STUB_BUGS); do \
+	  log=$(HARNESS_LOGS)/selftest-bug$$bug.log; \
+	  if $(HARNESS_BIN) +program=$(PROG_BUILD)/interp_short +stub=1 +model=0 +stub_bug=$$bug > $$log 2>&1; then \
+	    failed=$$((failed + 1)); echo "test-top-selftest: planted fault $$bug was NOT caught, see $$log"; \
+	  else \
+	    passed=$$((passed + 1)); echo "test-top-selftest: planted fault $$bug caught: $$(grep -h '^FAIL' $$log | cut -d']' -f2-)"; \
+	  fi; \
+	done; \
+	echo "test-top-selftest: $$passed passed, $$failed failed"; \
+	[ $$failed -eq 0 ]
