@@ -160,7 +160,7 @@ Older redirect after younger       A back-end redirect names a block older than 
 Resolution dropped                 A resolution in a redirect cycle names a younger instruction
 Redirect and commit of one block   Both in one cycle
 Whole-block flush                  ``cut_before`` at offset 0
-Decode redirect, rules 1 to 4      Each predecode rule fires at least once
+Decode redirect, rules 1 to 5      Each predecode rule fires at least once
 Straddling branch                  A predicted taken slot is a 32-bit branch at position 15
 Call and return in one window      Two consecutive blocks within 32 bytes, one ending in a call
                                    and the next in a return
