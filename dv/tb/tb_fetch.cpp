@@ -110,6 +110,9 @@ void FetchModel::observe(uint64_t cycle, const DutInputs& in, const DutOutputs& 
 
   // Take the response of this cycle
   if (!out.fetch_kill && in.fetch_rsp_valid && out.fetch_rsp_ready) {
+    const Request& head = queue_.front();
+    responses_[head.serial] = std::make_pair(head.err, int(head.err_parcel));
+    if (responses_.size() > 4096) responses_.erase(responses_.begin());
     queue_.pop_front();
     stats_.responses++;
   }

@@ -51,6 +51,15 @@ class FetchModel {
   void map(uint64_t cycle, uint64_t byte_pc);
   bool mapped(uint64_t byte_pc) const;
 
+  // Error of the last response taken for a block: true with its parcel, false without one
+  bool response_error(uint64_t serial, bool* err, int* err_parcel) const {
+    auto found = responses_.find(serial);
+    if (found == responses_.end()) return false;
+    *err = found->second.first;
+    *err_parcel = found->second.second;
+    return true;
+  }
+
   const FetchStats& stats() const { return stats_; }
   size_t outstanding() const { return queue_.size(); }
 
@@ -79,6 +88,7 @@ class FetchModel {
   std::map<uint64_t, uint64_t> remap_at_;
   std::set<uint64_t> fault_pages_;
   std::vector<uint64_t> killed_;
+  std::map<uint64_t, std::pair<bool, int>> responses_;
   uint64_t kill_due_ = 0;
   bool kill_pending_ = false;
   bool kill_seen_ = false;

@@ -329,6 +329,7 @@ class Harness {
   void queue_final_reads();
   void maybe_flush_command(const DutOutputs& out);
   void debug_cycle(const DutInputs& in, const DutOutputs& out);
+  void check_fault(const DecodeLane& lane, const Block& block);
   std::map<uint16_t, uint64_t> expected_counters() const;
   bool report();
   void line(const std::string& text) { std::printf("%s\n", text.c_str()); std::fflush(stdout); }
@@ -464,6 +465,31 @@ std::map<uint16_t, uint64_t> Harness::expected_counters() const {
       {0x118, since_.btb_writes},
       {0x1c8, cycle_ + 1 - since_.release_cycle},
   };
+}
+
+void Harness::check_fault(const DecodeLane& lane, const Block& block) {
+  // Find a response error at or before the instruction's last parcel, in its own block or the
+  // next one; an earlier error only leaves the first instruction after it to be marked
+  const uint64_t pc = from_port(lane.pc);
+  const int size = program_.insn_at(pc).size;
+  bool err = false;
+  int parcel = 0;
+  if (fetch_.response_error(block.serial, &err, &parcel) && err) {
+    const uint64_t address = block.start + 2 * uint64_t(parcel);
+    if (address < pc + size) return;
+  }
+  const std::deque<Block>& live = blocks_.live();
+  for (size_t i = 0; i + 1 < live.size(); i++) {
+    if (live[i].serial != block.serial) continue;
+    const Block& next = live[i + 1];
+    if (next.start == pc + 2 && size == 4 && fetch_.response_error(next.serial, &err, &parcel) &&
+        err && parcel == 0) {
+      return;
+    }
+  }
+  failure_.fail(cycle_, "predec",
+                "instruction at " + hex(pc) + " in block " + std::to_string(lane.id) +
+                    " delivered with fault, but no fetch response error covers it");
 }
 
 void Harness::debug_cycle(const DutInputs& in, const DutOutputs& out) {
@@ -765,6 +791,7 @@ bool Harness::run() {
                               " plus offset " + std::to_string(lane.off));
             break;
           }
+          if (lane.fault) check_fault(lane, *block);
           lanes[lane_count] = lane;
           lane_blocks[lane_count] = block->serial;
           lane_count++;
