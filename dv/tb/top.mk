@@ -81,7 +81,7 @@ define harness_cases
 	  else \
 	    failed=$$((failed + 1)); \
 	  fi; \
-	  grep -E '^(PASS|FAIL) ' $$log || { echo "FAIL $$test $$program seed $$seed: no verdict, see $$log"; \
+	  grep -A2 -E '^(PASS|FAIL) ' $$log || { echo "FAIL $$test $$program seed $$seed: no verdict, see $$log"; \
 	    tail -n 5 $$log; }; \
 	done; \
 	echo "$(2): $$passed passed, $$failed failed"; \
