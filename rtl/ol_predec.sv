@@ -112,13 +112,11 @@ module ol_predec
     return rvc ? pc_t'(1) : pc_t'(2);
   endfunction
 
-  // Flush decode
+  // Flush of our own redirect
   logic flush_decode;
   assign flush_decode = flush_i.valid && flush_i.src == SRC_DECODE;
 
-  // ---------------------------------------------------------------------------------------------
   // Response queue
-  // ---------------------------------------------------------------------------------------------
 
   fetch_rsp_t rsp_q[RspEntries];
   ftq_id_t rsp_id_q[RspEntries];
@@ -180,9 +178,7 @@ module ol_predec
     end
   end
 
-  // ---------------------------------------------------------------------------------------------
   // Final prediction capture
-  // ---------------------------------------------------------------------------------------------
 
   ftq_id_t load_id_q;
   logic b_valid_q;
@@ -228,9 +224,7 @@ module ol_predec
     end
   end
 
-  // ---------------------------------------------------------------------------------------------
   // Block scan: boundaries, faults and the rules, one block per cycle
-  // ---------------------------------------------------------------------------------------------
 
   logic [Parcels-1:0][15:0] scan_parcel;
   parcel_mask_t scan_rvc;
@@ -246,6 +240,9 @@ module ol_predec
   parcel_mask_t scan_incomplete;
   parcel_mask_t scan_ge_err;
   parcel_mask_t scan_keep;
+  parcel_mask_t scan_stop;
+  parcel_mask_t scan_first;
+  parcel_mask_t scan_upto;
   br_kind_t [Parcels-1:0] scan_kind;
   pc_t [Parcels-1:0] scan_imm;
   logic scan_skip;
@@ -297,16 +294,13 @@ module ol_predec
   end
 
   // Walk instruction starts from parcel 0, or 1 after a straddling instruction
+  // A parcel starts an instruction unless the one before it started a 32-bit instruction.
   always_comb begin
-    scan_start = '0;
+    logic start;
+    start = !scan_skip;
     for (int unsigned i = 0; i < Parcels; i++) begin
-      if (i == 0) begin
-        scan_start[i] = !scan_skip;
-      end else if (i == 1) begin
-        scan_start[i] = scan_skip || (scan_start[0] && scan_rvc[0]);
-      end else begin
-        scan_start[i] = (scan_start[i-1] && scan_rvc[i-1]) || (scan_start[i-2] && !scan_rvc[i-2]);
-      end
+      scan_start[i] = start;
+      start = !start || scan_rvc[i];
     end
   end
 
@@ -350,44 +344,37 @@ module ol_predec
     end
   end
 
-  // A block that holds only the tail of the previous instruction, or whose taken slot sits on it
+  // Name parcel 0 of a block that holds only the tail of the previous instruction, or whose
+  // taken slot sits on that tail. The cut to length zero lets the FTQ retire a block of which no
+  // instruction would ever commit.
   assign scan_empty = scan_skip &&
       (b_blk_q.len <= blk_len_t'(1) || (scan_taken && scan_tslot.pos == '0));
 
   // Pick the first instruction that ends the block
+  assign scan_stop = scan_inside & (scan_fire | scan_fault | scan_incomplete);
+  assign scan_first = scan_stop & (~scan_stop + parcel_mask_t'(1));
+  assign scan_upto = scan_first | (scan_first - parcel_mask_t'(1));
+  assign scan_keep = scan_empty ? '0 : scan_inside & scan_upto & ~(scan_first & scan_incomplete);
+  assign scan_named = scan_empty || (scan_first & (scan_fire | scan_incomplete)) != '0;
+  assign scan_fault_kept = !scan_empty && (scan_first & scan_fault) != '0;
+  assign scan_fault_rvc = (scan_first & scan_fault & scan_ge_err) != '0;
+  assign scan_strad_kept = (scan_keep & scan_strad) != '0;
+
   always_comb begin
-    logic stopped;
-    stopped = 1'b0;
-    scan_named = scan_empty;
     scan_named_off = '0;
-    scan_rule = RULE_EMPTY;
-    scan_keep = '0;
-    scan_fault_kept = 1'b0;
-    scan_fault_rvc = 1'b0;
-    scan_strad_kept = 1'b0;
     for (int unsigned i = 0; i < Parcels; i++) begin
-      if (!stopped && !scan_empty && scan_inside[i]) begin
-        if (scan_incomplete[i]) begin
-          scan_named = 1'b1;
-          scan_named_off = parcel_t'(i);
-          scan_rule = RULE_INCOMPLETE;
-          stopped = 1'b1;
-        end else begin
-          scan_keep[i] = 1'b1;
-          if (scan_fire[i]) begin
-            scan_named = 1'b1;
-            scan_named_off = parcel_t'(i);
-            scan_rule = scan_jal[i] ? RULE_JAL : scan_ret[i] ? RULE_RET : RULE_MISMATCH;
-            stopped = 1'b1;
-          end else if (scan_fault[i]) begin
-            scan_fault_kept = 1'b1;
-            scan_fault_rvc = scan_ge_err[i];
-            stopped = 1'b1;
-          end else if (scan_strad[i]) begin
-            scan_strad_kept = 1'b1;
-          end
-        end
-      end
+      if (!scan_empty && scan_first[i]) scan_named_off |= parcel_t'(i);
+    end
+    if (scan_empty) begin
+      scan_rule = RULE_EMPTY;
+    end else if ((scan_first & scan_incomplete) != '0) begin
+      scan_rule = RULE_INCOMPLETE;
+    end else if ((scan_first & scan_jal) != '0) begin
+      scan_rule = RULE_JAL;
+    end else if ((scan_first & scan_ret) != '0) begin
+      scan_rule = RULE_RET;
+    end else begin
+      scan_rule = RULE_MISMATCH;
     end
   end
 
@@ -403,9 +390,7 @@ module ol_predec
     end
   end
 
-  // ---------------------------------------------------------------------------------------------
   // Delivery stage
-  // ---------------------------------------------------------------------------------------------
 
   ftq_id_t c_id_q;
   block_t c_blk_q;
@@ -453,13 +438,10 @@ module ol_predec
 
   // Find the last instruction to deliver
   always_comb begin
-    last_mask = '0;
-    last_off  = '0;
+    last_off = '0;
     for (int unsigned i = 0; i < Parcels; i++) begin
-      if (c_keep_q[i]) begin
-        last_mask = parcel_mask_t'(1) << i;
-        last_off  = parcel_t'(i);
-      end
+      last_mask[i] = c_keep_q[i] && (c_keep_q >> (i + 1)) == '0;
+      if (last_mask[i]) last_off |= parcel_t'(i);
     end
   end
 
@@ -467,58 +449,51 @@ module ol_predec
   assign hold_last = (c_named_q && c_redir_q != REDIR_DONE) || c_strad_wait_q;
   assign allowed   = c_valid_q ? c_rem_q & ~(hold_last ? last_mask : '0) : '0;
 
-  // Pack up to eight instructions into the lanes
+  // Pack up to eight instructions into the lanes, by the count of instructions below each one
   always_comb begin
-    lane_count_t count;
-    count = '0;
     delivered = '0;
     out_valid_o = '0;
     lane_off = '0;
     for (int unsigned i = 0; i < Parcels; i++) begin
-      if (allowed[i] && count < lane_count_t'(Lanes)) begin
+      lane_count_t below;
+      below = lane_count_t'($countones(allowed & ((parcel_mask_t'(1) << i) - parcel_mask_t'(1))));
+      if (allowed[i] && below < lane_count_t'(Lanes)) begin
         delivered[i] = 1'b1;
-        out_valid_o[count[$clog2(Lanes)-1:0]] = 1'b1;
-        lane_off[count[$clog2(Lanes)-1:0]] = parcel_t'(i);
-        count = count + lane_count_t'(1);
+        out_valid_o[below[$clog2(Lanes)-1:0]] = 1'b1;
+        lane_off[below[$clog2(Lanes)-1:0]] |= parcel_t'(i);
       end
     end
   end
 
-  // Fill the lanes
+  // Fill the lanes, forming pc and pc plus size with two parallel adds
   always_comb begin
     for (int unsigned k = 0; k < Lanes; k++) begin
       logic last;
+      logic fault;
       logic rvc;
-      pc_t  pc;
+      blk_len_t end_off;
       last = lane_off[k] == last_off;
-      rvc = c_rvc[lane_off[k]];
-      pc = c_blk_q.start + pc_t'(lane_off[k]);
+      fault = last && c_last_q == LAST_FAULT;
+      rvc = fault ? c_fault_rvc_q : c_rvc[lane_off[k]];
+      end_off = blk_len_t'(lane_off[k]) + (rvc ? blk_len_t'(1) : blk_len_t'(2));
       out_o[k] = '0;
-      out_o[k].pc = pc;
+      out_o[k].pc = c_blk_q.start + pc_t'(lane_off[k]);
       out_o[k].id = c_id_q;
       out_o[k].off = lane_off[k];
       out_o[k].rvc = rvc;
       out_o[k].last = last;
-      out_o[k].insn = rvc ? {16'h0000, c_word[lane_off[k]][15:0]} : c_word[lane_off[k]];
-      out_o[k].pred_target = pc + insn_size(rvc);
-      if (last) begin
-        case (c_last_q)
-          LAST_NATURAL: begin
-            out_o[k].pred_taken  = c_blk_q.taken;
-            out_o[k].pred_target = c_blk_q.next;
-          end
-          LAST_NAMED: begin
-            out_o[k].pred_taken  = redir_q.taken;
-            out_o[k].pred_target = redir_q.target;
-          end
-          LAST_FAULT: begin
-            out_o[k].insn = '0;
-            out_o[k].rvc = c_fault_rvc_q;
-            out_o[k].fault = 1'b1;
-            out_o[k].pred_target = pc + insn_size(c_fault_rvc_q);
-          end
-          default: ;
-        endcase
+      out_o[k].fault = fault;
+      out_o[k].pred_target = c_blk_q.start + pc_t'(end_off);
+      if (!fault) begin
+        out_o[k].insn = rvc ? {16'h0000, c_word[lane_off[k]][15:0]} : c_word[lane_off[k]];
+      end
+      if (last && c_last_q == LAST_NATURAL) begin
+        out_o[k].pred_taken  = c_blk_q.taken;
+        out_o[k].pred_target = c_blk_q.next;
+      end
+      if (last && c_last_q == LAST_NAMED) begin
+        out_o[k].pred_taken  = redir_q.taken;
+        out_o[k].pred_target = redir_q.target;
       end
     end
   end
@@ -537,9 +512,7 @@ module ol_predec
   ) || (flush_i.valid && c_id_q == flush_i.id && !flush_decode));
   assign c_ack = flush_decode && c_valid_q && c_redir_q == REDIR_RAISE && !c_kill;
 
-  // ---------------------------------------------------------------------------------------------
   // Second half of a straddling instruction, and the redirect payload
-  // ---------------------------------------------------------------------------------------------
 
   logic strad_check;
   logic [31:0] check_word;
@@ -581,9 +554,7 @@ module ol_predec
     endcase
   end
 
-  // ---------------------------------------------------------------------------------------------
   // Delivery state
-  // ---------------------------------------------------------------------------------------------
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -693,9 +664,7 @@ module ol_predec
     end
   end
 
-  // ---------------------------------------------------------------------------------------------
   // Decode redirect and training outputs
-  // ---------------------------------------------------------------------------------------------
 
   assign dec_redir_valid_o = c_valid_q && c_redir_q == REDIR_RAISE;
   assign dec_redir_o = redir_q;
@@ -716,9 +685,7 @@ module ol_predec
   end
   assign upd_valid_o = upd_valid_q;
 
-  // ---------------------------------------------------------------------------------------------
   // Assertions
-  // ---------------------------------------------------------------------------------------------
 
 `ifndef SYNTHESIS
   // Response queue
