@@ -47,9 +47,7 @@ module tb_predec;
     logic    rvc;
   } candidate_t;
 
-  // -----------------------------------------------------------------------------------------------
   // Design under test
-  // -----------------------------------------------------------------------------------------------
 
   logic clk;
   logic rst_n;
@@ -124,9 +122,7 @@ module tb_predec;
   initial clk = 1'b0;
   always #5 clk = ~clk;
 
-  // -----------------------------------------------------------------------------------------------
   // Random numbers, memory image and faults
-  // -----------------------------------------------------------------------------------------------
 
   longint unsigned rng;
   longint unsigned salt;
@@ -179,9 +175,7 @@ module tb_predec;
     return base + pc_t'(rnd(RegionParcels - 32));
   endfunction
 
-  // -----------------------------------------------------------------------------------------------
   // Instruction encodings and the reference decoder
-  // -----------------------------------------------------------------------------------------------
 
   function automatic bit is_link(logic [4:0] r);
     return r == 5'd1 || r == 5'd5;
@@ -326,9 +320,7 @@ module tb_predec;
     region[RegionParcels-1] = 16'h0001;
   endtask
 
-  // -----------------------------------------------------------------------------------------------
   // Block records of the FTQ model
-  // -----------------------------------------------------------------------------------------------
 
   bit b_live[Ids];
   bit b_final[Ids];
@@ -379,6 +371,7 @@ module tb_predec;
     CASE_MISMATCH,
     CASE_INCOMPLETE,
     CASE_EMPTY,
+    CASE_EMPTY_LONG,
     CASE_STRAD_JAL,
     CASE_STRAD_RET,
     CASE_STRAD_MISMATCH,
@@ -397,6 +390,7 @@ module tb_predec;
       "mismatch",
       "incomplete",
       "empty",
+      "empty with own parcels",
       "straddling jal",
       "straddling return",
       "straddling mismatch",
@@ -466,7 +460,7 @@ module tb_predec;
     if (found < 2 && chance(8)) begin
       slot_info_t slot;
       slot.valid = 1'b1;
-      slot.pos = parcel_t'(rnd(BlockParcels));
+      slot.pos = chance(30) ? '0 : parcel_t'(rnd(BlockParcels));
       slot.kind = br_kind_t'(rnd(7));
       slot.rvc = chance(50);
       slot.target = region_pc();
@@ -547,9 +541,7 @@ module tb_predec;
     next_first = 1'b0;
   endtask
 
-  // -----------------------------------------------------------------------------------------------
   // Reference predecode of one final block
-  // -----------------------------------------------------------------------------------------------
 
   function automatic void push_lane(ftq_id_t id, logic [31:0] insn, parcel_t off, bit rvc, bit last,
                                     bit taken, pc_t target, bit fault);
@@ -606,7 +598,7 @@ module tb_predec;
     // Nothing of the block left but the tail of the previous instruction
     if (err && err_parcel >= len) coverage[CASE_LATE_ERR]++;
     if (skip == 1 && (len <= 1 || (taken && tslot.pos == 0))) begin
-      coverage[CASE_EMPTY]++;
+      coverage[len>1?CASE_EMPTY_LONG : CASE_EMPTY]++;
       name_insn(id, 0, 1'b1, BR_NONE, 1'b0, 1'b1, start + 1, 1'b0, 1'b0);
       return;
     end
@@ -716,9 +708,7 @@ module tb_predec;
     end
   endtask
 
-  // -----------------------------------------------------------------------------------------------
   // Checks
-  // -----------------------------------------------------------------------------------------------
 
   function automatic void fail(string what);
     errors++;
@@ -858,9 +848,7 @@ module tb_predec;
     if (upd_valid) st_updates++;
   endtask
 
-  // -----------------------------------------------------------------------------------------------
   // One cycle of the environment
-  // -----------------------------------------------------------------------------------------------
 
   task automatic remove_from(ftq_id_t first);
     for (ftq_id_t id = first; id != tail; id++) begin
@@ -1092,9 +1080,7 @@ module tb_predec;
     end
   endtask
 
-  // -----------------------------------------------------------------------------------------------
   // Test sequence
-  // -----------------------------------------------------------------------------------------------
 
   task automatic reset_env();
     for (int i = 0; i < int'(Ids); i++) begin
