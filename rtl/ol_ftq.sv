@@ -564,6 +564,21 @@ module ol_ftq
     end
   end
 
+  // Give every flush source its own tail for the fetch pointers
+  logic [3:0] source_take;
+  ftq_id_t [3:0] source_tail;
+
+  always_comb begin
+    source_take[SRC_BACKEND] = backend_take;
+    source_take[SRC_DECODE] = decode_take;
+    source_take[SRC_S4] = s4_take;
+    source_take[SRC_S3] = s3_take;
+    source_tail[SRC_BACKEND] = redir_i.id + ftq_id_t'(!(redir_i.cut_before && redir_i.off == '0));
+    source_tail[SRC_DECODE] = dec_redir_i.id + ftq_id_t'(1);
+    source_tail[SRC_S4] = ovr_s4_i.id + ftq_id_t'(!ovr_s4_i.whole);
+    source_tail[SRC_S3] = ovr_s3_i.id + ftq_id_t'(!ovr_s3_i.whole);
+  end
+
   // Fetch requests, kill and prefetch hints
   ftq_id_t fetch_id;
   ftq_id_t prefetch_id;
@@ -575,8 +590,8 @@ module ol_ftq
       .ready_i         (ready_i),
       .head_i          (head_q),
       .tail_i          (tail_q),
-      .flush_valid_i   (flush_take),
-      .flush_tail_i    (flush_tail),
+      .flush_take_i    (source_take),
+      .flush_tail_i    (source_tail),
       .req_valid_o     (fetch_req_valid_o),
       .req_ready_i     (fetch_req_ready_i),
       .req_id_o        (fetch_id),
@@ -909,6 +924,9 @@ module ol_ftq
   RetireMetaFresh_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       retire |-> !meta_reread_q && !(meta_we && final_idx == head_idx));
+  SourceTail_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      flush_take |-> source_tail[flush_o.src] == flush_tail && source_take[flush_o.src]);
   UpdateOnRetire_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni) upd_valid_o |-> retire_valid_o);
 `endif

@@ -6,12 +6,12 @@ module ol_ftq_fetch
     input logic clk_i,
     input logic rst_ni,
 
-    // Queue state and flush
-    input logic    ready_i,
-    input ftq_id_t head_i,
-    input ftq_id_t tail_i,
-    input logic    flush_valid_i,
-    input ftq_id_t flush_tail_i,
+    // Queue state and the flush taken from each source, one-hot
+    input logic          ready_i,
+    input ftq_id_t       head_i,
+    input ftq_id_t       tail_i,
+    input logic    [3:0] flush_take_i,
+    input ftq_id_t [3:0] flush_tail_i,
 
     // Fetch requests, kill and responses
     output logic    req_valid_o,
@@ -40,20 +40,43 @@ module ol_ftq_fetch
   ftq_id_t used;
   ftq_id_t fetch_age;
   ftq_id_t rsp_age;
-  ftq_id_t flush_tail_age;
   ftq_id_t prefetch_age;
 
   assign used = tail_i - head_i;
   assign fetch_age = fetch_q - head_i;
   assign rsp_age = rsp_q - head_i;
-  assign flush_tail_age = flush_tail_i - head_i;
   assign prefetch_age = prefetch_q - head_i;
 
-  // Kill when a flush removes a block with an unanswered request
+  // Select the flush
+  logic flush_valid;
+  ftq_id_t flush_tail;
+  ftq_id_t flush_tail_age;
+
+  always_comb begin
+    flush_tail = '0;
+    for (int k = 0; k < 4; k++) begin
+      flush_tail |= flush_tail_i[k] & {$bits(ftq_id_t) {flush_take_i[k]}};
+    end
+  end
+  assign flush_valid = flush_take_i != '0;
+  assign flush_tail_age = flush_tail - head_i;
+
+  // Decide removal per source from its early block ID, so that a late override valid only selects
+  // the result on its way to the fetch port
+  logic [3:0] source_removes;
+  logic [3:0] source_passes;
   logic fetch_removed;
 
-  assign fetch_removed = flush_valid_i && fetch_age >= flush_tail_age;
-  assign kill_o = flush_valid_i && flush_tail_age < fetch_age && rsp_q != fetch_q;
+  always_comb begin
+    for (int k = 0; k < 4; k++) begin
+      source_removes[k] = fetch_age >= flush_tail_i[k] - head_i;
+      source_passes[k]  = fetch_age > flush_tail_i[k] - head_i;
+    end
+  end
+  assign fetch_removed = (flush_take_i & source_removes) != '0;
+
+  // Kill when a flush removes a block with an unanswered request
+  assign kill_o = (flush_take_i & source_passes) != '0 && rsp_q != fetch_q;
 
   // Offer the oldest block not yet requested
   logic req_fire;
@@ -72,11 +95,11 @@ module ol_ftq_fetch
     fetch_d = fetch_next;
     rsp_d   = rsp_next;
     if (kill_o) begin
-      fetch_d = rsp_age < flush_tail_age ? rsp_q : flush_tail_i;
+      fetch_d = rsp_age < flush_tail_age ? rsp_q : flush_tail;
       rsp_d   = fetch_d;
-    end else if (flush_valid_i) begin
-      fetch_d = fetch_removed ? flush_tail_i : fetch_next;
-      rsp_d   = rsp_next - head_i > flush_tail_age ? flush_tail_i : rsp_next;
+    end else if (flush_valid) begin
+      fetch_d = fetch_removed ? flush_tail : fetch_next;
+      rsp_d   = rsp_next - head_i > flush_tail_age ? flush_tail : rsp_next;
     end
   end
 
@@ -101,8 +124,8 @@ module ol_ftq_fetch
 
   always_comb begin
     prefetch_d = prefetch_cand + ftq_id_t'(prefetch_fire);
-    if (flush_valid_i && prefetch_d - head_i > flush_tail_age) begin
-      prefetch_d = flush_tail_i;
+    if (flush_valid && prefetch_d - head_i > flush_tail_age) begin
+      prefetch_d = flush_tail;
     end
   end
 
@@ -123,6 +146,8 @@ module ol_ftq_fetch
 
   // Assertions
 `ifndef SYNTHESIS
+  FlushOneHot_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(flush_take_i));
   ReqStable_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       req_valid_o && !req_ready_i |=> fetch_removed || (req_valid_o && $stable(
