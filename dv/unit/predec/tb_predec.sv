@@ -932,6 +932,7 @@ module tb_predec;
           blk_len_t'(dec_redir.off) + (dec_redir.rvc ? blk_len_t'(1) : blk_len_t'(2));
       flush.next = dec_redir.target;
       flush.next_from_ras = dec_redir_ras;
+      flush.whole = dec_redir.cut_before && dec_redir.off == '0;
     end else if (override) begin
       flush.valid = 1'b1;
       flush.src = chance(50) ? SRC_S3 : SRC_S4;
@@ -1011,6 +1012,13 @@ module tb_predec;
           candidate.delete(i);
         end
       end
+      next_start = flush.next;
+      next_first = 1'b1;
+    end else if (decode_ack && flush.whole) begin
+      // A decode cut at parcel 0 removes the block, and its ID is used again
+      st_dec_redirects++;
+      remove_from(flush.id);
+      if (ftq_id_t'(check_id - head) > ftq_id_t'(flush.id - head)) check_id = flush.id;
       next_start = flush.next;
       next_first = 1'b1;
     end else if (decode_ack) begin
