@@ -385,7 +385,7 @@ Bit Name         Effect of ``CTRL`` bit cleared (``FLUSH`` bit written 1: clear 
 4   ``LOOP``     Loop predictor neither read nor written
 5   ``ITTAGE``   Indirect tables neither read nor written, indirect targets from the BTB
 6   ``RAS``      Return stack neither pushed nor popped, returns predict its current top
-7   ``LPBUF``    Loop buffer never locks (``FLUSH``: loop buffer and instruction buffer cleared)
+7   ``LPBUF``    Loop buffer never locks (``FLUSH``: loop buffer cleared)
 8   ``FILTER``   Lookup filtering off, every enabled structure is read for every block
 9   ``WAYPRED``  Way prediction off, every BTB way of the set is read
 === ============ =================================================================================

@@ -210,14 +210,16 @@ Predecode
 instruction boundaries from the block start, or from parcel 1 when the previous block's last
 instruction straddled into it. It walks the instructions in order up to the block's length and
 stops at the first instruction to which one of these rules applies. The rule with the lowest
-number is applied, and it raises a decode redirect naming the instruction:
+number is applied, and it raises a decode redirect naming the instruction. Every response holds
+16 parcels, so an instruction that crosses the predicted length is still complete for rules 1 to
+3 unless it starts at parcel 15:
 
 1. A JAL that is not the predicted taken slot with the same kind and target: taken, kind
    ``BR_JAL`` or ``BR_CALL``, target ``pc + imm``.
 2. A return (``BR_RET`` or ``BR_RETCALL``) that is not the predicted taken slot of that kind:
    taken, target from the return stack.
-3. The instruction that contains the predicted taken slot position, when it is not a branch of the
-   slot kind (or, for a direct kind, its target differs): not taken, kind as decoded (``BR_NONE``
+3. The instruction that contains the predicted taken slot position, when it does not start there
+   as a branch of the slot kind and size (or, for a direct kind, its target differs): not taken, kind as decoded (``BR_NONE``
    for a non-branch), target ``pc + size``, unless rule 1 or 2 applies to it.
 4. A last instruction that is an incomplete 32-bit instruction while the next block on the path
    does not start right after the block: ``cut_before``, target the instruction's own address.
