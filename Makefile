@@ -86,3 +86,6 @@ mutants:
 
 clean:
 	rm -rf $(BUILD_DIR)
+
+# Line, branch and cover-point coverage
+include dv/coverage/coverage.mk
