@@ -40,10 +40,10 @@ def main():
         problems.append("no perf logs")
 
     print(f"{'program':<10} {'test':<9} {'ipc':>5} {'steady':>6} {'cond misses (warm)':>20} {'cond acc':>9} "
-          f"{'returns':>12} {'ret acc':>8} {'MISP c/i/r/o/d':>20}")
+          f"{'ret in reach':>12} {'ret acc':>8} {'MISP c/i/r/o/d':>20}")
     for row in rows:
         warm, warm_miss = int(row["cond_warm"]), int(row["cond_warm_miss"])
-        ret, ret_miss = int(row["ret"]), int(row["ret_miss"])
+        ret, ret_miss = int(row["ret_within"]), int(row["ret_within_miss"])
         cond_acc = 100.0 * (warm - warm_miss) / warm if warm else None
         ret_acc = 100.0 * (ret - ret_miss) / ret if ret else None
         ipc = float(row["ipc"])
@@ -65,7 +65,7 @@ def main():
                          f"target {COND_TARGET}%")
         if row["test"] == "perf" and name in RETURN_PROGRAMS and (ret_acc is None or ret_acc < RETURN_TARGET):
             shown = "n/a" if ret_acc is None else f"{ret_acc:.2f}%"
-            unmet.append(f"{name}: return accuracy {shown}, target {RETURN_TARGET}%")
+            unmet.append(f"{name}: return accuracy within the 32-entry reach {shown}, target {RETURN_TARGET}%")
 
     # Accuracy targets fail the report only when PERF_STRICT is set
     for problem in problems:

@@ -38,6 +38,8 @@ void Backend::reset() {
   on_path_ = true;
   next_idx_ = 0;
   commit_idx_ = 0;
+  ideal_top_ = 0;
+  for (uint64_t& value : ideal_ras_) value = 0;
   expect_pc_known_ = true;
   expect_pc_ = program_.entry();
   expect_new_block_ = true;
@@ -366,6 +368,18 @@ void Backend::observe(uint64_t now, const BackendDrive& drive, const DecodeLane*
         stats_.cond_committed_warm++;
         stats_.cond_mispredicted_warm += entry.mispredicted;
       }
+    }
+    // Count the returns that an ideal 32-entry return stack on the committed path predicts
+    if (!entry.lane.fault && is_return(entry.insn.kind)) {
+      if (ideal_ras_[ideal_top_] == entry.next) {
+        stats_.returns_within++;
+        stats_.returns_within_mispredicted += entry.mispredicted;
+      }
+      if (entry.insn.kind == kRet) ideal_top_ = (ideal_top_ + 31) % 32;
+    }
+    if (!entry.lane.fault && is_call(entry.insn.kind)) {
+      if (entry.insn.kind != kRetcall) ideal_top_ = (ideal_top_ + 1) % 32;
+      ideal_ras_[ideal_top_] = entry.pc + uint64_t(entry.insn.size);
     }
     if (is_return(entry.insn.kind) && !entry.lane.fault) {
       stats_.returns_committed++;

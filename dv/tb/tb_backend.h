@@ -60,6 +60,8 @@ struct BackendStats {
   uint64_t returns_mispredicted = 0;
   uint64_t returns_committed_warm = 0;
   uint64_t returns_mispredicted_warm = 0;
+  uint64_t returns_within = 0;
+  uint64_t returns_within_mispredicted = 0;
   uint64_t indirect_committed = 0;
   uint64_t indirect_mispredicted = 0;
 };
@@ -165,6 +167,8 @@ class Backend {
   bool on_path_ = true;
   size_t next_idx_ = 0;
   size_t commit_idx_ = 0;
+  uint64_t ideal_ras_[32] = {};
+  unsigned ideal_top_ = 0;
 
   // Expected continuation of the delivered stream
   bool expect_pc_known_ = true;

@@ -1035,7 +1035,9 @@ bool Harness::report() {
        std::to_string(stats.cond_committed_warm) + " (" +
        percent(stats.cond_mispredicted_warm, stats.cond_committed_warm) + "); returns " +
        std::to_string(stats.returns_mispredicted) + " misses of " + std::to_string(stats.returns_committed) +
-       " (" + percent(stats.returns_mispredicted, stats.returns_committed) + "); indirect " +
+       " (" + percent(stats.returns_mispredicted, stats.returns_committed) + "), predictable by 32 entries " +
+       std::to_string(stats.returns_within_mispredicted) + " of " + std::to_string(stats.returns_within) +
+       " (" + percent(stats.returns_within_mispredicted, stats.returns_within) + "); indirect " +
        std::to_string(stats.indirect_mispredicted) + " of " + std::to_string(stats.indirect_committed));
   if (!counters_.empty()) {
     std::string text = "  counters:";
@@ -1054,7 +1056,9 @@ bool Harness::report() {
        " cond_miss=" + std::to_string(stats.cond_mispredicted) + " cond_warm=" +
        std::to_string(stats.cond_committed_warm) + " cond_warm_miss=" +
        std::to_string(stats.cond_mispredicted_warm) + " ret=" + std::to_string(stats.returns_committed) +
-       " ret_miss=" + std::to_string(stats.returns_mispredicted) + " misp_cond=" + counter(0x198) +
+       " ret_miss=" + std::to_string(stats.returns_mispredicted) + " ret_within=" +
+       std::to_string(stats.returns_within) + " ret_within_miss=" +
+       std::to_string(stats.returns_within_mispredicted) + " misp_cond=" + counter(0x198) +
        " misp_indirect=" + counter(0x1a0) + " misp_return=" + counter(0x1a8) + " misp_other=" +
        counter(0x1b0) + " misp_decode=" + counter(0x190) + " override_s3=" + counter(0x180));
   for (const std::string& problem : problems) line("  problem: " + problem);
