@@ -25,7 +25,7 @@ endif
 
 # Run every test target instrumented, keep going past a failure, then merge and report
 coverage: $(FILELIST)
-	@start=$$(date +%s); failed=""; \
+	@start=$$(date +%s); failed=""; sources=$$(cat $$(cat $(FILELIST)) | cksum); \
 	rm -rf $(COVERAGE_DATA) $(COVERAGE_DIR)/annotated; mkdir -p $(COVERAGE_DATA); \
 	{ cat $(FILELIST); echo dv/coverage/ol_cover.sv; } > $(COVERAGE_FILELIST); \
 	for target in $(COVERAGE_TESTS); do \
@@ -43,6 +43,8 @@ coverage: $(FILELIST)
 	  if [ $$files -lt $$runs ]; then failed="$$failed $$target-data"; \
 	    echo "coverage: $$target is missing coverage data" >&2; fi; \
 	done; \
+	if [ "$$(cat $$(cat $(FILELIST)) | cksum)" != "$$sources" ]; then failed="$$failed sources"; \
+	  echo "coverage: the RTL changed during the run, so the data mixes versions" >&2; fi; \
 	echo "coverage: merging into $(COVERAGE_DIR)/merged.dat"; \
 	verilator_coverage --write $(COVERAGE_DIR)/merged.dat $$(find $(COVERAGE_DATA) -name '*.dat' | sort); \
 	verilator_coverage --annotate $(COVERAGE_DIR)/annotated $(COVERAGE_DIR)/merged.dat > /dev/null; \
