@@ -231,11 +231,14 @@ module ol_predec
   parcel_mask_t scan_start;
   parcel_mask_t scan_inside;
   parcel_mask_t scan_fault;
+  parcel_mask_t scan_cross;
   parcel_mask_t scan_strad;
   parcel_mask_t scan_full;
   parcel_mask_t scan_jal;
   parcel_mask_t scan_ret;
   parcel_mask_t scan_contains;
+  parcel_mask_t scan_rule_jal;
+  parcel_mask_t scan_rule_ret;
   parcel_mask_t scan_fire;
   parcel_mask_t scan_incomplete;
   parcel_mask_t scan_ge_err;
@@ -246,10 +249,10 @@ module ol_predec
   br_kind_t [Parcels-1:0] scan_kind;
   pc_t [Parcels-1:0] scan_imm;
   logic scan_skip;
-  logic scan_err;
   slot_info_t scan_tslot;
   logic scan_taken;
   pc_t scan_toffset;
+  logic scan_match_kind;
   logic scan_match;
   logic scan_seq;
   logic scan_empty;
@@ -258,6 +261,7 @@ module ol_predec
   rule_t scan_rule;
   logic scan_fault_kept;
   logic scan_fault_rvc;
+  logic scan_cross_kept;
   logic scan_strad_kept;
   last_t scan_last;
 
@@ -269,13 +273,12 @@ module ol_predec
   logic c_named_q;
   logic carry_out;
 
-  assign carry_out = c_strad_q && !c_named_q;
-  assign scan_skip = c_valid_q ? carry_out : carry_q && carry_id_q == b_id_q;
+  assign carry_out   = c_strad_q && !c_named_q;
+  assign scan_skip   = c_valid_q ? carry_out : carry_q && carry_id_q == b_id_q;
 
   assign scan_parcel = rsp_head.parcels;
-  assign scan_err = rsp_head.err && blk_len_t'(rsp_head.err_parcel) < b_blk_q.len;
-  assign scan_tslot = b_blk_q.slot[b_blk_q.tslot];
-  assign scan_taken = b_blk_q.taken && scan_tslot.valid;
+  assign scan_tslot  = b_blk_q.slot[b_blk_q.tslot];
+  assign scan_taken  = b_blk_q.taken && scan_tslot.valid;
 
   // Decode every parcel position
   for (genvar i = 0; i < Parcels; i++) begin : gen_scan_insn
@@ -305,14 +308,19 @@ module ol_predec
   end
 
   // Classify each instruction start
+  // A 32-bit instruction that crosses the length below parcel 15 is whole in the response, so its
+  // second half is read, and faults, from this response. Only one at parcel 15 waits for the next.
   always_comb begin
     for (int unsigned i = 0; i < Parcels; i++) begin
+      logic upper_err;
+      upper_err = i + 1 < Parcels && parcel_t'(i + 1) == rsp_head.err_parcel;
       scan_inside[i] = scan_start[i] && blk_len_t'(i) < b_blk_q.len;
       scan_ge_err[i] = parcel_t'(i) >= rsp_head.err_parcel;
-      scan_fault[i] = scan_inside[i] && scan_err &&
-          (scan_ge_err[i] || (!scan_rvc[i] && parcel_t'(i + 1) == rsp_head.err_parcel));
-      scan_strad[i] = scan_inside[i] && !scan_rvc[i] && !scan_fault[i] &&
+      scan_fault[i] = scan_inside[i] && rsp_head.err &&
+          (scan_ge_err[i] || (!scan_rvc[i] && upper_err));
+      scan_cross[i] = scan_inside[i] && !scan_rvc[i] && !scan_fault[i] &&
           blk_len_t'(i + 1) == b_blk_q.len;
+      scan_strad[i] = scan_cross[i] && i + 1 == Parcels;
       scan_full[i] = scan_inside[i] && !scan_fault[i] && !scan_strad[i];
       scan_jal[i] = scan_kind[i] == BR_JAL || scan_kind[i] == BR_CALL;
       scan_ret[i] = scan_kind[i] == BR_RET || scan_kind[i] == BR_RETCALL;
@@ -322,25 +330,29 @@ module ol_predec
   end
 
   // Compare the predicted taken slot with the instruction at its position
-  // The slot offset is formed from registers alone, so that no adder follows the decode.
+  // The slot offset is formed from registers alone, so that no adder follows the decode. Rules 1
+  // and 2 compare kind and target only, and rule 3 compares the size as well.
   assign scan_toffset = scan_tslot.target - (b_blk_q.start + pc_t'(scan_tslot.pos));
   always_comb begin
-    scan_match = scan_kind[scan_tslot.pos] == scan_tslot.kind &&
-        scan_rvc[scan_tslot.pos] == scan_tslot.rvc;
+    scan_match_kind = scan_kind[scan_tslot.pos] == scan_tslot.kind;
     if (scan_tslot.kind == BR_COND || scan_tslot.kind == BR_JAL || scan_tslot.kind == BR_CALL) begin
-      scan_match = scan_match && scan_imm[scan_tslot.pos] == scan_toffset;
+      scan_match_kind = scan_match_kind && scan_imm[scan_tslot.pos] == scan_toffset;
     end
+    scan_match = scan_match_kind && scan_rvc[scan_tslot.pos] == scan_tslot.rvc;
   end
 
-  // Apply rules 1 to 3 to complete instructions, rule 4 to an incomplete last one
+  // Apply rules 1 to 3 to complete instructions, then rule 4 to a crossing last one
   assign scan_seq = b_blk_q.next == b_blk_q.start + pc_t'(b_blk_q.len);
   always_comb begin
     for (int unsigned i = 0; i < Parcels; i++) begin
-      logic matched;
-      matched = scan_taken && scan_tslot.pos == parcel_t'(i) && scan_match;
-      scan_fire[i] = scan_full[i] && !matched &&
-          (scan_jal[i] || scan_ret[i] || (scan_taken && scan_contains[i]));
-      scan_incomplete[i] = scan_strad[i] && !scan_seq;
+      logic at_slot;
+      logic mismatch;
+      at_slot = scan_taken && scan_tslot.pos == parcel_t'(i);
+      scan_rule_jal[i] = scan_jal[i] && !(at_slot && scan_match_kind);
+      scan_rule_ret[i] = scan_ret[i] && !(at_slot && scan_match_kind);
+      mismatch = scan_taken && scan_contains[i] && !(at_slot && scan_match);
+      scan_fire[i] = scan_full[i] && (scan_rule_jal[i] || scan_rule_ret[i] || mismatch);
+      scan_incomplete[i] = scan_cross[i] && !scan_fire[i] && !scan_seq;
     end
   end
 
@@ -358,6 +370,7 @@ module ol_predec
   assign scan_named = scan_empty || (scan_first & (scan_fire | scan_incomplete)) != '0;
   assign scan_fault_kept = !scan_empty && (scan_first & scan_fault) != '0;
   assign scan_fault_rvc = (scan_first & scan_fault & scan_ge_err) != '0;
+  assign scan_cross_kept = (scan_keep & scan_cross) != '0;
   assign scan_strad_kept = (scan_keep & scan_strad) != '0;
 
   always_comb begin
@@ -369,9 +382,9 @@ module ol_predec
       scan_rule = RULE_EMPTY;
     end else if ((scan_first & scan_incomplete) != '0) begin
       scan_rule = RULE_INCOMPLETE;
-    end else if ((scan_first & scan_jal) != '0) begin
+    end else if ((scan_first & scan_rule_jal) != '0) begin
       scan_rule = RULE_JAL;
-    end else if ((scan_first & scan_ret) != '0) begin
+    end else if ((scan_first & scan_rule_ret) != '0) begin
       scan_rule = RULE_RET;
     end else begin
       scan_rule = RULE_MISMATCH;
@@ -383,7 +396,7 @@ module ol_predec
       scan_last = scan_rule == RULE_INCOMPLETE ? LAST_FALL : LAST_NAMED;
     end else if (scan_fault_kept) begin
       scan_last = LAST_FAULT;
-    end else if (scan_strad_kept) begin
+    end else if (scan_cross_kept) begin
       scan_last = LAST_FALL;
     end else begin
       scan_last = LAST_NATURAL;
@@ -424,11 +437,11 @@ module ol_predec
 
   assign strad_off = parcel_t'(c_blk_q.len - blk_len_t'(1));
 
-  // Instruction words, the straddling one completed from the next response
+  // Instruction words, one at parcel 15 completed from the next response
   for (genvar i = 0; i < Parcels; i++) begin : gen_word
     logic [15:0] upper;
     if (i + 1 < Parcels) begin : gen_upper
-      assign upper = c_strad_q && strad_off == parcel_t'(i) ? c_strad_upper_q : c_parcel_q[i+1];
+      assign upper = c_parcel_q[i+1];
     end else begin : gen_last
       assign upper = c_strad_upper_q;
     end
@@ -592,7 +605,7 @@ module ol_predec
         c_id_q         <= b_id_q;
         c_keep_q       <= scan_keep;
         c_rem_q        <= scan_keep;
-        c_strad_q      <= scan_strad_kept;
+        c_strad_q      <= scan_cross_kept;
         c_strad_wait_q <= scan_strad_kept;
         c_named_q      <= scan_named;
         c_named_off_q  <= scan_named_off;

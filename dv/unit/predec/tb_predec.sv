@@ -148,7 +148,12 @@ module tb_predec;
   logic [15:0] region[RegionParcels];
   pc_t base;
   bit stream_mode;
+  bit directed;
   int unsigned fault_rate;
+
+  // Blocks of a directed case, allocated before any random one
+  ol_pred_t forced_pred[$];
+  int forced_err[$];
 
   function automatic logic [15:0] mem(pc_t a);
     pc_t rel;
@@ -382,6 +387,11 @@ module tb_predec;
     CASE_TAKEN_END,
     CASE_PLAIN_END,
     CASE_LATE_ERR,
+    CASE_CROSS_JAL,
+    CASE_CROSS_RET,
+    CASE_CROSS_MISMATCH,
+    CASE_CROSS_FAULT,
+    CASE_CROSS_PLAIN,
     CASE_COUNT
   } case_t;
   localparam string CaseName[CASE_COUNT] = '{
@@ -400,7 +410,12 @@ module tb_predec;
       "split fault",
       "taken end",
       "fall-through end",
-      "fault past the length"
+      "fault past the length",
+      "crossing jal",
+      "crossing return",
+      "crossing mismatch",
+      "crossing fault",
+      "crossing plain"
   };
   int coverage[CASE_COUNT];
 
@@ -497,10 +512,10 @@ module tb_predec;
   task automatic fill_response(ftq_id_t id);
     b_err[id] = 1'b0;
     b_err_parcel[id] = BlockParcels;
-    if (chance(4)) begin
+    if (!directed && chance(4)) begin
       b_err[id] = 1'b1;
       b_err_parcel[id] = 1 + int'(rnd(BlockParcels - 1));
-      // An error just past the block length leaves the block whole
+      // An error just past the block length faults only an instruction that crosses the length
       if (chance(40) && b_pred[id].len < blk_len_t'(BlockParcels)) begin
         b_err_parcel[id] = int'(b_pred[id].len);
       end
@@ -539,6 +554,22 @@ module tb_predec;
     tail = tail + ftq_id_t'(1);
     next_start = pred.next;
     next_first = 1'b0;
+  endtask
+
+  // Allocate the next block of a directed case, with its fetch error
+  task automatic allocate_forced();
+    ftq_id_t id;
+    int err_parcel;
+    id = tail;
+    err_parcel = forced_err.pop_front();
+    allocate(forced_pred.pop_front(), 2);
+    if (err_parcel < int'(BlockParcels)) begin
+      b_err[id] = 1'b1;
+      b_err_parcel[id] = err_parcel;
+      for (int i = err_parcel; i < int'(BlockParcels); i++) begin
+        b_parcel[id][i] = 16'(mix(longint'(i) + 55));
+      end
+    end
   endtask
 
   // Reference predecode of one final block
@@ -612,23 +643,28 @@ module tb_predec;
       longint imm;
       pc_t pc;
       int size;
+      bit same_kind;
       bit matched;
       bit contains;
+      bit crossing;
       p   = b_parcel[id][o];
       rvc = p[1:0] != 2'b11;
       pc  = start + pc_t'(o);
 
-      // Instruction with an unreadable parcel ends the block
-      if (err && err_parcel < len && (o >= err_parcel || (!rvc && o + 1 == err_parcel))) begin
+      // Instruction with an unreadable parcel of this response ends the block
+      if (err && (o >= err_parcel || (!rvc && o + 1 == err_parcel))) begin
         push_lane(id, '0, parcel_t'(o), o >= err_parcel, 1'b1, 1'b0,
                   pc + (o >= err_parcel ? pc_t'(1) : pc_t'(2)), 1'b1);
-        coverage[o>=err_parcel?CASE_FAULT : CASE_FAULT_SPLIT]++;
+        if (o >= err_parcel) coverage[CASE_FAULT]++;
+        else if (o + 1 == len) coverage[CASE_CROSS_FAULT]++;
+        else coverage[CASE_FAULT_SPLIT]++;
         st_faults++;
         return;
       end
 
-      // 32-bit instruction in the last parcel
-      if (!rvc && o == len - 1) begin
+      // 32-bit instruction at parcel 15 that crosses the length, its second half in the next
+      // block's response
+      if (!rvc && o == len - 1 && o == int'(BlockParcels) - 1) begin
         if (pred.next != start + pc_t'(len)) begin
           coverage[CASE_INCOMPLETE]++;
           name_insn(id, parcel_t'(o), 1'b0, BR_NONE, 1'b0, 1'b1, pc, 1'b0, 1'b0);
@@ -671,28 +707,45 @@ module tb_predec;
       w = rvc ? {16'h0000, p} : {b_parcel[id][o+1], p};
       ref_decode(w, kind, rvc, imm);
       size = rvc ? 1 : 2;
-      matched = taken && int'(tslot.pos) == o && kind == tslot.kind && rvc == tslot.rvc &&
+      // Rules 1 and 2 compare kind and target, rule 3 the size as well
+      same_kind = taken && int'(tslot.pos) == o && kind == tslot.kind &&
           (!is_direct(tslot.kind) || pc + pc_t'(imm / 2) == tslot.target);
+      matched = same_kind && rvc == tslot.rvc;
       contains = taken && int'(tslot.pos) >= o && int'(tslot.pos) < o + size;
-      if (!matched && (kind == BR_JAL || kind == BR_CALL)) begin
-        coverage[CASE_JAL]++;
+      crossing = !rvc && o + size > len;
+      if (!same_kind && (kind == BR_JAL || kind == BR_CALL)) begin
+        coverage[crossing?CASE_CROSS_JAL : CASE_JAL]++;
         name_insn(id, parcel_t'(o), rvc, kind, 1'b1, 1'b0, pc + pc_t'(imm / 2), 1'b0, 1'b1);
         x_redir_lane[id] = x_count[id];
         push_lane(id, w, parcel_t'(o), rvc, 1'b1, 1'b1, pc + pc_t'(imm / 2), 1'b0);
         return;
       end
-      if (!matched && (kind == BR_RET || kind == BR_RETCALL)) begin
-        coverage[CASE_RET]++;
+      if (!same_kind && (kind == BR_RET || kind == BR_RETCALL)) begin
+        coverage[crossing?CASE_CROSS_RET : CASE_RET]++;
         name_insn(id, parcel_t'(o), rvc, kind, 1'b1, 1'b0, '0, 1'b1, 1'b1);
         x_redir_lane[id] = x_count[id];
         push_lane(id, w, parcel_t'(o), rvc, 1'b1, 1'b1, '0, 1'b0);
         return;
       end
       if (!matched && contains) begin
-        coverage[CASE_MISMATCH]++;
+        coverage[crossing?CASE_CROSS_MISMATCH : CASE_MISMATCH]++;
         name_insn(id, parcel_t'(o), rvc, kind, 1'b0, 1'b0, pc + pc_t'(size), 1'b0, 1'b0);
         x_redir_lane[id] = x_count[id];
         push_lane(id, w, parcel_t'(o), rvc, 1'b1, 1'b0, pc + pc_t'(size), 1'b0);
+        return;
+      end
+
+      // Crossing instruction without a rule: cut before it, or carry it into the next block
+      if (crossing) begin
+        if (pred.next != start + pc_t'(len)) begin
+          coverage[CASE_INCOMPLETE]++;
+          name_insn(id, parcel_t'(o), 1'b0, BR_NONE, 1'b0, 1'b1, pc, 1'b0, 1'b0);
+          if (x_count[id] > 0) x_lane[id][x_count[id]-1].last = 1'b1;
+          return;
+        end
+        coverage[CASE_CROSS_PLAIN]++;
+        push_lane(id, w, parcel_t'(o), 1'b0, 1'b1, 1'b0, pc + 2, 1'b0);
+        x_carry[id] = 1'b1;
         return;
       end
       push_lane(id, w, parcel_t'(o), rvc, 1'b0, 1'b0, pc + pc_t'(size), 1'b0);
@@ -891,7 +944,7 @@ module tb_predec;
     // Choose the flush of this cycle
     if (!stream) begin
       bit want_backend;
-      want_backend = dec_redir_valid ? chance(15) : chance(3);
+      want_backend = !directed && (dec_redir_valid ? chance(15) : chance(3));
       if (want_backend && candidate.size() > 0) begin
         int pick;
         // Often name the newest delivered instruction, whose block may still be in predecode
@@ -903,7 +956,7 @@ module tb_predec;
       if (!backend && dec_redir_valid) begin
         decode_ack = 1'b1;
       end
-      if (!backend && !decode_ack && chance(4)) begin
+      if (!directed && !backend && !decode_ack && chance(4)) begin
         for (ftq_id_t id = head; id != tail; id++) begin
           if (!b_final[id] && chance(40)) begin
             override = 1'b1;
@@ -1083,8 +1136,12 @@ module tb_predec;
 
     // Allocate a new block
     if (!flush.valid && live_count() < int'(FtqEntries) && (stream || chance(80))) begin
-      allocate(stream ? stream_pred(next_start, stream_len) : make_pred(next_start),
-               stream ? 3 : 2 + int'(rnd(6)));
+      if (forced_pred.size() > 0) begin
+        allocate_forced();
+      end else begin
+        allocate(stream ? stream_pred(next_start, stream_len) : make_pred(next_start),
+                 stream ? 3 : 2 + int'(rnd(6)));
+      end
     end
   endtask
 
@@ -1129,6 +1186,7 @@ module tb_predec;
     rng = 64'h2545_F491_4F6C_DD1D ^ (longint'(seed) * 64'h9E37_79B9);
     salt = mix(longint'(seed));
     stream_mode = 1'b0;
+    directed = 1'b0;
     fault_rate = seed % 2 == 0 ? 80 : 10;
     base = pc_t'(mix(longint'(seed) + 3)) & ~pc_t'(16'hFFFF);
     if (seed % 3 == 0) base = (base | pc_t'(20'hFFFFF)) - pc_t'(RegionParcels) / pc_t'(2);
@@ -1142,6 +1200,218 @@ module tb_predec;
       end
       step(1'b0, 0);
     end
+  endtask
+
+  // Directed cases, each from reset with its blocks first. The expected values are written out
+  // here from the predecode rules and compared with the reference model, whose expectations the
+  // checks of every cycle then hold the design to.
+
+  typedef struct packed {
+    logic     valid;
+    parcel_t  off;
+    logic     rvc;
+    br_kind_t kind;
+    logic     taken;
+    logic     cut_before;
+    pc_t      target;
+    logic     ras;
+  } want_redir_t;
+
+  typedef struct packed {
+    int   lanes;
+    logic last_taken;
+    pc_t  last_target;
+    logic last_fault;
+    logic carry;
+  } want_block_t;
+
+  localparam pc_t DirectedBase = pc_t'(32'h8000);
+  localparam pc_t FarTarget = pc_t'(32'h9000);
+  localparam logic [15:0] CNop = 16'h0001;
+
+  function automatic blk_desc_t one_slot(int pos, br_kind_t kind, bit rvc, pc_t target);
+    blk_desc_t desc;
+    desc = '0;
+    desc.len = blk_len_t'(BlockParcels);
+    desc.slot[0].valid = 1'b1;
+    desc.slot[0].pos = parcel_t'(pos);
+    desc.slot[0].kind = kind;
+    desc.slot[0].rvc = rvc;
+    desc.slot[0].target = target;
+    return desc;
+  endfunction
+
+  function automatic blk_desc_t no_slot(int len);
+    blk_desc_t desc;
+    desc = '0;
+    desc.len = blk_len_t'(len);
+    return desc;
+  endfunction
+
+  function automatic void put32(pc_t at, logic [31:0] w);
+    int unsigned rel;
+    rel = int'(at - DirectedBase);
+    region[rel] = w[15:0];
+    region[rel+1] = w[31:16];
+  endfunction
+
+  task automatic run_directed(string name, blk_desc_t desc, pc_t start, int err_parcel,
+                              want_redir_t want, want_block_t want_blk, bit follow, output bit ok);
+    exp_redir_t got;
+    exp_lane_t last;
+    int c;
+    directed = 1'b1;
+    stream_mode = 1'b0;
+    fault_rate = 0;
+    rng = 64'h1234_5678_9ABC_DEF1;
+    salt = 64'd11;
+    base = DirectedBase;
+    errors = 0;
+    apply_reset();
+    forced_pred.push_back(predict_block(start, desc, 2'b00, region_pc()));
+    forced_err.push_back(err_parcel);
+    if (follow) begin
+      forced_pred.push_back(predict_block(start + pc_t'(desc.len), no_slot(16), 2'b00, '0));
+      forced_err.push_back(BlockParcels);
+    end
+    c = 0;
+    while (c < 400 && ftq_id_t'(head - ftq_id_t'(0)) < ftq_id_t'(follow ? 2 : 1)) begin
+      step(1'b0, 0);
+      c++;
+    end
+    got  = x_redir[0];
+    last = x_lane[0][x_count[0]>0?x_count[0]-1 : 0];
+    if (c >= 400) fail($sformatf("%s: block 0 did not retire", name));
+    if (got.valid != want.valid || x_raised[0] != want.valid) begin
+      fail($sformatf(
+           "%s: redirect expected %0d, model %0d, design %0d",
+           name,
+           want.valid,
+           got.valid,
+           x_raised[0]
+           ));
+    end else if (want.valid && (got.off != want.off || got.rvc != want.rvc ||
+                                got.kind != want.kind || got.taken != want.taken ||
+                                got.cut_before != want.cut_before || got.ras != want.ras ||
+                                (!want.ras && got.target != want.target))) begin
+      fail($sformatf(
+           "%s: model redirect off %0d rvc %0d kind %0d taken %0d cut %0d target %h",
+           name,
+           got.off,
+           got.rvc,
+           got.kind,
+           got.taken,
+           got.cut_before,
+           got.target
+           ));
+    end
+    if (x_count[0] != want_blk.lanes || x_checked[0] != x_count[0]) begin
+      fail($sformatf(
+           "%s: %0d lanes expected, model %0d, delivered %0d",
+           name,
+           want_blk.lanes,
+           x_count[0],
+           x_checked[0]
+           ));
+    end else if (want_blk.lanes > 0 && (!last.last || last.pred_taken != want_blk.last_taken ||
+                                        (!want.ras && last.pred_target != want_blk.last_target) ||
+                                        last.fault != want_blk.last_fault)) begin
+      fail($sformatf(
+           "%s: last lane taken %0d target %h fault %0d",
+           name,
+           last.pred_taken,
+           last.pred_target,
+           last.fault
+           ));
+    end
+    if (x_carry[0] != want_blk.carry) fail($sformatf("%s: carry %0d", name, x_carry[0]));
+    if (follow && (x_count[1] == 0 || x_lane[1][0].off != parcel_t'(want_blk.carry))) begin
+      fail($sformatf("%s: next block does not start at parcel %0d", name, want_blk.carry));
+    end
+    directed = 1'b0;
+    ok = errors == 0;
+    $display("directed %s: %s", name, ok ? "passed" : "FAILED");
+  endtask
+
+  task automatic run_directed_cases(inout int passed, inout int failed);
+    pc_t start;
+    pc_t jal_target;
+    bit  ok;
+    for (int i = 0; i < int'(RegionParcels); i++) region[i] = CNop;
+
+    // A false 16-bit slot at parcel 0 on li a7, 93 gets rule 3, not rule 4
+    start = DirectedBase + pc_t'(32'h19);
+    put32(start, 32'h05d0_0893);
+    run_directed("false 16-bit slot on a crossing instruction", one_slot(0, BR_JAL, 1'b1, FarTarget
+                 ), start, BlockParcels,
+                 '{1'b1, 4'd0, 1'b0, BR_NONE, 1'b0, 1'b0, pc_t'(32'h801b), 1'b0},
+                 '{1, 1'b0, pc_t'(32'h801b), 1'b0, 1'b0}, 1'b0, ok);
+    if (ok) passed++;
+    else failed++;
+
+    // A crossing jal under a 16-bit slot of its kind and target gets rule 3
+    start = DirectedBase + pc_t'(32'h40);
+    jal_target = start + pc_t'(5) + pc_t'(32'h80);
+    put32(start + pc_t'(5), enc_jal(5'd0, 32'h100));
+    run_directed("crossing jal under a slot of the other size", one_slot(5, BR_JAL, 1'b1, jal_target
+                 ), start, BlockParcels,
+                 '{1'b1, 4'd5, 1'b0, BR_JAL, 1'b0, 1'b0, start + pc_t'(7), 1'b0},
+                 '{6, 1'b0, start + pc_t'(7), 1'b0, 1'b0}, 1'b0, ok);
+    if (ok) passed++;
+    else failed++;
+
+    // The same jal under a slot with another target gets rule 1
+    run_directed("crossing jal under a slot of another target", one_slot(5, BR_JAL, 1'b1, FarTarget
+                 ), start, BlockParcels, '{1'b1, 4'd5, 1'b0, BR_JAL, 1'b1, 1'b0, jal_target, 1'b0},
+                 '{6, 1'b1, jal_target, 1'b0, 1'b0}, 1'b0, ok);
+    if (ok) passed++;
+    else failed++;
+
+    // A crossing return gets rule 2
+    start = DirectedBase + pc_t'(32'h80);
+    put32(start + pc_t'(3), enc_jalr(5'd0, 5'd1, 3'b000));
+    run_directed("crossing return", one_slot(3, BR_JAL, 1'b1, FarTarget), start, BlockParcels,
+                 '{1'b1, 4'd3, 1'b0, BR_RET, 1'b1, 1'b0, '0, 1'b1}, '{4, 1'b1, '0, 1'b0, 1'b0},
+                 1'b0, ok);
+    if (ok) passed++;
+    else failed++;
+
+    // A crossing instruction of a fall-through block is carried into the next block
+    start = DirectedBase + pc_t'(32'hC0);
+    put32(start + pc_t'(4), 32'h0015_0513);
+    run_directed("crossing instruction carried", no_slot(5), start, BlockParcels,
+                 '{1'b0, 4'd0, 1'b0, BR_NONE, 1'b0, 1'b0, '0, 1'b0},
+                 '{5, 1'b0, start + pc_t'(6), 1'b0, 1'b1}, 1'b1, ok);
+    if (ok) passed++;
+    else failed++;
+
+    // Its second half unreadable in the block's own response faults it
+    start = DirectedBase + pc_t'(32'h140);
+    put32(start + pc_t'(4), 32'h0015_0513);
+    run_directed("crossing instruction with a faulting second half", no_slot(5), start, 5,
+                 '{1'b0, 4'd0, 1'b0, BR_NONE, 1'b0, 1'b0, '0, 1'b0},
+                 '{5, 1'b0, start + pc_t'(6), 1'b1, 1'b0}, 1'b0, ok);
+    if (ok) passed++;
+    else failed++;
+
+    // The same slot aimed at the next parcel gets rule 3 once the next response completes it
+    start = DirectedBase + pc_t'(32'h180);
+    put32(start + pc_t'(15), 32'h0015_0513);
+    run_directed("false 16-bit slot at parcel 15 aimed at the next block", one_slot(
+                 15, BR_JAL, 1'b1, start + pc_t'(16)), start, BlockParcels,
+                 '{1'b1, 4'd15, 1'b0, BR_NONE, 1'b0, 1'b0, start + pc_t'(17), 1'b0},
+                 '{16, 1'b0, start + pc_t'(17), 1'b0, 1'b0}, 1'b1, ok);
+    if (ok) passed++;
+    else failed++;
+
+    // A 32-bit instruction at parcel 15 under a false 16-bit slot gets rule 4
+    start = DirectedBase + pc_t'(32'h100);
+    put32(start + pc_t'(15), 32'h0015_0513);
+    run_directed("false 16-bit slot at parcel 15", one_slot(15, BR_JAL, 1'b1, FarTarget), start,
+                 BlockParcels, '{1'b1, 4'd15, 1'b0, BR_NONE, 1'b0, 1'b1, start + pc_t'(15), 1'b0},
+                 '{15, 1'b0, start + pc_t'(15), 1'b0, 1'b0}, 1'b0, ok);
+    if (ok) passed++;
+    else failed++;
   endtask
 
   // Measure delivered instructions per cycle on sequential blocks
@@ -1183,6 +1453,7 @@ module tb_predec;
     passed = 0;
     failed = 0;
     cycle = 0;
+    directed = 1'b0;
     rst_n = 1'b0;
     flush = '0;
     ras_pc = '0;
@@ -1216,6 +1487,9 @@ module tb_predec;
         failed++;
       end
     end
+
+    // Directed cases of the crossing and last-parcel rules
+    run_directed_cases(passed, failed);
 
     // Throughput on straight-line code, 32-byte blocks
     errors = 0;
