@@ -69,7 +69,7 @@ $(HARNESS_BIN): $(HARNESS_RTL) $(HARNESS_CPP) $(HARNESS_HDRS) $(HARNESS_MODEL_SR
 
 # Run cases given as test/program/seed[/+knob=value...] and print the totals
 define harness_cases
-	@mkdir -p $(HARNESS_LOGS); passed=0; failed=0; index=0; \
+	@mkdir -p $(HARNESS_LOGS); rm -f $(HARNESS_LOGS)/$(2)-*.log; passed=0; failed=0; index=0; \
 	for spec in $(1); do \
 	  index=$$((index + 1)); \
 	  IFS=/ read -r test program seed extra <<< "$$spec"; \
