@@ -5,11 +5,11 @@ PROG_BUILD ?= build/sw
 PROG_PREFIX ?= riscv64-unknown-elf-
 PROG_QEMU ?= qemu-riscv64
 PROG_CHECK ?= scripts/check_trace.py
-PROGRAMS ?= interp tree sort fir hash loops recurse straddle callret dense shortloop straight fencei ecall
+PROGRAMS ?= interp tree sort fir hash loops recurse straddle callret dense shortloop straight fencei ecall far
 
 PROG_CFLAGS := -march=rv64gc -mabi=lp64d -O2 -static -nostdlib -nostartfiles -ffreestanding \
-  -fno-tree-loop-distribute-patterns -Wall -Wextra -Werror -T $(PROG_DIR)/link.ld
-PROG_COMMON := $(PROG_DIR)/link.ld $(PROG_DIR)/start.S $(PROG_DIR)/prog.h $(PROG_DIR)/programs.mk
+  -fno-tree-loop-distribute-patterns -Wall -Wextra -Werror
+PROG_COMMON := $(PROG_DIR)/start.S $(PROG_DIR)/prog.h $(PROG_DIR)/programs.mk
 PROG_SHORT := $(addsuffix _short,$(PROGRAMS))
 PROG_OUTPUTS = $(foreach name,$(1),$(addprefix $(PROG_BUILD)/$(name),.elf .bin .base .trace))
 
@@ -21,12 +21,18 @@ programs-short: $(call PROG_OUTPUTS,$(PROG_SHORT))
 $(PROG_BUILD):
 	mkdir -p $@
 
+# Link every program with link.ld unless it has its own script
+PROG_LINK_far := $(PROG_DIR)/far.ld
+PROG_LINK = $(or $(PROG_LINK_$(1)),$(PROG_DIR)/link.ld)
+
 # Compile each program twice, the short variant with SHORT defined
 define PROG_RULES
-$(PROG_BUILD)/$(1).elf: $(firstword $(wildcard $(PROG_DIR)/$(1).c $(PROG_DIR)/$(1).S)) $(PROG_COMMON) | $(PROG_BUILD)
-	$(PROG_PREFIX)gcc $(PROG_CFLAGS) -o $$@ $(PROG_DIR)/start.S $$<
-$(PROG_BUILD)/$(1)_short.elf: $(firstword $(wildcard $(PROG_DIR)/$(1).c $(PROG_DIR)/$(1).S)) $(PROG_COMMON) | $(PROG_BUILD)
-	$(PROG_PREFIX)gcc $(PROG_CFLAGS) -DSHORT -o $$@ $(PROG_DIR)/start.S $$<
+$(PROG_BUILD)/$(1).elf: $(firstword $(wildcard $(PROG_DIR)/$(1).c $(PROG_DIR)/$(1).S)) $(call PROG_LINK,$(1)) \
+  $(PROG_COMMON) | $(PROG_BUILD)
+	$(PROG_PREFIX)gcc $(PROG_CFLAGS) -T $(call PROG_LINK,$(1)) -o $$@ $(PROG_DIR)/start.S $$<
+$(PROG_BUILD)/$(1)_short.elf: $(firstword $(wildcard $(PROG_DIR)/$(1).c $(PROG_DIR)/$(1).S)) $(call PROG_LINK,$(1)) \
+  $(PROG_COMMON) | $(PROG_BUILD)
+	$(PROG_PREFIX)gcc $(PROG_CFLAGS) -DSHORT -T $(call PROG_LINK,$(1)) -o $$@ $(PROG_DIR)/start.S $$<
 endef
 $(foreach name,$(PROGRAMS),$(eval $(call PROG_RULES,$(name))))
 
