@@ -107,7 +107,7 @@ way is taken.
 
 The target of a slot is ``{start[38:21], offset}`` for a near slot and
 ``{region[index].upper, offset}`` for a far slot. A far slot whose region entry holds a different
-context ID is treated as not valid. The region table has 16 entries (18 upper bits and a context
+context ID is treated as not valid, and when that leaves slot 1 alone, slot 1 moves to slot 0. The region table has 16 entries (18 upper bits and a context
 ID) in flops.
 
 The pseudo-LRU state of a set is a 3-bit tree: bit 0 chooses between ways 0 and 1 (0) or 2 and 3
