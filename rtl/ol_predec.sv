@@ -265,6 +265,10 @@ module ol_predec
   logic scan_strad_kept;
   last_t scan_last;
 
+  // Hold after a delivered fault
+  logic fault_hold_q;
+  ftq_id_t fault_id_q;
+
   // Carry from a straddling instruction of the previous block
   logic carry_q;
   ftq_id_t carry_id_q;
@@ -516,7 +520,7 @@ module ol_predec
   assign c_finish = c_valid_q && rem_next == '0 &&
       (c_redir_q == REDIR_NONE || c_redir_q == REDIR_DONE);
   assign c_free = !c_valid_q || c_finish;
-  assign b_to_c = b_valid_q && rsp_head_valid && c_free && !flush_i.valid;
+  assign b_to_c = b_valid_q && rsp_head_valid && c_free && !flush_i.valid && !fault_hold_q;
   assign rsp_pop = b_to_c;
 
   // Flush outcome for the block in delivery
@@ -649,6 +653,24 @@ module ol_predec
     end
   end
 
+  // Stop taking blocks behind a delivered fault until a flush names its block or an older one.
+  // The boundaries past the fault are unknown, and the trap or an older redirect removes every
+  // younger block anyway.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fault_hold_q <= 1'b0;
+      fault_id_q   <= '0;
+    end else if (flush_i.valid) begin
+      if (!younger(flush_i.id, fault_id_q)) fault_hold_q <= 1'b0;
+    end else if (b_to_c && scan_last == LAST_FAULT) begin
+      fault_hold_q <= 1'b1;
+      fault_id_q   <= b_id_q;
+    end else if (strad_check && late_fault) begin
+      fault_hold_q <= 1'b1;
+      fault_id_q   <= c_id_q;
+    end
+  end
+
   // Block data
   always_ff @(posedge clk_i) begin
     if (b_to_c) begin
@@ -741,6 +763,12 @@ module ol_predec
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       flush_i.valid && flush_i.src == SRC_BACKEND && c_valid_q && flush_i.id == c_id_q &&
       !flush_i.whole |-> (c_rem_q & below_cut) == '0);
+
+  // Nothing younger than a delivered fault is taken while it stands
+  FaultHoldLive_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) fault_hold_q && c_valid_q |-> !younger(
+      c_id_q, fault_id_q
+  ));
 
   // Lanes
   LanesContiguous_A :

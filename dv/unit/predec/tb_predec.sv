@@ -155,6 +155,13 @@ module tb_predec;
   ol_pred_t forced_pred[$];
   int forced_err[$];
 
+  // Block 0 of a directed case as delivered
+  bit dir_seen;
+  int dir_count;
+  int dir_checked;
+  bit dir_raised;
+  bit dir_carry;
+
   function automatic logic [15:0] mem(pc_t a);
     pc_t rel;
     rel = a - base;
@@ -366,6 +373,10 @@ module tb_predec;
   ol_decode_t [DecodeWidth-1:0] held;
   bit upd_due;
   ol_update_t upd_exp;
+  bit trap_valid;
+  candidate_t trap;
+  exp_redir_t dir_redir;
+  exp_lane_t dir_last;
   int cycle;
   int errors;
 
@@ -430,6 +441,7 @@ module tb_predec;
   int st_straddles;
   int st_updates;
   int st_clears;
+  int st_traps;
 
   function automatic int live_count();
     return int'(ftq_id_t'(tail - head));
@@ -512,7 +524,7 @@ module tb_predec;
   task automatic fill_response(ftq_id_t id);
     b_err[id] = 1'b0;
     b_err_parcel[id] = BlockParcels;
-    if (!directed && chance(4)) begin
+    if (!directed && !stream_mode && chance(4)) begin
       b_err[id] = 1'b1;
       b_err_parcel[id] = 1 + int'(rnd(BlockParcels - 1));
       // An error just past the block length faults only an instruction that crosses the length
@@ -793,6 +805,9 @@ module tb_predec;
       fail($sformatf("instruction of block %0d, which is not final", got.id));
       return;
     end
+    if (trap_valid && ftq_id_t'(got.id - head) > ftq_id_t'(trap.id - head)) begin
+      fail($sformatf("block %0d delivered behind the fault of block %0d", got.id, trap.id));
+    end
     if (x_checked[got.id] >= x_count[got.id]) begin
       fail($sformatf("extra instruction at offset %0d of block %0d", got.off, got.id));
       return;
@@ -831,8 +846,15 @@ module tb_predec;
     end
     x_checked[got.id]++;
     st_lanes++;
-    if (candidate.size() >= CandidateMax) void'(candidate.pop_front());
-    candidate.push_back('{id: got.id, off: got.off, rvc: got.rvc});
+
+    // A fault is trapped later, other instructions may resolve as branches
+    if (got.fault) begin
+      trap_valid = 1'b1;
+      trap = '{id: got.id, off: got.off, rvc: got.rvc};
+    end else begin
+      if (candidate.size() >= CandidateMax) void'(candidate.pop_front());
+      candidate.push_back('{id: got.id, off: got.off, rvc: got.rvc});
+    end
   endtask
 
   task automatic check_redirect();
@@ -921,6 +943,7 @@ module tb_predec;
     pc_t target;
     ftq_id_t override_id;
     bit rsp_fire;
+    bit trapping;
 
     @(negedge clk);
     cycle++;
@@ -941,8 +964,14 @@ module tb_predec;
       fail("decode lanes added while waiting");
     end
 
-    // Choose the flush of this cycle
-    if (!stream) begin
+    // Choose the flush of this cycle, sometimes the trap of a delivered fault
+    trapping = 1'b0;
+    if (!stream && trap_valid && chance(30)) begin
+      backend  = 1'b1;
+      trapping = 1'b1;
+      named    = trap;
+    end
+    if (!stream && !trapping) begin
       bit want_backend;
       want_backend = !directed && (dec_redir_valid ? chance(15) : chance(3));
       if (want_backend && candidate.size() > 0) begin
@@ -969,7 +998,7 @@ module tb_predec;
 
     if (backend) begin
       bit cut_before;
-      cut_before = chance(30);
+      cut_before = trapping || chance(30);
       flush.valid = 1'b1;
       flush.src = SRC_BACKEND;
       flush.id = named.id;
@@ -1045,7 +1074,11 @@ module tb_predec;
     if (backend) begin
       ftq_id_t first;
       st_backend++;
+      if (trapping) st_traps++;
       if (dec_redir_valid) st_preempted++;
+      if (trap_valid && ftq_id_t'(flush.id - head) <= ftq_id_t'(trap.id - head)) begin
+        trap_valid = 1'b0;
+      end
       first = flush.whole ? flush.id : flush.id + ftq_id_t'(1);
       if (!flush.whole) begin
         int kept;
@@ -1111,8 +1144,23 @@ module tb_predec;
       next_first = 1'b0;
     end
 
-    // Retire finished blocks from the head
-    if (head != tail && block_done(head) && (stream || chance(50))) begin
+    // Take block 0 of a directed case as delivered, before a trap cuts its fault away
+    if (directed && !dir_seen && head == '0 && block_done(0)) begin
+      dir_seen = 1'b1;
+      dir_redir = x_redir[0];
+      dir_count = x_count[0];
+      dir_checked = x_checked[0];
+      dir_raised = x_raised[0];
+      dir_carry = x_carry[0];
+      dir_last = x_lane[0][dir_count>0?dir_count-1 : 0];
+    end
+
+    // Retire finished blocks from the head, never one whose fault is not trapped yet
+    if (head != tail && block_done(
+            head
+        ) && !(trap_valid && trap.id == head) && (stream || chance(
+            50
+        ))) begin
       if (x_redir[head].valid && !x_acked[head] && !x_cut[head]) begin
         fail($sformatf("block %0d retired without its decode redirect", head));
       end
@@ -1162,6 +1210,9 @@ module tb_predec;
     candidate.delete();
     ras_due = 1'b0;
     upd_due = 1'b0;
+    trap_valid = 1'b0;
+    forced_pred.delete();
+    forced_err.delete();
     held_valid = '0;
     next_first = 1'b1;
   endtask
@@ -1259,6 +1310,11 @@ module tb_predec;
                               want_redir_t want, want_block_t want_blk, bit follow, output bit ok);
     exp_redir_t got;
     exp_lane_t last;
+    int count;
+    int checked;
+    bit raised;
+    bit carry;
+    bit seen;
     int c;
     directed = 1'b1;
     stream_mode = 1'b0;
@@ -1275,20 +1331,22 @@ module tb_predec;
       forced_err.push_back(BlockParcels);
     end
     c = 0;
+    dir_seen = 1'b0;
     while (c < 400 && ftq_id_t'(head - ftq_id_t'(0)) < ftq_id_t'(follow ? 2 : 1)) begin
       step(1'b0, 0);
       c++;
     end
-    got  = x_redir[0];
-    last = x_lane[0][x_count[0]>0?x_count[0]-1 : 0];
-    if (c >= 400) fail($sformatf("%s: block 0 did not retire", name));
-    if (got.valid != want.valid || x_raised[0] != want.valid) begin
+    seen = dir_seen;
+    got = dir_redir;
+    count = dir_count;
+    checked = dir_checked;
+    raised = dir_raised;
+    carry = dir_carry;
+    last = dir_last;
+    if (c >= 400 || !seen) fail($sformatf("%s: block 0 did not retire", name));
+    if (got.valid != want.valid || raised != want.valid) begin
       fail($sformatf(
-           "%s: redirect expected %0d, model %0d, design %0d",
-           name,
-           want.valid,
-           got.valid,
-           x_raised[0]
+           "%s: redirect expected %0d, model %0d, design %0d", name, want.valid, got.valid, raised
            ));
     end else if (want.valid && (got.off != want.off || got.rvc != want.rvc ||
                                 got.kind != want.kind || got.taken != want.taken ||
@@ -1305,13 +1363,9 @@ module tb_predec;
            got.target
            ));
     end
-    if (x_count[0] != want_blk.lanes || x_checked[0] != x_count[0]) begin
+    if (count != want_blk.lanes || checked != count) begin
       fail($sformatf(
-           "%s: %0d lanes expected, model %0d, delivered %0d",
-           name,
-           want_blk.lanes,
-           x_count[0],
-           x_checked[0]
+           "%s: %0d lanes expected, model %0d, delivered %0d", name, want_blk.lanes, count, checked
            ));
     end else if (want_blk.lanes > 0 && (!last.last || last.pred_taken != want_blk.last_taken ||
                                         (!want.ras && last.pred_target != want_blk.last_target) ||
@@ -1324,7 +1378,7 @@ module tb_predec;
            last.fault
            ));
     end
-    if (x_carry[0] != want_blk.carry) fail($sformatf("%s: carry %0d", name, x_carry[0]));
+    if (carry != want_blk.carry) fail($sformatf("%s: carry %0d", name, carry));
     if (follow && (x_count[1] == 0 || x_lane[1][0].off != parcel_t'(want_blk.carry))) begin
       fail($sformatf("%s: next block does not start at parcel %0d", name, want_blk.carry));
     end
@@ -1443,6 +1497,7 @@ module tb_predec;
     st_straddles = 0;
     st_updates = 0;
     st_clears = 0;
+    st_traps = 0;
   endfunction
 
   initial begin
@@ -1479,8 +1534,8 @@ module tb_predec;
                st_blocks, st_lanes, st_faults, st_straddles);
       $display("seed %0d: %0d decode redirects (%0d overtaken), %0d updates", seed,
                st_dec_redirects, st_preempted, st_updates);
-      $display("seed %0d: %0d back-end redirects, %0d clears, %0d overrides: %s", seed, st_backend,
-               st_clears, st_overrides, errors == 0 ? "passed" : "FAILED");
+      $display("seed %0d: %0d back-end redirects (%0d traps), %0d clears, %0d overrides: %s", seed,
+               st_backend, st_traps, st_clears, st_overrides, errors == 0 ? "passed" : "FAILED");
       if (errors == 0 && st_lanes > 1000 && st_dec_redirects > 10) begin
         passed++;
       end else begin
