@@ -110,6 +110,7 @@ module ol_ftq
   ctx_id_t ctx_q[Entries];
   logic [Entries-1:0] final_q;
   logic [Entries-1:0] done_q;
+  logic [Entries-1:0] cut_q;
   logic [Entries-1:0] live_mask;
 
   // Commit progress of the youngest block with a committed instruction
@@ -146,6 +147,31 @@ module ol_ftq
   assign alloc_ready_o = used != ftq_id_t'(Entries);
   assign alloc_id_o = tail_q;
   assign alloc_fire = alloc_valid_i && alloc_ready_o && !flush_take;
+
+  // Note at allocation whether a block starts where the previous one ends, so that it can inherit
+  // the second half of an instruction that straddles out of that block
+  logic [Entries-1:0] contiguous_q;
+  logic allocated_q;
+  ftq_idx_t prev_idx;
+  logic alloc_contiguous;
+
+  assign prev_idx = idx_of(tail_q) - ftq_idx_t'(1);
+  assign alloc_contiguous = allocated_q &&
+      alloc_pred_i.start == pred_q[prev_idx].start + pc_t'(pred_q[prev_idx].len);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      allocated_q <= 1'b0;
+    end else if (alloc_fire) begin
+      allocated_q <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (alloc_fire) begin
+      contiguous_q[idx_of(tail_q)] <= alloc_contiguous;
+    end
+  end
 
   // Mark live entries
   always_comb begin
@@ -204,8 +230,8 @@ module ol_ftq
   assign redir_cond = redir.kind == BR_COND && !redir.cut_before;
   assign redir_push = redir_taken && is_call(redir.kind);
 
-  // A trap at the first parcel leaves nothing of a back-end redirected block, so remove it
-  assign redir_whole = backend_take && redir.cut_before && redir.off == '0;
+  // A cut before the first parcel leaves nothing of the block, so remove it
+  assign redir_whole = redir.cut_before && redir.off == '0;
 
   always_comb begin
     for (int s = 0; s < 2; s++) begin
@@ -304,19 +330,19 @@ module ol_ftq
   logic [CommitWidth-1:0] commit_fire;
   logic [CommitWidth-1:0] commit_ends_block;
   blk_len_t [CommitWidth-1:0] commit_end;
+  blk_len_t [CommitWidth-1:0] commit_len;
   logic redir_empties;
   blk_len_t redir_progress;
 
   always_comb begin
     for (int l = 0; l < CommitWidth; l++) begin
-      blk_len_t block_len;
       commit_fire[l] = commit_valid_i[l] && ready_i;
-      commit_end[l] = blk_len_t'(commit_i[l].off) + insn_parcels(commit_i[l].rvc);
-      block_len = pred_q[idx_of(commit_i[l].id)].len;
+      commit_end[l]  = blk_len_t'(commit_i[l].off) + insn_parcels(commit_i[l].rvc);
+      commit_len[l]  = pred_q[idx_of(commit_i[l].id)].len;
       if (redir_take && redir.id == commit_i[l].id) begin
-        block_len = redir_cut;
+        commit_len[l] = redir_cut;
       end
-      commit_ends_block[l] = commit_fire[l] && (commit_i[l].last || commit_end[l] >= block_len);
+      commit_ends_block[l] = commit_fire[l] && (commit_i[l].last || commit_end[l] >= commit_len[l]);
     end
   end
 
@@ -360,23 +386,64 @@ module ol_ftq
   end
   assign redir_new = redir_taken && redir_slot_hit == 2'b00;
 
+  // Carry the overhang of an instruction that straddles out of its block into the next block
+  logic [CommitWidth-1:0] carry_valid;
+  logic [CommitWidth-1:0] carry_empties;
+  ftq_id_t [CommitWidth-1:0] carry_id;
+  blk_len_t [CommitWidth-1:0] carry;
+
+  always_comb begin
+    for (int l = 0; l < CommitWidth; l++) begin
+      logic next_cut;
+      blk_len_t next_len;
+      carry_id[l] = commit_i[l].id + ftq_id_t'(1);
+      carry[l] = commit_end[l] - commit_len[l];
+      carry_valid[l] = commit_fire[l] && commit_end[l] > commit_len[l] &&
+          age_of(carry_id[l], head_q) < used && contiguous_q[idx_of(carry_id[l])];
+      next_cut = cut_q[idx_of(carry_id[l])];
+      next_len = pred_q[idx_of(carry_id[l])].len;
+      if (redir_take && redir.id == carry_id[l]) begin
+        next_cut = 1'b1;
+        next_len = redir_cut;
+      end
+
+      // Empty only a cut block, because an uncut block that holds just the half is removed whole
+      carry_empties[l] = carry_valid[l] && next_cut && carry[l] >= next_len;
+    end
+  end
+
   // Track commit progress
+  logic progress_valid_d;
+  ftq_id_t progress_id_d;
+  blk_len_t progress_d;
+
+  always_comb begin
+    progress_valid_d = progress_valid_q && !(retire && progress_id_q == head_q);
+    progress_id_d = progress_id_q;
+    progress_d = progress_q;
+    for (int l = 0; l < CommitWidth; l++) begin
+      if (commit_fire[l]) begin
+        progress_valid_d = 1'b1;
+        progress_id_d = carry_valid[l] ? carry_id[l] : commit_i[l].id;
+        progress_d = carry_valid[l] ? carry[l] : commit_end[l];
+      end
+    end
+
+    // Forget a carried half whose block a flush removes
+    if (flush_take && age_of(progress_id_d, head_q) >= age_of(flush_tail, head_q)) begin
+      progress_valid_d = 1'b0;
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       progress_valid_q <= 1'b0;
       progress_id_q <= '0;
       progress_q <= '0;
     end else begin
-      if (retire && progress_id_q == head_q) begin
-        progress_valid_q <= 1'b0;
-      end
-      for (int l = 0; l < CommitWidth; l++) begin
-        if (commit_fire[l]) begin
-          progress_valid_q <= 1'b1;
-          progress_id_q <= commit_i[l].id;
-          progress_q <= commit_end[l];
-        end
-      end
+      progress_valid_q <= progress_valid_d;
+      progress_id_q <= progress_id_d;
+      progress_q <= progress_d;
     end
   end
 
@@ -385,17 +452,27 @@ module ol_ftq
     if (!rst_ni) begin
       final_q <= '0;
       done_q  <= '0;
+      cut_q   <= '0;
     end else begin
       for (int e = 0; e < Entries; e++) begin
         if (alloc_sel[e]) begin
           final_q[e] <= 1'b0;
           done_q[e]  <= 1'b0;
+          cut_q[e]   <= 1'b0;
         end
         if (final_valid_i && idx_of(final_id_i) == ftq_idx_t'(e)) begin
           final_q[e] <= 1'b1;
         end
+        if (redir_sel[e]) begin
+          cut_q[e] <= 1'b1;
+        end
         if (redir_sel[e] && redir_empties) begin
           done_q[e] <= 1'b1;
+        end
+        for (int l = 0; l < CommitWidth; l++) begin
+          if (carry_empties[l] && idx_of(carry_id[l]) == ftq_idx_t'(e)) begin
+            done_q[e] <= 1'b1;
+          end
         end
         for (int l = 0; l < CommitWidth; l++) begin
           if (commit_ends_block[l] && idx_of(commit_i[l].id) == ftq_idx_t'(e)) begin
@@ -574,7 +651,8 @@ module ol_ftq
     source_take[SRC_S4] = s4_take;
     source_take[SRC_S3] = s3_take;
     source_tail[SRC_BACKEND] = redir_i.id + ftq_id_t'(!(redir_i.cut_before && redir_i.off == '0));
-    source_tail[SRC_DECODE] = dec_redir_i.id + ftq_id_t'(1);
+    source_tail[SRC_DECODE] = dec_redir_i.id + ftq_id_t'(!(dec_redir_i.cut_before &&
+                                                              dec_redir_i.off == '0));
     source_tail[SRC_S4] = ovr_s4_i.id + ftq_id_t'(!ovr_s4_i.whole);
     source_tail[SRC_S3] = ovr_s3_i.id + ftq_id_t'(!ovr_s3_i.whole);
   end
@@ -783,7 +861,6 @@ module ol_ftq
   blk_len_t resolve_len[ResolvePorts];
   ftq_id_t commit_age[CommitWidth];
   ftq_idx_t commit_idx[CommitWidth];
-  blk_len_t commit_len[CommitWidth];
   logic [2:0] commit_branches;
   logic [Entries-1:0] pending_q;
   logic [Entries-1:0] flushed;
@@ -799,12 +876,8 @@ module ol_ftq
   always_comb begin
     commit_branches = '0;
     for (int l = 0; l < CommitWidth; l++) begin
-      commit_age[l] = age_of(commit_i[l].id, head_q);
-      commit_idx[l] = idx_of(commit_i[l].id);
-      commit_len[l] = pred_q[commit_idx[l]].len;
-      if (redir_take && redir.id == commit_i[l].id) begin
-        commit_len[l] = redir_cut;
-      end
+      commit_age[l]   = age_of(commit_i[l].id, head_q);
+      commit_idx[l]   = idx_of(commit_i[l].id);
       commit_branches = commit_branches + 3'(commit_fire[l] && commit_i[l].branch);
     end
     for (int l = 0; l < ResolvePorts; l++) begin
@@ -869,6 +942,11 @@ module ol_ftq
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       redir_take |-> redir_age < used && final_q[redir_idx] && !done_q[redir_idx] &&
       blk_len_t'(redir.off) < redir_len);
+  TrapLeavesBlockEmpty_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      backend_take && redir_i.cut_before && !redir_whole |=> done_q[$past(
+      redir_idx
+  )]);
   RedirectResponded_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni) redir_take |-> redir_age < rsp_age);
   OverrideLive_A :

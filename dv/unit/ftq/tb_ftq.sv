@@ -23,6 +23,7 @@ module tb_ftq;
   int p_commit;
   int p_resolve;
   int p_redirect;
+  int p_contiguous;
   int exec_delay;
   int reset_at;
 
@@ -183,6 +184,15 @@ module tb_ftq;
   pc_t m_ntgt[Ids];
   int m_prog[Ids];
   bit m_done[Ids];
+  int m_first[Ids];
+  bit m_built[Ids];
+  bit m_straddle_out[Ids];
+  pc_t m_end_pc[Ids];
+  bit any_alloc;
+  bit waiting_next;
+  bit restart_valid;
+  pc_t restart_pc;
+  int chain;
   ftq_id_t m_head;
   ftq_id_t m_tail;
   int seq;
@@ -246,6 +256,10 @@ module tb_ftq;
   int cov_full;
   int cov_older_after_younger;
   int cov_straddle_retire;
+  int cov_carried_retire;
+  int cov_carried_empty;
+  int cov_rule5;
+  int cov_rule4;
   bit last_be_valid;
   ftq_id_t last_be_id;
   parcel_t last_be_off;
@@ -422,7 +436,9 @@ module tb_ftq;
     int p;
     int n;
     pred = m_pred[id];
-    p = 0;
+    m_first[id] = m_built[id-1'b1] && m_straddle_out[id-1'b1] && m_end_pc[id-1'b1] == pred.start ?
+        1 : 0;
+    p = m_first[id];
     n = 0;
     while (p < int'(pred.len)) begin
       int hit;
@@ -458,6 +474,9 @@ module tb_ftq;
       p += size_of(rvc);
     end
     m_ninsn[id] = n;
+    m_built[id] = 1'b1;
+    m_straddle_out[id] = n > 0 && m_ioff[id][n-1] + size_of(m_irvc[id][n-1]) > int'(pred.len);
+    m_end_pc[id] = pred.start + pc_t'(pred.len);
   endfunction
 
   function automatic int slot_at(ftq_id_t id, int off);
@@ -555,7 +574,7 @@ module tb_ftq;
     f.next = rd.target;
     f.next_from_ras = !backend && ras;
     f.fencei = backend && rd.cause == CAUSE_FENCEI;
-    f.whole = backend && rd.cut_before && rd.off == '0;
+    f.whole = rd.cut_before && rd.off == '0;
     cnt = 0;
     for (int s = 0; s < 2; s++) begin
       if (pred.slot[s].valid && pred.slot[s].kind == BR_COND && pred.slot[s].pos < rd.off &&
@@ -668,7 +687,11 @@ module tb_ftq;
       m_live[i]  = 1'b0;
       m_final[i] = 1'b0;
       m_done[i]  = 1'b0;
+      m_built[i] = 1'b0;
     end
+    any_alloc = 1'b0;
+    restart_valid = 1'b0;
+    chain = 0;
     m_head = '0;
     m_tail = '0;
     for (int s = 2; s <= 4; s++) begin
@@ -768,11 +791,14 @@ module tb_ftq;
     pc_t ras_value;
     int misp_kind;
     int blocks_done;
+    bit trap_first;
+    bit rule5;
 
     @(negedge clk);
     idle_inputs();
     ready = 1'b1;
     blocks_done = 0;
+    waiting_next = 1'b0;
     cov_full += int'(used() == FtqEntries);
     ctx = ctx_id_t'(seq % CtxIds);
     ras_value = random_pc();
@@ -802,7 +828,8 @@ module tb_ftq;
         be = 1'b1;
       end
     end
-    if (traffic && !be && rob.size() > 0 && chance(p_trap)) begin
+    trap_first = p_trap > 0 && rob.size() > 0 && rob[0].off == 1 && m_first[rob[0].id] == 1;
+    if (traffic && !be && rob.size() > 0 && (chance(p_trap) || (trap_first && chance(60)))) begin
       rob_named = 0;
       redir.id = rob[0].id;
       redir.off = rob[0].off;
@@ -889,7 +916,42 @@ module tb_ftq;
     if (deliver_now) begin
       de_block = predec_q[0];
       de_count = m_ninsn[de_block];
-      if (de_count > 0 && chance(p_decode)) begin
+      rule5 = m_first[de_block] == 1 && (m_pred[de_block].len <= 1 ||
+          (m_pred[de_block].taken && m_pred[de_block].slot[m_pred[de_block].tslot].pos == 0));
+      if (m_straddle_out[de_block] && !is_live(de_block + 1'b1)) begin
+        // Wait for the block that holds the second half of the last instruction
+        deliver_now  = 1'b0;
+        waiting_next = 1'b1;
+      end else if (m_straddle_out[de_block] &&
+                   m_pred[de_block+1'b1].start != m_end_pc[de_block]) begin
+        // Cut before a last instruction whose second half is not in the next block
+        dec_redir = '0;
+        dec_redir.id = de_block;
+        dec_redir.off = parcel_t'(m_ioff[de_block][de_count-1]);
+        dec_redir.rvc = m_irvc[de_block][de_count-1];
+        dec_redir.kind = BR_NONE;
+        dec_redir.cut_before = 1'b1;
+        dec_redir.target = m_pred[de_block].start + pc_t'(m_ioff[de_block][de_count-1]);
+        de_named = de_count - 1;
+        de_count = de_count - 1;
+        de = 1'b1;
+        cov_rule4++;
+      end else if (rule5 && chance(70)) begin
+        // Hold a block that predecode removes by rule 5, often until the previous block commits
+        deliver_now = 1'b0;
+      end else if (rule5) begin
+        // Remove a block that holds only the carried half of the previous block's instruction
+        dec_redir = '0;
+        dec_redir.id = de_block;
+        dec_redir.rvc = 1'b1;
+        dec_redir.kind = BR_NONE;
+        dec_redir.cut_before = 1'b1;
+        dec_redir.target = m_pred[de_block].start + 1'b1;
+        de_named = 0;
+        de_count = 0;
+        de = 1'b1;
+        cov_rule5++;
+      end else if (de_count > 0 && chance(p_decode)) begin
         int  k;
         int  rule;
         pc_t pc;
@@ -948,7 +1010,7 @@ module tb_ftq;
     if (traffic && st_valid[3]) begin
       s3_valid = 1'b1;
       s3_id = st_id[3];
-      s3_pred = chance(30) ? random_pred(m_pred[st_id[3]].start) : m_pred[st_id[3]];
+      s3_pred = m_pred[st_id[3]];
       if (chance(p_s3)) begin
         s3_pred = random_pred(m_pred[st_id[3]].start);
         s3o = 1'b1;
@@ -975,11 +1037,23 @@ module tb_ftq;
 
     // S1 allocates when no flush is broadcast and the queue has room
     alloc = 1'b0;
-    if (traffic && !flush_expected && !s1_blocked && used() < FtqEntries && chance(p_alloc)) begin
+    if (traffic && !flush_expected && !s1_blocked && used() < FtqEntries && (chance(
+            p_alloc
+        ) || waiting_next)) begin
       alloc = 1'b1;
       alloc_valid = 1'b1;
-      start_parcel = seq * 32 + int'($urandom_range(0, 15));
-      alloc_pred = random_pred(pc_t'(start_parcel));
+      start_parcel = seq * 1024 + int'($urandom_range(0, 15));
+      if (restart_valid) begin
+        alloc_pred = random_pred(restart_pc);
+        restart_valid = 1'b0;
+        chain = 0;
+      end else if (any_alloc && chain < 16 && chance(p_contiguous)) begin
+        alloc_pred = random_pred(m_pred[m_tail-1'b1].start + pc_t'(m_pred[m_tail-1'b1].len));
+        chain++;
+      end else begin
+        alloc_pred = random_pred(pc_t'(start_parcel));
+        chain = 0;
+      end
     end
 
     // Instruction cache handshakes and the view port
@@ -1136,6 +1210,7 @@ module tb_ftq;
     if (retire_valid && used() > 0 && retire_id == m_head) begin
       cov_empty_retire += int'(m_prog[m_head] == 0);
       cov_straddle_retire += int'(m_prog[m_head] == 17);
+      cov_carried_retire += m_first[m_head];
       m_live[m_head] = 1'b0;
       m_head = m_head + 1'b1;
       n_retired++;
@@ -1148,6 +1223,7 @@ module tb_ftq;
       int s;
       rd = be ? redir : dec_redir;
       x = rd.id;
+      m_straddle_out[x] = 1'b0;
       m_pred[x].len = flush_exp.cut;
       m_pred[x].taken = rd.kind != BR_NONE && rd.taken && !rd.cut_before;
       m_pred[x].next = rd.target;
@@ -1202,7 +1278,9 @@ module tb_ftq;
           ras_fix_id = x;
         end
       end
-      if (!flush_exp.whole && int'(flush_exp.cut) <= m_prog[x]) begin
+      if (!flush_exp.whole && int'(flush_exp.cut) <= (m_prog[x] > m_first[x] ? m_prog[x] : m_first[x]))
+      begin
+        cov_carried_empty += int'(m_prog[x] < m_first[x]);
         m_done[x] = 1'b1;
         blocks_done++;
       end
@@ -1323,6 +1401,10 @@ module tb_ftq;
       end
     end
     s1_blocked = be || de;
+    if (be || de) begin
+      restart_valid = 1'b1;
+      restart_pc = de && dec_redir_ras ? random_pc() : flush_exp.next;
+    end
     if (alloc) begin
       ftq_id_t id;
       id = m_tail;
@@ -1339,6 +1421,9 @@ module tb_ftq;
       m_nv[id] = 1'b0;
       m_prog[id] = 0;
       m_done[id] = 1'b0;
+      m_built[id] = 1'b0;
+      m_first[id] = 0;
+      any_alloc = 1'b1;
       m_tail = m_tail + 1'b1;
       st_valid[2] = 1'b1;
       st_id[2] = id;
@@ -1467,6 +1552,7 @@ module tb_ftq;
     p_commit = 90;
     p_resolve = 60;
     p_redirect = 40;
+    p_contiguous = 30;
     exec_delay = 8;
     reset_at = -1;
   endtask
@@ -1528,11 +1614,15 @@ module tb_ftq;
              cov_multi_done, cov_redirect_commit);
     $display("  whole-block flushes %0d, emptied blocks retired %0d, indirect new branches %0d,",
              cov_whole, cov_empty_retire, cov_indirect_new);
-    $display("  queue full %0d, older redirect after younger %0d, straddling ends retired %0d",
+    $display("  queue full %0d, older redirect after younger %0d, straddling ends retired %0d,",
              cov_full, cov_older_after_younger, cov_straddle_retire);
-    if (cov_multi_done == 0 || cov_redirect_commit == 0 || cov_whole == 0 || cov_empty_retire == 0 ||
+    $display("  blocks with a carried half retired %0d, emptied to it %0d, removed by rule 5 %0d,",
+             cov_carried_retire, cov_carried_empty, cov_rule5);
+    $display("  straddling ends cut by rule 4 %0d", cov_rule4);
+    if (cov_rule4 == 0 || cov_multi_done == 0 || cov_redirect_commit == 0 || cov_whole == 0 || cov_empty_retire == 0 ||
         cov_indirect_new == 0 || cov_full == 0 || cov_older_after_younger == 0 ||
-        cov_straddle_retire == 0) begin
+        cov_straddle_retire == 0 || cov_carried_retire == 0 || cov_carried_empty == 0 ||
+        cov_rule5 == 0) begin
       $display("coverage: FAILED, a corner case was never reached");
       n_failed++;
     end
