@@ -9,6 +9,7 @@ rtl/ol_ras.sv
 rtl/ol_hist.sv
 rtl/ol_pred.sv
 rtl/ol_ftq_fetch.sv
+rtl/ol_ftq_redirect.sv
 rtl/ol_ftq.sv
 rtl/ol_predec_insn.sv
 rtl/ol_predec.sv

@@ -199,91 +199,38 @@ module ol_ftq
   assign redir_take = backend_take || decode_take;
 
   // Form the redirect flush from the named block's final prediction
-  // The redirect context goes to ol_ctl, not to the queue
+  // The cause and context of a redirect are read by the flush formation and by ol_ctl
   /* verilator lint_off UNUSEDSIGNAL */
   redirect_t redir;
   /* verilator lint_on UNUSEDSIGNAL */
   ftq_idx_t redir_idx;
-  pc_t redir_start;
-  slot_info_t [1:0] redir_slots;
   blk_len_t redir_len;
-  blk_len_t redir_size;
-  blk_len_t redir_end;
   blk_len_t redir_cut;
+  logic redir_whole;
   logic redir_taken;
   logic redir_cond;
   logic [1:0] redir_slot_hit;
-  logic [1:0] older_conds;
-  logic redir_push;
-  logic redir_whole;
   ol_flush_t redir_flush;
 
   assign redir = backend_take ? redir_i : dec_redir_i;
   assign redir_idx = idx_of(redir.id);
-  assign redir_start = pred_q[redir_idx].start;
-  assign redir_slots = pred_q[redir_idx].slot;
   assign redir_len = pred_q[redir_idx].len;
-  assign redir_size = insn_parcels(redir.rvc);
-  assign redir_end = blk_len_t'(redir.off) + redir_size;
-  assign redir_cut = redir.cut_before ? blk_len_t'(redir.off) : redir_end;
-  assign redir_taken = redir.taken && redir.kind != BR_NONE && !redir.cut_before;
-  assign redir_cond = redir.kind == BR_COND && !redir.cut_before;
-  assign redir_push = redir_taken && is_call(redir.kind);
 
-  // A cut before the first parcel leaves nothing of the block, so remove it
-  assign redir_whole = redir.cut_before && redir.off == '0;
-
-  always_comb begin
-    for (int s = 0; s < 2; s++) begin
-      older_conds[s] = redir_slots[s].valid && redir_slots[s].kind == BR_COND &&
-          redir_slots[s].pos < redir.off;
-      redir_slot_hit[s] = redir_slots[s].valid && redir_slots[s].pos == redir.off &&
-          redir_slots[s].kind == redir.kind;
-    end
-  end
-
-  always_comb begin
-    redir_flush = '0;
-    redir_flush.valid = 1'b1;
-    redir_flush.src = backend_take ? SRC_BACKEND : SRC_DECODE;
-    redir_flush.id = redir.id;
-    redir_flush.cut = redir_cut;
-    redir_flush.next = redir.target;
-    redir_flush.next_from_ras = !backend_take && dec_redir_ras_i;
-    redir_flush.fencei = backend_take && redir.cause == CAUSE_FENCEI;
-    redir_flush.whole = redir_whole;
-
-    // Push a zero per older conditional slot, then the named outcome, two bits at most
-    case (older_conds)
-      2'b00: begin
-        redir_flush.hist_cnt  = {1'b0, redir_cond};
-        redir_flush.hist_bits = {1'b0, redir_cond && redir.taken};
-      end
-      2'b01, 2'b10: begin
-        redir_flush.hist_cnt  = redir_cond ? 2'd2 : 2'd1;
-        redir_flush.hist_bits = {redir_cond && redir.taken, 1'b0};
-      end
-      default: begin
-        redir_flush.hist_cnt  = 2'd2;
-        redir_flush.hist_bits = 2'b00;
-      end
-    endcase
-
-    // Push the path bits of a taken branch
-    redir_flush.path_push = redir_taken;
-    redir_flush.path_bits = redir_taken ? redir_start[2:1] + redir.off[1:0] : 2'b00;
-
-    // Replace the return-stack operation
-    if (redir_taken) begin
-      case (redir.kind)
-        BR_CALL, BR_ICALL: redir_flush.ras_op = RAS_PUSH;
-        BR_RET: redir_flush.ras_op = RAS_POP;
-        BR_RETCALL: redir_flush.ras_op = RAS_POPPUSH;
-        default: redir_flush.ras_op = RAS_NONE;
-      endcase
-    end
-    redir_flush.ras_push = redir_push ? redir_start + pc_t'(redir_end) : '0;
-  end
+  ol_ftq_redirect #(
+      .redirect_t(redirect_t)
+  ) u_redirect (
+      .redir_i   (redir),
+      .backend_i (backend_take),
+      .ras_i     (dec_redir_ras_i),
+      .start_i   (pred_q[redir_idx].start),
+      .slots_i   (pred_q[redir_idx].slot),
+      .flush_o   (redir_flush),
+      .cut_o     (redir_cut),
+      .whole_o   (redir_whole),
+      .taken_o   (redir_taken),
+      .cond_o    (redir_cond),
+      .slot_hit_o(redir_slot_hit)
+  );
 
   // Broadcast the flush
   always_comb begin
