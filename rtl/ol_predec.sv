@@ -240,6 +240,7 @@ module ol_predec
   parcel_mask_t scan_rule_jal;
   parcel_mask_t scan_rule_ret;
   parcel_mask_t scan_fire;
+  parcel_mask_t scan_cut;
   parcel_mask_t scan_incomplete;
   parcel_mask_t scan_ge_err;
   parcel_mask_t scan_keep;
@@ -356,7 +357,8 @@ module ol_predec
       scan_rule_ret[i] = scan_ret[i] && !(at_slot && scan_match_kind);
       mismatch = scan_taken && scan_contains[i] && !(at_slot && scan_match);
       scan_fire[i] = scan_full[i] && (scan_rule_jal[i] || scan_rule_ret[i] || mismatch);
-      scan_incomplete[i] = scan_cross[i] && !scan_fire[i] && !scan_seq;
+      scan_cut[i] = scan_cross[i] && !scan_seq;
+      scan_incomplete[i] = scan_cut[i] && !scan_fire[i];
     end
   end
 
@@ -367,7 +369,8 @@ module ol_predec
       (b_blk_q.len <= blk_len_t'(1) || (scan_taken && scan_tslot.pos == '0));
 
   // Pick the first instruction that ends the block
-  assign scan_stop = scan_inside & (scan_fire | scan_fault | scan_incomplete);
+  // A rule 4 candidate stops the walk whether or not a lower rule also applies to it
+  assign scan_stop = scan_inside & (scan_fire | scan_fault | scan_cut);
   assign scan_first = scan_stop & (~scan_stop + parcel_mask_t'(1));
   assign scan_upto = scan_first | (scan_first - parcel_mask_t'(1));
   assign scan_keep = scan_empty ? '0 : scan_inside & scan_upto & ~(scan_first & scan_incomplete);
