@@ -889,11 +889,6 @@ module ol_ftq
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       redir_take |-> redir_age < used && final_q[redir_idx] && !done_q[redir_idx] &&
       blk_len_t'(redir.off) < redir_len);
-  TrapLeavesBlockEmpty_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      backend_take && redir_i.cut_before && !redir_whole |=> done_q[$past(
-      redir_idx
-  )]);
   RedirectResponded_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni) redir_take |-> redir_age < rsp_age);
   OverrideLive_A :

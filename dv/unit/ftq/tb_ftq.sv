@@ -830,11 +830,12 @@ module tb_ftq;
     end
     trap_first = p_trap > 0 && rob.size() > 0 && rob[0].off == 1 && m_first[rob[0].id] == 1;
     if (traffic && !be && rob.size() > 0 && (chance(p_trap) || (trap_first && chance(60)))) begin
-      rob_named = 0;
-      redir.id = rob[0].id;
-      redir.off = rob[0].off;
-      redir.rvc = rob[0].rvc;
-      redir.kind = rob[0].kind;
+      // Name the oldest instruction, or one that older instructions will still commit ahead of
+      rob_named = trap_first || chance(50) ? 0 : $urandom_range(0, rob.size() - 1);
+      redir.id = rob[rob_named].id;
+      redir.off = rob[rob_named].off;
+      redir.rvc = rob[rob_named].rvc;
+      redir.kind = rob[rob_named].kind;
       redir.taken = 1'b0;
       redir.cut_before = 1'b1;
       redir.target = random_pc();
