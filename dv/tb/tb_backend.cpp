@@ -131,7 +131,10 @@ BackendDrive Backend::drive(uint64_t now) {
                               !entry.cut_before &&
                               (resolved_before || (pending && entry.mispredicted));
       if (pending) {
-        const bool ready = entry.at_commit ? can_commit : now >= entry.redirect_at;
+        // A trap names the oldest instruction that did not commit, so it waits for the head
+        const bool ready = entry.at_commit    ? can_commit
+                           : entry.cut_before ? i == 0 && now >= entry.redirect_at
+                                              : now >= entry.redirect_at;
         if (ready) {
           plan_redirect_ = int(i);
           if (can_commit && (entry.at_commit || rng_.percent(int(knobs_["redirect_commit"])))) {
