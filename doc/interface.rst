@@ -234,10 +234,12 @@ of reset and its sweep, up to four instructions leave per cycle.
 
 A block whose response carries an error delivers its instructions normally up to the instruction
 that contains parcel ``err_parcel``. That instruction is delivered with ``fault`` set and ``last``
-set, and the rest of the block is dropped. A faulting parcel past the block's length has no
-effect. When the second half of a 32-bit instruction that starts at the last parcel of a block is
-the faulting parcel (parcel 0 of the next block's response), that instruction is delivered with
-``fault`` set under its own address and block.
+set, and the rest of the block is dropped. A faulting parcel that lies in no instruction of the
+block has no effect. A 32-bit instruction that starts at the block's last parcel is faulted by its
+second parcel too: that parcel comes from the block's own response below parcel 15, and from
+parcel 0 of the next block's response at parcel 15. The instruction is delivered with ``fault``
+set under its own address and block. After a fault-marked instruction, no younger instruction is
+delivered until a redirect removes the younger blocks.
 
 CSR port
 ^^^^^^^^
