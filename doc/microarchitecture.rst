@@ -303,3 +303,18 @@ context already in it its ID, and a new context the lowest free ID. When no ID i
 recently used ID that no block in flight and no queued update carries is reclaimed. Because the
 selective invalidation sweep is not built yet, a reclaim flushes the micro-BTB, BTB, region table
 and return stack as a ``FLUSH`` of those structures would, with prediction held meanwhile.
+
+Structures not built yet
+------------------------
+
+The tagged TAGE tables, the loop predictor, the statistical corrector, the indirect predictor,
+the loop buffer, lookup filtering, way prediction and silent-write suppression are specified in
+outline here and added to the same units later, without changes to their boundaries or to the
+ports of ``ol_bpu``. Two rules are fixed now because they decide correctness.
+
+The loop buffer holds the instructions of one loop. While older blocks that the loop buffer must
+replay still wait for delivery to decode, ``ol_predec`` holds the first block of a new capture, so
+a second loop can never overwrite instructions that replayed blocks of the first loop still need.
+
+A context is keyed by privilege and ASID in user and supervisor mode, so two processes never share
+a context ID in either mode. Machine mode is one context.
