@@ -297,6 +297,13 @@ which S2 to S4 are empty, the queued updates of the named structures are discard
 those that reach the queue up to and including cycle d. The structures are cleared in cycle d + 1,
 and the arrays among them are swept over the following 256 cycles before S1 is released.
 
+The return-stack clear in cycle d + 1 zeroes the committed stack, the top pointer and every value
+pushed by a block in flight, after the restore and the retire of that cycle. The pointers recorded
+for the blocks in flight are kept, so a later redirect of such a block restores its pointer, and
+the values it finds are zero unless pushed after the clear. A redirect accepted in cycle d + 1
+restores in that cycle, so a return that it names pops the value from before the clear, and the
+clear then zeroes the restored pointer.
+
 The context of a back-end redirect is looked up in the cycle after the redirect, so the blocks
 that S1 predicts from two cycles after the redirect carry the new context ID. The map gives a
 context already in it its ID, and a new context the lowest free ID. When no ID is free, the least

@@ -96,16 +96,13 @@ Commit update slots                          The slots of the final prediction, 
 New branch of a mispredicted indirect slot   Kind, size, target and direction of the
                                              resolution
 Target of a decode update for a return       The value the return pops
-Predecode rule 3 match                       The instruction must start at the slot position
+32-bit instruction at parcel 15 whose next   Complete, with its second parcel from the next
+block starts right after the block           block, so rules 1 to 3 apply to it
+Slot moved down after a far slot is dropped  Slot 0 in every respect, so it reads and trains
+                                             the bimodal entry of slot 0
 Restart at the start of a block removed      Read from parcel 1 again when the removed block
 whole                                        started inside the previous block's last
                                              instruction
-Return-stack flush                           The committed stack, the top pointer and the
-                                             values pushed by blocks in flight are cleared at
-                                             the end of the clear cycle (d + 1 of the flush
-                                             command), after the restores and retires of that
-                                             cycle. The blocks keep their pointers for later
-                                             restores.
 Writes queued when ``CTRL.BTB`` or           Dropped when the bit clears, so none is written
 ``CTRL.TAGE`` clears                         after the bit is set again
 Least recently used context ID               Use is the cycle an ID last became or stopped
@@ -123,29 +120,39 @@ Tests
 ============================= ==================================================== ==========
 Test                          Purpose                                              Result
 ============================= ==================================================== ==========
-``test-model``                Model self-test: a hand-written event sequence and
+``test-model``                Model self-test: hand-written event sequences and    Pass
                               planted faults that the model must catch
-``random``                    Every program on fixed seeds with random timing,
+``random``                    Every program on fixed seeds with random timing,     Pass
                               faults, interrupts and context switches
-``older_redirect``            Older redirect after a younger one with same-cycle
+``older_redirect``            Older redirect after a younger one with same-cycle   Pass
                               resolutions
-``serial_end_of_block``       ``fence.i`` and ``ecall`` ending a block, redirect
+``serial_end_of_block``       ``fence.i`` and ``ecall`` ending a block, redirect   Pass
                               in the commit cycle
-``consecutive_redirects``     Redirects in consecutive cycles after a wrong path
+``consecutive_redirects``     Redirects in consecutive cycles after a wrong path   Pass
                               with calls and returns
-``s3_override``               One-cycle fetch hits with overrides of every taken
+``s3_override``               One-cycle fetch hits with overrides of every taken   Pass
                               branch that misses the micro-BTB
-``flush_btb``                 BTB flush command with the update queue loaded and
-                              a fill in flight
-``throughput``                Short loops at every alignment and straight-line
+``flush_btb``                 BTB flush command with the update queue loaded and   Fails, see
+                              a fill in flight                                     below
+``throughput``                Short loops at every alignment and straight-line     Pass
                               code (at least 3.5 instructions per cycle)
-``fetch_fault_page``          Fetch error at a page boundary inside a block and in
+``fetch_fault_page``          Fetch error at a page boundary inside a block and in Pass
                               a straddling instruction
-``interrupt_before_call``     Interrupt before a call, return stack compared after
-``reset_mid_traffic``         Reset in mid-traffic, then the program again
-``reset_first_access``        Transfers offered in the first cycle after the sweep
-``perf``, ``perf_ipc``        Accuracy, return targets and throughput figures
+``interrupt_before_call``     Interrupt before a call, return stack compared after Pass
+``context_reclaim``           More contexts than context IDs, so IDs are reclaimed Pass
+``reset_mid_traffic``         Reset in mid-traffic, then the program again         Pass
+``reset_first_access``        Transfers offered in the first cycle after the sweep Pass
+``perf``, ``perf_ipc``        Accuracy, return targets and throughput figures      Not run
 ============================= ==================================================== ==========
+
+The results are those of ``make test-model test-top test-top-directed`` on the current sources.
+``flush_btb`` fails on ``tree_short`` with seed 2 and ``+flush_mask=0xff`` at cycle 51752. A
+return that predecode redirects in cycle d + 1 of a return-stack flush command pops neither the
+value from before the clear, as the section "Flush commands and contexts" of the
+microarchitecture specification requires, nor zero. The block at 0x101b4 expects the target 0 and
+the design gives 0x10368, a value that the previous flush command had cleared. A shorter run shows
+the same fault: ``+test=flush_btb +program=build/sw/callret_short +seed=2 +flush_mask=0x40``
+fails at cycle 485, where the return of the block at 0x10148 expects 0x10144 and gets 0x10032.
 
 Cover points
 ------------

@@ -645,6 +645,12 @@ BlkDesc OlModelImpl::expand(uint64_t start, const BtbEntry& entry, uint8_t ctx) 
     info.target = ((upper << 20) | (slot.offset & kOffsetMask)) & kPcMask;
     if (slot.far_target && region_[slot.region].ctx != ctx) info.valid = false;
   }
+
+  // Move slot 1 down when slot 0 was dropped for its context
+  if (!desc.slot[0].valid && desc.slot[1].valid) {
+    desc.slot[0] = desc.slot[1];
+    desc.slot[1] = SlotInfo{};
+  }
   return desc;
 }
 
@@ -1099,6 +1105,14 @@ void OlModelImpl::walk_block(Block& block) {
       insn |= uint32_t(high) << 16;
     }
     Decoded decoded = decode_insn(insn);
+
+    // Only a 32-bit instruction at parcel 15 lacks its second parcel in the response. It takes
+    // that parcel from the next block when that block starts right after this one, and else
+    // escapes rules 1 to 3.
+    bool successor = block.s3.next == pc_add(block.start, uint64_t(length));
+    bool incomplete = off + size > kBlockParcels && !successor;
+    if (incomplete) decoded.kind = kBrNone;
+
     uint64_t direct_target = (pc + uint64_t(decoded.offset_bytes / 2)) & kPcMask;
     NamedInsn named;
     named.off = uint8_t(off);
@@ -1123,8 +1137,10 @@ void OlModelImpl::walk_block(Block& block) {
     }
 
     // Rule 3, the predicted taken slot is not this branch
-    if (!found && taken_slot && taken_slot->pos >= off && taken_slot->pos < off + size) {
+    if (!found && !incomplete && taken_slot && taken_slot->pos >= off &&
+        taken_slot->pos < off + size) {
       bool same = taken_slot->pos == off && taken_slot->kind == decoded.kind &&
+                  taken_slot->rvc == rvc &&
                   (!is_direct(decoded.kind) || taken_slot->target == direct_target);
       if (!same) {
         named.taken = false;
@@ -1133,15 +1149,17 @@ void OlModelImpl::walk_block(Block& block) {
       }
     }
 
-    // Rule 4, incomplete last instruction without its successor
+    // Rule 4, incomplete last instruction without its successor. A complete instruction that
+    // crosses the length stays whole, and the next block reads past its first half only when
+    // it starts right after this block.
     if (!found && off + size > length) {
-      if (block.s3.next != pc_add(block.start, uint64_t(length))) {
+      if (incomplete) {
         named.taken = false;
         named.cut_before = true;
         named.target = pc;
         found = true;
       } else {
-        block.straddle_out = true;
+        block.straddle_out = successor;
       }
     }
 
@@ -1570,7 +1588,9 @@ void OlModelImpl::apply_flush_command() {
 // The return stack clears at the end of cycle d + 1, over the restores and committed pushes of
 // that cycle. The other structures cannot change in d + 1, so only this one waits. The values
 // pushed by blocks in flight are cleared too, so no return address from before the clear
-// survives. Their records keep the pointers, which a later restore still uses.
+// survives. Their records keep the pointers, which a later restore still uses. A redirect of
+// cycle d + 1 restores and pops before the clear, as the model applies a restore in the redirect
+// cycle.
 void OlModelImpl::clear_ras() {
   ras_clear_ = false;
   for (auto& value : ras_value_) value = 0;
@@ -1769,6 +1789,8 @@ bool OlModelImpl::step(uint64_t cycle, const Inputs& in, const Trace& trace) {
                   std::to_string(trace.final_ras_ptr) + " " + hex(trace.final_ras_top));
     }
     final_block->is_final = true;
+    note("final " + name + " return stack " + std::to_string(final_block->s3_ras_ptr) + " " +
+         hex(final_block->s3_ras_top));
     if (read_parcel) {
       walk_block(*final_block);
       prev_straddle_out_ = final_block->straddle_out;

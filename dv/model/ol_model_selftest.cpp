@@ -1,5 +1,6 @@
 // Reference model self-test
 
+#include <algorithm>
 #include <cstdio>
 #include <functional>
 #include <map>
@@ -297,9 +298,9 @@ Image straddle_image() { return Image{{add(kStart, 15), 0x0013}, {add(kStart, 16
 
 Image nop_image() { return Image{{add(kStart, 16), 0x0013}, {add(kStart, 17), 0x0000}}; }
 
-// A jump is learned at the start of the block after kStart. Predecode then finds there either
-// only the carried half of the nop, and removes the block whole by rule 5, or the whole nop, an
-// incomplete instruction that holds the slot, and keeps it by rule 3.
+// A 16-bit jump is learned at the start of the block after kStart. Predecode then finds there
+// either only the carried half of the nop, and removes the block whole by rule 5, or a whole
+// 32-bit instruction that crosses the length and holds the slot, and keeps it by rule 3.
 Script learned_jump_scenario(bool carried) {
   Script script;
   const uint64_t half = add(kStart, 16);
@@ -344,7 +345,7 @@ Script learned_jump_scenario(bool carried) {
   p10.path_push = true;
   p10.path_bits = 2;
 
-  // Rule 5 removes the block whole and restarts one parcel on, rule 3 keeps the nop
+  // Rule 5 removes the block whole and restarts one parcel on, rule 3 keeps the instruction
   if (carried) {
     ol::Flush& f11 = flush(script, 11, ol::kSrcDecode, 2, 0, add(half, 1));
     f11.whole = true;
@@ -397,6 +398,304 @@ Script csr_scenario(bool flush_command) {
   return script;
 }
 
+// Block start that shares the BTB set and tag of the block after kStart, holding a 32-bit JAL
+// to itself
+constexpr uint64_t kAlias = 0x40000D28;
+
+Image alias_image() { return Image{{kAlias, 0x006F}, {add(kAlias, 1), 0x0000}}; }
+
+// A 16-bit jump to kAlias is learned at the block after kStart. At kAlias, predecode first adds
+// the 32-bit JAL by rule 1, and before that update is written the aliased entry predicts it as a
+// 16-bit slot of the same kind and target, which only rule 3 catches.
+Script alias_scenario() {
+  Script script;
+  const uint64_t half = add(kStart, 16);
+  const ol::SlotInfo narrow{true, 0, ol::kBrJal, true, kAlias};
+
+  // The 16-bit jump at half is learned
+  s1(script, 0, 0, half, add(half, 16), 0, 0);
+  final_pred(script, 3, 0, half);
+  redirect(script, 4, 0, 0, true, ol::kBrJal, kAlias).ctx = ol::Context{3, 0};
+  ol::Flush& f4 = flush(script, 4, ol::kSrcBackend, 0, 1, kAlias);
+  f4.path_push = true;
+  f4.path_bits = 2;
+  commit(script, 4, 0, 0, 0, true, true, false);
+  script[5].trace.retire_valid = true;
+  script[5].trace.retire_id = 0;
+  ol::Update& u5 = update(script, 5, half);
+  u5.new_valid = true;
+  u5.new_kind = ol::kBrJal;
+  u5.new_rvc = true;
+  u5.new_target = kAlias;
+  u5.new_taken = true;
+  ol::BtbSlot& w6 = btb_write(script, 6, ol::btb_set_of(half), 0);
+  script[6].trace.btb_wr_entry.tag = ol::btb_tag_of(half);
+  w6.kind = ol::kBrJal;
+  w6.rvc = true;
+  w6.offset = uint32_t(kAlias & 0xFFFFF);
+
+  // The first block at kAlias misses and rule 1 adds the JAL
+  s1(script, 6, 1, kAlias, add(kAlias, 16), 0, 2);
+  final_pred(script, 9, 1, kAlias);
+  ol::Flush& f10 = flush(script, 10, ol::kSrcDecode, 1, 2, kAlias);
+  f10.path_push = true;
+  Trace& t10 = script[10].trace;
+  t10.upd_decode_valid = true;
+  t10.upd_decode.src = ol::kUpdDecode;
+  t10.upd_decode.start = kAlias;
+  t10.upd_decode.new_valid = true;
+  t10.upd_decode.new_kind = ol::kBrJal;
+  t10.upd_decode.new_target = kAlias;
+  t10.upd_decode.new_taken = true;
+  commit(script, 11, 0, 1, 0, false, true, true);
+  script[12].trace.retire_valid = true;
+  script[12].trace.retire_id = 1;
+
+  // The next block hits the entry of half in S3 and overrides with the 16-bit slot
+  s1(script, 12, 2, kAlias, add(kAlias, 16), 0, 0x8);
+  s1(script, 13, 3, add(kAlias, 16), add(kAlias, 32), 0, 0x8);
+  ol::Flush& f14 = flush(script, 14, ol::kSrcS3, 2, 1, kAlias);
+  f14.path_push = true;
+  s1(script, 15, 3, kAlias, kAlias, 0, 0x20, true);
+  ol::Pred& p15 = final_pred(script, 15, 2, kAlias);
+  p15.len = 1;
+  p15.slot[0] = narrow;
+  p15.taken = true;
+  p15.next = kAlias;
+  p15.path_push = true;
+
+  // Rule 3 keeps the JAL not taken, and the back end then takes it
+  flush(script, 16, ol::kSrcDecode, 2, 2, add(kAlias, 2));
+  ol::Flush& f17 = flush(script, 17, ol::kSrcBackend, 2, 2, kAlias);
+  f17.path_push = true;
+  redirect(script, 17, 2, 0, false, ol::kBrJal, kAlias).ctx = ol::Context{3, 0};
+  commit(script, 17, 0, 2, 0, false, true, true);
+  script[18].trace.retire_valid = true;
+  script[18].trace.retire_id = 2;
+  return script;
+}
+
+// Block starts of the far-slot scenario. SX and TJ share their upper bits, and every far start
+// has upper bits of its own.
+constexpr uint64_t kFarHome = 0x00100000;
+constexpr uint64_t kFarJump = 0x00100040;
+constexpr int kFarBlocks = 16;
+
+uint64_t far_start(int index) { return (uint64_t(0x10 + index) << 20) | uint64_t(8 * index + 4); }
+
+// Redirect of a taken 32-bit branch at offset 0 and the flush it gives
+ol::Flush& taken_at_zero(Script& script, uint64_t cycle, uint8_t id, uint8_t kind,
+                         uint64_t target, ol::Context ctx) {
+  ol::Redirect& value = redirect(script, cycle, id, 0, false, kind, target);
+  value.ctx = ctx;
+  ol::Flush& result = flush(script, cycle, ol::kSrcBackend, id, 2, target);
+  result.path_push = true;
+  if (kind == ol::kBrCond) {
+    result.hist_cnt = 1;
+    result.hist_bits = 1;
+  }
+  commit(script, cycle, 0, id, 0, false, true, false);
+  return result;
+}
+
+// The block at kFarHome learns a far conditional at offset 0 (region entry 0) and a near JAL at
+// offset 4. Sixteen far jumps under another context then take every region entry in turn, so
+// entry 0 ends up holding that context. Back at kFarHome the far slot is dropped and the JAL
+// predicts from slot 0.
+Script far_slot_scenario() {
+  Script script;
+  const ol::Context machine{3, 0};
+  const ol::Context user{0, 1};
+
+  // First visit learns the JAL
+  s1(script, 0, 0, kFarHome, add(kFarHome, 16), 0, 0);
+  final_pred(script, 3, 0, kFarHome);
+  redirect(script, 4, 0, 4, false, ol::kBrJal, kFarJump).ctx = machine;
+  ol::Flush& f4 = flush(script, 4, ol::kSrcBackend, 0, 6, kFarJump);
+  f4.path_push = true;
+  commit(script, 4, 0, 0, 0, false, false, false);
+  commit(script, 4, 1, 0, 2, false, false, false);
+  commit(script, 4, 2, 0, 4, false, true, false);
+  script[5].trace.retire_valid = true;
+  script[5].trace.retire_id = 0;
+  ol::Update& u5 = update(script, 5, kFarHome);
+  u5.new_valid = true;
+  u5.new_pos = 4;
+  u5.new_kind = ol::kBrJal;
+  u5.new_target = kFarJump;
+  u5.new_taken = true;
+  ol::BtbSlot& w6 = btb_write(script, 6, ol::btb_set_of(kFarHome), 0);
+  script[6].trace.btb_wr_entry.tag = ol::btb_tag_of(kFarHome);
+  w6.pos = 4;
+  w6.kind = ol::kBrJal;
+  w6.offset = uint32_t(kFarJump & 0xFFFFF);
+
+  // The jump target leads back
+  s1(script, 6, 1, kFarJump, add(kFarJump, 16), 0, 0);
+  final_pred(script, 9, 1, kFarJump);
+  taken_at_zero(script, 10, 1, ol::kBrJal, kFarHome, machine);
+  script[11].trace.retire_valid = true;
+  script[11].trace.retire_id = 1;
+  ol::Update& u11 = update(script, 11, kFarJump);
+  u11.new_valid = true;
+  u11.new_kind = ol::kBrJal;
+  u11.new_target = kFarHome;
+  u11.new_taken = true;
+  ol::BtbSlot& w12 = btb_write(script, 12, ol::btb_set_of(kFarJump), 0);
+  script[12].trace.btb_wr_entry.tag = ol::btb_tag_of(kFarJump);
+  w12.kind = ol::kBrJal;
+  w12.offset = uint32_t(kFarHome & 0xFFFFF);
+
+  // Second visit predicts the JAL in S3, then learns the far conditional
+  const ol::SlotInfo jal{true, 4, ol::kBrJal, false, kFarJump};
+  s1(script, 12, 2, kFarHome, add(kFarHome, 16), 0, 0);
+  s1(script, 13, 3, add(kFarHome, 16), add(kFarHome, 32), 0, 0);
+  ol::Flush& f14 = flush(script, 14, ol::kSrcS3, 2, 6, kFarJump);
+  f14.path_push = true;
+  s1(script, 15, 3, kFarJump, add(kFarJump, 16), 0, 0);
+  ol::Pred& p15 = final_pred(script, 15, 2, kFarHome);
+  p15.len = 6;
+  p15.slot[0] = jal;
+  p15.taken = true;
+  p15.next = kFarJump;
+  p15.path_push = true;
+  taken_at_zero(script, 16, 2, ol::kBrCond, far_start(1), user);
+  script[17].trace.retire_valid = true;
+  script[17].trace.retire_id = 2;
+  ol::Update& u17 = update(script, 17, kFarHome);
+  u17.slot[0] = jal;
+  u17.new_valid = true;
+  u17.new_kind = ol::kBrCond;
+  u17.new_target = far_start(1);
+  u17.new_taken = true;
+  u17.meta.btb_hit = true;
+  ol::BtbSlot& w18 = btb_write(script, 18, ol::btb_set_of(kFarHome), 0);
+  ol::BtbEntry& e18 = script[18].trace.btb_wr_entry;
+  e18.tag = ol::btb_tag_of(kFarHome);
+  w18.kind = ol::kBrCond;
+  w18.offset = uint32_t(far_start(1) & 0xFFFFF);
+  w18.far_target = true;
+  e18.slot[1] = ol::BtbSlot{true, 4, ol::kBrJal, false, uint32_t(kFarJump & 0xFFFFF), false, 0};
+
+  // Sixteen far jumps under the user context take region entries 1 to 15, then 0
+  for (int index = 1; index <= kFarBlocks; index++) {
+    uint64_t cycle = 18 + 6 * uint64_t(index - 1);
+    uint8_t id = uint8_t(2 + index);
+    uint64_t start = far_start(index);
+    bool home = index == kFarBlocks;
+    uint64_t target = home ? kFarHome : far_start(index + 1);
+    s1(script, cycle, id, start, add(start, 16), 1, 0);
+    final_pred(script, cycle + 3, id, start);
+    taken_at_zero(script, cycle + 4, id, ol::kBrJal, target, home ? machine : user);
+    script[cycle + 5].trace.retire_valid = true;
+    script[cycle + 5].trace.retire_id = id;
+    ol::Update& learned = update(script, cycle + 5, start);
+    learned.ctx = 1;
+    learned.new_valid = true;
+    learned.new_kind = ol::kBrJal;
+    learned.new_target = target;
+    learned.new_taken = true;
+    ol::BtbSlot& written = btb_write(script, cycle + 6, ol::btb_set_of(start), 0);
+    script[cycle + 6].trace.btb_wr_entry.tag = ol::btb_tag_of(start);
+    script[cycle + 6].trace.btb_wr_entry.ctx = 1;
+    written.kind = ol::kBrJal;
+    written.offset = uint32_t(target & 0xFFFFF);
+    written.far_target = true;
+    written.region = uint8_t(index % ol::kRegionEntries);
+  }
+
+  // Back home, slot 1 moves down and its JAL overrides the S1 prediction
+  s1(script, 114, 19, kFarHome, add(kFarHome, 16), 1, 0);
+  s1(script, 115, 20, add(kFarHome, 16), add(kFarHome, 32), 1, 0);
+  ol::Flush& f116 = flush(script, 116, ol::kSrcS3, 19, 6, kFarJump);
+  f116.path_push = true;
+  s1(script, 117, 20, kFarJump, add(kFarJump, 16), 1, 0);
+  ol::Pred& p117 = final_pred(script, 117, 19, kFarHome);
+  p117.len = 6;
+  p117.slot[0] = jal;
+  p117.taken = true;
+  p117.next = kFarJump;
+  p117.path_push = true;
+  return script;
+}
+
+// Blocks of the return-stack scenario, with a return at the start of kRasReturn
+constexpr uint64_t kRasFirst = 0x00200000;
+constexpr uint64_t kRasCall = 0x00200100;
+constexpr uint64_t kRasReturn = 0x00200200;
+
+Image ras_image() { return Image{{kRasReturn, 0x8082}}; }
+
+// Two calls are committed, then a return-stack flush command is written while the block with the
+// return is in S1. The flush command's d is cycle 16, so the stack clears at the end of cycle 17.
+// Predecode redirects the unpredicted return either in cycle 17, whose restore and pop come
+// before the clear, or in cycle 18, which restores the block's own pointer over zero values.
+Script ras_flush_scenario(bool after_clear) {
+  Script script;
+  const ol::Context machine{3, 0};
+  s1(script, 0, 0, kRasFirst, add(kRasFirst, 16), 0, 0);
+  final_pred(script, 3, 0, kRasFirst);
+  ol::Flush& f4 = taken_at_zero(script, 4, 0, ol::kBrCall, kRasCall, machine);
+  f4.ras_op = ol::kRasPush;
+  f4.ras_push = add(kRasFirst, 2);
+  script[5].trace.retire_valid = true;
+  script[5].trace.retire_id = 0;
+  ol::Update& u5 = update(script, 5, kRasFirst);
+  u5.new_valid = true;
+  u5.new_kind = ol::kBrCall;
+  u5.new_target = kRasCall;
+  u5.new_taken = true;
+
+  s1(script, 6, 1, kRasCall, add(kRasCall, 16), 0, 0);
+  final_pred(script, 9, 1, kRasCall);
+  script[9].trace.final_ras_ptr = 1;
+  script[9].trace.final_ras_top = add(kRasFirst, 2);
+  ol::Flush& f10 = taken_at_zero(script, 10, 1, ol::kBrCall, kRasReturn, machine);
+  f10.ras_op = ol::kRasPush;
+  f10.ras_push = add(kRasCall, 2);
+  script[11].trace.retire_valid = true;
+  script[11].trace.retire_id = 1;
+  ol::Update& u11 = update(script, 11, kRasCall);
+  u11.new_valid = true;
+  u11.new_kind = ol::kBrCall;
+  u11.new_target = kRasReturn;
+  u11.new_taken = true;
+
+  // Flush command for the return stack while the return's block is in S1
+  s1(script, 12, 2, kRasReturn, add(kRasReturn, 16), 0, 0);
+  Inputs& in12 = script[12].in;
+  in12.csr_fire = true;
+  in12.csr.write = true;
+  in12.csr.addr = 0x008;
+  in12.csr.wdata = 0x40;
+  final_pred(script, 15, 2, kRasReturn);
+  script[15].trace.final_ras_ptr = 2;
+  script[15].trace.final_ras_top = add(kRasCall, 2);
+
+  // Decode redirect of the return, with the value it pops
+  uint64_t cycle = after_clear ? 18 : 17;
+  uint64_t popped = after_clear ? 0 : add(kRasCall, 2);
+  ol::Flush& decode = flush(script, cycle, ol::kSrcDecode, 2, 1, popped);
+  decode.next_from_ras = true;
+  decode.path_push = true;
+  decode.ras_op = ol::kRasPop;
+  Trace& trace = script[cycle].trace;
+  trace.upd_decode_valid = true;
+  trace.upd_decode.src = ol::kUpdDecode;
+  trace.upd_decode.start = kRasReturn;
+  trace.upd_decode.new_valid = true;
+  trace.upd_decode.new_kind = ol::kBrRet;
+  trace.upd_decode.new_rvc = true;
+  trace.upd_decode.new_target = popped;
+  trace.upd_decode.new_taken = true;
+
+  // The next block sees the pointer cleared after the restore, or restored after the clear
+  s1(script, cycle + 2, 3, popped, add(popped, 16), 0, 0);
+  final_pred(script, cycle + 5, 3, popped);
+  script[cycle + 5].trace.final_ras_ptr = after_clear ? 1 : 0;
+  return script;
+}
+
 // Run a script, returning the cycle of the first mismatch or -1
 long run(const Script& script, std::string* error, const Image* image = nullptr,
          uint64_t reset_pc = kStart) {
@@ -408,7 +707,8 @@ long run(const Script& script, std::string* error, const Image* image = nullptr,
       return true;
     });
   }
-  for (uint64_t cycle = 0; cycle <= kLastCycle; cycle++) {
+  uint64_t last = std::max(kLastCycle, script.empty() ? 0 : script.rbegin()->first);
+  for (uint64_t cycle = 0; cycle <= last; cycle++) {
     auto found = script.find(cycle);
     Cycle empty;
     const Cycle& now = found == script.end() ? empty : found->second;
@@ -531,9 +831,57 @@ int main() {
          c.trace.flush.next = add(kStart, 16);
        }},
   };
-  failures += run_mutants("scenario with a slot inside an incomplete instruction",
+  failures += run_mutants("scenario with a slot inside a 32-bit instruction",
                           [] { return learned_jump_scenario(false); }, &nop, nop_mutants,
                           add(kStart, 16));
+
+  // 32-bit JAL of the slot's kind and target where a 16-bit one was learned
+  const Image alias = alias_image();
+  const std::vector<Mutant> alias_mutants = {
+      {"rule 3 blind to the slot size", 16, [](Cycle& c) { c.trace.flush = ol::Flush{}; }, 18},
+      {"rule 1 applied to a JAL of the slot", 16,
+       [](Cycle& c) {
+         c.trace.flush.cut = 2;
+         c.trace.flush.next = kAlias;
+         c.trace.flush.path_push = true;
+       }},
+  };
+  failures += run_mutants("scenario with a JAL of another size than its slot", alias_scenario,
+                          &alias, alias_mutants, add(kStart, 16));
+
+  // Far slot dropped for its context
+  const std::vector<Mutant> far_mutants = {
+      {"far slot of another context kept", 116,
+       [](Cycle& c) { c.trace.flush.next = far_start(1); }},
+      {"slot 1 left in place", 117,
+       [](Cycle& c) {
+         c.trace.final_pred.slot[1] = c.trace.final_pred.slot[0];
+         c.trace.final_pred.slot[0] = ol::SlotInfo{};
+         c.trace.final_pred.tslot = 1;
+       }},
+      {"region entry reused under its old context", 102,
+       [](Cycle& c) { c.trace.btb_wr_entry.slot[0].region = 0; }},
+  };
+  failures += run_mutants("scenario with a far slot dropped for its context", far_slot_scenario,
+                          nullptr, far_mutants, kFarHome);
+
+  // Return-stack flush command around a decode redirect of a return
+  const Image ras = ras_image();
+  const std::vector<Mutant> ras_during_mutants = {
+      {"return popped after the clear", 17, [](Cycle& c) { c.trace.upd_decode.new_target = 0; }},
+      {"pointer kept over the clear", 22, [](Cycle& c) { c.trace.final_ras_ptr = 1; }},
+  };
+  failures += run_mutants("scenario with a return redirected in the return-stack clear cycle",
+                          [] { return ras_flush_scenario(false); }, &ras, ras_during_mutants,
+                          kRasFirst);
+  const std::vector<Mutant> ras_after_mutants = {
+      {"return popped from before the clear", 18,
+       [](Cycle& c) { c.trace.upd_decode.new_target = add(kRasCall, 2); }},
+      {"pointer of a later restore lost", 23, [](Cycle& c) { c.trace.final_ras_ptr = 0; }},
+  };
+  failures += run_mutants("scenario with a return redirected after the return-stack clear",
+                          [] { return ras_flush_scenario(true); }, &ras, ras_after_mutants,
+                          kRasFirst);
 
   // Flush command and disabled BTB
   const std::vector<Mutant> flush_mutants = {
