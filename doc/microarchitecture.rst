@@ -301,8 +301,8 @@ The return-stack clear in cycle d + 1 zeroes the committed stack, the top pointe
 pushed by a block in flight, after the restore and the retire of that cycle. The pointers recorded
 for the blocks in flight are kept, so a later redirect of such a block restores its pointer, and
 the values it finds are zero unless pushed after the clear. A redirect accepted in cycle d + 1
-restores in that cycle, so a return that it names pops the value from before the clear, and the
-clear then zeroes the restored pointer.
+finds the stack already clear: the pointer is zero afterwards, and a return that it names pops
+zero.
 
 The context of a back-end redirect is looked up in the cycle after the redirect, so the blocks
 that S1 predicts from two cycles after the redirect carry the new context ID. The map gives a

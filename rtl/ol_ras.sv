@@ -166,6 +166,7 @@ module ol_ras
 
   // Redirect waiting for its restore in the next cycle
   logic pend_q;
+  logic cleared_restore_q;
   ftq_idx_t pend_idx_q;
   ras_ptr_t pend_ptr_q;
   ras_op_t pend_op_q;
@@ -408,13 +409,15 @@ module ol_ras
   // Hold a redirect for its restore
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pend_q       <= 1'b0;
-      pend_idx_q   <= '0;
-      pend_ptr_q   <= '0;
-      pend_op_q    <= RAS_NONE;
-      pend_entry_q <= '0;
+      pend_q            <= 1'b0;
+      cleared_restore_q <= 1'b0;
+      pend_idx_q        <= '0;
+      pend_ptr_q        <= '0;
+      pend_op_q         <= RAS_NONE;
+      pend_entry_q      <= '0;
     end else begin
       pend_q <= flush_redirect && !clear_i;
+      cleared_restore_q <= flush_redirect && clear_i;
       if (flush_redirect) begin
         pend_idx_q   <= flush_idx;
         pend_ptr_q   <= flush_ptr;
@@ -447,7 +450,10 @@ module ol_ras
   // Outputs
   assign top_o = visible(top_q, ctx_i);
   assign top_ptr_o = top_ptr_q;
-  assign restore_pc_o = visible(pend_q ? redirect_view.top : restore_q, ctx_i);
+  // A redirect in the clear cycle finds the stack already cleared
+  assign restore_pc_o = cleared_restore_q ? '0 : visible(
+      pend_q ? redirect_view.top : restore_q, ctx_i
+  );
 
   // Check parameters
   if (Entries != RasEntries || Records != FtqEntries) begin : gen_size_check

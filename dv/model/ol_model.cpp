@@ -963,7 +963,10 @@ bool OlModelImpl::expected_decode_flush(const Trace& trace, Flush* flush, NamedI
     *flush = trace.flush;
     named->off = trace.flush.cut;
     named->cut_before = false;
-    if (trace.flush.next_from_ras) flush->next = ras_value_at(block->ras_ptr_before, block);
+    if (trace.flush.next_from_ras) {
+      const bool clearing = ras_clear_ && cycle_ == ras_clear_cycle_;
+      flush->next = clearing ? 0 : ras_value_at(block->ras_ptr_before, block);
+    }
     return true;
   }
   if (!block->walk_found) {
@@ -973,7 +976,11 @@ bool OlModelImpl::expected_decode_flush(const Trace& trace, Flush* flush, NamedI
   }
   *named = block->walk_named;
   bool from_ras = is_ret(named->kind) && named->taken;
-  if (from_ras) named->target = ras_value_at(block->ras_ptr_before, block);
+  if (from_ras) {
+    // A redirect in the clear cycle finds the stack already cleared
+    const bool clearing = ras_clear_ && cycle_ == ras_clear_cycle_;
+    named->target = clearing ? 0 : ras_value_at(block->ras_ptr_before, block);
+  }
   flush->valid = true;
   flush->src = kSrcDecode;
   flush->id = block->id;
