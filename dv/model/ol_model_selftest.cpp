@@ -674,7 +674,8 @@ Script ras_flush_scenario(bool after_clear) {
 
   // Decode redirect of the return, with the value it pops
   uint64_t cycle = after_clear ? 18 : 17;
-  uint64_t popped = after_clear ? 0 : add(kRasCall, 2);
+  // Both find the stack cleared, the one in the clear cycle before its own restore
+  uint64_t popped = 0;
   ol::Flush& decode = flush(script, cycle, ol::kSrcDecode, 2, 1, popped);
   decode.next_from_ras = true;
   decode.path_push = true;
@@ -689,7 +690,7 @@ Script ras_flush_scenario(bool after_clear) {
   trace.upd_decode.new_target = popped;
   trace.upd_decode.new_taken = true;
 
-  // The next block sees the pointer cleared after the restore, or restored after the clear
+  // The next block sees the pointer cleared, or restored after the clear
   s1(script, cycle + 2, 3, popped, add(popped, 16), 0, 0);
   final_pred(script, cycle + 5, 3, popped);
   script[cycle + 5].trace.final_ras_ptr = after_clear ? 1 : 0;
@@ -868,7 +869,8 @@ int main() {
   // Return-stack flush command around a decode redirect of a return
   const Image ras = ras_image();
   const std::vector<Mutant> ras_during_mutants = {
-      {"return popped after the clear", 17, [](Cycle& c) { c.trace.upd_decode.new_target = 0; }},
+      {"return popped from before the clear", 17,
+       [](Cycle& c) { c.trace.upd_decode.new_target = add(kRasCall, 2); }},
       {"pointer kept over the clear", 22, [](Cycle& c) { c.trace.final_ras_ptr = 1; }},
   };
   failures += run_mutants("scenario with a return redirected in the return-stack clear cycle",
