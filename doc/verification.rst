@@ -132,8 +132,8 @@ Test                          Purpose                                           
                               with calls and returns
 ``s3_override``               One-cycle fetch hits with overrides of every taken   Pass
                               branch that misses the micro-BTB
-``flush_btb``                 BTB flush command with the update queue loaded and   Fails, see
-                              a fill in flight                                     below
+``flush_btb``                 BTB flush command with the update queue loaded and   Pass
+                              a fill in flight
 ``throughput``                Short loops at every alignment and straight-line     Pass
                               code (at least 3.5 instructions per cycle)
 ``fetch_fault_page``          Fetch error at a page boundary inside a block and in Pass
@@ -146,13 +146,7 @@ Test                          Purpose                                           
 ============================= ==================================================== ==========
 
 The results are those of ``make test-model test-top test-top-directed`` on the current sources.
-``flush_btb`` fails on ``tree_short`` with seed 2 and ``+flush_mask=0xff`` at cycle 51752. A
-return that predecode redirects in cycle d + 1 of a return-stack flush command pops neither the
-value from before the clear, as the section "Flush commands and contexts" of the
-microarchitecture specification requires, nor zero. The block at 0x101b4 expects the target 0 and
-the design gives 0x10368, a value that the previous flush command had cleared. A shorter run shows
-the same fault: ``+test=flush_btb +program=build/sw/callret_short +seed=2 +flush_mask=0x40``
-fails at cycle 485, where the return of the block at 0x10148 expects 0x10144 and gets 0x10032.
+The ``perf`` figures are in the README.
 
 Cover points
 ------------
