@@ -64,8 +64,6 @@ These run in the top-level tests today.
 | `make mutants` | Applies each planted test bug of `dv/mutants/mutants.tsv` to a copy and runs its test |
 | `make perf` | Throughput and accuracy of the full programs, printed against the targets |
 | `make coverage` | Line, branch and cover-point coverage of the tests |
-| `make formal` | SymbiYosys proofs |
-| `make synth` | ASAP7 synthesis and timing at the WC and BC corners |
 | `make programs` | Builds the test programs and records their committed paths |
 
 The test command is `make lint test elab`. The tools are Verilator 5.052, slang, Yosys with
@@ -120,9 +118,9 @@ training write bit for bit, and the delivered stream equals the recorded path, i
 with `ol_hist`, and `ol_update` pass. `make mutants`: 24 of the 30 planted
 test bugs killed in the last run. `make coverage`, last run on an earlier
 revision of the same RTL: 99.2% of lines and 98.7% of branches, with 6 of the 40 cover points
-of the test plan not hit. `make synth` at
-the WC corner: worst setup slack -718 ps on input-port paths and -263 ps between registers
-against the 2,500 ps clock.
+of the test plan not hit. A trial synthesis of the whole design on ASAP7 at
+the WC corner gave a worst setup slack of -718 ps on input-port paths and -263 ps between
+registers against the 2,500 ps clock. Its flow scripts are not part of the repository yet.
 
 ## Known issues
 
@@ -140,10 +138,11 @@ against the 2,500 ps clock.
   suppression, the selective invalidation sweep of a context reclaim (a reclaim flushes the
   micro-BTB, BTB, region table and return stack instead), the cross-ASID isolation test with
   supervisor contexts, and the array-read reduction measurement.
-- Timing is not closed at 400 MHz (`make synth`, WC corner): the worst paths are the redirect
+- Timing is not closed at 400 MHz (trial synthesis at the WC corner): the worst paths are the redirect
   input into the instruction buffer (-718 ps with 30% input delay), and the return-stack
   restore, predecode and history restore between registers (-263 ps, -251 ps, -158 ps).
-  `make pnr` has not been run to completion.
+  The `make synth` and `make pnr` targets and the formal proofs (`make formal`) are not in the
+  repository yet.
 - `make coverage` fails on 6 cover points that no test reaches: predecode rules 4 and 5 at the
   top level (a partial-tag alias needs addresses more than 1 GiB apart), the micro-BTB
   invalidation at S3, region-table match and allocation, and a BTB merge past the block length.
