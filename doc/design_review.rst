@@ -19,7 +19,7 @@ Design review
    * - 3. A return-stack walk on redirect is overtaken by a new call or abandoned by a second redirect.
      - High
      - Committed stack plus pushes recorded per FTQ entry, restored exactly in one cycle.
-     - ``two_redirects``, ``test-unit-ras``
+     - ``consecutive_redirects``, ``test-unit-ras``
    * - 4. A one-cycle fetch lets predecode deliver a block before S4 reverses it, and decode redirects can name blocks younger than an override.
      - High
      - Predecode holds each response until its block is final, so a decode redirect is always older than any override.
@@ -27,7 +27,7 @@ Design review
    * - 5. A queued update or a micro-BTB fill lands after a BTB flush and leaks a target into the next process.
      - High
      - A flush discards the queued updates of its structures and drains the pipeline before its sweep. A BTB flush also clears the micro-BTB.
-     - ``flush_loaded``
+     - ``flush_btb``
    * - 6. A redirect cuts, and does not flush, the block that holds a loop count, so the count stays one too high.
      - High
      - A redirect rewrites the cut block's loop and return-stack records from the corrected outcome.
@@ -35,7 +35,7 @@ Design review
    * - 7. Blocks fixed to aligned 32-byte regions thrash on three branches in one region and need two blocks for a loop that crosses a boundary.
      - High
      - Blocks start anywhere, cover at most 32 bytes and two branches, and end at the stored length.
-     - ``shortloop``, ``straight``, ``dense``
+     - ``throughput`` on ``shortloop`` and ``straight``, ``dense`` program
    * - 8. The locked loop buffer predicts the other body branches not taken.
      - Medium
      - A loop is eligible only without other conditional or taken branches.
@@ -55,11 +55,11 @@ Design review
    * - R1. A fetch error past the end of a block, or in the second half of a straddling instruction, faults the wrong instruction, and the fault repeats forever.
      - High
      - The response names its first faulting parcel. Earlier instructions are delivered, and the fault goes to the instruction holding that parcel under its own address.
-     - ``fetch_fault``, ``test-unit-predec``
+     - ``fetch_fault_page``, ``test-unit-predec``
    * - R2. A trap on the first instruction of a block cannot be expressed, so the block never retires and the FTQ hangs. An interrupt before a call pushes the return stack twice.
      - High
      - Redirects carry ``cut_before``, which removes the named instruction with its history and return-stack effects. A block retires once nothing uncommitted remains in it.
-     - ``interrupt_call``
+     - ``interrupt_before_call``
    * - R3. Capturing a second loop overwrites the loop buffer while replayed blocks of the first loop still wait for delivery.
      - High
      - Capture of a new loop waits until every older replayed block has been delivered.
