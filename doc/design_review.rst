@@ -47,7 +47,7 @@ Design review
    * - 10. 18-bit context tags exceed the state budget.
      - Medium
      - A 16-entry context map gives 4-bit context IDs.
-     - *planned* (17-context isolation test)
+     - ``context_reclaim`` (24 address spaces, the model flags any target from another context)
    * - 11. Way prediction misses on every block without a BTB entry.
      - Low
      - Per-set valid masks in flops, so empty sets are not read.
