@@ -47,6 +47,8 @@ help:
 	@echo "  elab     Yosys elaboration, fails on latches, loops, undriven or multiply driven nets"
 	@echo "  test     every unit and top-level test: $(or $(TEST_TARGETS),none defined yet)"
 	@echo "  mutants  apply each mutant of dv/mutants/mutants.tsv to a copy and run its test"
+	@echo "  synth    ASAP7 synthesis of $(TOP) and timing at the WC and BC corners"
+	@echo "  pnr      ASAP7 layout of each unit of PNR_UNITS, routed and timed (hours, outside CI)"
 	@echo "  clean    remove $(BUILD_DIR)/"
 
 $(FILELIST):
@@ -86,6 +88,59 @@ mutants:
 
 clean:
 	rm -rf $(BUILD_DIR)
+
+# ASAP7 reference flow
+# Both targets call the OpenROAD flow in FLOW_HOME with syn/config.mk and syn/constraint.sdc.
+ORFS = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+  RTL_FILELIST=$(abspath $(FILELIST)) NUM_CORES=$(JOBS)
+ORFS_TIMING = run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl RUN_LOG_NAME_STEM=timing
+SYNTH_DIR := $(BUILD_DIR)/synth
+PNR_DIR := $(SYNTH_DIR)/pnr
+# ol_ftq and ol_btb synthesize to over 40,000 cells each, more than one layout of this flow can
+# take on an ordinary machine, and have no reduced size yet, so they are left out of the default.
+PNR_UNITS ?= ol_ubtb ol_tage ol_ras ol_hist ol_pred ol_predec ol_lpbuf ol_update ol_ctl
+PNR_SKIPPED := $(filter-out $(PNR_UNITS),ol_ubtb ol_btb ol_tage ol_ras ol_hist ol_pred ol_ftq \
+  ol_predec ol_lpbuf ol_update ol_ctl)
+
+.PHONY: synth pnr flow-home
+
+flow-home:
+	@test -f "$(FLOW_HOME)/Makefile" || \
+	  { echo "error: FLOW_HOME must name the OpenROAD flow folder" >&2; exit 1; }
+
+# Synthesize the whole design and time the netlist
+synth: $(FILELIST) flow-home
+	@rm -rf $(SYNTH_DIR)/flow && mkdir -p $(SYNTH_DIR)/flow
+	@start=$$(date +%s); log=$(SYNTH_DIR)/flow.log; \
+	echo "synth: Yosys on $(TOP) through the flow, log in $$log"; \
+	TMPDIR=/tmp $(ORFS) WORK_HOME=$(abspath $(SYNTH_DIR)/flow) DESIGN_NAME=$(TOP) synth > $$log 2>&1 || \
+	  { tail -n 30 $$log >&2; echo "synth: synthesis failed" >&2; exit 1; }; \
+	echo "synth: timing at the WC and BC corners"; \
+	$(ORFS) WORK_HOME=$(abspath $(SYNTH_DIR)/flow) DESIGN_NAME=$(TOP) $(ORFS_TIMING) \
+	  TIMING_STAGE=synth TIMING_REPORT=$(abspath $(SYNTH_DIR))/report.txt >> $$log 2>&1 || \
+	  { tail -n 30 $$log >&2; echo "synth: timing failed" >&2; exit 1; }; \
+	echo "Run time $$(( $$(date +%s) - start )) s" >> $(SYNTH_DIR)/report.txt; \
+	cat $(SYNTH_DIR)/report.txt; \
+	echo "synth: report in $(SYNTH_DIR)/report.txt, worst paths in $(SYNTH_DIR)/report_paths.rpt"
+
+# Route every unit alone, keep going past a failure and fail if any unit fails
+pnr: $(FILELIST) flow-home
+	@mkdir -p $(PNR_DIR); failed=""; \
+	for unit in $(PNR_UNITS); do \
+	  log=$(PNR_DIR)/$$unit.log; rm -f $(PNR_DIR)/$$unit.txt; \
+	  echo "pnr: $$unit through the flow to a routed layout, log in $$log"; \
+	  if TMPDIR=/tmp $(ORFS) WORK_HOME=$(abspath $(PNR_DIR)) DESIGN_NAME=$$unit > $$log 2>&1 && \
+	    $(ORFS) WORK_HOME=$(abspath $(PNR_DIR)) DESIGN_NAME=$$unit $(ORFS_TIMING) \
+	      TIMING_STAGE=final TIMING_REPORT=$(abspath $(PNR_DIR))/$$unit.txt >> $$log 2>&1; then \
+	    echo "pnr: $$unit passed"; \
+	  else \
+	    failed="$$failed $$unit"; echo "pnr: $$unit FAILED"; tail -n 5 $$log; \
+	  fi; \
+	  if [ -f $(PNR_DIR)/$$unit.txt ]; then cat $(PNR_DIR)/$$unit.txt; fi; \
+	done; \
+	if [ -n "$(PNR_SKIPPED)" ]; then echo "pnr: not laid out: $(PNR_SKIPPED)"; fi; \
+	if [ -n "$$failed" ]; then echo "pnr: failed:$$failed" >&2; exit 1; fi; \
+	echo "pnr: every unit of PNR_UNITS passed"
 
 # Line, branch and cover-point coverage
 include dv/coverage/coverage.mk

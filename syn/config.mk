@@ -1,0 +1,51 @@
+# Olifants-BPU on the ASAP7 reference flow
+
+SYN_DIR := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
+PROJECT_DIR ?= $(abspath $(SYN_DIR)/..)
+
+# Design and sources
+# The RAM, register file and clock gate wrappers of the file list are swapped for the ASAP7
+# versions in syn/asap7, which instantiate the platform macros and gating cell.
+export PLATFORM = asap7
+export DESIGN_NAME ?= ol_bpu
+export DESIGN_NICKNAME ?= $(DESIGN_NAME)
+RTL_FILELIST ?= $(PROJECT_DIR)/rtl/ol_bpu.f
+RTL_FILES := $(addprefix $(PROJECT_DIR)/,$(shell grep -v -E '^\s*(//|#|$$)' $(RTL_FILELIST)))
+MAPPED_WRAPPERS := $(wildcard $(SYN_DIR)/asap7/*.sv)
+export VERILOG_FILES = $(foreach file,$(RTL_FILES),\
+  $(or $(filter %/$(notdir $(file)),$(MAPPED_WRAPPERS)),$(file)))
+export SDC_FILE = $(SYN_DIR)/constraint.sdc
+
+# Synthesis
+# FSM extraction is skipped because it enumerates the transitions of wide state registers
+# (ol_predec) for more than half an hour, and the encodings are the designers' choice.
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc -nofsm
+export ADDER_MAP_FILE =
+
+# Macros
+MACROS = fakeram_256x64 fakeram7_256x32 fakeram7_256x34 fakeregfile_32x46
+export ADDITIONAL_LEFS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
+export ADDITIONAL_LIBS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+
+# Corners
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Floorplan and placement
+# A block with macros gets a sparser core, so that its macros fit inside with their halos.
+MACRO_BLOCKS = ol_bpu ol_btb ol_tage ol_hist
+export CORE_UTILIZATION ?= $(if $(filter $(DESIGN_NAME),$(MACRO_BLOCKS)),25,40)
+export CORE_ASPECT_RATIO = 1
+export CORE_MARGIN = 2
+export PLACE_DENSITY ?= 0.55
+
+# Pins on two layers each way
+# A unit laid out alone has thousands of ports (ol_pred has about 2,700), more than one layer
+# each way holds along the edge of its core.
+export IO_PLACER_H = M4 M6
+export IO_PLACER_V = M5 M7
