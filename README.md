@@ -64,6 +64,8 @@ These run in the top-level tests today.
 | `make mutants` | Applies each planted test bug of `dv/mutants/mutants.tsv` to a copy and runs its test |
 | `make perf` | Throughput and accuracy of the full programs, printed against the targets |
 | `make coverage` | Line, branch and cover-point coverage of the tests |
+| `make synth` | ASAP7 synthesis of the whole design and timing at the WC and BC corners |
+| `make pnr` | Stock OpenROAD flow unit by unit to a routed layout (hours, outside CI) |
 | `make programs` | Builds the test programs and records their committed paths |
 
 The test command is `make lint test elab`. The tools are Verilator 5.052, slang, Yosys with
@@ -118,9 +120,10 @@ training write bit for bit, and the delivered stream equals the recorded path, i
 with `ol_hist`, and `ol_update` pass. `make mutants`: 24 of the 30 planted
 test bugs killed in the last run. `make coverage`, last run on an earlier
 revision of the same RTL: 99.2% of lines and 98.7% of branches, with 6 of the 40 cover points
-of the test plan not hit. A trial synthesis of the whole design on ASAP7 at
-the WC corner gave a worst setup slack of -718 ps on input-port paths and -263 ps between
-registers against the 2,500 ps clock. Its flow scripts are not part of the repository yet.
+of the test plan not hit. `make synth SYNTH_MEMORY_MAX_BITS=8192` (322,254
+cells and 23 macros) gives a worst setup slack of -862 ps at the WC corner, all on paths from
+ports, and +301 ps between registers and macros, against the 2,500 ps clock. `make pnr` routed
+`ol_tage`, `ol_pred` and `ol_ctl` with positive setup and hold slack at WC.
 
 ## Known issues
 
@@ -138,11 +141,15 @@ registers against the 2,500 ps clock. Its flow scripts are not part of the repos
   suppression, the selective invalidation sweep of a context reclaim (a reclaim flushes the
   micro-BTB, BTB, region table and return stack instead), the cross-ASID isolation test with
   supervisor contexts, and the array-read reduction measurement.
-- Timing is not closed at 400 MHz (trial synthesis at the WC corner): the worst paths are the redirect
+- `make synth` stops at the default memory limit of the flow, because the 7,232-bit prediction
+  array of `ol_ftq` is not behind a wrapper. It runs with `SYNTH_MEMORY_MAX_BITS=8192`.
+- Timing is not closed at 400 MHz (`make synth`, WC corner): the worst paths are the redirect
   input into the instruction buffer (-718 ps with 30% input delay), and the return-stack
   restore, predecode and history restore between registers (-263 ps, -251 ps, -158 ps).
-  The `make synth` and `make pnr` targets and the formal proofs (`make formal`) are not in the
-  repository yet.
+  The latest run puts the worst path from `redir_valid_i` to the unregistered `trace_o` at
+  -862 ps. `make pnr` has not laid out `ol_ubtb`, `ol_ras`, `ol_hist`, `ol_predec`, `ol_lpbuf`
+  and `ol_update` yet, and leaves out `ol_ftq` and `ol_btb`, which have no reduced size. The
+  formal proofs are not in the repository yet.
 - `make coverage` fails on 6 cover points that no test reaches: predecode rules 4 and 5 at the
   top level (a partial-tag alias needs addresses more than 1 GiB apart), the micro-BTB
   invalidation at S3, region-table match and allocation, and a BTB merge past the block length.
