@@ -143,10 +143,9 @@ ports, and +301 ps between registers and macros, against the 2,500 ps clock. `ma
   supervisor contexts, and the array-read reduction measurement.
 - `make synth` stops at the default memory limit of the flow, because the 7,232-bit prediction
   array of `ol_ftq` is not behind a wrapper. It runs with `SYNTH_MEMORY_MAX_BITS=8192`.
-- Timing is not closed at 400 MHz (`make synth`, WC corner): the worst paths are the redirect
-  input into the instruction buffer (-718 ps with 30% input delay), and the return-stack
-  restore, predecode and history restore between registers (-263 ps, -251 ps, -158 ps).
-  The latest run puts the worst path from `redir_valid_i` to the unregistered `trace_o` at
+- Timing is not closed at 400 MHz (`make synth`, WC corner, before placement). Every failing
+  path starts at a port, mostly the redirect input, which fans out to a few thousand flops.
+  The worst path runs from `redir_valid_i` to the unregistered `trace_o` at
   -862 ps. `make pnr` has not laid out `ol_ubtb`, `ol_ras`, `ol_hist`, `ol_predec`, `ol_lpbuf`
   and `ol_update` yet, and leaves out `ol_ftq` and `ol_btb`, which have no reduced size. The
   formal proofs are not in the repository yet.
