@@ -161,6 +161,7 @@ module tb_ftq;
   bit m_live[Ids];
   int m_seq[Ids];
   ol_pred_t m_pred[Ids];
+  bit m_tslot_known[Ids];
   bit m_final[Ids];
   ctx_id_t m_ctx[Ids];
   ol_meta_t m_meta[Ids];
@@ -295,7 +296,7 @@ module tb_ftq;
 
   function automatic string fmt_pred(ol_pred_t p);
     return $sformatf(
-        "{start %h len %0d slots [%s, %s] dir %b taken %0d next %h hist %0d:%b path %0d:%b ras %0d:%h}",
+        "{start %h len %0d slots [%s, %s] dir %b taken %0d slot %0d next %h hist %0d:%b path %0d:%b ras %0d:%h}",
         p.start,
         p.len,
         fmt_slot(
@@ -306,6 +307,7 @@ module tb_ftq;
         ),
         p.dir,
         p.taken,
+        p.tslot,
         p.next,
         p.hist_cnt,
         p.hist_bits,
@@ -674,10 +676,13 @@ module tb_ftq;
     return -1;
   endfunction
 
-  // Compare the fields a redirect leaves in an entry's prediction
-  function automatic bit same_pred(ol_pred_t a, ol_pred_t b);
-    a.tslot = 1'b0;
-    b.tslot = 1'b0;
+  // Compare a view with the model's prediction
+  // The taken slot is compared only where the block is known to be taken at one of its slots.
+  function automatic bit same_pred(ol_pred_t a, ol_pred_t b, bit tslot_known);
+    if (!(tslot_known && b.taken)) begin
+      a.tslot = 1'b0;
+      b.tslot = 1'b0;
+    end
     return a == b;
   endfunction
 
@@ -1164,7 +1169,7 @@ module tb_ftq;
       if (ras_fix_pending && ras_fix_id == view_id) begin
         expected.next = ras_value;
       end
-      check(same_pred(view_pred, expected), $sformatf(
+      check(same_pred(view_pred, expected, m_tslot_known[view_id]), $sformatf(
             "view of block %0d %s expected %s", view_id, fmt_pred(view_pred), fmt_pred(expected)));
       check(view_ctx == m_ctx[view_id], "view context");
     end
@@ -1234,14 +1239,18 @@ module tb_ftq;
       m_pred[x].path_bits = flush_exp.path_bits;
       m_pred[x].ras_op = flush_exp.ras_op;
       m_pred[x].ras_push = flush_exp.ras_push;
-      if (be) begin
-        s = -1;
-        for (int t = 0; t < 2; t++) begin
-          if (m_pred[x].slot[t].valid && m_pred[x].slot[t].pos == rd.off &&
-              m_pred[x].slot[t].kind == rd.kind) begin
-            s = t;
-          end
+      s = -1;
+      for (int t = 0; t < 2; t++) begin
+        if (m_pred[x].slot[t].valid && m_pred[x].slot[t].pos == rd.off &&
+            m_pred[x].slot[t].kind == rd.kind) begin
+          s = t;
         end
+      end
+
+      // A taken redirect at a predicted slot makes that slot the taken one
+      m_tslot_known[x] = m_pred[x].taken && s >= 0;
+      m_pred[x].tslot  = s == 1;
+      if (be) begin
         if (!rd.cut_before && s >= 0 && rd.kind == BR_COND) begin
           m_cv[x][s] = 1'b1;
           m_ct[x][s] = rd.taken;
@@ -1351,14 +1360,16 @@ module tb_ftq;
 
     // Apply prediction writes
     if (final_valid) begin
-      m_pred[final_id]  = final_pred;
+      m_pred[final_id] = final_pred;
+      m_tslot_known[final_id] = 1'b1;
       m_final[final_id] = 1'b1;
-      m_meta[final_id]  = final_meta;
+      m_meta[final_id] = final_meta;
       build_insns(final_id);
     end
     if (s3_valid) begin
       if (!(final_valid && final_id == s3_id)) begin
         m_pred[s3_id] = s3_pred;
+        m_tslot_known[s3_id] = 1'b1;
       end
     end
 
@@ -1412,6 +1423,7 @@ module tb_ftq;
       m_live[id] = 1'b1;
       m_seq[id] = seq;
       m_pred[id] = alloc_pred;
+      m_tslot_known[id] = 1'b1;
       m_final[id] = 1'b0;
       m_ctx[id] = ctx;
       m_req[id] = 1'b0;
