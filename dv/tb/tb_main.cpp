@@ -31,6 +31,7 @@ constexpr uint16_t kFlush = 0x008;
 constexpr uint16_t kStatus = 0x010;
 constexpr uint16_t kCounterFirst = 0x100;
 constexpr uint16_t kCounterLast = 0x1c8;
+constexpr uint64_t kNotRead = ~uint64_t(0);
 
 const char* counter_name(uint16_t addr) {
   static const char* const names[] = {
@@ -327,6 +328,7 @@ class Harness {
   void check_quiet(const DutOutputs& out, bool in_reset);
   void observe_trace(const DutInputs& in, const DutOutputs& out, bool redirect_fired);
   void queue_final_reads();
+  void queue_disabled_reads(uint64_t ctrl);
   void maybe_flush_command(const DutOutputs& out);
   void debug_cycle(const DutInputs& in, const DutOutputs& out);
   void check_fault(const DecodeLane& lane, const Block& block);
@@ -372,6 +374,7 @@ class Harness {
   std::map<uint16_t, bool> counter_errors_;
   uint64_t counters_read_cycle_ = 0;
   std::map<uint16_t, uint64_t> read_at_;
+  std::map<uint16_t, uint64_t> disabled_counts_;
   std::map<uint64_t, std::map<uint16_t, uint64_t>> history_;
   uint64_t fetch_requests_at_reset_ = 0;
   uint64_t committed_at_reset_ = 0;
@@ -389,6 +392,7 @@ void Harness::start_reset(uint64_t cycle) {
   since_ = Since();
   first_fetch_seen_ = false;
   ctrl_written_ = false;
+  disabled_counts_.clear();
   flush_busy_ = false;
   fetch_requests_at_reset_ = fetch_.stats().requests;
   committed_at_reset_ = backend_.stats().committed;
@@ -412,6 +416,28 @@ void Harness::check_quiet(const DutOutputs& out, bool in_reset) {
   note(out.fetch_rsp_ready, "fetch_rsp_ready_o");
   note(out.fetch_kill, "fetch_kill_o");
   if (!high.empty()) failure_.fail(cycle_, "ctl", high + " high" + when);
+}
+
+// Read the access counters of every structure that CTRL turns off, which must not move again
+void Harness::queue_disabled_reads(uint64_t ctrl) {
+  // Counter addresses per CTRL bit: the micro-BTB, BTB, TAGE, SC, loop and ITTAGE
+  static const std::vector<uint16_t> counters[] = {
+      {0x100, 0x108}, {0x100, 0x110, 0x118}, {0x120, 0x128, 0x130, 0x138},
+      {0x140, 0x148}, {0x150, 0x158},        {0x160, 0x168}};
+  std::set<uint16_t> addresses;
+  for (int bit = 0; bit < 6; bit++) {
+    if (!(ctrl >> bit & 1)) addresses.insert(counters[bit].begin(), counters[bit].end());
+  }
+  for (uint16_t addr : addresses) {
+    disabled_counts_[addr] = kNotRead;
+    CsrDriver::Op op;
+    op.addr = addr;
+    op.done = [this, addr](uint64_t cycle, uint64_t rdata, bool err) {
+      if (err) failure_.fail(cycle, "ctl", std::string(counter_name(addr)) + " read returned err");
+      disabled_counts_[addr] = rdata;
+    };
+    csr_.push(op);
+  }
 }
 
 void Harness::queue_final_reads() {
@@ -878,6 +904,7 @@ bool Harness::run() {
         op.addr = kCtrl;
         op.wdata = uint64_t(knobs_["ctrl"]);
         csr_.push(op);
+        queue_disabled_reads(uint64_t(knobs_["ctrl"]));
       }
     }
     if (phase_ == Phase::kRun) maybe_flush_command(out);
@@ -967,6 +994,20 @@ bool Harness::report() {
         problems.push_back(std::string(counter_name(addr)) + " reads " + std::to_string(seen) +
                            " in cycle " + std::to_string(at) + ", the harness counted " +
                            std::to_string(low) + (high != low ? " to " + std::to_string(high) : ""));
+      }
+    }
+  }
+
+  // Check that a structure turned off by CTRL was neither read nor written, unless a flush
+  // command swept it meanwhile
+  if (pass && since_.csr_flushes == 0) {
+    for (const auto& before : disabled_counts_) {
+      const uint16_t addr = before.first;
+      if (before.second == kNotRead || counters_.count(addr) == 0) {
+        problems.push_back(std::string(counter_name(addr)) + " could not be read around the CTRL write");
+      } else if (counters_[addr] != before.second) {
+        problems.push_back(std::string(counter_name(addr)) + " moved from " + std::to_string(before.second) +
+                           " to " + std::to_string(counters_[addr]) + " while CTRL had its structure off");
       }
     }
   }

@@ -128,3 +128,35 @@ test-top-selftest: $(HARNESS_BIN) $(TOP_PROGRAMS)
 	done; \
 	echo "test-top-selftest: $$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ]
+
+# Structures that CTRL turns off must be neither read nor written
+TOP_DIRECTED_CASES += \
+  random/straddle_short/5/+ctrl=0x3fd \
+  random/callret_short/5/+ctrl=0x3c0
+
+# Short run of redirects, overrides, faults, flushes and resets for the mutant runs. Every case is
+# also in TOP_CASES or TOP_DIRECTED_CASES, so the target stays out of TEST_TARGETS.
+TOP_SMOKE_CASES := \
+  older_redirect/interp_short/1 \
+  older_redirect/dense_short/2 \
+  consecutive_redirects/recurse_short/2 \
+  consecutive_redirects/interp_short/3 \
+  s3_override/dense_short/1/+ctrl=0x3fe \
+  s3_override/callret_short/2/+ctrl=0x3fe \
+  flush_btb/interp_short/1 \
+  fetch_fault_page/pagecross_short/1/+unmap=0x28/+min_faults_straddling=1 \
+  serial_end_of_block/fencei_short/1 \
+  interrupt_before_call/recurse_short/2 \
+  context_reclaim/interp_short/1 \
+  reset_mid_traffic/interp_short/1 \
+  reset_first_access/loops_short/2 \
+  throughput/shortloop/1 \
+  random/straddle_short/1 \
+  random/hash_short/1 \
+  random/straddle_short/5/+ctrl=0x3fd \
+  random/callret_short/5/+ctrl=0x3c0
+SMOKE_PROGRAMS := $(call PROG_OUTPUTS,$(sort $(foreach spec,$(TOP_SMOKE_CASES),$(word 2,$(subst /, ,$(spec))))))
+
+.PHONY: test-top-smoke
+test-top-smoke: $(HARNESS_BIN) $(SMOKE_PROGRAMS)
+	$(call harness_cases,$(TOP_SMOKE_CASES),test-top-smoke)
