@@ -2,6 +2,8 @@
 # Mutant draw and run
 #   scripts/mutants.sh draw N UNIT...   append N rows drawn from rtl/ol_<unit>.sv
 #   scripts/mutants.sh run              run every row that names a test target
+#   scripts/mutants.sh prove ID         prove row ID equivalent with eqy
+# MUTANT_JOBS rows run at a time (half the cores by default), each stopped after MUTANT_TIMEOUT s.
 set -euo pipefail
 
 root=$(cd "$(dirname "$0")/.." && pwd)
@@ -9,6 +11,8 @@ table=$root/dv/mutants/mutants.tsv
 work=$root/build/mutants
 filelist=${FILELIST:-rtl/ol_bpu.f}
 timeout_seconds=${MUTANT_TIMEOUT:-1200}
+parallel=${MUTANT_JOBS:-$(($(nproc) / 2))}
+[[ $parallel -ge 1 ]] || parallel=1
 mkdir -p "$work"
 
 # Print file, line, old text and new text for every logic line with an applicable operator.
@@ -58,26 +62,35 @@ candidates() {
     }' "$@"
 }
 
-# Apply one row to a copy: line number first, else the one line with the old text
+# Apply one row to a copy: the line with the old text nearest the line number, where runs of
+# spaces compare equal because formatting realigns statements
 apply() {
   perl -e '
     my ($line, $old, $new, $file) = @ARGV;
     open(my $input, "<", $file) or die "cannot read $file\n";
     my @lines = <$input>;
-    my @matches = grep { $lines[$_] =~ /^\s*\Q$old\E\s*$/ } 0 .. $#lines;
-    my $index = ($line <= @lines && $lines[$line - 1] =~ /^\s*\Q$old\E\s*$/) ? $line - 1 :
-      (@matches == 1 ? $matches[0] : -1);
-    die "line gone\n" if $index < 0;
+    my $plain = sub { my $text = shift; $text =~ s/^\s+|\s+$//g; $text =~ s/\s+/ /g; $text };
+    my @matches = sort { abs($a + 1 - $line) <=> abs($b + 1 - $line) }
+      grep { $plain->($lines[$_]) eq $plain->($old) } 0 .. $#lines;
+    die "line gone\n" unless @matches;
+    my $index = $matches[0];
     $lines[$index] =~ s/^(\s*).*$/$1$new/;
     open(my $output, ">", $file) or die "cannot write $file\n";
     print $output @lines;' "$@"
 }
 
-# Copy the work tree without build outputs
+# Copy a work tree without build outputs: copy_tree FROM TO
 copy_tree() {
-  rm -rf "$1"
-  mkdir -p "$1"
-  tar -C "$root" --exclude=./build --exclude=./.git -cf - . | tar -C "$1" -xf -
+  rm -rf "$2"
+  mkdir -p "$2"
+  tar -C "$1" --exclude=./build --exclude=./.git -cf - . | tar -C "$2" -xf -
+}
+
+# Wait until fewer than parallel jobs run
+throttle() {
+  while [[ $(jobs -rp | wc -l) -ge $parallel ]]; do
+    wait -n || true
+  done
 }
 
 # Check that a module still builds with the simulation warning set
@@ -118,6 +131,60 @@ draw() {
   echo "mutants: drew $count rows from $available candidate lines"
 }
 
+# Prove one row equivalent with its configuration dv/mutants/eqy/ID.eqy, which reads the file
+# lists gold.f of the work tree and gate.f of the mutated copy
+prove() {
+  local id=$1 dir=$work/$1-eqy config=$root/dv/mutants/eqy/$1.eqy row file line old new
+  row=$(awk -F'\t' -v id="$id" '$1 == id' "$table")
+  [[ -n $row ]] || { echo "mutants: no row $id" >&2; exit 1; }
+  [[ -f $config ]] || { echo "mutants: $config is missing" >&2; exit 1; }
+  IFS=$'\t' read -r _ file line old new _ <<< "$row"
+  echo "mutants: proving $id equivalent with eqy, work folder $dir"
+  copy_tree "$root" "$dir/gold"
+  copy_tree "$root" "$dir/gate"
+  apply "$line" "$old" "$new" "$dir/gate/$file"
+  sed 's|^|gold/|' "$dir/gold/$filelist" > "$dir/gold.f"
+  sed 's|^|gate/|' "$dir/gate/$filelist" > "$dir/gate.f"
+  (cd "$dir" && TMPDIR=/tmp eqy -f -j2 -d proof "$config")
+}
+
+# Apply one row to its own copy of the baseline, run its test and record the result in the table
+run_row() {
+  local id=$1 file=$2 line=$3 old=$4 new=$5 target=$6 status=$7 copy=$work/$1 log=$work/$1.log result
+  copy_tree "$work/baseline" "$copy"
+  if ! apply "$line" "$old" "$new" "$copy/$file" 2> "$log"; then
+    result=line-gone
+  elif ! builds "$copy" "$(basename "$file" .sv)" >> "$log" 2>&1; then
+    result=no-build
+  elif timeout "$timeout_seconds" make -C "$copy" JOBS=2 "$target" < /dev/null >> "$log" 2>&1; then
+    result=survived
+  elif [[ $? -eq 124 ]]; then
+    result=timeout
+  elif grep -qE '^%Error: Exiting due to|:[0-9]+:[0-9]+: (fatal )?error: |collect2: error' "$log"; then
+    result=no-build
+  else
+    result=killed
+  fi
+  echo "$result" > "$work/$id.result"
+
+  # Keep a waiver or equivalence proof, else write the result
+  if [[ $status == waived* ]]; then
+    echo "mutants: $id $file:$line $target $result, $status"
+  elif [[ $status == equivalent* ]]; then
+    echo "mutants: $id $file:$line $target $result, $status (proof not repeated, see prove $id)"
+  else
+    echo "mutants: $id $file:$line $target $result"
+    status=$result
+  fi
+  (
+    flock 9
+    awk -F'\t' -v OFS='\t' -v id="$id" -v status="$status" '$1 == id { $7 = status } 1' "$table" \
+      > "$work/table.tsv"
+    cp "$work/table.tsv" "$table"
+  ) 9> "$work/table.lock"
+  rm -rf "$copy"
+}
+
 run() {
   local rows
   rows=$(awk -F'\t' '$1 ~ /^m[0-9]+$/ && $6 != "-" && $6 != ""' "$table")
@@ -125,55 +192,55 @@ run() {
 
   # Check that every module builds and every test passes without a mutant
   local baseline=$work/baseline target module
-  echo "mutants: baseline run"
-  copy_tree "$baseline"
+  echo "mutants: baseline run, then $parallel rows at a time"
+  copy_tree "$root" "$baseline"
   for module in $(cut -f2 <<< "$rows" | sort -u | xargs -n1 basename | sed 's/\.sv$//'); do
     builds "$baseline" "$module" > "$work/baseline-$module.log" 2>&1 ||
       { echo "mutants: $module does not build without a mutant, see $work/baseline-$module.log" >&2; exit 1; }
   done
+  rm -f "$work/baseline-failed"
   for target in $(cut -f6 <<< "$rows" | sort -u); do
-    timeout "$timeout_seconds" make -C "$baseline" "$target" < /dev/null > "$work/baseline-$target.log" 2>&1 ||
-      { echo "mutants: $target fails without a mutant, see $work/baseline-$target.log" >&2; exit 1; }
+    throttle
+    {
+      timeout "$timeout_seconds" make -C "$baseline" BUILD_DIR="build/$target" JOBS=2 "$target" \
+        < /dev/null > "$work/baseline-$target.log" 2>&1 || echo "$target" >> "$work/baseline-failed"
+    } &
   done
+  wait
+  if [[ -f $work/baseline-failed ]]; then
+    for target in $(cat "$work/baseline-failed"); do
+      echo "mutants: $target fails without a mutant, see $work/baseline-$target.log" >&2
+    done
+    exit 1
+  fi
 
-  # Apply each row to its own copy and run its test
-  local id file line old new status result failed=0 killed=0 total=0
+  # Run the rows in parallel
+  local id file line old new status
+  rm -f "$work"/m*.result
+  while IFS=$'\t' read -r id file line old new target status; do
+    throttle
+    run_row "$id" "$file" "$line" "$old" "$new" "$target" "$status" &
+  done <<< "$rows"
+  wait
+
+  # Count kills, and rows left that are not surviving waived or equivalent mutants
+  local result failed=0 killed=0 total=0
   while IFS=$'\t' read -r id file line old new target status; do
     total=$((total + 1))
-    copy_tree "$work/$id"
-    module=$(basename "$file" .sv)
-    if ! apply "$line" "$old" "$new" "$work/$id/$file" 2> "$work/$id.log"; then
-      result=line-gone
-    elif ! builds "$work/$id" "$module" >> "$work/$id.log" 2>&1; then
-      result=no-build
-    elif timeout "$timeout_seconds" make -C "$work/$id" "$target" < /dev/null >> "$work/$id.log" 2>&1; then
-      result=survived
-    elif [[ $? -eq 124 ]]; then
-      result=timeout
-    else
-      result=killed
-    fi
+    result=$(cat "$work/$id.result" 2> /dev/null || echo missing)
     if [[ $result == killed ]]; then
       killed=$((killed + 1))
-    elif [[ $status != waived* && $status != equivalent* ]]; then
+    elif [[ $result != survived || ($status != waived* && $status != equivalent*) ]]; then
       failed=$((failed + 1))
     fi
-    if [[ $status == waived* || $status == equivalent* ]]; then
-      echo "mutants: $id $file:$line $target $result, $status"
-    else
-      echo "mutants: $id $file:$line $target $result"
-      status=$result
-    fi
-    awk -F'\t' -v OFS='\t' -v id="$id" -v status="$status" '$1 == id { $7 = status } 1' "$table" > "$work/table.tsv"
-    cp "$work/table.tsv" "$table"
-    rm -rf "${work:?}/$id"
   done <<< "$rows"
-  echo "mutants: $killed of $total killed, $failed not killed and not waived"
+  echo "mutants: $killed of $total killed, $failed neither killed nor surviving as waived or equivalent"
   [[ $failed -eq 0 ]]
 }
 
 case ${1:-} in
   draw) [[ $# -ge 3 ]] || { echo "usage: $0 draw N UNIT..." >&2; exit 2; }; shift; draw "$@" ;;
   run) run ;;
-  *) echo "usage: $0 draw N UNIT... | run" >&2; exit 2 ;;
+  prove) [[ $# -eq 2 ]] || { echo "usage: $0 prove ID" >&2; exit 2; }; prove "$2" ;;
+  *) echo "usage: $0 draw N UNIT... | run | prove ID" >&2; exit 2 ;;
 esac
