@@ -117,8 +117,9 @@ warmup, and return accuracy counts the returns that a 32-entry stack can hold.
 Verification (`make test`): the reference model matches every prediction, flush, update and
 training write bit for bit, and the delivered stream equals the recorded path, in 64 random runs
 (16 programs, 4 seeds) and 25 directed runs. The unit tests of `ol_ftq`, `ol_predec`, `ol_ras`
-with `ol_hist`, and `ol_update` pass. `make mutants`: 24 of the 30 planted
-test bugs killed in the last run. `make coverage`, last run on an earlier
+with `ol_hist`, and `ol_update` pass. `make mutants`: 26 of the 30 planted
+test bugs killed, 2 proved equivalent with eqy (m006, m020) and 2 waived with reasons (m017,
+m018), in about 10 minutes with four rows at a time. `make coverage`, last run on an earlier
 revision of the same RTL: 99.2% of lines and 98.7% of branches, with 6 of the 40 cover points
 of the test plan not hit. `make synth SYNTH_MEMORY_MAX_BITS=8192` (322,254
 cells and 23 macros) gives a worst setup slack of -862 ps at the WC corner, all on paths from
@@ -153,7 +154,8 @@ ports, and +301 ps between registers and macros, against the 2,500 ps clock. `ma
   top level (a partial-tag alias needs addresses more than 1 GiB apart), the micro-BTB
   invalidation at S3, region-table match and allocation, and a BTB merge past the block length.
   Coverage and formal are not yet part of CI, because not every unit of the block is built.
-- Six of the 30 mutants survive their tests (m006 in `ol_ctl`, m007 in `ol_ftq`, m017, m018 and
-  m020 in `ol_ras`, m023 in `ol_btb`), and `make mutants` is not yet part of CI.
+- `make mutants` is not yet part of CI. The waived mutants m017 and m018 change reset values
+  that no legal input can observe, and m006 is equivalent only while no loop predictor uses its
+  clock enable.
 - Verilator does not measure line coverage inside package functions, so `predict_block` and
   the hashes in `ol_pkg` have no coverage figure.
