@@ -263,8 +263,8 @@ Verification trace
 ^^^^^^^^^^^^^^^^^^
 
 ``trace_o`` (``ol_trace_t``) reports internal events for the testbench and its reference model.
-It has no handshake, every field is valid only in a cycle where its valid bit is high, and
-synthesis leaves it unconnected. Its fields are described in the microarchitecture document.
+It is registered: in cycle t + 1 it reports what happened in cycle t. It has no handshake, every
+field is valid only in a cycle where its valid bit is high, and synthesis leaves it unconnected. Its fields are described in the microarchitecture document.
 
 Back-end rules
 --------------
@@ -292,8 +292,10 @@ Requests in one cycle                            Outcome
 Back-end redirect and commit of the same block   Redirect processed first, then the commit
 Back-end redirect and resolutions                Resolutions of younger instructions dropped,
                                                  others applied
-Back-end redirect and a decode redirect or an    The back-end redirect is taken, the others are
-override                                         dropped because their blocks are younger
+Back-end redirect accepted in cycle r and a      The decode redirect or override of cycle r is
+decode redirect or an override                   taken in cycle r, and the back-end redirect in
+                                                 cycle r + 1, where it wins over the decode
+                                                 redirects and overrides of that cycle
 Decode redirect and an S3 or S4 override         The decode redirect is taken
 S4 override and S3 override                      The S4 override is taken
 Training write and prediction read of one array  The prediction read is done, the write waits in
@@ -312,6 +314,7 @@ Latency
 Path                                                          Cycles
 ============================================================= ==========================
 Back-end or decode redirect accepted to first fetch request   at most 3
+Back-end redirect, resolution or commit to its effect          1
 Back-end redirect to new prediction in S1                     2
 S3 override (main predictor differs from the micro-BTB)       2 bubbles
 S4 override (indirect predictor or corrector)                 3 bubbles

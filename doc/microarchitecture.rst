@@ -61,12 +61,14 @@ for ``BR_RET``, and a pop then a push for ``BR_RETCALL``.
 
 In S2 the BTB and bimodal data arrive. S3 forms the main prediction
 ``predict_block(start, desc, dir, ras_top)`` where ``desc`` is the BTB hit entry with its targets
-expanded (or the miss description above), ``dir[s]`` is the bimodal prediction bit of slot ``s``
-(0 when ``CTRL.TAGE`` is clear or the slot is not conditional) and ``ras_top`` is the return-stack
-top at the start of the S3 cycle. S3 applies the block's return-stack operation and writes the
+expanded (or the miss description above), ``dir[s]`` is the TAGE direction of slot ``s`` or the
+loop predictor's (see Direction and target predictors; 0 when the slot is not conditional, and the
+TAGE direction is 0 when ``CTRL.TAGE`` is clear) and ``ras_top`` is the return-stack top at the
+start of the S3 cycle. S3 applies the block's return-stack operation and writes the
 FTQ entry. If ``next``, ``hist_cnt``, ``hist_bits``, ``path_push`` or ``path_bits`` differ from
-the S1 prediction, S3 requests an override. S4 writes the final prediction to the FTQ. In this
-build S4 changes nothing and never overrides.
+the S1 prediction, S3 requests an override. S4 applies the corrector and the indirect
+tables, writes the final prediction to the FTQ, and requests an override when the final prediction
+differs from S3 in the same fields.
 
 An S3 override of block X in cycle t flushes the blocks in S1 and S2, restores the history to X's
 carried checkpoint and pushes X's S3 bits, and S1 fires for X's S3 ``next`` in cycle t + 1.
@@ -199,9 +201,18 @@ return stack are restored to the state before X with nothing pushed. Every other
 ``whole`` clear and keeps X with length ``cut``. An S3 or S4 override keeps its block with its new
 prediction and carries that prediction's history bits and return-stack operation.
 
-A redirect accepted in cycle r is broadcast in cycle r, the checkpoint is read in cycle r and
-loaded with X's new bits at the end of cycle r + 1, the return stack is restored by the end of
-cycle r + 1, and S1 fires for the target in cycle r + 2.
+The back-end redirect, resolution and commit ports are registered at the boundary. A back-end
+redirect accepted in cycle r is processed in cycle r + 1: it is broadcast in cycle r + 1, ahead of
+any decode redirect or override of that cycle, X's checkpoint (read in cycle r with the ID on the
+port) is loaded with X's new bits at the end of cycle r + 1, the return stack is restored by the
+end of cycle r + 1, and S1 fires for the target in cycle r + 2. S1 may fire in cycle r, and a
+decode redirect or override of cycle r is taken in cycle r. Resolutions and commit lanes accepted
+in cycle r take effect in cycle r + 1, after the redirect accepted in cycle r, and a resolution of
+cycle r younger than the redirect of cycle r is dropped. A decode redirect accepted in cycle d is
+broadcast in cycle d, its checkpoint read in cycle d and loaded at the end of cycle d + 1, and S1
+fires for its target in cycle d + 2. When a back-end redirect arrives on the port in cycle d, the
+checkpoint read of cycle d is the back-end redirect's, because its flush in cycle d + 1 replaces
+the decode redirect's restore.
 
 Predecode
 ---------
@@ -245,12 +256,11 @@ prediction and outcomes:
   a slot of the same position and kind, and also an indirect slot whose resolved target differs
   from its predicted target.
 
-An update is queued only when it needs a write: a BTB write when ``new_valid`` is set, a bimodal
-write when any ``cond_valid`` is set. A decode update always needs a BTB write. Commit and decode
-updates of one cycle are queued in that order, and an update that finds the 16-entry queue full is
-dropped and counted. Each array takes its writes in queue order. Each write is a read of the
-current row in a cycle where prediction does not use the port, then the write of the merged row in
-such a cycle. Prediction reads always win the port.
+An update is queued only when it needs a write (see Metadata and the commit update). A decode
+update always needs a BTB write. Commit and decode updates of one cycle are queued in that order,
+and an update that finds the 16-entry queue full is dropped and counted. Each array takes its
+writes in queue order, with the port rules of Training ports. Prediction reads always win the
+port.
 
 A BTB write for update U finds the way whose tag and context ID match U's block. If none matches,
 it allocates the lowest invalid way, else the pseudo-LRU victim, as an entry of length 16 with no
@@ -263,7 +273,7 @@ its position, or is added. With three slots, the two lowest positions are kept a
 becomes the position of the third. With N past the entry's length, the length becomes 16.
 
 While ``CTRL.BTB`` or ``CTRL.TAGE`` is clear, the writes of that array are skipped, including
-those already queued. The queue decides a drop on its occupancy at the start of the cycle, and an
+those already queued. The same holds for ``CTRL.SC`` and ``CTRL.ITTAGE``. The queue decides a drop on its occupancy at the start of the cycle, and an
 entry's place is free from the cycle after its last write.
 
 A bimodal write trains, in slot order, the counter of every slot with ``cond_valid`` set.
@@ -287,6 +297,12 @@ Field                               Meaning
 ``btb_wr_*``                        A BTB write with set, way and entry
 ``bim_wr_*``                        A bimodal write with row and data
 ``retire_valid``, ``retire_id``     A block retired
+``final_meta``                      Metadata of the block in ``final_*``
+``tage_wr_*``, ``sc_wr_*``,         Tagged-table, corrector and indirect-table writes with row
+``itt_wr_*``                        and data, ``tage_wr_aging`` for an aging write
+``sc_thr``                          Corrector threshold at the start of the cycle
+``loop_spec``                       Speculative count of every loop entry at the start of the
+                                    cycle
 =================================== ==========================================================
 
 Flush commands and contexts
@@ -307,21 +323,247 @@ zero.
 The context of a back-end redirect is looked up in the cycle after the redirect, so the blocks
 that S1 predicts from two cycles after the redirect carry the new context ID. The map gives a
 context already in it its ID, and a new context the lowest free ID. When no ID is free, the least
-recently used ID that no block in flight and no queued update carries is reclaimed. Because the
-selective invalidation sweep is not built yet, a reclaim flushes the micro-BTB, BTB, region table
-and return stack as a ``FLUSH`` of those structures would, with prediction held meanwhile.
+recently used ID that no block in flight and no queued update carries is reclaimed, and only the
+entries that carry it are invalidated. Prediction is held at S1 as for a ``FLUSH`` command. Once
+S2 to S4 are empty, the micro-BTB entries, region-table entries and committed return-stack values
+that carry the ID are invalidated (a return-stack value becomes zero) in one cycle. The BTB is then
+swept: every set is read, both halves at once over 256 cycles, and every valid way whose stored
+context ID is the reclaimed one is invalidated in the set's valid bits. The indirect tables are
+swept by a read and a conditional write of every row, which clears the valid bit of an entry that
+carries the ID. Training writes of the BTB and the indirect tables wait during the sweep. The ID is
+then given to the new context and S1 is released. The direction predictors and the loop predictor
+are not tagged and keep their contents.
 
-Structures not built yet
-------------------------
+Direction and target predictors
+-------------------------------
 
-The tagged TAGE tables, the loop predictor, the statistical corrector, the indirect predictor,
-the loop buffer, lookup filtering, way prediction and silent-write suppression are specified in
-outline here and added to the same units later, without changes to their boundaries or to the
-ports of ``ol_bpu``. Two rules are fixed now because they decide correctness.
+This section gives the tagged TAGE tables, the loop predictor, the statistical corrector (SC) and
+the indirect predictor (ITTAGE), how they change the prediction at S3 and S4, and how they are
+trained. Hashes, entry layouts and the TAGE pick are functions and types of ``ol_pkg``, so that
+every unit and the reference model use the same ones.
+
+Reads and what they see
+^^^^^^^^^^^^^^^^^^^^^^^
+
+================== ============= ========================================= =======================
+Structure          Read launched Condition                                 Result used
+================== ============= ========================================= =======================
+Bimodal, tagged    S1            ``CTRL.TAGE``                             S3
+tables
+Loop predictor     S2            ``CTRL.LOOP``                             S3
+Corrector          S2            ``CTRL.SC``, the block read the tagged    S4
+                                 tables, and ``CTRL.FILTER`` clear or a
+                                 conditional slot of the S2 description
+                                 with ``low_conf``
+Indirect tables    S2            ``CTRL.ITTAGE``, and ``CTRL.FILTER``      S4
+                                 clear or a valid ``BR_IJMP`` or
+                                 ``BR_ICALL`` slot in the S2 description
+================== ============= ========================================= =======================
+
+The S2 description is the one S3 uses: the BTB hit entry, or the miss description. A read skipped
+by the filter is one whose result would not be used, so the filter never changes a prediction.
+
+A training write to a macro in cycle t is seen by every prediction read of that macro launched in
+cycle t or later. A loop-table change made at a retire in cycle t is seen from cycle t + 1. The
+corrector threshold is likewise updated at the end of the retire cycle.
+
+Tagged tables
+^^^^^^^^^^^^^
+
+There are six tables, t = 0 to 5, with history lengths 8, 16, 32, 64, 128 and 256 and tag widths
+9, 9, 10, 10, 11 and 12 bits. Each has 512 rows of two entries (``tage_line_t``), entry s for slot
+s. An entry (``tage_entry_t``) holds a tag, a 3-bit counter ``ctr`` and a 2-bit useful counter
+``u``. Tags narrower than 12 bits sit in the low bits and the rest are zero. There is no valid
+bit. The reset sweep and a ``FLUSH`` write every entry with tag 0, ``ctr`` 3 and ``u`` 0.
+
+For a block with start ``start`` and checkpoint ``ckpt`` (the history before the block), table t
+is read at row ``tage_row_of(start, ckpt, t)`` and compared with ``tage_tag_of(start, ckpt, t)``.
+Row bit 8 selects one of the table's two macros (256 x 34), and bits 7 to 0 the macro row, so a
+prediction read enables one macro per table. Entry s of table t hits when its tag equals the tag.
+
+``tage_pick`` gives, for slot s, the provider (the hitting table with the longest history, or the
+bimodal when none hits), the alternate (the next hitting table below the provider, or the
+bimodal), and the TAGE direction. The provider's direction is ``ctr[2]``. When the provider is a
+table entry with ``ctr`` 3 or 4 and ``u`` 0, it is treated as newly allocated and the alternate's
+direction is used instead. ``low_conf`` is set when the provider's ``ctr`` is 2 to 5, or, with no
+hitting table, when the bimodal counter is weak (prediction and hysteresis bits differ).
+
+Loop predictor
+^^^^^^^^^^^^^^
+
+The loop predictor has 32 entries in flops (``loop_entry_t``): valid, a 14-bit key
+``loop_tag_of(start)``, the slot, the direction ``dir`` that continues the loop, the trip count
+``trip``, the committed iteration count ``iter``, a 2-bit confidence and a 2-bit age. It follows
+one conditional slot of one block start. An entry is confident when its confidence is 3.
+
+In S2 the entries are searched for a valid entry whose key equals the block's key. If several
+match, the lowest slot, and then the lowest entry, is taken. The match is used at S3 only when its
+slot is a valid ``BR_COND`` slot of the S2 description.
+
+Each block in flight has a loop record: valid, entry index, slot, and the speculative counts before
+and after the block. The speculative count of entry e is the count after the block of the youngest
+surviving block whose record names e, or else the committed ``iter`` of e. At S3, the count
+``spec`` of the matched entry is read as it stands at the start of the S3 cycle. The loop
+direction is ``!dir`` when ``spec`` equals ``trip``, else ``dir``. When the entry is confident and
+``CTRL.LOOP`` is set, the loop direction replaces the TAGE direction of the slot (loop ``used``).
+
+The record of a block is written at its S3, and rewritten by every flush that keeps the block
+(overrides and redirects). Let p be the slot's position and k the number of valid conditional
+slots before it. The slot is kept when ``p < len`` and ``k < hist_cnt``, where ``len``,
+``hist_cnt`` and ``hist_bits`` are those of the block's S3 prediction or of the flush. Its outcome
+o is then ``hist_bits[k]``, and the count after the block is ``before + 1`` (saturating at 1,023)
+when o equals ``dir``, and 0 otherwise. When the slot is not kept, or the block has no match, the
+block has no record. A flush with ``whole`` set removes the record with the block. A ``LOOP``
+flush clears every entry and every record.
+
+Training happens at retire, in the retire cycle, from the commit update of the block, whether the
+update queue takes the update or drops it. For the slot s of the block's loop match, with
+``cond_valid[s]`` set and outcome o, and only while the entry still holds the same key and slot:
+
+* o equal to ``dir``: ``iter`` increments; an entry that would pass 1,023 is invalidated.
+* o different from ``dir`` (an exit): when ``iter`` equals ``trip``, the confidence increments
+  (saturating) and the age becomes 3; otherwise ``trip`` takes ``iter`` and the confidence becomes
+  0. ``iter`` then becomes 0.
+
+A block without a match, in the lowest slot s with ``cond_valid[s]`` set whose TAGE direction
+(``tage_dir[s]``) differs from o, allocates an entry: the lowest invalid entry, else the lowest
+entry with age 0. The new entry has the block's key, slot s, ``dir`` equal to ``!o``, ``trip`` and
+``iter`` 0, confidence 0 and age 3. When no entry is free, every valid entry's age decrements
+instead (saturating at 0).
+
+Statistical corrector
+^^^^^^^^^^^^^^^^^^^^^
+
+The corrector is one 256 x 32 macro of bias counters. Row ``sc_row_of(start)`` holds four 8-bit
+fields (``sc_line_t``), field 2s + d for slot s and TAGE direction d. Each field is a two's
+complement counter from -32 to +31. A 6-bit threshold ``thr`` in flops starts at 16 after reset
+and after a ``SC`` flush, which also writes every field 0.
+
+Slot s is corrected (``used``) when the corrector was read, the slot is a valid conditional slot
+of the S3 description, its pick has ``low_conf``, and the loop predictor was not used for it.
+With c the field for its TAGE direction, the sum is ``2c + 1``, the corrector direction is its
+sign (``c >= 0`` is taken), and the slot is reversed when the corrector direction differs from the
+TAGE direction and ``|2c + 1| >= thr``. The sum is formed in S3 and the threshold compared in S4
+with the threshold at the start of the S4 cycle.
+
+At retire, for every slot s with ``cond_valid[s]`` and ``used[s]``: a reversed slot whose outcome
+equals the corrector direction lowers ``thr`` by one (not below 6), and one whose outcome differs
+raises it by one (not above 63). The field is trained through the update queue: it counts up on a
+taken outcome and down on a not-taken one, saturating.
+
+Indirect predictor
+^^^^^^^^^^^^^^^^^^
+
+There are three tables, j = 0 to 2, of 256 entries (``itt_entry_t``: valid, 10-bit tag, context
+ID, target bits 25 to 1, 2-bit confidence, useful bit), one 256 x 64 macro each, with history
+lengths 16, 64 and 256. Table j is read at row ``itt_row_of(start, ckpt, j)``, and entry j hits
+when it is valid, its tag equals ``itt_tag_of(start, ckpt, j)`` and its context ID is the block's.
+The provider is the hitting table with the longest history. Its target is the block start's bits
+38 to 26 joined to the entry's 25 target bits. The reset sweep and a flush write every entry 0.
+
+S4 prediction and override
+^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+S4 takes the S3 directions, reverses the slots the corrector reverses, and forms
+``predict_block(start, desc, dir, ras_top)`` again with the same description and the return-stack
+top that the block's S3 used. When the taken slot of the result is ``BR_IJMP`` or ``BR_ICALL`` and
+an indirect table hits, the result's ``next`` is the provider's target. This is the final
+prediction. When its ``next``, ``hist_cnt``, ``hist_bits``, ``path_push`` or ``path_bits`` differ
+from the S3 prediction, S4 requests an override, which works as an S3 override does: the blocks in
+S1 to S3 are flushed, the history is restored to the block's checkpoint and the new bits pushed,
+the return-stack and loop records are rewritten from the flush, and S1 fires for ``next`` in the
+next cycle.
+
+Metadata and the commit update
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The final prediction's metadata (``ol_meta_t``) is written to the FTQ at S4 and returned in the
+commit update. Besides the micro-BTB, BTB and bimodal fields it holds:
+
+================ ================================================================================
+Field            Contents
+================ ================================================================================
+``tage_read``    The tagged tables were read for the block
+``tage``         Rows and tags of the six tables, and per slot and table the hit bit, ``ctr`` and
+                 ``u`` as read (zero when not read)
+``tage_dir``     TAGE direction of each slot (before loop predictor and corrector)
+``loop``         Match, entry index, slot, ``used``, and the speculative count before the block
+``sc``           Corrector read and row, and per slot ``used``, corrector direction and reversal
+``itt``          Indirect read, rows, tags, hit and useful bits of the three tables, ``used`` (the
+                 target came from a table) and the predicted target of the indirect slot
+================ ================================================================================
+
+The commit update also carries ``ind_valid``, ``ind_pos`` and ``ind_target``: the block's taken
+``BR_IJMP`` or ``BR_ICALL`` slot, when a resolution or redirect gave its target, with that target,
+or the indirect jump or call that a back-end redirect cut the block at.
+
+An update needs the BTB when ``new_valid`` is set, the direction arrays (bimodal, tagged tables and
+corrector) when any ``cond_valid`` is set, and the indirect tables when ``ind_valid`` and
+``meta.itt.read`` are set. It is queued when it needs any of them.
+
+Training writes
+^^^^^^^^^^^^^^^
+
+Each array takes the writes of the queued updates in queue order. The new row is computed from the
+array's current row, so nothing written since the block was predicted is lost, and from the
+update's fields and metadata. A write whose new row equals the current row is not issued (a silent
+write) and still completes the update's work on that array. While a ``CTRL`` bit of an array is
+clear, its writes are skipped, including those already queued.
+
+Bimodal. Every slot with ``cond_valid`` set trains its counter, as before.
+
+Tagged tables. For each slot s with ``cond_valid[s]`` set, in slot order, with outcome o and the
+pick P of the slot computed from the metadata (only when ``tage_read`` is set):
+
+1. When P has a table provider, the provider entry is trained when its current tag still equals
+   the block's tag: ``ctr`` counts towards o (saturating at 0 and 7), and when the provider and
+   alternate directions differ, ``u`` increments when the provider direction equals o and
+   decrements otherwise (saturating).
+2. When the alternate was used and is a table entry, the alternate entry's ``ctr`` counts towards
+   o in the same way, under the same tag check.
+3. When the TAGE direction differs from o and the provider is not table 5, the lowest table above
+   the provider whose metadata ``u`` for slot s is 0 takes a new entry for slot s: the block's tag,
+   ``ctr`` 4 for taken or 3 for not taken, and ``u`` 0. When every table above the provider has a
+   nonzero ``u``, the current ``u`` of slot s in each of those tables decrements instead, and the
+   aging count increments.
+
+All changes to one table for one update go to its one row in a single write. The aging count is a
+10-bit counter in ``ol_update``. When it wraps to 0, an aging pass starts unless one is running:
+every row of every tagged table, in row order, is rewritten with the ``u`` of both entries shifted
+right by one bit. The pass of a table uses only cycles in which no training write of that table is
+waiting, and it skips silent rows.
+
+Corrector. For each slot s with ``cond_valid[s]`` and ``sc.used[s]`` set, the field of the slot's
+TAGE direction counts towards the outcome.
+
+Indirect tables. For an update with ``ind_valid`` and ``meta.itt.read`` set, with actual target
+a and the provider P from the metadata hit bits:
+
+1. When P exists, the provider entry is trained when it is still valid with the block's tag and
+   context ID: a target equal to a's bits 25 to 1 raises the confidence (saturating) and sets
+   ``u``; otherwise a confidence of 0 replaces the target with a's, and a nonzero one decrements.
+2. When the predicted target (``meta.itt.target``) differs from a, a's bits 38 to 26 equal the
+   block start's, and P is not table 2, the lowest table above P whose metadata ``u`` is 0 takes a
+   new entry (valid, the block's tag and context ID, a's target bits, confidence 0, ``u`` 0). When
+   there is none, ``u`` of each table above P is cleared instead.
+
+Training ports
+^^^^^^^^^^^^^^
+
+Every macro gives priority to the sweep, then to prediction reads, then to training. A training
+write needs the current row, and ``ol_update`` takes it in one of two ways: from any read of that
+row of the macro, a prediction read included, whose data every array returns to ``ol_update`` one
+cycle later with the row number, or from its own read in a cycle where prediction leaves the macro
+free. It then writes the new row in a cycle where the macro is free or where prediction reads that
+same row. In the latter case the macro performs the write and the prediction read returns the
+written row, which is the data a read after the write would give. A captured row is current until
+the next write to that row, which ``ol_update`` issues itself, so the captured copy is updated or
+taken again before it is used. A tagged table's two macros are separate ports for this purpose, so
+training of a row in one half proceeds while prediction reads the other half.
+
+Rules fixed ahead of the loop buffer
+------------------------------------
 
 The loop buffer holds the instructions of one loop. While older blocks that the loop buffer must
 replay still wait for delivery to decode, ``ol_predec`` holds the first block of a new capture, so
 a second loop can never overwrite instructions that replayed blocks of the first loop still need.
-
-A context is keyed by privilege and ASID in user and supervisor mode, so two processes never share
-a context ID in either mode. Machine mode is one context.

@@ -23,12 +23,12 @@ module ol_bpu
     input  redirect_t redir_i,
 
     // Resolutions
-    input  logic [ResolvePorts-1:0]     resolve_valid_i,
+    input  logic     [ResolvePorts-1:0] resolve_valid_i,
     output logic                        resolve_ready_o,
     input  resolve_t [ResolvePorts-1:0] resolve_i,
 
     // Commit
-    input  logic [CommitWidth-1:0]    commit_valid_i,
+    input  logic    [CommitWidth-1:0] commit_valid_i,
     output logic                      commit_ready_o,
     input  commit_t [CommitWidth-1:0] commit_i,
 
@@ -45,7 +45,7 @@ module ol_bpu
     output ol_prefetch_req_t prefetch_o,
 
     // Decode
-    output logic [DecodeWidth-1:0]    dec_valid_o,
+    output logic    [DecodeWidth-1:0] dec_valid_o,
     input  logic                      dec_ready_i,
     output decode_t [DecodeWidth-1:0] dec_o,
 
@@ -620,8 +620,8 @@ module ol_bpu
   assign events.bim_write = bim_write_count;
   assign events.tage_write = '0;
   assign events.sc_write = 1'b0;
-  assign events.loop_write = 1'b0;
-  assign events.ittage_write = 1'b0;
+  assign events.loop_write = '0;
+  assign events.ittage_write = '0;
   assign events.update_drop = {1'b0, commit_drop} + {1'b0, decode_drop};
 
   // Verification trace

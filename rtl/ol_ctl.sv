@@ -331,8 +331,10 @@ module ol_ctl
 
   always_comb begin
     sweep_o.valid = seq_q == SeqReset || seq_q == SeqSweep;
-    sweep_o.mask  = seq_q == SeqReset ? '1 : mask_q;
-    sweep_o.row   = row_q;
+    sweep_o.mask = seq_q == SeqReset ? '1 : mask_q;
+    sweep_o.row = row_q;
+    sweep_o.ctx_only = 1'b0;
+    sweep_o.ctx = '0;
   end
 
   // Report busy until prediction resumes, a plain lookup cycle aside

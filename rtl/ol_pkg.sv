@@ -116,6 +116,23 @@ package ol_pkg;
   localparam int unsigned TageTagBits[6] = '{9, 9, 10, 10, 11, 12};
   localparam int unsigned IttageHistLen[3] = '{16, 64, 256};
 
+  // Tagged-table, loop, corrector and indirect-table geometry
+  localparam int unsigned TageCtrBits = 3;
+  localparam int unsigned TageUsefulBits = 2;
+  localparam int unsigned TageProvBits = $clog2(OL_CFG.tage_tables + 1);
+  localparam int unsigned LoopEntries = OL_CFG.loop_entries;
+  localparam int unsigned LoopIdxBits = $clog2(OL_CFG.loop_entries);
+  localparam int unsigned LoopCountBits = 10;
+  localparam int unsigned LoopTagBits = 14;
+  localparam int unsigned ScFields = 4;
+  localparam int unsigned ScFieldBits = 8;
+  localparam int unsigned ScCtrMax = 31;
+  localparam int unsigned ScThrBits = 6;
+  localparam int unsigned ScThrReset = 16;
+  localparam int unsigned ScThrMin = 6;
+  localparam int unsigned IttTargetBits = 25;
+  localparam int unsigned TageAgingCountBits = 10;
+
   // Addresses, held as pc[38:1]
   typedef logic [VaddrBits-1:1] pc_t;
   typedef logic [FtqIdxBits:0] ftq_id_t;
@@ -134,6 +151,15 @@ package ol_pkg;
   typedef logic [GhistPtrBits-1:0] ghist_ptr_t;
   typedef logic [PathBits-1:0] path_t;
   typedef logic [SramRowBits-1:0] sram_row_t;
+  typedef logic [TageIdxBits-1:0] tage_row_t;
+  typedef logic [TageTagMax-1:0] tage_tag_t;
+  typedef logic [TageProvBits-1:0] tage_prov_t;
+  typedef logic [LoopIdxBits-1:0] loop_idx_t;
+  typedef logic [LoopCountBits-1:0] loop_count_t;
+  typedef logic [LoopTagBits-1:0] loop_tag_t;
+  typedef logic [ScThrBits-1:0] sc_thr_t;
+  typedef logic [IttageIdxBits-1:0] itt_row_t;
+  typedef logic [IttageTagBits-1:0] itt_tag_t;
 
   // Branch kinds, shared by slots, redirects and resolutions
   typedef enum logic [2:0] {
@@ -247,6 +273,89 @@ package ol_pkg;
     logic [IttageTables-1:0][IttageTagBits-1:0] itt_tag;
   } ol_ckpt_t;
 
+  // Tagged-table entry and row, slot 1 in the upper half
+  typedef struct packed {
+    tage_tag_t                 tag;
+    logic [TageCtrBits-1:0]    ctr;
+    logic [TageUsefulBits-1:0] u;
+  } tage_entry_t;
+
+  typedef tage_entry_t [1:0] tage_line_t;
+
+  // Loop predictor entry
+  typedef struct packed {
+    logic        valid;
+    loop_tag_t   tag;
+    logic        slot;
+    logic        dir;
+    loop_count_t trip;
+    loop_count_t iter;
+    logic [1:0]  conf;
+    logic [1:0]  age;
+  } loop_entry_t;
+
+  // Corrector row, field 2s + d for slot s and TAGE direction d, each a signed counter
+  typedef logic [ScFields-1:0][ScFieldBits-1:0] sc_line_t;
+
+  // Indirect-table entry, target bits 25 to 1 below the block's upper bits
+  typedef struct packed {
+    logic                     valid;
+    itt_tag_t                 tag;
+    ctx_id_t                  ctx;
+    logic [IttTargetBits-1:0] target;
+    logic [1:0]               conf;
+    logic                     u;
+  } itt_entry_t;
+
+  // What a block's tagged-table read found, per slot and table
+  typedef struct packed {
+    tage_row_t [TageTables-1:0]                     row;
+    tage_tag_t [TageTables-1:0]                     tag;
+    logic [1:0][TageTables-1:0]                     hit;
+    logic [1:0][TageTables-1:0][TageCtrBits-1:0]    ctr;
+    logic [1:0][TageTables-1:0][TageUsefulBits-1:0] u;
+  } ol_tage_meta_t;
+
+  // TAGE decision for one slot
+  typedef struct packed {
+    tage_prov_t provider;
+    tage_prov_t alt;
+    logic       use_alt;
+    logic       prov_dir;
+    logic       alt_dir;
+    logic       dir;
+    logic       low_conf;
+  } tage_pick_t;
+
+  // Loop predictor use by a block
+  typedef struct packed {
+    logic        hit;
+    loop_idx_t   idx;
+    logic        slot;
+    logic        used;
+    loop_count_t iter;
+  } ol_loop_meta_t;
+
+  // Corrector use by a block
+  typedef struct packed {
+    logic       read;
+    sram_row_t  row;
+    logic [1:0] used;
+    logic [1:0] sc_dir;
+    logic [1:0] reversed;
+  } ol_sc_meta_t;
+
+  // Indirect-table use by a block
+  typedef struct packed {
+    logic                        read;
+    itt_row_t [IttageTables-1:0] row;
+    itt_tag_t [IttageTables-1:0] tag;
+    logic [IttageTables-1:0]     hit;
+    logic [IttageTables-1:0]     u;
+    logic                        used;
+    pc_t                         target;
+  } ol_itt_meta_t;
+
   // uBTB entry
   typedef struct packed {
     pc_t             start;
@@ -259,12 +368,18 @@ package ol_pkg;
 
   // Prediction-time metadata kept in the FTQ array for the update
   typedef struct packed {
-    logic       ubtb_hit;
-    ubtb_idx_t  ubtb_idx;
-    logic       btb_hit;
-    btb_way_t   btb_way;
-    logic [1:0] bim_pred;
-    logic [1:0] bim_hyst;
+    logic          ubtb_hit;
+    ubtb_idx_t     ubtb_idx;
+    logic          btb_hit;
+    btb_way_t      btb_way;
+    logic [1:0]    bim_pred;
+    logic [1:0]    bim_hyst;
+    logic          tage_read;
+    ol_tage_meta_t tage;
+    logic [1:0]    tage_dir;
+    ol_loop_meta_t loop;
+    ol_sc_meta_t   sc;
+    ol_itt_meta_t  itt;
   } ol_meta_t;
 
   // Top-level transfer structs
@@ -279,9 +394,7 @@ package ol_pkg;
     parcel_t                       err_parcel;
   } ol_fetch_rsp_t;
 
-  typedef struct packed {
-    pc_t pc;
-  } ol_prefetch_req_t;
+  typedef struct packed {pc_t pc;} ol_prefetch_req_t;
 
   typedef struct packed {
     ftq_id_t         id;
@@ -372,6 +485,9 @@ package ol_pkg;
     logic             new_rvc;
     pc_t              new_target;
     logic             new_taken;
+    logic             ind_valid;
+    parcel_t          ind_pos;
+    pc_t              ind_target;
     ol_meta_t         meta;
   } ol_update_t;
 
@@ -389,10 +505,10 @@ package ol_pkg;
   } ol_btb_upd_req_t;
 
   typedef struct packed {
-    logic                    gnt;
-    logic                    rdata_valid;
+    logic                     gnt;
+    logic                     rdata_valid;
     btb_entry_t [BtbWays-1:0] rdata;
-    logic [BtbWays-1:0]      rvalid;
+    logic [BtbWays-1:0]       rvalid;
   } ol_btb_upd_rsp_t;
 
   typedef struct packed {
@@ -412,10 +528,74 @@ package ol_pkg;
 
   // Direction read result at S2
   typedef struct packed {
-    logic [1:0] dir;
-    logic [1:0] bim_pred;
-    logic [1:0] bim_hyst;
+    logic [1:0]       dir;
+    logic [1:0]       bim_pred;
+    logic [1:0]       bim_hyst;
+    tage_pick_t [1:0] pick;
+    ol_tage_meta_t    meta;
   } ol_dir_rsp_t;
+
+  // Loop lookup result at S3
+  typedef struct packed {
+    logic        hit;
+    loop_idx_t   idx;
+    logic        slot;
+    logic        confident;
+    logic        dir;
+    loop_count_t iter;
+  } ol_loop_rsp_t;
+
+  // Indirect-table read result at S3
+  typedef struct packed {
+    logic         hit;
+    pc_t          target;
+    ol_itt_meta_t meta;
+  } ol_itt_rsp_t;
+
+  // Training ports of the tagged tables, the corrector and the indirect tables. Every read of
+  // the macro, prediction or training, returns its row and data one cycle later.
+  typedef struct packed {
+    logic       valid;
+    logic       write;
+    logic       aging;
+    tage_row_t  row;
+    tage_line_t wdata;
+  } ol_tage_upd_req_t;
+
+  typedef struct packed {
+    logic       gnt;
+    logic       rdata_valid;
+    tage_row_t  rdata_row;
+    tage_line_t rdata;
+  } ol_tage_upd_rsp_t;
+
+  typedef struct packed {
+    logic      valid;
+    logic      write;
+    sram_row_t row;
+    sc_line_t  wdata;
+  } ol_sc_upd_req_t;
+
+  typedef struct packed {
+    logic      gnt;
+    logic      rdata_valid;
+    sram_row_t rdata_row;
+    sc_line_t  rdata;
+  } ol_sc_upd_rsp_t;
+
+  typedef struct packed {
+    logic       valid;
+    logic       write;
+    itt_row_t   row;
+    itt_entry_t wdata;
+  } ol_itt_upd_req_t;
+
+  typedef struct packed {
+    logic       gnt;
+    logic       rdata_valid;
+    itt_row_t   rdata_row;
+    itt_entry_t rdata;
+  } ol_itt_upd_rsp_t;
 
   // BTB read result at S2
   typedef struct packed {
@@ -454,70 +634,85 @@ package ol_pkg;
     logic            valid;
     ol_struct_mask_t mask;
     sram_row_t       row;
+    logic            ctx_only;
+    ctx_id_t         ctx;
   } ol_sweep_t;
 
   // Counted events, pulses or small counts per cycle
   typedef struct packed {
-    logic       ubtb_read;
-    logic [3:0] btb_read;
-    logic [2:0] bim_read;
-    logic [4:0] tage_read;
-    logic [1:0] sc_read;
-    logic       loop_read;
-    logic [2:0] ittage_read;
-    logic       ubtb_write;
-    logic       btb_write;
-    logic [1:0] bim_write;
-    logic [3:0] tage_write;
-    logic       sc_write;
-    logic       loop_write;
-    logic       ittage_write;
-    logic       fetch_req;
-    logic [2:0] lpbuf_insns;
-    logic       override_s3;
-    logic       override_s4;
-    logic       mispredict_decode;
-    logic       mispredict_cond;
-    logic       mispredict_indirect;
-    logic       mispredict_return;
-    logic       mispredict_other;
-    logic [1:0] update_drop;
-    logic [2:0] commit_insns;
+    logic                 ubtb_read;
+    logic [3:0]           btb_read;
+    logic [2:0]           bim_read;
+    logic [3:0]           tage_read;
+    logic [1:0]           sc_read;
+    logic                 loop_read;
+    logic [2:0]           ittage_read;
+    logic                 ubtb_write;
+    logic                 btb_write;
+    logic [1:0]           bim_write;
+    logic [2:0]           tage_write;
+    logic                 sc_write;
+    logic [LoopIdxBits:0] loop_write;
+    logic [1:0]           ittage_write;
+    logic                 fetch_req;
+    logic [2:0]           lpbuf_insns;
+    logic                 override_s3;
+    logic                 override_s4;
+    logic                 mispredict_decode;
+    logic                 mispredict_cond;
+    logic                 mispredict_indirect;
+    logic                 mispredict_return;
+    logic                 mispredict_other;
+    logic [1:0]           update_drop;
+    logic [2:0]           commit_insns;
   } ol_events_t;
 
   // Verification trace, left unconnected in synthesis
   typedef struct packed {
-    logic       s1_valid;
-    ftq_id_t    s1_id;
-    pc_t        s1_pc;
-    logic       s1_ubtb_hit;
-    pc_t        s1_next;
-    logic [1:0] s1_hist_cnt;
-    logic [1:0] s1_hist_bits;
-    logic [GhistUsedBits-1:0] s1_ghist;
-    path_t      s1_path;
-    logic       final_valid;
-    ftq_id_t    final_id;
-    ol_pred_t   final_pred;
-    ras_ptr_t   final_ras_ptr;
-    pc_t        final_ras_top;
-    ol_flush_t  flush;
-    logic       upd_commit_valid;
-    logic       upd_commit_drop;
-    ol_update_t upd_commit;
-    logic       upd_decode_valid;
-    logic       upd_decode_drop;
-    ol_update_t upd_decode;
-    logic       btb_wr_valid;
-    btb_set_t   btb_wr_set;
-    btb_way_t   btb_wr_way;
-    btb_entry_t btb_wr_entry;
-    logic       bim_wr_valid;
-    sram_row_t  bim_wr_row;
-    logic [BimRowBits-1:0] bim_wr_pred;
-    logic [BimHystRowBits-1:0] bim_wr_hyst;
-    logic       retire_valid;
-    ftq_id_t    retire_id;
+    logic                          s1_valid;
+    ftq_id_t                       s1_id;
+    pc_t                           s1_pc;
+    logic                          s1_ubtb_hit;
+    pc_t                           s1_next;
+    logic [1:0]                    s1_hist_cnt;
+    logic [1:0]                    s1_hist_bits;
+    logic [GhistUsedBits-1:0]      s1_ghist;
+    path_t                         s1_path;
+    logic                          final_valid;
+    ftq_id_t                       final_id;
+    ol_pred_t                      final_pred;
+    ras_ptr_t                      final_ras_ptr;
+    pc_t                           final_ras_top;
+    ol_flush_t                     flush;
+    logic                          upd_commit_valid;
+    logic                          upd_commit_drop;
+    ol_update_t                    upd_commit;
+    logic                          upd_decode_valid;
+    logic                          upd_decode_drop;
+    ol_update_t                    upd_decode;
+    logic                          btb_wr_valid;
+    btb_set_t                      btb_wr_set;
+    btb_way_t                      btb_wr_way;
+    btb_entry_t                    btb_wr_entry;
+    logic                          bim_wr_valid;
+    sram_row_t                     bim_wr_row;
+    logic [BimRowBits-1:0]         bim_wr_pred;
+    logic [BimHystRowBits-1:0]     bim_wr_hyst;
+    logic                          retire_valid;
+    ftq_id_t                       retire_id;
+    ol_meta_t                      final_meta;
+    logic [TageTables-1:0]         tage_wr_valid;
+    logic [TageTables-1:0]         tage_wr_aging;
+    tage_row_t [TageTables-1:0]    tage_wr_row;
+    tage_line_t [TageTables-1:0]   tage_wr_data;
+    logic                          sc_wr_valid;
+    sram_row_t                     sc_wr_row;
+    sc_line_t                      sc_wr_data;
+    sc_thr_t                       sc_thr;
+    logic [IttageTables-1:0]       itt_wr_valid;
+    itt_row_t [IttageTables-1:0]   itt_wr_row;
+    itt_entry_t [IttageTables-1:0] itt_wr_data;
+    loop_count_t [LoopEntries-1:0] loop_spec;
   } ol_trace_t;
 
   // Index and tag hashes
@@ -548,6 +743,81 @@ package ol_pkg;
 
   function automatic logic is_indirect(br_kind_t kind);
     return kind == BR_IJMP || kind == BR_ICALL;
+  endfunction
+
+  // Tagged-table row and tag of table t for a block
+  function automatic tage_row_t tage_row_of(pc_t start, ol_ckpt_t ckpt, int unsigned t);
+    return start[TageIdxBits:1] ^ start[2*TageIdxBits:TageIdxBits+1] ^ ckpt.tage_idx[t];
+  endfunction
+
+  function automatic tage_tag_t tage_tag_of(pc_t start, ol_ckpt_t ckpt, int unsigned t);
+    tage_tag_t tag;
+    tage_tag_t mask;
+    tag = start[TageTagMax:1] ^ start[2*TageTagMax:TageTagMax+1] ^ ckpt.tage_tag_a[t] ^
+        {ckpt.tage_tag_b[t], 1'b0};
+    mask = tage_tag_t'((1 << TageTagBits[t]) - 1);
+    return tag & mask;
+  endfunction
+
+  // Provider, alternate and direction of slot s
+  function automatic tage_pick_t tage_pick(ol_tage_meta_t meta, int unsigned s, logic bim_pred,
+                                           logic bim_hyst);
+    tage_pick_t pick;
+    logic [TageCtrBits-1:0] ctr;
+    logic [TageUsefulBits-1:0] useful;
+    pick = '0;
+    for (int t = 0; t < TageTables; t++) begin
+      if (meta.hit[s][t]) begin
+        pick.alt = pick.provider;
+        pick.provider = tage_prov_t'(t + 1);
+      end
+    end
+    pick.alt_dir = bim_pred;
+    for (int t = 0; t < TageTables; t++) begin
+      if (pick.alt == tage_prov_t'(t + 1)) begin
+        pick.alt_dir = meta.ctr[s][t][TageCtrBits-1];
+      end
+    end
+    if (pick.provider == '0) begin
+      pick.prov_dir = bim_pred;
+      pick.dir = bim_pred;
+      pick.low_conf = bim_pred != bim_hyst;
+    end else begin
+      ctr = '0;
+      useful = '0;
+      for (int t = 0; t < TageTables; t++) begin
+        if (pick.provider == tage_prov_t'(t + 1)) begin
+          ctr = meta.ctr[s][t];
+          useful = meta.u[s][t];
+        end
+      end
+      pick.prov_dir = ctr[TageCtrBits-1];
+      pick.use_alt = (ctr == 3'd3 || ctr == 3'd4) && useful == '0;
+      pick.dir = pick.use_alt ? pick.alt_dir : pick.prov_dir;
+      pick.low_conf = ctr != 3'd0 && ctr != 3'd1 && ctr != 3'd6 && ctr != 3'd7;
+    end
+    return pick;
+  endfunction
+
+  // Loop predictor key
+  function automatic loop_tag_t loop_tag_of(pc_t start);
+    return start[LoopTagBits:1] ^ start[2*LoopTagBits:LoopTagBits+1];
+  endfunction
+
+  // Corrector row
+  function automatic sram_row_t sc_row_of(pc_t start);
+    return start[SramRowBits:1] ^ start[2*SramRowBits:SramRowBits+1] ^
+        start[3*SramRowBits:2*SramRowBits+1];
+  endfunction
+
+  // Indirect-table row and tag of table t for a block
+  function automatic itt_row_t itt_row_of(pc_t start, ol_ckpt_t ckpt, int unsigned t);
+    return start[IttageIdxBits:1] ^ start[2*IttageIdxBits:IttageIdxBits+1] ^ ckpt.itt_idx[t] ^
+        ckpt.path[IttageIdxBits-1:0];
+  endfunction
+
+  function automatic itt_tag_t itt_tag_of(pc_t start, ol_ckpt_t ckpt, int unsigned t);
+    return start[IttageTagBits:1] ^ start[2*IttageTagBits:IttageTagBits+1] ^ ckpt.itt_tag[t];
   endfunction
 
   // Block prediction from a block description and slot directions
@@ -591,7 +861,7 @@ package ol_pkg;
         pred.ras_push = start + pc_t'(pred.len);
       end
     end else begin
-      pred.len = desc.len;
+      pred.len  = desc.len;
       pred.next = start + pc_t'(desc.len);
     end
     return pred;

@@ -11,8 +11,18 @@ lint_off -rule UNUSEDPARAM -file "*rtl/ol_pkg.sv"
 
 // Index and tag hashes take the whole pc and use only the bits of their formula.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ol_pkg.sv" -match "*function variable*'pc'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ol_pkg.sv" -match "*function variable*'start'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ol_pkg.sv" -match "*function variable*'ckpt'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ol_pkg.sv" -match "*function variable*'meta'*"
 
 // The corrector, loop predictor, indirect tables and loop buffer are not built yet, so their
 // clock enables and clear pulses have no load.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ol_bpu.sv" -match "*'clk_en'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ol_bpu.sv" -match "*'clear'*"
+
+// The selective context sweep is not built yet, so its fields have no load.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ol_btb.sv" -match "*'sweep_i'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ol_tage.sv" -match "*'sweep_i'*"
+
+// The tagged-table results are not used by the prediction yet.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ol_pred.sv" -match "*'dir_rsp_i'*"
