@@ -330,7 +330,9 @@ that carry the ID are invalidated (a return-stack value becomes zero) in one cyc
 swept: every set is read, both halves at once over 256 cycles, and every valid way whose stored
 context ID is the reclaimed one is invalidated in the set's valid bits. The indirect tables are
 swept by a read and a conditional write of every row, which clears the valid bit of an entry that
-carries the ID. Training writes of the BTB and the indirect tables wait during the sweep. The ID is
+carries the ID. This sweep (``ol_sweep_t`` with ``ctx_only`` set) holds each row for two cycles,
+the read with ``phase`` 0 and the conditional write with ``phase`` 1, so it takes 512 cycles, and
+the BTB reads its sets in the ``phase`` 0 cycles. Training writes of the BTB and the indirect tables wait during the sweep. The ID is
 then given to the new context and S1 is released. The direction predictors and the loop predictor
 are not tagged and keep their contents.
 

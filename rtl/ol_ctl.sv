@@ -334,6 +334,7 @@ module ol_ctl
     sweep_o.mask = seq_q == SeqReset ? '1 : mask_q;
     sweep_o.row = row_q;
     sweep_o.ctx_only = 1'b0;
+    sweep_o.phase = 1'b0;
     sweep_o.ctx = '0;
   end
 

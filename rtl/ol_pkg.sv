@@ -635,6 +635,7 @@ package ol_pkg;
     ol_struct_mask_t mask;
     sram_row_t       row;
     logic            ctx_only;
+    logic            phase;
     ctx_id_t         ctx;
   } ol_sweep_t;
 

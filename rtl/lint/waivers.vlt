@@ -26,3 +26,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/ol_tage.sv" -match "*'sweep_i'*"
 
 // The tagged-table results are not used by the prediction yet.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ol_pred.sv" -match "*'dir_rsp_i'*"
+
+// The indirect-branch fields of an update have no load until the indirect tables are trained.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ol_update.sv" -match "*'commit_i'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ol_update.sv" -match "*'decode_i'*"
