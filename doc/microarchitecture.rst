@@ -303,6 +303,8 @@ Field                               Meaning
 ``sc_thr``                          Corrector threshold at the start of the cycle
 ``loop_spec``                       Speculative count of every loop entry at the start of the
                                     cycle
+``*_silent``                        An update completed its work on that array with no write
+                                    (bimodal, each tagged table, corrector, each indirect table)
 =================================== ==========================================================
 
 Flush commands and contexts
@@ -509,7 +511,7 @@ Training writes
 Each array takes the writes of the queued updates in queue order. The new row is computed from the
 array's current row, so nothing written since the block was predicted is lost, and from the
 update's fields and metadata. A write whose new row equals the current row is not issued (a silent
-write) and still completes the update's work on that array. While a ``CTRL`` bit of an array is
+write, except in the BTB) and still completes the update's work on that array. While a ``CTRL`` bit of an array is
 clear, its writes are skipped, including those already queued.
 
 Bimodal. Every slot with ``cond_valid`` set trains its counter, as before.
@@ -532,8 +534,8 @@ pick P of the slot computed from the metadata (only when ``tage_read`` is set):
 All changes to one table for one update go to its one row in a single write. The aging count is a
 10-bit counter in ``ol_update``. When it wraps to 0, an aging pass starts unless one is running:
 every row of every tagged table, in row order, is rewritten with the ``u`` of both entries shifted
-right by one bit. The pass of a table uses only cycles in which no training write of that table is
-waiting, and it skips silent rows.
+right by one bit. The pass of a table uses only cycles in which no queued update still needs that
+table, and it skips silent rows.
 
 Corrector. For each slot s with ``cond_valid[s]`` and ``sc.used[s]`` set, the field of the slot's
 TAGE direction counts towards the outcome.
@@ -553,15 +555,34 @@ Training ports
 ^^^^^^^^^^^^^^
 
 Every macro gives priority to the sweep, then to prediction reads, then to training. A training
-write needs the current row, and ``ol_update`` takes it in one of two ways: from any read of that
-row of the macro, a prediction read included, whose data every array returns to ``ol_update`` one
-cycle later with the row number, or from its own read in a cycle where prediction leaves the macro
-free. It then writes the new row in a cycle where the macro is free or where prediction reads that
-same row. In the latter case the macro performs the write and the prediction read returns the
-written row, which is the data a read after the write would give. A captured row is current until
-the next write to that row, which ``ol_update`` issues itself, so the captured copy is updated or
-taken again before it is used. A tagged table's two macros are separate ports for this purpose, so
-training of a row in one half proceeds while prediction reads the other half.
+write needs the current row. Every read of a macro other than a sweep read, prediction reads
+included, returns its data to ``ol_update`` one cycle later with the row number (``rdata_valid``,
+``rdata_row`` or ``rdata_set``, ``rdata``). For each array, the four oldest updates that still
+need it take their rows from any returned read of those rows, and the oldest takes its row with a
+read of its own in a cycle where prediction leaves the macro free. A tagged table returns one read
+per cycle, so its training read is granted only in a cycle without a prediction read of that
+table.
+
+The oldest update of an array writes its new row in a cycle where the macro is free, or where
+prediction reads that same row. In the latter case the macro performs the write and the
+prediction read returns the written row, which is the data a read after the write would give. A
+tagged table's two macros are separate ports for writes, so a row in one half is written while
+prediction reads the other half.
+
+A captured row stays current because ``ol_update`` is the only writer: every write to a row also
+updates every captured copy of that row, and a row returned in the cycle of a write to it is
+patched with the written data. A sweep (reset, ``FLUSH`` or context) drops every captured row of
+its arrays, and a sweep of the tagged tables also ends a running aging pass and clears the aging
+count.
+
+When the oldest update of an array has waited 8 cycles without a grant, ``ol_update`` holds S1
+for one cycle, so that the prediction reads leave the macros free, and again after each further 8
+cycles. This bounds the wait of an update whose row prediction never reads, for example one older
+than a tight loop that reads other rows every cycle.
+
+Silent writes are suppressed in the bimodal, tagged tables, corrector and indirect tables. A BTB
+write is always issued, because it also invalidates the micro-BTB copies of its set and way and
+may allocate a region entry. The trace reports each update that completes silently, per array.
 
 Rules fixed ahead of the loop buffer
 ------------------------------------

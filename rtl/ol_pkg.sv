@@ -714,6 +714,10 @@ package ol_pkg;
     itt_row_t [IttageTables-1:0]   itt_wr_row;
     itt_entry_t [IttageTables-1:0] itt_wr_data;
     loop_count_t [LoopEntries-1:0] loop_spec;
+    logic                          bim_silent;
+    logic [TageTables-1:0]         tage_silent;
+    logic                          sc_silent;
+    logic [IttageTables-1:0]       itt_silent;
   } ol_trace_t;
 
   // Index and tag hashes
