@@ -76,3 +76,35 @@ Design review
      - High
      - User and supervisor contexts are keyed by privilege and ASID, and machine mode is one context.
      - *planned* (isolation test)
+   * - T1. A one-block loop reads one bimodal row every cycle, and an update queued before the loop needs another row that prediction never reads and never leaves free. It blocks every later update of that array, the queue fills and the loop's updates are dropped.
+     - High
+     - When an array's oldest update has waited 8 cycles without a grant, the update engine holds S1 for one cycle.
+     - ``test-unit-update``, update drops per program in ``make perf``
+   * - T2. Only the oldest update could take its row, and the responses named no row, so in a loop of P blocks with no free cycle one write completes every P + 1 cycles and P/(P + 1) of the updates are dropped.
+     - High
+     - Every returned read carries its row, and the four oldest updates of each array take their rows from any read. A tagged table returns one read per cycle.
+     - ``test-unit-update``, update drops per program in ``make perf``
+   * - T3. An indirect-table row captured before a context sweep is written back afterwards and revives an entry of the reclaimed ID for the next context.
+     - High
+     - A sweep drops every captured row of its arrays, and sweep reads are not returned.
+     - ``test-unit-update``, ``context_reclaim``
+   * - T4. The aging pass writes back a row captured before a tagged-table flush and undoes the flush.
+     - Medium
+     - A tagged-table sweep ends the aging pass and clears the aging count.
+     - ``test-unit-update``
+   * - T5. A prediction read returns a row in the cycle a training write changes it, and a younger update that captures it writes the old value back.
+     - Medium
+     - A row returned in the cycle of a write to it is patched with the written data.
+     - ``test-unit-update``, ``test-top`` (the model compares every written row)
+   * - T6. A BTB write lands while a block that read the same set is in S2, whose S3 fill then copies the old entry into the micro-BTB. A silent BTB update would never invalidate that copy.
+     - Medium
+     - BTB writes are never suppressed as silent, so the next BTB update of the block invalidates the copy. The stale fill itself remains, see the known issues.
+     - ``test-top``
+   * - T7. A far slot's region entry is reallocated while the BTB row stays the same, so a silent-write check suppresses the region write too.
+     - Low
+     - BTB writes are never suppressed as silent.
+     - ``far`` program
+   * - T8. An update that completes silently is invisible to the reference model, which then matches a later write to the wrong update.
+     - Low
+     - The trace reports every silent completion per array, and the aging pass waits while any queued update still needs its table.
+     - ``test-top``
