@@ -2,8 +2,8 @@
 # The top-level harness fragment includes this file to link the model.
 
 MODEL_DIR := dv/model
-MODEL_SRCS := $(MODEL_DIR)/ol_model.cpp
-MODEL_HDRS := $(MODEL_DIR)/ol_model.h
+MODEL_SRCS := $(MODEL_DIR)/ol_model.cpp $(MODEL_DIR)/ol_predictors.cpp
+MODEL_HDRS := $(MODEL_DIR)/ol_model.h $(MODEL_DIR)/ol_predictors.h
 MODEL_BUILD := $(BUILD_DIR)/model
 MODEL_CXXFLAGS := -std=c++17 -O2 -g -Wall -Wextra -Werror -I$(MODEL_DIR)
 

@@ -3,7 +3,10 @@
 #include "ol_model.h"
 
 #include <cstdio>
+#include <cstdlib>
 #include <sstream>
+
+#include "ol_predictors.h"
 
 namespace ol {
 
@@ -17,8 +20,10 @@ constexpr uint32_t kCtrlUbtb = 1u << 0;
 constexpr uint32_t kCtrlBtb = 1u << 1;
 constexpr uint32_t kCtrlTage = 1u << 2;
 constexpr uint32_t kCtrlSc = 1u << 3;
+constexpr uint32_t kCtrlLoop = 1u << 4;
 constexpr uint32_t kCtrlIttage = 1u << 5;
 constexpr uint32_t kCtrlRas = 1u << 6;
+constexpr uint32_t kCtrlFilter = 1u << 8;
 constexpr uint32_t kCtrlReset = 0x3FF;
 
 // CSR addresses
@@ -122,7 +127,7 @@ std::string entry_diff(const BtbEntry& e, const BtbEntry& s) {
 }
 
 // The update's slots are those of the block's final prediction
-std::string update_diff(const Update& e, const Update& s) {
+std::string update_diff(const Update& e, const Update& s, bool with_meta) {
   std::ostringstream out;
   if (e.src != s.src) out << " src";
   if (e.start != s.start) out << " start";
@@ -140,12 +145,28 @@ std::string update_diff(const Update& e, const Update& s) {
     if (e.new_target != s.new_target) out << " new_target";
     if (e.new_taken != s.new_taken) out << " new_taken";
   }
-  if (e.meta.ubtb_hit != s.meta.ubtb_hit) out << " meta.ubtb_hit";
-  if (e.meta.ubtb_hit && e.meta.ubtb_idx != s.meta.ubtb_idx) out << " meta.ubtb_idx";
-  if (e.meta.btb_hit != s.meta.btb_hit) out << " meta.btb_hit";
-  if (e.meta.btb_hit && e.meta.btb_way != s.meta.btb_way) out << " meta.btb_way";
-  if (e.meta.bim_pred != s.meta.bim_pred) out << " meta.bim_pred";
-  if (e.meta.bim_hyst != s.meta.bim_hyst) out << " meta.bim_hyst";
+  if (with_meta && e.ind_valid != s.ind_valid) out << " ind_valid";
+  if (with_meta && e.ind_valid && e.ind_pos != s.ind_pos) out << " ind_pos";
+  if (with_meta && e.ind_valid && e.ind_target != s.ind_target) out << " ind_target";
+  Pred slots;
+  slots.slot[0] = e.slot[0];
+  slots.slot[1] = e.slot[1];
+  Meta seen = s.meta;
+  if (!with_meta) {
+    Meta block_fields = e.meta;
+    block_fields.ubtb_hit = seen.ubtb_hit;
+    block_fields.ubtb_idx = seen.ubtb_idx;
+    block_fields.btb_hit = seen.btb_hit;
+    block_fields.btb_way = seen.btb_way;
+    block_fields.bim_pred = seen.bim_pred;
+    block_fields.bim_hyst = seen.bim_hyst;
+    seen = block_fields;
+  }
+  std::string meta = meta_diff(e.meta, seen, slots);
+  for (char letter : meta) {
+    out << letter;
+    if (letter == ' ') out << "meta.";
+  }
   return out.str();
 }
 
@@ -329,9 +350,13 @@ std::string to_string(const Update& update) {
   } else {
     out << "-";
   }
-  out << " meta {ubtb " << update.meta.ubtb_hit << "/" << int(update.meta.ubtb_idx) << " btb "
-      << update.meta.btb_hit << "/" << int(update.meta.btb_way) << " bim "
-      << int(update.meta.bim_pred) << "/" << int(update.meta.bim_hyst) << "}}";
+  out << " ind ";
+  if (update.ind_valid) {
+    out << "{pos " << int(update.ind_pos) << " target " << hex(update.ind_target) << "}";
+  } else {
+    out << "-";
+  }
+  out << " meta " << to_string(update.meta) << "}";
   return out.str();
 }
 
@@ -384,6 +409,18 @@ struct Block {
   uint16_t ckpt_head = 0;
   uint16_t ckpt_path = 0;
 
+  // Direction and target predictor reads
+  TableIndex index;
+  LoopEntry loop_entry;
+  uint32_t sc_line = 0;
+  IttEntry itt_entry[kIttTables];
+  uint8_t s3_dir = 0;
+  Pred final_pred;
+
+  // Loop record
+  bool loop_rec = false;
+  uint16_t loop_after = 0;
+
   bool s3_done = false;
   Pred s3;
   uint8_t s3_ras_ptr = 0;
@@ -419,9 +456,13 @@ struct Block {
   uint64_t complete_cycle = 0;
 };
 
+struct BtbWrite;
+struct BimWrite;
+
 struct PendingUpdate {
   Update update;
   uint64_t cycle = 0;
+  uint8_t id = 0;
 };
 
 class OlModelImpl {
@@ -435,6 +476,7 @@ class OlModelImpl {
   std::string error;
   Stats stats;
   bool verbose = false;
+  uint32_t check_groups = kCheckAll;
   std::function<bool(uint64_t, uint16_t*)> read_parcel;
 
  private:
@@ -473,7 +515,10 @@ class OlModelImpl {
   bool form_commit_update(Block& block, Update* update);
   bool check_retire(const Trace& trace);
   bool check_updates(const Trace& trace);
+  BtbWrite btb_merge(const Update& update) const;
   bool check_btb_write(const Trace& trace);
+  void invalidate_ubtb_copies();
+  BimWrite bim_train(const Update& update) const;
   bool check_bim_write(const Trace& trace);
   void apply_csr(const CsrReq& req);
   void clear_ubtb();
@@ -481,7 +526,26 @@ class OlModelImpl {
   bool discards(uint32_t array) const;
   void apply_flush_command();
   void clear_ras();
-  void queue_update(const Update& update);
+  void queue_update(const PendingUpdate& pending);
+
+  // Direction and target predictors
+  void predictor_reads_s1(Block& block);
+  void predictor_reads_s2(Block& block);
+  uint8_t s3_directions(const Block& block, Meta* meta) const;
+  Pred s4_predict(const Block& block, Meta* meta) const;
+  uint16_t loop_spec(int entry) const;
+  void write_loop_record(Block& block, uint8_t len, uint8_t hist_cnt, uint8_t hist_bits);
+  void train_at_retire(const Update& update);
+  void queue_predictor_update(const PendingUpdate& pending);
+  bool check_predictor_state(const Trace& trace);
+  bool check_tage_writes(const Trace& trace);
+  bool check_sc_write(const Trace& trace);
+  bool check_itt_writes(const Trace& trace);
+  void reset_predictors();
+  void clear_predictor_queues();
+  void flush_predictors(uint32_t mask);
+  void clear_predictor_flops();
+  std::string write_owner(const PendingUpdate& pending) const;
 
   // History
   void push_hist(unsigned bit);
@@ -512,6 +576,9 @@ class OlModelImpl {
     uint8_t way;
   };
   std::deque<Touch> btb_touches_;
+  bool ubtb_stale_ = false;
+  uint16_t ubtb_stale_set_ = 0;
+  uint8_t ubtb_stale_way_ = 0;
 
   // Bimodal
   uint8_t bim_pred_[kSramRows * kBimRowBits] = {};
@@ -544,6 +611,24 @@ class OlModelImpl {
   std::deque<PendingUpdate> btb_queue_;
   std::deque<PendingUpdate> bim_queue_;
 
+  // Tagged tables, corrector, indirect tables and loop predictor
+  TageLine tage_[kTageTables][kTageRows];
+  uint32_t sc_[kSramRows] = {};
+  uint8_t sc_thr_ = kScThrReset;
+  IttEntry itt_[kIttTables][kIttRows];
+  LoopTable loop_;
+  std::deque<PendingUpdate> tage_queue_[kTageTables];
+  std::deque<PendingUpdate> sc_queue_;
+  std::deque<PendingUpdate> itt_queue_[kIttTables];
+  int aging_count_ = 0;
+  uint64_t aging_wraps_ = 0;
+  int aging_last_row_[kTageTables] = {};
+  uint64_t aging_pass_wrap_[kTageTables] = {};
+  uint32_t predictor_clear_mask_ = 0;
+  uint64_t predictor_clear_cycle_ = 0;
+  bool reclaim_pending_ = false;
+  uint8_t reclaim_ctx_ = 0;
+
   // Flush command in progress
   bool flush_cmd_ = false;
   uint64_t flush_cmd_cycle_ = 0;
@@ -556,15 +641,18 @@ class OlModelImpl {
 void OlModelImpl::reset(uint64_t reset_pc) {
   Stats kept_stats = stats;
   bool kept_verbose = verbose;
+  uint32_t kept_checks = check_groups;
   std::function<bool(uint64_t, uint16_t*)> kept_reader = read_parcel;
   *this = OlModelImpl();
   stats = kept_stats;
   verbose = kept_verbose;
+  check_groups = kept_checks;
   read_parcel = kept_reader;
   ctx_valid_[0] = true;
   ctx_key_[0] = Context{3, 0};
   next_start_ = reset_pc & kPcMask;
   for (auto& bit : bim_hyst_) bit = 1;
+  reset_predictors();
 }
 
 // Failure reporting
@@ -604,7 +692,8 @@ int OlModelImpl::context_id(const Context& ctx) {
     bool carried[kCtxIds] = {};
     carried[ctx_cur_] = true;
     for (const Block& block : blocks_) carried[block.ctx] = true;
-    for (const auto* queue : {&btb_queue_, &bim_queue_, &expect_commit_, &expect_decode_}) {
+    for (const auto* queue : {&btb_queue_, &bim_queue_, &expect_commit_, &expect_decode_,
+                              &itt_queue_[0], &itt_queue_[1], &itt_queue_[2]}) {
       for (const PendingUpdate& pending : *queue) carried[pending.update.ctx] = true;
     }
     for (int i = 0; i < kCtxIds; i++) {
@@ -612,6 +701,8 @@ int OlModelImpl::context_id(const Context& ctx) {
     }
     if (id < 0) return -1;
     start_flush_command(kCtrlUbtb | kCtrlBtb | kCtrlRas, cycle_ + 1);
+    reclaim_pending_ = true;
+    reclaim_ctx_ = uint8_t(id);
     note("context ID " + std::to_string(id) + " reclaimed");
   }
   ctx_valid_[id] = true;
@@ -814,6 +905,8 @@ bool OlModelImpl::check_s1(const Trace& trace) {
     }
   }
 
+  predictor_reads_s1(block);
+
   // Touch the hit entry and push the S1 bits
   if (hit >= 0) ubtb_plru_ = plru_touch(ubtb_plru_, 5, unsigned(hit));
   for (int k = 0; k < block.s1.hist_cnt; k++) push_hist((block.s1.hist_bits >> k) & 1);
@@ -832,18 +925,14 @@ bool OlModelImpl::check_s1(const Trace& trace) {
 // S3
 
 Pred OlModelImpl::s3_predict(const Block& block) const {
-  uint8_t dir = 0;
-  if (block.bim_read) {
-    for (int s = 0; s < 2; s++) {
-      const SlotInfo& slot = block.desc.slot[s];
-      if (slot.valid && slot.kind == kBrCond) dir |= uint8_t(block.meta.bim_pred & (1u << s));
-    }
-  }
+  Meta meta = block.meta;
+  uint8_t dir = s3_directions(block, &meta);
   return predict_block(block.start, block.desc, dir, ras_top());
 }
 
 void OlModelImpl::do_s3(Block& block) {
-  Pred pred = s3_predict(block);
+  block.s3_dir = s3_directions(block, &block.meta);
+  Pred pred = predict_block(block.start, block.desc, block.s3_dir, ras_top());
   block.s3 = pred;
   block.s3_ras_ptr = ras_ptr_;
   block.s3_ras_top = ras_top();
@@ -858,6 +947,7 @@ void OlModelImpl::do_s3(Block& block) {
   if (block.ras_op == kRasPush) ras_ptr_ = uint8_t((ras_ptr_ + 1) % kRasEntries);
   if (block.ras_op == kRasPop) ras_ptr_ = uint8_t((ras_ptr_ + kRasEntries - 1) % kRasEntries);
 
+  write_loop_record(block, pred.len, pred.hist_cnt, pred.hist_bits);
   if ((ctrl_ & kCtrlUbtb) && (ctrl_ & kCtrlBtb)) do_s3_ubtb(block, pred.dir);
 }
 
@@ -1070,6 +1160,7 @@ void OlModelImpl::apply_cut_flush(Block& block, const Flush& flush, const NamedI
   block.ras_value = flush.ras_push;
   if (block.ras_op == kRasPush) ras_ptr_ = uint8_t((ras_ptr_ + 1) % kRasEntries);
   if (block.ras_op == kRasPop) ras_ptr_ = uint8_t((ras_ptr_ + kRasEntries - 1) % kRasEntries);
+  write_loop_record(block, flush.cut, flush.hist_cnt, flush.hist_bits);
 
   block.straddle_out = false;
   prev_straddle_out_ = false;
@@ -1228,7 +1319,23 @@ bool OlModelImpl::form_commit_update(Block& block, Update* update) {
     update->new_target = found->second.target;
     update->new_taken = found->second.taken;
   }
-  return update->new_valid || update->cond_valid != 0;
+
+  // Target of the indirect branch that ends the block
+  const SlotInfo& tslot = block.s3.slot[block.s3.tslot];
+  if (block.cut_branch && is_indirect(cut.kind) && cut.taken && !cut.cut_before) {
+    update->ind_valid = true;
+    update->ind_pos = cut.off;
+    update->ind_target = cut.target;
+  } else if (block.s3.taken && is_indirect(tslot.kind) && tslot.pos < block.len) {
+    auto found = block.outcomes.find(tslot.pos);
+    if (found != block.outcomes.end()) {
+      update->ind_valid = true;
+      update->ind_pos = tslot.pos;
+      update->ind_target = found->second.target;
+    }
+  }
+  return update->new_valid || update->cond_valid != 0 ||
+         (update->ind_valid && update->meta.itt.read);
 }
 
 bool OlModelImpl::check_retire(const Trace& trace) {
@@ -1267,7 +1374,9 @@ bool OlModelImpl::check_retire(const Trace& trace) {
   }
 
   Update update;
-  if (form_commit_update(block, &update)) expect_commit_.push_back(PendingUpdate{update, cycle_});
+  bool needed = form_commit_update(block, &update);
+  train_at_retire(update);
+  if (needed) expect_commit_.push_back(PendingUpdate{update, cycle_, block.id});
   note("retire block " + std::to_string(block.id));
   stats.retires++;
   blocks_.pop_front();
@@ -1275,13 +1384,15 @@ bool OlModelImpl::check_retire(const Trace& trace) {
 }
 
 // Writes of a disabled array are skipped
-void OlModelImpl::queue_update(const Update& update) {
+void OlModelImpl::queue_update(const PendingUpdate& pending) {
+  const Update& update = pending.update;
   if (update.new_valid && (ctrl_ & kCtrlBtb) && !discards(kCtrlBtb)) {
-    btb_queue_.push_back(PendingUpdate{update, cycle_});
+    btb_queue_.push_back(PendingUpdate{update, cycle_, pending.id});
   }
   if (update.cond_valid && (ctrl_ & kCtrlTage) && !discards(kCtrlTage)) {
-    bim_queue_.push_back(PendingUpdate{update, cycle_});
+    bim_queue_.push_back(PendingUpdate{update, cycle_, pending.id});
   }
+  queue_predictor_update(PendingUpdate{update, cycle_, pending.id});
 }
 
 bool OlModelImpl::check_updates(const Trace& trace) {
@@ -1290,9 +1401,10 @@ bool OlModelImpl::check_updates(const Trace& trace) {
       return fail("commit update that no retired block needs", "none",
                   to_string(trace.upd_commit));
     }
-    Update expected = expect_commit_.front().update;
+    PendingUpdate pending = expect_commit_.front();
+    const Update& expected = pending.update;
     expect_commit_.pop_front();
-    std::string diff = update_diff(expected, trace.upd_commit);
+    std::string diff = update_diff(expected, trace.upd_commit, check_groups & kCheckMeta);
     if (!diff.empty()) {
       return fail("commit update fields differ:" + diff, to_string(expected),
                   to_string(trace.upd_commit));
@@ -1301,19 +1413,20 @@ bool OlModelImpl::check_updates(const Trace& trace) {
     if (trace.upd_commit_drop) {
       stats.update_drops++;
     } else {
-      queue_update(expected);
+      queue_update(pending);
     }
   }
   if (trace.upd_decode_valid) {
-    Update expected = trace.upd_decode;
+    PendingUpdate pending{trace.upd_decode, cycle_, 0};
+    Update& expected = pending.update;
     if (read_parcel) {
       if (expect_decode_.empty()) {
         return fail("decode update without a decode redirect that adds a branch", "none",
                     to_string(trace.upd_decode));
       }
-      expected = expect_decode_.front().update;
+      pending = expect_decode_.front();
       expect_decode_.pop_front();
-      std::string diff = update_diff(expected, trace.upd_decode);
+      std::string diff = update_diff(expected, trace.upd_decode, check_groups & kCheckMeta);
       if (!diff.empty()) {
         return fail("decode update fields differ:" + diff, to_string(expected),
                     to_string(trace.upd_decode));
@@ -1323,7 +1436,7 @@ bool OlModelImpl::check_updates(const Trace& trace) {
     if (trace.upd_decode_drop) {
       stats.update_drops++;
     } else {
-      queue_update(expected);
+      queue_update(pending);
     }
   }
   if (!expect_commit_.empty() && cycle_ > expect_commit_.front().cycle + kUpdateWait) {
@@ -1335,166 +1448,196 @@ bool OlModelImpl::check_updates(const Trace& trace) {
   return true;
 }
 
-// An allocating write picks its victim after the prediction touch of its cycle
-bool OlModelImpl::check_btb_write(const Trace& trace) {
-  bool written = false;
+// Row a BTB training write gives, and whether it would change the array
+struct BtbWrite {
   uint16_t set = 0;
   uint8_t way = 0;
   BtbEntry entry;
   bool region_write = false;
   uint8_t region_index = 0;
   RegionEntry region_entry;
+  bool silent = false;
+};
 
+// An allocating write picks its victim after the prediction touch of its cycle
+BtbWrite OlModelImpl::btb_merge(const Update& update) const {
+  BtbWrite write;
+  write.set = btb_set_of(update.start);
+  uint16_t set = write.set;
+  uint16_t tag = btb_tag_of(update.start);
+  BtbEntry& entry = write.entry;
+  int match = -1;
+  for (int w = 0; w < kBtbWays && match < 0; w++) {
+    const BtbEntry& old = btb_[set][w];
+    if (((btb_valid_[set] >> w) & 1) && old.tag == tag && old.ctx == update.ctx) match = w;
+  }
+  bool hit = match >= 0;
+  if (hit) {
+    entry = btb_[set][match];
+  } else {
+    for (int w = 0; w < kBtbWays && match < 0; w++) {
+      if (!((btb_valid_[set] >> w) & 1)) match = w;
+    }
+    if (match < 0) match = int(plru_victim(btb_plru_[set], 2));
+    entry = BtbEntry{};
+    entry.tag = tag;
+    entry.ctx = update.ctx;
+    entry.len = kBlockParcels;
+  }
+  write.way = uint8_t(match);
+
+  // Merge the new slot
+  std::vector<BtbSlot> slots;
+  for (const BtbSlot& slot : entry.slot) {
+    if (slot.valid) slots.push_back(slot);
+  }
+  if (!update.new_rvc && update.new_pos == kBlockParcels - 1) {
+    entry.len = kBlockParcels - 1;
+    std::vector<BtbSlot> kept;
+    for (const BtbSlot& slot : slots) {
+      if (slot.pos < kBlockParcels - 1) kept.push_back(slot);
+    }
+    slots = kept;
+  } else {
+    BtbSlot added;
+    added.valid = true;
+    added.pos = update.new_pos;
+    added.kind = update.new_kind;
+    added.rvc = update.new_rvc;
+    added.offset = uint32_t(update.new_target & kOffsetMask);
+    uint32_t upper = uint32_t(update.new_target >> 20);
+    added.far_target = upper != uint32_t(update.start >> 20);
+
+    // A return keeps no target
+    if (is_ret(update.new_kind)) {
+      added.offset = 0;
+      added.far_target = false;
+    }
+    if (added.far_target) {
+      int found = -1;
+      for (int i = 0; i < kRegionEntries && found < 0; i++) {
+        if (region_[i].upper == upper && region_[i].ctx == update.ctx) found = i;
+      }
+      if (found < 0) {
+        found = region_rr_;
+        write.region_write = true;
+        write.region_index = uint8_t(found);
+        write.region_entry.upper = upper;
+        write.region_entry.ctx = update.ctx;
+      }
+      added.region = uint8_t(found);
+    }
+    bool replaced = false;
+    for (BtbSlot& slot : slots) {
+      if (slot.pos == added.pos) {
+        slot = added;
+        replaced = true;
+      }
+    }
+    if (!replaced) {
+      size_t at = 0;
+      while (at < slots.size() && slots[at].pos < added.pos) at++;
+      slots.insert(slots.begin() + long(at), added);
+    }
+    if (added.pos >= entry.len) entry.len = kBlockParcels;
+    if (slots.size() > 2) {
+      entry.len = slots[2].pos;
+      slots.resize(2);
+    }
+  }
+  for (int s = 0; s < 2; s++) {
+    entry.slot[s] = s < int(slots.size()) ? slots[s] : BtbSlot{};
+  }
+  write.silent = hit && !write.region_write && entry_diff(entry, btb_[set][match]).empty();
+  return write;
+}
+
+// Queued updates whose write would be silent are retired without one when a later write of the
+// same array arrives
+bool OlModelImpl::check_btb_write(const Trace& trace) {
   // Apply the prediction touches due now
   while (!btb_touches_.empty() && btb_touches_.front().cycle <= cycle_) {
     const Touch& touch = btb_touches_.front();
     btb_plru_[touch.set] = uint8_t(plru_touch(btb_plru_[touch.set], 2, touch.way));
     btb_touches_.pop_front();
   }
+  if (!trace.btb_wr_valid) return true;
+  if (!(ctrl_ & kCtrlBtb)) {
+    return fail("BTB write while CTRL.BTB is clear", "no write", to_string(trace.btb_wr_entry));
+  }
 
-  if (trace.btb_wr_valid) {
-    if (!(ctrl_ & kCtrlBtb)) {
-      return fail("BTB write while CTRL.BTB is clear", "no write", to_string(trace.btb_wr_entry));
-    }
-    if (btb_queue_.empty()) {
-      return fail("BTB write with no pending update", "none", to_string(trace.btb_wr_entry));
-    }
-    Update update = btb_queue_.front().update;
+  BtbWrite write;
+  while (!btb_queue_.empty()) {
+    write = btb_merge(btb_queue_.front().update);
+    if (!write.silent) break;
+    stats.silent_writes++;
     btb_queue_.pop_front();
-    set = btb_set_of(update.start);
-    uint16_t tag = btb_tag_of(update.start);
-    int match = -1;
-    for (int w = 0; w < kBtbWays && match < 0; w++) {
-      const BtbEntry& old = btb_[set][w];
-      if (((btb_valid_[set] >> w) & 1) && old.tag == tag && old.ctx == update.ctx) match = w;
-    }
-    if (match >= 0) {
-      entry = btb_[set][match];
-    } else {
-      for (int w = 0; w < kBtbWays && match < 0; w++) {
-        if (!((btb_valid_[set] >> w) & 1)) match = w;
-      }
-      if (match < 0) match = int(plru_victim(btb_plru_[set], 2));
-      entry = BtbEntry{};
-      entry.tag = tag;
-      entry.ctx = update.ctx;
-      entry.len = kBlockParcels;
-    }
-    way = uint8_t(match);
+  }
+  if (btb_queue_.empty()) {
+    return fail("BTB write with no pending update that changes the array", "none",
+                to_string(trace.btb_wr_entry));
+  }
+  PendingUpdate pending = btb_queue_.front();
+  btb_queue_.pop_front();
 
-    // Merge the new slot
-    std::vector<BtbSlot> slots;
-    for (const BtbSlot& slot : entry.slot) {
-      if (slot.valid) slots.push_back(slot);
-    }
-    if (!update.new_rvc && update.new_pos == kBlockParcels - 1) {
-      entry.len = kBlockParcels - 1;
-      std::vector<BtbSlot> kept;
-      for (const BtbSlot& slot : slots) {
-        if (slot.pos < kBlockParcels - 1) kept.push_back(slot);
-      }
-      slots = kept;
-    } else {
-      BtbSlot added;
-      added.valid = true;
-      added.pos = update.new_pos;
-      added.kind = update.new_kind;
-      added.rvc = update.new_rvc;
-      added.offset = uint32_t(update.new_target & kOffsetMask);
-      uint32_t upper = uint32_t(update.new_target >> 20);
-      added.far_target = upper != uint32_t(update.start >> 20);
-
-      // A return keeps no target
-      if (is_ret(update.new_kind)) {
-        added.offset = 0;
-        added.far_target = false;
-      }
-      if (added.far_target) {
-        int found = -1;
-        for (int i = 0; i < kRegionEntries && found < 0; i++) {
-          if (region_[i].upper == upper && region_[i].ctx == update.ctx) found = i;
-        }
-        if (found < 0) {
-          found = region_rr_;
-          region_write = true;
-          region_index = uint8_t(found);
-          region_entry.upper = upper;
-          region_entry.ctx = update.ctx;
-        }
-        added.region = uint8_t(found);
-      }
-      bool replaced = false;
-      for (BtbSlot& slot : slots) {
-        if (slot.pos == added.pos) {
-          slot = added;
-          replaced = true;
-        }
-      }
-      if (!replaced) {
-        size_t at = 0;
-        while (at < slots.size() && slots[at].pos < added.pos) at++;
-        slots.insert(slots.begin() + long(at), added);
-      }
-      if (added.pos >= entry.len) entry.len = kBlockParcels;
-      if (slots.size() > 2) {
-        entry.len = slots[2].pos;
-        slots.resize(2);
-      }
-    }
-    for (int s = 0; s < 2; s++) {
-      entry.slot[s] = s < int(slots.size()) ? slots[s] : BtbSlot{};
-    }
-
-    stats.btb_write_checks++;
-    std::string diff = entry_diff(entry, trace.btb_wr_entry);
-    if (trace.btb_wr_set != set || trace.btb_wr_way != way || !diff.empty()) {
-      return fail("BTB write for the update of " + hex(update.start) + diff,
-                  "set " + std::to_string(set) + " way " + std::to_string(way) + " " +
-                      to_string(entry),
-                  "set " + std::to_string(trace.btb_wr_set) + " way " +
-                      std::to_string(trace.btb_wr_way) + " " + to_string(trace.btb_wr_entry));
-    }
-    written = true;
+  stats.btb_write_checks++;
+  std::string diff = entry_diff(write.entry, trace.btb_wr_entry);
+  if (trace.btb_wr_set != write.set || trace.btb_wr_way != write.way || !diff.empty()) {
+    return fail("BTB write for " + write_owner(pending) + diff,
+                "set " + std::to_string(write.set) + " way " + std::to_string(write.way) + " " +
+                    to_string(write.entry),
+                "set " + std::to_string(trace.btb_wr_set) + " way " +
+                    std::to_string(trace.btb_wr_way) + " " + to_string(trace.btb_wr_entry));
   }
 
-  // Apply the write and its touch
-  if (written) {
-    btb_[set][way] = entry;
-    btb_valid_[set] |= uint8_t(1u << way);
-    btb_plru_[set] = uint8_t(plru_touch(btb_plru_[set], 2, way));
-    if (region_write) {
-      region_[region_index] = region_entry;
-      region_rr_ = uint8_t((region_rr_ + 1) % kRegionEntries);
-    }
-    for (auto& cached : ubtb_) {
-      if (cached.valid && cached.set == set && cached.way == way) cached.valid = false;
-    }
-    note("BTB write set " + std::to_string(set) + " way " + std::to_string(way) + " " +
-         to_string(entry));
+  // Apply the write and its touch, and invalidate the micro-BTB copies later in the cycle
+  btb_[write.set][write.way] = write.entry;
+  btb_valid_[write.set] |= uint8_t(1u << write.way);
+  btb_plru_[write.set] = uint8_t(plru_touch(btb_plru_[write.set], 2, write.way));
+  if (write.region_write) {
+    region_[write.region_index] = write.region_entry;
+    region_rr_ = uint8_t((region_rr_ + 1) % kRegionEntries);
   }
+  ubtb_stale_ = true;
+  ubtb_stale_set_ = write.set;
+  ubtb_stale_way_ = write.way;
+  note("BTB write set " + std::to_string(write.set) + " way " + std::to_string(write.way) + " " +
+       to_string(write.entry));
   return true;
 }
 
-bool OlModelImpl::check_bim_write(const Trace& trace) {
-  if (!trace.bim_wr_valid) return true;
-  if (!(ctrl_ & kCtrlTage)) {
-    return fail("bimodal write while CTRL.TAGE is clear", "no write",
-                "row " + std::to_string(trace.bim_wr_row));
+void OlModelImpl::invalidate_ubtb_copies() {
+  if (!ubtb_stale_) return;
+  ubtb_stale_ = false;
+  for (auto& cached : ubtb_) {
+    if (cached.valid && cached.set == ubtb_stale_set_ && cached.way == ubtb_stale_way_) {
+      cached.valid = false;
+    }
   }
-  if (bim_queue_.empty()) {
-    return fail("bimodal write with no pending update", "none",
-                "row " + std::to_string(trace.bim_wr_row));
-  }
-  Update update = bim_queue_.front().update;
-  bim_queue_.pop_front();
+}
+
+// Row of the bimodal that an update writes, with its counters trained in slot order
+struct BimWrite {
+  unsigned row = 0;
+  uint32_t pred = 0;
+  uint32_t hyst = 0;
+  bool silent = false;
+};
+
+BimWrite OlModelImpl::bim_train(const Update& update) const {
+  BimWrite write;
   unsigned block = bim_block_of(update.start);
   unsigned row = block >> 4;
+  write.row = row;
   uint8_t pred[kBimRowBits];
   uint8_t hyst[kBimHystRowBits];
   for (int i = 0; i < kBimRowBits; i++) pred[i] = bim_pred_[row * kBimRowBits + i];
   for (int i = 0; i < kBimHystRowBits; i++) hyst[i] = bim_hyst_[row * kBimHystRowBits + i];
+  uint32_t old_pred = 0;
+  uint32_t old_hyst = 0;
+  for (int i = 0; i < kBimRowBits; i++) old_pred |= uint32_t(pred[i]) << i;
+  for (int i = 0; i < kBimHystRowBits; i++) old_hyst |= uint32_t(hyst[i]) << i;
 
-  // Train the counters in slot order
   for (int s = 0; s < 2; s++) {
     if (!((update.cond_valid >> s) & 1)) continue;
     unsigned index = ((block << 1) | unsigned(s)) & 31;
@@ -1507,23 +1650,491 @@ bool OlModelImpl::check_bim_write(const Trace& trace) {
     pred[index] = uint8_t(counter >> 1);
     hyst[index >> 2] = uint8_t(counter & 1);
   }
-  uint32_t pred_bits = 0;
-  uint32_t hyst_bits = 0;
-  for (int i = 0; i < kBimRowBits; i++) pred_bits |= uint32_t(pred[i]) << i;
-  for (int i = 0; i < kBimHystRowBits; i++) hyst_bits |= uint32_t(hyst[i]) << i;
+  for (int i = 0; i < kBimRowBits; i++) write.pred |= uint32_t(pred[i]) << i;
+  for (int i = 0; i < kBimHystRowBits; i++) write.hyst |= uint32_t(hyst[i]) << i;
+  write.silent = write.pred == old_pred && write.hyst == old_hyst;
+  return write;
+}
+
+bool OlModelImpl::check_bim_write(const Trace& trace) {
+  if (!trace.bim_wr_valid) return true;
+  if (!(ctrl_ & kCtrlTage)) {
+    return fail("bimodal write while CTRL.TAGE is clear", "no write",
+                "row " + std::to_string(trace.bim_wr_row));
+  }
+  BimWrite write;
+  while (!bim_queue_.empty()) {
+    write = bim_train(bim_queue_.front().update);
+    if (!write.silent) break;
+    stats.silent_writes++;
+    bim_queue_.pop_front();
+  }
+  if (bim_queue_.empty()) {
+    return fail("bimodal write with no pending update that changes the array", "none",
+                "row " + std::to_string(trace.bim_wr_row));
+  }
+  PendingUpdate pending = bim_queue_.front();
+  bim_queue_.pop_front();
 
   stats.bim_write_checks++;
-  if (trace.bim_wr_row != row || trace.bim_wr_pred != pred_bits ||
-      trace.bim_wr_hyst != hyst_bits) {
-    return fail("bimodal write for the update of " + hex(update.start),
-                "row " + std::to_string(row) + " pred " + hex(pred_bits) + " hyst " +
-                    hex(hyst_bits),
+  if (trace.bim_wr_row != write.row || trace.bim_wr_pred != write.pred ||
+      trace.bim_wr_hyst != write.hyst) {
+    return fail("bimodal write for " + write_owner(pending),
+                "row " + std::to_string(write.row) + " pred " + hex(write.pred) + " hyst " +
+                    hex(write.hyst),
                 "row " + std::to_string(trace.bim_wr_row) + " pred " + hex(trace.bim_wr_pred) +
                     " hyst " + hex(trace.bim_wr_hyst));
   }
-  for (int i = 0; i < kBimRowBits; i++) bim_pred_[row * kBimRowBits + i] = pred[i];
-  for (int i = 0; i < kBimHystRowBits; i++) bim_hyst_[row * kBimHystRowBits + i] = hyst[i];
+  for (int i = 0; i < kBimRowBits; i++) {
+    bim_pred_[write.row * kBimRowBits + i] = uint8_t((write.pred >> i) & 1);
+  }
+  for (int i = 0; i < kBimHystRowBits; i++) {
+    bim_hyst_[write.row * kBimHystRowBits + i] = uint8_t((write.hyst >> i) & 1);
+  }
   return true;
+}
+
+// Direction and target predictors
+
+void OlModelImpl::reset_predictors() {
+  for (auto& table : tage_) {
+    for (auto& line : table) line = TageLine{{TageEntry{0, 3, 0}, TageEntry{0, 3, 0}}};
+  }
+  for (auto& row : sc_) row = 0;
+  for (auto& table : itt_) {
+    for (auto& entry : table) entry = IttEntry{};
+  }
+  loop_.clear();
+  sc_thr_ = kScThrReset;
+  aging_count_ = 0;
+  aging_wraps_ = 0;
+  for (int t = 0; t < kTageTables; t++) {
+    aging_last_row_[t] = -1;
+    aging_pass_wrap_[t] = 0;
+  }
+}
+
+std::string OlModelImpl::write_owner(const PendingUpdate& pending) const {
+  return "the update of block " + std::to_string(pending.id) + " at " +
+         hex(pending.update.start);
+}
+
+// The tagged tables are read with the history before the block, in its S1 cycle
+void OlModelImpl::predictor_reads_s1(Block& block) {
+  block.index = table_index(block.start, ring_, kGhistRingBits, head_, path_);
+  if (!(ctrl_ & kCtrlTage)) return;
+  TageMeta& meta = block.meta.tage;
+  block.meta.tage_read = true;
+  for (int t = 0; t < kTageTables; t++) {
+    meta.row[t] = block.index.tage_row[t];
+    meta.tag[t] = block.index.tage_tag[t];
+    const TageLine& line = tage_[t][meta.row[t]];
+    for (int s = 0; s < 2; s++) {
+      meta.hit[s][t] = line.entry[s].tag == meta.tag[t];
+      meta.ctr[s][t] = line.entry[s].ctr;
+      meta.u[s][t] = line.entry[s].u;
+    }
+  }
+}
+
+// The loop table is searched with its state at the start of the S2 cycle, and the corrector and
+// indirect tables see the writes of that cycle
+void OlModelImpl::predictor_reads_s2(Block& block) {
+  Meta& meta = block.meta;
+  uint8_t cond_slots = 0;
+  bool low_conf = false;
+  bool indirect = false;
+  for (int s = 0; s < 2; s++) {
+    const SlotInfo& slot = block.desc.slot[s];
+    if (!slot.valid) continue;
+    if (slot.kind == kBrCond) {
+      cond_slots |= uint8_t(1u << s);
+      TagePick pick =
+          tage_pick(meta.tage, s, (meta.bim_pred >> s) & 1, (meta.bim_hyst >> s) & 1);
+      low_conf |= pick.low_conf;
+    }
+    indirect |= is_indirect(slot.kind);
+  }
+  const bool filter = (ctrl_ & kCtrlFilter) != 0;
+
+  if (ctrl_ & kCtrlLoop) {
+    int match = loop_.search(loop_tag_of(block.start), cond_slots);
+    if (match >= 0) {
+      meta.loop.hit = true;
+      meta.loop.idx = uint8_t(match);
+      meta.loop.slot = loop_.entry[match].slot;
+      block.loop_entry = loop_.entry[match];
+    }
+  }
+
+  if ((ctrl_ & kCtrlSc) && meta.tage_read && (!filter || low_conf)) {
+    meta.sc.read = true;
+    meta.sc.row = sc_row_of(block.start);
+    block.sc_line = sc_[meta.sc.row];
+  }
+
+  if ((ctrl_ & kCtrlIttage) && (!filter || indirect)) {
+    meta.itt.read = true;
+    for (int j = 0; j < kIttTables; j++) {
+      meta.itt.row[j] = block.index.itt_row[j];
+      meta.itt.tag[j] = block.index.itt_tag[j];
+      const IttEntry& entry = itt_[j][meta.itt.row[j]];
+      block.itt_entry[j] = entry;
+      bool hit = entry.valid && entry.tag == meta.itt.tag[j] && entry.ctx == block.ctx;
+      meta.itt.hit |= uint8_t(unsigned(hit) << j);
+      meta.itt.u |= uint8_t(unsigned(entry.u) << j);
+    }
+  }
+}
+
+uint16_t OlModelImpl::loop_spec(int entry) const {
+  for (auto it = blocks_.rbegin(); it != blocks_.rend(); ++it) {
+    if (it->loop_rec && it->meta.loop.idx == entry) return it->loop_after;
+  }
+  return loop_.entry[entry].iter;
+}
+
+// S3 directions: TAGE, replaced by a confident loop entry, with the corrector sum formed for the
+// low-confidence slots that the loop predictor left alone
+uint8_t OlModelImpl::s3_directions(const Block& block, Meta* meta) const {
+  uint8_t dir = 0;
+  meta->tage_dir = 0;
+  meta->loop.used = false;
+  meta->sc.used = 0;
+  meta->sc.sc_dir = 0;
+  meta->sc.reversed = 0;
+  if (meta->loop.hit) meta->loop.iter = loop_spec(meta->loop.idx);
+  for (int s = 0; s < 2; s++) {
+    const SlotInfo& slot = block.desc.slot[s];
+    if (!slot.valid || slot.kind != kBrCond) continue;
+    TagePick pick =
+        tage_pick(meta->tage, s, (meta->bim_pred >> s) & 1, (meta->bim_hyst >> s) & 1);
+    bool tage_dir = meta->tage_read && pick.dir;
+    bool slot_dir = tage_dir;
+    meta->tage_dir |= uint8_t(unsigned(tage_dir) << s);
+    bool loop_used = false;
+    if (meta->loop.hit && meta->loop.slot == s) {
+      const LoopEntry& entry = block.loop_entry;
+      bool loop_dir = meta->loop.iter == entry.trip ? !entry.dir : entry.dir;
+      if (entry.conf == 3 && (ctrl_ & kCtrlLoop)) {
+        slot_dir = loop_dir;
+        loop_used = true;
+        meta->loop.used = true;
+      }
+    }
+    if (meta->sc.read && pick.low_conf && !loop_used) {
+      int counter = sc_field(block.sc_line, 2 * s + int(tage_dir));
+      meta->sc.used |= uint8_t(1u << s);
+      meta->sc.sc_dir |= uint8_t(unsigned(counter >= 0) << s);
+    }
+    dir |= uint8_t(unsigned(slot_dir) << s);
+  }
+  return dir;
+}
+
+// S4: corrector reversals with the threshold at the start of the cycle, then the indirect target
+Pred OlModelImpl::s4_predict(const Block& block, Meta* meta) const {
+  uint8_t dir = block.s3_dir;
+  meta->sc.reversed = 0;
+  for (int s = 0; s < 2; s++) {
+    if (!((meta->sc.used >> s) & 1)) continue;
+    bool tage_dir = (meta->tage_dir >> s) & 1;
+    int counter = sc_field(block.sc_line, 2 * s + int(tage_dir));
+    int sum = 2 * counter + 1;
+    bool sc_dir = (meta->sc.sc_dir >> s) & 1;
+    if (sc_dir != tage_dir && std::abs(sum) >= sc_thr_) {
+      meta->sc.reversed |= uint8_t(1u << s);
+      dir ^= uint8_t(1u << s);
+    }
+  }
+  Pred pred = predict_block(block.start, block.desc, dir, block.s3_ras_top);
+  meta->itt.used = false;
+  meta->itt.target = 0;
+  if (pred.taken && is_indirect(pred.slot[pred.tslot].kind)) {
+    int provider = -1;
+    for (int j = 0; j < kIttTables; j++) {
+      if ((meta->itt.hit >> j) & 1) provider = j;
+    }
+    if (provider >= 0) {
+      uint64_t upper = block.start & ~uint64_t((1u << 25) - 1);
+      pred.next = upper | block.itt_entry[provider].target;
+      meta->itt.used = true;
+    }
+    meta->itt.target = pred.next;
+  }
+  return pred;
+}
+
+// A block keeps its record while its loop slot lies inside its length and pushed a history bit
+void OlModelImpl::write_loop_record(Block& block, uint8_t len, uint8_t hist_cnt,
+                                    uint8_t hist_bits) {
+  block.loop_rec = false;
+  if (!block.meta.loop.hit) return;
+  int slot = block.meta.loop.slot;
+  int before = 0;
+  for (int s = 0; s < slot; s++) {
+    if (block.desc.slot[s].valid && block.desc.slot[s].kind == kBrCond) before++;
+  }
+  if (block.desc.slot[slot].pos >= len || before >= hist_cnt) return;
+  bool taken = (hist_bits >> before) & 1;
+  uint16_t count = block.meta.loop.iter;
+  block.loop_rec = true;
+  block.loop_after = taken == block.loop_entry.dir
+                         ? uint16_t(count < kLoopCountMax ? count + 1 : kLoopCountMax)
+                         : uint16_t(0);
+}
+
+// Loop table and threshold training, whether or not the update queue takes the update
+void OlModelImpl::train_at_retire(const Update& update) {
+  if (ctrl_ & kCtrlLoop) {
+    loop_.train(update);
+    if (update.cond_valid) stats.loop_trainings++;
+  }
+  if (!(ctrl_ & kCtrlSc)) return;
+  const ScMeta& sc = update.meta.sc;
+  for (int s = 0; s < 2; s++) {
+    if (!((update.cond_valid & sc.used & sc.reversed) >> s & 1)) continue;
+    bool taken = (update.cond_taken >> s) & 1;
+    if (taken == bool((sc.sc_dir >> s) & 1)) {
+      if (sc_thr_ > kScThrMin) sc_thr_--;
+    } else if (sc_thr_ < kScThrMax) {
+      sc_thr_++;
+    }
+  }
+}
+
+// Every queued update that needs the direction arrays waits for each tagged table and the
+// corrector, so a write that is not issued is a silent one
+void OlModelImpl::queue_predictor_update(const PendingUpdate& pending) {
+  const Update& update = pending.update;
+  if (update.cond_valid && update.meta.tage_read && (ctrl_ & kCtrlTage) &&
+      !discards(kCtrlTage)) {
+    for (auto& queue : tage_queue_) queue.push_back(pending);
+    aging_count_ += tage_aging_steps(update);
+    if (aging_count_ >= kAgingCount) {
+      aging_count_ -= kAgingCount;
+      aging_wraps_++;
+      note("tagged-table aging count wrapped");
+    }
+  }
+  if (update.cond_valid && (ctrl_ & kCtrlSc) && !discards(kCtrlSc)) sc_queue_.push_back(pending);
+  if (update.ind_valid && update.meta.itt.read && (ctrl_ & kCtrlIttage) &&
+      !discards(kCtrlIttage)) {
+    for (auto& queue : itt_queue_) queue.push_back(pending);
+  }
+}
+
+bool OlModelImpl::check_predictor_state(const Trace& trace) {
+  if (!(check_groups & kCheckPredictorState)) return true;
+  if (trace.sc_thr != sc_thr_) {
+    return fail("corrector threshold", std::to_string(sc_thr_), std::to_string(trace.sc_thr));
+  }
+  for (int e = 0; e < kLoopEntries; e++) {
+    if (!loop_.entry[e].valid) continue;
+    uint16_t count = loop_spec(e);
+    if (trace.loop_spec[e] != count) {
+      std::string owner = "committed";
+      for (auto it = blocks_.rbegin(); it != blocks_.rend(); ++it) {
+        if (it->loop_rec && it->meta.loop.idx == e) {
+          owner = "block " + std::to_string(it->id);
+          break;
+        }
+      }
+      return fail("speculative count of loop entry " + std::to_string(e) + " (" + owner + ")",
+                  std::to_string(count), std::to_string(trace.loop_spec[e]));
+    }
+  }
+  return true;
+}
+
+bool OlModelImpl::check_tage_writes(const Trace& trace) {
+  for (int t = 0; t < kTageTables; t++) {
+    if (!trace.tage_wr_valid[t]) continue;
+    std::string table = "tagged table " + std::to_string(t);
+    uint16_t row = trace.tage_wr_row[t];
+    if (!(ctrl_ & kCtrlTage)) {
+      return fail(table + " write while CTRL.TAGE is clear", "no write",
+                  "row " + std::to_string(row) + " " + to_string(trace.tage_wr_data[t]));
+    }
+
+    // Retire the silent updates at the front
+    std::deque<PendingUpdate>& queue = tage_queue_[t];
+    TageLine next;
+    while (!queue.empty()) {
+      const PendingUpdate& front = queue.front();
+      const TageLine& current = tage_[t][front.update.meta.tage.row[t]];
+      next = tage_train(t, front.update, current);
+      if (!same_line(next, current)) break;
+      stats.silent_writes++;
+      queue.pop_front();
+    }
+
+    if (trace.tage_wr_aging[t]) {
+      const TageLine& current = tage_[t][row];
+      TageLine aged = tage_age(current);
+      std::string seen = "row " + std::to_string(row) + " " + to_string(trace.tage_wr_data[t]);
+      if (aging_wraps_ == 0) {
+        return fail(table + " aging write before the aging count wrapped", "no write", seen);
+      }
+      if (int(row) <= aging_last_row_[t]) {
+        if (aging_pass_wrap_[t] >= aging_wraps_) {
+          return fail(table + " aging write out of row order",
+                      "a row above " + std::to_string(aging_last_row_[t]), seen);
+        }
+        aging_pass_wrap_[t] = aging_wraps_;
+      } else if (aging_last_row_[t] < 0) {
+        aging_pass_wrap_[t] = aging_wraps_;
+      }
+      if (same_line(aged, current)) {
+        return fail(table + " silent aging write", "no write", seen);
+      }
+      stats.aging_write_checks++;
+      if (!same_line(aged, trace.tage_wr_data[t])) {
+        return fail(table + " aging write of row " + std::to_string(row),
+                    "row " + std::to_string(row) + " " + to_string(aged), seen);
+      }
+      tage_[t][row] = aged;
+      aging_last_row_[t] = row;
+      continue;
+    }
+
+    if (queue.empty()) {
+      return fail(table + " write with no pending update that changes it", "none",
+                  "row " + std::to_string(row) + " " + to_string(trace.tage_wr_data[t]));
+    }
+    PendingUpdate pending = queue.front();
+    queue.pop_front();
+    uint16_t expected_row = pending.update.meta.tage.row[t];
+    stats.tage_write_checks++;
+    if (row != expected_row || !same_line(next, trace.tage_wr_data[t])) {
+      return fail(table + " write for " + write_owner(pending),
+                  "row " + std::to_string(expected_row) + " " + to_string(next),
+                  "row " + std::to_string(row) + " " + to_string(trace.tage_wr_data[t]));
+    }
+    tage_[t][row] = next;
+  }
+  return true;
+}
+
+bool OlModelImpl::check_sc_write(const Trace& trace) {
+  if (!trace.sc_wr_valid) return true;
+  std::string seen = "row " + std::to_string(trace.sc_wr_row) + " " + hex(trace.sc_wr_data);
+  if (!(ctrl_ & kCtrlSc)) return fail("corrector write while CTRL.SC is clear", "no write", seen);
+  uint32_t next = 0;
+  while (!sc_queue_.empty()) {
+    const PendingUpdate& front = sc_queue_.front();
+    next = sc_train(front.update, sc_[front.update.meta.sc.row]);
+    if (next != sc_[front.update.meta.sc.row]) break;
+    stats.silent_writes++;
+    sc_queue_.pop_front();
+  }
+  if (sc_queue_.empty()) {
+    return fail("corrector write with no pending update that changes it", "none", seen);
+  }
+  PendingUpdate pending = sc_queue_.front();
+  sc_queue_.pop_front();
+  uint8_t row = pending.update.meta.sc.row;
+  stats.sc_write_checks++;
+  if (trace.sc_wr_row != row || trace.sc_wr_data != next) {
+    return fail("corrector write for " + write_owner(pending),
+                "row " + std::to_string(row) + " " + hex(next), seen);
+  }
+  sc_[row] = next;
+  return true;
+}
+
+bool OlModelImpl::check_itt_writes(const Trace& trace) {
+  for (int j = 0; j < kIttTables; j++) {
+    if (!trace.itt_wr_valid[j]) continue;
+    std::string table = "indirect table " + std::to_string(j);
+    std::string seen =
+        "row " + std::to_string(trace.itt_wr_row[j]) + " " + to_string(trace.itt_wr_data[j]);
+    if (!(ctrl_ & kCtrlIttage)) {
+      return fail(table + " write while CTRL.ITTAGE is clear", "no write", seen);
+    }
+    std::deque<PendingUpdate>& queue = itt_queue_[j];
+    IttEntry next;
+    while (!queue.empty()) {
+      const PendingUpdate& front = queue.front();
+      const IttEntry& current = itt_[j][front.update.meta.itt.row[j]];
+      next = itt_train(j, front.update, current);
+      if (!same_itt(next, current)) break;
+      stats.silent_writes++;
+      queue.pop_front();
+    }
+    if (queue.empty()) {
+      return fail(table + " write with no pending update that changes it", "none", seen);
+    }
+    PendingUpdate pending = queue.front();
+    queue.pop_front();
+    uint8_t row = pending.update.meta.itt.row[j];
+    stats.itt_write_checks++;
+    if (trace.itt_wr_row[j] != row || !same_itt(next, trace.itt_wr_data[j])) {
+      return fail(table + " write for " + write_owner(pending),
+                  "row " + std::to_string(row) + " " + to_string(next), seen);
+    }
+    itt_[j][row] = next;
+  }
+  return true;
+}
+
+void OlModelImpl::clear_predictor_queues() {
+  if (!(ctrl_ & kCtrlTage)) {
+    for (auto& queue : tage_queue_) queue.clear();
+  }
+  if (!(ctrl_ & kCtrlSc)) sc_queue_.clear();
+  if (!(ctrl_ & kCtrlIttage)) {
+    for (auto& queue : itt_queue_) queue.clear();
+  }
+}
+
+// The arrays clear with the flush command's other arrays. The loop table, its records and the
+// threshold are flops that clear a cycle later, after that cycle's retire.
+void OlModelImpl::flush_predictors(uint32_t mask) {
+  if (mask & kCtrlTage) {
+    for (auto& table : tage_) {
+      for (auto& line : table) line = TageLine{{TageEntry{0, 3, 0}, TageEntry{0, 3, 0}}};
+    }
+    for (auto& queue : tage_queue_) queue.clear();
+    aging_count_ = 0;
+    aging_wraps_ = 0;
+    for (int t = 0; t < kTageTables; t++) {
+      aging_last_row_[t] = -1;
+      aging_pass_wrap_[t] = 0;
+    }
+  }
+  if (mask & kCtrlSc) {
+    for (auto& row : sc_) row = 0;
+    sc_queue_.clear();
+  }
+  if (mask & kCtrlIttage) {
+    for (auto& table : itt_) {
+      for (auto& entry : table) entry = IttEntry{};
+    }
+    for (auto& queue : itt_queue_) queue.clear();
+  }
+  if (reclaim_pending_) {
+    reclaim_pending_ = false;
+    for (auto& table : itt_) {
+      for (auto& entry : table) {
+        if (entry.ctx == reclaim_ctx_) entry.valid = false;
+      }
+    }
+  }
+  if (mask & (kCtrlSc | kCtrlLoop)) {
+    predictor_clear_mask_ |= mask & (kCtrlSc | kCtrlLoop);
+    predictor_clear_cycle_ = cycle_ + 1;
+  }
+}
+
+void OlModelImpl::clear_predictor_flops() {
+  if (predictor_clear_mask_ & kCtrlSc) sc_thr_ = kScThrReset;
+  if (predictor_clear_mask_ & kCtrlLoop) {
+    loop_.clear();
+    for (Block& block : blocks_) block.loop_rec = false;
+  }
+  predictor_clear_mask_ = 0;
+  note("loop table and corrector threshold cleared");
 }
 
 // Registers
@@ -1540,6 +2151,7 @@ void OlModelImpl::apply_csr(const CsrReq& req) {
     if (!(ctrl_ & kCtrlUbtb) || !(ctrl_ & kCtrlBtb)) clear_ubtb();
     if (!(ctrl_ & kCtrlBtb)) btb_queue_.clear();
     if (!(ctrl_ & kCtrlTage)) bim_queue_.clear();
+    clear_predictor_queues();
     note("CTRL " + hex(ctrl_));
   } else if (req.addr == kCsrFlush && (req.wdata & 0xFF) != 0) {
     start_flush_command(uint32_t(req.wdata & 0xFF), cycle_);
@@ -1588,6 +2200,7 @@ void OlModelImpl::apply_flush_command() {
     ras_clear_ = true;
     ras_clear_cycle_ = cycle_ + 1;
   }
+  flush_predictors(mask);
   // The history is cleared only by the reset sweep
   note("flush command applied");
 }
@@ -1621,6 +2234,37 @@ bool OlModelImpl::step(uint64_t cycle, const Inputs& in, const Trace& trace) {
     flush_cmd_discard_ = !busy;
   }
 
+  // Compare the predictor state at the start of the cycle
+  if (!check_predictor_state(trace)) return false;
+
+  // Apply the training writes of the cycle ahead of its prediction reads
+  if (!check_btb_write(trace)) return false;
+  if (!check_bim_write(trace)) return false;
+  if (!check_tage_writes(trace)) return false;
+  if (!check_sc_write(trace)) return false;
+  if (!check_itt_writes(trace)) return false;
+
+  // Launch the S2 reads
+  for (Block& block : blocks_) {
+    if (block.s1_cycle + 1 == cycle_) predictor_reads_s2(block);
+  }
+
+  // Form the final prediction of the block in S4 and whether it overrides
+  int s4_id = -1;
+  Pred s4_pred;
+  Meta s4_meta;
+  bool s4_override = false;
+  for (const Block& block : blocks_) {
+    if (!block.s3_done || block.is_final || block.s1_cycle + 3 != cycle_) continue;
+    s4_id = block.id;
+    s4_meta = block.meta;
+    s4_pred = s4_predict(block, &s4_meta);
+    s4_override = s4_pred.next != block.s3.next || s4_pred.hist_cnt != block.s3.hist_cnt ||
+                  s4_pred.hist_bits != block.s3.hist_bits ||
+                  s4_pred.path_push != block.s3.path_push ||
+                  s4_pred.path_bits != block.s3.path_bits;
+  }
+
   // Find the block in S3 and whether it overrides
   int s3_id = -1;
   Pred s3_pred;
@@ -1641,7 +2285,7 @@ bool OlModelImpl::step(uint64_t cycle, const Inputs& in, const Trace& trace) {
   }
 
   // Expected flush by priority
-  enum { kNone, kBackend, kDecode, kOverride } source = kNone;
+  enum { kNone, kBackend, kDecode, kS4Override, kOverride } source = kNone;
   Flush expected;
   NamedInsn named;
   Update decode_update;
@@ -1657,6 +2301,20 @@ bool OlModelImpl::step(uint64_t cycle, const Inputs& in, const Trace& trace) {
       return false;
     }
     checks = kCheckCut | kCheckFromRas | (expected.next_from_ras ? 0u : unsigned(kCheckNext));
+  } else if (s4_override) {
+    source = kS4Override;
+    expected.valid = true;
+    expected.src = kSrcS4;
+    expected.id = uint8_t(s4_id);
+    expected.cut = s4_pred.len;
+    expected.next = s4_pred.next;
+    expected.hist_cnt = s4_pred.hist_cnt;
+    expected.hist_bits = s4_pred.hist_bits;
+    expected.path_push = s4_pred.path_push;
+    expected.path_bits = s4_pred.path_bits;
+    expected.ras_op = s4_pred.ras_op;
+    expected.ras_push = s4_pred.ras_push;
+    checks = kCheckCut | kCheckNext;
   } else if (override) {
     source = kOverride;
     expected.valid = true;
@@ -1740,10 +2398,31 @@ bool OlModelImpl::step(uint64_t cycle, const Inputs& in, const Trace& trace) {
       }
       apply_cut_flush(block, expected, named, expected.next);
       if (decode_checked && decode_update.new_valid) {
-        expect_decode_.push_back(PendingUpdate{decode_update, cycle_});
+        expect_decode_.push_back(PendingUpdate{decode_update, cycle_, block.id});
       }
       note("decode flush " + to_string(expected));
     }
+  }
+
+  // Restore to the S4 block and apply its final prediction
+  if (source == kS4Override) {
+    Block& block = *find_block(uint8_t(s4_id));
+    stats.s4_overrides++;
+    remove_younger(block_index(block.id));
+    head_ = block.ckpt_head;
+    path_ = block.ckpt_path;
+    for (int k = 0; k < s4_pred.hist_cnt; k++) push_hist((s4_pred.hist_bits >> k) & 1);
+    if (s4_pred.path_push) push_path(s4_pred.path_bits);
+    ras_ptr_ = block.ras_ptr_before;
+    block.ras_op = (ctrl_ & kCtrlRas) ? s4_pred.ras_op : uint8_t(kRasNone);
+    block.ras_value = s4_pred.ras_push;
+    if (block.ras_op == kRasPush) ras_ptr_ = uint8_t((ras_ptr_ + 1) % kRasEntries);
+    if (block.ras_op == kRasPop) ras_ptr_ = uint8_t((ras_ptr_ + kRasEntries - 1) % kRasEntries);
+    write_loop_record(block, s4_pred.len, s4_pred.hist_cnt, s4_pred.hist_bits);
+    next_start_ = s4_pred.next;
+    next_id_ = uint8_t((block.id + 1) & 63);
+    have_next_id_ = true;
+    note("S4 override " + to_string(expected));
   }
 
   // S3 of the surviving block
@@ -1765,9 +2444,11 @@ bool OlModelImpl::step(uint64_t cycle, const Inputs& in, const Trace& trace) {
   }
 
   // Final predictions
-  Block* final_block = nullptr;
-  for (Block& block : blocks_) {
-    if (block.s3_done && !block.is_final && block.s1_cycle + 3 == cycle_) final_block = &block;
+  Block* final_block = s4_id >= 0 ? find_block(uint8_t(s4_id)) : nullptr;
+  if (final_block != nullptr) {
+    final_block->s3 = s4_pred;
+    final_block->meta = s4_meta;
+    final_block->len = s4_pred.len;
   }
   if (trace.final_valid) {
     bool tolerated = false;
@@ -1788,6 +2469,14 @@ bool OlModelImpl::step(uint64_t cycle, const Inputs& in, const Trace& trace) {
     if (!diff.empty()) {
       return fail("final prediction of " + name + " differs:" + diff,
                   to_string(final_block->s3), to_string(trace.final_pred));
+    }
+    diff = (check_groups & kCheckMeta) ? meta_diff(final_block->meta, trace.final_meta, final_block->s3)
+                                 : std::string();
+    if (check_groups & kCheckMeta) stats.meta_checks++;
+    if (!diff.empty()) {
+      return fail("final metadata of " + name + " at " + hex(final_block->start) +
+                      " differs:" + diff,
+                  to_string(final_block->meta), to_string(trace.final_meta));
     }
     if (trace.final_ras_ptr != final_block->s3_ras_ptr ||
         trace.final_ras_top != final_block->s3_ras_top) {
@@ -1842,8 +2531,7 @@ bool OlModelImpl::step(uint64_t cycle, const Inputs& in, const Trace& trace) {
     }
   }
   if (!check_updates(trace)) return false;
-  if (!check_btb_write(trace)) return false;
-  if (!check_bim_write(trace)) return false;
+  invalidate_ubtb_copies();
 
   // Expand the targets of this cycle's BTB hit, because the region table is read in S2
   for (Block& block : blocks_) {
@@ -1852,6 +2540,7 @@ bool OlModelImpl::step(uint64_t cycle, const Inputs& in, const Trace& trace) {
     }
   }
   if (ras_clear_ && cycle_ >= ras_clear_cycle_) clear_ras();
+  if (predictor_clear_mask_ != 0 && cycle_ >= predictor_clear_cycle_) clear_predictor_flops();
   if (flush_cmd_ && flush_cmd_discard_) apply_flush_command();
   if (in.csr_fire) apply_csr(in.csr);
   return true;
@@ -1876,6 +2565,8 @@ void OlModel::set_memory(std::function<bool(uint64_t pc, uint16_t* parcel)> read
 }
 
 void OlModel::set_verbose(bool verbose) { impl_->verbose = verbose; }
+
+void OlModel::set_checks(uint32_t groups) { impl_->check_groups = groups; }
 
 const Stats& OlModel::stats() const { return impl_->stats; }
 

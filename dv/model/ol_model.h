@@ -31,6 +31,12 @@ constexpr int kCtxIds = 16;
 constexpr int kUpdateQueue = 16;
 constexpr int kCommitWidth = 4;
 constexpr int kResolvePorts = 2;
+constexpr int kTageTables = 6;
+constexpr int kTageRows = 512;
+constexpr int kIttTables = 3;
+constexpr int kIttRows = 256;
+constexpr int kLoopEntries = 32;
+constexpr int kScThrReset = 16;
 constexpr uint64_t kPcMask = (uint64_t(1) << 38) - 1;
 
 // Branch kinds (br_kind_t)
@@ -134,6 +140,65 @@ struct Flush {
   bool fencei = false;
 };
 
+// tage_entry_t, and tage_line_t with entry s for slot s
+struct TageEntry {
+  uint16_t tag = 0;  // 12 bits, narrower tags in the low bits
+  uint8_t ctr = 0;   // 3 bits
+  uint8_t u = 0;     // 2 bits
+};
+
+struct TageLine {
+  TageEntry entry[2];
+};
+
+// itt_entry_t
+struct IttEntry {
+  bool valid = false;
+  uint16_t tag = 0;  // 10 bits
+  uint8_t ctx = 0;
+  uint32_t target = 0;  // target bits 25 to 1
+  uint8_t conf = 0;     // 2 bits
+  bool u = false;
+};
+
+// ol_tage_meta_t
+struct TageMeta {
+  uint16_t row[kTageTables] = {};
+  uint16_t tag[kTageTables] = {};
+  bool hit[2][kTageTables] = {};
+  uint8_t ctr[2][kTageTables] = {};
+  uint8_t u[2][kTageTables] = {};
+};
+
+// ol_loop_meta_t
+struct LoopMeta {
+  bool hit = false;
+  uint8_t idx = 0;
+  uint8_t slot = 0;
+  bool used = false;
+  uint16_t iter = 0;
+};
+
+// ol_sc_meta_t, bit s of each mask is slot s
+struct ScMeta {
+  bool read = false;
+  uint8_t row = 0;
+  uint8_t used = 0;
+  uint8_t sc_dir = 0;
+  uint8_t reversed = 0;
+};
+
+// ol_itt_meta_t, bit j of each mask is table j
+struct IttMeta {
+  bool read = false;
+  uint8_t row[kIttTables] = {};
+  uint16_t tag[kIttTables] = {};
+  uint8_t hit = 0;
+  uint8_t u = 0;
+  bool used = false;
+  uint64_t target = 0;
+};
+
 // ol_meta_t
 struct Meta {
   bool ubtb_hit = false;
@@ -142,6 +207,12 @@ struct Meta {
   uint8_t btb_way = 0;
   uint8_t bim_pred = 0;  // bit s is slot s
   uint8_t bim_hyst = 0;
+  bool tage_read = false;
+  TageMeta tage;
+  uint8_t tage_dir = 0;
+  LoopMeta loop;
+  ScMeta sc;
+  IttMeta itt;
 };
 
 // ol_update_t
@@ -158,6 +229,9 @@ struct Update {
   bool new_rvc = false;
   uint64_t new_target = 0;
   bool new_taken = false;
+  bool ind_valid = false;
+  uint8_t ind_pos = 0;
+  uint64_t ind_target = 0;
   Meta meta;
 };
 
@@ -245,6 +319,24 @@ struct Trace {
 
   bool retire_valid = false;
   uint8_t retire_id = 0;
+
+  Meta final_meta;
+
+  bool tage_wr_valid[kTageTables] = {};
+  bool tage_wr_aging[kTageTables] = {};
+  uint16_t tage_wr_row[kTageTables] = {};
+  TageLine tage_wr_data[kTageTables];
+
+  bool sc_wr_valid = false;
+  uint8_t sc_wr_row = 0;
+  uint32_t sc_wr_data = 0;  // field f in bits 8f + 7 to 8f
+  uint8_t sc_thr = kScThrReset;
+
+  bool itt_wr_valid[kIttTables] = {};
+  uint8_t itt_wr_row[kIttTables] = {};
+  IttEntry itt_wr_data[kIttTables];
+
+  uint16_t loop_spec[kLoopEntries] = {};
 };
 
 // Top-level inputs transferred in one cycle (valid and ready both high)
@@ -273,6 +365,21 @@ struct Stats {
   uint64_t btb_write_checks = 0;
   uint64_t bim_write_checks = 0;
   uint64_t retires = 0;
+  uint64_t s4_overrides = 0;
+  uint64_t meta_checks = 0;
+  uint64_t tage_write_checks = 0;
+  uint64_t aging_write_checks = 0;
+  uint64_t sc_write_checks = 0;
+  uint64_t itt_write_checks = 0;
+  uint64_t silent_writes = 0;
+  uint64_t loop_trainings = 0;
+};
+
+// Check groups, every one on after construction
+enum CheckGroup : uint32_t {
+  kCheckMeta = 1u << 0,            // final_meta and the direction metadata of commit updates
+  kCheckPredictorState = 1u << 1,  // sc_thr and loop_spec
+  kCheckAll = kCheckMeta | kCheckPredictorState
 };
 
 class OlModelImpl;
@@ -299,6 +406,9 @@ class OlModel {
   // Print one line per checked event on stderr
   void set_verbose(bool verbose);
 
+  // Turn check groups on or off (CheckGroup bits)
+  void set_checks(uint32_t groups);
+
   const Stats& stats() const;
 
  private:
@@ -314,6 +424,9 @@ std::string to_string(const Pred& pred);
 std::string to_string(const Flush& flush);
 std::string to_string(const Update& update);
 std::string to_string(const BtbEntry& entry);
+std::string to_string(const Meta& meta);
+std::string to_string(const TageLine& line);
+std::string to_string(const IttEntry& entry);
 
 }  // namespace ol
 

@@ -428,11 +428,12 @@ Script alias_scenario() {
   u5.new_rvc = true;
   u5.new_target = kAlias;
   u5.new_taken = true;
-  ol::BtbSlot& w6 = btb_write(script, 6, ol::btb_set_of(half), 0);
-  script[6].trace.btb_wr_entry.tag = ol::btb_tag_of(half);
-  w6.kind = ol::kBrJal;
-  w6.rvc = true;
-  w6.offset = uint32_t(kAlias & 0xFFFFF);
+  // The write lands after the S1 read of the first block at kAlias, which therefore misses
+  ol::BtbSlot& w7 = btb_write(script, 7, ol::btb_set_of(half), 0);
+  script[7].trace.btb_wr_entry.tag = ol::btb_tag_of(half);
+  w7.kind = ol::kBrJal;
+  w7.rvc = true;
+  w7.offset = uint32_t(kAlias & 0xFFFFF);
 
   // The first block at kAlias misses and rule 1 adds the JAL
   s1(script, 6, 1, kAlias, add(kAlias, 16), 0, 2);
@@ -698,9 +699,10 @@ Script ras_flush_scenario(bool after_clear) {
 }
 
 // Run a script, returning the cycle of the first mismatch or -1
-long run(const Script& script, std::string* error, const Image* image = nullptr,
-         uint64_t reset_pc = kStart) {
+long run(const Script& script, std::string* error, const Image* image, uint64_t reset_pc,
+         uint32_t checks) {
   ol::OlModel model(reset_pc);
+  model.set_checks(checks);
   if (image != nullptr) {
     model.set_memory([image](uint64_t pc, uint16_t* parcel) {
       auto found = image->find(pc);
@@ -729,12 +731,16 @@ struct Mutant {
 };
 
 // Plant each fault in a copy of the script and check that the model stops where it should
+// Scenarios written before the direction metadata was traced leave it out
+constexpr uint32_t kBlockChecks = ol::kCheckAll & ~uint32_t(ol::kCheckMeta);
+
 int run_mutants(const char* title, const std::function<Script()>& make, const Image* image,
-                const std::vector<Mutant>& mutants, uint64_t reset_pc = kStart) {
+                const std::vector<Mutant>& mutants, uint64_t reset_pc = kStart,
+                uint32_t checks = kBlockChecks) {
   int failures = 0;
   std::string error;
   std::printf("selftest: %s\n", title);
-  long bad = run(make(), &error, image, reset_pc);
+  long bad = run(make(), &error, image, reset_pc, checks);
   if (bad >= 0) {
     std::printf("selftest: FAIL, the model rejects the correct sequence\n%s\n", error.c_str());
     failures++;
@@ -744,7 +750,7 @@ int run_mutants(const char* title, const std::function<Script()>& make, const Im
   for (const Mutant& mutant : mutants) {
     Script script = make();
     mutant.apply(script[mutant.cycle]);
-    long cycle = run(script, &error, image, reset_pc);
+    long cycle = run(script, &error, image, reset_pc, checks);
     uint64_t expected = mutant.caught_by != 0 ? mutant.caught_by : mutant.cycle;
     bool caught = cycle == long(expected);
     std::printf("selftest: %-40s %s", mutant.name, caught ? "caught" : "MISSED");
