@@ -2,12 +2,104 @@
 
 #include <verilated.h>
 
+#include <vector>
+
 #include "Vtb_top.h"
 #include "tb_dut.h"
 
 namespace tb {
 
 namespace {
+
+constexpr int kMetaBits = 347;
+constexpr int kTageLineBits = 34;
+constexpr int kIttEntryBits = 43;
+
+// Splits a packed struct port into its fields, taking the most significant field first
+class FieldReader {
+ public:
+  template <std::size_t Words>
+  FieldReader(const VlWide<Words>& port, int width) : position_(width) {
+    for (std::size_t i = 0; i < Words; i++) words_.push_back(port[i]);
+  }
+  FieldReader(uint64_t port, int width) : position_(width) {
+    words_.push_back(uint32_t(port));
+    words_.push_back(uint32_t(port >> 32));
+  }
+
+  uint64_t take(int width) {
+    position_ -= width;
+    uint64_t value = 0;
+    for (int bit = 0; bit < width; bit++) {
+      int at = position_ + bit;
+      value |= uint64_t((words_[size_t(at / 32)] >> (at % 32)) & 1) << bit;
+    }
+    return value;
+  }
+
+ private:
+  std::vector<uint32_t> words_;
+  int position_;
+};
+
+// ol_meta_t, whose packed arrays hold their highest index first
+void read_meta(FieldReader in, ol::Meta& meta) {
+  meta.ubtb_hit = in.take(1) != 0;
+  meta.ubtb_idx = uint8_t(in.take(5));
+  meta.btb_hit = in.take(1) != 0;
+  meta.btb_way = uint8_t(in.take(2));
+  meta.bim_pred = uint8_t(in.take(2));
+  meta.bim_hyst = uint8_t(in.take(2));
+  meta.tage_read = in.take(1) != 0;
+  ol::TageMeta& tage = meta.tage;
+  for (int t = ol::kTageTables - 1; t >= 0; t--) tage.row[t] = uint16_t(in.take(9));
+  for (int t = ol::kTageTables - 1; t >= 0; t--) tage.tag[t] = uint16_t(in.take(12));
+  for (int s = 1; s >= 0; s--) {
+    for (int t = ol::kTageTables - 1; t >= 0; t--) tage.hit[s][t] = in.take(1) != 0;
+  }
+  for (int s = 1; s >= 0; s--) {
+    for (int t = ol::kTageTables - 1; t >= 0; t--) tage.ctr[s][t] = uint8_t(in.take(3));
+  }
+  for (int s = 1; s >= 0; s--) {
+    for (int t = ol::kTageTables - 1; t >= 0; t--) tage.u[s][t] = uint8_t(in.take(2));
+  }
+  meta.tage_dir = uint8_t(in.take(2));
+  meta.loop.hit = in.take(1) != 0;
+  meta.loop.idx = uint8_t(in.take(5));
+  meta.loop.slot = uint8_t(in.take(1));
+  meta.loop.used = in.take(1) != 0;
+  meta.loop.iter = uint16_t(in.take(10));
+  meta.sc.read = in.take(1) != 0;
+  meta.sc.row = uint8_t(in.take(8));
+  meta.sc.used = uint8_t(in.take(2));
+  meta.sc.sc_dir = uint8_t(in.take(2));
+  meta.sc.reversed = uint8_t(in.take(2));
+  ol::IttMeta& itt = meta.itt;
+  itt.read = in.take(1) != 0;
+  for (int j = ol::kIttTables - 1; j >= 0; j--) itt.row[j] = uint8_t(in.take(8));
+  for (int j = ol::kIttTables - 1; j >= 0; j--) itt.tag[j] = uint16_t(in.take(10));
+  itt.hit = uint8_t(in.take(3));
+  itt.u = uint8_t(in.take(3));
+  itt.used = in.take(1) != 0;
+  itt.target = in.take(38);
+}
+
+void read_tage_line(FieldReader& in, ol::TageLine& line) {
+  for (int s = 1; s >= 0; s--) {
+    line.entry[s].tag = uint16_t(in.take(12));
+    line.entry[s].ctr = uint8_t(in.take(3));
+    line.entry[s].u = uint8_t(in.take(2));
+  }
+}
+
+void read_itt_entry(FieldReader& in, ol::IttEntry& entry) {
+  entry.valid = in.take(1) != 0;
+  entry.tag = uint16_t(in.take(10));
+  entry.ctx = uint8_t(in.take(4));
+  entry.target = uint32_t(in.take(25));
+  entry.conf = uint8_t(in.take(2));
+  entry.u = in.take(1) != 0;
+}
 
 class RtlDut : public Dut {
  public:
@@ -245,12 +337,10 @@ class RtlDut : public Dut {
   trace.upd_commit.new_rvc = top.trace_upd_commit_new_rvc_o != 0;
   trace.upd_commit.new_target = top.trace_upd_commit_new_target_o;
   trace.upd_commit.new_taken = top.trace_upd_commit_new_taken_o != 0;
-  trace.upd_commit.meta.ubtb_hit = top.trace_upd_commit_meta_ubtb_hit_o != 0;
-  trace.upd_commit.meta.ubtb_idx = top.trace_upd_commit_meta_ubtb_idx_o;
-  trace.upd_commit.meta.btb_hit = top.trace_upd_commit_meta_btb_hit_o != 0;
-  trace.upd_commit.meta.btb_way = top.trace_upd_commit_meta_btb_way_o;
-  trace.upd_commit.meta.bim_pred = top.trace_upd_commit_meta_bim_pred_o;
-  trace.upd_commit.meta.bim_hyst = top.trace_upd_commit_meta_bim_hyst_o;
+  trace.upd_commit.ind_valid = top.trace_upd_commit_ind_valid_o != 0;
+  trace.upd_commit.ind_pos = top.trace_upd_commit_ind_pos_o;
+  trace.upd_commit.ind_target = top.trace_upd_commit_ind_target_o;
+  read_meta(FieldReader(top.trace_upd_commit_meta_o, kMetaBits), trace.upd_commit.meta);
   trace.upd_decode_valid = top.trace_upd_decode_valid_o != 0;
   trace.upd_decode_drop = top.trace_upd_decode_drop_o != 0;
   trace.upd_decode.src = top.trace_upd_decode_src_o != 0;
@@ -274,12 +364,10 @@ class RtlDut : public Dut {
   trace.upd_decode.new_rvc = top.trace_upd_decode_new_rvc_o != 0;
   trace.upd_decode.new_target = top.trace_upd_decode_new_target_o;
   trace.upd_decode.new_taken = top.trace_upd_decode_new_taken_o != 0;
-  trace.upd_decode.meta.ubtb_hit = top.trace_upd_decode_meta_ubtb_hit_o != 0;
-  trace.upd_decode.meta.ubtb_idx = top.trace_upd_decode_meta_ubtb_idx_o;
-  trace.upd_decode.meta.btb_hit = top.trace_upd_decode_meta_btb_hit_o != 0;
-  trace.upd_decode.meta.btb_way = top.trace_upd_decode_meta_btb_way_o;
-  trace.upd_decode.meta.bim_pred = top.trace_upd_decode_meta_bim_pred_o;
-  trace.upd_decode.meta.bim_hyst = top.trace_upd_decode_meta_bim_hyst_o;
+  trace.upd_decode.ind_valid = top.trace_upd_decode_ind_valid_o != 0;
+  trace.upd_decode.ind_pos = top.trace_upd_decode_ind_pos_o;
+  trace.upd_decode.ind_target = top.trace_upd_decode_ind_target_o;
+  read_meta(FieldReader(top.trace_upd_decode_meta_o, kMetaBits), trace.upd_decode.meta);
   trace.btb_wr_valid = top.trace_btb_wr_valid_o != 0;
   trace.btb_wr_set = top.trace_btb_wr_set_o;
   trace.btb_wr_way = top.trace_btb_wr_way_o;
@@ -306,6 +394,40 @@ class RtlDut : public Dut {
   trace.bim_wr_hyst = top.trace_bim_wr_hyst_o;
   trace.retire_valid = top.trace_retire_valid_o != 0;
   trace.retire_id = top.trace_retire_id_o;
+  read_predictor_trace(top, trace);
+  }
+
+  static void read_predictor_trace(const Vtb_top& top, ol::Trace& trace) {
+    read_meta(FieldReader(top.trace_final_meta_o, kMetaBits), trace.final_meta);
+
+    // Tagged-table writes, table 5 in the upper bits
+    FieldReader tage_row(top.trace_tage_wr_row_o, ol::kTageTables * 9);
+    FieldReader tage_data(top.trace_tage_wr_data_o, ol::kTageTables * kTageLineBits);
+    for (int t = ol::kTageTables - 1; t >= 0; t--) {
+      trace.tage_wr_valid[t] = (top.trace_tage_wr_valid_o >> t) & 1;
+      trace.tage_wr_aging[t] = (top.trace_tage_wr_aging_o >> t) & 1;
+      trace.tage_wr_row[t] = uint16_t(tage_row.take(9));
+      read_tage_line(tage_data, trace.tage_wr_data[t]);
+    }
+
+    // Corrector
+    trace.sc_wr_valid = top.trace_sc_wr_valid_o != 0;
+    trace.sc_wr_row = top.trace_sc_wr_row_o;
+    trace.sc_wr_data = top.trace_sc_wr_data_o;
+    trace.sc_thr = top.trace_sc_thr_o;
+
+    // Indirect-table writes
+    FieldReader itt_row(top.trace_itt_wr_row_o, ol::kIttTables * 8);
+    FieldReader itt_data(top.trace_itt_wr_data_o, ol::kIttTables * kIttEntryBits);
+    for (int j = ol::kIttTables - 1; j >= 0; j--) {
+      trace.itt_wr_valid[j] = (top.trace_itt_wr_valid_o >> j) & 1;
+      trace.itt_wr_row[j] = uint8_t(itt_row.take(8));
+      read_itt_entry(itt_data, trace.itt_wr_data[j]);
+    }
+
+    // Loop counts, entry 31 in the upper bits
+    FieldReader loop(top.trace_loop_spec_o, ol::kLoopEntries * 10);
+    for (int e = ol::kLoopEntries - 1; e >= 0; e--) trace.loop_spec[e] = uint16_t(loop.take(10));
   }
 
   std::unique_ptr<VerilatedContext> context_;

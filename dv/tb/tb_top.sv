@@ -213,12 +213,10 @@ module tb_top
     output logic trace_upd_commit_new_rvc_o,
     output logic [37:0] trace_upd_commit_new_target_o,
     output logic trace_upd_commit_new_taken_o,
-    output logic trace_upd_commit_meta_ubtb_hit_o,
-    output logic [4:0] trace_upd_commit_meta_ubtb_idx_o,
-    output logic trace_upd_commit_meta_btb_hit_o,
-    output logic [1:0] trace_upd_commit_meta_btb_way_o,
-    output logic [1:0] trace_upd_commit_meta_bim_pred_o,
-    output logic [1:0] trace_upd_commit_meta_bim_hyst_o,
+    output logic trace_upd_commit_ind_valid_o,
+    output logic [3:0] trace_upd_commit_ind_pos_o,
+    output logic [37:0] trace_upd_commit_ind_target_o,
+    output logic [$bits(ol_meta_t)-1:0] trace_upd_commit_meta_o,
     output logic trace_upd_decode_valid_o,
     output logic trace_upd_decode_drop_o,
     output logic trace_upd_decode_src_o,
@@ -242,12 +240,10 @@ module tb_top
     output logic trace_upd_decode_new_rvc_o,
     output logic [37:0] trace_upd_decode_new_target_o,
     output logic trace_upd_decode_new_taken_o,
-    output logic trace_upd_decode_meta_ubtb_hit_o,
-    output logic [4:0] trace_upd_decode_meta_ubtb_idx_o,
-    output logic trace_upd_decode_meta_btb_hit_o,
-    output logic [1:0] trace_upd_decode_meta_btb_way_o,
-    output logic [1:0] trace_upd_decode_meta_bim_pred_o,
-    output logic [1:0] trace_upd_decode_meta_bim_hyst_o,
+    output logic trace_upd_decode_ind_valid_o,
+    output logic [3:0] trace_upd_decode_ind_pos_o,
+    output logic [37:0] trace_upd_decode_ind_target_o,
+    output logic [$bits(ol_meta_t)-1:0] trace_upd_decode_meta_o,
     output logic trace_btb_wr_valid_o,
     output logic [8:0] trace_btb_wr_set_o,
     output logic [1:0] trace_btb_wr_way_o,
@@ -273,7 +269,20 @@ module tb_top
     output logic [31:0] trace_bim_wr_pred_o,
     output logic [7:0] trace_bim_wr_hyst_o,
     output logic trace_retire_valid_o,
-    output logic [5:0] trace_retire_id_o
+    output logic [5:0] trace_retire_id_o,
+    output logic [$bits(ol_meta_t)-1:0] trace_final_meta_o,
+    output logic [TageTables-1:0] trace_tage_wr_valid_o,
+    output logic [TageTables-1:0] trace_tage_wr_aging_o,
+    output logic [TageTables*TageIdxBits-1:0] trace_tage_wr_row_o,
+    output logic [TageTables*$bits(tage_line_t)-1:0] trace_tage_wr_data_o,
+    output logic trace_sc_wr_valid_o,
+    output logic [7:0] trace_sc_wr_row_o,
+    output logic [31:0] trace_sc_wr_data_o,
+    output logic [5:0] trace_sc_thr_o,
+    output logic [IttageTables-1:0] trace_itt_wr_valid_o,
+    output logic [IttageTables*IttageIdxBits-1:0] trace_itt_wr_row_o,
+    output logic [IttageTables*$bits(itt_entry_t)-1:0] trace_itt_wr_data_o,
+    output logic [LoopEntries*LoopCountBits-1:0] trace_loop_spec_o
 );
 
   ol_redirect_t redir;
@@ -518,12 +527,10 @@ module tb_top
   assign trace_upd_commit_new_rvc_o = trace.upd_commit.new_rvc;
   assign trace_upd_commit_new_target_o = trace.upd_commit.new_target;
   assign trace_upd_commit_new_taken_o = trace.upd_commit.new_taken;
-  assign trace_upd_commit_meta_ubtb_hit_o = trace.upd_commit.meta.ubtb_hit;
-  assign trace_upd_commit_meta_ubtb_idx_o = trace.upd_commit.meta.ubtb_idx;
-  assign trace_upd_commit_meta_btb_hit_o = trace.upd_commit.meta.btb_hit;
-  assign trace_upd_commit_meta_btb_way_o = trace.upd_commit.meta.btb_way;
-  assign trace_upd_commit_meta_bim_pred_o = trace.upd_commit.meta.bim_pred;
-  assign trace_upd_commit_meta_bim_hyst_o = trace.upd_commit.meta.bim_hyst;
+  assign trace_upd_commit_ind_valid_o = trace.upd_commit.ind_valid;
+  assign trace_upd_commit_ind_pos_o = trace.upd_commit.ind_pos;
+  assign trace_upd_commit_ind_target_o = trace.upd_commit.ind_target;
+  assign trace_upd_commit_meta_o = trace.upd_commit.meta;
   assign trace_upd_decode_valid_o = trace.upd_decode_valid;
   assign trace_upd_decode_drop_o = trace.upd_decode_drop;
   assign trace_upd_decode_src_o = trace.upd_decode.src;
@@ -547,12 +554,10 @@ module tb_top
   assign trace_upd_decode_new_rvc_o = trace.upd_decode.new_rvc;
   assign trace_upd_decode_new_target_o = trace.upd_decode.new_target;
   assign trace_upd_decode_new_taken_o = trace.upd_decode.new_taken;
-  assign trace_upd_decode_meta_ubtb_hit_o = trace.upd_decode.meta.ubtb_hit;
-  assign trace_upd_decode_meta_ubtb_idx_o = trace.upd_decode.meta.ubtb_idx;
-  assign trace_upd_decode_meta_btb_hit_o = trace.upd_decode.meta.btb_hit;
-  assign trace_upd_decode_meta_btb_way_o = trace.upd_decode.meta.btb_way;
-  assign trace_upd_decode_meta_bim_pred_o = trace.upd_decode.meta.bim_pred;
-  assign trace_upd_decode_meta_bim_hyst_o = trace.upd_decode.meta.bim_hyst;
+  assign trace_upd_decode_ind_valid_o = trace.upd_decode.ind_valid;
+  assign trace_upd_decode_ind_pos_o = trace.upd_decode.ind_pos;
+  assign trace_upd_decode_ind_target_o = trace.upd_decode.ind_target;
+  assign trace_upd_decode_meta_o = trace.upd_decode.meta;
   assign trace_btb_wr_valid_o = trace.btb_wr_valid;
   assign trace_btb_wr_set_o = trace.btb_wr_set;
   assign trace_btb_wr_way_o = trace.btb_wr_way;
@@ -579,5 +584,20 @@ module tb_top
   assign trace_bim_wr_hyst_o = trace.bim_wr_hyst;
   assign trace_retire_valid_o = trace.retire_valid;
   assign trace_retire_id_o = trace.retire_id;
+
+  // Pass the predictor fields as packed vectors, which the C++ side splits by field
+  assign trace_final_meta_o = trace.final_meta;
+  assign trace_tage_wr_valid_o = trace.tage_wr_valid;
+  assign trace_tage_wr_aging_o = trace.tage_wr_aging;
+  assign trace_tage_wr_row_o = trace.tage_wr_row;
+  assign trace_tage_wr_data_o = trace.tage_wr_data;
+  assign trace_sc_wr_valid_o = trace.sc_wr_valid;
+  assign trace_sc_wr_row_o = trace.sc_wr_row;
+  assign trace_sc_wr_data_o = trace.sc_wr_data;
+  assign trace_sc_thr_o = trace.sc_thr;
+  assign trace_itt_wr_valid_o = trace.itt_wr_valid;
+  assign trace_itt_wr_row_o = trace.itt_wr_row;
+  assign trace_itt_wr_data_o = trace.itt_wr_data;
+  assign trace_loop_spec_o = trace.loop_spec;
 
 endmodule
