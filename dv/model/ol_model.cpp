@@ -3,7 +3,6 @@
 #include "ol_model.h"
 
 #include <cstdio>
-#include <cstdlib>
 #include <sstream>
 
 #include "ol_predictors.h"
@@ -1815,9 +1814,8 @@ uint8_t OlModelImpl::s3_directions(const Block& block, Meta* meta) const {
     bool loop_used = false;
     if (meta->loop.hit && meta->loop.slot == s) {
       const LoopEntry& entry = block.loop_entry;
-      bool loop_dir = meta->loop.iter == entry.trip ? !entry.dir : entry.dir;
       if (entry.conf == 3 && (ctrl_ & kCtrlLoop)) {
-        slot_dir = loop_dir;
+        slot_dir = loop_direction(entry, meta->loop.iter);
         loop_used = true;
         meta->loop.used = true;
       }
@@ -1840,9 +1838,7 @@ Pred OlModelImpl::s4_predict(const Block& block, Meta* meta) const {
     if (!((meta->sc.used >> s) & 1)) continue;
     bool tage_dir = (meta->tage_dir >> s) & 1;
     int counter = sc_field(block.sc_line, 2 * s + int(tage_dir));
-    int sum = 2 * counter + 1;
-    bool sc_dir = (meta->sc.sc_dir >> s) & 1;
-    if (sc_dir != tage_dir && std::abs(sum) >= sc_thr_) {
+    if (sc_reverses(counter, tage_dir, sc_thr_)) {
       meta->sc.reversed |= uint8_t(1u << s);
       dir ^= uint8_t(1u << s);
     }

@@ -8,6 +8,7 @@
 #include <vector>
 
 #include "ol_model.h"
+#include "ol_predictors.h"
 
 namespace {
 
@@ -698,6 +699,360 @@ Script ras_flush_scenario(bool after_clear) {
   return script;
 }
 
+// Tagged-table metadata of a block read with fewer than eight history bits, so that every fold
+// is the history itself (bit 0 newest). Every entry reads as swept: tag 0, ctr 3, u 0.
+ol::Meta tage_read_meta(uint64_t start, uint32_t history) {
+  static const int kTagBits[ol::kTageTables] = {9, 9, 10, 10, 11, 12};
+  ol::Meta meta;
+  meta.bim_hyst = 3;
+  meta.tage_read = true;
+  for (int t = 0; t < ol::kTageTables; t++) {
+    uint32_t row = uint32_t((start & 0x1FF) ^ ((start >> 9) & 0x1FF)) ^ history;
+    uint32_t tag = uint32_t((start & 0xFFF) ^ ((start >> 12) & 0xFFF)) ^ history ^ (history << 1);
+    meta.tage.row[t] = uint16_t(row & 0x1FF);
+    meta.tage.tag[t] = uint16_t(tag & ((1u << kTagBits[t]) - 1));
+    for (int s = 0; s < 2; s++) meta.tage.ctr[s][t] = 3;
+  }
+  return meta;
+}
+
+// Corrector row of kStart, and the tagged-table row and tag of table 0 after one taken bit
+constexpr uint8_t kScRow = 0x13;
+constexpr uint16_t kTageRow = 0x11F;
+constexpr uint16_t kTageTag = 0x119;
+
+// A conditional branch at kStart is learned, then mispredicted by the bimodal with one history
+// bit. Its update allocates in tagged table 0, trains the corrector and allocates a loop entry.
+Script predictor_scenario() {
+  Script script;
+  const uint64_t p16 = add(kStart, 16);
+  const uint64_t p32 = add(kStart, 32);
+  const ol::SlotInfo branch{true, 4, ol::kBrCond, false, kTarget};
+
+  // Block 0 learns the branch from a back-end redirect
+  s1(script, 0, 0, kStart, p16, 0, 0);
+  final_pred(script, 3, 0, kStart);
+  const ol::Meta meta0 = tage_read_meta(kStart, 0);
+  script[3].trace.final_meta = meta0;
+  redirect(script, 4, 0, 4, false, ol::kBrCond, kTarget);
+  ol::Flush& f4 = flush(script, 4, ol::kSrcBackend, 0, 6, kTarget);
+  f4.hist_cnt = 1;
+  f4.hist_bits = 1;
+  f4.path_push = true;
+  f4.path_bits = 2;
+  commit(script, 4, 0, 0, 0, false, false, false);
+  commit(script, 4, 1, 0, 2, false, false, false);
+  commit(script, 4, 2, 0, 4, false, true, false);
+  script[5].trace.retire_valid = true;
+  script[5].trace.retire_id = 0;
+  ol::Update& u5 = update(script, 5, kStart);
+  u5.new_valid = true;
+  u5.new_pos = 4;
+  u5.new_kind = ol::kBrCond;
+  u5.new_target = kTarget;
+  u5.new_taken = true;
+  u5.meta = meta0;
+  ol::BtbSlot& w6 = btb_write(script, 6, 0x11E, 0);
+  w6.pos = 4;
+  w6.kind = ol::kBrCond;
+  w6.offset = 0x00A1A;
+
+  // Block 1 at kTarget ends at an indirect jump back to kStart
+  s1(script, 6, 1, kTarget, add(kTarget, 16), 1, 2);
+  final_pred(script, 9, 1, kTarget);
+  const ol::Meta meta1 = tage_read_meta(kTarget, 1);
+  script[9].trace.final_meta = meta1;
+  redirect(script, 10, 1, 0, true, ol::kBrIjmp, kStart);
+  ol::Flush& f10 = flush(script, 10, ol::kSrcBackend, 1, 1, kStart);
+  f10.path_push = true;
+  f10.path_bits = 2;
+  commit(script, 11, 0, 1, 0, true, true, false);
+  script[12].trace.retire_valid = true;
+  script[12].trace.retire_id = 1;
+  ol::Update& u12 = update(script, 12, kTarget);
+  u12.new_valid = true;
+  u12.new_kind = ol::kBrIjmp;
+  u12.new_rvc = true;
+  u12.new_target = kStart;
+  u12.new_taken = true;
+  u12.ind_valid = true;
+  u12.ind_target = kStart;
+  u12.meta = meta1;
+
+  // Block 2 hits the BTB, no tagged table hits and the weak bimodal predicts not taken, so the
+  // corrector is read but its zero counter cannot reach the threshold
+  s1(script, 12, 2, kStart, p16, 1, 0xA);
+  s1(script, 13, 3, p16, p32, 1, 0xA);
+  ol::Flush& f14 = flush(script, 14, ol::kSrcS3, 2, 16, p16);
+  f14.hist_cnt = 1;
+  s1(script, 15, 3, p16, p32, 2, 0xA);
+  ol::Pred& p15 = final_pred(script, 15, 2, kStart);
+  p15.slot[0] = branch;
+  p15.hist_cnt = 1;
+  ol::Meta meta2 = tage_read_meta(kStart, 1);
+  meta2.btb_hit = true;
+  meta2.sc.read = true;
+  meta2.sc.row = kScRow;
+  meta2.sc.used = 1;
+  meta2.sc.sc_dir = 1;
+  script[15].trace.final_meta = meta2;
+
+  // The branch is taken
+  redirect(script, 16, 2, 4, false, ol::kBrCond, kTarget);
+  ol::Flush& f16 = flush(script, 16, ol::kSrcBackend, 2, 6, kTarget);
+  f16.hist_cnt = 1;
+  f16.hist_bits = 1;
+  f16.path_push = true;
+  f16.path_bits = 2;
+  commit(script, 16, 0, 2, 0, false, false, false);
+  commit(script, 16, 1, 2, 2, false, false, false);
+  commit(script, 16, 2, 2, 4, false, true, false);
+  script[17].trace.retire_valid = true;
+  script[17].trace.retire_id = 2;
+  ol::Update& u17 = update(script, 17, kStart);
+  u17.slot[0] = branch;
+  u17.cond_valid = 1;
+  u17.cond_taken = 1;
+  u17.meta = meta2;
+
+  // Training writes: bimodal counter 1 to 2, a new entry in table 0, corrector field 0 to +1
+  Trace& t18 = script[18].trace;
+  t18.bim_wr_valid = true;
+  t18.bim_wr_row = 0x91;
+  t18.bim_wr_pred = 0x100000;
+  t18.bim_wr_hyst = 0xDF;
+  t18.tage_wr_valid[0] = true;
+  t18.tage_wr_row[0] = kTageRow;
+  t18.tage_wr_data[0].entry[0] = ol::TageEntry{kTageTag, 4, 0};
+  t18.tage_wr_data[0].entry[1] = ol::TageEntry{0, 3, 0};
+  Trace& t19 = script[19].trace;
+  t19.sc_wr_valid = true;
+  t19.sc_wr_row = kScRow;
+  t19.sc_wr_data = 0x01;
+  return script;
+}
+
+int check_case(const char* name, bool passed) {
+  std::printf("selftest: %-40s %s\n", name, passed ? "pass" : "FAIL");
+  return passed ? 0 : 1;
+}
+
+bool same_entry(const ol::TageEntry& entry, uint16_t tag, uint8_t ctr, uint8_t u) {
+  return entry.tag == tag && entry.ctr == ctr && entry.u == u;
+}
+
+// Tagged tables: allocation, the alternate of a new entry, training and aging
+int tage_cases() {
+  int failures = 0;
+  const ol::TageLine swept{{ol::TageEntry{0, 3, 0}, ol::TageEntry{0, 3, 0}}};
+
+  // No table hits, the bimodal says taken and the branch is not taken. Table 0 is busy.
+  ol::Update miss;
+  miss.start = kStart;
+  miss.cond_valid = 1;
+  miss.meta.tage_read = true;
+  miss.meta.bim_pred = 1;
+  miss.meta.bim_hyst = 1;
+  for (int t = 0; t < ol::kTageTables; t++) {
+    miss.meta.tage.row[t] = 7;
+    miss.meta.tage.tag[t] = uint16_t(0x100 + t);
+  }
+  miss.meta.tage.u[0][0] = 1;
+  ol::TageLine table1 = ol::tage_train(1, miss, swept);
+  failures += check_case("allocation skips a busy table",
+                         same_entry(table1.entry[0], 0x101, 3, 0) &&
+                             same_entry(table1.entry[1], 0, 3, 0) &&
+                             ol::same_line(ol::tage_train(0, miss, swept), swept) &&
+                             ol::same_line(ol::tage_train(2, miss, swept), swept));
+
+  // The new entry hits with ctr 3 and u 0, so the bimodal alternate gives the direction
+  ol::Update fresh;
+  fresh.start = kStart;
+  fresh.cond_valid = 1;
+  fresh.cond_taken = 1;
+  fresh.meta.tage_read = true;
+  fresh.meta.bim_pred = 1;
+  fresh.meta.bim_hyst = 1;
+  fresh.meta.tage.tag[1] = 0x101;
+  fresh.meta.tage.hit[0][1] = true;
+  fresh.meta.tage.ctr[0][1] = 3;
+  ol::TagePick pick = ol::tage_pick(fresh.meta.tage, 0, true, true);
+  failures += check_case("new entry defers to the alternate",
+                         pick.provider == 2 && pick.alt == 0 && pick.use_alt && !pick.prov_dir &&
+                             pick.alt_dir && pick.dir && pick.low_conf);
+
+  // A taken outcome counts the provider up and leaves its u at 0, with no allocation
+  ol::TageLine trained = ol::tage_train(1, fresh, table1);
+  failures += check_case("provider trained towards the outcome",
+                         same_entry(trained.entry[0], 0x101, 4, 0) &&
+                             ol::same_line(ol::tage_train(2, fresh, swept), swept) &&
+                             ol::tage_aging_steps(fresh) == 0);
+
+  // Two hits: table 3 is new, so table 0 is the alternate and both train
+  ol::Update both;
+  both.start = kStart;
+  both.cond_valid = 1;
+  both.meta.tage_read = true;
+  both.meta.tage.tag[0] = 0x55;
+  both.meta.tage.tag[3] = 0x66;
+  both.meta.tage.hit[0][0] = true;
+  both.meta.tage.ctr[0][0] = 1;
+  both.meta.tage.hit[0][3] = true;
+  both.meta.tage.ctr[0][3] = 4;
+  pick = ol::tage_pick(both.meta.tage, 0, true, false);
+  ol::TageLine table0{{ol::TageEntry{0x55, 1, 2}, ol::TageEntry{0, 3, 0}}};
+  ol::TageLine table3{{ol::TageEntry{0x66, 4, 0}, ol::TageEntry{0, 3, 0}}};
+  failures += check_case("lower hitting table as the alternate",
+                         pick.provider == 4 && pick.alt == 1 && pick.use_alt && !pick.dir &&
+                             same_entry(ol::tage_train(0, both, table0).entry[0], 0x55, 0, 2) &&
+                             same_entry(ol::tage_train(3, both, table3).entry[0], 0x66, 3, 0));
+
+  // A provider whose tag changed since the read is left alone
+  ol::TageLine replaced{{ol::TageEntry{0x67, 4, 1}, ol::TageEntry{0, 3, 0}}};
+  failures += check_case("provider replaced since the read kept",
+                         ol::same_line(ol::tage_train(3, both, replaced), replaced));
+
+  // Provider table 4 in slot 1 is wrong and table 5 is busy, so table 5 ages instead
+  ol::Update full;
+  full.start = kStart;
+  full.cond_valid = 2;
+  full.meta.tage_read = true;
+  full.meta.tage.tag[4] = 0x77;
+  full.meta.tage.hit[1][4] = true;
+  full.meta.tage.ctr[1][4] = 6;
+  full.meta.tage.u[1][4] = 1;
+  full.meta.tage.u[1][5] = 2;
+  ol::TageLine table5{{ol::TageEntry{0x123, 7, 3}, ol::TageEntry{0x456, 2, 2}}};
+  ol::TageLine aged5 = ol::tage_train(5, full, table5);
+  failures += check_case("failed allocation ages the tables above",
+                         same_entry(aged5.entry[0], 0x123, 7, 3) &&
+                             same_entry(aged5.entry[1], 0x456, 2, 1) &&
+                             ol::tage_aging_steps(full) == 1);
+
+  // An aging write halves both useful counters
+  ol::TageLine aging = ol::tage_age(table5);
+  failures += check_case("aging write shifts both u fields",
+                         same_entry(aging.entry[0], 0x123, 7, 1) &&
+                             same_entry(aging.entry[1], 0x456, 2, 1));
+  return failures;
+}
+
+// Loop predictor: allocation, confidence after four equal trips, and the exit prediction
+int loop_cases() {
+  int failures = 0;
+  ol::LoopTable table;
+  ol::Update update;
+  update.start = kStart;
+  update.cond_valid = 1;
+  update.meta.tage_dir = 1;
+  table.train(update);
+  const ol::LoopEntry& entry = table.entry[0];
+  failures += check_case("exit mispredicted by TAGE allocates",
+                         entry.valid && entry.tag == 0x091A && entry.slot == 0 && entry.dir &&
+                             entry.trip == 0 && entry.iter == 0 && entry.conf == 0 &&
+                             entry.age == 3);
+
+  // The loop continues on taken and exits on not taken, three iterations per trip
+  update.meta.loop.hit = true;
+  update.meta.loop.idx = 0;
+  update.meta.loop.slot = 0;
+  bool confident_early = false;
+  for (int trip = 0; trip < 4; trip++) {
+    confident_early |= entry.conf == 3;
+    for (int i = 0; i < 3; i++) {
+      update.cond_taken = 1;
+      table.train(update);
+    }
+    update.cond_taken = 0;
+    table.train(update);
+  }
+  failures += check_case("four equal trips make the entry confident",
+                         !confident_early && entry.trip == 3 && entry.conf == 3 &&
+                             entry.iter == 0 && entry.age == 3);
+  failures += check_case("confident entry predicts its exit",
+                         ol::loop_direction(entry, 2) && !ol::loop_direction(entry, 3));
+
+  // A different trip count drops the confidence
+  for (int i = 0; i < 5; i++) {
+    update.cond_taken = 1;
+    table.train(update);
+  }
+  update.cond_taken = 0;
+  table.train(update);
+  failures += check_case("new trip count drops the confidence",
+                         entry.trip == 5 && entry.conf == 0 && entry.iter == 0);
+  return failures;
+}
+
+// Corrector: reversal against the threshold and field training
+int corrector_cases() {
+  int failures = 0;
+  failures += check_case("sum at the threshold reverses",
+                         ol::sc_reverses(8, false, 16) && ol::sc_reverses(-9, true, 16));
+  failures += check_case("sum below the threshold or agreeing keeps",
+                         !ol::sc_reverses(7, false, 16) && !ol::sc_reverses(8, true, 16) &&
+                             !ol::sc_reverses(-8, true, 16));
+  ol::Update update;
+  update.cond_valid = 3;
+  update.cond_taken = 1;
+  update.meta.tage_dir = 2;
+  update.meta.sc.used = 3;
+  uint32_t line = ol::sc_train(update, 0x0000001F);
+  failures += check_case("fields count towards the outcome", line == 0xFF00001F);
+  update.meta.sc.used = 2;
+  failures += check_case("unused slot leaves its field", ol::sc_train(update, 0) == 0xFF000000);
+  return failures;
+}
+
+// Indirect tables: provider training, allocation above it, and the useful-bit clear
+int indirect_cases() {
+  int failures = 0;
+  const uint64_t actual = (kStart & ~uint64_t(0x1FFFFFF)) | 0x123456;
+  ol::Update update;
+  update.start = kStart;
+  update.ctx = 2;
+  update.ind_valid = true;
+  update.ind_target = actual;
+  update.meta.itt.read = true;
+  update.meta.itt.tag[0] = 0x11;
+  update.meta.itt.tag[1] = 0x22;
+  update.meta.itt.tag[2] = 0x33;
+  update.meta.itt.hit = 1;
+  update.meta.itt.u = 2;
+  update.meta.itt.target = kTarget;
+  const ol::IttEntry provider{true, 0x11, 2, 0x0ABCDE, 1, false};
+  ol::IttEntry weaker = ol::itt_train(0, update, provider);
+  ol::IttEntry allocated = ol::itt_train(2, update, ol::IttEntry{});
+  failures += check_case("wrong provider loses confidence",
+                         ol::same_itt(weaker, ol::IttEntry{true, 0x11, 2, 0x0ABCDE, 0, false}));
+  failures += check_case("allocation skips a busy table",
+                         ol::same_itt(allocated, ol::IttEntry{true, 0x33, 2, 0x123456, 0, false}) &&
+                             ol::same_itt(ol::itt_train(1, update, ol::IttEntry{}),
+                                          ol::IttEntry{}));
+
+  // A hit with the right target gains confidence and u, and allocates nothing
+  update.meta.itt.target = actual;
+  const ol::IttEntry right{true, 0x11, 2, 0x123456, 1, false};
+  failures += check_case("right provider gains confidence",
+                         ol::same_itt(ol::itt_train(0, update, right),
+                                      ol::IttEntry{true, 0x11, 2, 0x123456, 2, true}) &&
+                             ol::same_itt(ol::itt_train(2, update, ol::IttEntry{}),
+                                          ol::IttEntry{}));
+
+  // Every table above the provider busy clears their u, and a far target allocates nothing
+  update.meta.itt.target = kTarget;
+  update.meta.itt.u = 6;
+  const ol::IttEntry busy{true, 0x3FF, 1, 0x42, 3, true};
+  failures += check_case("no free table clears u above",
+                         ol::same_itt(ol::itt_train(2, update, busy),
+                                      ol::IttEntry{true, 0x3FF, 1, 0x42, 3, false}));
+  update.meta.itt.u = 0;
+  update.ind_target = actual ^ (uint64_t(1) << 30);
+  failures += check_case("far target allocates nothing",
+                         ol::same_itt(ol::itt_train(1, update, ol::IttEntry{}), ol::IttEntry{}));
+  return failures;
+}
+
 // Run a script, returning the cycle of the first mismatch or -1
 long run(const Script& script, std::string* error, const Image* image, uint64_t reset_pc,
          uint32_t checks) {
@@ -917,6 +1272,55 @@ int main() {
   };
   failures += run_mutants("scenario with the BTB disabled after a learned branch",
                           [] { return csr_scenario(false); }, nullptr, disable_mutants);
+
+  // Predictor structures, case by case
+  std::printf("selftest: hand-worked predictor cases\n");
+  failures += tage_cases();
+  failures += loop_cases();
+  failures += corrector_cases();
+  failures += indirect_cases();
+
+  // Predictor reads, metadata and training writes with every check on
+  const std::vector<Mutant> predictor_mutants = {
+      {"final metadata row", 15, [](Cycle& c) { c.trace.final_meta.tage.row[2] ^= 1; }},
+      {"final metadata corrector use", 15, [](Cycle& c) { c.trace.final_meta.sc.used = 0; }},
+      {"final metadata tagged hit", 9, [](Cycle& c) { c.trace.final_meta.tage.hit[0][4] = true; }},
+      {"commit update TAGE direction", 17, [](Cycle& c) { c.trace.upd_commit.meta.tage_dir = 1; }},
+      {"commit update indirect target", 12,
+       [](Cycle& c) { c.trace.upd_commit.ind_target = kTarget; }},
+      {"tagged-table write counter", 18,
+       [](Cycle& c) { c.trace.tage_wr_data[0].entry[0].ctr = 3; }},
+      {"tagged-table write in the wrong table", 18,
+       [](Cycle& c) {
+         c.trace.tage_wr_valid[0] = false;
+         c.trace.tage_wr_valid[1] = true;
+         c.trace.tage_wr_row[1] = kTageRow;
+         c.trace.tage_wr_data[1] = c.trace.tage_wr_data[0];
+       }},
+      {"aging write before the count wrapped", 19,
+       [](Cycle& c) {
+         c.trace.tage_wr_valid[3] = true;
+         c.trace.tage_wr_aging[3] = true;
+         c.trace.tage_wr_row[3] = 5;
+         c.trace.tage_wr_data[3] = ol::TageLine{{ol::TageEntry{0, 3, 0}, ol::TageEntry{0, 3, 0}}};
+       }},
+      {"corrector write direction", 19, [](Cycle& c) { c.trace.sc_wr_data = 0xFF; }},
+      {"corrector threshold", 20, [](Cycle& c) { c.trace.sc_thr = 17; }},
+      {"speculative loop count", 18, [](Cycle& c) { c.trace.loop_spec[0] = 1; }},
+      {"S4 override without a reason", 15,
+       [](Cycle& c) {
+         c.trace.flush = ol::Flush{};
+         c.trace.flush.valid = true;
+         c.trace.flush.src = ol::kSrcS4;
+         c.trace.flush.id = 2;
+         c.trace.flush.cut = 16;
+         c.trace.flush.next = add(kStart, 16);
+         c.trace.flush.hist_cnt = 1;
+         c.trace.s1_valid = false;
+       }},
+  };
+  failures += run_mutants("scenario with a TAGE allocation, a corrector read and a loop entry",
+                          predictor_scenario, nullptr, predictor_mutants, kStart, ol::kCheckAll);
 
   std::printf("selftest: %d failed\n", failures);
   return failures == 0 ? 0 : 1;

@@ -95,6 +95,16 @@ TagePick tage_pick(const TageMeta& meta, int slot, bool bim_pred, bool bim_hyst)
 
 int sc_field(uint32_t line, int field) { return int(int8_t(uint8_t(line >> (8 * field)))); }
 
+bool loop_direction(const LoopEntry& entry, uint16_t spec) {
+  return spec == entry.trip ? !entry.dir : entry.dir;
+}
+
+bool sc_reverses(int counter, bool tage_dir, int thr) {
+  int sum = 2 * counter + 1;
+  bool sc_dir = counter >= 0;
+  return sc_dir != tage_dir && (sum < 0 ? -sum : sum) >= thr;
+}
+
 // Training of the tagged tables
 
 TageLine tage_train(int table, const Update& update, const TageLine& current) {

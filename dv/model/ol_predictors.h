@@ -59,6 +59,10 @@ uint8_t sc_row_of(uint64_t start);
 TagePick tage_pick(const TageMeta& meta, int slot, bool bim_pred, bool bim_hyst);
 int sc_field(uint32_t line, int field);
 
+// Loop direction at speculative count spec, and whether the corrector reverses a slot
+bool loop_direction(const LoopEntry& entry, uint16_t spec);
+bool sc_reverses(int counter, bool tage_dir, int thr);
+
 // New rows of one update, computed from the array's current row
 TageLine tage_train(int table, const Update& update, const TageLine& current);
 TageLine tage_age(const TageLine& current);
