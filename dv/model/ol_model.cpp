@@ -501,7 +501,7 @@ class OlModelImpl {
 
   // Steps
   bool check_s1(const Trace& trace);
-  Pred s3_predict(const Block& block) const;
+  Pred s3_predict(const Block& block, Meta* meta) const;
   bool expected_redirect_flush(const Redirect& redirect, Flush* flush, NamedInsn* named);
   bool expected_decode_flush(const Trace& trace, Flush* flush, NamedInsn* named,
                              Update* decode_update, bool* checked);
@@ -923,9 +923,9 @@ bool OlModelImpl::check_s1(const Trace& trace) {
 
 // S3
 
-Pred OlModelImpl::s3_predict(const Block& block) const {
-  Meta meta = block.meta;
-  uint8_t dir = s3_directions(block, &meta);
+Pred OlModelImpl::s3_predict(const Block& block, Meta* meta) const {
+  *meta = block.meta;
+  uint8_t dir = s3_directions(block, meta);
   return predict_block(block.start, block.desc, dir, ras_top());
 }
 
@@ -948,6 +948,7 @@ void OlModelImpl::do_s3(Block& block) {
 
   write_loop_record(block, pred.len, pred.hist_cnt, pred.hist_bits);
   if ((ctrl_ & kCtrlUbtb) && (ctrl_ & kCtrlBtb)) do_s3_ubtb(block, pred.dir);
+  if (verbose) note("S3 block " + std::to_string(block.id) + " " + to_string(block.meta));
 }
 
 // The victim comes from the pseudo-LRU tree with the S1 touch of the cycle applied
@@ -2264,6 +2265,7 @@ bool OlModelImpl::step(uint64_t cycle, const Inputs& in, const Trace& trace) {
   // Find the block in S3 and whether it overrides
   int s3_id = -1;
   Pred s3_pred;
+  Meta s3_meta;
   bool override = false;
   for (const Block& block : blocks_) {
     if (block.s3_done) continue;
@@ -2272,7 +2274,7 @@ bool OlModelImpl::step(uint64_t cycle, const Inputs& in, const Trace& trace) {
     }
     if (block.s1_cycle + 2 == cycle_) {
       s3_id = block.id;
-      s3_pred = s3_predict(block);
+      s3_pred = s3_predict(block, &s3_meta);
       override = s3_pred.next != block.s1.next || s3_pred.hist_cnt != block.s1.hist_cnt ||
                  s3_pred.hist_bits != block.s1.hist_bits ||
                  s3_pred.path_push != block.s1.path_push ||
@@ -2327,7 +2329,10 @@ bool OlModelImpl::step(uint64_t cycle, const Inputs& in, const Trace& trace) {
     checks = kCheckCut | kCheckNext;
   }
   if (trace.flush.valid != expected.valid) {
-    return fail("flush", to_string(expected), to_string(trace.flush));
+    std::string context;
+    if (s4_id >= 0) context += ", S4 block " + std::to_string(s4_id) + " " + to_string(s4_meta);
+    if (s3_id >= 0) context += ", S3 block " + std::to_string(s3_id) + " " + to_string(s3_meta);
+    return fail("flush" + context, to_string(expected), to_string(trace.flush));
   }
   if (expected.valid) {
     if (source != kDecode || decode_checked) {
