@@ -414,7 +414,6 @@ struct Block {
   uint32_t sc_line = 0;
   IttEntry itt_entry[kIttTables];
   uint8_t s3_dir = 0;
-  Pred final_pred;
 
   // Loop record
   bool loop_rec = false;
@@ -544,6 +543,7 @@ class OlModelImpl {
   void clear_predictor_queues();
   void flush_predictors(uint32_t mask);
   void clear_predictor_flops();
+  void retire_silent_updates();
   std::string write_owner(const PendingUpdate& pending) const;
 
   // History
@@ -691,8 +691,11 @@ int OlModelImpl::context_id(const Context& ctx) {
     bool carried[kCtxIds] = {};
     carried[ctx_cur_] = true;
     for (const Block& block : blocks_) carried[block.ctx] = true;
-    for (const auto* queue : {&btb_queue_, &bim_queue_, &expect_commit_, &expect_decode_,
-                              &itt_queue_[0], &itt_queue_[1], &itt_queue_[2]}) {
+    std::vector<const std::deque<PendingUpdate>*> queues = {&btb_queue_, &bim_queue_, &sc_queue_,
+                                                            &expect_commit_, &expect_decode_};
+    for (const auto& queue : tage_queue_) queues.push_back(&queue);
+    for (const auto& queue : itt_queue_) queues.push_back(&queue);
+    for (const auto* queue : queues) {
       for (const PendingUpdate& pending : *queue) carried[pending.update.ctx] = true;
     }
     for (int i = 0; i < kCtxIds; i++) {
@@ -1566,19 +1569,13 @@ bool OlModelImpl::check_btb_write(const Trace& trace) {
     return fail("BTB write while CTRL.BTB is clear", "no write", to_string(trace.btb_wr_entry));
   }
 
-  BtbWrite write;
-  while (!btb_queue_.empty()) {
-    write = btb_merge(btb_queue_.front().update);
-    if (!write.silent) break;
-    stats.silent_writes++;
-    btb_queue_.pop_front();
-  }
   if (btb_queue_.empty()) {
     return fail("BTB write with no pending update that changes the array", "none",
                 to_string(trace.btb_wr_entry));
   }
   PendingUpdate pending = btb_queue_.front();
   btb_queue_.pop_front();
+  BtbWrite write = btb_merge(pending.update);
 
   stats.btb_write_checks++;
   std::string diff = entry_diff(write.entry, trace.btb_wr_entry);
@@ -1662,19 +1659,13 @@ bool OlModelImpl::check_bim_write(const Trace& trace) {
     return fail("bimodal write while CTRL.TAGE is clear", "no write",
                 "row " + std::to_string(trace.bim_wr_row));
   }
-  BimWrite write;
-  while (!bim_queue_.empty()) {
-    write = bim_train(bim_queue_.front().update);
-    if (!write.silent) break;
-    stats.silent_writes++;
-    bim_queue_.pop_front();
-  }
   if (bim_queue_.empty()) {
     return fail("bimodal write with no pending update that changes the array", "none",
                 "row " + std::to_string(trace.bim_wr_row));
   }
   PendingUpdate pending = bim_queue_.front();
   bim_queue_.pop_front();
+  BimWrite write = bim_train(pending.update);
 
   stats.bim_write_checks++;
   if (trace.bim_wr_row != write.row || trace.bim_wr_pred != write.pred ||
@@ -1954,18 +1945,7 @@ bool OlModelImpl::check_tage_writes(const Trace& trace) {
                   "row " + std::to_string(row) + " " + to_string(trace.tage_wr_data[t]));
     }
 
-    // Retire the silent updates at the front
     std::deque<PendingUpdate>& queue = tage_queue_[t];
-    TageLine next;
-    while (!queue.empty()) {
-      const PendingUpdate& front = queue.front();
-      const TageLine& current = tage_[t][front.update.meta.tage.row[t]];
-      next = tage_train(t, front.update, current);
-      if (!same_line(next, current)) break;
-      stats.silent_writes++;
-      queue.pop_front();
-    }
-
     if (trace.tage_wr_aging[t]) {
       const TageLine& current = tage_[t][row];
       TageLine aged = tage_age(current);
@@ -2002,6 +1982,7 @@ bool OlModelImpl::check_tage_writes(const Trace& trace) {
     PendingUpdate pending = queue.front();
     queue.pop_front();
     uint16_t expected_row = pending.update.meta.tage.row[t];
+    TageLine next = tage_train(t, pending.update, tage_[t][expected_row]);
     stats.tage_write_checks++;
     if (row != expected_row || !same_line(next, trace.tage_wr_data[t])) {
       return fail(table + " write for " + write_owner(pending),
@@ -2017,20 +1998,13 @@ bool OlModelImpl::check_sc_write(const Trace& trace) {
   if (!trace.sc_wr_valid) return true;
   std::string seen = "row " + std::to_string(trace.sc_wr_row) + " " + hex(trace.sc_wr_data);
   if (!(ctrl_ & kCtrlSc)) return fail("corrector write while CTRL.SC is clear", "no write", seen);
-  uint32_t next = 0;
-  while (!sc_queue_.empty()) {
-    const PendingUpdate& front = sc_queue_.front();
-    next = sc_train(front.update, sc_[front.update.meta.sc.row]);
-    if (next != sc_[front.update.meta.sc.row]) break;
-    stats.silent_writes++;
-    sc_queue_.pop_front();
-  }
   if (sc_queue_.empty()) {
     return fail("corrector write with no pending update that changes it", "none", seen);
   }
   PendingUpdate pending = sc_queue_.front();
   sc_queue_.pop_front();
   uint8_t row = pending.update.meta.sc.row;
+  uint32_t next = sc_train(pending.update, sc_[row]);
   stats.sc_write_checks++;
   if (trace.sc_wr_row != row || trace.sc_wr_data != next) {
     return fail("corrector write for " + write_owner(pending),
@@ -2050,21 +2024,13 @@ bool OlModelImpl::check_itt_writes(const Trace& trace) {
       return fail(table + " write while CTRL.ITTAGE is clear", "no write", seen);
     }
     std::deque<PendingUpdate>& queue = itt_queue_[j];
-    IttEntry next;
-    while (!queue.empty()) {
-      const PendingUpdate& front = queue.front();
-      const IttEntry& current = itt_[j][front.update.meta.itt.row[j]];
-      next = itt_train(j, front.update, current);
-      if (!same_itt(next, current)) break;
-      stats.silent_writes++;
-      queue.pop_front();
-    }
     if (queue.empty()) {
       return fail(table + " write with no pending update that changes it", "none", seen);
     }
     PendingUpdate pending = queue.front();
     queue.pop_front();
     uint8_t row = pending.update.meta.itt.row[j];
+    IttEntry next = itt_train(j, pending.update, itt_[j][row]);
     stats.itt_write_checks++;
     if (trace.itt_wr_row[j] != row || !same_itt(next, trace.itt_wr_data[j])) {
       return fail(table + " write for " + write_owner(pending),
@@ -2121,6 +2087,44 @@ void OlModelImpl::flush_predictors(uint32_t mask) {
   if (mask & (kCtrlSc | kCtrlLoop)) {
     predictor_clear_mask_ |= mask & (kCtrlSc | kCtrlLoop);
     predictor_clear_cycle_ = cycle_ + 1;
+  }
+}
+
+// An update at the front of a queue whose write would be silent is done with that array, since
+// nothing can change the row before its turn. Retiring it at once keeps the queues as the
+// hardware holds them, which the context reclaim depends on.
+void OlModelImpl::retire_silent_updates() {
+  while (!btb_queue_.empty() && btb_merge(btb_queue_.front().update).silent) {
+    btb_queue_.pop_front();
+    stats.silent_writes++;
+  }
+  while (!bim_queue_.empty() && bim_train(bim_queue_.front().update).silent) {
+    bim_queue_.pop_front();
+    stats.silent_writes++;
+  }
+  for (int t = 0; t < kTageTables; t++) {
+    std::deque<PendingUpdate>& queue = tage_queue_[t];
+    while (!queue.empty()) {
+      const TageLine& current = tage_[t][queue.front().update.meta.tage.row[t]];
+      if (!same_line(tage_train(t, queue.front().update, current), current)) break;
+      queue.pop_front();
+      stats.silent_writes++;
+    }
+  }
+  while (!sc_queue_.empty()) {
+    const Update& update = sc_queue_.front().update;
+    if (sc_train(update, sc_[update.meta.sc.row]) != sc_[update.meta.sc.row]) break;
+    sc_queue_.pop_front();
+    stats.silent_writes++;
+  }
+  for (int j = 0; j < kIttTables; j++) {
+    std::deque<PendingUpdate>& queue = itt_queue_[j];
+    while (!queue.empty()) {
+      const IttEntry& current = itt_[j][queue.front().update.meta.itt.row[j]];
+      if (!same_itt(itt_train(j, queue.front().update, current), current)) break;
+      queue.pop_front();
+      stats.silent_writes++;
+    }
   }
 }
 
@@ -2234,7 +2238,9 @@ bool OlModelImpl::step(uint64_t cycle, const Inputs& in, const Trace& trace) {
   // Compare the predictor state at the start of the cycle
   if (!check_predictor_state(trace)) return false;
 
-  // Apply the training writes of the cycle ahead of its prediction reads
+  // Apply the training writes of the cycle ahead of its prediction reads. An update whose write
+  // would be silent leaves its queue first.
+  retire_silent_updates();
   if (!check_btb_write(trace)) return false;
   if (!check_bim_write(trace)) return false;
   if (!check_tage_writes(trace)) return false;
