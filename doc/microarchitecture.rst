@@ -320,6 +320,11 @@ the values it finds are zero unless pushed after the clear. A redirect accepted 
 finds the stack already clear: the pointer is zero afterwards, and a return that it names pops
 zero.
 
+The loop table with the loop records of the blocks in flight, and the corrector threshold, are
+likewise cleared at the end of cycle d + 1, after the retire of that cycle, so a loop or threshold
+training of that retire is lost. A ``TAGE`` flush also clears the aging count and ends an aging
+pass that is running.
+
 The context of a back-end redirect is looked up in the cycle after the redirect, so the blocks
 that S1 predicts from two cycles after the redirect carry the new context ID. The map gives a
 context already in it its ID, and a new context the lowest free ID. When no ID is free, the least
@@ -398,9 +403,10 @@ The loop predictor has 32 entries in flops (``loop_entry_t``): valid, a 14-bit k
 ``trip``, the committed iteration count ``iter``, a 2-bit confidence and a 2-bit age. It follows
 one conditional slot of one block start. An entry is confident when its confidence is 3.
 
-In S2 the entries are searched for a valid entry whose key equals the block's key. If several
-match, the lowest slot, and then the lowest entry, is taken. The match is used at S3 only when its
-slot is a valid ``BR_COND`` slot of the S2 description.
+In S2 the entries are searched for a valid entry whose key equals the block's key and whose slot
+is a valid ``BR_COND`` slot of the S2 description. If several match, the lowest slot, and then the
+lowest entry, is taken. An entry with the block's key but another slot is not a match, so such a
+block counts as a block without a match at retire.
 
 Each block in flight has a loop record: valid, entry index, slot, and the speculative counts before
 and after the block. The speculative count of entry e is the count after the block of the youngest
@@ -492,7 +498,9 @@ Field            Contents
 ``loop``         Match, entry index, slot, ``used``, and the speculative count before the block
 ``sc``           Corrector read and row, and per slot ``used``, corrector direction and reversal
 ``itt``          Indirect read, rows, tags, hit and useful bits of the three tables, ``used`` (the
-                 target came from a table) and the predicted target of the indirect slot
+                 target came from a table) and the predicted target of the indirect slot (the
+                 final ``next`` when the final prediction ends at a ``BR_IJMP`` or ``BR_ICALL``
+                 slot, else zero)
 ================ ================================================================================
 
 The commit update also carries ``ind_valid``, ``ind_pos`` and ``ind_target``: the block's taken

@@ -37,9 +37,19 @@ Reference model
 The model (``dv/model/ol_model.h``, ``dv/model/ol_model.cpp``) holds its own copy of the
 micro-BTB, the BTB with its valid bits, pseudo-LRU trees and region table, the bimodal table, the
 return stack with per-block records, the global history ring, the path history, the context map
-and a mirror of the FTQ. It takes from the trace only the facts that depend on fetch and decode
-timing: the cycle and ID of each S1, the decode redirects, the cycle of each training write, and
-which updates were dropped at a full queue. Everything else it computes and compares.
+and a mirror of the FTQ. The direction and target predictors (``dv/model/ol_predictors.h``,
+``dv/model/ol_predictors.cpp``) add the six tagged tables, the loop table with the per-block loop
+records, the corrector array and threshold, and the three indirect tables. The model takes from the
+trace only the facts that depend on fetch and decode timing: the cycle and ID of each S1, the
+decode redirects, the cycle of each training write, and which updates were dropped at a full
+queue. Everything else it computes and compares.
+
+Each training write is applied in the cycle the trace reports it, before the prediction reads of
+that cycle. The model keeps one queue per array (the BTB, the bimodal, each tagged table, the
+corrector and each indirect table) holding the queued updates that need it, in queue order. Before
+the writes of a cycle are checked, every update at the front of a queue whose new row would equal
+the current row leaves that queue, because the hardware issues no silent write. A write must then
+belong to the update at the front of its array's queue.
 
 ========================== ======================================================================
 Trace event                Checks
@@ -72,7 +82,49 @@ Trace event                Checks
                            match.
 ``bim_wr_*``               Each write belongs to the oldest queued update that needs the bimodal
                            table. Its row and both data words match the trained counters.
+``final_meta``             The metadata of every final block matches, with the fields listed
+                           below. The metadata in ``upd_commit`` and ``upd_decode`` is compared
+                           the same way, and so are ``ind_valid``, ``ind_pos`` and
+                           ``ind_target``.
+``flush`` (S4)             An S4 override is raised exactly when the final prediction differs
+                           from S3 in next address, history bits or path bits, ahead of an S3
+                           override of the same cycle.
+``tage_wr_*``              A training write has the row and line that the front update computes
+                           from the current line. An aging write comes only after the aging count
+                           has wrapped, its rows rise within a pass of each table, it is not
+                           silent, and it equals the current line with both ``u`` fields shifted
+                           right by one.
+``sc_wr_*``, ``itt_wr_*``  The row and data that the front update computes from the current row.
+``sc_thr``                 Equal to the model's threshold at the start of every cycle.
+``loop_spec``              Equal to the speculative count of every valid loop entry at the start
+                           of every cycle.
 ========================== ======================================================================
+
+A mismatch stops the run and prints the cycle, what differed, and the expected and seen values.
+A prediction or metadata mismatch names the block ID and start address, and a field list such as
+``tage.ctr1.3`` (slot 1, table 3). A training-write mismatch names the block ID and start address
+of the update the write belongs to. A flush mismatch also prints the metadata of the blocks in S3
+and S4. ``OlModel::set_checks`` turns off the metadata checks (``kCheckMeta``) or the threshold and
+loop-count checks (``kCheckPredictorState``). Every group is on by default.
+
+The metadata fields are compared as follows.
+
+=========================== =====================================================================
+Field                       Compared
+=========================== =====================================================================
+``tage.row``, ``tage.tag``  When ``tage_read`` is set
+``tage.hit``, ``ctr``,      Always, for every slot and table, as read whether or not the table
+``u``                       hit (zero when not read), because allocation uses ``u`` of tables
+                            that missed
+``tage_dir``                For valid conditional slots of the final prediction
+``loop.idx``, ``slot``,     When ``loop.hit`` is set
+``iter``
+``sc.row``                  When ``sc.read`` is set
+``sc.sc_dir``               For slots with ``sc.used`` set
+``itt.row``, ``tag``,       When ``itt.read`` is set
+``hit``, ``u``
+Every other field           Always
+=========================== =====================================================================
 
 Where the specification leaves a detail open, the model takes the readings below.
 
@@ -103,16 +155,25 @@ Slot moved down after a far slot is dropped  Slot 0 in every respect, so it read
 Restart at the start of a block removed      Read from parcel 1 again when the removed block
 whole                                        started inside the previous block's last
                                              instruction
-Writes queued when ``CTRL.BTB`` or           Dropped when the bit clears, so none is written
-``CTRL.TAGE`` clears                         after the bit is set again
+Writes queued when ``CTRL.BTB``,            Dropped when the bit clears, so none is written
+``CTRL.TAGE``, ``CTRL.SC`` or                after the bit is set again
+``CTRL.ITTAGE`` clears
+``CTRL`` bits of the predictor reads         Sampled in the cycle of the read (S1 for the
+                                             tagged tables, S2 for the loop table, corrector
+                                             and indirect tables), and ``CTRL.LOOP`` again at
+                                             S3 for the loop direction
+Aging count                                  Counted when the update reaches the queue, so the
+                                             aging check allows a pass from then on
 Least recently used context ID               Use is the cycle an ID last became or stopped
                                              being the current context
 ============================================ ===================================================
 
 The model does not yet check the fetch and prefetch requests, the kill, the decode lanes, the CSR
 responses and counters, or the loop buffer. The harness checks the delivered stream against the
-recorded path. Folded histories are not modelled, because every fold follows from the 256 history
-bits that the trace reports at S1.
+recorded path. The model forms the folded histories from its own history ring when it needs a row
+or tag, and checks the ring through the 256 history bits that the trace reports at S1. The aging
+pass is checked only for its order and data, because the cycles it takes depend on the waiting
+training writes.
 
 Tests
 -----
@@ -120,8 +181,9 @@ Tests
 ============================= ==================================================== ==========
 Test                          Purpose                                              Result
 ============================= ==================================================== ==========
-``test-model``                Model self-test: hand-written event sequences and    Pass
-                              planted faults that the model must catch
+``test-model``                Model self-test: hand-written event sequences,       Pass
+                              planted faults that the model must catch, and
+                              hand-worked cases of every predictor
 ``random``                    Every program on fixed seeds with random timing,     Pass
                               faults, interrupts and context switches
 ``older_redirect``            Older redirect after a younger one with same-cycle   Pass
@@ -145,7 +207,9 @@ Test                          Purpose                                           
 ``perf``, ``perf_ipc``        Accuracy, return targets and throughput figures      Not run
 ============================= ==================================================== ==========
 
-The results are those of ``make test-model test-top test-top-directed`` on the current sources.
+The ``test-model`` result is that of the current sources. The top-level results were taken
+before the model checked the tagged tables, loop predictor, corrector and indirect tables. An RTL
+without those predictors fails the new checks from the first cycle (the threshold reads 0, not 16).
 The ``perf`` figures are in the README.
 
 Cover points
