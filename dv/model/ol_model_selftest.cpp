@@ -832,6 +832,153 @@ Script predictor_scenario() {
   return script;
 }
 
+// Targets of the indirect jump at kStart + 2, with a JAL back to kStart at offset 1 of kTarget and
+// at offset 0 of kOtherTarget. Every taken branch but the JAL at kTarget + 1 pushes path bits 0.
+constexpr uint64_t kOtherTarget = 0x40000B1C;
+constexpr uint8_t kIttRow = 0x10;
+constexpr uint16_t kIttTag = 0x118;
+
+// Final prediction of a block at kStart that ends at its indirect jump, taken to target
+void jump_block(Script& script, uint64_t cycle, uint8_t id, uint64_t target) {
+  ol::Pred& pred = final_pred(script, cycle, id, kStart);
+  pred.len = 3;
+  pred.slot[0] = ol::SlotInfo{true, 2, ol::kBrIjmp, true, kTarget};
+  pred.taken = true;
+  pred.next = target;
+  pred.path_push = true;
+}
+
+// Commit the three 16-bit instructions of a block at kStart
+void commit_jump_block(Script& script, uint64_t cycle, uint8_t id) {
+  commit(script, cycle, 0, id, 0, true, false, false);
+  commit(script, cycle, 1, id, 1, true, false, false);
+  commit(script, cycle, 2, id, 2, true, true, false);
+}
+
+// Dropped update of a JAL back to kStart learned at a target block
+void dropped_jal_update(Script& script, uint64_t cycle, uint64_t start, uint8_t pos) {
+  ol::Update& update_value = update(script, cycle, start);
+  update_value.new_valid = true;
+  update_value.new_pos = pos;
+  update_value.new_kind = ol::kBrJal;
+  update_value.new_rvc = true;
+  update_value.new_target = kStart;
+  update_value.new_taken = true;
+  script[cycle].trace.upd_commit_drop = true;
+}
+
+// The indirect jump at kStart goes to kTarget, then to kOtherTarget with path history 3, where
+// the indirect table learns it. With path history 0x30 it goes to kTarget and misses the table.
+// Back at path history 3 the table hits, and S4 overrides the BTB target.
+Script indirect_scenario() {
+  Script script;
+
+  // The jump is learned with kTarget
+  s1(script, 0, 0, kStart, add(kStart, 16), 0, 0);
+  final_pred(script, 3, 0, kStart);
+  redirect(script, 4, 0, 2, true, ol::kBrIjmp, kTarget);
+  flush(script, 4, ol::kSrcBackend, 0, 3, kTarget).path_push = true;
+  commit_jump_block(script, 4, 0);
+  script[5].trace.retire_valid = true;
+  script[5].trace.retire_id = 0;
+  ol::Update& u5 = update(script, 5, kStart);
+  u5.new_valid = true;
+  u5.new_pos = 2;
+  u5.new_kind = ol::kBrIjmp;
+  u5.new_rvc = true;
+  u5.new_target = kTarget;
+  u5.new_taken = true;
+  ol::BtbSlot& w6 = btb_write(script, 6, 0x11E, 0);
+  w6.pos = 2;
+  w6.kind = ol::kBrIjmp;
+  w6.rvc = true;
+  w6.offset = 0x00A1A;
+
+  // kTarget jumps back
+  s1(script, 6, 1, kTarget, add(kTarget, 16), 0, 0);
+  final_pred(script, 9, 1, kTarget);
+  redirect(script, 10, 1, 1, true, ol::kBrJal, kStart);
+  ol::Flush& f10 = flush(script, 10, ol::kSrcBackend, 1, 2, kStart);
+  f10.path_push = true;
+  f10.path_bits = 3;
+  commit(script, 10, 0, 1, 0, true, false, false);
+  commit(script, 10, 1, 1, 1, true, true, false);
+  script[11].trace.retire_valid = true;
+  script[11].trace.retire_id = 1;
+  dropped_jal_update(script, 11, kTarget, 1);
+
+  // The BTB predicts kTarget, the jump goes to kOtherTarget
+  s1(script, 12, 2, kStart, add(kStart, 16), 0, 3);
+  s1(script, 13, 3, add(kStart, 16), add(kStart, 32), 0, 3);
+  flush(script, 14, ol::kSrcS3, 2, 3, kTarget).path_push = true;
+  s1(script, 15, 3, kTarget, add(kTarget, 16), 0, 0xC);
+  jump_block(script, 15, 2, kTarget);
+  redirect(script, 16, 2, 2, true, ol::kBrIjmp, kOtherTarget);
+  flush(script, 16, ol::kSrcBackend, 2, 3, kOtherTarget).path_push = true;
+  commit_jump_block(script, 16, 2);
+  script[17].trace.retire_valid = true;
+  script[17].trace.retire_id = 2;
+  ol::Update& u17 = update(script, 17, kStart);
+  u17.slot[0] = ol::SlotInfo{true, 2, ol::kBrIjmp, true, kTarget};
+  u17.new_valid = true;
+  u17.new_pos = 2;
+  u17.new_kind = ol::kBrIjmp;
+  u17.new_rvc = true;
+  u17.new_target = kOtherTarget;
+  u17.new_taken = true;
+  u17.meta.btb_hit = true;
+
+  // Table 0 takes the target, because no table hit and the BTB target was wrong
+  Trace& t18 = script[18].trace;
+  t18.itt_wr_valid[0] = true;
+  t18.itt_wr_row[0] = kIttRow;
+  t18.itt_wr_data[0] = ol::IttEntry{true, kIttTag, 0, 0xB1C, 0, false};
+
+  // kOtherTarget jumps back
+  s1(script, 18, 3, kOtherTarget, add(kOtherTarget, 16), 0, 0xC);
+  final_pred(script, 21, 3, kOtherTarget);
+  redirect(script, 22, 3, 0, true, ol::kBrJal, kStart);
+  flush(script, 22, ol::kSrcBackend, 3, 1, kStart).path_push = true;
+  commit(script, 22, 0, 3, 0, true, true, false);
+  script[23].trace.retire_valid = true;
+  script[23].trace.retire_id = 3;
+  dropped_jal_update(script, 23, kOtherTarget, 0);
+
+  // Path history 0x30 reads another row, so the micro-BTB and BTB target stands
+  s1(script, 24, 4, kStart, kTarget, 0, 0x30, true);
+  s1(script, 25, 5, kTarget, add(kTarget, 16), 0, 0xC0);
+  jump_block(script, 27, 4, kTarget);
+  final_pred(script, 28, 5, kTarget);
+  Inputs& in28 = script[28].in;
+  in28.resolve_fire[0] = true;
+  in28.resolve[0] = ol::Resolve{4, 2, true, ol::kBrIjmp, true, kTarget};
+  redirect(script, 29, 5, 1, true, ol::kBrJal, kStart);
+  ol::Flush& f29 = flush(script, 29, ol::kSrcBackend, 5, 2, kStart);
+  f29.path_push = true;
+  f29.path_bits = 3;
+  commit_jump_block(script, 29, 4);
+  commit(script, 30, 0, 5, 0, true, false, false);
+  commit(script, 30, 1, 5, 1, true, true, false);
+  script[30].trace.retire_valid = true;
+  script[30].trace.retire_id = 4;
+  ol::Update& u30 = update(script, 30, kStart);
+  u30.slot[0] = ol::SlotInfo{true, 2, ol::kBrIjmp, true, kTarget};
+  u30.meta.ubtb_hit = true;
+  u30.meta.btb_hit = true;
+  script[31].trace.retire_valid = true;
+  script[31].trace.retire_id = 5;
+  dropped_jal_update(script, 31, kTarget, 1);
+
+  // Path history 3 again: the table hits and S4 overrides with kOtherTarget
+  s1(script, 31, 6, kStart, kTarget, 0, 0x303, true);
+  s1(script, 32, 7, kTarget, add(kTarget, 16), 0, 0xC0C);
+  s1(script, 33, 8, add(kTarget, 16), add(kTarget, 32), 0, 0xC0C);
+  flush(script, 34, ol::kSrcS4, 6, 3, kOtherTarget).path_push = true;
+  jump_block(script, 34, 6, kOtherTarget);
+  s1(script, 35, 7, kOtherTarget, add(kOtherTarget, 16), 0, 0xC0C);
+  return script;
+}
+
 int check_case(const char* name, bool passed) {
   std::printf("selftest: %-40s %s\n", name, passed ? "pass" : "FAIL");
   return passed ? 0 : 1;
@@ -1321,6 +1468,32 @@ int main() {
   };
   failures += run_mutants("scenario with a TAGE allocation, a corrector read and a loop entry",
                           predictor_scenario, nullptr, predictor_mutants, kStart, ol::kCheckAll);
+
+  // Indirect-table allocation, a miss on another path and an S4 override
+  const std::vector<Mutant> indirect_mutants = {
+      {"indirect-table write row", 18, [](Cycle& c) { c.trace.itt_wr_row[0] = 0x13; }},
+      {"indirect-table write in the wrong table", 18,
+       [](Cycle& c) {
+         c.trace.itt_wr_valid[0] = false;
+         c.trace.itt_wr_valid[1] = true;
+         c.trace.itt_wr_row[1] = kIttRow;
+         c.trace.itt_wr_data[1] = c.trace.itt_wr_data[0];
+       }},
+      {"S4 override missing", 34, [](Cycle& c) { c.trace.flush = ol::Flush{}; }},
+      {"S4 override next", 34, [](Cycle& c) { c.trace.flush.next = kTarget; }},
+      {"S4 override as an S3 override", 34, [](Cycle& c) { c.trace.flush.src = ol::kSrcS3; }},
+      {"final prediction with the BTB target", 34,
+       [](Cycle& c) { c.trace.final_pred.next = kTarget; }},
+      {"S1 in the S4 override cycle", 34,
+       [](Cycle& c) {
+         c.trace.s1_valid = true;
+         c.trace.s1_id = 9;
+         c.trace.s1_pc = add(kTarget, 32);
+       }},
+      {"S1 on the overridden path", 35, [](Cycle& c) { c.trace.s1_pc = kTarget; }},
+  };
+  failures += run_mutants("scenario with an indirect-table allocation and an S4 override",
+                          indirect_scenario, nullptr, indirect_mutants);
 
   std::printf("selftest: %d failed\n", failures);
   return failures == 0 ? 0 : 1;
