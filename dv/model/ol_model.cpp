@@ -1555,8 +1555,6 @@ BtbWrite OlModelImpl::btb_merge(const Update& update) const {
   return write;
 }
 
-// Queued updates whose write would be silent are retired without one when a later write of the
-// same array arrives
 bool OlModelImpl::check_btb_write(const Trace& trace) {
   // Apply the prediction touches due now
   while (!btb_touches_.empty() && btb_touches_.front().cycle <= cycle_) {
