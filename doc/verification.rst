@@ -155,7 +155,7 @@ Slot moved down after a far slot is dropped  Slot 0 in every respect, so it read
 Restart at the start of a block removed      Read from parcel 1 again when the removed block
 whole                                        started inside the previous block's last
                                              instruction
-Writes queued when ``CTRL.BTB``,            Dropped when the bit clears, so none is written
+Writes queued when ``CTRL.BTB``,             Dropped when the bit clears, so none is written
 ``CTRL.TAGE``, ``CTRL.SC`` or                after the bit is set again
 ``CTRL.ITTAGE`` clears
 ``CTRL`` bits of the predictor reads         Sampled in the cycle of the read (S1 for the
