@@ -69,6 +69,8 @@ module ol_bpu
   ol_struct_mask_t clear;
   ol_struct_mask_t discard;
   ctx_id_t ctx;
+  logic reclaim;
+  ctx_id_t reclaim_ctx;
   ol_struct_mask_t clk_en;
   ol_events_t events;
 
@@ -258,6 +260,8 @@ module ol_bpu
       .clear_o            (clear),
       .discard_o          (discard),
       .ctx_o              (ctx),
+      .reclaim_o          (reclaim),
+      .reclaim_ctx_o      (reclaim_ctx),
       .clk_en_o           (clk_en),
       .events_i           (events)
   );
@@ -359,6 +363,8 @@ module ol_bpu
       .inval_valid_i (ubtb_inval_valid),
       .inval_set_i   (ubtb_inval_set),
       .inval_way_i   (ubtb_inval_way),
+      .reclaim_i     (reclaim),
+      .reclaim_ctx_i (reclaim_ctx),
       .read_o        (ubtb_read),
       .write_o       (ubtb_write)
   );
@@ -372,6 +378,8 @@ module ol_bpu
       .enable_i          (enable.btb),
       .clear_i           (clear.btb),
       .sweep_i           (sweep),
+      .reclaim_i         (reclaim),
+      .reclaim_ctx_i     (reclaim_ctx),
       .rd_valid_i        (btb_rd_valid),
       .rd_pc_i           (btb_rd_pc),
       .rd_ctx_i          (btb_rd_ctx),
@@ -424,6 +432,8 @@ module ol_bpu
       .enable_i      (enable.ras),
       .clear_i       (clear.ras),
       .ctx_i         (ctx),
+      .reclaim_i     (reclaim),
+      .reclaim_ctx_i (reclaim_ctx),
       .top_o         (ras_top),
       .top_ptr_o     (ras_top_ptr),
       .s3_valid_i    (ras_s3_valid),

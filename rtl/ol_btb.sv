@@ -15,6 +15,10 @@ module ol_btb
     input logic      clear_i,
     input ol_sweep_t sweep_i,
 
+    // Region invalidation of a reclaimed context ID
+    input logic    reclaim_i,
+    input ctx_id_t reclaim_ctx_i,
+
     // S1 read, S2 result
     input  logic        rd_valid_i,
     input  pc_t         rd_pc_i,
@@ -87,16 +91,18 @@ module ol_btb
     return way;
   endfunction
 
-  // Expand a slot target, dropping far slots of another context
+  // Expand a slot target, dropping far slots of an invalid region or of another context
   function automatic slot_info_t slot_expand(btb_slot_t slot, ctx_id_t ctx, upper_t near_upper,
-                                             region_entry_t [Regions-1:0] regions);
+                                             region_entry_t [Regions-1:0] regions,
+                                             logic [Regions-1:0] region_live);
     slot_info_t info;
     region_entry_t region;
     region = regions[slot.region];
-    info.valid  = slot.valid && (!slot.far_target || region.ctx == ctx);
-    info.pos    = slot.pos;
-    info.kind   = slot.kind;
-    info.rvc    = slot.rvc;
+    info.valid  = slot.valid &&
+        (!slot.far_target || (region_live[slot.region] && region.ctx == ctx));
+    info.pos = slot.pos;
+    info.kind = slot.kind;
+    info.rvc = slot.rvc;
     info.target = {slot.far_target ? region.upper : near_upper, slot.offset};
     return info;
   endfunction
@@ -123,6 +129,7 @@ module ol_btb
   logic [Sets-1:0][TreeBits-1:0] plru_q;
   logic [Sets-1:0][TreeBits-1:0] plru_d;
   region_entry_t [Regions-1:0] region_q;
+  logic [Regions-1:0] region_live_q;
   region_idx_t region_ptr_q;
 
   // S2 stage
@@ -132,9 +139,14 @@ module ol_btb
   ctx_id_t s2_ctx_q;
   btb_set_t s2_set_q;
 
-  // Training read in flight
-  logic train_read_q;
-  btb_set_t train_set_q;
+  // Read reported to the training port
+  logic report_q;
+  btb_set_t report_set_q;
+
+  // Training write bypassed into the prediction read of its set
+  logic bypass_q;
+  btb_way_t bypass_way_q;
+  btb_entry_t bypass_entry_q;
 
   // Macro ports
   logic [Halves-1:0][Ways-1:0] sram_req;
@@ -144,13 +156,20 @@ module ol_btb
   btb_entry_t [Halves-1:0][Ways-1:0] sram_rdata;
 
   logic sweep_active;
+  logic sweep_whole;
+  logic sweep_read;
+  logic sweep_check;
   btb_set_t rd_set;
   logic rd_fire;
   logic upd_half;
+  logic upd_same_set;
   logic train_read;
   logic train_write;
+  logic train_bypass;
   logic [Halves-1:0] pred_half_en;
   logic [Halves-1:0] train_half_en;
+  btb_entry_t [Halves-1:0][Ways-1:0] read_entry;
+  logic [Halves-1:0][Ways-1:0] sweep_hit;
 
   btb_entry_t [Ways-1:0] s2_entry;
   slot_info_t [Ways-1:0][1:0] s2_slot;
@@ -173,19 +192,28 @@ module ol_btb
   logic [Regions-1:0] region_match;
 
   // Hold prediction and training during a sweep
+  // A context sweep reads a row of both halves in phase 0 and clears the matching valid bits in
+  // phase 1, while a reset or flush sweep writes zeros.
   assign sweep_active = sweep_i.valid && sweep_i.mask.btb;
+  assign sweep_whole = sweep_active && !sweep_i.ctx_only;
+  assign sweep_read = sweep_active && sweep_i.ctx_only && !sweep_i.phase;
+  assign sweep_check = sweep_active && sweep_i.ctx_only && sweep_i.phase;
 
   // Launch the S1 read
   assign rd_set = btb_set_of(rd_pc_i);
   assign rd_fire = rd_valid_i && enable_i && !sweep_active;
 
-  // Grant training outside the half read by prediction
+  // Grant training outside the half read by prediction, or a write to the set it reads
   assign upd_half = upd_req_i.set[BtbSetBits-1];
-  assign upd_rsp_o.gnt = !sweep_active && !(rd_fire && upd_half == rd_set[BtbSetBits-1]);
+  assign upd_same_set = upd_req_i.write && upd_req_i.set == rd_set;
+  assign upd_rsp_o.gnt = !sweep_active &&
+      (!rd_fire || upd_half != rd_set[BtbSetBits-1] || upd_same_set);
   assign train_read = upd_req_i.valid && !upd_req_i.write && upd_rsp_o.gnt;
   assign train_write = upd_req_i.valid && upd_req_i.write && upd_rsp_o.gnt;
+  assign train_bypass = train_write && rd_fire && upd_same_set;
 
   // Drive the macro ports
+  // A write to the set that prediction reads takes its way macro, and the other ways still read.
   always_comb begin
     for (int h = 0; h < Halves; h++) begin
       pred_half_en[h]  = rd_fire && rd_set[BtbSetBits-1] == 1'(h);
@@ -198,14 +226,15 @@ module ol_btb
         sram_addr[h] = upd_req_i.set[SramRowBits-1:0];
       end
       for (int w = 0; w < Ways; w++) begin
-        sram_we[h][w] = sweep_active ||
+        sram_we[h][w] = sweep_whole ||
             (train_half_en[h] && upd_req_i.write && write_way == btb_way_t'(w));
-        sram_req[h][w] = sram_we[h][w] || pred_half_en[h] || (train_half_en[h] && !upd_req_i.write);
+        sram_req[h][w] = sram_we[h][w] || sweep_read || pred_half_en[h] ||
+            (train_half_en[h] && !upd_req_i.write);
       end
     end
   end
 
-  assign sram_wdata = sweep_active ? '0 : upd_req_i.entry;
+  assign sram_wdata = sweep_whole ? '0 : upd_req_i.entry;
 
   // Way macros, one per way and half
   for (genvar h = 0; h < Halves; h++) begin : gen_half
@@ -243,6 +272,18 @@ module ol_btb
     end
   end
 
+  // Substitute the way written in the read cycle
+  always_comb begin
+    for (int h = 0; h < Halves; h++) begin
+      for (int w = 0; w < Ways; w++) begin
+        read_entry[h][w] = sram_rdata[h][w];
+        if (bypass_q && bypass_way_q == btb_way_t'(w) && report_set_q[BtbSetBits-1] == 1'(h)) begin
+          read_entry[h][w] = bypass_entry_q;
+        end
+      end
+    end
+  end
+
   // Compare the ways of the S2 set
   assign s2_valid_ways = valid_q[s2_set_q];
 
@@ -268,12 +309,13 @@ module ol_btb
   assign s2_hit   = |s2_way_hit;
 
   // Expand every way in parallel with the compare
-  assign s2_entry = sram_rdata[s2_set_q[BtbSetBits-1]];
+  assign s2_entry = read_entry[s2_set_q[BtbSetBits-1]];
 
   always_comb begin
     for (int w = 0; w < Ways; w++) begin
       for (int s = 0; s < 2; s++) begin
-        s2_slot[w][s] = slot_expand(s2_entry[w].slot[s], s2_entry[w].ctx, s2_upper_q, region_q);
+        s2_slot[w][s] =
+            slot_expand(s2_entry[w].slot[s], s2_entry[w].ctx, s2_upper_q, region_q, region_live_q);
       end
       s2_way_desc[w] = desc_pack(s2_entry[w].len, s2_slot[w]);
     end
@@ -323,6 +365,15 @@ module ol_btb
     end
   end
 
+  // Find the swept ways of the reclaimed ID
+  always_comb begin
+    for (int h = 0; h < Halves; h++) begin
+      for (int w = 0; w < Ways; w++) begin
+        sweep_hit[h][w] = sweep_check && sram_rdata[h][w].ctx == sweep_i.ctx;
+      end
+    end
+  end
+
   // Update valid bits and trees
   always_comb begin
     valid_d = valid_q;
@@ -333,6 +384,9 @@ module ol_btb
     if (train_write) begin
       valid_d[upd_req_i.set][write_way] = 1'b1;
       plru_d[upd_req_i.set] = tree_touch(upd_tree, write_way);
+    end
+    for (int h = 0; h < Halves; h++) begin
+      valid_d[{1'(h), sweep_i.row}] = valid_d[{1'(h), sweep_i.row}] & ~sweep_hit[h];
     end
   end
 
@@ -350,17 +404,31 @@ module ol_btb
   end
 
   // Write the region table
+  // Reset and a flush leave every entry live with zero upper bits and ID 0. Only a reclaim marks
+  // entries dead, and a dead entry stays unused until a training write takes it again.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      region_q     <= '0;
-      region_ptr_q <= '0;
+      region_q      <= '0;
+      region_live_q <= '1;
+      region_ptr_q  <= '0;
     end else if (clear_i) begin
-      region_q     <= '0;
-      region_ptr_q <= '0;
-    end else if (train_write && upd_req_i.region_write) begin
-      region_q[upd_req_i.region_idx] <= upd_req_i.region_entry;
-      if (upd_req_i.region_idx == region_ptr_q) begin
-        region_ptr_q <= region_ptr_q + region_idx_t'(1);
+      region_q      <= '0;
+      region_live_q <= '1;
+      region_ptr_q  <= '0;
+    end else begin
+      if (reclaim_i) begin
+        for (int r = 0; r < Regions; r++) begin
+          if (region_q[r].ctx == reclaim_ctx_i) begin
+            region_live_q[r] <= 1'b0;
+          end
+        end
+      end
+      if (train_write && upd_req_i.region_write) begin
+        region_q[upd_req_i.region_idx] <= upd_req_i.region_entry;
+        region_live_q[upd_req_i.region_idx] <= 1'b1;
+        if (upd_req_i.region_idx == region_ptr_q) begin
+          region_ptr_q <= region_ptr_q + region_idx_t'(1);
+        end
       end
     end
   end
@@ -368,7 +436,8 @@ module ol_btb
   // Look up the region of a training write
   always_comb begin
     for (int r = 0; r < Regions; r++) begin
-      region_match[r] = region_q[r].upper == region_upper_i && region_q[r].ctx == region_ctx_i;
+      region_match[r] = region_live_q[r] && region_q[r].upper == region_upper_i &&
+          region_q[r].ctx == region_ctx_i;
     end
   end
 
@@ -383,22 +452,34 @@ module ol_btb
 
   assign region_hit_o = |region_match;
 
-  // Return training read data
+  // Report every prediction and training read, a training read ahead of a prediction read
+  // of the other half
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      train_read_q <= 1'b0;
-      train_set_q  <= '0;
+      report_q       <= 1'b0;
+      report_set_q   <= '0;
+      bypass_q       <= 1'b0;
+      bypass_way_q   <= '0;
+      bypass_entry_q <= '0;
     end else begin
-      train_read_q <= train_read;
+      report_q <= train_read || rd_fire;
       if (train_read) begin
-        train_set_q <= upd_req_i.set;
+        report_set_q <= upd_req_i.set;
+      end else if (rd_fire) begin
+        report_set_q <= rd_set;
+      end
+      bypass_q <= train_bypass;
+      if (train_bypass) begin
+        bypass_way_q   <= write_way;
+        bypass_entry_q <= upd_req_i.entry;
       end
     end
   end
 
-  assign upd_rsp_o.rdata_valid = train_read_q;
-  assign upd_rsp_o.rdata = sram_rdata[train_set_q[BtbSetBits-1]];
-  assign upd_rsp_o.rvalid = valid_q[train_set_q];
+  assign upd_rsp_o.rdata_valid = report_q;
+  assign upd_rsp_o.rdata_set = report_set_q;
+  assign upd_rsp_o.rdata = read_entry[report_set_q[BtbSetBits-1]];
+  assign upd_rsp_o.rvalid = valid_q[report_set_q];
 
   // Report the write
   assign ubtb_inval_valid_o = train_write;
@@ -410,7 +491,7 @@ module ol_btb
   assign wr_entry_o = upd_req_i.entry;
 
   // Count macro reads and entry writes
-  assign read_count_o = (rd_fire ? ReadCountBits'(Ways) : '0) +
+  assign read_count_o = (rd_fire ? ReadCountBits'(train_bypass ? Ways - 1 : Ways) : '0) +
       (train_read ? ReadCountBits'(Ways) : '0);
   assign write_o = train_write;
 
@@ -418,22 +499,55 @@ module ol_btb
   // Assertions
   NoGrantOnPredHalf_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rd_fire && upd_req_i.valid && upd_rsp_o.gnt |-> upd_half != rd_set[BtbSetBits-1]);
+      rd_fire && upd_req_i.valid && upd_rsp_o.gnt && !upd_same_set |->
+      upd_half != rd_set[BtbSetBits-1]);
 
-  OneOwnerPerHalf_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (pred_half_en & train_half_en) == '0);
+  SharedHalfIsBypass_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (pred_half_en & train_half_en) != '0 |-> train_bypass);
+
+  BypassServesRead_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      train_bypass |=> s2_valid_q && s2_entry[$past(
+      write_way
+  )] == $past(
+      upd_req_i.entry
+  ));
 
   SweepHolds_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       sweep_active |-> !rd_fire && !upd_rsp_o.gnt);
 
   ReadDataNextCycle_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) train_read |=> upd_rsp_o.rdata_valid);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      train_read |=> upd_rsp_o.rdata_valid && upd_rsp_o.rdata_set == $past(
+      upd_req_i.set
+  ));
+
+  PredReadReported_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rd_fire && !train_read |=> upd_rsp_o.rdata_valid && upd_rsp_o.rdata_set == s2_set_q);
 
   ReadDataOnlyAfterRead_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni) upd_rsp_o.rdata_valid |-> $past(
-      train_read
+      train_read || rd_fire
   ));
+
+  SweepNoWrite_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sweep_active && sweep_i.ctx_only |-> sram_we == '0);
+
+  SweepClearsId_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sweep_check && !clear_i |=> (valid_q[{1'b0, $past(
+      sweep_i.row
+  )}] & $past(
+      sweep_hit[0]
+  )) == '0 && (valid_q[{1'b1, $past(
+      sweep_i.row
+  )}] & $past(
+      sweep_hit[1]
+  )) == '0);
 
   OneHitWayUsed_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(s2_way_sel));
@@ -446,7 +560,7 @@ module ol_btb
       train_write && upd_req_i.alloc && free_found |-> !upd_valid_ways[write_way]);
 
   OneWayWritten_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !sweep_active |-> $onehot0(sram_we));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !sweep_whole |-> $onehot0(sram_we));
 
   WriteSetsValid_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni) train_write && !clear_i |=> valid_q[$past(

@@ -36,6 +36,8 @@ module ol_ctl
     output ol_struct_mask_t clear_o,
     output ol_struct_mask_t discard_o,
     output ctx_id_t         ctx_o,
+    output logic            reclaim_o,
+    output ctx_id_t         reclaim_ctx_o,
     output ol_struct_mask_t clk_en_o,
 
     // Counted events
@@ -58,9 +60,8 @@ module ol_ctl
 
   localparam logic [CtrlBits-1:0] CtrlReset = 10'h3FF;
 
-  // A context reclaim flushes like a BTB and return-stack flush, which also clears the micro-BTB
-  // and regions, because entries of the reclaimed ID must never reach the new context
-  localparam ol_struct_mask_t ReclaimMask = '{btb: 1'b1, ras: 1'b1, default: 1'b0};
+  // Arrays swept for a reclaimed context ID
+  localparam ol_struct_mask_t ReclaimMask = '{btb: 1'b1, ittage: 1'b1, default: 1'b0};
 
   typedef logic [$clog2(SweepRows)-1:0] row_t;
   typedef logic [CtrlBits-1:0] ctrl_t;
@@ -123,6 +124,8 @@ module ol_ctl
   seq_state_t seq_q;
   seq_state_t seq_d;
   row_t row_q;
+  logic phase_q;
+  logic row_last;
   ol_struct_mask_t mask_q;
   logic reclaim_q;
   logic ready_q;
@@ -256,13 +259,16 @@ module ol_ctl
   // ---------------------------------------------------------------------------------------------
   // Sweeps and flushes
 
+  // A context sweep spends a read and a write cycle on each row
+  assign row_last = row_q == row_t'(SweepRows - 1) && (phase_q || !reclaim_q);
+
   // Step through drain, discard, clear and sweep
   always_comb begin
     seq_d = seq_q;
     reclaim_done = 1'b0;
     case (seq_q)
       SeqReset: begin
-        if (row_q == row_t'(SweepRows - 1)) begin
+        if (row_last) begin
           seq_d = SeqRun;
         end
       end
@@ -277,15 +283,14 @@ module ol_ctl
         end
       end
       SeqClear: begin
-        if (mask_q.btb || mask_q.tage) begin
+        if (mask_q.btb || mask_q.tage || mask_q.sc || mask_q.ittage) begin
           seq_d = SeqSweep;
         end else begin
           seq_d = SeqRun;
-          reclaim_done = reclaim_q;
         end
       end
       SeqSweep: begin
-        if (row_q == row_t'(SweepRows - 1)) begin
+        if (row_last) begin
           seq_d = SeqRun;
           reclaim_done = reclaim_q;
         end
@@ -300,13 +305,19 @@ module ol_ctl
     if (!rst_ni) begin
       seq_q <= SeqReset;
       row_q <= '0;
+      phase_q <= 1'b0;
       mask_q <= '0;
       reclaim_q <= 1'b0;
       ready_q <= 1'b0;
     end else begin
       seq_q <= seq_d;
       if (seq_q == SeqReset || seq_q == SeqSweep) begin
-        row_q <= row_q + row_t'(1);
+        if (reclaim_q && !phase_q) begin
+          phase_q <= 1'b1;
+        end else begin
+          phase_q <= 1'b0;
+          row_q   <= row_q + row_t'(1);
+        end
       end
       if (seq_q == SeqReset && seq_d == SeqRun) begin
         ready_q <= 1'b1;
@@ -325,17 +336,21 @@ module ol_ctl
 
   assign ready_o = ready_q;
   assign hold_o = seq_q != SeqRun || ctx_pend_q;
+
   // Discard queued work in the first cycle the pipeline is found empty
-  assign discard_o = seq_q == SeqDrain && pred_idle_i ? mask_q : '0;
-  assign clear_o = seq_q == SeqClear ? mask_q : '0;
+  // A reclaim discards nothing, because no queued update carries its ID.
+  assign discard_o = seq_q == SeqDrain && pred_idle_i && !reclaim_q ? mask_q : '0;
+  assign clear_o = seq_q == SeqClear && !reclaim_q ? mask_q : '0;
+  assign reclaim_o = seq_q == SeqClear && reclaim_q;
+  assign reclaim_ctx_o = victim_q;
 
   always_comb begin
     sweep_o.valid = seq_q == SeqReset || seq_q == SeqSweep;
     sweep_o.mask = seq_q == SeqReset ? '1 : mask_q;
     sweep_o.row = row_q;
-    sweep_o.ctx_only = 1'b0;
-    sweep_o.phase = 1'b0;
-    sweep_o.ctx = '0;
+    sweep_o.ctx_only = reclaim_q;
+    sweep_o.phase = phase_q;
+    sweep_o.ctx = victim_q;
   end
 
   // Report busy until prediction resumes, a plain lookup cycle aside
@@ -395,8 +410,11 @@ module ol_ctl
   assign map_free = !(&map_valid_q);
   assign map_free_id = encode_lowest(~map_valid_q);
 
-  // Pick the least recently used ID that nothing in flight carries
-  assign eligible = map_valid_q & ~(ftq_ctx_in_use_i | update_ctx_in_use_i);
+  // Pick the least recently used ID that nothing in flight carries, never the current one
+  always_comb begin
+    eligible = map_valid_q & ~(ftq_ctx_in_use_i | update_ctx_in_use_i);
+    eligible[ctx_q] = 1'b0;
+  end
 
   always_comb begin
     for (int i = 0; i < MapEntries; i++) begin
@@ -520,6 +538,20 @@ module ol_ctl
 
   ReadyAfterReset_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !ready_o |-> seq_q == SeqReset);
+
+  PhaseOnlyInReclaim_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sweep_o.phase |-> sweep_o.ctx_only);
+
+  ReclaimSparesCurrent_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) reclaim_q |-> victim_q != ctx_q);
+
+  InvalidateBeforeSweep_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   reclaim_o |=> sweep_o.valid && sweep_o.ctx_only &&
+                   sweep_o.row == '0 && !sweep_o.phase);
+
+  InvalidateOnEmptyPipeline_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) reclaim_o |-> hold_o);
 
   CurrentIdMapped_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni) map_valid_q[ctx_q]);

@@ -507,6 +507,7 @@ package ol_pkg;
   typedef struct packed {
     logic                     gnt;
     logic                     rdata_valid;
+    btb_set_t                 rdata_set;
     btb_entry_t [BtbWays-1:0] rdata;
     logic [BtbWays-1:0]       rvalid;
   } ol_btb_upd_rsp_t;

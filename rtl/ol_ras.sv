@@ -13,6 +13,10 @@ module ol_ras
     input logic    clear_i,
     input ctx_id_t ctx_i,
 
+    // Reclaimed context ID
+    input logic    reclaim_i,
+    input ctx_id_t reclaim_ctx_i,
+
     // Speculative top
     output pc_t      top_o,
     output ras_ptr_t top_ptr_o,
@@ -152,6 +156,16 @@ module ol_ras
   // Read a value as seen from the current context
   function automatic pc_t visible(ras_entry_t entry, ctx_id_t ctx);
     return entry.ctx == ctx ? entry.value : '0;
+  endfunction
+
+  // Zero a value pushed under a reclaimed ID
+  function automatic ras_entry_t scrub(ras_entry_t entry, logic valid, ctx_id_t ctx);
+    ras_entry_t result;
+    result = entry;
+    if (valid && entry.ctx == ctx) begin
+      result.value = '0;
+    end
+    return result;
   endfunction
 
   // State
@@ -339,14 +353,21 @@ module ol_ras
     end
   end
 
-  // Write committed pushes
+  // Write committed pushes over the values of a reclaimed ID
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       committed_q <= '0;
     end else if (clear_i) begin
       committed_q <= '0;
-    end else if (retire_fire && record_q[retire_idx].valid && record_q[retire_idx].pushes) begin
-      committed_q[record_q[retire_idx].pos] <= record_q[retire_idx].entry;
+    end else begin
+      if (reclaim_i) begin
+        for (int i = 0; i < Entries; i++) begin
+          committed_q[i] <= scrub(committed_q[i], 1'b1, reclaim_ctx_i);
+        end
+      end
+      if (retire_fire && record_q[retire_idx].valid && record_q[retire_idx].pushes) begin
+        committed_q[record_q[retire_idx].pos] <= record_q[retire_idx].entry;
+      end
     end
   end
 
@@ -377,8 +398,8 @@ module ol_ras
       prev_q    <= '{ptr: top_ptr_q, default: '0};
     end else begin
       top_ptr_q <= next_view.ptr;
-      top_q     <= next_view.top;
-      below_q   <= next_view.below;
+      top_q     <= scrub(next_view.top, reclaim_i, reclaim_ctx_i);
+      below_q   <= scrub(next_view.below, reclaim_i, reclaim_ctx_i);
       prev_q    <= cur_view;
     end
   end
@@ -490,6 +511,10 @@ module ol_ras
   S3NotRecorded_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    s3_fire |-> !record_q[s3_id_i[FtqIdxBits-1:0]].valid);
+  ReclaimWithoutS3_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) reclaim_i |-> !s3_valid_i);
+  ReclaimNotCurrent_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) reclaim_i |-> reclaim_ctx_i != ctx_i);
 `endif
 
 endmodule

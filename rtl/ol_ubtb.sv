@@ -35,6 +35,10 @@ module ol_ubtb
     input btb_set_t inval_set_i,
     input btb_way_t inval_way_i,
 
+    // Reclaimed context ID
+    input logic    reclaim_i,
+    input ctx_id_t reclaim_ctx_i,
+
     // Counted events
     output logic read_o,
     output logic write_o
@@ -109,6 +113,7 @@ module ol_ubtb
   ubtb_entry_t write_entry;
   logic inval_new_match;
   entry_mask_t inval_match;
+  entry_mask_t ctx_match;
 
   // Search the lookup key
   always_comb begin
@@ -212,13 +217,21 @@ module ol_ubtb
     end
   end
 
-  // Apply S3 write, S3 drop and invalidation in that order
+  // Match the entries of a reclaimed ID
+  always_comb begin
+    for (int i = 0; i < Entries; i++) begin
+      ctx_match[i] = reclaim_i && entry_q[i].ctx == reclaim_ctx_i;
+    end
+  end
+
+  // Apply S3 write, S3 drop and invalidations in that order
+  // A reclaim holds S1 until S2 to S4 are empty, so no S3 write meets the context match.
   always_comb begin
     valid_d = valid_q | write_sel;
     if (s3_drop) begin
       valid_d = valid_d & ~s3_match;
     end
-    valid_d = valid_d & ~inval_match;
+    valid_d = valid_d & ~inval_match & ~ctx_match;
     if (clear_i || !enable_i) begin
       valid_d = '0;
     end
@@ -286,6 +299,14 @@ module ol_ubtb
 
   HitIsValid_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni) lookup_hit_o |-> valid_q[lookup_idx_o]);
+
+  NoFillInReclaim_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) reclaim_i |-> !s3_write);
+
+  ReclaimedIdGone_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) reclaim_i |=> (valid_q & $past(
+      ctx_match
+  )) == '0);
 `endif
 
 endmodule

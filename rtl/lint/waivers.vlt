@@ -20,8 +20,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/ol_pkg.sv" -match "*function variable*'m
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ol_bpu.sv" -match "*'clk_en'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ol_bpu.sv" -match "*'clear'*"
 
-// The selective context sweep is not built yet, so its fields have no load.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/ol_btb.sv" -match "*'sweep_i'*"
+// The bimodal and tagged tables are never swept by context, so they ignore its fields.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ol_tage.sv" -match "*'sweep_i'*"
 
 // The tagged-table results are not used by the prediction yet.
@@ -30,3 +29,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/ol_pred.sv" -match "*'dir_rsp_i'*"
 // The indirect-branch fields of an update have no load until the indirect tables are trained.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ol_update.sv" -match "*'commit_i'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ol_update.sv" -match "*'decode_i'*"
+
+// The update engine takes BTB rows only from its own reads, so the set of a reported prediction
+// read has no load there.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ol_update.sv" -match "*'btb_rsp_i'*"
