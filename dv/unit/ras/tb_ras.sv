@@ -76,6 +76,8 @@ module tb_ras;
       .enable_i      (enable),
       .clear_i       (ras_clear),
       .ctx_i         (ctx),
+      .reclaim_i     (1'b0),
+      .reclaim_ctx_i ('0),
       .top_o         (top),
       .top_ptr_o     (top_ptr),
       .s3_valid_i    (s3_valid),
