@@ -298,12 +298,14 @@ decode redirect or an override                   taken in cycle r, and the back-
                                                  redirects and overrides of that cycle
 Decode redirect and an S3 or S4 override         The decode redirect is taken
 S4 override and S3 override                      The S4 override is taken
-Training write and prediction read of one array  The prediction read is done, the write waits in
+Training write and prediction read of one array  The prediction read is done. A write to the
+                                                 row being read is done in the same cycle and
+                                                 seen by that read, and any other write waits in
                                                  the update queue
 Update arriving at a full update queue           Dropped and counted in ``UPDATE_DROPS``, commit
                                                  does not stall
 Two resolutions of one block                     Both applied
-Redirect during a flush command or reset sweep   Accepted, prediction restarts after the sweep
+Redirect during a flush, reclaim or reset sweep  Accepted, prediction restarts after the sweep
 CSR flush and a queued update of that structure  The update is discarded
 ================================================ ===============================================
 
@@ -413,3 +415,11 @@ that redirect on. Each context is mapped to one of 16 context IDs. The micro-BTB
 table, indirect tables and return-stack entries store the ID that trained them, and an entry whose
 ID differs from the current one never supplies a target. Blocks predicted before the change still
 train with the ID they were predicted under. The direction predictors are not tagged.
+
+When a new context finds all 16 IDs mapped, the least recently used ID is reclaimed. The current
+ID and any ID that a block in flight or a queued update carries are never reclaimed. Only the
+entries that carry the reclaimed ID are invalidated, so every other context keeps its training.
+Prediction stops for the reclaim, which takes 514 cycles after the blocks in S2 to S4 have
+completed. ``STATUS.BUSY`` reads 1 and ``csr_req_ready_o`` stays low until prediction resumes in
+the new context. A back-end redirect accepted during a reclaim is taken, and prediction restarts
+at its target, in its context, after the reclaim.

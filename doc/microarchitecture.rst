@@ -110,7 +110,10 @@ way is taken.
 The target of a slot is ``{start[38:21], offset}`` for a near slot and
 ``{region[index].upper, offset}`` for a far slot. A far slot whose region entry holds a different
 context ID is treated as not valid, and when that leaves slot 1 alone, slot 1 moves to slot 0. The region table has 16 entries (18 upper bits and a context
-ID) in flops.
+ID) in flops. Reset and a BTB flush leave every entry with upper bits 0 and context ID 0, and such
+an entry is used like any other. An entry invalidated by a context reclaim matches no region
+lookup of a training write, and a far slot that names it is treated as not valid, until a training
+write replaces it.
 
 The pseudo-LRU state of a set is a 3-bit tree: bit 0 chooses between ways 0 and 1 (0) or 2 and 3
 (1) as the victim side, bit 1 the victim within ways 0 and 1, bit 2 the victim within ways 2 and
@@ -323,18 +326,36 @@ zero.
 The context of a back-end redirect is looked up in the cycle after the redirect, so the blocks
 that S1 predicts from two cycles after the redirect carry the new context ID. The map gives a
 context already in it its ID, and a new context the lowest free ID. When no ID is free, the least
-recently used ID that no block in flight and no queued update carries is reclaimed, and only the
-entries that carry it are invalidated. Prediction is held at S1 as for a ``FLUSH`` command. Once
-S2 to S4 are empty, the micro-BTB entries, region-table entries and committed return-stack values
-that carry the ID are invalidated (a return-stack value becomes zero) in one cycle. The BTB is then
-swept: every set is read, both halves at once over 256 cycles, and every valid way whose stored
-context ID is the reclaimed one is invalidated in the set's valid bits. The indirect tables are
-swept by a read and a conditional write of every row, which clears the valid bit of an entry that
-carries the ID. This sweep (``ol_sweep_t`` with ``ctx_only`` set) holds each row for two cycles,
-the read with ``phase`` 0 and the conditional write with ``phase`` 1, so it takes 512 cycles, and
-the BTB reads its sets in the ``phase`` 0 cycles. Training writes of the BTB and the indirect tables wait during the sweep. The ID is
-then given to the new context and S1 is released. The direction predictors and the loop predictor
-are not tagged and keep their contents.
+recently used ID is reclaimed, leaving out the current ID and every ID that a block in flight or a
+queued update carries. While no ID qualifies, the lookup is repeated every cycle with S1 held.
+A lookup and a ``FLUSH`` write of the same cycle take the flush first, and the lookup is repeated
+after it.
+
+A reclaim invalidates only the entries that carry the ID, so every other context keeps its
+training. A reclaim decided in lookup cycle l holds S1 from cycle l. In the first cycle d after l
+in which S2 to S4 are empty, nothing is discarded, because no queued update carries the ID. In
+cycle d + 1 these entries are invalidated:
+
+* every micro-BTB entry with the ID (the replacement tree is kept),
+* every region-table entry with the ID,
+* every committed return-stack value pushed under the ID, which becomes zero. A committed push in
+  the same cycle is written as usual.
+
+From cycle d + 2 the BTB and the indirect tables are swept for 512 cycles (``ol_sweep_t`` with
+``ctx_only`` set, ``ctx`` the reclaimed ID and ``mask`` naming the BTB and the indirect tables).
+Row r is held in cycle d + 2 + 2r with ``phase`` 0 and in cycle d + 3 + 2r with ``phase`` 1. In
+phase 0 the BTB reads set r of both halves, and in phase 1 it clears the valid bit of every way
+whose stored context ID is the reclaimed one. The indirect tables read row r in phase 0 and in
+phase 1 write it back with the valid bit cleared in every entry that carries the ID. No training
+write of the BTB or the indirect tables is granted from cycle d + 2 to d + 513, so every training
+write lands either before its set is read or after the sweep. In cycle d + 513 the ID is given to
+the new context, and S1 fires again from cycle d + 514. The direction predictors and the loop
+predictor are not tagged and keep their contents.
+
+A back-end redirect accepted during a reclaim is processed as usual, and its context is looked up
+in the first cycle after the reclaim, with S1 held until then. The CSR port accepts no request
+during a reclaim, so a ``FLUSH`` write waits until it ends. A reset abandons a reclaim, and the
+reset sweep clears every structure and the map.
 
 Direction and target predictors
 -------------------------------
@@ -562,6 +583,16 @@ written row, which is the data a read after the write would give. A captured row
 the next write to that row, which ``ol_update`` issues itself, so the captured copy is updated or
 taken again before it is used. A tagged table's two macros are separate ports for this purpose, so
 training of a row in one half proceeds while prediction reads the other half.
+
+For the BTB the row is a set. A prediction read uses the four way macros of its half, so a
+training request is granted when it names the other half, when no prediction read is launched,
+or when it is a write to the set that prediction reads in that cycle. One cycle after every
+prediction or training read, ``rdata_valid`` is high, ``rdata_set`` names the set, ``rdata`` holds
+its four ways (with a write of the read cycle in its way) and ``rvalid`` holds its valid bits at
+the start of the response cycle. When a training read and a prediction read of the other half
+fall in one cycle, the response carries the training read. Sweep reads are not returned. A context
+sweep only clears valid bits of an ID that no queued update carries, so a row captured before it
+stays usable after it.
 
 Rules fixed ahead of the loop buffer
 ------------------------------------
