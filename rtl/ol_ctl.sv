@@ -125,8 +125,9 @@ module ol_ctl
   seq_state_t seq_d;
   row_t row_q;
   logic phase_q;
-  logic row_last;
+  logic sweep_done;
   ol_struct_mask_t mask_q;
+  ol_struct_mask_t active_mask;
   logic reclaim_q;
   logic ready_q;
   logic ubtb_on_q;
@@ -260,7 +261,10 @@ module ol_ctl
   // Sweeps and flushes
 
   // A context sweep spends a read and a write cycle on each row
-  assign row_last = row_q == row_t'(SweepRows - 1) && (phase_q || !reclaim_q);
+  assign sweep_done = phase_q || !reclaim_q;
+
+  // Name the structures of the running flush or reclaim
+  assign active_mask = reclaim_q ? ReclaimMask : mask_q;
 
   // Step through drain, discard, clear and sweep
   always_comb begin
@@ -268,7 +272,7 @@ module ol_ctl
     reclaim_done = 1'b0;
     case (seq_q)
       SeqReset: begin
-        if (row_last) begin
+        if (row_q == row_t'(SweepRows - 1)) begin
           seq_d = SeqRun;
         end
       end
@@ -283,16 +287,18 @@ module ol_ctl
         end
       end
       SeqClear: begin
-        if (mask_q.btb || mask_q.tage || mask_q.sc || mask_q.ittage) begin
+        if (active_mask.btb || active_mask.tage || active_mask.sc || active_mask.ittage) begin
           seq_d = SeqSweep;
         end else begin
           seq_d = SeqRun;
         end
       end
       SeqSweep: begin
-        if (row_last) begin
-          seq_d = SeqRun;
-          reclaim_done = reclaim_q;
+        if (row_q == row_t'(SweepRows - 1)) begin
+          if (sweep_done) begin
+            seq_d = SeqRun;
+            reclaim_done = reclaim_q;
+          end
         end
       end
       default: begin
@@ -326,7 +332,8 @@ module ol_ctl
         mask_q <= flush_mask;
         reclaim_q <= 1'b0;
       end else if (reclaim_start) begin
-        mask_q <= ReclaimMask;
+        // Discard and clear nothing, because no queued update and no block carries the ID
+        mask_q <= '0;
         reclaim_q <= 1'b1;
       end else if (seq_d == SeqRun) begin
         reclaim_q <= 1'b0;
@@ -338,15 +345,14 @@ module ol_ctl
   assign hold_o = seq_q != SeqRun || ctx_pend_q;
 
   // Discard queued work in the first cycle the pipeline is found empty
-  // A reclaim discards nothing, because no queued update carries its ID.
-  assign discard_o = seq_q == SeqDrain && pred_idle_i && !reclaim_q ? mask_q : '0;
-  assign clear_o = seq_q == SeqClear && !reclaim_q ? mask_q : '0;
+  assign discard_o = seq_q == SeqDrain && pred_idle_i ? mask_q : '0;
+  assign clear_o = seq_q == SeqClear ? mask_q : '0;
   assign reclaim_o = seq_q == SeqClear && reclaim_q;
   assign reclaim_ctx_o = victim_q;
 
   always_comb begin
     sweep_o.valid = seq_q == SeqReset || seq_q == SeqSweep;
-    sweep_o.mask = seq_q == SeqReset ? '1 : mask_q;
+    sweep_o.mask = seq_q == SeqReset ? '1 : active_mask;
     sweep_o.row = row_q;
     sweep_o.ctx_only = reclaim_q;
     sweep_o.phase = phase_q;
@@ -375,7 +381,7 @@ module ol_ctl
     if (seq_q == SeqReset) begin
       busy_mask = '1;
     end else if (seq_q != SeqRun) begin
-      busy_mask = mask_q;
+      busy_mask = active_mask;
     end
     clk_en_o.ubtb = (enable_o.ubtb && enable_o.btb) || ubtb_on_q || busy_mask.ubtb || busy_mask.btb;
     clk_en_o.btb = enable_o.btb || busy_mask.btb;

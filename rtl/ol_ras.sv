@@ -353,21 +353,26 @@ module ol_ras
     end
   end
 
-  // Write committed pushes over the values of a reclaimed ID
+  // Zero the committed values of a reclaimed ID
+  stack_array_t committed_scrub;
+
+  always_comb begin
+    for (int i = 0; i < Entries; i++) begin
+      committed_scrub[i] = scrub(committed_q[i], reclaim_i, reclaim_ctx_i);
+    end
+  end
+
+  // Write committed pushes
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       committed_q <= '0;
     end else if (clear_i) begin
       committed_q <= '0;
-    end else begin
-      if (reclaim_i) begin
-        for (int i = 0; i < Entries; i++) begin
-          committed_q[i] <= scrub(committed_q[i], 1'b1, reclaim_ctx_i);
-        end
-      end
-      if (retire_fire && record_q[retire_idx].valid && record_q[retire_idx].pushes) begin
-        committed_q[record_q[retire_idx].pos] <= record_q[retire_idx].entry;
-      end
+    end else if (retire_fire && record_q[retire_idx].valid && record_q[retire_idx].pushes) begin
+      committed_q <= committed_scrub;
+      committed_q[record_q[retire_idx].pos] <= record_q[retire_idx].entry;
+    end else if (reclaim_i) begin
+      committed_q <= committed_scrub;
     end
   end
 
