@@ -796,15 +796,6 @@ bool OlModelImpl::check_s1(const Trace& trace) {
 
   // Launch the BTB and bimodal reads
   block.desc = miss;
-  if (ctrl_ & kCtrlBtb) {
-    uint8_t way = 0;
-    if (btb_lookup(block.start, block.ctx, &way, &block.btb_entry)) {
-      block.desc = expand(block.start, block.btb_entry, block.ctx);
-      block.meta.btb_hit = true;
-      block.meta.btb_way = way;
-      btb_touches_.push_back(Touch{cycle_ + 1, btb_set_of(block.start), way});
-    }
-  }
   if (ctrl_ & kCtrlTage) {
     block.bim_read = true;
     for (int s = 0; s < 2; s++) {
@@ -1844,6 +1835,18 @@ bool OlModelImpl::step(uint64_t cycle, const Inputs& in, const Trace& trace) {
   if (!check_updates(trace)) return false;
   if (!check_btb_write(trace)) return false;
   if (!check_bim_write(trace)) return false;
+
+  // A training write of this cycle is seen by the BTB read launched in it
+  for (Block& block : blocks_) {
+    if (block.s1_cycle == cycle_ && (ctrl_ & kCtrlBtb)) {
+      uint8_t way = 0;
+      if (btb_lookup(block.start, block.ctx, &way, &block.btb_entry)) {
+        block.meta.btb_hit = true;
+        block.meta.btb_way = way;
+        btb_touches_.push_back(Touch{cycle_ + 1, btb_set_of(block.start), way});
+      }
+    }
+  }
 
   // Expand the targets of this cycle's BTB hit, because the region table is read in S2
   for (Block& block : blocks_) {
