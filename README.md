@@ -139,9 +139,11 @@ ports, and +301 ps between registers and macros, against the 2,500 ps clock. `ma
   whole shortloop run, which includes its loop-exit mispredictions.
 - Not built yet: the TAGE tagged tables, the loop predictor, the statistical corrector, the
   indirect predictor, the loop buffer, lookup filtering, way prediction, silent-write
-  suppression, the selective invalidation sweep of a context reclaim (a reclaim flushes the
-  micro-BTB, BTB, region table and return stack instead), the cross-ASID isolation test with
-  supervisor contexts, and the array-read reduction measurement.
+  suppression, the cross-ASID isolation test with supervisor contexts, and the array-read
+  reduction measurement.
+- A context reclaim invalidates only the entries of the reclaimed ID, which its unit test checks,
+  but the reference model still flushes the micro-BTB, BTB, region table and return stack on a
+  reclaim, so the `context_reclaim` top-level runs disagree with it.
 - `make synth` stops at the default memory limit of the flow, because the 7,232-bit prediction
   array of `ol_ftq` is not behind a wrapper. It runs with `SYNTH_MEMORY_MAX_BITS=8192`.
 - Timing is not closed at 400 MHz (`make synth`, WC corner, before placement). Every failing
