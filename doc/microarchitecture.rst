@@ -344,12 +344,13 @@ cycle d + 1 these entries are invalidated:
 From cycle d + 2 the BTB and the indirect tables are swept for 512 cycles (``ol_sweep_t`` with
 ``ctx_only`` set, ``ctx`` the reclaimed ID and ``mask`` naming the BTB and the indirect tables).
 Row r is held in cycle d + 2 + 2r with ``phase`` 0 and in cycle d + 3 + 2r with ``phase`` 1. In
-phase 0 the BTB reads set r of both halves, and in phase 1 it clears the valid bit of every way
-whose stored context ID is the reclaimed one. The indirect tables read row r in phase 0 and in
-phase 1 write it back with the valid bit cleared in every entry that carries the ID. No training
+phase 0 the BTB reads row r of both halves (sets r and r + 256), and in phase 1 it clears the
+valid bit of every way whose stored context ID is the reclaimed one. The indirect tables read row
+r in phase 0 and in phase 1 write it back with the valid bit cleared in every entry that carries
+the ID. No training
 write of the BTB or the indirect tables is granted from cycle d + 2 to d + 513, so every training
 write lands either before its set is read or after the sweep. In cycle d + 513 the ID is given to
-the new context, and S1 fires again from cycle d + 514. The direction predictors and the loop
+the new context, and S1 may fire again from cycle d + 514. The direction predictors and the loop
 predictor are not tagged and keep their contents.
 
 A back-end redirect accepted during a reclaim is processed as usual, and its context is looked up
