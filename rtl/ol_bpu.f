@@ -5,6 +5,9 @@ rtl/ol_clock_gate.sv
 rtl/ol_ubtb.sv
 rtl/ol_btb.sv
 rtl/ol_tage.sv
+rtl/ol_loop.sv
+rtl/ol_sc.sv
+rtl/ol_sc_loop.sv
 rtl/ol_ras.sv
 rtl/ol_hist.sv
 rtl/ol_pred.sv

@@ -1,0 +1,557 @@
+// Loop predictor
+
+module ol_loop
+  import ol_pkg::*;
+#(
+    parameter ol_cfg_t Cfg = OL_CFG
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Controls
+    input logic enable_i,
+    input logic clear_i,
+
+    // S2 lookup, S3 result
+    input  logic         rd_valid_i,
+    input  pc_t          rd_pc_i,
+    output ol_loop_rsp_t rsp_o,
+
+    // S3 record of the block that rsp_o describes
+    input logic    s3_valid_i,
+    input ftq_id_t s3_id_i,
+    // Only the slots, length and history bits of a prediction are used here
+    /* verilator lint_off UNUSEDSIGNAL */
+    input ol_pred_t s3_pred_i,
+
+    // Record rewrite or removal
+    input ol_flush_t flush_i,
+
+    // Retire and training
+    input logic       retire_valid_i,
+    input ftq_id_t    retire_id_i,
+    input logic       upd_valid_i,
+    input ol_update_t upd_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+
+    // Trace and counted events
+    output loop_count_t [LoopEntries-1:0] spec_o,
+    output logic                          read_o,
+    output logic        [  LoopIdxBits:0] write_count_o
+);
+
+  localparam int unsigned Entries = Cfg.loop_entries;
+  localparam int unsigned Records = Cfg.ftq_entries;
+  localparam loop_count_t CountMax = '1;
+  localparam logic [1:0] ConfMax = 2'd3;
+  localparam logic [1:0] AgeMax = 2'd3;
+
+  // Loop record of one block in flight
+  typedef struct packed {
+    logic        valid;
+    logic        wrap;
+    loop_idx_t   idx;
+    parcel_t     pos;
+    logic        conds_before;
+    logic        kept;
+    loop_count_t count_before;
+    loop_count_t count_after;
+  } loop_record_t;
+
+  typedef loop_record_t [Records-1:0] record_array_t;
+  typedef loop_entry_t [Entries-1:0] table_array_t;
+  typedef loop_count_t [Entries-1:0] count_array_t;
+
+  // Count one more iteration, saturating
+  function automatic loop_count_t count_up(loop_count_t count);
+    return count == CountMax ? count : count + loop_count_t'(1);
+  endfunction
+
+  // Decide whether a record's slot survives a block outcome, and its count after the block
+  function automatic loop_record_t settle(loop_record_t record, blk_len_t len, logic [1:0] hist_cnt,
+                                          logic [1:0] hist_bits, logic dir);
+    loop_record_t settled;
+    logic outcome;
+    settled = record;
+    settled.kept = blk_len_t'(record.pos) < len && 2'(record.conds_before) < hist_cnt;
+    outcome = hist_bits[record.conds_before];
+    settled.count_after = outcome == dir ? count_up(record.count_before) : '0;
+    return settled;
+  endfunction
+
+  // Keep the lowest set bit
+  function automatic logic [Entries-1:0] lowest_bit(logic [Entries-1:0] bits);
+    logic [Entries-1:0] below;
+    below = bits;
+    for (int span = 1; span < Entries; span = span * 2) begin
+      below = below | (below << span);
+    end
+    return bits & ~(below << 1);
+  endfunction
+
+  // Keep the highest set bit
+  function automatic logic [Records-1:0] highest_bit(logic [Records-1:0] bits);
+    logic [Records-1:0] above;
+    above = bits;
+    for (int span = 1; span < Records; span = span * 2) begin
+      above = above | (above >> span);
+    end
+    return bits & ~(above >> 1);
+  endfunction
+
+  // Encode a one-hot entry vector
+  function automatic loop_idx_t encode(logic [Entries-1:0] onehot);
+    loop_idx_t idx;
+    idx = '0;
+    for (int e = 0; e < Entries; e++) begin
+      idx = idx | (onehot[e] ? loop_idx_t'(e) : '0);
+    end
+    return idx;
+  endfunction
+
+  // State
+  table_array_t table_q;
+  table_array_t table_d;
+  record_array_t record_q;
+  count_array_t spec_q;
+  count_array_t spec_d;
+
+  // Look up the block key in S2
+  loop_tag_t rd_key;
+  logic rd_fire;
+  logic [1:0][Entries-1:0] rd_match;
+  logic [Entries-1:0] rd_pick;
+
+  assign rd_key  = loop_tag_of(rd_pc_i);
+  assign rd_fire = rd_valid_i && enable_i;
+
+  always_comb begin
+    for (int e = 0; e < Entries; e++) begin
+      for (int s = 0; s < 2; s++) begin
+        rd_match[s][e] = table_q[e].valid && table_q[e].tag == rd_key && table_q[e].slot == 1'(s);
+      end
+    end
+    rd_pick = rd_match[0] != '0 ? lowest_bit(rd_match[0]) : lowest_bit(rd_match[1]);
+  end
+
+  // Carry the match to S3
+  logic s3_hit_q;
+  loop_idx_t s3_idx_q;
+  logic s3_slot_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s3_hit_q  <= 1'b0;
+      s3_idx_q  <= '0;
+      s3_slot_q <= 1'b0;
+    end else begin
+      s3_hit_q <= rd_fire && rd_pick != '0 && !clear_i;
+      if (rd_fire) begin
+        s3_idx_q  <= encode(rd_pick);
+        s3_slot_q <= rd_match[0] == '0;
+      end
+    end
+  end
+
+  // Read the matched entry and its speculative count at the start of S3
+  logic s3_valid_entry;
+  logic s3_confident;
+  logic s3_dir;
+  loop_count_t s3_trip;
+  loop_count_t s3_spec;
+
+  assign s3_valid_entry = table_q[s3_idx_q].valid;
+  assign s3_confident = table_q[s3_idx_q].conf == ConfMax;
+  assign s3_dir = table_q[s3_idx_q].dir;
+  assign s3_trip = table_q[s3_idx_q].trip;
+  assign s3_spec = spec_q[s3_idx_q];
+
+  always_comb begin
+    rsp_o = '0;
+    if (s3_hit_q) begin
+      rsp_o.hit = 1'b1;
+      rsp_o.idx = s3_idx_q;
+      rsp_o.slot = s3_slot_q;
+      rsp_o.confident = s3_valid_entry && s3_confident;
+      rsp_o.dir = s3_spec == s3_trip ? !s3_dir : s3_dir;
+      rsp_o.iter = s3_spec;
+    end
+  end
+
+  // Flush decode
+  ftq_idx_t flush_idx;
+  logic flush_keeps;
+
+  assign flush_idx   = flush_i.id[FtqIdxBits-1:0];
+  assign flush_keeps = flush_i.valid && !flush_i.whole;
+
+  // Find the records of blocks younger than the flushed block
+  logic [Records-1:0] younger;
+
+  always_comb begin
+    for (int i = 0; i < Records; i++) begin
+      if (ftq_idx_t'(i) > flush_idx) begin
+        younger[i] = record_q[i].wrap == flush_i.id[FtqIdxBits];
+      end else if (ftq_idx_t'(i) < flush_idx) begin
+        younger[i] = record_q[i].wrap != flush_i.id[FtqIdxBits];
+      end else begin
+        younger[i] = 1'b0;
+      end
+    end
+  end
+
+  // Form the S3 record
+  // An S3 override of the block in S3 settles its new record from the flush instead.
+  logic s3_slot_valid;
+  br_kind_t s3_slot_kind;
+  parcel_t s3_slot_pos;
+  logic s3_takes_flush;
+  logic s3_fire;
+  loop_record_t s3_record;
+
+  assign s3_slot_valid = s3_pred_i.slot[s3_slot_q].valid;
+  assign s3_slot_kind = s3_pred_i.slot[s3_slot_q].kind;
+  assign s3_slot_pos = s3_pred_i.slot[s3_slot_q].pos;
+  assign s3_takes_flush = flush_keeps && flush_i.id == s3_id_i;
+  assign s3_fire = s3_valid_i && (!flush_i.valid || s3_takes_flush);
+
+  always_comb begin
+    s3_record = '0;
+    s3_record.valid = s3_hit_q && s3_slot_valid && s3_slot_kind == BR_COND;
+    s3_record.wrap = s3_id_i[FtqIdxBits];
+    s3_record.idx = s3_idx_q;
+    s3_record.pos = s3_slot_pos;
+    s3_record.conds_before = s3_slot_q && s3_pred_i.slot[0].valid &&
+        s3_pred_i.slot[0].kind == BR_COND;
+    s3_record.count_before = s3_spec;
+    if (s3_takes_flush) begin
+      s3_record = settle(s3_record, flush_i.cut, flush_i.hist_cnt, flush_i.hist_bits, s3_dir);
+    end else begin
+      s3_record = settle(s3_record, s3_pred_i.len, s3_pred_i.hist_cnt, s3_pred_i.hist_bits, s3_dir);
+    end
+  end
+
+  // Rewrite the record of a block that a flush keeps
+  loop_record_t flush_record;
+
+  always_comb begin
+    flush_record = settle(
+      record_q[flush_idx],
+      flush_i.cut,
+      flush_i.hist_cnt,
+      flush_i.hist_bits,
+      table_q[record_q[flush_idx].idx].dir
+    );
+  end
+
+  // Select the one record written this cycle
+  logic write_valid;
+  ftq_idx_t write_idx;
+  loop_record_t write_record;
+
+  always_comb begin
+    write_valid  = 1'b0;
+    write_idx    = flush_idx;
+    write_record = flush_record;
+    if (s3_fire) begin
+      write_valid  = 1'b1;
+      write_idx    = s3_id_i[FtqIdxBits-1:0];
+      write_record = s3_record;
+    end else if (flush_keeps) begin
+      write_valid = 1'b1;
+    end
+  end
+
+  // Drop records at a flush and at retire
+  logic [Records-1:0] removed;
+  ftq_idx_t retire_idx;
+
+  assign retire_idx = retire_id_i[FtqIdxBits-1:0];
+
+  always_comb begin
+    for (int i = 0; i < Records; i++) begin
+      removed[i] = flush_i.valid && (younger[i] || (flush_i.whole && ftq_idx_t'(i) == flush_idx));
+      removed[i] = removed[i] || (retire_valid_i && ftq_idx_t'(i) == retire_idx);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      record_q <= '0;
+    end else if (clear_i) begin
+      record_q <= '0;
+    end else begin
+      for (int i = 0; i < Records; i++) begin
+        if (write_valid && write_idx == ftq_idx_t'(i)) begin
+          record_q[i] <= write_record;
+        end
+        if (removed[i]) begin
+          record_q[i].valid <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // Train the committed entry at retire
+  logic train_fire;
+  loop_tag_t train_key;
+  logic train_hit;
+  loop_idx_t train_idx;
+  logic train_slot;
+  loop_entry_t train_entry;
+  loop_entry_t train_next;
+  logic train_same;
+  logic train_outcome;
+  logic [1:0] alloc_want;
+  logic alloc_slot;
+  logic alloc_outcome;
+  logic [Entries-1:0] invalid_entries;
+  logic [Entries-1:0] old_entries;
+  logic [Entries-1:0] victim;
+
+  assign train_fire = retire_valid_i && upd_valid_i && enable_i && !clear_i;
+  assign train_key = loop_tag_of(upd_i.start);
+  assign train_hit = upd_i.meta.loop.hit;
+  assign train_idx = upd_i.meta.loop.idx;
+  assign train_slot = upd_i.meta.loop.slot;
+  assign train_entry = table_q[train_idx];
+  assign train_same = train_hit && train_entry.valid && train_entry.tag == train_key &&
+      train_entry.slot == train_slot && upd_i.cond_valid[train_slot];
+  assign train_outcome = upd_i.cond_taken[train_slot];
+
+  // Pick the slot and entry of an allocation
+  always_comb begin
+    for (int s = 0; s < 2; s++) begin
+      alloc_want[s] = !train_hit && upd_i.cond_valid[s] &&
+          upd_i.meta.tage_dir[s] != upd_i.cond_taken[s];
+    end
+    alloc_slot = !alloc_want[0];
+    alloc_outcome = upd_i.cond_taken[alloc_slot];
+    for (int e = 0; e < Entries; e++) begin
+      invalid_entries[e] = !table_q[e].valid;
+      old_entries[e] = table_q[e].valid && table_q[e].age == '0;
+    end
+    victim = invalid_entries != '0 ? lowest_bit(invalid_entries) : lowest_bit(old_entries);
+  end
+
+  // Count an iteration or settle an exit
+  always_comb begin
+    train_next = train_entry;
+    if (train_outcome == train_entry.dir) begin
+      if (train_entry.iter == CountMax) begin
+        train_next.valid = 1'b0;
+      end else begin
+        train_next.iter = train_entry.iter + loop_count_t'(1);
+      end
+    end else begin
+      if (train_entry.iter == train_entry.trip) begin
+        train_next.conf = train_entry.conf == ConfMax ? ConfMax : train_entry.conf + 2'd1;
+        train_next.age  = AgeMax;
+      end else begin
+        train_next.trip = train_entry.iter;
+        train_next.conf = '0;
+      end
+      train_next.iter = '0;
+    end
+  end
+
+  // Form the next table
+  always_comb begin
+    table_d = table_q;
+    if (clear_i) begin
+      table_d = '0;
+    end else if (train_fire && train_same) begin
+      table_d[train_idx] = train_next;
+    end else if (train_fire && alloc_want != 2'b00) begin
+      if (victim != '0) begin
+        for (int e = 0; e < Entries; e++) begin
+          if (victim[e]) begin
+            table_d[e] = '{
+                valid: 1'b1,
+                tag: train_key,
+                slot: alloc_slot,
+                dir: !alloc_outcome,
+                trip: '0,
+                iter: '0,
+                conf: '0,
+                age: AgeMax
+            };
+          end
+        end
+      end else begin
+        for (int e = 0; e < Entries; e++) begin
+          if (table_q[e].valid && table_q[e].age != '0) begin
+            table_d[e].age = table_q[e].age - 2'd1;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      table_q <= '0;
+    end else begin
+      table_q <= table_d;
+    end
+  end
+
+  // Search the surviving records of each entry
+  // Every surviving record is older than the flushed block, so the youngest one naming an entry
+  // is the first found going down from the flushed index and wrapping once.
+  logic [Records-1:0] survives;
+  logic [Records-1:0] below_flush;
+  logic [Entries-1:0][Records-1:0] names;
+  logic [Entries-1:0] named;
+  count_array_t youngest_after;
+
+  always_comb begin
+    for (int i = 0; i < Records; i++) begin
+      survives[i] = record_q[i].valid && record_q[i].kept && !removed[i] &&
+          !(write_valid && write_idx == ftq_idx_t'(i));
+      below_flush[i] = ftq_idx_t'(i) < flush_idx;
+    end
+    for (int e = 0; e < Entries; e++) begin
+      logic [Records-1:0] older;
+      logic [Records-1:0] pick;
+      for (int i = 0; i < Records; i++) begin
+        names[e][i] = survives[i] && record_q[i].idx == loop_idx_t'(e);
+      end
+      named[e] = names[e] != '0;
+      older = names[e] & below_flush;
+      pick = highest_bit(older != '0 ? older : names[e]);
+      youngest_after[e] = '0;
+      for (int i = 0; i < Records; i++) begin
+        youngest_after[e] = youngest_after[e] | (pick[i] ? record_q[i].count_after : '0);
+      end
+    end
+  end
+
+  // Update the speculative counts
+  // A record written in a cycle where its own block retires is dropped with it.
+  logic write_counts;
+
+  assign write_counts = write_valid && write_record.valid && write_record.kept &&
+      !(retire_valid_i && retire_idx == write_idx);
+
+  always_comb begin
+    for (int e = 0; e < Entries; e++) begin
+      if (write_counts && write_record.idx == loop_idx_t'(e)) begin
+        spec_d[e] = write_record.count_after;
+      end else if (!named[e]) begin
+        spec_d[e] = table_d[e].iter;
+      end else if (flush_i.valid) begin
+        spec_d[e] = youngest_after[e];
+      end else begin
+        spec_d[e] = spec_q[e];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      spec_q <= '0;
+    end else if (clear_i) begin
+      spec_q <= '0;
+    end else begin
+      spec_q <= spec_d;
+    end
+  end
+
+  // Trace and counted events
+  always_comb begin
+    write_count_o = '0;
+    for (int e = 0; e < Entries; e++) begin
+      write_count_o = write_count_o + (LoopIdxBits + 1)'(table_d[e] != table_q[e]);
+    end
+  end
+
+  assign spec_o = spec_q;
+  assign read_o = rd_fire;
+
+  // Check parameters
+  if (Entries != LoopEntries || Records != FtqEntries) begin : gen_size_check
+    $error("ol_loop needs the package loop and FTQ sizes");
+  end
+
+`ifndef SYNTHESIS
+  // Search the records by the definition, youngest by ID distance
+  function automatic count_array_t search_counts(record_array_t records, table_array_t entries);
+    count_array_t counts;
+    logic [Entries-1:0] found;
+    ftq_id_t [Entries-1:0] found_id;
+    ftq_id_t id;
+    ftq_id_t distance;
+    for (int e = 0; e < Entries; e++) begin
+      counts[e] = entries[e].iter;
+    end
+    found = '0;
+    found_id = '0;
+    for (int i = 0; i < Records; i++) begin
+      if (records[i].valid && records[i].kept) begin
+        id = {records[i].wrap, ftq_idx_t'(i)};
+        distance = id - found_id[records[i].idx];
+        if (!found[records[i].idx] || (distance != '0 && !distance[FtqIdxBits])) begin
+          found[records[i].idx] = 1'b1;
+          found_id[records[i].idx] = id;
+          counts[records[i].idx] = records[i].count_after;
+        end
+      end
+    end
+    return counts;
+  endfunction
+
+  // Track the retire and S3 pointers
+  ftq_id_t retire_ptr_q;
+  ftq_id_t s3_ptr_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      retire_ptr_q <= '0;
+      s3_ptr_q <= '0;
+    end else begin
+      if (retire_valid_i) begin
+        retire_ptr_q <= retire_id_i + ftq_id_t'(1);
+      end
+      if (flush_i.valid) begin
+        s3_ptr_q <= flush_i.whole ? flush_i.id : flush_i.id + ftq_id_t'(1);
+      end else if (s3_valid_i) begin
+        s3_ptr_q <= s3_id_i + ftq_id_t'(1);
+      end
+    end
+  end
+
+  // Assertions
+  for (genvar i = 0; i < Records; i++) begin : gen_record_checks
+    RecordInFlight_A :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     record_q[i].valid |-> ftq_id_t'({record_q[i].wrap, ftq_idx_t'(i)} -
+                                                      retire_ptr_q) <
+                     s3_ptr_q - retire_ptr_q);
+  end
+  S3InOrder_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   s3_valid_i && !flush_i.valid |-> s3_id_i == s3_ptr_q);
+  S3NotRecorded_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   s3_valid_i && !flush_i.valid |-> !record_q[s3_id_i[FtqIdxBits-1:0]].valid);
+  S3OverrideInS3_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   flush_i.valid && flush_i.src == SRC_S3 |-> s3_takes_flush && s3_valid_i);
+  FlushRecordMatches_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   flush_i.valid && record_q[flush_idx].valid |->
+                   record_q[flush_idx].wrap == flush_i.id[FtqIdxBits]);
+  RetireRecordMatches_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   retire_valid_i && record_q[retire_idx].valid |->
+                   record_q[retire_idx].wrap == retire_id_i[FtqIdxBits]);
+  UpdateWithRetire_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) upd_valid_i |-> retire_valid_i);
+  CountsMatchSearch_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) spec_q == search_counts(
+      record_q, table_q
+  ));
+`endif
+
+endmodule
