@@ -400,7 +400,10 @@ one conditional slot of one block start. An entry is confident when its confiden
 
 In S2 the entries are searched for a valid entry whose key equals the block's key. If several
 match, the lowest slot, and then the lowest entry, is taken. The match is used at S3 only when its
-slot is a valid ``BR_COND`` slot of the S2 description.
+slot is a valid ``BR_COND`` slot of the S2 description. The search sees the entries as they stand
+at the start of the S2 cycle. The matched entry's valid bit, confidence, ``dir`` and ``trip`` are
+read at the start of the S3 cycle, like its speculative count, so a retire in the S2 cycle that
+changes the entry is already seen, and an entry that is no longer valid is not confident.
 
 Each block in flight has a loop record: valid, entry index, slot, and the speculative counts before
 and after the block. The speculative count of entry e is the count after the block of the youngest
@@ -418,6 +421,14 @@ when o equals ``dir``, and 0 otherwise. When the slot is not kept, or the block 
 block has no record. A flush with ``whole`` set removes the record with the block. A ``LOOP``
 flush clears every entry and every record.
 
+A block whose match slot is a valid ``BR_COND`` slot keeps its match, its count before and its p
+and k while it is in flight, also while the slot is not kept. A later flush that keeps the slot
+(an S4 override that reverses an earlier taken slot, for example) then gives the block a record.
+The ``dir`` compared with o is the entry's at the start of the cycle of the S3 or of the flush.
+A record is removed when its block retires. While ``CTRL.LOOP`` is clear no lookup is made and no
+entry is trained, but flushes and retires still rewrite and remove the records, so the
+speculative counts are correct when the bit is set again.
+
 Training happens at retire, in the retire cycle, from the commit update of the block, whether the
 update queue takes the update or drops it. For the slot s of the block's loop match, with
 ``cond_valid[s]`` set and outcome o, and only while the entry still holds the same key and slot:
@@ -432,6 +443,9 @@ A block without a match, in the lowest slot s with ``cond_valid[s]`` set whose T
 entry with age 0. The new entry has the block's key, slot s, ``dir`` equal to ``!o``, ``trip`` and
 ``iter`` 0, confidence 0 and age 3. When no entry is free, every valid entry's age decrements
 instead (saturating at 0).
+
+A ``LOOP`` flush in the cycle of a retire clears the entries after that retire's training, so
+the training is lost. ``LOOP_WRITES`` counts, in each cycle, the entries whose contents change.
 
 Statistical corrector
 ^^^^^^^^^^^^^^^^^^^^^
@@ -448,10 +462,17 @@ sign (``c >= 0`` is taken), and the slot is reversed when the corrector directio
 TAGE direction and ``|2c + 1| >= thr``. The sum is formed in S3 and the threshold compared in S4
 with the threshold at the start of the S4 cycle.
 
-At retire, for every slot s with ``cond_valid[s]`` and ``used[s]``: a reversed slot whose outcome
-equals the corrector direction lowers ``thr`` by one (not below 6), and one whose outcome differs
-raises it by one (not above 63). The field is trained through the update queue: it counts up on a
-taken outcome and down on a not-taken one, saturating.
+At retire, for every slot s with ``cond_valid[s]``, ``used[s]`` and ``reversed[s]`` set, slot 0
+first: an outcome equal to the corrector direction lowers ``thr`` by one (not below 6), and a
+different outcome raises it by one (not above 63). A slot that was not reversed leaves ``thr``
+alone, and nothing changes it while ``CTRL.SC`` is clear. Every cycle of a sweep of the corrector
+(the reset sweep or a ``SC`` flush) sets ``thr`` to 16, whatever retires in that cycle. The
+field is trained through the update queue: it counts up on a taken outcome and down on a
+not-taken one, saturating.
+
+``SC_READS`` and ``SC_WRITES`` count the operations the macro performs. A training write granted
+in the cycle of a prediction read of the same row is one write and no read, and the sweep writes
+are not counted.
 
 Indirect predictor
 ^^^^^^^^^^^^^^^^^^

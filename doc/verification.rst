@@ -148,6 +148,45 @@ Test                          Purpose                                           
 The results are those of ``make test-model test-top test-top-directed`` on the current sources.
 The ``perf`` figures are in the README.
 
+Loop predictor and corrector testbench
+--------------------------------------
+
+``ol_sc_loop`` has a testbench of its own (``dv/unit/sc_loop/tb_sc_loop.sv``), because its
+records and speculative counts are hard to reach from programs. Its model is written from the
+Loop predictor and Statistical corrector sections of the microarchitecture specification. It
+keeps one record per block in flight and finds every speculative count by the definition, as the
+youngest surviving record or else the committed count. The design keeps the counts in registers.
+
+The stimulus is a synthetic program of block starts with one or two slots. Each start has a loop
+with its own trip count and continue direction, and its other conditional slots are random.
+Blocks enter S2 and pass S3 and S4 in order, and S3 predicts with the loop direction when the
+model's entry is confident. Random S3 and S4 overrides change the prediction. A block's outcomes
+are fixed when it becomes final, and a mispredicted block is redirected at its first wrong slot
+before it retires. Random traps cut a block before an instruction, or remove it whole at offset
+0. The oldest block retires with its commit update, and its corrector metadata is random. The
+corrector port sees random prediction reads and held training requests, many of them to the row
+being read. Sweeps follow every reset, and some runs add corrector flushes, sweeps of other
+structures, enable changes and ``LOOP`` flushes with S2 to S4 empty. Every run resets the unit
+once in mid-traffic, and the first cycle after each reset makes a loop lookup.
+
+Every cycle the testbench compares ``loop_rsp_o``, all 32 ``loop_spec_o`` counts, the loop table,
+the threshold, the corrector read data with ``rdata_valid`` and ``rdata_row``, the grant, the write
+trace and every event output with the model.
+
+================== ========================================================= ======
+Run                Emphasis                                                  Result
+================== ========================================================= ======
+few loops          Six starts, confident loops and exit predictions          Pass
+override storm     One S3 or S4 override in four cycles, corrector flushes   Pass
+table pressure     64 starts, replacement and age decrements                 Pass
+long loops         A loop that passes 1,023 iterations and is invalidated    Pass
+enables and clears ``CTRL.LOOP`` and ``CTRL.SC`` changes, ``LOOP`` flushes   Pass
+full queue         32 blocks in flight most of the time                      Pass
+================== ========================================================= ======
+
+You run it with ``make test-unit-sc-loop``. Each run prints its checks, errors and event counts,
+and the first mismatches with the expected and seen values.
+
 Cover points
 ------------
 
