@@ -31,7 +31,7 @@ Design review
    * - 6. A redirect cuts, and does not flush, the block that holds a loop count, so the count stays one too high.
      - High
      - A redirect rewrites the cut block's loop and return-stack records from the corrected outcome.
-     - ``loops`` program for the return stack, loop predictor *planned*
+     - ``loops`` program for the return stack, ``test-unit-sc-loop`` for the loop records
    * - 7. Blocks fixed to aligned 32-byte regions thrash on three branches in one region and need two blocks for a loop that crosses a boundary.
      - High
      - Blocks start anywhere, cover at most 32 bytes and two branches, and end at the stored length.

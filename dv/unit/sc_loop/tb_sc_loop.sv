@@ -9,6 +9,9 @@ module tb_sc_loop;
   localparam int unsigned ReadPcs = 8;
   localparam int unsigned StageFinal = 5;
   localparam loop_count_t CountMax = '1;
+  localparam int unsigned ShortTrip = 3;
+  localparam int unsigned ShortExits = 6;
+  localparam int unsigned LongTrip = 1100;
 
   // Random profiles, in percent per cycle unless named per mille
   typedef struct {
@@ -20,7 +23,7 @@ module tb_sc_loop;
     int unsigned resolve;
     int unsigned trap;
     int unsigned retire;
-    int unsigned endless;
+    int unsigned endless_share;
     int unsigned loop_toggle_permille;
     int unsigned clear_permille;
     int unsigned sc_read;
@@ -36,7 +39,7 @@ module tb_sc_loop;
     profiles[0] = '{"few loops", 6, 70, 4, 4, 30, 1, 60, 0, 0, 0, 50, 30, 0, 0};
     profiles[1] = '{"override storm", 8, 80, 25, 25, 40, 5, 50, 0, 0, 0, 60, 40, 0, 1};
     profiles[2] = '{"table pressure", 64, 75, 5, 5, 30, 2, 60, 0, 0, 0, 40, 30, 0, 0};
-    profiles[3] = '{"long loops", 4, 70, 3, 3, 30, 1, 70, 1, 0, 0, 50, 30, 0, 0};
+    profiles[3] = '{"long loops", 4, 70, 3, 3, 30, 1, 80, 90, 0, 0, 50, 30, 0, 0};
     profiles[4] = '{"enables and clears", 10, 70, 6, 6, 30, 2, 55, 0, 4, 2, 60, 50, 5, 2};
     profiles[5] = '{"full queue", 12, 95, 5, 5, 25, 2, 12, 0, 0, 0, 50, 30, 0, 0};
   end
@@ -140,7 +143,7 @@ module tb_sc_loop;
     return id[FtqIdxBits-1:0];
   endfunction
 
-  // Program: block starts, their slots, and a loop behaviour per start
+  // Program of block starts, their slots and a loop behaviour per start
   pc_t pool_start[MaxPcs];
   blk_desc_t pool_desc[MaxPcs];
   logic pool_has_loop[MaxPcs];
@@ -149,6 +152,7 @@ module tb_sc_loop;
   int unsigned pool_trip[MaxPcs];
   int unsigned pool_count[MaxPcs];
   int unsigned pool_size;
+  int unsigned pool_exits;
   pc_t read_pcs[ReadPcs];
 
   // Blocks in flight, oldest first
@@ -206,6 +210,9 @@ module tb_sc_loop;
   int unsigned count_retire;
   int unsigned count_records;
   int unsigned count_rewrites;
+  int unsigned count_gained;
+  int unsigned count_new_branch;
+  int unsigned count_lost;
   int unsigned count_flush[4];
   int unsigned count_whole;
   int unsigned count_confident;
@@ -213,6 +220,7 @@ module tb_sc_loop;
   int unsigned count_alloc;
   int unsigned count_age;
   int unsigned count_invalidate;
+  int unsigned count_stale;
   int unsigned count_clear;
   int unsigned count_forward;
   int unsigned count_train_read;
@@ -278,17 +286,15 @@ module tb_sc_loop;
       pool_trip[p]  = trips[rand_below(10)];
       pool_count[p] = 0;
     end
-    if (prof.endless != 0) begin
+    if (prof.endless_share != 0) begin
       pool_desc[0] = '0;
       pool_desc[0].len = blk_len_t'(BlockParcels);
       pool_desc[0].slot[0] = '{valid: 1'b1, pos: 4'd6, kind: BR_COND, rvc: 1'b1, target: '0};
       pool_has_loop[0] = 1'b1;
       pool_loop_slot[0] = 1'b0;
       pool_cont[0] = 1'b1;
-      pool_trip[0] = 5000;
-
-      // Start the endless loop with an exit, so that its entry is allocated with the right dir
-      pool_count[0] = pool_trip[0];
+      pool_trip[0] = ShortTrip;
+      pool_exits = 0;
     end
     for (int r = 0; r < ReadPcs; r++) begin
       read_pcs[r] = pc_t'(rand64());
@@ -500,6 +506,13 @@ module tb_sc_loop;
     return f;
   endfunction
 
+  // Tell whether a final block may be cut, which needs every older branch resolved
+  function automatic logic can_cut(int position, int pend_pos);
+    block_t b;
+    b = blocks[idx_of(live[position])];
+    return int'(b.stage) == StageFinal && !b.pending && (pend_pos < 0 || position < pend_pos);
+  endfunction
+
   // Positions of the blocks in each stage
   function automatic int find_stage(int unsigned want);
     foreach (live[i]) begin
@@ -593,6 +606,9 @@ module tb_sc_loop;
     logic [1:0] new_dir;
     logic first_after_reset;
     logic s3_recorded;
+    logic was_kept;
+    logic new_rvc;
+    logic new_fits;
     logic train_read;
     logic train_write;
     logic pred_read;
@@ -612,6 +628,9 @@ module tb_sc_loop;
     count_retire = 0;
     count_records = 0;
     count_rewrites = 0;
+    count_gained = 0;
+    count_new_branch = 0;
+    count_lost = 0;
     count_flush = '{default: 0};
     count_whole = 0;
     count_confident = 0;
@@ -619,6 +638,7 @@ module tb_sc_loop;
     count_alloc = 0;
     count_age = 0;
     count_invalidate = 0;
+    count_stale = 0;
     count_clear = 0;
     count_forward = 0;
     count_train_read = 0;
@@ -701,6 +721,7 @@ module tb_sc_loop;
         b.pred = s3_prediction(b, want_rsp);
         b.rsp_iter = want_rsp.iter;
         if (b.used) count_confident++;
+        if (want_rsp.hit && !tbl[look_idx].valid) count_stale++;
         if (b.used && want_rsp.dir != tbl[look_idx].dir) count_exit_pred++;
         blocks[idx_of(live[s3_pos])] = b;
         loop_s3_valid = 1'b1;
@@ -708,7 +729,7 @@ module tb_sc_loop;
         loop_s3_pred = b.pred;
       end
 
-      // Pick at most one flush: redirect, then S4 override, then S3 override
+      // Pick at most one flush, a redirect ahead of an S4 override ahead of an S3 override
       if (pend_pos >= 0 && chance(prof.resolve)) begin
         b = blocks[idx_of(live[pend_pos])];
         desc = pool_desc[b.pc_sel];
@@ -724,15 +745,7 @@ module tb_sc_loop;
       end else if (chance(prof.trap)) begin
         target_pos = -1;
         foreach (live[i]) begin
-          if (int'(blocks[idx_of(
-                  live[i]
-              )].stage) == StageFinal && (pend_pos < 0 || i <= pend_pos) && !blocks[idx_of(
-                  live[i]
-              )].pending && (target_pos < 0 || chance(
-                  40
-              ))) begin
-            target_pos = i;
-          end
+          if (can_cut(i, pend_pos) && (target_pos < 0 || chance(40))) target_pos = i;
         end
         if (target_pos >= 0) begin
           b = blocks[idx_of(live[target_pos])];
@@ -743,12 +756,29 @@ module tb_sc_loop;
               off = int'(desc.slot[s].pos);
             end
           end
-          flush = redirect_flush(live[target_pos], b, parcel_t'(off), 1'b0, 1'b0, 1'b0, 1'b1);
+
+          // Redirect at a taken branch that no slot holds, or cut before an instruction
+          new_rvc  = chance(50);
+          new_fits = off + int'(insn_parcels(new_rvc)) <= int'(b.pred.len);
+          for (int s = 0; s < 2; s++) begin
+            if (desc.slot[s].valid && int'(desc.slot[s].pos) >= off &&
+                int'(desc.slot[s].pos) < off + int'(insn_parcels(
+                    new_rvc
+                ))) begin
+              new_fits = 1'b0;
+            end
+          end
+          if (new_fits && chance(50)) begin
+            flush = redirect_flush(live[target_pos], b, parcel_t'(off), new_rvc, 1'b1, 1'b1, 1'b0);
+            count_new_branch++;
+          end else begin
+            flush = redirect_flush(live[target_pos], b, parcel_t'(off), 1'b0, 1'b0, 1'b0, 1'b1);
+          end
         end
       end
       if (!flush.valid && s4_pos >= 0 && chance(prof.s4_override)) begin
         b = blocks[idx_of(live[s4_pos])];
-        new_dir = b.pred.dir ^ 2'(1 << rand_below(2));
+        new_dir = b.pred.dir ^ (chance(70) ? 2'b01 : 2'b10);
         for (int s = 0; s < 2; s++) begin
           if (!pool_desc[b.pc_sel].slot[s].valid || pool_desc[b.pc_sel].slot[s].kind != BR_COND)
           begin
@@ -809,11 +839,16 @@ module tb_sc_loop;
       if (!loop_clear && live.size() < FtqEntries && (first_after_reset || chance(
               prof.launch
           ))) begin
-        fresh.pc_sel = 6'(rand_below(pool_size));
+        fresh.pc_sel = chance(prof.endless_share) ? '0 : 6'(rand_below(pool_size));
         fresh.stage  = 3'd2;
         for (int s = 0; s < 2; s++) begin
           fresh.guess[s] = pool_has_loop[fresh.pc_sel] && pool_loop_slot[fresh.pc_sel] == 1'(s) ?
               (chance(85) ? pool_cont[fresh.pc_sel] : !pool_cont[fresh.pc_sel]) : chance(50);
+        end
+
+        // Let the long loop mispredict only its exits, so that its entry learns the right dir
+        if (prof.endless_share != 0 && fresh.pc_sel == '0) begin
+          fresh.guess[0] = pool_cont[0];
         end
         fresh.sc.read = chance(50);
         fresh.sc.used = 2'(rand_below(4));
@@ -918,7 +953,7 @@ module tb_sc_loop;
         end
       end
 
-      // Loop model: the S3 record, from the S3 prediction or from an S3 override of it
+      // Form the S3 record from the S3 prediction, or from an S3 override of it
       s3_recorded = 1'b0;
       if (s3_pos >= 0 && (!flush.valid || (flush.id == live[s3_pos] && !flush.whole))) begin
         b = blocks[idx_of(live[s3_pos])];
@@ -937,7 +972,7 @@ module tb_sc_loop;
         s3_recorded = 1'b1;
       end
 
-      // Loop model: flush rewrite and removal
+      // Rewrite and remove records at a flush
       if (flush.valid) begin
         count_flush[flush.src]++;
         while (live.size() != 0 && live[live.size()-1] != flush.id) begin
@@ -952,8 +987,11 @@ module tb_sc_loop;
           b = blocks[idx_of(flush.id)];
           if (!s3_recorded || flush.id != loop_s3_id) begin
             if (b.matched) begin
+              was_kept = b.kept;
               b = settle(b, flush.cut, flush.hist_cnt, flush.hist_bits, tbl[b.idx].dir);
               count_rewrites++;
+              if (!was_kept && b.kept) count_gained++;
+              if (was_kept && !b.kept) count_lost++;
             end
           end
           if (flush.src == SRC_BACKEND || flush.src == SRC_DECODE) begin
@@ -968,12 +1006,22 @@ module tb_sc_loop;
         end
       end
 
-      // Loop model: retire and training from the table at the start of the cycle
+      // Retire and train from the table at the start of the cycle
       if (retire_valid) begin
         b = blocks[idx_of(live[0])];
         if (pool_has_loop[b.pc_sel] && b.exec[pool_loop_slot[b.pc_sel]]) begin
           pool_count[b.pc_sel] =
               loop_next(int'(b.pc_sel), pool_count[b.pc_sel], b.actual[pool_loop_slot[b.pc_sel]]);
+
+          // Switch the long loop between a short trip, which makes its entry confident, and a
+          // trip past the largest count, which invalidates the confident entry
+          if (prof.endless_share != 0 && b.pc_sel == '0 && pool_count[0] == 0) begin
+            pool_exits++;
+            if (pool_trip[0] == LongTrip || pool_exits == ShortExits) begin
+              pool_trip[0] = pool_trip[0] == LongTrip ? ShortTrip : LongTrip;
+              pool_exits   = 0;
+            end
+          end
         end
         void'(live.pop_front());
         count_retire++;
@@ -985,13 +1033,13 @@ module tb_sc_loop;
         end
       end
 
-      // Loop model: the lookup that S3 sees next cycle
+      // Keep the lookup that S3 sees next cycle
       look_valid = loop_rd_valid && loop_enable;
       look_hit   = fresh.hit && look_valid;
       look_idx   = fresh.idx;
       look_slot  = fresh.slot;
 
-      // Loop model: a clear drops every entry and record
+      // Clear every entry and record
       if (loop_clear) begin
         for (int e = 0; e < LoopEntries; e++) tbl[e] = '0;
         foreach (live[i]) blocks[idx_of(live[i])].matched = 1'b0;
@@ -1021,12 +1069,14 @@ module tb_sc_loop;
              Cycles, checks, errors);
     $display("  %0d retires, %0d kept records, %0d rewrites, %0d full-queue cycles", count_retire,
              count_records, count_rewrites, count_full);
-    $display("  flushes: %0d back end, %0d decode, %0d S4, %0d S3, %0d whole",
+    $display("  records: %0d kept by a later flush, %0d dropped by one", count_gained, count_lost);
+    $display("  flushes: %0d back end, %0d decode, %0d S4, %0d S3, %0d whole, %0d at a new branch",
              count_flush[SRC_BACKEND], count_flush[SRC_DECODE], count_flush[SRC_S4],
-             count_flush[SRC_S3], count_whole);
+             count_flush[SRC_S3], count_whole, count_new_branch);
     $display("  loop: %0d confident uses, %0d exit predictions, %0d allocations, %0d age passes",
              count_confident, count_exit_pred, count_alloc, count_age);
-    $display("  loop: %0d invalidations, %0d clears", count_invalidate, count_clear);
+    $display("  loop: %0d invalidations, %0d S3 reads of an entry invalidated since S2, %0d clears",
+             count_invalidate, count_stale, count_clear);
     $display(
         "  corrector: %0d forwarded reads, %0d training reads, %0d threshold moves, %0d sweeps",
         count_forward, count_train_read, count_thr_moves, count_sweeps);
