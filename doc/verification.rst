@@ -163,11 +163,12 @@ Blocks enter S2 and pass S3 and S4 in order, and S3 predicts with the loop direc
 model's entry is confident. Random S3 and S4 overrides change the prediction. A block's outcomes
 are fixed when it becomes final, and a mispredicted block is redirected at its first wrong slot
 before it retires. Random traps cut a block before an instruction, or remove it whole at offset
-0. The oldest block retires with its commit update, and its corrector metadata is random. The
-corrector port sees random prediction reads and held training requests, many of them to the row
-being read. Sweeps follow every reset, and some runs add corrector flushes, sweeps of other
-structures, enable changes and ``LOOP`` flushes with S2 to S4 empty. Every run resets the unit
-once in mid-traffic, and the first cycle after each reset makes a loop lookup.
+0, and random redirects name a taken branch that no slot holds. The oldest block retires with
+its commit update, and its corrector metadata is random. The corrector port sees random
+prediction reads and held training requests, many of them to the row being read. Sweeps follow
+every reset, and some runs add corrector flushes, sweeps of other structures, enable changes and
+``LOOP`` flushes with S2 to S4 empty. Every run resets the unit once in mid-traffic, and the
+first cycle after each reset makes a loop lookup.
 
 Every cycle the testbench compares ``loop_rsp_o``, all 32 ``loop_spec_o`` counts, the loop table,
 the threshold, the corrector read data with ``rdata_valid`` and ``rdata_row``, the grant, the write
@@ -179,7 +180,8 @@ Run                Emphasis                                                  Res
 few loops          Six starts, confident loops and exit predictions          Pass
 override storm     One S3 or S4 override in four cycles, corrector flushes   Pass
 table pressure     64 starts, replacement and age decrements                 Pass
-long loops         A loop that passes 1,023 iterations and is invalidated    Pass
+long loops         A confident loop that passes 1,023 iterations and is      Pass
+                   invalidated, read at S3 after its invalidation
 enables and clears ``CTRL.LOOP`` and ``CTRL.SC`` changes, ``LOOP`` flushes   Pass
 full queue         32 blocks in flight most of the time                      Pass
 ================== ========================================================= ======

@@ -592,7 +592,6 @@ module tb_sc_loop;
   // Run one seed and return through the error count
   task automatic run(int unsigned number, profile_t prof, longint unsigned seed);
     int unsigned reset_cycle;
-    int s2_pos;
     int s3_pos;
     int s4_pos;
     int pend_pos;
@@ -600,7 +599,6 @@ module tb_sc_loop;
     block_t b;
     block_t fresh;
     ol_loop_rsp_t want_rsp;
-    ol_pred_t pred;
     ol_pred_t new_pred;
     loop_entry_t before_tbl[LoopEntries];
     logic [1:0] new_dir;
