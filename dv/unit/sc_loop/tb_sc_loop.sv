@@ -411,20 +411,25 @@ module tb_sc_loop;
     sweep = '0;
   endtask
 
-  // Compare the registered outputs and the loop table with the model
-  task automatic check_state();
+  // Loop response to the lookup of last cycle, from the table at the start of this cycle
+  function automatic ol_loop_rsp_t expected_rsp();
     ol_loop_rsp_t want;
-    loop_count_t  spec;
     want = '0;
     if (look_valid && look_hit) begin
-      spec = model_spec(int'(look_idx));
       want.hit = 1'b1;
       want.idx = look_idx;
       want.slot = look_slot;
       want.confident = tbl[look_idx].valid && tbl[look_idx].conf == 2'd3;
-      want.dir = spec == tbl[look_idx].trip ? !tbl[look_idx].dir : tbl[look_idx].dir;
-      want.iter = spec;
+      want.iter = model_spec(int'(look_idx));
+      want.dir = want.iter == tbl[look_idx].trip ? !tbl[look_idx].dir : tbl[look_idx].dir;
     end
+    return want;
+  endfunction
+
+  // Compare the registered outputs and the loop table with the model
+  task automatic check_state();
+    ol_loop_rsp_t want;
+    want = expected_rsp();
     check("loop_rsp", 128'(loop_rsp), 128'(want));
     for (int e = 0; e < LoopEntries; e++) begin
       check($sformatf("loop_spec[%0d]", e), 128'(loop_spec[e]), 128'(model_spec(e)));
@@ -705,15 +710,7 @@ module tb_sc_loop;
       end
 
       // S3 prediction of the block the lookup of last cycle described
-      want_rsp = '0;
-      if (look_valid && look_hit) begin
-        want_rsp.hit = 1'b1;
-        want_rsp.idx = look_idx;
-        want_rsp.slot = look_slot;
-        want_rsp.confident = tbl[look_idx].valid && tbl[look_idx].conf == 2'd3;
-        want_rsp.iter = model_spec(int'(look_idx));
-        want_rsp.dir = want_rsp.iter == tbl[look_idx].trip ? !tbl[look_idx].dir : tbl[look_idx].dir;
-      end
+      want_rsp = expected_rsp();
       if (s3_pos >= 0) begin
         b = blocks[idx_of(live[s3_pos])];
         b.pred = s3_prediction(b, want_rsp);
