@@ -4,6 +4,7 @@ rtl/ol_regfile.sv
 rtl/ol_clock_gate.sv
 rtl/ol_ubtb.sv
 rtl/ol_btb.sv
+rtl/ol_tage_table.sv
 rtl/ol_tage.sv
 rtl/ol_ras.sv
 rtl/ol_hist.sv

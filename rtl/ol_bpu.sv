@@ -130,6 +130,14 @@ module ol_bpu
   logic [BimHystRowBits-1:0] bim_wr_hyst;
   logic [2:0] bim_read_count;
   logic [1:0] bim_write_count;
+  ol_tage_upd_req_t [TageTables-1:0] tage_upd_req;
+  ol_tage_upd_rsp_t [TageTables-1:0] tage_upd_rsp;
+  logic [TageTables-1:0] tage_wr_valid;
+  logic [TageTables-1:0] tage_wr_aging;
+  tage_row_t [TageTables-1:0] tage_wr_row;
+  tage_line_t [TageTables-1:0] tage_wr_data;
+  logic [3:0] tage_read_count;
+  logic [2:0] tage_write_count;
 
   // Return stack
   pc_t ras_top;
@@ -397,23 +405,34 @@ module ol_bpu
   ol_tage #(
       .Cfg(Cfg)
   ) u_tage (
-      .clk_i        (clk_tage),
-      .rst_ni       (rst_ni),
-      .enable_i     (enable.tage),
-      .sweep_i      (sweep),
-      .rd_valid_i   (dir_rd_valid),
-      .rd_pc_i      (dir_rd_pc),
-      .rd_ckpt_i    (dir_rd_ckpt),
-      .rsp_o        (dir_rsp),
-      .upd_req_i    (bim_upd_req),
-      .upd_rsp_o    (bim_upd_rsp),
-      .wr_valid_o   (bim_wr_valid),
-      .wr_row_o     (bim_wr_row),
-      .wr_pred_o    (bim_wr_pred),
-      .wr_hyst_o    (bim_wr_hyst),
-      .read_count_o (bim_read_count),
-      .write_count_o(bim_write_count)
+      .clk_i             (clk_tage),
+      .rst_ni            (rst_ni),
+      .enable_i          (enable.tage),
+      .sweep_i           (sweep),
+      .rd_valid_i        (dir_rd_valid),
+      .rd_pc_i           (dir_rd_pc),
+      .rd_ckpt_i         (dir_rd_ckpt),
+      .rsp_o             (dir_rsp),
+      .upd_req_i         (bim_upd_req),
+      .upd_rsp_o         (bim_upd_rsp),
+      .tage_upd_req_i    (tage_upd_req),
+      .tage_upd_rsp_o    (tage_upd_rsp),
+      .wr_valid_o        (bim_wr_valid),
+      .wr_row_o          (bim_wr_row),
+      .wr_pred_o         (bim_wr_pred),
+      .wr_hyst_o         (bim_wr_hyst),
+      .tage_wr_valid_o   (tage_wr_valid),
+      .tage_wr_aging_o   (tage_wr_aging),
+      .tage_wr_row_o     (tage_wr_row),
+      .tage_wr_data_o    (tage_wr_data),
+      .read_count_o      (bim_read_count),
+      .write_count_o     (bim_write_count),
+      .tage_read_count_o (tage_read_count),
+      .tage_write_count_o(tage_write_count)
   );
+
+  // The update engine does not train the tagged tables yet
+  assign tage_upd_req = '0;
 
   // Return stack
   ol_ras #(
@@ -611,14 +630,14 @@ module ol_bpu
   assign events.ubtb_read = ubtb_read;
   assign events.btb_read = btb_read_count;
   assign events.bim_read = bim_read_count;
-  assign events.tage_read = '0;
+  assign events.tage_read = tage_read_count;
   assign events.sc_read = '0;
   assign events.loop_read = 1'b0;
   assign events.ittage_read = '0;
   assign events.ubtb_write = ubtb_write;
   assign events.btb_write = btb_write;
   assign events.bim_write = bim_write_count;
-  assign events.tage_write = '0;
+  assign events.tage_write = tage_write_count;
   assign events.sc_write = 1'b0;
   assign events.loop_write = '0;
   assign events.ittage_write = '0;
@@ -656,6 +675,10 @@ module ol_bpu
     trace_o.bim_wr_row = bim_wr_row;
     trace_o.bim_wr_pred = bim_wr_pred;
     trace_o.bim_wr_hyst = bim_wr_hyst;
+    trace_o.tage_wr_valid = tage_wr_valid;
+    trace_o.tage_wr_aging = tage_wr_aging;
+    trace_o.tage_wr_row = tage_wr_row;
+    trace_o.tage_wr_data = tage_wr_data;
     trace_o.retire_valid = retire_valid;
     trace_o.retire_id = retire_id;
   end

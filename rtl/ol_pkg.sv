@@ -522,6 +522,7 @@ package ol_pkg;
   typedef struct packed {
     logic                      gnt;
     logic                      rdata_valid;
+    sram_row_t                 rdata_row;
     logic [BimRowBits-1:0]     pred;
     logic [BimHystRowBits-1:0] hyst;
   } ol_bim_upd_rsp_t;

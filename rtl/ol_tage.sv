@@ -5,7 +5,9 @@ module ol_tage
 #(
     parameter ol_cfg_t Cfg = OL_CFG,
     parameter type upd_req_t = ol_bim_upd_req_t,
-    parameter type upd_rsp_t = ol_bim_upd_rsp_t
+    parameter type upd_rsp_t = ol_bim_upd_rsp_t,
+    parameter type tage_req_t = ol_tage_upd_req_t,
+    parameter type tage_rsp_t = ol_tage_upd_rsp_t
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -15,26 +17,30 @@ module ol_tage
     input ol_sweep_t sweep_i,
 
     // S1 read, S2 result
-    input logic rd_valid_i,
-    // The bimodal index uses the low half of the block start only
-    /* verilator lint_off UNUSEDSIGNAL */
-    input pc_t rd_pc_i,
-    // The folded histories index the tagged tables, which this build does not hold yet
-    input ol_ckpt_t rd_ckpt_i,
-    /* verilator lint_on UNUSEDSIGNAL */
+    input  logic        rd_valid_i,
+    input  pc_t         rd_pc_i,
+    input  ol_ckpt_t    rd_ckpt_i,
     output ol_dir_rsp_t rsp_o,
 
-    // Training port
-    input  upd_req_t upd_req_i,
-    output upd_rsp_t upd_rsp_o,
+    // Training ports
+    input  upd_req_t                   upd_req_i,
+    output upd_rsp_t                   upd_rsp_o,
+    input  tage_req_t [TageTables-1:0] tage_upd_req_i,
+    output tage_rsp_t [TageTables-1:0] tage_upd_rsp_o,
 
     // Trace and counted events
-    output logic                           wr_valid_o,
-    output sram_row_t                      wr_row_o,
-    output logic      [    BimRowBits-1:0] wr_pred_o,
-    output logic      [BimHystRowBits-1:0] wr_hyst_o,
-    output logic      [               2:0] read_count_o,
-    output logic      [               1:0] write_count_o
+    output logic                            wr_valid_o,
+    output sram_row_t                       wr_row_o,
+    output logic       [    BimRowBits-1:0] wr_pred_o,
+    output logic       [BimHystRowBits-1:0] wr_hyst_o,
+    output logic       [    TageTables-1:0] tage_wr_valid_o,
+    output logic       [    TageTables-1:0] tage_wr_aging_o,
+    output tage_row_t  [    TageTables-1:0] tage_wr_row_o,
+    output tage_line_t [    TageTables-1:0] tage_wr_data_o,
+    output logic       [               2:0] read_count_o,
+    output logic       [               1:0] write_count_o,
+    output logic       [               3:0] tage_read_count_o,
+    output logic       [               2:0] tage_write_count_o
 );
 
   localparam int unsigned BimRows = Cfg.sram_rows;
@@ -43,50 +49,64 @@ module ol_tage
   localparam int unsigned PredSelBits = $clog2(PredBits);
   localparam int unsigned HystSelBits = $clog2(HystBits);
   localparam int unsigned BimMacros = 2;
+  localparam int unsigned Tables = Cfg.tage_tables;
 
   typedef logic [BimIdxBits-1:0] bim_idx_t;
   typedef logic [PredSelBits-1:0] pred_sel_t;
+  typedef logic [PredBits-1:0] pred_row_t;
+  typedef logic [HystBits-1:0] hyst_row_t;
 
-  // Port arbitration: sweep, then prediction read, then training
+  // Sweep and prediction read of this cycle
   logic sweep_write;
   logic pred_read;
-  logic train_read;
-  logic train_write;
 
-  assign sweep_write = sweep_i.valid && sweep_i.mask.tage;
-  assign pred_read = rd_valid_i && enable_i && !sweep_write;
-  assign upd_rsp_o.gnt = enable_i && !pred_read && !sweep_write;
-  assign train_read = upd_req_i.valid && !upd_req_i.write && upd_rsp_o.gnt;
-  assign train_write = upd_req_i.valid && upd_req_i.write && upd_rsp_o.gnt;
+  // The context sweep of a reclaim leaves the direction predictors alone, as they are not tagged.
+  assign sweep_write = sweep_i.valid && sweep_i.mask.tage && !sweep_i.ctx_only;
+  assign pred_read   = rd_valid_i && enable_i && !sweep_write;
+
+  // ---------------------------------------------------------------------------------------------
+  // Bimodal
 
   // S1 bimodal index of slot 0
-  bim_idx_t rd_idx;
+  bim_idx_t  rd_idx;
+  sram_row_t bim_rd_row;
 
   assign rd_idx = {bim_block_of(rd_pc_i), 1'b0};
+  assign bim_rd_row = rd_idx[BimIdxBits-1:PredSelBits];
+
+  // Grant training: free macros, or a write to the row that prediction reads
+  logic bim_same_row;
+  logic bim_train_read;
+  logic bim_train_write;
+  logic bim_bypass;
+
+  assign bim_same_row = bim_rd_row == upd_req_i.row;
+  assign upd_rsp_o.gnt = enable_i && !sweep_write &&
+      (!pred_read || (upd_req_i.write && bim_same_row));
+  assign bim_train_read = upd_req_i.valid && !upd_req_i.write && upd_rsp_o.gnt;
+  assign bim_train_write = upd_req_i.valid && upd_req_i.write && upd_rsp_o.gnt;
+  assign bim_bypass = pred_read && bim_train_write;
 
   // Drive the bimodal macros
-  logic macro_req;
-  logic macro_we;
-  sram_row_t macro_row;
-  logic [PredBits-1:0] pred_wdata;
-  logic [HystBits-1:0] hyst_wdata;
-  logic [PredBits-1:0] pred_rdata;
-  logic [HystBits-1:0] hyst_rdata;
+  logic bim_req;
+  logic bim_we;
+  sram_row_t bim_row;
+  pred_row_t pred_wdata;
+  hyst_row_t hyst_wdata;
+  pred_row_t pred_rdata;
+  hyst_row_t hyst_rdata;
 
-  assign macro_req = sweep_write || pred_read || train_read || train_write;
-  assign macro_we  = sweep_write || train_write;
+  assign bim_req = sweep_write || pred_read || bim_train_read || bim_train_write;
+  assign bim_we  = sweep_write || bim_train_write;
 
+  // The prediction row is placed on the address even for a bypass, where both rows are equal.
   always_comb begin
     if (sweep_write) begin
-      macro_row  = sweep_i.row;
+      bim_row = sweep_i.row;
       pred_wdata = '0;
       hyst_wdata = '1;
-    end else if (pred_read) begin
-      macro_row  = rd_idx[BimIdxBits-1:PredSelBits];
-      pred_wdata = upd_req_i.pred;
-      hyst_wdata = upd_req_i.hyst;
     end else begin
-      macro_row  = upd_req_i.row;
+      bim_row = pred_read ? bim_rd_row : upd_req_i.row;
       pred_wdata = upd_req_i.pred;
       hyst_wdata = upd_req_i.hyst;
     end
@@ -97,9 +117,9 @@ module ol_tage
       .Width(PredBits)
   ) u_bim_pred (
       .clk_i  (clk_i),
-      .req_i  (macro_req),
-      .we_i   (macro_we),
-      .addr_i (macro_row),
+      .req_i  (bim_req),
+      .we_i   (bim_we),
+      .addr_i (bim_row),
       .wdata_i(pred_wdata),
       .rdata_o(pred_rdata)
   );
@@ -109,31 +129,54 @@ module ol_tage
       .Width(HystBits)
   ) u_bim_hyst (
       .clk_i  (clk_i),
-      .req_i  (macro_req),
-      .we_i   (macro_we),
-      .addr_i (macro_row),
+      .req_i  (bim_req),
+      .we_i   (bim_we),
+      .addr_i (bim_row),
       .wdata_i(hyst_wdata),
       .rdata_o(hyst_rdata)
   );
 
-  // Carry the read to S2
+  // Carry the bimodal read to S2
   logic s2_valid_q;
   pred_sel_t s2_sel_q;
-  logic train_read_q;
+  logic bim_bypass_q;
+  pred_row_t bim_bypass_pred_q;
+  hyst_row_t bim_bypass_hyst_q;
+  logic bim_rsp_valid_q;
+  sram_row_t bim_rsp_row_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      s2_valid_q   <= 1'b0;
-      s2_sel_q     <= '0;
-      train_read_q <= 1'b0;
+      s2_valid_q <= 1'b0;
+      s2_sel_q <= '0;
+      bim_bypass_q <= 1'b0;
+      bim_bypass_pred_q <= '0;
+      bim_bypass_hyst_q <= '0;
+      bim_rsp_valid_q <= 1'b0;
+      bim_rsp_row_q <= '0;
     end else begin
-      s2_valid_q   <= pred_read;
-      train_read_q <= train_read;
+      s2_valid_q <= pred_read;
+      bim_bypass_q <= bim_bypass;
+      bim_rsp_valid_q <= pred_read || bim_train_read;
       if (pred_read) begin
         s2_sel_q <= rd_idx[PredSelBits-1:0];
       end
+      if (bim_bypass) begin
+        bim_bypass_pred_q <= upd_req_i.pred;
+        bim_bypass_hyst_q <= upd_req_i.hyst;
+      end
+      if (pred_read || bim_train_read) begin
+        bim_rsp_row_q <= bim_row;
+      end
     end
   end
+
+  // Take the written row after a bypass
+  pred_row_t bim_pred_row;
+  hyst_row_t bim_hyst_row;
+
+  assign bim_pred_row = bim_bypass_q ? bim_bypass_pred_q : pred_rdata;
+  assign bim_hyst_row = bim_bypass_q ? bim_bypass_hyst_q : hyst_rdata;
 
   // Select the bimodal counters of both slots
   logic [1:0] bim_pred;
@@ -141,37 +184,124 @@ module ol_tage
 
   always_comb begin
     for (int s = 0; s < 2; s++) begin
-      bim_pred[s] = pred_rdata[s2_sel_q|pred_sel_t'(s)];
-      bim_hyst[s] = hyst_rdata[s2_sel_q[PredSelBits-1-:HystSelBits]];
+      bim_pred[s] = bim_pred_row[s2_sel_q|pred_sel_t'(s)];
+      bim_hyst[s] = bim_hyst_row[s2_sel_q[PredSelBits-1-:HystSelBits]];
     end
   end
 
-  // S2 result, the bimodal alone while no tagged table is present
+  // Return every bimodal read to training
+  assign upd_rsp_o.rdata_valid = bim_rsp_valid_q;
+  assign upd_rsp_o.rdata_row = bim_rsp_row_q;
+  assign upd_rsp_o.pred = bim_pred_row;
+  assign upd_rsp_o.hyst = bim_hyst_row;
+
+  // ---------------------------------------------------------------------------------------------
+  // Tagged tables
+
+  // Hash the S1 rows and tags
+  tage_row_t [Tables-1:0] rd_row;
+  tage_tag_t [Tables-1:0] rd_tag;
+
+  always_comb begin
+    for (int t = 0; t < Tables; t++) begin
+      rd_row[t] = tage_row_of(rd_pc_i, rd_ckpt_i, t);
+      rd_tag[t] = tage_tag_of(rd_pc_i, rd_ckpt_i, t);
+    end
+  end
+
+  tage_row_t [Tables-1:0] table_s2_row;
+  tage_tag_t [Tables-1:0] table_s2_tag;
+  logic [Tables-1:0][1:0] table_s2_hit;
+  tage_line_t [Tables-1:0] table_s2_line;
+  logic [Tables-1:0][1:0] table_read_count;
+
+  for (genvar t = 0; t < Tables; t++) begin : gen_table
+    ol_tage_table #(
+        .Cfg       (Cfg),
+        .tage_req_t(tage_req_t),
+        .tage_rsp_t(tage_rsp_t)
+    ) u_table (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .enable_i    (enable_i),
+        .sweep_i     (sweep_write),
+        .sweep_row_i (sweep_i.row),
+        .rd_valid_i  (pred_read),
+        .rd_row_i    (rd_row[t]),
+        .rd_tag_i    (rd_tag[t]),
+        .s2_row_o    (table_s2_row[t]),
+        .s2_tag_o    (table_s2_tag[t]),
+        .s2_hit_o    (table_s2_hit[t]),
+        .s2_line_o   (table_s2_line[t]),
+        .upd_req_i   (tage_upd_req_i[t]),
+        .upd_rsp_o   (tage_upd_rsp_o[t]),
+        .wr_valid_o  (tage_wr_valid_o[t]),
+        .wr_aging_o  (tage_wr_aging_o[t]),
+        .wr_row_o    (tage_wr_row_o[t]),
+        .wr_data_o   (tage_wr_data_o[t]),
+        .read_count_o(table_read_count[t])
+    );
+  end
+
+  // Gather the metadata of the S2 read
+  ol_tage_meta_t meta;
+
+  always_comb begin
+    meta = '0;
+    if (s2_valid_q) begin
+      for (int t = 0; t < Tables; t++) begin
+        meta.row[t] = table_s2_row[t];
+        meta.tag[t] = table_s2_tag[t];
+        for (int s = 0; s < 2; s++) begin
+          meta.hit[s][t] = table_s2_hit[t][s];
+          meta.ctr[s][t] = table_s2_line[t][s].ctr;
+          meta.u[s][t]   = table_s2_line[t][s].u;
+        end
+      end
+    end
+  end
+
+  // Pick provider and direction per slot
   always_comb begin
     rsp_o = '0;
     if (s2_valid_q) begin
-      rsp_o.dir = bim_pred;
       rsp_o.bim_pred = bim_pred;
       rsp_o.bim_hyst = bim_hyst;
+      rsp_o.meta = meta;
+      for (int s = 0; s < 2; s++) begin
+        rsp_o.pick[s] = tage_pick(meta, s, bim_pred[s], bim_hyst[s]);
+        rsp_o.dir[s]  = rsp_o.pick[s].dir;
+      end
     end
   end
 
-  // Training read data
-  assign upd_rsp_o.rdata_valid = train_read_q;
-  assign upd_rsp_o.pred = pred_rdata;
-  assign upd_rsp_o.hyst = hyst_rdata;
+  // ---------------------------------------------------------------------------------------------
+  // Trace and counted events, training writes only
 
-  // Trace and counted events, training writes only as for the BTB
-  assign wr_valid_o = train_write;
-  assign wr_row_o = macro_row;
-  assign wr_pred_o = pred_wdata;
-  assign wr_hyst_o = hyst_wdata;
-  assign read_count_o = pred_read || train_read ? 3'(BimMacros) : '0;
-  assign write_count_o = train_write ? 2'(BimMacros) : '0;
+  assign wr_valid_o = bim_train_write;
+  assign wr_row_o = upd_req_i.row;
+  assign wr_pred_o = upd_req_i.pred;
+  assign wr_hyst_o = upd_req_i.hyst;
+  assign read_count_o = pred_read || bim_train_read ? 3'(BimMacros) : '0;
+  assign write_count_o = bim_train_write ? 2'(BimMacros) : '0;
+
+  always_comb begin
+    tage_read_count_o  = '0;
+    tage_write_count_o = '0;
+    for (int t = 0; t < Tables; t++) begin
+      tage_read_count_o  = tage_read_count_o + 4'(table_read_count[t]);
+      tage_write_count_o = tage_write_count_o + 3'(tage_wr_valid_o[t]);
+    end
+  end
+
+  // Only the sweep row is taken from a sweep
+  logic unused_sweep;
+  assign unused_sweep = ^{sweep_i.mask, sweep_i.phase, sweep_i.ctx};
 
   // Check parameters
-  if (PredBits != BimRowBits || HystBits != BimHystRowBits || BimRows != SramRows) begin : gen_size_check
-    $error("ol_tage needs the package bimodal sizes");
+  if (PredBits != BimRowBits || HystBits != BimHystRowBits || BimRows != SramRows ||
+      Tables != TageTables) begin : gen_size_check
+    $error("ol_tage needs the package bimodal and tagged-table sizes");
   end
 
 `ifndef SYNTHESIS
@@ -179,15 +309,22 @@ module ol_tage
   NoReadInSweep_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    sweep_write |-> !(rd_valid_i && enable_i));
-  GrantAlone_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   upd_rsp_o.gnt |-> !pred_read && !sweep_write);
-  ReadData_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) train_read |=> upd_rsp_o.rdata_valid);
-  OneAccess_A :
+  NoGrantInSweep_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sweep_write |-> !upd_rsp_o.gnt);
+  BimOneAccess_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
-      {sweep_write, pred_read, train_read, train_write}
+      {sweep_write, pred_read && !bim_train_write, bim_train_read, bim_train_write}
   ));
+  BimNoReadBesideTraining_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   pred_read && upd_req_i.valid && upd_rsp_o.gnt |->
+                   upd_req_i.write && bim_same_row);
+  BimReadData_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pred_read || bim_train_read |=>
+                   upd_rsp_o.rdata_valid);
+  BimReadDataOnlyAfterRead_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(pred_read || bim_train_read) |=>
+                   !upd_rsp_o.rdata_valid);
 `endif
 
 endmodule

@@ -22,7 +22,6 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/ol_bpu.sv" -match "*'clear'*"
 
 // The selective context sweep is not built yet, so its fields have no load.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ol_btb.sv" -match "*'sweep_i'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/ol_tage.sv" -match "*'sweep_i'*"
 
 // The tagged-table results are not used by the prediction yet.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ol_pred.sv" -match "*'dir_rsp_i'*"
@@ -30,3 +29,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/ol_pred.sv" -match "*'dir_rsp_i'*"
 // The indirect-branch fields of an update have no load until the indirect tables are trained.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ol_update.sv" -match "*'commit_i'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ol_update.sv" -match "*'decode_i'*"
+
+// The update engine neither trains the tagged tables nor takes rows from prediction reads yet.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ol_bpu.sv" -match "*'tage_upd_rsp'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ol_update.sv" -match "*'bim_rsp_i'*"
