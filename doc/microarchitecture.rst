@@ -558,10 +558,13 @@ row of the macro, a prediction read included, whose data every array returns to 
 cycle later with the row number, or from its own read in a cycle where prediction leaves the macro
 free. It then writes the new row in a cycle where the macro is free or where prediction reads that
 same row. In the latter case the macro performs the write and the prediction read returns the
-written row, which is the data a read after the write would give. A captured row is current until
-the next write to that row, which ``ol_update`` issues itself, so the captured copy is updated or
-taken again before it is used. A tagged table's two macros are separate ports for this purpose, so
-training of a row in one half proceeds while prediction reads the other half.
+written row, which is the data a read after the write would give. The access is counted as a macro
+write and not as a read. A captured row is current until the next write to that row, which
+``ol_update`` issues itself, so the captured copy is updated or taken again before it is used. A
+tagged table's two macros are separate ports for this purpose, so training of a row in one half
+proceeds while prediction reads the other half. The table still returns one row per cycle: when a
+training read of one half and a prediction read of the other half are made in the same cycle, the
+next cycle returns the training read's row.
 
 Rules fixed ahead of the loop buffer
 ------------------------------------

@@ -56,7 +56,7 @@ module ol_tage
   typedef logic [PredBits-1:0] pred_row_t;
   typedef logic [HystBits-1:0] hyst_row_t;
 
-  // Sweep and prediction read of this cycle
+  // Decode sweep and read
   logic sweep_write;
   logic pred_read;
 
@@ -67,14 +67,14 @@ module ol_tage
   // ---------------------------------------------------------------------------------------------
   // Bimodal
 
-  // S1 bimodal index of slot 0
+  // Index slot 0 at S1
   bim_idx_t  rd_idx;
   sram_row_t bim_rd_row;
 
   assign rd_idx = {bim_block_of(rd_pc_i), 1'b0};
   assign bim_rd_row = rd_idx[BimIdxBits-1:PredSelBits];
 
-  // Grant training: free macros, or a write to the row that prediction reads
+  // Grant free macros or a same-row write
   logic bim_same_row;
   logic bim_train_read;
   logic bim_train_write;
@@ -99,7 +99,7 @@ module ol_tage
   assign bim_req = sweep_write || pred_read || bim_train_read || bim_train_write;
   assign bim_we  = sweep_write || bim_train_write;
 
-  // The prediction row is placed on the address even for a bypass, where both rows are equal.
+  // Place the prediction row on the address for a bypass too, as both rows are equal.
   always_comb begin
     if (sweep_write) begin
       bim_row = sweep_i.row;
@@ -276,15 +276,19 @@ module ol_tage
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Trace and counted events, training writes only
+  // Trace and counted events
 
+  // Report bimodal training writes
   assign wr_valid_o = bim_train_write;
   assign wr_row_o = upd_req_i.row;
   assign wr_pred_o = upd_req_i.pred;
   assign wr_hyst_o = upd_req_i.hyst;
-  assign read_count_o = pred_read || bim_train_read ? 3'(BimMacros) : '0;
+
+  // Count a bypass as a write alone, because the macro performs no read in that cycle.
+  assign read_count_o = (pred_read && !bim_bypass) || bim_train_read ? 3'(BimMacros) : '0;
   assign write_count_o = bim_train_write ? 2'(BimMacros) : '0;
 
+  // Add up the tagged-table accesses
   always_comb begin
     tage_read_count_o  = '0;
     tage_write_count_o = '0;
@@ -294,7 +298,7 @@ module ol_tage
     end
   end
 
-  // Only the sweep row is taken from a sweep
+  // Tie off unused sweep fields
   logic unused_sweep;
   assign unused_sweep = ^{sweep_i.mask, sweep_i.phase, sweep_i.ctx};
 

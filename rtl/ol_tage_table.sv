@@ -59,7 +59,7 @@ module ol_tage_table
   assign upd_half = upd_req_i.row[TageIdxBits-1];
   assign same_row = rd_row_i == upd_req_i.row;
 
-  // Grant a training write at the row that prediction reads, the read then returns the write
+  // Grant free halves and same-row writes
   assign upd_rsp_o.gnt = enable_i && !sweep_i &&
       (!rd_fire || rd_half != upd_half || (upd_req_i.write && same_row));
   assign train_read = upd_req_i.valid && !upd_req_i.write && upd_rsp_o.gnt;
@@ -77,8 +77,8 @@ module ol_tage_table
   assign sweep_entry = '{tag: '0, ctr: SweepCtr, u: '0};
   assign sram_wdata  = sweep_i ? {sweep_entry, sweep_entry} : upd_req_i.wdata;
 
-  // The prediction row is placed on the address even for a bypass, where both rows are equal,
-  // to keep the row compare off the macro address path.
+  // Place the prediction row on the address for a bypass too, as both rows are equal. This keeps
+  // the row compare off the macro address path.
   always_comb begin
     for (int h = 0; h < Halves; h++) begin
       pred_en[h]  = rd_fire && rd_half == 1'(h);
@@ -171,17 +171,17 @@ module ol_tage_table
   assign s2_tag_o = s2_tag_q;
   assign s2_line_o = s2_line;
 
-  // Return the read row, the training read ahead of a prediction read of the other half
+  // Return the read row, training first
   assign upd_rsp_o.rdata_valid = rsp_valid_q;
   assign upd_rsp_o.rdata_row = rsp_row_q;
   assign upd_rsp_o.rdata = rsp_train_q ? sram_rdata[rsp_row_q[TageIdxBits-1]] : s2_line;
 
-  // Trace and counted events, training writes only
+  // Report training writes, and count a bypass as a write alone
   assign wr_valid_o = train_write;
   assign wr_aging_o = train_write && upd_req_i.aging;
   assign wr_row_o = upd_req_i.row;
   assign wr_data_o = upd_req_i.wdata;
-  assign read_count_o = 2'(rd_fire) + 2'(train_read);
+  assign read_count_o = 2'(rd_fire && !bypass) + 2'(train_read);
 
   // Check parameters
   if (HalfRows != SramRows || LineBits != 2 * (TageTagMax + TageCtrBits + TageUsefulBits))

@@ -366,7 +366,7 @@ module tb_tage;
         check($sformatf("table %0d gnt", t), 128'(tage_rsp[t].gnt), 128'(tage_gnt[t]));
         count_refused += int'(!tage_gnt[t]);
       end
-      reads += int'(reading) + int'(tage_read[t]);
+      reads += int'(reading && !(tage_write[t] && tage_req[t].row == rd_row)) + int'(tage_read[t]);
       writes += int'(tage_write[t]);
       count_tage_bypass += int'(reading && tage_write[t] && tage_req[t].row == rd_row);
       count_tage_train_reads += int'(tage_read[t]);
@@ -384,7 +384,8 @@ module tb_tage;
       check("bimodal wr_pred", 128'(wr_pred), 128'(bim_req.pred));
       check("bimodal wr_hyst", 128'(wr_hyst), 128'(bim_req.hyst));
     end
-    check("bimodal read_count", 128'(read_count), 128'(reading || bim_read ? 2 : 0));
+    check("bimodal read_count", 128'(read_count),
+          128'((reading && !bim_write) || bim_read ? 2 : 0));
     check("bimodal write_count", 128'(write_count), 128'(bim_write ? 2 : 0));
     check("tage_wr_valid", 128'(tage_wr_valid), 128'(tage_write));
     for (int t = 0; t < TageTables; t++) begin
