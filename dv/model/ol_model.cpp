@@ -805,14 +805,8 @@ bool OlModelImpl::check_s1(const Trace& trace) {
       btb_touches_.push_back(Touch{cycle_ + 1, btb_set_of(block.start), way});
     }
   }
-  if (ctrl_ & kCtrlTage) {
-    block.bim_read = true;
-    for (int s = 0; s < 2; s++) {
-      unsigned index = (unsigned(bim_block_of(block.start)) << 1) | unsigned(s);
-      block.meta.bim_pred |= uint8_t(bim_pred_[index] << s);
-      block.meta.bim_hyst |= uint8_t(bim_hyst_[index >> 2] << s);
-    }
-  }
+  // Read the bimodal at the end of the cycle, after its training write
+  block.bim_read = (ctrl_ & kCtrlTage) != 0;
 
   // Touch the hit entry and push the S1 bits
   if (hit >= 0) ubtb_plru_ = plru_touch(ubtb_plru_, 5, unsigned(hit));
@@ -1844,6 +1838,16 @@ bool OlModelImpl::step(uint64_t cycle, const Inputs& in, const Trace& trace) {
   if (!check_updates(trace)) return false;
   if (!check_btb_write(trace)) return false;
   if (!check_bim_write(trace)) return false;
+
+  // Read the bimodal for this cycle's S1, which sees a training write of the same cycle
+  for (Block& block : blocks_) {
+    if (block.s1_cycle != cycle_ || !block.bim_read) continue;
+    for (int s = 0; s < 2; s++) {
+      unsigned index = (unsigned(bim_block_of(block.start)) << 1) | unsigned(s);
+      block.meta.bim_pred |= uint8_t(bim_pred_[index] << s);
+      block.meta.bim_hyst |= uint8_t(bim_hyst_[index >> 2] << s);
+    }
+  }
 
   // Expand the targets of this cycle's BTB hit, because the region table is read in S2
   for (Block& block : blocks_) {
