@@ -610,12 +610,13 @@ included, returns its data to ``ol_update`` one cycle later with the row number 
 ``rdata_row`` or ``rdata_set``, ``rdata``). For each array, the four oldest updates that still
 need it take their rows from any returned read of those rows, and the oldest takes its row with a
 read of its own in a cycle where prediction leaves the macro free. A tagged table returns one read
-per cycle, so its training read is granted only in a cycle without a prediction read of that
-table.
+per cycle: when a training read of one half and a prediction read of the other half fall in one
+cycle, the next cycle returns the training read's row.
 
 The oldest update of an array writes its new row in a cycle where the macro is free, or where
 prediction reads that same row. In the latter case the macro performs the write and the
-prediction read returns the written row, which is the data a read after the write would give. A
+prediction read returns the written row, which is the data a read after the write would give. Such an access is
+counted as a macro write and not as a read. A
 tagged table's two macros are separate ports for writes, so a row in one half is written while
 prediction reads the other half.
 

@@ -30,6 +30,7 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/ol_pred.sv" -match "*'dir_rsp_i'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ol_update.sv" -match "*'commit_i'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ol_update.sv" -match "*'decode_i'*"
 
-// The update engine takes BTB rows only from its own reads, so the set of a reported prediction
-// read has no load there.
+// The update engine neither trains the tagged tables nor takes rows from prediction reads yet.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ol_update.sv" -match "*'btb_rsp_i'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ol_bpu.sv" -match "*'tage_upd_rsp'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ol_update.sv" -match "*'bim_rsp_i'*"
