@@ -9,8 +9,10 @@ rtl/ol_tage.sv
 rtl/ol_loop.sv
 rtl/ol_sc.sv
 rtl/ol_sc_loop.sv
+rtl/ol_ittage.sv
 rtl/ol_ras.sv
 rtl/ol_hist.sv
+rtl/ol_pred_s4.sv
 rtl/ol_pred.sv
 rtl/ol_ftq_fetch.sv
 rtl/ol_ftq_redirect.sv

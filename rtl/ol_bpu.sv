@@ -141,6 +141,42 @@ module ol_bpu
   logic [3:0] tage_read_count;
   logic [2:0] tage_write_count;
 
+  // Loop predictor and corrector
+  logic loop_rd_valid;
+  pc_t loop_rd_pc;
+  ol_loop_rsp_t loop_rsp;
+  logic loop_s3_valid;
+  ftq_id_t loop_s3_id;
+  ol_pred_t loop_s3_pred;
+  loop_count_t [LoopEntries-1:0] loop_spec;
+  logic loop_read;
+  logic [LoopIdxBits:0] loop_write_count;
+  logic sc_rd_valid;
+  pc_t sc_rd_pc;
+  sc_line_t sc_rdata;
+  sc_thr_t sc_thr;
+  ol_sc_upd_req_t sc_upd_req;
+  ol_sc_upd_rsp_t sc_upd_rsp;
+  logic sc_wr_valid;
+  sram_row_t sc_wr_row;
+  sc_line_t sc_wr_data;
+  logic sc_read;
+  logic sc_write;
+
+  // Indirect tables
+  logic itt_rd_valid;
+  pc_t itt_rd_pc;
+  ol_ckpt_t itt_rd_ckpt;
+  ctx_id_t itt_rd_ctx;
+  ol_itt_rsp_t itt_rsp;
+  ol_itt_upd_req_t [IttageTables-1:0] itt_upd_req;
+  ol_itt_upd_rsp_t [IttageTables-1:0] itt_upd_rsp;
+  logic [IttageTables-1:0] itt_wr_valid;
+  itt_row_t [IttageTables-1:0] itt_wr_row;
+  itt_entry_t [IttageTables-1:0] itt_wr_data;
+  logic [1:0] itt_read_count;
+  logic [1:0] itt_write_count;
+
   // Return stack
   pc_t ras_top;
   ras_ptr_t ras_top_ptr;
@@ -219,6 +255,8 @@ module ol_bpu
   logic clk_ubtb;
   logic clk_btb;
   logic clk_tage;
+  logic clk_sc_loop;
+  logic clk_ittage;
 
   ol_clock_gate u_cg_ubtb (
       .clk_i    (clk_i),
@@ -239,6 +277,21 @@ module ol_bpu
       .en_i     (clk_en.tage),
       .test_en_i(1'b0),
       .clk_o    (clk_tage)
+  );
+
+  // The loop predictor and the corrector share one unit, so its clock runs for either.
+  ol_clock_gate u_cg_sc_loop (
+      .clk_i    (clk_i),
+      .en_i     (clk_en.sc || clk_en.loop),
+      .test_en_i(1'b0),
+      .clk_o    (clk_sc_loop)
+  );
+
+  ol_clock_gate u_cg_ittage (
+      .clk_i    (clk_i),
+      .en_i     (clk_en.ittage),
+      .test_en_i(1'b0),
+      .clk_o    (clk_ittage)
   );
 
   // Control and registers
@@ -310,6 +363,21 @@ module ol_bpu
       .dir_rd_pc_o          (dir_rd_pc),
       .dir_rd_ckpt_o        (dir_rd_ckpt),
       .dir_rsp_i            (dir_rsp),
+      .loop_rd_valid_o      (loop_rd_valid),
+      .loop_rd_pc_o         (loop_rd_pc),
+      .loop_rsp_i           (loop_rsp),
+      .loop_s3_valid_o      (loop_s3_valid),
+      .loop_s3_id_o         (loop_s3_id),
+      .loop_s3_pred_o       (loop_s3_pred),
+      .sc_rd_valid_o        (sc_rd_valid),
+      .sc_rd_pc_o           (sc_rd_pc),
+      .sc_rdata_i           (sc_rdata),
+      .sc_thr_i             (sc_thr),
+      .itt_rd_valid_o       (itt_rd_valid),
+      .itt_rd_pc_o          (itt_rd_pc),
+      .itt_rd_ckpt_o        (itt_rd_ckpt),
+      .itt_rd_ctx_o         (itt_rd_ctx),
+      .itt_rsp_i            (itt_rsp),
       .ras_top_i            (ras_top),
       .ras_top_ptr_i        (ras_top_ptr),
       .ras_s3_valid_o       (ras_s3_valid),
@@ -429,14 +497,73 @@ module ol_bpu
       .wr_row_o          (bim_wr_row),
       .wr_pred_o         (bim_wr_pred),
       .wr_hyst_o         (bim_wr_hyst),
+      .read_count_o      (bim_read_count),
+      .write_count_o     (bim_write_count),
       .tage_wr_valid_o   (tage_wr_valid),
       .tage_wr_aging_o   (tage_wr_aging),
       .tage_wr_row_o     (tage_wr_row),
       .tage_wr_data_o    (tage_wr_data),
-      .read_count_o      (bim_read_count),
-      .write_count_o     (bim_write_count),
       .tage_read_count_o (tage_read_count),
       .tage_write_count_o(tage_write_count)
+  );
+
+  // Loop predictor and corrector
+  ol_sc_loop #(
+      .Cfg(Cfg)
+  ) u_sc_loop (
+      .clk_i(clk_sc_loop),
+      .rst_ni(rst_ni),
+      .loop_enable_i(enable.loop),
+      .sc_enable_i(enable.sc),
+      .sweep_i(sweep),
+      .loop_clear_i(clear.loop),
+      .loop_rd_valid_i(loop_rd_valid),
+      .loop_rd_pc_i(loop_rd_pc),
+      .loop_rsp_o(loop_rsp),
+      .loop_s3_valid_i(loop_s3_valid),
+      .loop_s3_id_i(loop_s3_id),
+      .loop_s3_pred_i(loop_s3_pred),
+      .flush_i(flush),
+      .retire_valid_i(retire_valid),
+      .retire_id_i(retire_id),
+      .commit_upd_valid_i(commit_upd_valid),
+      .commit_upd_i(commit_upd),
+      .sc_rd_valid_i(sc_rd_valid),
+      .sc_rd_pc_i(sc_rd_pc),
+      .sc_rdata_o(sc_rdata),
+      .sc_thr_o(sc_thr),
+      .sc_upd_req_i(sc_upd_req),
+      .sc_upd_rsp_o(sc_upd_rsp),
+      .loop_spec_o(loop_spec),
+      .sc_wr_valid_o(sc_wr_valid),
+      .sc_wr_row_o(sc_wr_row),
+      .sc_wr_data_o(sc_wr_data),
+      .loop_read_o(loop_read),
+      .loop_write_count_o(loop_write_count),
+      .sc_read_o(sc_read),
+      .sc_write_o(sc_write)
+  );
+
+  // Indirect tables
+  ol_ittage #(
+      .Cfg(Cfg)
+  ) u_ittage (
+      .clk_i(clk_ittage),
+      .rst_ni(rst_ni),
+      .enable_i(enable.ittage),
+      .sweep_i(sweep),
+      .rd_valid_i(itt_rd_valid),
+      .rd_pc_i(itt_rd_pc),
+      .rd_ckpt_i(itt_rd_ckpt),
+      .rd_ctx_i(itt_rd_ctx),
+      .rsp_o(itt_rsp),
+      .upd_req_i(itt_upd_req),
+      .upd_rsp_o(itt_upd_rsp),
+      .wr_valid_o(itt_wr_valid),
+      .wr_row_o(itt_wr_row),
+      .wr_data_o(itt_wr_data),
+      .read_count_o(itt_read_count),
+      .write_count_o(itt_write_count)
   );
 
   // The update engine does not train the tagged tables yet
@@ -636,21 +763,28 @@ module ol_bpu
       .ctx_in_use_o  (update_ctx_in_use)
   );
 
+  // Hold the tagged-table, corrector and indirect training ports idle
+  // The update engine does not drive these ports yet, and their responses have no load until it
+  // does.
+  assign tage_upd_req = '0;
+  assign sc_upd_req = '0;
+  assign itt_upd_req = '0;
+
   // Counted events
   assign events.ubtb_read = ubtb_read;
   assign events.btb_read = btb_read_count;
   assign events.bim_read = bim_read_count;
   assign events.tage_read = tage_read_count;
-  assign events.sc_read = '0;
-  assign events.loop_read = 1'b0;
-  assign events.ittage_read = '0;
+  assign events.sc_read = {1'b0, sc_read};
+  assign events.loop_read = loop_read;
+  assign events.ittage_read = {1'b0, itt_read_count};
   assign events.ubtb_write = ubtb_write;
   assign events.btb_write = btb_write;
   assign events.bim_write = bim_write_count;
   assign events.tage_write = tage_write_count;
-  assign events.sc_write = 1'b0;
-  assign events.loop_write = '0;
-  assign events.ittage_write = '0;
+  assign events.sc_write = sc_write;
+  assign events.loop_write = loop_write_count;
+  assign events.ittage_write = itt_write_count;
   assign events.update_drop = {1'b0, commit_drop} + {1'b0, decode_drop};
 
   // Verification trace
@@ -691,6 +825,19 @@ module ol_bpu
     trace_o.tage_wr_data = tage_wr_data;
     trace_o.retire_valid = retire_valid;
     trace_o.retire_id = retire_id;
+    trace_o.final_meta = ftq_final_meta;
+    trace_o.tage_wr_valid = tage_wr_valid;
+    trace_o.tage_wr_aging = tage_wr_aging;
+    trace_o.tage_wr_row = tage_wr_row;
+    trace_o.tage_wr_data = tage_wr_data;
+    trace_o.sc_wr_valid = sc_wr_valid;
+    trace_o.sc_wr_row = sc_wr_row;
+    trace_o.sc_wr_data = sc_wr_data;
+    trace_o.sc_thr = sc_thr;
+    trace_o.itt_wr_valid = itt_wr_valid;
+    trace_o.itt_wr_row = itt_wr_row;
+    trace_o.itt_wr_data = itt_wr_data;
+    trace_o.loop_spec = loop_spec;
   end
 
 endmodule

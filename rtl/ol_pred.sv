@@ -48,6 +48,27 @@ module ol_pred
     output ol_ckpt_t    dir_rd_ckpt_o,
     input  ol_dir_rsp_t dir_rsp_i,
 
+    // Loop predictor
+    output logic         loop_rd_valid_o,
+    output pc_t          loop_rd_pc_o,
+    input  ol_loop_rsp_t loop_rsp_i,
+    output logic         loop_s3_valid_o,
+    output ftq_id_t      loop_s3_id_o,
+    output ol_pred_t     loop_s3_pred_o,
+
+    // Corrector
+    output logic     sc_rd_valid_o,
+    output pc_t      sc_rd_pc_o,
+    input  sc_line_t sc_rdata_i,
+    input  sc_thr_t  sc_thr_i,
+
+    // Indirect tables
+    output logic        itt_rd_valid_o,
+    output pc_t         itt_rd_pc_o,
+    output ol_ckpt_t    itt_rd_ckpt_o,
+    output ctx_id_t     itt_rd_ctx_o,
+    input  ol_itt_rsp_t itt_rsp_i,
+
     // Return stack
     input  pc_t      ras_top_i,
     input  ras_ptr_t ras_top_ptr_i,
@@ -117,30 +138,27 @@ module ol_pred
   } s2_stage_t;
 
   typedef struct packed {
-    ftq_id_t     id;
-    pc_t         start;
-    ctx_id_t     ctx;
-    s1_outcome_t s1;
-    logic        ubtb_hit;
-    ubtb_idx_t   ubtb_idx;
-    logic        btb_hit;
-    btb_set_t    btb_set;
-    btb_way_t    btb_way;
-    blk_desc_t   desc;
-    logic [1:0]  dir;
-    logic [1:0]  bim_pred;
-    logic [1:0]  bim_hyst;
-    ol_ckpt_t    ckpt;
+    ftq_id_t       id;
+    pc_t           start;
+    ctx_id_t       ctx;
+    s1_outcome_t   s1;
+    logic          ubtb_hit;
+    ubtb_idx_t     ubtb_idx;
+    logic          btb_hit;
+    btb_set_t      btb_set;
+    btb_way_t      btb_way;
+    blk_desc_t     desc;
+    logic          dir_read;
+    logic [1:0]    tage_dir;
+    logic [1:0]    low_conf;
+    ol_tage_meta_t tage;
+    logic [1:0]    bim_pred;
+    logic [1:0]    bim_hyst;
+    logic          loop_read;
+    logic          sc_read;
+    logic          itt_read;
+    ol_ckpt_t      ckpt;
   } s3_stage_t;
-
-  typedef struct packed {
-    ftq_id_t  id;
-    ol_pred_t pred;
-    ol_meta_t meta;
-    ol_ckpt_t ckpt;
-    ras_ptr_t ras_ptr;
-    pc_t      ras_top;
-  } s4_stage_t;
 
   // Flush classes
   logic flush_front;
@@ -269,35 +287,70 @@ module ol_pred
     end
   end
 
+  // Take the S2 description from the BTB hit, else the miss description
+  logic s2_btb_hit;
+  blk_desc_t s2_desc;
+  logic [1:0] s2_cond;
+  logic [1:0] s2_indirect;
+  logic [1:0] s2_low_conf;
+
+  assign s2_btb_hit = s2_q.btb_read && btb_rsp_i.hit;
+  assign s2_desc = s2_btb_hit ? btb_rsp_i.desc : MissDesc;
+
+  always_comb begin
+    for (int s = 0; s < 2; s++) begin
+      s2_cond[s] = s2_desc.slot[s].valid && s2_desc.slot[s].kind == BR_COND;
+      s2_indirect[s] = s2_desc.slot[s].valid && is_indirect(s2_desc.slot[s].kind);
+      s2_low_conf[s] = s2_q.dir_read && dir_rsp_i.pick[s].low_conf;
+    end
+  end
+
+  // Launch the loop, corrector and indirect reads
+  // With CTRL.FILTER set, a read is made only when its result can be used for this block.
+  assign loop_rd_valid_o = s2_valid_q && enable_i.loop;
+  assign loop_rd_pc_o = s2_q.start;
+
+  assign sc_rd_valid_o = s2_valid_q && enable_i.sc && s2_q.dir_read &&
+      (!enable_i.filter || (s2_cond & s2_low_conf) != 2'b00);
+  assign sc_rd_pc_o = s2_q.start;
+
+  assign itt_rd_valid_o = s2_valid_q && enable_i.ittage &&
+      (!enable_i.filter || s2_indirect != 2'b00);
+  assign itt_rd_pc_o = s2_q.start;
+  assign itt_rd_ckpt_o = s2_q.ckpt;
+  assign itt_rd_ctx_o = s2_q.ctx;
+
   // S3 stage
 
   logic s3_valid_q;
   logic s3_alive;
   logic s3_differs;
-  logic [1:0] s2_cond;
   s3_stage_t s3_q;
   s3_stage_t s3_d;
   ol_pred_t s3_pred;
 
   // Register the array results at the end of S2
   always_comb begin
-    s3_d.id       = s2_q.id;
-    s3_d.start    = s2_q.start;
-    s3_d.ctx      = s2_q.ctx;
-    s3_d.s1       = s2_q.s1;
-    s3_d.ubtb_hit = s2_q.ubtb_hit;
-    s3_d.ubtb_idx = s2_q.ubtb_idx;
-    s3_d.btb_hit  = s2_q.btb_read && btb_rsp_i.hit;
-    s3_d.btb_set  = btb_rsp_i.set;
-    s3_d.btb_way  = btb_rsp_i.way;
-    s3_d.desc     = s3_d.btb_hit ? btb_rsp_i.desc : MissDesc;
-    for (int s = 0; s < 2; s++) begin
-      s2_cond[s] = s3_d.desc.slot[s].valid && s3_d.desc.slot[s].kind == BR_COND;
-    end
-    s3_d.dir      = s2_q.dir_read ? dir_rsp_i.dir & s2_cond : 2'b00;
-    s3_d.bim_pred = s2_q.dir_read ? dir_rsp_i.bim_pred : 2'b00;
-    s3_d.bim_hyst = s2_q.dir_read ? dir_rsp_i.bim_hyst : 2'b00;
-    s3_d.ckpt     = s2_q.ckpt;
+    s3_d.id        = s2_q.id;
+    s3_d.start     = s2_q.start;
+    s3_d.ctx       = s2_q.ctx;
+    s3_d.s1        = s2_q.s1;
+    s3_d.ubtb_hit  = s2_q.ubtb_hit;
+    s3_d.ubtb_idx  = s2_q.ubtb_idx;
+    s3_d.btb_hit   = s2_btb_hit;
+    s3_d.btb_set   = btb_rsp_i.set;
+    s3_d.btb_way   = btb_rsp_i.way;
+    s3_d.desc      = s2_desc;
+    s3_d.dir_read  = s2_q.dir_read;
+    s3_d.tage_dir  = s2_q.dir_read ? dir_rsp_i.dir & s2_cond : 2'b00;
+    s3_d.low_conf  = s2_low_conf;
+    s3_d.tage      = s2_q.dir_read ? dir_rsp_i.meta : '0;
+    s3_d.bim_pred  = s2_q.dir_read ? dir_rsp_i.bim_pred : 2'b00;
+    s3_d.bim_hyst  = s2_q.dir_read ? dir_rsp_i.bim_hyst : 2'b00;
+    s3_d.loop_read = loop_rd_valid_o;
+    s3_d.sc_read   = sc_rd_valid_o;
+    s3_d.itt_read  = itt_rd_valid_o;
+    s3_d.ckpt      = s2_q.ckpt;
   end
 
   always_ff @(posedge clk_i) begin
@@ -306,8 +359,51 @@ module ol_pred
     end
   end
 
+  // Use the loop match on a conditional slot of the description
+  ol_loop_rsp_t loop_rsp;
+  logic loop_match;
+  logic loop_used;
+  logic [1:0] s3_cond;
+  logic [1:0] s3_dir;
+
+  assign loop_rsp = s3_q.loop_read ? loop_rsp_i : '0;
+
+  always_comb begin
+    for (int s = 0; s < 2; s++) begin
+      s3_cond[s] = s3_q.desc.slot[s].valid && s3_q.desc.slot[s].kind == BR_COND;
+    end
+  end
+
+  assign loop_match = loop_rsp.hit && s3_cond[loop_rsp.slot];
+  assign loop_used  = loop_match && loop_rsp.confident;
+
+  always_comb begin
+    s3_dir = s3_q.tage_dir;
+    if (loop_used) begin
+      s3_dir[loop_rsp.slot] = loop_rsp.dir;
+    end
+  end
+
   // Form the main prediction
-  assign s3_pred = predict_block(s3_q.start, s3_q.desc, s3_q.dir, ras_top_i);
+  assign s3_pred = predict_block(s3_q.start, s3_q.desc, s3_dir, ras_top_i);
+
+  // Form the corrector sum of each low-confidence slot
+  // The sum 2c + 1 is odd, so its magnitude is the counter's one's complement magnitude, doubled
+  // plus one, and needs no adder.
+  logic [1:0] sc_used;
+  logic [1:0] sc_dir;
+  sc_thr_t [1:0] sc_mag;
+
+  always_comb begin
+    logic [ScFieldBits-1:0] field;
+    for (int s = 0; s < 2; s++) begin
+      field = sc_rdata_i[{s[0], s3_q.tage_dir[s]}];
+      sc_used[s] = s3_q.sc_read && s3_cond[s] && s3_q.low_conf[s] &&
+          !(loop_used && loop_rsp.slot == 1'(s));
+      sc_dir[s] = sc_used[s] && !field[ScFieldBits-1];
+      sc_mag[s] = {field[ScThrBits-2:0] ^ {(ScThrBits - 1) {field[ScFieldBits-1]}}, 1'b1};
+    end
+  end
 
   // Compare with S1
   assign s3_differs = s3_pred.next != s3_q.s1.next ||
@@ -340,11 +436,15 @@ module ol_pred
   // Block survives unless an older source flushes this cycle
   assign s3_alive = s3_valid_q && !flush_front && !flush_s4;
 
-  // Present every S3 block so that each has a return-stack record
+  // Present every S3 block so that each has a return-stack and loop record
   assign ras_s3_valid_o = s3_alive;
   assign ras_s3_id_o = s3_q.id;
   assign ras_s3_op_o = s3_pred.ras_op;
   assign ras_s3_push_o = s3_pred.ras_push;
+
+  assign loop_s3_valid_o = s3_alive;
+  assign loop_s3_id_o = s3_q.id;
+  assign loop_s3_pred_o = s3_pred;
 
   // Fill or invalidate the micro-BTB
   assign ubtb_s3_valid_o = s3_alive && ubtb_use;
@@ -354,75 +454,105 @@ module ol_pred
   assign ubtb_s3_set_o = s3_q.btb_set;
   assign ubtb_s3_way_o = s3_q.btb_way;
   assign ubtb_s3_desc_o = s3_q.desc;
-  assign ubtb_s3_dir_o = s3_q.dir;
+  assign ubtb_s3_dir_o = s3_dir;
 
   // Write the FTQ entry
   assign ftq_s3_valid_o = s3_alive;
   assign ftq_s3_id_o = s3_q.id;
   assign ftq_s3_pred_o = s3_pred;
 
+  // Collect the metadata known at S3
+  ol_meta_t s3_meta;
+  ol_itt_rsp_t itt_rsp;
+
+  assign itt_rsp = s3_q.itt_read ? itt_rsp_i : '0;
+
+  always_comb begin
+    s3_meta           = '0;
+    s3_meta.ubtb_hit  = s3_q.ubtb_hit;
+    s3_meta.ubtb_idx  = s3_q.ubtb_idx;
+    s3_meta.btb_hit   = s3_q.btb_hit;
+    s3_meta.btb_way   = s3_q.btb_way;
+    s3_meta.bim_pred  = s3_q.bim_pred;
+    s3_meta.bim_hyst  = s3_q.bim_hyst;
+    s3_meta.tage_read = s3_q.dir_read;
+    s3_meta.tage      = s3_q.tage;
+    s3_meta.tage_dir  = s3_q.tage_dir;
+    if (loop_match) begin
+      s3_meta.loop.hit  = 1'b1;
+      s3_meta.loop.idx  = loop_rsp.idx;
+      s3_meta.loop.slot = loop_rsp.slot;
+      s3_meta.loop.used = loop_used;
+      s3_meta.loop.iter = loop_rsp.iter;
+    end
+    if (s3_q.sc_read) begin
+      s3_meta.sc.read   = 1'b1;
+      s3_meta.sc.row    = sc_row_of(s3_q.start);
+      s3_meta.sc.used   = sc_used;
+      s3_meta.sc.sc_dir = sc_dir;
+    end
+    s3_meta.itt.read = itt_rsp.meta.read;
+    s3_meta.itt.row  = itt_rsp.meta.row;
+    s3_meta.itt.tag  = itt_rsp.meta.tag;
+    s3_meta.itt.hit  = itt_rsp.meta.hit;
+    s3_meta.itt.u    = itt_rsp.meta.u;
+  end
+
   // S4 stage
 
-  logic s4_valid_q;
-  logic s4_alive;
-  s4_stage_t s4_q;
-  s4_stage_t s4_d;
+  logic s4_valid;
+  ftq_id_t s4_id;
+  ol_ckpt_t s4_ckpt;
 
-  // Carry the S3 result
-  always_comb begin
-    s4_d.id            = s3_q.id;
-    s4_d.pred          = s3_pred;
-    s4_d.meta.ubtb_hit = s3_q.ubtb_hit;
-    s4_d.meta.ubtb_idx = s3_q.ubtb_idx;
-    s4_d.meta.btb_hit  = s3_q.btb_hit;
-    s4_d.meta.btb_way  = s3_q.btb_way;
-    s4_d.meta.bim_pred = s3_q.bim_pred;
-    s4_d.meta.bim_hyst = s3_q.bim_hyst;
-    s4_d.ckpt          = s3_q.ckpt;
-    s4_d.ras_ptr       = ras_top_ptr_i;
-    s4_d.ras_top       = ras_top_i;
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (s3_alive) begin
-      s4_q <= s4_d;
-    end
-  end
-
-  // No S4 predictor in this build
-  // The stage keeps its checkpoint and prediction so that a later S4 override has what it needs.
-  assign ovr_s4_o = '0;
-
-  assign s4_alive = s4_valid_q && !flush_front;
-
-  // Write the final prediction
-  assign ftq_final_valid_o = s4_alive;
-  assign ftq_final_id_o = s4_q.id;
-  assign ftq_final_pred_o = s4_q.pred;
-  assign ftq_final_meta_o = s4_q.meta;
-
-  assign trace_final_ras_ptr_o = s4_q.ras_ptr;
-  assign trace_final_ras_top_o = s4_q.ras_top;
+  ol_pred_s4 #(
+      .Cfg(Cfg)
+  ) u_s4 (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .flush_i        (flush_i),
+      .s3_valid_i     (s3_alive),
+      .s3_id_i        (s3_q.id),
+      .s3_pred_i      (s3_pred),
+      .s3_desc_len_i  (s3_q.desc.len),
+      .s3_sc_used_i   (sc_used),
+      .s3_sc_dir_i    (sc_dir),
+      .s3_sc_mag_i    (sc_mag),
+      .s3_itt_hit_i   (itt_rsp.hit),
+      .s3_itt_target_i(itt_rsp.target),
+      .s3_meta_i      (s3_meta),
+      .s3_ckpt_i      (s3_q.ckpt),
+      .s3_ras_ptr_i   (ras_top_ptr_i),
+      .s3_ras_top_i   (ras_top_i),
+      .sc_thr_i       (sc_thr_i),
+      .valid_o        (s4_valid),
+      .id_o           (s4_id),
+      .ckpt_o         (s4_ckpt),
+      .ovr_o          (ovr_s4_o),
+      .final_valid_o  (ftq_final_valid_o),
+      .final_id_o     (ftq_final_id_o),
+      .final_pred_o   (ftq_final_pred_o),
+      .final_meta_o   (ftq_final_meta_o),
+      .final_ras_ptr_o(trace_final_ras_ptr_o),
+      .final_ras_top_o(trace_final_ras_top_o)
+  );
 
   // Restore history from the overriding stage
-  assign hist_stage_ckpt_o = flush_i.src == SRC_S4 ? s4_q.ckpt : s3_q.ckpt;
+  assign hist_stage_ckpt_o = flush_i.src == SRC_S4 ? s4_ckpt : s3_q.ckpt;
 
   // Stage valid bits
 
-  // Advance S2 to S4, dropping blocks that a flush removes
+  // Advance S2 and S3, dropping blocks that a flush removes
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s2_valid_q <= 1'b0;
       s3_valid_q <= 1'b0;
-      s4_valid_q <= 1'b0;
     end else begin
       s2_valid_q <= s1_fire;
       s3_valid_q <= s2_valid_q && !flush_i.valid;
-      s4_valid_q <= s3_alive;
     end
   end
 
-  assign idle_o = !s2_valid_q && !s3_valid_q && !s4_valid_q;
+  assign idle_o = !s2_valid_q && !s3_valid_q && !s4_valid;
 
   // Unused fields
   // The micro-BTB key and origin, and the history bits of a flush, are consumed by other units.
@@ -445,12 +575,8 @@ module ol_pred
       flush_i.ras_push,
       flush_i.fencei,
       flush_s3,
-      enable_i.sc,
-      enable_i.loop,
-      enable_i.ittage,
       enable_i.ras,
       enable_i.lpbuf,
-      enable_i.filter,
       enable_i.waypred
   };
 
@@ -463,12 +589,12 @@ module ol_pred
   // Find the youngest block in S2 to S4
   always_comb begin
     youngest_valid = 1'b1;
-    youngest_id    = s4_q.id;
+    youngest_id    = s4_id;
     if (s2_valid_q) begin
       youngest_id = s2_q.id;
     end else if (s3_valid_q) begin
       youngest_id = s3_q.id;
-    end else if (!s4_valid_q) begin
+    end else if (!s4_valid) begin
       youngest_valid = 1'b0;
     end
   end
@@ -495,31 +621,28 @@ module ol_pred
 
   StageOrderS3S4_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      s3_valid_q && s4_valid_q |-> s3_q.id == s4_q.id + ftq_id_t'(1));
+      s3_valid_q && s4_valid |-> s3_q.id == s4_id + ftq_id_t'(1));
 
   StageOrderS2S4_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      s2_valid_q && !s3_valid_q && s4_valid_q |-> s2_q.id == s4_q.id + ftq_id_t'(1));
+      s2_valid_q && !s3_valid_q && s4_valid |-> s2_q.id == s4_id + ftq_id_t'(1));
 
   // Stage valid bits after each flush class
   FrontFlushEmpties_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      flush_front |=> !s2_valid_q && !s3_valid_q && !s4_valid_q);
+      flush_front |=> !s2_valid_q && !s3_valid_q && !s4_valid);
 
   S4FlushKeepsS4_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      flush_s4 |=> !s2_valid_q && !s3_valid_q && !s4_valid_q);
+      flush_s4 |=> !s2_valid_q && !s3_valid_q && !s4_valid);
 
   S3FlushKeepsS3_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      flush_s3 |=> !s2_valid_q && !s3_valid_q && s4_valid_q);
+      flush_s3 |=> !s2_valid_q && !s3_valid_q && s4_valid);
 
   // Overrides name a live block and match the flush taken
   OverrideS3Live_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ovr_s3_o.valid |-> s3_valid_q);
-
-  OverrideS4Never_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !ovr_s4_o.valid);
 
   FlushS3IsOwn_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -527,7 +650,7 @@ module ol_pred
 
   FlushS4IsOwn_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      flush_s4 |-> ovr_s4_o.valid && flush_i.id == s4_q.id);
+      flush_s4 |-> ovr_s4_o.valid && flush_i.id == s4_id);
 
   FlushRasOnlyFront_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

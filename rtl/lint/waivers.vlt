@@ -15,16 +15,22 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/ol_pkg.sv" -match "*function variable*'s
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ol_pkg.sv" -match "*function variable*'ckpt'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ol_pkg.sv" -match "*function variable*'meta'*"
 
-// The corrector, loop predictor, indirect tables and loop buffer are not built yet, so their
-// clock enables and clear pulses have no load.
+// The return stack and the loop buffer run on the free-running clock, so their clock enables have
+// no load.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ol_bpu.sv" -match "*'clk_en'*"
+
+// The tagged tables, the corrector and the indirect tables are cleared by their sweep, so their
+// clear pulses have no load.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ol_bpu.sv" -match "*'clear'*"
 
 // The bimodal and tagged tables are never swept by context, so they ignore its fields.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ol_tage.sv" -match "*'sweep_i'*"
 
-// The tagged-table results are not used by the prediction yet.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/ol_pred.sv" -match "*'dir_rsp_i'*"
+// The update engine does not drive the tagged-table, corrector and indirect training ports yet,
+// so their responses have no load.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ol_bpu.sv" -match "*'tage_upd_rsp'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ol_bpu.sv" -match "*'sc_upd_rsp'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ol_bpu.sv" -match "*'itt_upd_rsp'*"
 
 // The indirect-branch fields of an update have no load until the indirect tables are trained.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ol_update.sv" -match "*'commit_i'*"

@@ -1,0 +1,239 @@
+// Prediction stage S4
+
+module ol_pred_s4
+  import ol_pkg::*;
+#(
+    parameter ol_cfg_t Cfg = OL_CFG
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Flush broadcast
+    input ol_flush_t flush_i,
+
+    // S3 result of a surviving block
+    input logic           s3_valid_i,
+    input ftq_id_t        s3_id_i,
+    input ol_pred_t       s3_pred_i,
+    input blk_len_t       s3_desc_len_i,
+    input logic     [1:0] s3_sc_used_i,
+    input logic     [1:0] s3_sc_dir_i,
+    input sc_thr_t  [1:0] s3_sc_mag_i,
+    input logic           s3_itt_hit_i,
+    input pc_t            s3_itt_target_i,
+    input ol_meta_t       s3_meta_i,
+    input ol_ckpt_t       s3_ckpt_i,
+    input ras_ptr_t       s3_ras_ptr_i,
+    input pc_t            s3_ras_top_i,
+
+    // Corrector threshold at the start of the cycle
+    input sc_thr_t sc_thr_i,
+
+    // Stage state for the pipeline
+    output logic     valid_o,
+    output ftq_id_t  id_o,
+    output ol_ckpt_t ckpt_o,
+
+    // Override request and final prediction
+    output ol_flush_t ovr_o,
+    output logic      final_valid_o,
+    output ftq_id_t   final_id_o,
+    output ol_pred_t  final_pred_o,
+    output ol_meta_t  final_meta_o,
+    output ras_ptr_t  final_ras_ptr_o,
+    output pc_t       final_ras_top_o
+);
+
+  typedef struct packed {
+    ftq_id_t       id;
+    ol_pred_t      pred;
+    blk_len_t      desc_len;
+    logic [1:0]    sc_used;
+    logic [1:0]    sc_dir;
+    sc_thr_t [1:0] sc_mag;
+    logic          itt_hit;
+    pc_t           itt_target;
+    ol_meta_t      meta;
+    ol_ckpt_t      ckpt;
+    ras_ptr_t      ras_ptr;
+    pc_t           ras_top;
+  } s4_stage_t;
+
+  // Flush classes
+  logic flush_front;
+
+  assign flush_front = flush_i.valid && (flush_i.src == SRC_BACKEND || flush_i.src == SRC_DECODE);
+
+  // Capture the S3 result
+  logic s4_valid_q;
+  s4_stage_t s4_q;
+  s4_stage_t s4_d;
+
+  always_comb begin
+    s4_d.id         = s3_id_i;
+    s4_d.pred       = s3_pred_i;
+    s4_d.desc_len   = s3_desc_len_i;
+    s4_d.sc_used    = s3_sc_used_i;
+    s4_d.sc_dir     = s3_sc_dir_i;
+    s4_d.sc_mag     = s3_sc_mag_i;
+    s4_d.itt_hit    = s3_itt_hit_i;
+    s4_d.itt_target = s3_itt_target_i;
+    s4_d.meta       = s3_meta_i;
+    s4_d.ckpt       = s3_ckpt_i;
+    s4_d.ras_ptr    = s3_ras_ptr_i;
+    s4_d.ras_top    = s3_ras_top_i;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s4_valid_q <= 1'b0;
+    end else begin
+      s4_valid_q <= s3_valid_i;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (s3_valid_i) begin
+      s4_q <= s4_d;
+    end
+  end
+
+  // Reverse the slots the corrector overrules
+  logic [1:0] reversed;
+  logic [1:0] s4_dir;
+
+  always_comb begin
+    for (int s = 0; s < 2; s++) begin
+      reversed[s] = s4_q.sc_used[s] && s4_q.sc_dir[s] != s4_q.meta.tage_dir[s] &&
+          s4_q.sc_mag[s] >= sc_thr_i;
+    end
+  end
+
+  assign s4_dir = s4_q.pred.dir ^ reversed;
+
+  // Predict again with the S3 description and return-stack top
+  blk_desc_t s4_desc;
+  ol_pred_t s4_pred;
+  logic indirect_taken;
+  logic itt_used;
+  ol_pred_t final_pred;
+
+  always_comb begin
+    s4_desc.len  = s4_q.desc_len;
+    s4_desc.slot = s4_q.pred.slot;
+  end
+
+  assign s4_pred = predict_block(s4_q.pred.start, s4_desc, s4_dir, s4_q.ras_top);
+
+  // Take the indirect target for a taken indirect slot
+  assign indirect_taken = s4_pred.taken && is_indirect(s4_pred.slot[s4_pred.tslot].kind);
+  assign itt_used = indirect_taken && s4_q.itt_hit;
+
+  always_comb begin
+    final_pred = s4_pred;
+    if (itt_used) begin
+      final_pred.next = s4_q.itt_target;
+    end
+  end
+
+  // Complete the metadata
+  always_comb begin
+    final_meta_o             = s4_q.meta;
+    final_meta_o.sc.reversed = reversed;
+    final_meta_o.itt.used    = itt_used;
+    final_meta_o.itt.target  = indirect_taken ? final_pred.next : '0;
+  end
+
+  // Request the override when the final prediction leaves S3's path
+  logic differs;
+
+  assign differs = final_pred.next != s4_q.pred.next ||
+                   final_pred.hist_cnt != s4_q.pred.hist_cnt ||
+                   final_pred.hist_bits != s4_q.pred.hist_bits ||
+                   final_pred.path_push != s4_q.pred.path_push ||
+                   final_pred.path_bits != s4_q.pred.path_bits;
+
+  always_comb begin
+    ovr_o               = '0;
+    ovr_o.valid         = s4_valid_q && differs;
+    ovr_o.src           = SRC_S4;
+    ovr_o.id            = s4_q.id;
+    ovr_o.cut           = final_pred.len;
+    ovr_o.whole         = 1'b0;
+    ovr_o.next          = final_pred.next;
+    ovr_o.next_from_ras = 1'b0;
+    ovr_o.hist_cnt      = final_pred.hist_cnt;
+    ovr_o.hist_bits     = final_pred.hist_bits;
+    ovr_o.path_push     = final_pred.path_push;
+    ovr_o.path_bits     = final_pred.path_bits;
+    ovr_o.ras_op        = final_pred.ras_op;
+    ovr_o.ras_push      = final_pred.ras_push;
+    ovr_o.fencei        = 1'b0;
+  end
+
+  // Write the final prediction unless a back-end or decode flush removes the block
+  assign final_valid_o = s4_valid_q && !flush_front;
+  assign final_id_o = s4_q.id;
+  assign final_pred_o = final_pred;
+  assign final_ras_ptr_o = s4_q.ras_ptr;
+  assign final_ras_top_o = s4_q.ras_top;
+
+  assign valid_o = s4_valid_q;
+  assign id_o = s4_q.id;
+  assign ckpt_o = s4_q.ckpt;
+
+  // Unused fields
+  // The flush is looked at only for its source, and S3 leaves the reversal, the indirect use and
+  // the indirect target of the metadata to this stage.
+  logic unused;
+  assign unused = ^{
+      flush_i.id,
+      flush_i.cut,
+      flush_i.whole,
+      flush_i.next,
+      flush_i.next_from_ras,
+      flush_i.hist_cnt,
+      flush_i.hist_bits,
+      flush_i.path_push,
+      flush_i.path_bits,
+      flush_i.ras_op,
+      flush_i.ras_push,
+      flush_i.fencei,
+      s4_q.meta.sc.reversed,
+      s4_q.meta.itt.used,
+      s4_q.meta.itt.target
+  };
+
+  if (Cfg.block_parcels != BlockParcels) begin : gen_size_check
+    $error("ol_pred_s4 needs the package block size");
+  end
+
+`ifndef SYNTHESIS
+  // Assertions
+  OverrideLive_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ovr_o.valid |-> s4_valid_q);
+
+  ReverseOnlyUsed_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s4_valid_q |-> (reversed & ~s4_q.sc_used) == 2'b00);
+
+  ReverseOnlyConditional_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s4_valid_q && reversed[0] |-> s4_q.pred.slot[0].valid && s4_q.pred.slot[0].kind == BR_COND);
+
+  IndirectOnlyWhenRead_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s4_valid_q && itt_used |-> s4_q.meta.itt.read);
+
+  FinalKnown_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+      {s4_valid_q, ovr_o.valid, final_valid_o}
+  ));
+
+  FinalPredKnown_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) final_valid_o |-> !$isunknown(
+      final_pred
+  ));
+`endif
+
+endmodule
