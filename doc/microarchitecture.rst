@@ -12,10 +12,13 @@ Units
 Unit            Contents
 =============== ========================================================================
 ``ol_bpu``      Top level, connects the units by name
-``ol_pred``     Prediction stages S1 to S4, next-block selection, stalls, overrides
+``ol_pred``     Prediction stages S1 to S3, next-block selection, stalls, overrides
+``ol_pred_s4``  Prediction stage S4 inside ``ol_pred``: corrector reversal, indirect target
 ``ol_ubtb``     32-entry fully associative micro-BTB
 ``ol_btb``      512-set, 4-way BTB with partial tags, region table, pseudo-LRU
 ``ol_tage``     Bimodal base with shared hysteresis, tagged tables
+``ol_sc_loop``  Loop predictor with its per-block records, statistical corrector
+``ol_ittage``   Three tagged indirect-target tables
 ``ol_ras``      Return stack with per-block records and one-cycle restore
 ``ol_hist``     Global and path history, folded histories, checkpoint array
 ``ol_ftq``      Fetch target queue, fetch requests, redirect arbitration, commit
@@ -64,11 +67,15 @@ In S2 the BTB and bimodal data arrive. S3 forms the main prediction
 expanded (or the miss description above), ``dir[s]`` is the TAGE direction of slot ``s`` or the
 loop predictor's (see Direction and target predictors; 0 when the slot is not conditional, and the
 TAGE direction is 0 when ``CTRL.TAGE`` is clear) and ``ras_top`` is the return-stack top at the
-start of the S3 cycle. S3 applies the block's return-stack operation and writes the
-FTQ entry. If ``next``, ``hist_cnt``, ``hist_bits``, ``path_push`` or ``path_bits`` differ from
-the S1 prediction, S3 requests an override. S4 applies the corrector and the indirect
-tables, writes the final prediction to the FTQ, and requests an override when the final prediction
-differs from S3 in the same fields.
+start of the S3 cycle. S3 applies the block's return-stack operation, writes the block's loop
+record and the FTQ entry, and forms the corrector sums. If ``next``, ``hist_cnt``, ``hist_bits``,
+``path_push`` or ``path_bits`` differ from the S1 prediction, S3 requests an override. S4 applies
+the corrector and the indirect tables, writes the final prediction and its metadata to the FTQ,
+and requests an override when the final prediction differs from S3 in the same fields.
+
+In S2 the loop predictor, the corrector and the indirect tables are read for the block, under the
+conditions of Reads and what they see. A block in S2 makes these reads even in a cycle where a
+flush removes it, which keeps the flush decision off the macro enables.
 
 An S3 override of block X in cycle t flushes the blocks in S1 and S2, restores the history to X's
 carried checkpoint and pushes X's S3 bits, and S1 fires for X's S3 ``next`` in cycle t + 1.
@@ -393,6 +400,9 @@ Indirect tables    S2            ``CTRL.ITTAGE``, and ``CTRL.FILTER``      S4
 
 The S2 description is the one S3 uses: the BTB hit entry, or the miss description. A read skipped
 by the filter is one whose result would not be used, so the filter never changes a prediction.
+The ``CTRL`` bits are sampled when the read is launched, and a result is used only by the block
+that launched the read. A structure that was not read for a block counts as missing (no loop
+match, no corrector use, no indirect hit).
 
 A training write to a macro in cycle t is seen by every prediction read of that macro launched in
 cycle t or later. A loop-table change made at a retire in cycle t is seen from cycle t + 1. The
@@ -540,12 +550,22 @@ Field            Contents
                  ``u`` as read (zero when not read)
 ``tage_dir``     TAGE direction of each slot (before loop predictor and corrector)
 ``loop``         Match, entry index, slot, ``used``, and the speculative count before the block
-``sc``           Corrector read and row, and per slot ``used``, corrector direction and reversal
-``itt``          Indirect read, rows, tags, hit and useful bits of the three tables, ``used`` (the
-                 target came from a table) and the predicted target of the indirect slot (the
-                 final ``next`` when the final prediction ends at a ``BR_IJMP`` or ``BR_ICALL``
-                 slot, else zero)
+                 (all zero without a match)
+``sc``           Corrector read and row (zero when not read), and per slot ``used``, corrector
+                 direction (zero when not used) and reversal
+``itt``          Indirect read, rows, tags, hit and useful bits of the three tables (all zero when
+                 not read, and ``u`` zero for an entry that is not valid), ``used`` (the target
+                 came from a table) and the predicted target of the indirect slot (the final
+                 ``next`` when the final prediction ends at a ``BR_IJMP`` or ``BR_ICALL`` slot,
+                 else zero)
 ================ ================================================================================
+
+A loop match is the search result of the loop predictor (lowest slot, then lowest entry, with the
+block's key) when its slot is a valid ``BR_COND`` slot of the S2 description. The useful bit
+of a table is the one stored in the row that was read, whether or not the entry hits, and 0 for
+an indirect entry that is not valid. The
+predicted target is the final ``next`` when the final taken slot is ``BR_IJMP`` or ``BR_ICALL``,
+and zero otherwise.
 
 The commit update also carries ``ind_valid``, ``ind_pos`` and ``ind_target``: the block's taken
 ``BR_IJMP`` or ``BR_ICALL`` slot, when a resolution or redirect gave its target, with that target,
