@@ -656,6 +656,31 @@ module ol_pred
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       flush_i.valid && flush_i.next_from_ras |-> flush_front);
 
+  // S2 reads belong to a block and follow their enables
+  S2ReadsNeedBlock_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      loop_rd_valid_o || sc_rd_valid_o || itt_rd_valid_o |-> s2_valid_q);
+
+  CorrectorAfterTagged_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sc_rd_valid_o |-> s2_q.dir_read);
+
+  FilterCorrector_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      sc_rd_valid_o && enable_i.filter |-> (s2_cond & s2_low_conf) != 2'b00);
+
+  FilterIndirect_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      itt_rd_valid_o && enable_i.filter |-> s2_indirect != 2'b00);
+
+  // Loop and corrector use at S3
+  LoopUseOnConditional_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s3_valid_q && loop_used |-> s3_cond[loop_rsp.slot] && s3_q.loop_read);
+
+  CorrectorNotWithLoop_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s3_valid_q && loop_used |-> !sc_used[loop_rsp.slot]);
+
   // Control outputs known
   ControlKnown_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
@@ -668,6 +693,11 @@ module ol_pred
         ubtb_s3_valid_o,
         btb_rd_valid_o,
         dir_rd_valid_o,
+        loop_rd_valid_o,
+        sc_rd_valid_o,
+        itt_rd_valid_o,
+        loop_s3_valid_o,
+        ovr_s4_o.valid,
         idle_o
       }
   ));
