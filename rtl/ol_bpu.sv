@@ -279,13 +279,9 @@ module ol_bpu
       .clk_o    (clk_tage)
   );
 
-  // The loop predictor and the corrector share one unit, so its clock runs for either.
-  ol_clock_gate u_cg_sc_loop (
-      .clk_i    (clk_i),
-      .en_i     (clk_en.sc || clk_en.loop),
-      .test_en_i(1'b0),
-      .clk_o    (clk_sc_loop)
-  );
+  // The loop records follow every flush and retire even while the loop predictor and the
+  // corrector are off, so their unit runs on the free clock.
+  assign clk_sc_loop = clk_i;
 
   ol_clock_gate u_cg_ittage (
       .clk_i    (clk_i),

@@ -207,7 +207,7 @@ module ol_ittage
       for (int unsigned j = 0; j < Tables; j++) begin
         rsp_o.meta.hit[j] = rdata[j].valid && rdata[j].tag == s3_tag_q[j] &&
             rdata[j].ctx == s3_ctx_q;
-        rsp_o.meta.u[j] = rdata[j].u;
+        rsp_o.meta.u[j] = rdata[j].valid && rdata[j].u;
         if (rsp_o.meta.hit[j]) begin
           rsp_o.hit    = 1'b1;
           rsp_o.target = {s3_upper_q, rdata[j].target};
