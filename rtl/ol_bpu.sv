@@ -562,9 +562,6 @@ module ol_bpu
       .write_count_o(itt_write_count)
   );
 
-  // The update engine does not train the tagged tables yet
-  assign tage_upd_req = '0;
-
   // Return stack
   ol_ras #(
       .Cfg(Cfg)
