@@ -65,6 +65,22 @@ uint64_t Backend::random_code_pc() {
   return path[size_t(rng_.range(0, int64_t(path.size()) - 1))];
 }
 
+// Context number index of the ecall schedule. A home context, when set, takes every other turn,
+// so that it is never the least recently used one.
+ol::Context Backend::scheduled_context(uint64_t index) const {
+  static const uint8_t kPrivs[] = {0, 0, 1, 3};
+  const uint64_t contexts = uint64_t(std::max<int64_t>(1, knobs_["ecall_contexts"]));
+  const uint64_t home = uint64_t(knobs_["ecall_home"]);
+  ol::Context context;
+  context.priv = kPrivs[knobs_["ecall_switch"] & 3];
+  if (home > 0 && index % 2 == 0) {
+    context.asid = uint16_t(home);
+  } else {
+    context.asid = uint16_t((home > 0 ? index / 2 : index) % contexts + 1);
+  }
+  return context;
+}
+
 ol::Redirect Backend::redirect_of(const Entry& entry, bool interrupt) const {
   ol::Redirect redirect;
   redirect.id = entry.lane.id;
@@ -93,6 +109,7 @@ BackendDrive Backend::drive(uint64_t now) {
   plan_redirect_ = -1;
   plan_interrupt_ = false;
   plan_switch_ = false;
+  plan_scheduled_ = false;
   plan_commit_.clear();
   plan_resolve_.clear();
 
@@ -160,7 +177,12 @@ BackendDrive Backend::drive(uint64_t now) {
     const Entry& entry = rob_[size_t(plan_redirect_)];
     drive.redir_valid = true;
     drive.redir = redirect_of(entry, plan_interrupt_);
-    if (plan_switch_) {
+    if (!plan_interrupt_ && entry.insn.ecall && !entry.lane.fault && knobs_["ecall_switch"] > 0) {
+      // Switch at every ecall to the next context of the schedule
+      plan_switch_ = true;
+      plan_scheduled_ = true;
+      drive.redir.ctx = scheduled_context(schedule_index_);
+    } else if (plan_switch_) {
       // Switch to another user ASID, or to supervisor or machine mode
       const int64_t asids = std::max<int64_t>(2, knobs_["asids"]);
       uint8_t priv = 0;
@@ -252,7 +274,16 @@ void Backend::apply_redirect(uint64_t now, size_t index, const ol::Redirect& red
   } else {
     stats_.ecall_redirects++;
   }
-  if (plan_switch_) stats_.context_switches++;
+  if (plan_switch_) {
+    stats_.context_switches++;
+    for (size_t i = 0; i < index; i++) {
+      if (rob_[i].insn.kind != kNone && !rob_[i].lane.fault) {
+        stats_.switches_in_flight++;
+        break;
+      }
+    }
+  }
+  if (plan_scheduled_) schedule_index_++;
   priv_ = redirect.ctx.priv;
   asid_ = redirect.ctx.asid;
 
@@ -405,8 +436,10 @@ void Backend::observe(uint64_t now, const BackendDrive& drive, const DecodeLane*
     rob_.pop_front();
   }
 
-  // Lanes taken in a redirect cycle are younger than the redirect and are dropped
-  if (drive.redir_valid) {
+  // Drop the lanes of a redirect cycle and of the cycle after it, because the flush takes effect
+  // one cycle after the redirect is accepted and every lane until then is younger
+  const bool flushing = last_redirect_serial_ != 0 && now == last_redirect_cycle_ + 1;
+  if (drive.redir_valid || flushing) {
     stats_.squashed_lanes += uint64_t(lane_count);
     quiet_since_ = now;
     return;

@@ -36,6 +36,7 @@ struct BackendStats {
   uint64_t interrupts = 0;
   uint64_t fault_traps = 0;
   uint64_t context_switches = 0;
+  uint64_t switches_in_flight = 0;
   uint64_t resolutions = 0;
 
   // Directed-test events
@@ -147,6 +148,7 @@ class Backend {
   void deliver(uint64_t cycle, const DecodeLane& lane, uint64_t block);
   void apply_redirect(uint64_t cycle, size_t index, const ol::Redirect& redirect);
   ol::Redirect redirect_of(const Entry& entry, bool interrupt) const;
+  ol::Context scheduled_context(uint64_t index) const;
   uint64_t random_code_pc();
   int find(uint64_t serial) const;
 
@@ -193,6 +195,8 @@ class Backend {
   int plan_redirect_ = -1;
   bool plan_interrupt_ = false;
   bool plan_switch_ = false;
+  bool plan_scheduled_ = false;
+  uint64_t schedule_index_ = 0;
   std::vector<uint64_t> plan_commit_;
   std::vector<uint64_t> plan_resolve_;
 

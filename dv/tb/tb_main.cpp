@@ -13,6 +13,7 @@
 
 #include "tb_backend.h"
 #include "tb_blocks.h"
+#include "tb_context.h"
 #include "tb_dut.h"
 #include "tb_env.h"
 #include "tb_fetch.h"
@@ -83,6 +84,10 @@ void default_knobs(Knobs& knobs) {
   knobs.set_default("priv", 0);
   knobs.set_default("asid", 1);
   knobs.set_default("asids", 2);
+  knobs.set_default("ecall_switch", 0);
+  knobs.set_default("ecall_contexts", 2);
+  knobs.set_default("ecall_home", 0);
+  knobs.set_default("ctx_check", 0);
 
   // CSR traffic
   knobs.set_default("ctrl", 0x3ff);
@@ -122,6 +127,10 @@ void default_knobs(Knobs& knobs) {
   knobs.set_default("min_interrupts_before_call", 0);
   knobs.set_default("min_resets", 0);
   knobs.set_default("min_context_switches", 0);
+  knobs.set_default("min_switches_in_flight", 0);
+  knobs.set_default("min_isolation_checks", 0);
+  knobs.set_default("min_trained_hits", 0);
+  knobs.set_default("min_reclaims", 0);
   knobs.set_default("min_ipc_x100", 0);
 }
 
@@ -293,6 +302,33 @@ struct Since {
   uint64_t release_cycle = 0;
 };
 
+// Port transfers of one cycle, kept until the trace reports the cycle in which they take effect
+struct Transfers {
+  bool valid = false;
+  uint64_t cycle = 0;
+  bool redirect_fired = false;
+  ol::Redirect redirect;
+  bool resolve_fired[2] = {false, false};
+  ol::Resolve resolve[2];
+  bool commit_fired[4] = {false, false, false, false};
+  ol::Commit commit[4];
+  bool csr_fired = false;
+  ol::CsrReq csr;
+  bool hint_fired = false;
+  uint64_t hint_pc = 0;
+};
+
+// A redirect whose new path must be requested from fetch by a deadline
+struct Restart {
+  const char* source = "";
+  uint64_t accepted = 0;
+  uint64_t deadline = 0;
+  uint8_t id = 0;
+  bool pc_known = false;
+  uint64_t pc = 0;
+  bool exempt = false;
+};
+
 class Harness {
  public:
   Harness(const Program& program, Knobs& knobs, const std::string& test, uint64_t seed,
@@ -326,7 +362,11 @@ class Harness {
 
   void start_reset(uint64_t cycle);
   void check_quiet(const DutOutputs& out, bool in_reset);
-  void observe_trace(const DutInputs& in, const DutOutputs& out, bool redirect_fired);
+  void observe_trace(const ol::Trace& trace);
+  void check_hint(const ol::Trace& trace);
+  void step_model(const ol::Trace& trace);
+  void check_restarts(const DutOutputs& out);
+  void note_context(const ol::Redirect& redirect);
   void queue_final_reads();
   void queue_disabled_reads(uint64_t ctrl);
   void maybe_flush_command(const DutOutputs& out);
@@ -348,7 +388,16 @@ class Harness {
   CsrDriver csr_;
   ModelCheck model_;
   BlockTracker blocks_;
+  ContextCheck contexts_check_;
   std::set<uint64_t> hinted_;
+  Transfers previous_;
+  Transfers earlier_;
+  std::vector<Restart> restarts_;
+  std::set<uint32_t> contexts_;
+  uint32_t context_ = 0;
+  bool hold_suspected_ = false;
+  uint64_t hold_from_ = 0;
+  uint64_t restarts_checked_ = 0;
 
   Phase phase_ = Phase::kReset;
   uint64_t cycle_ = 0;
@@ -394,6 +443,14 @@ void Harness::start_reset(uint64_t cycle) {
   ctrl_written_ = false;
   disabled_counts_.clear();
   flush_busy_ = false;
+  previous_ = Transfers();
+  earlier_ = Transfers();
+  restarts_.clear();
+  contexts_.clear();
+  contexts_check_.reset();
+  context_ = 3u << 16;
+  contexts_.insert(context_);
+  hold_suspected_ = false;
   fetch_requests_at_reset_ = fetch_.stats().requests;
   committed_at_reset_ = backend_.stats().committed;
   resets_++;
@@ -609,40 +666,59 @@ void Harness::maybe_flush_command(const DutOutputs& out) {
   csr_.push(status);
 }
 
-void Harness::observe_trace(const DutInputs& in, const DutOutputs& out, bool redirect_fired) {
-  const ol::Trace& trace = out.trace;
+// The trace of port cycle c reports cycle c - 1, where the back-end transfers of cycle c - 2
+// take effect
+void Harness::observe_trace(const ol::Trace& trace) {
+  const uint64_t now = cycle_ - 1;
 
-  // Check that a back-end redirect is broadcast in its own cycle
-  if (redirect_fired) {
-    if (!trace.flush.valid || trace.flush.src != ol::kSrcBackend || trace.flush.id != in.redir.id) {
-      failure_.fail(cycle_, "ftq",
-                    "back-end redirect naming block " + std::to_string(in.redir.id) +
-                        " is not the flush of its cycle (flush valid " +
+  // Check that a back-end redirect is broadcast in the cycle after it was accepted
+  if (earlier_.valid && earlier_.redirect_fired) {
+    const ol::Redirect& redirect = earlier_.redirect;
+    if (!trace.flush.valid || trace.flush.src != ol::kSrcBackend || trace.flush.id != redirect.id) {
+      failure_.fail(now, "ftq",
+                    "back-end redirect accepted in cycle " + std::to_string(earlier_.cycle) +
+                        " naming block " + std::to_string(redirect.id) +
+                        " is not the flush of the next cycle (flush valid " +
                         std::to_string(trace.flush.valid) + " src " +
                         std::to_string(trace.flush.src) + " id " + std::to_string(trace.flush.id) +
                         ")");
     }
   }
+  check_hint(trace);
+  if (knobs_["ctx_check"] > 0) contexts_check_.observe(now, trace, failure_);
 
   // Apply the flush
   if (trace.flush.valid) {
-    if (trace.s1_valid) failure_.fail(cycle_, "pred", "S1 fired in a flush cycle");
-    const std::vector<Block> removed = blocks_.flush(cycle_, trace.flush.id, trace.flush.whole, failure_);
-    fetch_.flushed(cycle_, removed);
+    if (trace.s1_valid) failure_.fail(now, "pred", "S1 fired in a flush cycle");
+    const std::vector<Block> removed = blocks_.flush(now, trace.flush.id, trace.flush.whole, failure_);
+    fetch_.flushed(now, removed);
     switch (trace.flush.src) {
       case ol::kSrcBackend: since_.backend_flushes++; break;
       case ol::kSrcDecode: since_.decode_flushes++; break;
       case ol::kSrcS4: since_.s4_flushes++; break;
       default: since_.s3_flushes++; break;
     }
+
+    // Expect the first fetch request of a decode redirect's new path within three cycles
+    if (trace.flush.src == ol::kSrcDecode) {
+      Restart restart;
+      restart.source = "decode redirect";
+      restart.accepted = now;
+      restart.deadline = now + 3;
+      restart.id = uint8_t((trace.flush.id + (trace.flush.whole ? 0 : 1)) & 63);
+      restart.pc_known = !trace.flush.next_from_ras;
+      restart.pc = from_port(trace.flush.next);
+      restart.exempt = hold_suspected_ || flush_busy_ || (previous_.valid && previous_.redirect_fired);
+      restarts_.push_back(restart);
+    }
   }
 
   // Retire the oldest block once its last instruction has committed
   if (trace.retire_valid) {
     Block retired;
-    if (blocks_.retire(cycle_, trace.retire_id, &retired, failure_)) {
+    if (blocks_.retire(now, trace.retire_id, &retired, failure_)) {
       if (!backend_.retire_allowed(retired.serial)) {
-        failure_.fail(cycle_, "ftq",
+        failure_.fail(now, "ftq",
                       "block " + std::to_string(trace.retire_id) + " at " + hex(retired.start) +
                           " retired before its last instruction committed");
       }
@@ -651,13 +727,112 @@ void Harness::observe_trace(const DutInputs& in, const DutOutputs& out, bool red
   }
 
   // Allocate the block of S1
-  if (trace.s1_valid) blocks_.allocate(cycle_, trace.s1_id, from_port(trace.s1_pc), failure_);
+  if (trace.s1_valid) {
+    blocks_.allocate(now, trace.s1_id, from_port(trace.s1_pc), failure_);
+    if (hold_suspected_ && now > hold_from_ + 1) hold_suspected_ = false;
+  }
 
   // Count updates and array writes
-  if (trace.upd_commit_valid || trace.upd_decode_valid) last_update_cycle_ = cycle_;
+  if (trace.upd_commit_valid || trace.upd_decode_valid) last_update_cycle_ = now;
   since_.update_drops += (trace.upd_commit_valid && trace.upd_commit_drop) +
                          (trace.upd_decode_valid && trace.upd_decode_drop);
   since_.btb_writes += trace.btb_wr_valid;
+}
+
+// Check that a prefetch hint taken last cycle named a block in flight that was not hinted before
+void Harness::check_hint(const ol::Trace& trace) {
+  if (!previous_.valid || !previous_.hint_fired) return;
+  const uint64_t pc = previous_.hint_pc;
+  bool live = trace.s1_valid && from_port(trace.s1_pc) == pc;
+  bool fresh = live;
+  for (const Block& block : blocks_.live()) {
+    if (block.start != pc) continue;
+    live = true;
+    if (hinted_.count(block.serial) == 0 && !fresh) {
+      hinted_.insert(block.serial);
+      fresh = true;
+    }
+  }
+  if (!live) {
+    failure_.fail(previous_.cycle, "ftq", "prefetch hint for " + hex(pc) + ", which starts no block in flight");
+  } else if (!fresh) {
+    failure_.fail(previous_.cycle, "ftq", "prefetch hint for " + hex(pc) + " repeats a hinted block");
+  }
+}
+
+// Step the reference model with the trace of the previous cycle and the transfers that take
+// effect in it: the back-end ports of two cycles ago and the CSR port of the previous cycle
+void Harness::step_model(const ol::Trace& trace) {
+  if (knobs_["model"] <= 0 || !model_.available() || !previous_.valid) return;
+  ol::Inputs inputs;
+  if (earlier_.valid) {
+    inputs.redirect_fire = earlier_.redirect_fired;
+    inputs.redirect = earlier_.redirect;
+    for (int i = 0; i < 2; i++) {
+      inputs.resolve_fire[i] = earlier_.resolve_fired[i];
+      inputs.resolve[i] = earlier_.resolve[i];
+    }
+    for (int i = 0; i < 4; i++) {
+      inputs.commit_fire[i] = earlier_.commit_fired[i];
+      inputs.commit[i] = earlier_.commit[i];
+    }
+  }
+  inputs.csr_fire = previous_.csr_fired;
+  inputs.csr = previous_.csr;
+  model_steps_++;
+  if (!model_.step(previous_.cycle, inputs, trace)) {
+    failure_.fail(previous_.cycle, "reference model", model_.error());
+  }
+}
+
+// Track the context, and suspect a held S1 when a switch may have to reclaim a context ID
+void Harness::note_context(const ol::Redirect& redirect) {
+  const uint32_t context = (uint32_t(redirect.ctx.priv) << 16) | (redirect.ctx.priv == 3 ? 0u : redirect.ctx.asid);
+  if (context != context_ && contexts_.size() >= 16) {
+    hold_suspected_ = true;
+    hold_from_ = cycle_;
+  }
+  contexts_.insert(context);
+  context_ = context;
+  contexts_check_.switch_to(cycle_ + 1, context);
+}
+
+// Check that the first fetch request of a redirect's new path leaves within three cycles. The
+// bound does not apply while the FTQ is full, while prediction is held, or while the request port
+// still owes an older block its request.
+void Harness::check_restarts(const DutOutputs& out) {
+  for (auto it = restarts_.begin(); it != restarts_.end();) {
+    Restart& restart = *it;
+    if (phase_ != Phase::kRun) {
+      it = restarts_.erase(it);
+      continue;
+    }
+    const uint64_t age = cycle_ - restart.accepted;
+    if (flush_busy_ || hold_suspected_) restart.exempt = true;
+    if (age + 1 == restart.deadline - restart.accepted && blocks_.size() >= 32) restart.exempt = true;
+    if (out.fetch_req_valid && !out.fetch_kill) {
+      const bool wanted = out.fetch_req_id == restart.id &&
+                          (!restart.pc_known || from_port(out.fetch_req_pc) == restart.pc);
+      if (wanted) {
+        restarts_checked_++;
+        it = restarts_.erase(it);
+        continue;
+      }
+      if (age >= 2) restart.exempt = true;
+    }
+    if (cycle_ >= restart.deadline) {
+      if (!restart.exempt) {
+        failure_.fail(cycle_, "ftq",
+                      std::string("no fetch request for block ") + std::to_string(restart.id) +
+                          (restart.pc_known ? " at " + hex(restart.pc) : std::string()) + " within " +
+                          std::to_string(restart.deadline - restart.accepted) + " cycles of the " +
+                          restart.source + " in cycle " + std::to_string(restart.accepted));
+      }
+      it = restarts_.erase(it);
+      continue;
+    }
+    ++it;
+  }
 }
 
 bool Harness::run() {
@@ -785,14 +960,20 @@ bool Harness::run() {
       failure_.fail(cycle_, "ftq", "no fetch request within 4 cycles after the sweep");
     }
 
-    // Take the transfers of this cycle
     if (phase_ != Phase::kReset) {
+      // Take the trace of the previous cycle before the transfers of this one
+      observe_trace(out.trace);
+      fetch_.end_cycle(cycle_ - 1);
+      step_model(out.trace);
+      check_restarts(out);
+
+      // Take the transfers of this cycle
       const bool redirect_fired = in.redir_valid && out.redir_ready;
       if (in.redir_valid && !out.redir_ready) {
         failure_.fail(cycle_, "ctl", "redirect offered while redir_ready_o is low");
       }
 
-      // Look up the blocks of the delivered lanes before this cycle's flush
+      // Look up the blocks of the delivered lanes, as they stand at the start of this cycle
       DecodeLane lanes[4];
       uint64_t lane_blocks[4] = {0, 0, 0, 0};
       int lane_count = 0;
@@ -824,37 +1005,28 @@ bool Harness::run() {
         }
       }
 
-      // Check that a redirect names a live block
-      if (redirect_fired && blocks_.find(in.redir.id) == nullptr) {
-        failure_.fail(cycle_, "backend model", "redirect names block " + std::to_string(in.redir.id) + ", which is not live");
-      }
-
-      // Check that a prefetch hint names a block in flight that was not hinted before
-      if (out.prefetch_valid && in.prefetch_ready) {
-        const uint64_t pc = from_port(out.prefetch_pc);
-        bool live = out.trace.s1_valid && from_port(out.trace.s1_pc) == pc;
-        bool fresh = live;
-        for (const Block& block : blocks_.live()) {
-          if (block.start != pc) continue;
-          live = true;
-          if (hinted_.count(block.serial) == 0 && !fresh) {
-            hinted_.insert(block.serial);
-            fresh = true;
-          }
+      // Check that a redirect names a live block, and expect its new path within three cycles
+      if (redirect_fired) {
+        if (blocks_.find(in.redir.id) == nullptr) {
+          failure_.fail(cycle_, "backend model", "redirect names block " + std::to_string(in.redir.id) + ", which is not live");
         }
-        if (!live) {
-          failure_.fail(cycle_, "ftq", "prefetch hint for " + hex(pc) + ", which starts no block in flight");
-        } else if (!fresh) {
-          failure_.fail(cycle_, "ftq", "prefetch hint for " + hex(pc) + " repeats a hinted block");
-        }
+        for (Restart& older : restarts_) older.exempt = true;
+        note_context(in.redir);
+        Restart restart;
+        restart.source = "back-end redirect";
+        restart.accepted = cycle_;
+        restart.deadline = cycle_ + 3;
+        restart.id = uint8_t((in.redir.id + (in.redir.cut_before && in.redir.off == 0 ? 0 : 1)) & 63);
+        restart.pc_known = true;
+        restart.pc = from_port(in.redir.target);
+        restart.exempt = hold_suspected_ || flush_busy_;
+        restarts_.push_back(restart);
       }
 
       fetch_.observe(cycle_, in, out, blocks_);
       if (redirect_fired && in.redir.cause == ol::kCauseBranch) since_.branch_redirects[in.redir.kind & 7]++;
       backend_.observe(cycle_, drive, lanes, lane_count, lane_blocks);
       const bool csr_fired = csr_.observe(cycle_, in, out);
-      observe_trace(in, out, redirect_fired);
-      fetch_.end_cycle(cycle_);
 
       // Measure the busy time of a flush command
       if (csr_fired && in.csr_req.write && in.csr_req.addr == kFlush) {
@@ -872,26 +1044,26 @@ bool Harness::run() {
         if (knobs_["verbose"] > 0) line("harness: flush command busy for " + std::to_string(busy) + " cycles");
       }
 
-      // Step the reference model with the transfers of this cycle
-      if (knobs_["model"] > 0 && model_.available()) {
-        ol::Inputs inputs;
-        inputs.redirect_fire = redirect_fired;
-        inputs.redirect = in.redir;
-        for (int i = 0; i < 2; i++) {
-          inputs.resolve_fire[i] = in.resolve_valid[i] && out.resolve_ready;
-          inputs.resolve[i] = in.resolve[i];
-        }
-        for (int i = 0; i < 4; i++) {
-          inputs.commit_fire[i] = in.commit_valid[i] && out.commit_ready;
-          inputs.commit[i] = in.commit[i];
-        }
-        inputs.csr_fire = in.csr_req_valid && out.csr_req_ready;
-        inputs.csr = in.csr_req;
-        model_steps_++;
-        if (!model_.step(cycle_, inputs, out.trace)) {
-          failure_.fail(cycle_, "reference model", model_.error());
-        }
+      // Keep the transfers until the trace reports their effect
+      Transfers now;
+      now.valid = true;
+      now.cycle = cycle_;
+      now.redirect_fired = redirect_fired;
+      now.redirect = in.redir;
+      for (int i = 0; i < 2; i++) {
+        now.resolve_fired[i] = in.resolve_valid[i] && out.resolve_ready;
+        now.resolve[i] = in.resolve[i];
       }
+      for (int i = 0; i < 4; i++) {
+        now.commit_fired[i] = in.commit_valid[i] && out.commit_ready;
+        now.commit[i] = in.commit[i];
+      }
+      now.csr_fired = in.csr_req_valid && out.csr_req_ready;
+      now.csr = in.csr_req;
+      now.hint_fired = out.prefetch_valid && in.prefetch_ready;
+      now.hint_pc = from_port(out.prefetch_pc);
+      earlier_ = previous_;
+      previous_ = now;
     }
     if (failure_.failed) break;
 
@@ -1037,6 +1209,10 @@ bool Harness::report() {
     require("min_interrupts_before_call", stats.interrupts_before_call, "interrupts before a call");
     require("min_resets", resets_, "resets in mid-traffic");
     require("min_context_switches", stats.context_switches, "context switches");
+    require("min_switches_in_flight", stats.switches_in_flight, "context switches with older branches in flight");
+    require("min_isolation_checks", contexts_check_.stats().checked, "final predictions checked for context isolation");
+    require("min_trained_hits", contexts_check_.stats().trained_hits, "blocks that hit an entry their context trained");
+    require("min_reclaims", contexts_check_.stats().reclaims, "context ID reclaims");
     require("min_ipc_x100", uint64_t(steady_ipc * 100.0),
             "instructions per cycle to decode away from redirects (x100)");
   }
@@ -1064,6 +1240,11 @@ bool Harness::report() {
        ", straddling a page " + std::to_string(stats.faults_straddling) + "), S3 overrides " +
        std::to_string(since_.s3_flushes) + ", decode redirects " + std::to_string(since_.decode_flushes) +
        ", flush commands " + std::to_string(since_.csr_flushes) + ", resets " + std::to_string(resets_));
+  const ContextCheck::Stats& isolation = contexts_check_.stats();
+  line("  contexts: " + std::to_string(contexts_.size()) + " seen, switches with older branches in flight " +
+       std::to_string(stats.switches_in_flight) + ", reclaims " + std::to_string(isolation.reclaims) +
+       ", isolation checks " + std::to_string(isolation.checked) + ", trained hits " +
+       std::to_string(isolation.trained_hits) + "; restarts within 3 cycles " + std::to_string(restarts_checked_));
   const auto percent = [](uint64_t miss, uint64_t total) {
     if (total == 0) return std::string("n/a");
     char text[32];

@@ -22,7 +22,23 @@ class StubDut : public Dut {
   const DutOutputs& evaluate(const DutInputs& in) override {
     in_ = in;
     out_ = DutOutputs();
+    trace_now_ = ol::Trace();
     if (!in.rst_n || sweep_ < kSweepCycles) return out_;
+    out_.trace = trace_reg_;
+
+    // Act on the back-end transfers registered last cycle
+    effective_ = in;
+    effective_.redir_valid = held_.redir_valid;
+    effective_.redir = held_.redir;
+    for (int i = 0; i < 2; i++) {
+      effective_.resolve_valid[i] = held_.resolve_valid[i];
+      effective_.resolve[i] = held_.resolve[i];
+    }
+    for (int i = 0; i < 4; i++) {
+      effective_.commit_valid[i] = held_.commit_valid[i];
+      effective_.commit[i] = held_.commit[i];
+    }
+    const DutInputs& now = effective_;
 
     // Open every port
     out_.redir_ready = true;
@@ -76,12 +92,12 @@ class StubDut : public Dut {
       if (i < block.insns.size() || lane == 4) break;
     }
 
-    // Report the flush of a back-end redirect in its own cycle
-    if (in.redir_valid) {
-      out_.trace.flush.valid = true;
-      out_.trace.flush.src = ol::kSrcBackend;
-      out_.trace.flush.id = in.redir.id;
-      out_.trace.flush.whole = in.redir.cut_before && in.redir.off == 0;
+    // Report the flush of a back-end redirect
+    if (now.redir_valid) {
+      trace_now_.flush.valid = true;
+      trace_now_.flush.src = ol::kSrcBackend;
+      trace_now_.flush.id = now.redir.id;
+      trace_now_.flush.whole = now.redir.cut_before && now.redir.off == 0;
     }
 
     // Retire the oldest block when it is complete
@@ -90,16 +106,16 @@ class StubDut : public Dut {
     if (early) bug_done_ = true;
     if (early || (!blocks_.empty() && blocks_.front().committed >= blocks_.front().len &&
                   blocks_.front().formed_len_known)) {
-      out_.trace.retire_valid = true;
-      out_.trace.retire_id = blocks_.front().id;
+      trace_now_.retire_valid = true;
+      trace_now_.retire_id = blocks_.front().id;
     }
 
     // Allocate a block at S1
-    if (stall_ == 0 && !in.redir_valid && blocks_.size() < 32) {
+    if (stall_ == 0 && !now.redir_valid && blocks_.size() < 32) {
       plan_ = predict(pc_);
-      out_.trace.s1_valid = true;
-      out_.trace.s1_id = next_id_;
-      out_.trace.s1_pc = to_port(pc_);
+      trace_now_.s1_valid = true;
+      trace_now_.s1_id = next_id_;
+      trace_now_.s1_pc = to_port(pc_);
       plan_valid_ = true;
     } else {
       plan_valid_ = false;
@@ -108,9 +124,9 @@ class StubDut : public Dut {
   }
 
   void tick() override {
-    const DutInputs& in = in_;
+    const DutInputs& in = effective_;
     cycle_++;
-    if (!in.rst_n) {
+    if (!in_.rst_n) {
       reset();
       return;
     }
@@ -120,9 +136,13 @@ class StubDut : public Dut {
       return;
     }
 
+    // Register the back-end transfers and the trace of this cycle
+    held_ = in_;
+    trace_reg_ = trace_now_;
+
     // Answer the CSR port with zeros
     if (csr_waiting_ && in.csr_rsp_ready) csr_waiting_ = false;
-    if (in.csr_req_valid && out_.csr_req_ready) {
+    if (in_.csr_req_valid && out_.csr_req_ready) {
       csr_waiting_ = true;
       csr_rdata_ = counters_[in.csr_req.addr];
       csr_err_ = in.csr_req.addr == 0x20 || (in.csr_req.addr & 7) != 0;
@@ -141,7 +161,7 @@ class StubDut : public Dut {
     }
 
     // Retire
-    if (out_.trace.retire_valid) blocks_.pop_front();
+    if (trace_now_.retire_valid) blocks_.pop_front();
 
     // Take fetch transfers before the redirect removes blocks
     bool killed_now = kill_;
@@ -205,7 +225,7 @@ class StubDut : public Dut {
       }
       pc_ = from_port(in.redir.target);
       next_id_ = uint8_t((in.redir.id + (whole ? 0 : 1)) & 63);
-      stall_ = 2;
+      stall_ = cycle_ >= uint64_t(knobs_["stub_bug_at"]) && knobs_["stub_bug"] == 7 ? 1 : 0;
     }
 
     // Learn from the resolutions
@@ -273,6 +293,8 @@ class StubDut : public Dut {
   };
 
   void reset() {
+    held_ = DutInputs();
+    trace_reg_ = ol::Trace();
     blocks_.clear();
     outstanding_.clear();
     sweep_ = 0;
@@ -372,7 +394,11 @@ class StubDut : public Dut {
   const Knobs& knobs_;
   Rng rng_;
   DutInputs in_;
+  DutInputs held_;
+  DutInputs effective_;
   DutOutputs out_;
+  ol::Trace trace_now_;
+  ol::Trace trace_reg_;
   std::deque<Block> blocks_;
   std::deque<uint8_t> outstanding_;
   std::map<uint64_t, Learned> table_;

@@ -106,7 +106,7 @@ perf: $(HARNESS_BIN) $(PERF_PROGRAMS)
 
 # Check the harness against its behavioural front end, without the design, and check that
 # every fault planted in that front end fails the run
-STUB_BUGS := 1 2 3 4 5 6
+STUB_BUGS := 1 2 3 4 5 6 7
 
 test-top-selftest: $(HARNESS_BIN) $(TOP_PROGRAMS)
 	@mkdir -p $(HARNESS_LOGS); passed=0; failed=0; \
