@@ -480,6 +480,9 @@ class OlModelImpl {
   void start_flush_command(uint32_t mask, uint64_t cycle);
   bool discards(uint32_t array) const;
   void apply_flush_command();
+  void start_reclaim(uint8_t id);
+  void apply_reclaim(uint8_t id);
+  void reclaim_indirect(uint8_t id);
   void clear_ras();
   void queue_update(const Update& update);
 
@@ -551,6 +554,10 @@ class OlModelImpl {
   bool flush_cmd_discard_ = false;
   bool ras_clear_ = false;
   uint64_t ras_clear_cycle_ = 0;
+
+  // Context ID reclaim in progress
+  bool reclaim_ = false;
+  uint8_t reclaim_id_ = 0;
 };
 
 void OlModelImpl::reset(uint64_t reset_pc) {
@@ -588,8 +595,7 @@ void OlModelImpl::note(const std::string& text) {
 // Contexts
 
 // A new context takes the lowest free ID. Without one, the least recently used ID that no block
-// in flight and no queued update carries is reclaimed, which flushes the micro-BTB, BTB, region
-// table and return stack like a flush command issued in the lookup cycle.
+// in flight and no queued update carries is reclaimed (see start_reclaim).
 int OlModelImpl::context_id(const Context& ctx) {
   Context key = ctx;
   if (key.priv == 3) key.asid = 0;
@@ -611,8 +617,7 @@ int OlModelImpl::context_id(const Context& ctx) {
       if (!carried[i] && (id < 0 || ctx_last_use_[i] < ctx_last_use_[id])) id = i;
     }
     if (id < 0) return -1;
-    start_flush_command(kCtrlUbtb | kCtrlBtb | kCtrlRas, cycle_ + 1);
-    note("context ID " + std::to_string(id) + " reclaimed");
+    start_reclaim(uint8_t(id));
   }
   ctx_valid_[id] = true;
   ctx_key_[id] = key;
@@ -1563,6 +1568,7 @@ bool OlModelImpl::discards(uint32_t array) const {
 // The structures clear at the end of the discard cycle. Prediction is held until the sweep
 // ends, so a later clear within the sweep would look the same.
 void OlModelImpl::apply_flush_command() {
+  if (reclaim_) apply_reclaim(reclaim_id_);
   uint32_t mask = flush_cmd_mask_;
   flush_cmd_ = false;
   flush_cmd_discard_ = false;
@@ -1591,6 +1597,53 @@ void OlModelImpl::apply_flush_command() {
   // The history is cleared only by the reset sweep
   note("flush command applied");
 }
+
+// Context ID reclaim
+
+// A reclaim holds S1 from the cycle after the lookup, as a flush command that names no structure
+// does, and discards no update, because none carries the ID
+void OlModelImpl::start_reclaim(uint8_t id) {
+  start_flush_command(0, cycle_);
+  reclaim_ = true;
+  reclaim_id_ = id;
+  note("context ID " + std::to_string(id) + " reclaimed");
+}
+
+// Invalidate only the entries that carry the ID, at the end of the first cycle with S2 to S4
+// empty. Training writes of the BTB and the indirect tables wait until the sweep ends, so the
+// sweep's result can be applied at once.
+void OlModelImpl::apply_reclaim(uint8_t id) {
+  reclaim_ = false;
+
+  // Micro-BTB entries
+  for (auto& entry : ubtb_) {
+    if (entry.valid && entry.ctx == id) entry.valid = false;
+  }
+
+  // Region entries
+  for (auto& region : region_) {
+    if (region.ctx == id) region = RegionEntry{};
+  }
+
+  // BTB ways
+  for (int set = 0; set < kBtbSets; set++) {
+    for (int way = 0; way < kBtbWays; way++) {
+      if (btb_[set][way].ctx == id) btb_valid_[set] &= uint8_t(~(1u << way));
+    }
+  }
+
+  // Committed return-stack values
+  for (int pos = 0; pos < kRasEntries; pos++) {
+    if (ras_ctx_[pos] == id) ras_value_[pos] = 0;
+  }
+
+  reclaim_indirect(id);
+  note("entries of context ID " + std::to_string(id) + " invalidated");
+}
+
+// Hook for the indirect tables: every valid entry that carries the ID loses its valid bit here,
+// once the model holds the tables
+void OlModelImpl::reclaim_indirect(uint8_t id) { (void)id; }
 
 // The return stack clears at the end of cycle d + 1, over the restores and committed pushes of
 // that cycle. The other structures cannot change in d + 1, so only this one waits. The values
@@ -1724,6 +1777,10 @@ bool OlModelImpl::step(uint64_t cycle, const Inputs& in, const Trace& trace) {
       block.cut_before = redirect.cut_before;
       block.cut_off = redirect.off;
       apply_cut_flush(block, expected, named, redirect.target);
+
+      // Let S1 fire in the next cycle, because the registered redirect was read a cycle earlier
+      no_s1_cycle_ = ~uint64_t(0);
+
       int ctx = context_id(redirect.ctx);
       if (ctx < 0) {
         return fail("context map full with every ID in use", "an ID to reclaim", "none");
