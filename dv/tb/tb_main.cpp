@@ -131,6 +131,11 @@ void default_knobs(Knobs& knobs) {
   knobs.set_default("min_isolation_checks", 0);
   knobs.set_default("min_trained_hits", 0);
   knobs.set_default("min_reclaims", 0);
+  knobs.set_default("min_s4_overrides", 0);
+  knobs.set_default("min_decode_with_s4", 0);
+  knobs.set_default("min_s4_with_backend", 0);
+  knobs.set_default("min_tage_writes", 0);
+  knobs.set_default("max_cond_miss_warm", -1);
   knobs.set_default("min_ipc_x100", 0);
 }
 
@@ -183,6 +188,58 @@ bool apply_test(const std::string& test, Knobs& knobs) {
       {"context_reclaim",
        {{"irq_rate", 60}, {"ctx_switch", 100}, {"asids", 24}, {"min_context_switches", 40}}},
       {"reset_mid_traffic", {{"reset_random", 1}, {"min_resets", 1}}},
+      {"isolation_user",
+       {{"ecall_switch", 1},
+        {"ecall_contexts", 2},
+        {"ctx_check", 1},
+        {"min_context_switches", 10},
+        {"min_isolation_checks", 500},
+        {"min_trained_hits", 100}}},
+      {"isolation_supervisor",
+       {{"ecall_switch", 2},
+        {"ecall_contexts", 2},
+        {"priv", 1},
+        {"ctx_check", 1},
+        {"min_context_switches", 10},
+        {"min_isolation_checks", 500},
+        {"min_trained_hits", 100}}},
+      {"switch_in_flight",
+       {{"ecall_switch", 1},
+        {"ecall_contexts", 3},
+        {"serial_at_commit", 0},
+        {"resolve_min", 20},
+        {"resolve_max", 40},
+        {"ctx_check", 1},
+        {"min_switches_in_flight", 5}}},
+      {"reclaim_trained",
+       {{"ecall_switch", 1},
+        {"ecall_contexts", 20},
+        {"ecall_home", 100},
+        {"ctx_check", 1},
+        {"min_reclaims", 3},
+        {"min_trained_hits", 500}}},
+      {"machine_context",
+       {{"ecall_switch", 3},
+        {"ecall_contexts", 4},
+        {"priv", 3},
+        {"ctx_check", 1},
+        {"min_context_switches", 10},
+        {"min_trained_hits", 500}}},
+      {"loop_trip", {{"warmup", 20000}, {"max_cond_miss_warm", 2}}},
+      {"loop_break", {{"wrong_misp", 60}}},
+      {"sc_reversal", {{"min_s4_overrides", 20}}},
+      {"s4_meets_redirect",
+       {{"flush_rate", 8},
+        {"flush_mask", 0x2},
+        {"wrong_misp", 80},
+        {"resolve_min", 8},
+        {"resolve_max", 16},
+        {"min_decode_with_s4", 1},
+        {"min_s4_with_backend", 1}}},
+      {"indirect_dispatch", {{"min_s4_overrides", 100}}},
+      {"tage_aging", {{"min_tage_writes", 1024}}},
+      {"callret_s4",
+       {{"miss_rate", 0}, {"req_ready", 100}, {"hit_latency", 1}, {"min_s4_overrides", 50}}},
       {"reset_first_access", {{"first_access", 1}, {"reset_random", 1}, {"min_resets", 1}}},
       {"perf", {{"fault_rate", 0}}},
       {"perf_ipc",
@@ -296,6 +353,7 @@ struct Since {
   uint64_t s3_flushes = 0;
   uint64_t s4_flushes = 0;
   uint64_t backend_flushes = 0;
+  uint64_t updates = 0;
   uint64_t update_drops = 0;
   uint64_t btb_writes = 0;
   uint64_t csr_flushes = 0;
@@ -398,6 +456,9 @@ class Harness {
   bool hold_suspected_ = false;
   uint64_t hold_from_ = 0;
   uint64_t restarts_checked_ = 0;
+  uint64_t s1_cycles_[64] = {};
+  uint64_t decode_with_s4_ = 0;
+  uint64_t s4_with_backend_ = 0;
 
   Phase phase_ = Phase::kReset;
   uint64_t cycle_ = 0;
@@ -687,6 +748,14 @@ void Harness::observe_trace(const ol::Trace& trace) {
   check_hint(trace);
   if (knobs_["ctx_check"] > 0) contexts_check_.observe(now, trace, failure_);
 
+  // Count the flushes that meet a block in S4 or a back-end redirect
+  if (trace.flush.valid && trace.flush.src == ol::kSrcDecode) {
+    for (const Block& block : blocks_.live()) decode_with_s4_ += s1_cycles_[block.id & 63] + 3 == now;
+  }
+  if (trace.flush.valid && trace.flush.src == ol::kSrcS4 && previous_.valid && previous_.redirect_fired) {
+    s4_with_backend_++;
+  }
+
   // Apply the flush
   if (trace.flush.valid) {
     if (trace.s1_valid) failure_.fail(now, "pred", "S1 fired in a flush cycle");
@@ -729,11 +798,13 @@ void Harness::observe_trace(const ol::Trace& trace) {
   // Allocate the block of S1
   if (trace.s1_valid) {
     blocks_.allocate(now, trace.s1_id, from_port(trace.s1_pc), failure_);
+    s1_cycles_[trace.s1_id & 63] = now;
     if (hold_suspected_ && now > hold_from_ + 1) hold_suspected_ = false;
   }
 
   // Count updates and array writes
   if (trace.upd_commit_valid || trace.upd_decode_valid) last_update_cycle_ = now;
+  since_.updates += trace.upd_commit_valid + trace.upd_decode_valid;
   since_.update_drops += (trace.upd_commit_valid && trace.upd_commit_drop) +
                          (trace.upd_decode_valid && trace.upd_decode_drop);
   since_.btb_writes += trace.btb_wr_valid;
@@ -1213,6 +1284,14 @@ bool Harness::report() {
     require("min_isolation_checks", contexts_check_.stats().checked, "final predictions checked for context isolation");
     require("min_trained_hits", contexts_check_.stats().trained_hits, "blocks that hit an entry their context trained");
     require("min_reclaims", contexts_check_.stats().reclaims, "context ID reclaims");
+    require("min_s4_overrides", since_.s4_flushes, "S4 overrides");
+    require("min_decode_with_s4", decode_with_s4_, "decode redirects with a block in S4");
+    require("min_s4_with_backend", s4_with_backend_, "S4 overrides in the cycle a back-end redirect was accepted");
+    require("min_tage_writes", counters_.count(0x138) ? counters_[0x138] : 0, "tagged-table writes (TAGE_WRITES)");
+    if (knobs_["max_cond_miss_warm"] >= 0 && stats.cond_mispredicted_warm > uint64_t(knobs_["max_cond_miss_warm"])) {
+      problems.push_back("conditional misses after the warmup: " + std::to_string(stats.cond_mispredicted_warm) +
+                         ", the test allows " + std::to_string(knobs_["max_cond_miss_warm"]));
+    }
     require("min_ipc_x100", uint64_t(steady_ipc * 100.0),
             "instructions per cycle to decode away from redirects (x100)");
   }
@@ -1238,7 +1317,9 @@ bool Harness::report() {
        ", interrupts before a call " + std::to_string(stats.interrupts_before_call) + ", faults " +
        std::to_string(stats.faults_correct_path) + " (inside a block " + std::to_string(stats.faults_inside_block) +
        ", straddling a page " + std::to_string(stats.faults_straddling) + "), S3 overrides " +
-       std::to_string(since_.s3_flushes) + ", decode redirects " + std::to_string(since_.decode_flushes) +
+       std::to_string(since_.s3_flushes) + ", S4 overrides " + std::to_string(since_.s4_flushes) +
+       " (with a back-end redirect " + std::to_string(s4_with_backend_) + "), decode redirects " +
+       std::to_string(since_.decode_flushes) + " (with a block in S4 " + std::to_string(decode_with_s4_) + ")" +
        ", flush commands " + std::to_string(since_.csr_flushes) + ", resets " + std::to_string(resets_));
   const ContextCheck::Stats& isolation = contexts_check_.stats();
   line("  contexts: " + std::to_string(contexts_.size()) + " seen, switches with older branches in flight " +
@@ -1282,7 +1363,9 @@ bool Harness::report() {
        std::to_string(stats.returns_within) + " ret_within_miss=" +
        std::to_string(stats.returns_within_mispredicted) + " misp_cond=" + counter(0x198) +
        " misp_indirect=" + counter(0x1a0) + " misp_return=" + counter(0x1a8) + " misp_other=" +
-       counter(0x1b0) + " misp_decode=" + counter(0x190) + " override_s3=" + counter(0x180));
+       counter(0x1b0) + " misp_decode=" + counter(0x190) + " override_s3=" + counter(0x180) +
+       " override_s4=" + counter(0x188) + " updates=" + std::to_string(since_.updates) + " drops=" +
+       std::to_string(since_.update_drops) + " update_drops=" + counter(0x1b8));
   for (const std::string& problem : problems) line("  problem: " + problem);
 
   // Print the verdict

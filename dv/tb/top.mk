@@ -51,12 +51,28 @@ TOP_DIRECTED_CASES := \
   reset_first_access/straight_short/1 \
   reset_first_access/loops_short/2
 
+# Context isolation, and the direction and target predictors
+TOP_DIRECTED_CASES += \
+  isolation_user/isolate_short/1 \
+  isolation_supervisor/isolate_short/2 \
+  switch_in_flight/isolate_short/3 \
+  reclaim_trained/isolate/1 \
+  machine_context/isolate_short/4 \
+  loop_trip/loopexit_short/1 \
+  loop_break/loopbreak_short/1 \
+  sc_reversal/scbias_short/1 \
+  s4_meets_redirect/dispatch_short/1 \
+  indirect_dispatch/dispatch_short/2 \
+  tage_aging/aging_short/1 \
+  callret_s4/callret_s4_short/1
+
 # Throughput with ideal fetch and decode, and accuracy on the full programs
 PERF_CASES := perf_ipc/straight/1 perf_ipc/shortloop/1 \
   $(foreach name,interp tree sort fir hash loops recurse dense straddle callret,perf/$(name)/1)
 
 TOP_PROGRAMS := $(call PROG_OUTPUTS,$(PROG_SHORT) pagecross_short)
-DIRECTED_PROGRAMS := $(call PROG_OUTPUTS,$(PROG_SHORT) pagecross_short shortloop straight)
+DIRECTED_PROGRAMS := $(call PROG_OUTPUTS,$(PROG_SHORT) pagecross_short shortloop straight isolate \
+  $(addsuffix _short,$(PROG_DIRECTED)))
 PERF_PROGRAMS := $(call PROG_OUTPUTS,straight shortloop interp tree sort fir hash loops recurse dense \
   straddle callret)
 

@@ -6,6 +6,7 @@ PROG_PREFIX ?= riscv64-unknown-elf-
 PROG_QEMU ?= qemu-riscv64
 PROG_CHECK ?= scripts/check_trace.py
 PROGRAMS ?= interp tree sort fir hash loops recurse straddle callret dense shortloop straight fencei ecall far
+PROG_DIRECTED ?= isolate loopexit loopbreak scbias dispatch aging callret_s4
 
 PROG_CFLAGS := -march=rv64gc -mabi=lp64d -O2 -static -nostdlib -nostartfiles -ffreestanding \
   -fno-tree-loop-distribute-patterns -Wall -Wextra -Werror
@@ -14,8 +15,9 @@ PROG_SHORT := $(addsuffix _short,$(PROGRAMS))
 PROG_OUTPUTS = $(foreach name,$(1),$(addprefix $(PROG_BUILD)/$(name),.elf .bin .base .trace))
 
 .PHONY: programs programs-short
-.SECONDARY: $(call PROG_OUTPUTS,$(PROGRAMS) $(PROG_SHORT))
-programs: $(call PROG_OUTPUTS,$(PROGRAMS) $(PROG_SHORT))
+PROG_ALL := $(PROGRAMS) $(PROG_DIRECTED)
+.SECONDARY: $(call PROG_OUTPUTS,$(PROG_ALL) $(addsuffix _short,$(PROG_ALL)))
+programs: $(call PROG_OUTPUTS,$(PROG_ALL) $(addsuffix _short,$(PROG_ALL)))
 programs-short: $(call PROG_OUTPUTS,$(PROG_SHORT))
 
 $(PROG_BUILD):
@@ -34,7 +36,7 @@ $(PROG_BUILD)/$(1)_short.elf: $(firstword $(wildcard $(PROG_DIR)/$(1).c $(PROG_D
   $(PROG_COMMON) | $(PROG_BUILD)
 	$(PROG_PREFIX)gcc $(PROG_CFLAGS) -DSHORT -T $(call PROG_LINK,$(1)) -o $$@ $(PROG_DIR)/start.S $$<
 endef
-$(foreach name,$(PROGRAMS),$(eval $(call PROG_RULES,$(name))))
+$(foreach name,$(PROG_ALL),$(eval $(call PROG_RULES,$(name))))
 
 # Dump every loadable section as one image from its lowest address
 $(PROG_BUILD)/%.bin: $(PROG_BUILD)/%.elf
