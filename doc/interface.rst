@@ -296,6 +296,8 @@ Back-end redirect accepted in cycle r and a      The decode redirect or override
 decode redirect or an override                   taken in cycle r, and the back-end redirect in
                                                  cycle r + 1, where it wins over the decode
                                                  redirects and overrides of that cycle
+Back-end redirect accepted in cycle r and decode The lanes are younger than the redirected
+lanes taken in cycle r or r + 1                  instruction, and the back end discards them
 Decode redirect and an S3 or S4 override         The decode redirect is taken
 S4 override and S3 override                      The S4 override is taken
 Training write and prediction read of one array  The prediction read is done, the write waits in
@@ -321,6 +323,11 @@ S4 override (indirect predictor or corrector)                 3 bubbles
 Taken branch that hits the micro-BTB                          0 bubbles
 CSR request to response                                       1
 ============================================================= ==========================
+
+A redirect accepted in cycle r offers the first fetch request of its new path by cycle r + 3. The
+bound holds while the FTQ has a free entry and prediction is not held for a sweep, and the request
+waits longer only while the request port still owes an older block its request (after a kill, or
+under backpressure). For a decode redirect, r is the cycle in which it is taken.
 
 Reset
 -----
