@@ -4,20 +4,20 @@
 #define TB_CONTEXT_H
 
 #include <cstdint>
-#include <deque>
 #include <map>
 #include <set>
 #include <string>
+#include <vector>
 
 #include "ol_model.h"
 #include "tb_env.h"
 
 namespace tb {
 
-// Checks, from the trace alone, that a block receives a BTB or micro-BTB entry only when its own
-// context trained that entry, and that an entry its context trained and still holds is used.
-// The harness mirrors the BTB tags and context IDs from the trace's BTB writes, and learns the
-// context ID of each context from the commit updates of its blocks.
+// Checks, from the trace, that a block receives a BTB or micro-BTB entry only when its own context
+// trained that entry, and that an entry its context trained and still holds is used. The BTB tags
+// and context IDs are mirrored from the trace's BTB writes, and the harness tells the ID of each
+// context from STATUS reads.
 class ContextCheck {
  public:
   struct Stats {
@@ -35,8 +35,7 @@ class ContextCheck {
     tenure_.clear();
     uncertain_.clear();
     blocks_.clear();
-    retired_.clear();
-    decoded_.clear();
+    pending_.clear();
     context_ = kMachine;
     uses_ = 0;
     last_use_[context_] = uses_;
@@ -73,60 +72,69 @@ class ContextCheck {
       }
     }
 
-    // Check the final prediction against what the block's context trained
+    // Check the final prediction, or keep it until the context's ID is known
     if (trace.final_valid) {
       auto found = blocks_.find(trace.final_id);
-      if (found != blocks_.end()) check_final(cycle, found->second, trace, failure);
-    }
-
-    // Learn the context ID from the commit update of a retired block
-    if (trace.retire_valid) {
-      auto found = blocks_.find(trace.retire_id);
-      if (found != blocks_.end()) retired_.push_back(found->second);
-      if (retired_.size() > 64) retired_.pop_front();
-    }
-    if (trace.upd_commit_valid) {
-      while (!retired_.empty() && retired_.front().start != trace.upd_commit.start) retired_.pop_front();
-      if (!retired_.empty()) {
-        learn(cycle, retired_.front().context, trace.upd_commit.ctx, failure);
-        retired_.pop_front();
+      if (found != blocks_.end()) {
+        Record& record = found->second;
+        record.final_id = trace.final_id;
+        record.hit = trace.final_pred.slot[0].valid || trace.final_pred.len != ol::kBlockParcels;
+        auto id = ids_.find(record.context);
+        if (record.fresh && !record.uncertain && id != ids_.end()) {
+          check(cycle, record, id->second, 0, failure);
+        } else if (record.fresh && !record.uncertain && pending_.size() < 4096) {
+          pending_.push_back(record);
+        }
       }
     }
 
-    // Learn it from the decode update of a block that a decode redirect cut too
-    if (trace.flush.valid && trace.flush.src == ol::kSrcDecode) {
-      auto found = blocks_.find(trace.flush.id);
-      if (found != blocks_.end()) decoded_.push_back(found->second);
-      if (decoded_.size() > 64) decoded_.pop_front();
-    }
-    if (trace.upd_decode_valid) {
-      while (!decoded_.empty() && decoded_.front().start != trace.upd_decode.start) decoded_.pop_front();
-      if (!decoded_.empty()) {
-        learn(cycle, decoded_.front().context, trace.upd_decode.ctx, failure);
-        decoded_.pop_front();
-      }
-    }
-
-    // Note the context and the entry the S1 read will find
+    // Note the context and the ways the S1 read will find
     if (trace.s1_valid) {
       Record record;
       record.start = trace.s1_pc;
       record.context = context_;
-      auto id = ids_.find(context_);
       record.fresh = fresh(context_);
-      record.known = id != ids_.end() && record.fresh;
       record.uncertain = uncertain_.count(context_) != 0;
-      if (record.known) {
-        const uint16_t set = ol::btb_set_of(record.start);
-        const uint16_t tag = ol::btb_tag_of(record.start);
-        for (const Way& way : ways_[set]) {
-          if (way.valid && way.tag == tag && way.ctx == id->second) {
-            record.present = true;
-            record.visible = way.visible;
-          }
-        }
+      const uint16_t set = ol::btb_set_of(record.start);
+      const uint16_t tag = ol::btb_tag_of(record.start);
+      for (const Way& way : ways_[set]) {
+        if (way.valid && way.tag == tag && record.matches < 4) record.ways[record.matches++] = way;
       }
       blocks_[trace.s1_id] = record;
+    }
+  }
+
+  // Learn the ID that a context holds, and check the blocks that waited for it. Two fresh
+  // contexts never hold one ID. An ID that changed hands was reclaimed, which invalidated every
+  // entry written with it before the new owner took it.
+  void learn(uint64_t cycle, uint32_t context, uint8_t id, Failure& failure) {
+    if (!fresh(context)) return;
+    auto known = ids_.find(context);
+    if (known == ids_.end() || known->second != id) {
+      for (auto it = ids_.begin(); it != ids_.end();) {
+        if (it->first == context || it->second != id) {
+          ++it;
+          continue;
+        }
+        if (fresh(it->first)) {
+          failure.fail(cycle, "context",
+                       "contexts " + context_name(it->first) + " and " + context_name(context) +
+                           " both hold context ID " + std::to_string(id));
+          return;
+        }
+        it = ids_.erase(it);
+      }
+      forget(id, tenure_[context]);
+      ids_[context] = id;
+      uncertain_.erase(context);
+    }
+    for (auto it = pending_.begin(); it != pending_.end();) {
+      if (it->context != context) {
+        ++it;
+        continue;
+      }
+      check(cycle, *it, id, tenure_[context], failure);
+      it = pending_.erase(it);
     }
   }
 
@@ -147,11 +155,12 @@ class ContextCheck {
   struct Record {
     uint64_t start = 0;
     uint32_t context = 0;
+    uint8_t final_id = 0;
     bool fresh = false;
-    bool known = false;
     bool uncertain = false;
-    bool present = false;
-    bool visible = false;
+    bool hit = false;
+    int matches = 0;
+    Way ways[4];
   };
 
   // A context used among the last eight can never be the least recently used one, so it keeps
@@ -164,53 +173,28 @@ class ContextCheck {
     return newer < 8;
   }
 
-  void check_final(uint64_t cycle, const Record& record, const ol::Trace& trace, Failure& failure) {
-    const ol::Pred& pred = trace.final_pred;
-    const bool hit = pred.slot[0].valid || pred.len != ol::kBlockParcels;
-    const std::string where = "block " + std::to_string(trace.final_id) + " at " +
-                              hex(record.start << 1) + " under context " + context_name(record.context);
-    if (!record.fresh || record.uncertain) return;
+  // Check one final prediction against the ways of the block's own ID, counting only ways
+  // written from a cycle on
+  void check(uint64_t cycle, const Record& record, uint8_t id, uint64_t from, Failure& failure) {
+    bool present = false;
+    bool visible = false;
+    for (int i = 0; i < record.matches; i++) {
+      const Way& way = record.ways[i];
+      if (way.ctx != id || way.written < from) continue;
+      present = true;
+      visible |= way.visible;
+    }
+    const std::string where = "block " + std::to_string(record.final_id) + " at " +
+                              hex(record.start << 1) + " under context " +
+                              context_name(record.context) + " (ID " + std::to_string(id) + ")";
     stats_.checked++;
-    if (hit && record.known && !record.present) {
-      failure.fail(cycle, "context",
-                   where + " received a BTB entry that its context ID " +
-                       std::to_string(ids_[record.context]) + " did not train");
-    } else if (hit && !record.known) {
-      failure.fail(cycle, "context", where + " received a BTB entry before its context trained any");
-    } else if (!hit && record.known && record.present && record.visible) {
-      failure.fail(cycle, "context",
-                   where + " missed the BTB entry that its context ID " +
-                       std::to_string(ids_[record.context]) + " trained and still holds");
-    } else if (hit && record.known && record.present) {
+    if (record.hit && !present) {
+      failure.fail(cycle, "context", where + " received a BTB entry that its own ID did not train");
+    } else if (!record.hit && visible) {
+      failure.fail(cycle, "context", where + " missed a BTB entry that its own ID trained and still holds");
+    } else if (record.hit) {
       stats_.trained_hits++;
     }
-  }
-
-  // Learn the ID that a block of a context trained with
-  void learn(uint64_t cycle, uint32_t context, uint8_t id, Failure& failure) {
-    if (!fresh(context)) return;
-    auto known = ids_.find(context);
-    if (known != ids_.end() && known->second == id) return;
-
-    // Two fresh contexts never share an ID. An ID that changed hands was reclaimed, which
-    // invalidated every entry written with it before the new owner took it.
-    for (auto it = ids_.begin(); it != ids_.end();) {
-      if (it->first == context || it->second != id) {
-        ++it;
-        continue;
-      }
-      if (fresh(it->first)) {
-        failure.fail(cycle, "context",
-                     "blocks of contexts " + context_name(it->first) + " and " +
-                         context_name(context) + " trained with the same context ID " +
-                         std::to_string(id));
-        return;
-      }
-      it = ids_.erase(it);
-    }
-    forget(id, tenure_[context]);
-    ids_[context] = id;
-    uncertain_.erase(context);
   }
 
   // Drop the mirrored ways of an ID written before a cycle
@@ -233,8 +217,7 @@ class ContextCheck {
   std::map<uint32_t, uint64_t> tenure_;
   std::set<uint32_t> uncertain_;
   std::map<uint8_t, Record> blocks_;
-  std::deque<Record> retired_;
-  std::deque<Record> decoded_;
+  std::vector<Record> pending_;
   uint32_t context_ = kMachine;
   uint64_t uses_ = 0;
   Stats stats_;

@@ -425,6 +425,7 @@ class Harness {
   void step_model(const ol::Trace& trace);
   void check_restarts(const DutOutputs& out);
   void note_context(const ol::Redirect& redirect);
+  void read_context_id();
   void queue_final_reads();
   void queue_disabled_reads(uint64_t ctrl);
   void maybe_flush_command(const DutOutputs& out);
@@ -455,6 +456,8 @@ class Harness {
   uint32_t context_ = 0;
   bool hold_suspected_ = false;
   uint64_t hold_from_ = 0;
+  uint64_t hold_cleared_ = 0;
+  uint64_t last_redirect_ = 0;
   uint64_t restarts_checked_ = 0;
   uint64_t s1_cycles_[64] = {};
   uint64_t decode_with_s4_ = 0;
@@ -799,7 +802,11 @@ void Harness::observe_trace(const ol::Trace& trace) {
   if (trace.s1_valid) {
     blocks_.allocate(now, trace.s1_id, from_port(trace.s1_pc), failure_);
     s1_cycles_[trace.s1_id & 63] = now;
-    if (hold_suspected_ && now > hold_from_ + 1) hold_suspected_ = false;
+    if (hold_suspected_ && now > hold_from_ + 1) {
+      hold_suspected_ = false;
+      hold_cleared_ = cycle_;
+      read_context_id();
+    }
   }
 
   // Count updates and array writes
@@ -865,7 +872,29 @@ void Harness::note_context(const ol::Redirect& redirect) {
   }
   contexts_.insert(context);
   context_ = context;
+  last_redirect_ = cycle_;
   contexts_check_.switch_to(cycle_ + 1, context);
+  read_context_id();
+}
+
+// Read STATUS for the current context ID, and learn it when no redirect or hold surrounds the read
+void Harness::read_context_id() {
+  if (knobs_["ctx_check"] <= 0) return;
+  CsrDriver::Op status;
+  status.addr = kStatus;
+  status.done = [this](uint64_t cycle, uint64_t rdata, bool err) {
+    const uint64_t accepted = csr_.request_cycle();
+    if (err) failure_.fail(cycle, "ctl", "STATUS read returned err");
+    if (err) return;
+
+    // Read again when the read may have seen the previous context
+    if (hold_suspected_ || accepted < hold_cleared_ || accepted <= last_redirect_ + 2) {
+      if (phase_ == Phase::kRun) read_context_id();
+      return;
+    }
+    contexts_check_.learn(cycle, context_, uint8_t((rdata >> 4) & 15), failure_);
+  };
+  csr_.push(status);
 }
 
 // Check that the first fetch request of a redirect's new path leaves within three cycles. The
@@ -1007,6 +1036,7 @@ bool Harness::run() {
         run_start_ = cycle_;
         since_.release_cycle = phase_cycle_;
         backend_.open();
+        read_context_id();
       }
     } else {
       // Ports stay open once the sweep ended, outside a flush command
