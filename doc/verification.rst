@@ -12,9 +12,12 @@ Testbench
 ---------
 
 The testbench wrapper (``dv/tb/tb_top.sv``) flattens every struct port of ``ol_bpu``, including
-the verification trace, into plain signals. The C++ side drives the inputs, samples the outputs on
-every rising edge, and calls the reference model once per cycle with the transfers of that cycle
-and the trace.
+the verification trace, into plain signals. The C++ side drives the inputs and samples the outputs
+on every rising edge. Because the trace is registered and the back-end ports take effect a cycle
+after a transfer, the harness keeps the transfers of the last two cycles. In cycle c it takes the
+trace, which reports cycle c - 1, and calls the reference model for cycle c - 1 with the back-end
+transfers of cycle c - 2 and the CSR transfer of cycle c - 1. It then checks the port transfers of
+cycle c against the blocks in flight at the start of that cycle.
 
 ============== ==============================================================================
 Part           Function
@@ -23,7 +26,14 @@ Fetch model    Serves the program image with random latency, misses, backpressur
                fault injection
 Back-end model Checks the delivered stream against the recorded path, resolves branches 8 to 40
                cycles after decode out of order, redirects the oldest mispredicted branch, sends
-               traps, interrupts and serializing redirects, and commits in order
+               traps, interrupts and serializing redirects, commits in order, and discards the
+               lanes it takes in a redirect cycle and the cycle after it
+Restart check  Fails the run when the first fetch request of a redirect's new path is not
+               offered within three cycles, under the conditions of the latency rule
+Context check  Mirrors the BTB tags and context IDs from the trace's BTB writes and reads
+               ``STATUS`` after every context switch for the current context ID. A block may
+               receive a BTB or micro-BTB entry only when its own ID trained it, must use one that
+               its ID trained and still holds, and two recent contexts never hold one ID
 Model check    Calls ``OlModel::step`` every cycle and fails the run at the first mismatch
 ============== ==============================================================================
 
@@ -142,7 +152,33 @@ Test                          Purpose                                           
 ``context_reclaim``           More contexts than context IDs, so IDs are reclaimed Pass
 ``reset_mid_traffic``         Reset in mid-traffic, then the program again         Pass
 ``reset_first_access``        Transfers offered in the first cycle after the sweep Pass
-``perf``, ``perf_ipc``        Accuracy, return targets and throughput figures      Not run
+``isolation_user``            The same code trained under one user ASID and run    Fail
+                              under another, switched at every ``ecall``, with a
+                              return that pops an entry of the old context
+``isolation_supervisor``      As ``isolation_user`` in supervisor mode             Fail
+``switch_in_flight``          ASID switch with older branches of the old context   Fail
+                              unresolved, which train with their own ID
+``reclaim_trained``           20 contexts in turn around one home context, so IDs  Fail
+                              are reclaimed while the home context stays trained
+``machine_context``           Machine mode under changing ASIDs keeps one context  Fail
+                              and its training
+``loop_trip``                 A 300-iteration loop whose exit only the loop        Fail
+                              predictor predicts, at most 2 misses after the
+                              warmup
+``loop_break``                A break taken from inside the block that holds the   Fail
+                              loop's closing branch
+``sc_reversal``               Random branches with a strong bias, reversed by the  Fail
+                              corrector at S4
+``s4_meets_redirect``         S4 overrides in the cycle of a decode redirect and   Fail
+                              of an older back-end redirect
+``indirect_dispatch``         Interpreter dispatch through twelve targets, with    Fail
+                              indirect-table hits and the BTB fallback
+``tage_aging``                Random branches, so that allocations fail often      Fail
+                              enough to wrap the 10-bit aging count
+``callret_s4``                Indirect call and return in one 32-byte window with  Fail
+                              S4 overrides of the call target
+``perf``, ``perf_ipc``        Accuracy, return targets, update drops and           Not run
+                              throughput figures
 ============================= ==================================================== ==========
 
 The results are those of ``make test-model test-top test-top-directed`` on the current sources.
