@@ -133,7 +133,8 @@ Test                          Purpose                                           
 ``test-model``                Model self-test: hand-written event sequences and    Pass
                               planted faults that the model must catch
 ``random``                    Every program on fixed seeds with random timing,     Pass
-                              faults, interrupts and context switches
+                              faults, interrupts and context switches, with the
+                              context check
 ``older_redirect``            Older redirect after a younger one with same-cycle   Pass
                               resolutions
 ``serial_end_of_block``       ``fence.i`` and ``ecall`` ending a block, redirect   Pass
@@ -149,23 +150,23 @@ Test                          Purpose                                           
 ``fetch_fault_page``          Fetch error at a page boundary inside a block and in Pass
                               a straddling instruction
 ``interrupt_before_call``     Interrupt before a call, return stack compared after Pass
-``context_reclaim``           More contexts than context IDs, so IDs are reclaimed Pass
+``context_reclaim``           More contexts than context IDs, so IDs are reclaimed Fail
 ``reset_mid_traffic``         Reset in mid-traffic, then the program again         Pass
 ``reset_first_access``        Transfers offered in the first cycle after the sweep Pass
-``isolation_user``            The same code trained under one user ASID and run    Fail
+``isolation_user``            The same code trained under one user ASID and run    Pass
                               under another, switched at every ``ecall``, with a
                               return that pops an entry of the old context
-``isolation_supervisor``      As ``isolation_user`` in supervisor mode             Fail
-``switch_in_flight``          ASID switch with older branches of the old context   Fail
+``isolation_supervisor``      As ``isolation_user`` in supervisor mode             Pass
+``switch_in_flight``          ASID switch with older branches of the old context   Pass
                               unresolved, which train with their own ID
 ``reclaim_trained``           20 contexts in turn around one home context, so IDs  Fail
                               are reclaimed while the home context stays trained
-``machine_context``           Machine mode under changing ASIDs keeps one context  Fail
+``machine_context``           Machine mode under changing ASIDs keeps one context  Pass
                               and its training
 ``loop_trip``                 A 300-iteration loop whose exit only the loop        Fail
                               predictor predicts, at most 2 misses after the
                               warmup
-``loop_break``                A break taken from inside the block that holds the   Fail
+``loop_break``                A break taken from inside the block that holds the   Pass
                               loop's closing branch
 ``sc_reversal``               Random branches with a strong bias, reversed by the  Fail
                               corrector at S4
@@ -181,8 +182,14 @@ Test                          Purpose                                           
                               throughput figures
 ============================= ==================================================== ==========
 
-The results are those of ``make test-model test-top test-top-directed`` on the current sources.
-The ``perf`` figures are in the README.
+The results are those of ``make test-model test-top test-top-directed`` on the current sources,
+with the back-end ports and the trace registered as specified. Until the design registers them,
+every top-level test fails at its first redirect. ``context_reclaim`` and ``reclaim_trained`` fail
+while the design flushes the micro-BTB, BTB, region table and return stack on a reclaim instead
+of invalidating the entries of the reclaimed ID. The tests of the loop predictor, corrector,
+indirect tables and tagged tables fail until those units are built, and ``loop_break`` passes
+without the loop predictor only because no loop count is kept yet. The ``perf`` figures are in the
+README.
 
 Cover points
 ------------

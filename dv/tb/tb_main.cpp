@@ -143,7 +143,7 @@ void default_knobs(Knobs& knobs) {
 bool apply_test(const std::string& test, Knobs& knobs) {
   std::map<std::string, std::map<std::string, int64_t>> presets = {
       {"random",
-       {{"fault_rate", 20}, {"irq_rate", 5}, {"ctx_switch", 30}, {"vary", 1}}},
+       {{"fault_rate", 20}, {"irq_rate", 5}, {"ctx_switch", 30}, {"vary", 1}, {"ctx_check", 1}}},
       {"older_redirect",
        {{"wrong_misp", 70},
         {"wrong_resolve_min", 8},
@@ -426,6 +426,8 @@ class Harness {
   void check_restarts(const DutOutputs& out);
   void note_context(const ol::Redirect& redirect);
   void read_context_id();
+  // The context check needs the BTB, whose entries it mirrors
+  bool context_checked() const { return knobs_["ctx_check"] > 0 && (knobs_["ctrl"] & 0x2) != 0; }
   void queue_final_reads();
   void queue_disabled_reads(uint64_t ctrl);
   void maybe_flush_command(const DutOutputs& out);
@@ -749,7 +751,7 @@ void Harness::observe_trace(const ol::Trace& trace) {
     }
   }
   check_hint(trace);
-  if (knobs_["ctx_check"] > 0) contexts_check_.observe(now, trace, failure_);
+  if (context_checked()) contexts_check_.observe(now, trace, failure_);
 
   // Count the flushes that meet a block in S4 or a back-end redirect
   if (trace.flush.valid && trace.flush.src == ol::kSrcDecode) {
@@ -879,7 +881,7 @@ void Harness::note_context(const ol::Redirect& redirect) {
 
 // Read STATUS for the current context ID, and learn it when no redirect or hold surrounds the read
 void Harness::read_context_id() {
-  if (knobs_["ctx_check"] <= 0) return;
+  if (!context_checked()) return;
   CsrDriver::Op status;
   status.addr = kStatus;
   status.done = [this](uint64_t cycle, uint64_t rdata, bool err) {
