@@ -47,7 +47,7 @@ class ContextCheck {
     if (last_use_.count(context) == 0 && last_use_.size() >= ol::kCtxIds) stats_.reclaims++;
     if (!ids_.count(context) || !fresh(context)) tenure_[context] = cycle;
 
-    // A context back from long ago may or may not have kept its ID until an update tells
+    // Skip the checks of a context back from long ago until a STATUS read tells its ID
     if (last_use_.count(context) != 0 && !fresh(context)) {
       ids_.erase(context);
       uncertain_.insert(context);
@@ -139,7 +139,6 @@ class ContextCheck {
   }
 
   const Stats& stats() const { return stats_; }
-  size_t contexts() const { return last_use_.size(); }
 
  private:
   static constexpr uint32_t kMachine = 3u << 16;

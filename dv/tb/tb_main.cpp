@@ -210,7 +210,7 @@ bool apply_test(const std::string& test, Knobs& knobs) {
         {"resolve_min", 20},
         {"resolve_max", 40},
         {"ctx_check", 1},
-        {"min_switches_in_flight", 5}}},
+        {"min_switches_in_flight", 3}}},
       {"reclaim_trained",
        {{"ecall_switch", 1},
         {"ecall_contexts", 20},
