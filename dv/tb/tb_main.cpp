@@ -426,8 +426,10 @@ class Harness {
   void check_restarts(const DutOutputs& out);
   void note_context(const ol::Redirect& redirect);
   void read_context_id();
-  // The context check needs the BTB, whose entries it mirrors
-  bool context_checked() const { return knobs_["ctx_check"] > 0 && (knobs_["ctrl"] & 0x2) != 0; }
+  // The context check needs the design's BTB, whose entries it mirrors
+  bool context_checked() const {
+    return knobs_["ctx_check"] > 0 && knobs_["stub"] == 0 && (knobs_["ctrl"] & 0x2) != 0;
+  }
   void queue_final_reads();
   void queue_disabled_reads(uint64_t ctrl);
   void maybe_flush_command(const DutOutputs& out);
