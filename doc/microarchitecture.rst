@@ -322,23 +322,22 @@ finds the stack already clear: the pointer is zero afterwards, and a return that
 zero.
 
 The context of a back-end redirect accepted in cycle r is looked up in cycle r + 1, when the
-redirect is processed, so the blocks that S1 predicts from cycle r + 2 carry the new context ID. The map gives a
-context already in it its ID, and a new context the lowest free ID. When no ID is free, the least
-recently used ID that no block in flight and no queued update carries is reclaimed, and only the
-entries that carry it are invalidated. Prediction is held at S1 from cycle r + 2, as for a
-``FLUSH`` command accepted in cycle r + 1, and no queued update is discarded. In the first cycle d
-after cycle r + 1 in which S2 to S4 are empty, nothing changes yet. In cycle d + 1 the micro-BTB
-entries, region-table entries and committed return-stack values that carry the ID are invalidated:
-a micro-BTB entry loses its valid bit, a region entry becomes zero as after a flush, and a
-return-stack value becomes zero. The top pointer and the values pushed by blocks in flight are
-kept. The BTB is then swept: every set is read, both halves at once over 256 cycles, and every valid way whose stored
-context ID is the reclaimed one is invalidated in the set's valid bits. The indirect tables are
-swept by a read and a conditional write of every row, which clears the valid bit of an entry that
-carries the ID. This sweep (``ol_sweep_t`` with ``ctx_only`` set) holds each row for two cycles,
-the read with ``phase`` 0 and the conditional write with ``phase`` 1, so it takes 512 cycles, and
-the BTB reads its sets in the ``phase`` 0 cycles. Training writes of the BTB and the indirect tables
-wait from cycle d + 1 until the sweep ends, so no allocation sees a way that the sweep has yet to
-invalidate. The ID is
+redirect is processed, so the blocks that S1 predicts from cycle r + 2 carry the new context ID. The
+map gives a context already in it its ID, and a new context the lowest free ID. When no ID is free,
+the least recently used ID that no block in flight and no queued update carries is reclaimed, and
+only the entries that carry it are invalidated. Prediction is held at S1 from cycle r + 2, as for a
+``FLUSH`` command accepted in cycle r + 1, and no queued update is discarded. Let d be the first
+cycle after cycle r + 1 in which S2 to S4 are empty. In cycle d + 1 the micro-BTB entries,
+region-table entries and committed return-stack values that carry the ID are invalidated: a
+micro-BTB entry loses its valid bit, a region entry becomes zero as after a flush, and a
+return-stack value becomes zero while the top pointer is kept. The BTB is then swept: every set is
+read, both halves at once over 256 cycles, and every valid way whose stored context ID is the
+reclaimed one is invalidated in the set's valid bits. The indirect tables are swept by a read and a
+conditional write of every row, which clears the valid bit of an entry that carries the ID. This
+sweep (``ol_sweep_t`` with ``ctx_only`` set) holds each row for two cycles, the read with ``phase``
+0 and the conditional write with ``phase`` 1, so it takes 512 cycles, and the BTB reads its sets in
+the ``phase`` 0 cycles. Training writes of the BTB and the indirect tables wait from cycle d + 1
+until the sweep ends, so no allocation sees a way that the sweep has yet to invalidate. The ID is
 then given to the new context and S1 is released. The direction predictors and the loop predictor
 are not tagged and keep their contents.
 
