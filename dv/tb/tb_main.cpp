@@ -135,6 +135,7 @@ void default_knobs(Knobs& knobs) {
   knobs.set_default("min_decode_with_s4", 0);
   knobs.set_default("min_s4_with_backend", 0);
   knobs.set_default("min_tage_writes", 0);
+  knobs.set_default("min_cuts_before_cond", 0);
   knobs.set_default("max_cond_miss_warm", -1);
   knobs.set_default("min_ipc_x100", 0);
 }
@@ -226,7 +227,7 @@ bool apply_test(const std::string& test, Knobs& knobs) {
         {"min_context_switches", 10},
         {"min_trained_hits", 500}}},
       {"loop_trip", {{"warmup", 20000}, {"max_cond_miss_warm", 2}}},
-      {"loop_break", {{"wrong_misp", 60}}},
+      {"loop_break", {{"wrong_misp", 60}, {"min_cuts_before_cond", 5}}},
       {"sc_reversal", {{"min_s4_overrides", 20}}},
       {"s4_meets_redirect",
        {{"flush_rate", 8},
@@ -466,6 +467,8 @@ class Harness {
   uint64_t s1_cycles_[64] = {};
   uint64_t decode_with_s4_ = 0;
   uint64_t s4_with_backend_ = 0;
+  ol::Pred finals_[64];
+  uint64_t cuts_before_cond_ = 0;
 
   Phase phase_ = Phase::kReset;
   uint64_t cycle_ = 0;
@@ -802,6 +805,9 @@ void Harness::observe_trace(const ol::Trace& trace) {
     }
   }
 
+  // Keep each block's final prediction
+  if (trace.final_valid) finals_[trace.final_id & 63] = trace.final_pred;
+
   // Allocate the block of S1
   if (trace.s1_valid) {
     blocks_.allocate(now, trace.s1_id, from_port(trace.s1_pc), failure_);
@@ -1116,6 +1122,17 @@ bool Harness::run() {
           failure_.fail(cycle_, "backend model", "redirect names block " + std::to_string(in.redir.id) + ", which is not live");
         }
         for (Restart& older : restarts_) older.exempt = true;
+
+        // Count a taken branch that cuts its block before a predicted conditional slot
+        const ol::Pred& final_pred = finals_[in.redir.id & 63];
+        for (int s = 0; s < 2; s++) {
+          const ol::SlotInfo& slot = final_pred.slot[s];
+          if (in.redir.taken && !in.redir.cut_before && slot.valid && slot.kind == ol::kBrCond &&
+              slot.pos > in.redir.off) {
+            cuts_before_cond_++;
+            break;
+          }
+        }
         note_context(in.redir);
         Restart restart;
         restart.source = "back-end redirect";
@@ -1321,6 +1338,7 @@ bool Harness::report() {
     require("min_s4_overrides", since_.s4_flushes, "S4 overrides");
     require("min_decode_with_s4", decode_with_s4_, "decode redirects with a block in S4");
     require("min_s4_with_backend", s4_with_backend_, "S4 overrides in the cycle a back-end redirect was accepted");
+    require("min_cuts_before_cond", cuts_before_cond_, "taken branches that cut their block before a conditional slot");
     require("min_tage_writes", counters_.count(0x138) ? counters_[0x138] : 0, "tagged-table writes (TAGE_WRITES)");
     if (knobs_["max_cond_miss_warm"] >= 0 && stats.cond_mispredicted_warm > uint64_t(knobs_["max_cond_miss_warm"])) {
       problems.push_back("conditional misses after the warmup: " + std::to_string(stats.cond_mispredicted_warm) +
@@ -1354,6 +1372,7 @@ bool Harness::report() {
        std::to_string(since_.s3_flushes) + ", S4 overrides " + std::to_string(since_.s4_flushes) +
        " (with a back-end redirect " + std::to_string(s4_with_backend_) + "), decode redirects " +
        std::to_string(since_.decode_flushes) + " (with a block in S4 " + std::to_string(decode_with_s4_) + ")" +
+       ", cuts before a conditional slot " + std::to_string(cuts_before_cond_) +
        ", flush commands " + std::to_string(since_.csr_flushes) + ", resets " + std::to_string(resets_));
   const ContextCheck::Stats& isolation = contexts_check_.stats();
   line("  contexts: " + std::to_string(contexts_.size()) + " seen, switches with older branches in flight " +
