@@ -38,7 +38,8 @@ A block enters S1 in the cycle its FTQ entry is allocated (S1 fires). It is in S
 S3 two cycles later and S4 three cycles later, and it becomes final at the end of its S4 cycle.
 Only S1 can stall. It does not fire while the FTQ has no free entry, while ``ol_ctl`` holds
 prediction (sweep or flush), in a cycle where a flush is broadcast, and in the cycle after a
-back-end or decode redirect. S2 to S4 advance every cycle.
+decode redirect. It may fire in the cycle after the flush of a back-end redirect, because the
+registered redirect was read a cycle before its flush. S2 to S4 advance every cycle.
 
 In the cycle S1 fires for a block that starts at ``start``:
 
@@ -337,8 +338,8 @@ likewise cleared at the end of cycle d + 1, after the retire of that cycle, so a
 training of that retire is lost. A ``TAGE`` flush also clears the aging count and ends an aging
 pass that is running.
 
-The context of a back-end redirect is looked up in the cycle after the redirect, so the blocks
-that S1 predicts from two cycles after the redirect carry the new context ID. The map gives a
+The context of a back-end redirect accepted in cycle r is looked up in cycle r + 1, when the
+redirect is processed, so the blocks that S1 predicts from cycle r + 2 carry the new context ID. The map gives a
 context already in it its ID, and a new context the lowest free ID. When no ID is free, the least
 recently used ID is reclaimed, leaving out the current ID and every ID that a block in flight or a
 queued update carries. While no ID qualifies, the lookup is repeated every cycle with S1 held.

@@ -12,9 +12,12 @@ Testbench
 ---------
 
 The testbench wrapper (``dv/tb/tb_top.sv``) flattens every struct port of ``ol_bpu``, including
-the verification trace, into plain signals. The C++ side drives the inputs, samples the outputs on
-every rising edge, and calls the reference model once per cycle with the transfers of that cycle
-and the trace.
+the verification trace, into plain signals. The C++ side drives the inputs and samples the outputs
+on every rising edge. Because the trace is registered and the back-end ports take effect a cycle
+after a transfer, the harness keeps the transfers of the last two cycles. In cycle c it takes the
+trace, which reports cycle c - 1, and calls the reference model for cycle c - 1 with the back-end
+transfers of cycle c - 2 and the CSR transfer of cycle c - 1. It then checks the port transfers of
+cycle c against the blocks in flight at the start of that cycle.
 
 ============== ==============================================================================
 Part           Function
@@ -23,7 +26,14 @@ Fetch model    Serves the program image with random latency, misses, backpressur
                fault injection
 Back-end model Checks the delivered stream against the recorded path, resolves branches 8 to 40
                cycles after decode out of order, redirects the oldest mispredicted branch, sends
-               traps, interrupts and serializing redirects, and commits in order
+               traps, interrupts and serializing redirects, commits in order, and discards the
+               lanes it takes in a redirect cycle and the cycle after it
+Restart check  Fails the run when the first fetch request of a redirect's new path is not
+               offered within three cycles, under the conditions of the latency rule
+Context check  Mirrors the BTB tags and context IDs from the trace's BTB writes and reads
+               ``STATUS`` after every context switch for the current context ID. A block may
+               receive a BTB or micro-BTB entry only when its own ID trained it, must use one that
+               its ID trained and still holds, and two recent contexts never hold one ID
 Model check    Calls ``OlModel::step`` every cycle and fails the run at the first mismatch
 ============== ==============================================================================
 
@@ -185,7 +195,8 @@ Test                          Purpose                                           
                               planted faults that the model must catch, and
                               hand-worked cases of every predictor
 ``random``                    Every program on fixed seeds with random timing,     Pass
-                              faults, interrupts and context switches
+                              faults, interrupts and context switches, with the
+                              context check
 ``older_redirect``            Older redirect after a younger one with same-cycle   Pass
                               resolutions
 ``serial_end_of_block``       ``fence.i`` and ``ecall`` ending a block, redirect   Pass
@@ -201,16 +212,46 @@ Test                          Purpose                                           
 ``fetch_fault_page``          Fetch error at a page boundary inside a block and in Pass
                               a straddling instruction
 ``interrupt_before_call``     Interrupt before a call, return stack compared after Pass
-``context_reclaim``           More contexts than context IDs, so IDs are reclaimed Pass
+``context_reclaim``           More contexts than context IDs, so IDs are reclaimed Fail
 ``reset_mid_traffic``         Reset in mid-traffic, then the program again         Pass
 ``reset_first_access``        Transfers offered in the first cycle after the sweep Pass
-``perf``, ``perf_ipc``        Accuracy, return targets and throughput figures      Not run
+``isolation_user``            The same code trained under one user ASID and run    Pass
+                              under another, switched at every ``ecall``, with a
+                              return that pops an entry of the old context
+``isolation_supervisor``      As ``isolation_user`` in supervisor mode             Pass
+``switch_in_flight``          ASID switch with older branches of the old context   Pass
+                              unresolved, which train with their own ID
+``reclaim_trained``           20 contexts in turn around one home context, so IDs  Fail
+                              are reclaimed while the home context stays trained
+``machine_context``           Machine mode under changing ASIDs keeps one context  Pass
+                              and its training
+``loop_trip``                 A 300-iteration loop whose exit only the loop        Fail
+                              predictor predicts, at most 2 misses after the
+                              warmup
+``loop_break``                A break taken from inside the block that holds the   Pass
+                              loop's closing branch
+``sc_reversal``               Random branches with a strong bias, reversed by the  Fail
+                              corrector at S4
+``s4_meets_redirect``         S4 overrides in the cycle of a decode redirect and   Fail
+                              of an older back-end redirect
+``indirect_dispatch``         Interpreter dispatch through twelve targets, with    Fail
+                              indirect-table hits and the BTB fallback
+``tage_aging``                Random branches, so that allocations fail often      Fail
+                              enough to wrap the 10-bit aging count
+``callret_s4``                Indirect call and return in one 32-byte window with  Fail
+                              S4 overrides of the call target
+``perf``, ``perf_ipc``        Accuracy, return targets, update drops and           Not run
+                              throughput figures
 ============================= ==================================================== ==========
 
-The ``test-model`` result is that of the current sources. The top-level results were taken
-before the model checked the tagged tables, loop predictor, corrector and indirect tables. An RTL
-without those predictors fails the new checks from the first cycle (the threshold reads 0, not 16).
-The ``perf`` figures are in the README.
+The results are those of ``make test-model test-top test-top-directed`` on the current sources,
+with the back-end ports and the trace registered as specified. Until the design registers them,
+every top-level test fails at its first redirect. ``context_reclaim`` and ``reclaim_trained`` fail
+while the design flushes the micro-BTB, BTB, region table and return stack on a reclaim instead
+of invalidating the entries of the reclaimed ID. The tests of the loop predictor, corrector,
+indirect tables and tagged tables fail until those units are built, and ``loop_break`` passes
+without the loop predictor only because no loop count is kept yet. The ``perf`` figures are in the
+README.
 
 Loop predictor and corrector testbench
 --------------------------------------

@@ -523,6 +523,9 @@ class OlModelImpl {
   void start_flush_command(uint32_t mask, uint64_t cycle);
   bool discards(uint32_t array) const;
   void apply_flush_command();
+  void start_reclaim(uint8_t id);
+  void apply_reclaim(uint8_t id);
+  void reclaim_indirect(uint8_t id);
   void clear_ras();
   void queue_update(const PendingUpdate& pending);
 
@@ -625,8 +628,6 @@ class OlModelImpl {
   uint64_t aging_pass_wrap_[kTageTables] = {};
   uint32_t predictor_clear_mask_ = 0;
   uint64_t predictor_clear_cycle_ = 0;
-  bool reclaim_pending_ = false;
-  uint8_t reclaim_ctx_ = 0;
 
   // Flush command in progress
   bool flush_cmd_ = false;
@@ -635,6 +636,10 @@ class OlModelImpl {
   bool flush_cmd_discard_ = false;
   bool ras_clear_ = false;
   uint64_t ras_clear_cycle_ = 0;
+
+  // Context ID reclaim in progress
+  bool reclaim_ = false;
+  uint8_t reclaim_id_ = 0;
 };
 
 void OlModelImpl::reset(uint64_t reset_pc) {
@@ -675,8 +680,7 @@ void OlModelImpl::note(const std::string& text) {
 // Contexts
 
 // A new context takes the lowest free ID. Without one, the least recently used ID that no block
-// in flight and no queued update carries is reclaimed, which flushes the micro-BTB, BTB, region
-// table and return stack like a flush command issued in the lookup cycle.
+// in flight and no queued update carries is reclaimed (see start_reclaim).
 int OlModelImpl::context_id(const Context& ctx) {
   Context key = ctx;
   if (key.priv == 3) key.asid = 0;
@@ -702,10 +706,7 @@ int OlModelImpl::context_id(const Context& ctx) {
       if (!carried[i] && (id < 0 || ctx_last_use_[i] < ctx_last_use_[id])) id = i;
     }
     if (id < 0) return -1;
-    start_flush_command(kCtrlUbtb | kCtrlBtb | kCtrlRas, cycle_ + 1);
-    reclaim_pending_ = true;
-    reclaim_ctx_ = uint8_t(id);
-    note("context ID " + std::to_string(id) + " reclaimed");
+    start_reclaim(uint8_t(id));
   }
   ctx_valid_[id] = true;
   ctx_key_[id] = key;
@@ -2065,14 +2066,6 @@ void OlModelImpl::flush_predictors(uint32_t mask) {
     }
     for (auto& queue : itt_queue_) queue.clear();
   }
-  if (reclaim_pending_) {
-    reclaim_pending_ = false;
-    for (auto& table : itt_) {
-      for (auto& entry : table) {
-        if (entry.ctx == reclaim_ctx_) entry.valid = false;
-      }
-    }
-  }
   if (mask & (kCtrlSc | kCtrlLoop)) {
     predictor_clear_mask_ |= mask & (kCtrlSc | kCtrlLoop);
     predictor_clear_cycle_ = cycle_ + 1;
@@ -2165,6 +2158,7 @@ bool OlModelImpl::discards(uint32_t array) const {
 // The structures clear at the end of the discard cycle. Prediction is held until the sweep
 // ends, so a later clear within the sweep would look the same.
 void OlModelImpl::apply_flush_command() {
+  if (reclaim_) apply_reclaim(reclaim_id_);
   uint32_t mask = flush_cmd_mask_;
   flush_cmd_ = false;
   flush_cmd_discard_ = false;
@@ -2193,6 +2187,58 @@ void OlModelImpl::apply_flush_command() {
   flush_predictors(mask);
   // The history is cleared only by the reset sweep
   note("flush command applied");
+}
+
+// Context ID reclaim
+
+// A reclaim holds S1 from the cycle after the lookup, as a flush command that names no structure
+// does, and discards no update, because none carries the ID
+void OlModelImpl::start_reclaim(uint8_t id) {
+  start_flush_command(0, cycle_);
+  reclaim_ = true;
+  reclaim_id_ = id;
+  note("context ID " + std::to_string(id) + " reclaimed");
+}
+
+// Invalidate only the entries that carry the ID, at the end of the first cycle with S2 to S4
+// empty. Training writes of the BTB and the indirect tables wait until the sweep ends, so the
+// sweep's result can be applied at once.
+void OlModelImpl::apply_reclaim(uint8_t id) {
+  reclaim_ = false;
+
+  // Micro-BTB entries
+  for (auto& entry : ubtb_) {
+    if (entry.valid && entry.ctx == id) entry.valid = false;
+  }
+
+  // Region entries
+  for (auto& region : region_) {
+    if (region.ctx == id) region = RegionEntry{};
+  }
+
+  // BTB ways
+  for (int set = 0; set < kBtbSets; set++) {
+    for (int way = 0; way < kBtbWays; way++) {
+      if (btb_[set][way].ctx == id) btb_valid_[set] &= uint8_t(~(1u << way));
+    }
+  }
+
+  // Committed return-stack values
+  for (int pos = 0; pos < kRasEntries; pos++) {
+    if (ras_ctx_[pos] == id) ras_value_[pos] = 0;
+  }
+
+  reclaim_indirect(id);
+  note("entries of context ID " + std::to_string(id) + " invalidated");
+}
+
+// Every indirect entry that carries the ID loses its valid bit
+void OlModelImpl::reclaim_indirect(uint8_t id) {
+  for (auto& table : itt_) {
+    for (auto& entry : table) {
+      if (entry.ctx == id) entry.valid = false;
+    }
+  }
 }
 
 // The return stack clears at the end of cycle d + 1, over the restores and committed pushes of
@@ -2378,6 +2424,10 @@ bool OlModelImpl::step(uint64_t cycle, const Inputs& in, const Trace& trace) {
       block.cut_before = redirect.cut_before;
       block.cut_off = redirect.off;
       apply_cut_flush(block, expected, named, redirect.target);
+
+      // Let S1 fire in the next cycle, because the registered redirect was read a cycle earlier
+      no_s1_cycle_ = ~uint64_t(0);
+
       int ctx = context_id(redirect.ctx);
       if (ctx < 0) {
         return fail("context map full with every ID in use", "an ID to reclaim", "none");

@@ -13,6 +13,7 @@
 
 #include "tb_backend.h"
 #include "tb_blocks.h"
+#include "tb_context.h"
 #include "tb_dut.h"
 #include "tb_env.h"
 #include "tb_fetch.h"
@@ -83,6 +84,10 @@ void default_knobs(Knobs& knobs) {
   knobs.set_default("priv", 0);
   knobs.set_default("asid", 1);
   knobs.set_default("asids", 2);
+  knobs.set_default("ecall_switch", 0);
+  knobs.set_default("ecall_contexts", 2);
+  knobs.set_default("ecall_home", 0);
+  knobs.set_default("ctx_check", 0);
 
   // CSR traffic
   knobs.set_default("ctrl", 0x3ff);
@@ -122,6 +127,16 @@ void default_knobs(Knobs& knobs) {
   knobs.set_default("min_interrupts_before_call", 0);
   knobs.set_default("min_resets", 0);
   knobs.set_default("min_context_switches", 0);
+  knobs.set_default("min_switches_in_flight", 0);
+  knobs.set_default("min_isolation_checks", 0);
+  knobs.set_default("min_trained_hits", 0);
+  knobs.set_default("min_reclaims", 0);
+  knobs.set_default("min_s4_overrides", 0);
+  knobs.set_default("min_decode_with_s4", 0);
+  knobs.set_default("min_s4_with_backend", 0);
+  knobs.set_default("min_tage_writes", 0);
+  knobs.set_default("min_cuts_before_cond", 0);
+  knobs.set_default("max_cond_miss_warm", -1);
   knobs.set_default("min_ipc_x100", 0);
 }
 
@@ -129,7 +144,7 @@ void default_knobs(Knobs& knobs) {
 bool apply_test(const std::string& test, Knobs& knobs) {
   std::map<std::string, std::map<std::string, int64_t>> presets = {
       {"random",
-       {{"fault_rate", 20}, {"irq_rate", 5}, {"ctx_switch", 30}, {"vary", 1}}},
+       {{"fault_rate", 20}, {"irq_rate", 5}, {"ctx_switch", 30}, {"vary", 1}, {"ctx_check", 1}}},
       {"older_redirect",
        {{"wrong_misp", 70},
         {"wrong_resolve_min", 8},
@@ -174,6 +189,58 @@ bool apply_test(const std::string& test, Knobs& knobs) {
       {"context_reclaim",
        {{"irq_rate", 60}, {"ctx_switch", 100}, {"asids", 24}, {"min_context_switches", 40}}},
       {"reset_mid_traffic", {{"reset_random", 1}, {"min_resets", 1}}},
+      {"isolation_user",
+       {{"ecall_switch", 1},
+        {"ecall_contexts", 2},
+        {"ctx_check", 1},
+        {"min_context_switches", 10},
+        {"min_isolation_checks", 500},
+        {"min_trained_hits", 100}}},
+      {"isolation_supervisor",
+       {{"ecall_switch", 2},
+        {"ecall_contexts", 2},
+        {"priv", 1},
+        {"ctx_check", 1},
+        {"min_context_switches", 10},
+        {"min_isolation_checks", 500},
+        {"min_trained_hits", 100}}},
+      {"switch_in_flight",
+       {{"ecall_switch", 1},
+        {"ecall_contexts", 3},
+        {"serial_at_commit", 0},
+        {"resolve_min", 20},
+        {"resolve_max", 40},
+        {"ctx_check", 1},
+        {"min_switches_in_flight", 3}}},
+      {"reclaim_trained",
+       {{"ecall_switch", 1},
+        {"ecall_contexts", 20},
+        {"ecall_home", 100},
+        {"ctx_check", 1},
+        {"min_reclaims", 3},
+        {"min_trained_hits", 500}}},
+      {"machine_context",
+       {{"ecall_switch", 3},
+        {"ecall_contexts", 4},
+        {"priv", 3},
+        {"ctx_check", 1},
+        {"min_context_switches", 10},
+        {"min_trained_hits", 500}}},
+      {"loop_trip", {{"warmup", 20000}, {"max_cond_miss_warm", 2}}},
+      {"loop_break", {{"wrong_misp", 60}, {"min_cuts_before_cond", 5}}},
+      {"sc_reversal", {{"min_s4_overrides", 20}}},
+      {"s4_meets_redirect",
+       {{"flush_rate", 8},
+        {"flush_mask", 0x2},
+        {"wrong_misp", 80},
+        {"resolve_min", 8},
+        {"resolve_max", 16},
+        {"min_decode_with_s4", 1},
+        {"min_s4_with_backend", 1}}},
+      {"indirect_dispatch", {{"min_s4_overrides", 100}}},
+      {"tage_aging", {{"min_tage_writes", 1024}}},
+      {"callret_s4",
+       {{"miss_rate", 0}, {"req_ready", 100}, {"hit_latency", 1}, {"min_s4_overrides", 50}}},
       {"reset_first_access", {{"first_access", 1}, {"reset_random", 1}, {"min_resets", 1}}},
       {"perf", {{"fault_rate", 0}}},
       {"perf_ipc",
@@ -287,10 +354,38 @@ struct Since {
   uint64_t s3_flushes = 0;
   uint64_t s4_flushes = 0;
   uint64_t backend_flushes = 0;
+  uint64_t updates = 0;
   uint64_t update_drops = 0;
   uint64_t btb_writes = 0;
   uint64_t csr_flushes = 0;
   uint64_t release_cycle = 0;
+};
+
+// Port transfers of one cycle, kept until the trace reports the cycle in which they take effect
+struct Transfers {
+  bool valid = false;
+  uint64_t cycle = 0;
+  bool redirect_fired = false;
+  ol::Redirect redirect;
+  bool resolve_fired[2] = {false, false};
+  ol::Resolve resolve[2];
+  bool commit_fired[4] = {false, false, false, false};
+  ol::Commit commit[4];
+  bool csr_fired = false;
+  ol::CsrReq csr;
+  bool hint_fired = false;
+  uint64_t hint_pc = 0;
+};
+
+// A redirect whose new path must be requested from fetch by a deadline
+struct Restart {
+  const char* source = "";
+  uint64_t accepted = 0;
+  uint64_t deadline = 0;
+  uint8_t id = 0;
+  bool pc_known = false;
+  uint64_t pc = 0;
+  bool exempt = false;
 };
 
 class Harness {
@@ -326,7 +421,16 @@ class Harness {
 
   void start_reset(uint64_t cycle);
   void check_quiet(const DutOutputs& out, bool in_reset);
-  void observe_trace(const DutInputs& in, const DutOutputs& out, bool redirect_fired);
+  void observe_trace(const ol::Trace& trace);
+  void check_hint(const ol::Trace& trace);
+  void step_model(const ol::Trace& trace);
+  void check_restarts(const DutOutputs& out);
+  void note_context(const ol::Redirect& redirect);
+  void read_context_id();
+  // The context check needs the design's BTB, whose entries it mirrors
+  bool context_checked() const {
+    return knobs_["ctx_check"] > 0 && knobs_["stub"] == 0 && (knobs_["ctrl"] & 0x2) != 0;
+  }
   void queue_final_reads();
   void queue_disabled_reads(uint64_t ctrl);
   void maybe_flush_command(const DutOutputs& out);
@@ -348,7 +452,23 @@ class Harness {
   CsrDriver csr_;
   ModelCheck model_;
   BlockTracker blocks_;
+  ContextCheck contexts_check_;
   std::set<uint64_t> hinted_;
+  Transfers previous_;
+  Transfers earlier_;
+  std::vector<Restart> restarts_;
+  std::set<uint32_t> contexts_;
+  uint32_t context_ = 0;
+  bool hold_suspected_ = false;
+  uint64_t hold_from_ = 0;
+  uint64_t hold_cleared_ = 0;
+  uint64_t last_redirect_ = 0;
+  uint64_t restarts_checked_ = 0;
+  uint64_t s1_cycles_[64] = {};
+  uint64_t decode_with_s4_ = 0;
+  uint64_t s4_with_backend_ = 0;
+  ol::Pred finals_[64];
+  uint64_t cuts_before_cond_ = 0;
 
   Phase phase_ = Phase::kReset;
   uint64_t cycle_ = 0;
@@ -394,6 +514,14 @@ void Harness::start_reset(uint64_t cycle) {
   ctrl_written_ = false;
   disabled_counts_.clear();
   flush_busy_ = false;
+  previous_ = Transfers();
+  earlier_ = Transfers();
+  restarts_.clear();
+  contexts_.clear();
+  contexts_check_.reset();
+  context_ = 3u << 16;
+  contexts_.insert(context_);
+  hold_suspected_ = false;
   fetch_requests_at_reset_ = fetch_.stats().requests;
   committed_at_reset_ = backend_.stats().committed;
   resets_++;
@@ -609,40 +737,67 @@ void Harness::maybe_flush_command(const DutOutputs& out) {
   csr_.push(status);
 }
 
-void Harness::observe_trace(const DutInputs& in, const DutOutputs& out, bool redirect_fired) {
-  const ol::Trace& trace = out.trace;
+// The trace of port cycle c reports cycle c - 1, where the back-end transfers of cycle c - 2
+// take effect
+void Harness::observe_trace(const ol::Trace& trace) {
+  const uint64_t now = cycle_ - 1;
 
-  // Check that a back-end redirect is broadcast in its own cycle
-  if (redirect_fired) {
-    if (!trace.flush.valid || trace.flush.src != ol::kSrcBackend || trace.flush.id != in.redir.id) {
-      failure_.fail(cycle_, "ftq",
-                    "back-end redirect naming block " + std::to_string(in.redir.id) +
-                        " is not the flush of its cycle (flush valid " +
+  // Check that a back-end redirect is broadcast in the cycle after it was accepted
+  if (earlier_.valid && earlier_.redirect_fired) {
+    const ol::Redirect& redirect = earlier_.redirect;
+    if (!trace.flush.valid || trace.flush.src != ol::kSrcBackend || trace.flush.id != redirect.id) {
+      failure_.fail(now, "ftq",
+                    "back-end redirect accepted in cycle " + std::to_string(earlier_.cycle) +
+                        " naming block " + std::to_string(redirect.id) +
+                        " is not the flush of the next cycle (flush valid " +
                         std::to_string(trace.flush.valid) + " src " +
                         std::to_string(trace.flush.src) + " id " + std::to_string(trace.flush.id) +
                         ")");
     }
   }
+  check_hint(trace);
+  if (context_checked()) contexts_check_.observe(now, trace, failure_);
+
+  // Count the flushes that meet a block in S4 or a back-end redirect
+  if (trace.flush.valid && trace.flush.src == ol::kSrcDecode) {
+    for (const Block& block : blocks_.live()) decode_with_s4_ += s1_cycles_[block.id & 63] + 3 == now;
+  }
+  if (trace.flush.valid && trace.flush.src == ol::kSrcS4 && previous_.valid && previous_.redirect_fired) {
+    s4_with_backend_++;
+  }
 
   // Apply the flush
   if (trace.flush.valid) {
-    if (trace.s1_valid) failure_.fail(cycle_, "pred", "S1 fired in a flush cycle");
-    const std::vector<Block> removed = blocks_.flush(cycle_, trace.flush.id, trace.flush.whole, failure_);
-    fetch_.flushed(cycle_, removed);
+    if (trace.s1_valid) failure_.fail(now, "pred", "S1 fired in a flush cycle");
+    const std::vector<Block> removed = blocks_.flush(now, trace.flush.id, trace.flush.whole, failure_);
+    fetch_.flushed(now, removed);
     switch (trace.flush.src) {
       case ol::kSrcBackend: since_.backend_flushes++; break;
       case ol::kSrcDecode: since_.decode_flushes++; break;
       case ol::kSrcS4: since_.s4_flushes++; break;
       default: since_.s3_flushes++; break;
     }
+
+    // Expect the first fetch request of a decode redirect's new path within three cycles
+    if (trace.flush.src == ol::kSrcDecode) {
+      Restart restart;
+      restart.source = "decode redirect";
+      restart.accepted = now;
+      restart.deadline = now + 3;
+      restart.id = uint8_t((trace.flush.id + (trace.flush.whole ? 0 : 1)) & 63);
+      restart.pc_known = !trace.flush.next_from_ras;
+      restart.pc = from_port(trace.flush.next);
+      restart.exempt = hold_suspected_ || flush_busy_ || (previous_.valid && previous_.redirect_fired);
+      restarts_.push_back(restart);
+    }
   }
 
   // Retire the oldest block once its last instruction has committed
   if (trace.retire_valid) {
     Block retired;
-    if (blocks_.retire(cycle_, trace.retire_id, &retired, failure_)) {
+    if (blocks_.retire(now, trace.retire_id, &retired, failure_)) {
       if (!backend_.retire_allowed(retired.serial)) {
-        failure_.fail(cycle_, "ftq",
+        failure_.fail(now, "ftq",
                       "block " + std::to_string(trace.retire_id) + " at " + hex(retired.start) +
                           " retired before its last instruction committed");
       }
@@ -650,14 +805,144 @@ void Harness::observe_trace(const DutInputs& in, const DutOutputs& out, bool red
     }
   }
 
+  // Keep each block's final prediction
+  if (trace.final_valid) finals_[trace.final_id & 63] = trace.final_pred;
+
   // Allocate the block of S1
-  if (trace.s1_valid) blocks_.allocate(cycle_, trace.s1_id, from_port(trace.s1_pc), failure_);
+  if (trace.s1_valid) {
+    blocks_.allocate(now, trace.s1_id, from_port(trace.s1_pc), failure_);
+    s1_cycles_[trace.s1_id & 63] = now;
+    if (hold_suspected_ && now > hold_from_ + 1) {
+      hold_suspected_ = false;
+      hold_cleared_ = cycle_;
+      read_context_id();
+    }
+  }
 
   // Count updates and array writes
-  if (trace.upd_commit_valid || trace.upd_decode_valid) last_update_cycle_ = cycle_;
+  if (trace.upd_commit_valid || trace.upd_decode_valid) last_update_cycle_ = now;
+  since_.updates += trace.upd_commit_valid + trace.upd_decode_valid;
   since_.update_drops += (trace.upd_commit_valid && trace.upd_commit_drop) +
                          (trace.upd_decode_valid && trace.upd_decode_drop);
   since_.btb_writes += trace.btb_wr_valid;
+}
+
+// Check that a prefetch hint taken last cycle named a block in flight that was not hinted before
+void Harness::check_hint(const ol::Trace& trace) {
+  if (!previous_.valid || !previous_.hint_fired) return;
+  const uint64_t pc = previous_.hint_pc;
+  bool live = trace.s1_valid && from_port(trace.s1_pc) == pc;
+  bool fresh = live;
+  for (const Block& block : blocks_.live()) {
+    if (block.start != pc) continue;
+    live = true;
+    if (hinted_.count(block.serial) == 0 && !fresh) {
+      hinted_.insert(block.serial);
+      fresh = true;
+    }
+  }
+  if (!live) {
+    failure_.fail(previous_.cycle, "ftq", "prefetch hint for " + hex(pc) + ", which starts no block in flight");
+  } else if (!fresh) {
+    failure_.fail(previous_.cycle, "ftq", "prefetch hint for " + hex(pc) + " repeats a hinted block");
+  }
+}
+
+// Step the reference model with the trace of the previous cycle and the transfers that take
+// effect in it: the back-end ports of two cycles ago and the CSR port of the previous cycle
+void Harness::step_model(const ol::Trace& trace) {
+  if (knobs_["model"] <= 0 || !model_.available() || !previous_.valid) return;
+  ol::Inputs inputs;
+  if (earlier_.valid) {
+    inputs.redirect_fire = earlier_.redirect_fired;
+    inputs.redirect = earlier_.redirect;
+    for (int i = 0; i < 2; i++) {
+      inputs.resolve_fire[i] = earlier_.resolve_fired[i];
+      inputs.resolve[i] = earlier_.resolve[i];
+    }
+    for (int i = 0; i < 4; i++) {
+      inputs.commit_fire[i] = earlier_.commit_fired[i];
+      inputs.commit[i] = earlier_.commit[i];
+    }
+  }
+  inputs.csr_fire = previous_.csr_fired;
+  inputs.csr = previous_.csr;
+  model_steps_++;
+  if (!model_.step(previous_.cycle, inputs, trace)) {
+    failure_.fail(previous_.cycle, "reference model", model_.error());
+  }
+}
+
+// Track the context, and suspect a held S1 when a switch may have to reclaim a context ID
+void Harness::note_context(const ol::Redirect& redirect) {
+  const uint32_t context = (uint32_t(redirect.ctx.priv) << 16) | (redirect.ctx.priv == 3 ? 0u : redirect.ctx.asid);
+  if (context != context_ && contexts_.size() >= 16) {
+    hold_suspected_ = true;
+    hold_from_ = cycle_;
+  }
+  contexts_.insert(context);
+  context_ = context;
+  last_redirect_ = cycle_;
+  contexts_check_.switch_to(cycle_ + 1, context);
+  read_context_id();
+}
+
+// Read STATUS for the current context ID, and learn it when no redirect or hold surrounds the read
+void Harness::read_context_id() {
+  if (!context_checked()) return;
+  CsrDriver::Op status;
+  status.addr = kStatus;
+  status.done = [this](uint64_t cycle, uint64_t rdata, bool err) {
+    const uint64_t accepted = csr_.request_cycle();
+    if (err) failure_.fail(cycle, "ctl", "STATUS read returned err");
+    if (err) return;
+
+    // Read again when the read may have seen the previous context
+    if (hold_suspected_ || accepted < hold_cleared_ || accepted <= last_redirect_ + 2) {
+      if (phase_ == Phase::kRun) read_context_id();
+      return;
+    }
+    contexts_check_.learn(cycle, context_, uint8_t((rdata >> 4) & 15), failure_);
+  };
+  csr_.push(status);
+}
+
+// Check that the first fetch request of a redirect's new path leaves within three cycles. The
+// bound does not apply while the FTQ is full, while prediction is held, or while the request port
+// still owes an older block its request.
+void Harness::check_restarts(const DutOutputs& out) {
+  for (auto it = restarts_.begin(); it != restarts_.end();) {
+    Restart& restart = *it;
+    if (phase_ != Phase::kRun) {
+      it = restarts_.erase(it);
+      continue;
+    }
+    const uint64_t age = cycle_ - restart.accepted;
+    if (flush_busy_ || hold_suspected_) restart.exempt = true;
+    if (age + 1 == restart.deadline - restart.accepted && blocks_.size() >= 32) restart.exempt = true;
+    if (out.fetch_req_valid && !out.fetch_kill) {
+      const bool wanted = out.fetch_req_id == restart.id &&
+                          (!restart.pc_known || from_port(out.fetch_req_pc) == restart.pc);
+      if (wanted) {
+        restarts_checked_++;
+        it = restarts_.erase(it);
+        continue;
+      }
+      if (age >= 2) restart.exempt = true;
+    }
+    if (cycle_ >= restart.deadline) {
+      if (!restart.exempt) {
+        failure_.fail(cycle_, "ftq",
+                      std::string("no fetch request for block ") + std::to_string(restart.id) +
+                          (restart.pc_known ? " at " + hex(restart.pc) : std::string()) + " within " +
+                          std::to_string(restart.deadline - restart.accepted) + " cycles of the " +
+                          restart.source + " in cycle " + std::to_string(restart.accepted));
+      }
+      it = restarts_.erase(it);
+      continue;
+    }
+    ++it;
+  }
 }
 
 bool Harness::run() {
@@ -761,6 +1046,7 @@ bool Harness::run() {
         run_start_ = cycle_;
         since_.release_cycle = phase_cycle_;
         backend_.open();
+        read_context_id();
       }
     } else {
       // Ports stay open once the sweep ended, outside a flush command
@@ -785,14 +1071,20 @@ bool Harness::run() {
       failure_.fail(cycle_, "ftq", "no fetch request within 4 cycles after the sweep");
     }
 
-    // Take the transfers of this cycle
     if (phase_ != Phase::kReset) {
+      // Take the trace of the previous cycle before the transfers of this one
+      observe_trace(out.trace);
+      fetch_.end_cycle(cycle_ - 1);
+      step_model(out.trace);
+      check_restarts(out);
+
+      // Take the transfers of this cycle
       const bool redirect_fired = in.redir_valid && out.redir_ready;
       if (in.redir_valid && !out.redir_ready) {
         failure_.fail(cycle_, "ctl", "redirect offered while redir_ready_o is low");
       }
 
-      // Look up the blocks of the delivered lanes before this cycle's flush
+      // Look up the blocks of the delivered lanes, as they stand at the start of this cycle
       DecodeLane lanes[4];
       uint64_t lane_blocks[4] = {0, 0, 0, 0};
       int lane_count = 0;
@@ -824,37 +1116,39 @@ bool Harness::run() {
         }
       }
 
-      // Check that a redirect names a live block
-      if (redirect_fired && blocks_.find(in.redir.id) == nullptr) {
-        failure_.fail(cycle_, "backend model", "redirect names block " + std::to_string(in.redir.id) + ", which is not live");
-      }
+      // Check that a redirect names a live block, and expect its new path within three cycles
+      if (redirect_fired) {
+        if (blocks_.find(in.redir.id) == nullptr) {
+          failure_.fail(cycle_, "backend model", "redirect names block " + std::to_string(in.redir.id) + ", which is not live");
+        }
+        for (Restart& older : restarts_) older.exempt = true;
 
-      // Check that a prefetch hint names a block in flight that was not hinted before
-      if (out.prefetch_valid && in.prefetch_ready) {
-        const uint64_t pc = from_port(out.prefetch_pc);
-        bool live = out.trace.s1_valid && from_port(out.trace.s1_pc) == pc;
-        bool fresh = live;
-        for (const Block& block : blocks_.live()) {
-          if (block.start != pc) continue;
-          live = true;
-          if (hinted_.count(block.serial) == 0 && !fresh) {
-            hinted_.insert(block.serial);
-            fresh = true;
+        // Count a taken branch that cuts its block before a predicted conditional slot
+        const ol::Pred& final_pred = finals_[in.redir.id & 63];
+        for (int s = 0; s < 2; s++) {
+          const ol::SlotInfo& slot = final_pred.slot[s];
+          if (in.redir.taken && !in.redir.cut_before && slot.valid && slot.kind == ol::kBrCond &&
+              slot.pos > in.redir.off) {
+            cuts_before_cond_++;
+            break;
           }
         }
-        if (!live) {
-          failure_.fail(cycle_, "ftq", "prefetch hint for " + hex(pc) + ", which starts no block in flight");
-        } else if (!fresh) {
-          failure_.fail(cycle_, "ftq", "prefetch hint for " + hex(pc) + " repeats a hinted block");
-        }
+        note_context(in.redir);
+        Restart restart;
+        restart.source = "back-end redirect";
+        restart.accepted = cycle_;
+        restart.deadline = cycle_ + 3;
+        restart.id = uint8_t((in.redir.id + (in.redir.cut_before && in.redir.off == 0 ? 0 : 1)) & 63);
+        restart.pc_known = true;
+        restart.pc = from_port(in.redir.target);
+        restart.exempt = hold_suspected_ || flush_busy_;
+        restarts_.push_back(restart);
       }
 
       fetch_.observe(cycle_, in, out, blocks_);
       if (redirect_fired && in.redir.cause == ol::kCauseBranch) since_.branch_redirects[in.redir.kind & 7]++;
       backend_.observe(cycle_, drive, lanes, lane_count, lane_blocks);
       const bool csr_fired = csr_.observe(cycle_, in, out);
-      observe_trace(in, out, redirect_fired);
-      fetch_.end_cycle(cycle_);
 
       // Measure the busy time of a flush command
       if (csr_fired && in.csr_req.write && in.csr_req.addr == kFlush) {
@@ -872,26 +1166,26 @@ bool Harness::run() {
         if (knobs_["verbose"] > 0) line("harness: flush command busy for " + std::to_string(busy) + " cycles");
       }
 
-      // Step the reference model with the transfers of this cycle
-      if (knobs_["model"] > 0 && model_.available()) {
-        ol::Inputs inputs;
-        inputs.redirect_fire = redirect_fired;
-        inputs.redirect = in.redir;
-        for (int i = 0; i < 2; i++) {
-          inputs.resolve_fire[i] = in.resolve_valid[i] && out.resolve_ready;
-          inputs.resolve[i] = in.resolve[i];
-        }
-        for (int i = 0; i < 4; i++) {
-          inputs.commit_fire[i] = in.commit_valid[i] && out.commit_ready;
-          inputs.commit[i] = in.commit[i];
-        }
-        inputs.csr_fire = in.csr_req_valid && out.csr_req_ready;
-        inputs.csr = in.csr_req;
-        model_steps_++;
-        if (!model_.step(cycle_, inputs, out.trace)) {
-          failure_.fail(cycle_, "reference model", model_.error());
-        }
+      // Keep the transfers until the trace reports their effect
+      Transfers now;
+      now.valid = true;
+      now.cycle = cycle_;
+      now.redirect_fired = redirect_fired;
+      now.redirect = in.redir;
+      for (int i = 0; i < 2; i++) {
+        now.resolve_fired[i] = in.resolve_valid[i] && out.resolve_ready;
+        now.resolve[i] = in.resolve[i];
       }
+      for (int i = 0; i < 4; i++) {
+        now.commit_fired[i] = in.commit_valid[i] && out.commit_ready;
+        now.commit[i] = in.commit[i];
+      }
+      now.csr_fired = in.csr_req_valid && out.csr_req_ready;
+      now.csr = in.csr_req;
+      now.hint_fired = out.prefetch_valid && in.prefetch_ready;
+      now.hint_pc = from_port(out.prefetch_pc);
+      earlier_ = previous_;
+      previous_ = now;
     }
     if (failure_.failed) break;
 
@@ -1037,6 +1331,19 @@ bool Harness::report() {
     require("min_interrupts_before_call", stats.interrupts_before_call, "interrupts before a call");
     require("min_resets", resets_, "resets in mid-traffic");
     require("min_context_switches", stats.context_switches, "context switches");
+    require("min_switches_in_flight", stats.switches_in_flight, "context switches with older branches in flight");
+    require("min_isolation_checks", contexts_check_.stats().checked, "final predictions checked for context isolation");
+    require("min_trained_hits", contexts_check_.stats().trained_hits, "blocks that hit an entry their context trained");
+    require("min_reclaims", contexts_check_.stats().reclaims, "context ID reclaims");
+    require("min_s4_overrides", since_.s4_flushes, "S4 overrides");
+    require("min_decode_with_s4", decode_with_s4_, "decode redirects with a block in S4");
+    require("min_s4_with_backend", s4_with_backend_, "S4 overrides in the cycle a back-end redirect was accepted");
+    require("min_cuts_before_cond", cuts_before_cond_, "taken branches that cut their block before a conditional slot");
+    require("min_tage_writes", counters_.count(0x138) ? counters_[0x138] : 0, "tagged-table writes (TAGE_WRITES)");
+    if (knobs_["max_cond_miss_warm"] >= 0 && stats.cond_mispredicted_warm > uint64_t(knobs_["max_cond_miss_warm"])) {
+      problems.push_back("conditional misses after the warmup: " + std::to_string(stats.cond_mispredicted_warm) +
+                         ", the test allows " + std::to_string(knobs_["max_cond_miss_warm"]));
+    }
     require("min_ipc_x100", uint64_t(steady_ipc * 100.0),
             "instructions per cycle to decode away from redirects (x100)");
   }
@@ -1062,8 +1369,16 @@ bool Harness::report() {
        ", interrupts before a call " + std::to_string(stats.interrupts_before_call) + ", faults " +
        std::to_string(stats.faults_correct_path) + " (inside a block " + std::to_string(stats.faults_inside_block) +
        ", straddling a page " + std::to_string(stats.faults_straddling) + "), S3 overrides " +
-       std::to_string(since_.s3_flushes) + ", decode redirects " + std::to_string(since_.decode_flushes) +
+       std::to_string(since_.s3_flushes) + ", S4 overrides " + std::to_string(since_.s4_flushes) +
+       " (with a back-end redirect " + std::to_string(s4_with_backend_) + "), decode redirects " +
+       std::to_string(since_.decode_flushes) + " (with a block in S4 " + std::to_string(decode_with_s4_) + ")" +
+       ", cuts before a conditional slot " + std::to_string(cuts_before_cond_) +
        ", flush commands " + std::to_string(since_.csr_flushes) + ", resets " + std::to_string(resets_));
+  const ContextCheck::Stats& isolation = contexts_check_.stats();
+  line("  contexts: " + std::to_string(contexts_.size()) + " seen, switches with older branches in flight " +
+       std::to_string(stats.switches_in_flight) + ", reclaims " + std::to_string(isolation.reclaims) +
+       ", isolation checks " + std::to_string(isolation.checked) + ", trained hits " +
+       std::to_string(isolation.trained_hits) + "; restarts within 3 cycles " + std::to_string(restarts_checked_));
   const auto percent = [](uint64_t miss, uint64_t total) {
     if (total == 0) return std::string("n/a");
     char text[32];
@@ -1101,7 +1416,9 @@ bool Harness::report() {
        std::to_string(stats.returns_within) + " ret_within_miss=" +
        std::to_string(stats.returns_within_mispredicted) + " misp_cond=" + counter(0x198) +
        " misp_indirect=" + counter(0x1a0) + " misp_return=" + counter(0x1a8) + " misp_other=" +
-       counter(0x1b0) + " misp_decode=" + counter(0x190) + " override_s3=" + counter(0x180));
+       counter(0x1b0) + " misp_decode=" + counter(0x190) + " override_s3=" + counter(0x180) +
+       " override_s4=" + counter(0x188) + " updates=" + std::to_string(since_.updates) + " drops=" +
+       std::to_string(since_.update_drops) + " update_drops=" + counter(0x1b8));
   for (const std::string& problem : problems) line("  problem: " + problem);
 
   // Print the verdict
