@@ -56,10 +56,12 @@ queue. Everything else it computes and compares.
 
 Each training write is applied in the cycle the trace reports it, before the prediction reads of
 that cycle. The model keeps one queue per array (the BTB, the bimodal, each tagged table, the
-corrector and each indirect table) holding the queued updates that need it, in queue order. Before
-the writes of a cycle are checked, every update at the front of a queue whose new row would equal
-the current row leaves that queue, because the hardware issues no silent write. A write must then
-belong to the update at the front of its array's queue.
+corrector and each indirect table) holding the queued updates that need it, in queue order. A
+write must belong to the update at the front of its array's queue, and it must change the row,
+except in the BTB, where every update ends in a write. A silent completion (``*_silent``) retires
+the update at the front of its array's queue, and that update's new row must equal the current
+row. When an array has both a silent completion and a write in one cycle, the silent completion
+is taken first if the front update is silent, and after the write otherwise.
 
 ========================== ======================================================================
 Trace event                Checks
@@ -105,6 +107,10 @@ Trace event                Checks
                            silent, and it equals the current line with both ``u`` fields shifted
                            right by one.
 ``sc_wr_*``, ``itt_wr_*``  The row and data that the front update computes from the current row.
+``*_silent``               Each pulse belongs to the front update of its array, whose new row
+                           equals the current row.
+``btb_wr_*``, ``itt_wr_*``  No write from cycle d + 2 to d + 513 of a context reclaim, and no S1
+(reclaim)                  before d + 514.
 ``sc_thr``                 Equal to the model's threshold at the start of every cycle.
 ``loop_spec``              Equal to the speculative count of every valid loop entry at the start
                            of every cycle.

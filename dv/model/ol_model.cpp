@@ -28,6 +28,7 @@ constexpr uint32_t kCtrlReset = 0x3FF;
 // CSR addresses
 constexpr uint16_t kCsrCtrl = 0x000;
 constexpr uint16_t kCsrFlush = 0x008;
+constexpr uint64_t kReclaimSweepCycles = 512;
 
 // Cycles an expected update may wait for its trace event
 constexpr uint64_t kUpdateWait = 8;
@@ -410,7 +411,6 @@ struct Block {
 
   // Direction and target predictor reads
   TableIndex index;
-  LoopEntry loop_entry;
   uint32_t sc_line = 0;
   IttEntry itt_entry[kIttTables];
   uint8_t s3_dir = 0;
@@ -524,6 +524,9 @@ class OlModelImpl {
   bool discards(uint32_t array) const;
   void apply_flush_command();
   void start_reclaim(uint8_t id);
+  bool reclaim_busy() const;
+  void lookup_context(const Context& ctx);
+  bool check_reclaim_sweep(const Trace& trace);
   void apply_reclaim(uint8_t id);
   void reclaim_indirect(uint8_t id);
   void clear_ras();
@@ -546,7 +549,11 @@ class OlModelImpl {
   void clear_predictor_queues();
   void flush_predictors(uint32_t mask);
   void clear_predictor_flops();
-  void retire_silent_updates();
+  bool bim_front_silent() const;
+  bool tage_front_silent(int t) const;
+  bool sc_front_silent() const;
+  bool itt_front_silent(int j) const;
+  bool check_silent(const Trace& trace, bool first_pass);
   std::string write_owner(const PendingUpdate& pending) const;
 
   // History
@@ -627,6 +634,10 @@ class OlModelImpl {
   int aging_last_row_[kTageTables] = {};
   uint64_t aging_pass_wrap_[kTageTables] = {};
   uint32_t predictor_clear_mask_ = 0;
+  bool silent_bim_ = false;
+  bool silent_tage_[kTageTables] = {};
+  bool silent_sc_ = false;
+  bool silent_itt_[kIttTables] = {};
   uint64_t predictor_clear_cycle_ = 0;
 
   // Flush command in progress
@@ -637,9 +648,16 @@ class OlModelImpl {
   bool ras_clear_ = false;
   uint64_t ras_clear_cycle_ = 0;
 
-  // Context ID reclaim in progress
+  // Context ID reclaim in progress, from its lookup to the end of its sweep in cycle d + 513
   bool reclaim_ = false;
   uint8_t reclaim_id_ = 0;
+  bool reclaim_apply_ = false;
+  uint64_t reclaim_drain_cycle_ = 0;
+  bool reclaim_sweep_ = false;
+
+  // Context lookup that waits for a free ID or for the end of a reclaim
+  bool lookup_pending_ = false;
+  Context lookup_ctx_;
 };
 
 void OlModelImpl::reset(uint64_t reset_pc) {
@@ -737,7 +755,8 @@ BlkDesc OlModelImpl::expand(uint64_t start, const BtbEntry& entry, uint8_t ctx) 
     info.rvc = slot.rvc;
     uint64_t upper = slot.far_target ? region_[slot.region].upper : (start >> 20);
     info.target = ((upper << 20) | (slot.offset & kOffsetMask)) & kPcMask;
-    if (slot.far_target && region_[slot.region].ctx != ctx) info.valid = false;
+    const RegionEntry& region = region_[slot.region];
+    if (slot.far_target && (region.ctx != ctx || region.reclaimed)) info.valid = false;
   }
 
   // Move slot 1 down when slot 0 was dropped for its context
@@ -1451,7 +1470,6 @@ struct BtbWrite {
   bool region_write = false;
   uint8_t region_index = 0;
   RegionEntry region_entry;
-  bool silent = false;
 };
 
 // An allocating write picks its victim after the prediction touch of its cycle
@@ -1511,7 +1529,8 @@ BtbWrite OlModelImpl::btb_merge(const Update& update) const {
     if (added.far_target) {
       int found = -1;
       for (int i = 0; i < kRegionEntries && found < 0; i++) {
-        if (region_[i].upper == upper && region_[i].ctx == update.ctx) found = i;
+        const RegionEntry& region = region_[i];
+        if (!region.reclaimed && region.upper == upper && region.ctx == update.ctx) found = i;
       }
       if (found < 0) {
         found = region_rr_;
@@ -1543,7 +1562,6 @@ BtbWrite OlModelImpl::btb_merge(const Update& update) const {
   for (int s = 0; s < 2; s++) {
     entry.slot[s] = s < int(slots.size()) ? slots[s] : BtbSlot{};
   }
-  write.silent = hit && !write.region_write && entry_diff(entry, btb_[set][match]).empty();
   return write;
 }
 
@@ -1656,6 +1674,10 @@ bool OlModelImpl::check_bim_write(const Trace& trace) {
   PendingUpdate pending = bim_queue_.front();
   bim_queue_.pop_front();
   BimWrite write = bim_train(pending.update);
+  if (write.silent) {
+    return fail("bimodal write for " + write_owner(pending) + ", whose row does not change",
+                "a silent completion", "row " + std::to_string(trace.bim_wr_row));
+  }
 
   stats.bim_write_checks++;
   if (trace.bim_wr_row != write.row || trace.bim_wr_pred != write.pred ||
@@ -1738,13 +1760,13 @@ void OlModelImpl::predictor_reads_s2(Block& block) {
   }
   const bool filter = (ctrl_ & kCtrlFilter) != 0;
 
+  // Use the match only when its slot is a valid conditional slot of the S2 description
   if (ctrl_ & kCtrlLoop) {
-    int match = loop_.search(loop_tag_of(block.start), cond_slots);
-    if (match >= 0) {
+    int match = loop_.search(loop_tag_of(block.start));
+    if (match >= 0 && ((cond_slots >> loop_.entry[match].slot) & 1)) {
       meta.loop.hit = true;
       meta.loop.idx = uint8_t(match);
       meta.loop.slot = loop_.entry[match].slot;
-      block.loop_entry = loop_.entry[match];
     }
   }
 
@@ -1763,7 +1785,7 @@ void OlModelImpl::predictor_reads_s2(Block& block) {
       block.itt_entry[j] = entry;
       bool hit = entry.valid && entry.tag == meta.itt.tag[j] && entry.ctx == block.ctx;
       meta.itt.hit |= uint8_t(unsigned(hit) << j);
-      meta.itt.u |= uint8_t(unsigned(entry.u) << j);
+      meta.itt.u |= uint8_t(unsigned(entry.valid && entry.u) << j);
     }
   }
 }
@@ -1795,8 +1817,8 @@ uint8_t OlModelImpl::s3_directions(const Block& block, Meta* meta) const {
     meta->tage_dir |= uint8_t(unsigned(tage_dir) << s);
     bool loop_used = false;
     if (meta->loop.hit && meta->loop.slot == s) {
-      const LoopEntry& entry = block.loop_entry;
-      if (entry.conf == 3 && (ctrl_ & kCtrlLoop)) {
+      const LoopEntry& entry = loop_.entry[meta->loop.idx];
+      if (entry.valid && entry.conf == 3 && (ctrl_ & kCtrlLoop)) {
         slot_dir = loop_direction(entry, meta->loop.iter);
         loop_used = true;
         meta->loop.used = true;
@@ -1857,7 +1879,7 @@ void OlModelImpl::write_loop_record(Block& block, uint8_t len, uint8_t hist_cnt,
   bool taken = (hist_bits >> before) & 1;
   uint16_t count = block.meta.loop.iter;
   block.loop_rec = true;
-  block.loop_after = taken == block.loop_entry.dir
+  block.loop_after = taken == loop_.entry[block.meta.loop.idx].dir
                          ? uint16_t(count < kLoopCountMax ? count + 1 : kLoopCountMax)
                          : uint16_t(0);
 }
@@ -1973,6 +1995,11 @@ bool OlModelImpl::check_tage_writes(const Trace& trace) {
     queue.pop_front();
     uint16_t expected_row = pending.update.meta.tage.row[t];
     TageLine next = tage_train(t, pending.update, tage_[t][expected_row]);
+    if (same_line(next, tage_[t][expected_row])) {
+      return fail(table + " write for " + write_owner(pending) + ", whose row does not change",
+                  "a silent completion",
+                  "row " + std::to_string(row) + " " + to_string(trace.tage_wr_data[t]));
+    }
     stats.tage_write_checks++;
     if (row != expected_row || !same_line(next, trace.tage_wr_data[t])) {
       return fail(table + " write for " + write_owner(pending),
@@ -1995,6 +2022,10 @@ bool OlModelImpl::check_sc_write(const Trace& trace) {
   sc_queue_.pop_front();
   uint8_t row = pending.update.meta.sc.row;
   uint32_t next = sc_train(pending.update, sc_[row]);
+  if (next == sc_[row]) {
+    return fail("corrector write for " + write_owner(pending) + ", whose row does not change",
+                "a silent completion", seen);
+  }
   stats.sc_write_checks++;
   if (trace.sc_wr_row != row || trace.sc_wr_data != next) {
     return fail("corrector write for " + write_owner(pending),
@@ -2021,6 +2052,10 @@ bool OlModelImpl::check_itt_writes(const Trace& trace) {
     queue.pop_front();
     uint8_t row = pending.update.meta.itt.row[j];
     IttEntry next = itt_train(j, pending.update, itt_[j][row]);
+    if (same_itt(next, itt_[j][row])) {
+      return fail(table + " write for " + write_owner(pending) + ", whose row does not change",
+                  "a silent completion", seen);
+    }
     stats.itt_write_checks++;
     if (trace.itt_wr_row[j] != row || !same_itt(next, trace.itt_wr_data[j])) {
       return fail(table + " write for " + write_owner(pending),
@@ -2072,42 +2107,74 @@ void OlModelImpl::flush_predictors(uint32_t mask) {
   }
 }
 
-// An update at the front of a queue whose write would be silent is done with that array, since
-// nothing can change the row before its turn. Retiring it at once keeps the queues as the
-// hardware holds them, which the context reclaim depends on.
-void OlModelImpl::retire_silent_updates() {
-  while (!btb_queue_.empty() && btb_merge(btb_queue_.front().update).silent) {
-    btb_queue_.pop_front();
+// Silent completions
+
+bool OlModelImpl::bim_front_silent() const {
+  return !bim_queue_.empty() && bim_train(bim_queue_.front().update).silent;
+}
+
+bool OlModelImpl::tage_front_silent(int t) const {
+  const std::deque<PendingUpdate>& queue = tage_queue_[t];
+  if (queue.empty()) return false;
+  const TageLine& current = tage_[t][queue.front().update.meta.tage.row[t]];
+  return same_line(tage_train(t, queue.front().update, current), current);
+}
+
+bool OlModelImpl::sc_front_silent() const {
+  if (sc_queue_.empty()) return false;
+  const Update& update = sc_queue_.front().update;
+  return sc_train(update, sc_[update.meta.sc.row]) == sc_[update.meta.sc.row];
+}
+
+bool OlModelImpl::itt_front_silent(int j) const {
+  const std::deque<PendingUpdate>& queue = itt_queue_[j];
+  if (queue.empty()) return false;
+  const IttEntry& current = itt_[j][queue.front().update.meta.itt.row[j]];
+  return same_itt(itt_train(j, queue.front().update, current), current);
+}
+
+// Each silent pulse retires the oldest update of its array, whose new row must equal the current
+// row. The first pass takes the pulses whose oldest update is silent before the writes of the
+// cycle, and the second pass the pulses left after them.
+bool OlModelImpl::check_silent(const Trace& trace, bool first_pass) {
+  auto retire = [&](bool* pulse, bool silent, std::deque<PendingUpdate>& queue,
+                    const std::string& array) {
+    if (!*pulse) return true;
+    if (first_pass && !silent) return true;
+    *pulse = false;
+    if (queue.empty()) {
+      return fail(array + " silent completion with no pending update", "none", "silent");
+    }
+    if (!silent) {
+      return fail(array + " silent completion for " + write_owner(queue.front()) +
+                      ", whose new row differs from the current row",
+                  "a write", "silent");
+    }
+    queue.pop_front();
     stats.silent_writes++;
+    return true;
+  };
+  if (first_pass) {
+    silent_bim_ = trace.bim_silent;
+    silent_sc_ = trace.sc_silent;
+    for (int t = 0; t < kTageTables; t++) silent_tage_[t] = trace.tage_silent[t];
+    for (int j = 0; j < kIttTables; j++) silent_itt_[j] = trace.itt_silent[j];
   }
-  while (!bim_queue_.empty() && bim_train(bim_queue_.front().update).silent) {
-    bim_queue_.pop_front();
-    stats.silent_writes++;
-  }
+  if (!retire(&silent_bim_, bim_front_silent(), bim_queue_, "bimodal")) return false;
   for (int t = 0; t < kTageTables; t++) {
-    std::deque<PendingUpdate>& queue = tage_queue_[t];
-    while (!queue.empty()) {
-      const TageLine& current = tage_[t][queue.front().update.meta.tage.row[t]];
-      if (!same_line(tage_train(t, queue.front().update, current), current)) break;
-      queue.pop_front();
-      stats.silent_writes++;
+    if (!retire(&silent_tage_[t], tage_front_silent(t), tage_queue_[t],
+                "tagged table " + std::to_string(t))) {
+      return false;
     }
   }
-  while (!sc_queue_.empty()) {
-    const Update& update = sc_queue_.front().update;
-    if (sc_train(update, sc_[update.meta.sc.row]) != sc_[update.meta.sc.row]) break;
-    sc_queue_.pop_front();
-    stats.silent_writes++;
-  }
+  if (!retire(&silent_sc_, sc_front_silent(), sc_queue_, "corrector")) return false;
   for (int j = 0; j < kIttTables; j++) {
-    std::deque<PendingUpdate>& queue = itt_queue_[j];
-    while (!queue.empty()) {
-      const IttEntry& current = itt_[j][queue.front().update.meta.itt.row[j]];
-      if (!same_itt(itt_train(j, queue.front().update, current), current)) break;
-      queue.pop_front();
-      stats.silent_writes++;
+    if (!retire(&silent_itt_[j], itt_front_silent(j), itt_queue_[j],
+                "indirect table " + std::to_string(j))) {
+      return false;
     }
   }
+  return true;
 }
 
 void OlModelImpl::clear_predictor_flops() {
@@ -2158,7 +2225,12 @@ bool OlModelImpl::discards(uint32_t array) const {
 // The structures clear at the end of the discard cycle. Prediction is held until the sweep
 // ends, so a later clear within the sweep would look the same.
 void OlModelImpl::apply_flush_command() {
-  if (reclaim_) apply_reclaim(reclaim_id_);
+  if (reclaim_) {
+    reclaim_ = false;
+    reclaim_apply_ = true;
+    reclaim_sweep_ = true;
+    reclaim_drain_cycle_ = cycle_;
+  }
   uint32_t mask = flush_cmd_mask_;
   flush_cmd_ = false;
   flush_cmd_discard_ = false;
@@ -2191,8 +2263,8 @@ void OlModelImpl::apply_flush_command() {
 
 // Context ID reclaim
 
-// A reclaim holds S1 from the cycle after the lookup, as a flush command that names no structure
-// does, and discards no update, because none carries the ID
+// A reclaim holds S1 as a flush command that names no structure does, and discards no update,
+// because none carries the ID
 void OlModelImpl::start_reclaim(uint8_t id) {
   start_flush_command(0, cycle_);
   reclaim_ = true;
@@ -2200,11 +2272,11 @@ void OlModelImpl::start_reclaim(uint8_t id) {
   note("context ID " + std::to_string(id) + " reclaimed");
 }
 
-// Invalidate only the entries that carry the ID, at the end of the first cycle with S2 to S4
-// empty. Training writes of the BTB and the indirect tables wait until the sweep ends, so the
-// sweep's result can be applied at once.
+// Invalidate only the entries that carry the ID, at the end of cycle d + 1. No prediction read
+// and no BTB or indirect training write is made during the sweep, so its result can be applied
+// at once.
 void OlModelImpl::apply_reclaim(uint8_t id) {
-  reclaim_ = false;
+  reclaim_apply_ = false;
 
   // Micro-BTB entries
   for (auto& entry : ubtb_) {
@@ -2213,7 +2285,7 @@ void OlModelImpl::apply_reclaim(uint8_t id) {
 
   // Region entries
   for (auto& region : region_) {
-    if (region.ctx == id) region = RegionEntry{};
+    if (region.ctx == id) region.reclaimed = true;
   }
 
   // BTB ways
@@ -2230,6 +2302,51 @@ void OlModelImpl::apply_reclaim(uint8_t id) {
 
   reclaim_indirect(id);
   note("entries of context ID " + std::to_string(id) + " invalidated");
+}
+
+// A reclaim runs from its lookup to the end of its sweep
+bool OlModelImpl::reclaim_busy() const {
+  return reclaim_ || reclaim_apply_ ||
+         (reclaim_sweep_ && cycle_ <= reclaim_drain_cycle_ + 1 + kReclaimSweepCycles);
+}
+
+// A lookup that finds no ID to reclaim is repeated every cycle, with S1 held
+void OlModelImpl::lookup_context(const Context& ctx) {
+  int id = context_id(ctx);
+  lookup_pending_ = id < 0;
+  lookup_ctx_ = ctx;
+  if (id >= 0) {
+    ctx_cur_ = uint8_t(id);
+  } else {
+    note("no context ID to reclaim, lookup repeated");
+  }
+}
+
+// The sweep of cycles d + 2 to d + 513 holds S1 and grants no BTB or indirect training write
+bool OlModelImpl::check_reclaim_sweep(const Trace& trace) {
+  if (!reclaim_sweep_) return true;
+  const uint64_t first = reclaim_drain_cycle_ + 2;
+  const uint64_t last = reclaim_drain_cycle_ + 1 + kReclaimSweepCycles;
+  if (cycle_ > last) {
+    reclaim_sweep_ = false;
+    return true;
+  }
+  if (trace.s1_valid) {
+    return fail("S1 fired before the context sweep ended",
+                "no S1 up to cycle " + std::to_string(last), "block " + std::to_string(trace.s1_id));
+  }
+  if (cycle_ < first) return true;
+  if (trace.btb_wr_valid) {
+    return fail("BTB training write during the context sweep", "no write",
+                "set " + std::to_string(trace.btb_wr_set));
+  }
+  for (int j = 0; j < kIttTables; j++) {
+    if (trace.itt_wr_valid[j]) {
+      return fail("indirect table " + std::to_string(j) + " training write during the context sweep",
+                  "no write", "row " + std::to_string(trace.itt_wr_row[j]));
+    }
+  }
+  return true;
 }
 
 // Every indirect entry that carries the ID loses its valid bit
@@ -2270,17 +2387,19 @@ bool OlModelImpl::step(uint64_t cycle, const Inputs& in, const Trace& trace) {
     flush_cmd_discard_ = !busy;
   }
 
+  if (!check_reclaim_sweep(trace)) return false;
+
   // Compare the predictor state at the start of the cycle
   if (!check_predictor_state(trace)) return false;
 
-  // Apply the training writes of the cycle ahead of its prediction reads. An update whose write
-  // would be silent leaves its queue first.
-  retire_silent_updates();
+  // Apply the training writes and silent completions of the cycle ahead of its prediction reads
+  if (!check_silent(trace, true)) return false;
   if (!check_btb_write(trace)) return false;
   if (!check_bim_write(trace)) return false;
   if (!check_tage_writes(trace)) return false;
   if (!check_sc_write(trace)) return false;
   if (!check_itt_writes(trace)) return false;
+  if (!check_silent(trace, false)) return false;
 
   // Launch the S2 reads
   for (Block& block : blocks_) {
@@ -2382,7 +2501,14 @@ bool OlModelImpl::step(uint64_t cycle, const Inputs& in, const Trace& trace) {
     }
   }
 
+  if (trace.s1_valid && lookup_pending_) {
+    return fail("S1 fired while the context lookup waits", "no S1",
+                "block " + std::to_string(trace.s1_id));
+  }
   if (!check_s1(trace)) return false;
+
+  // Repeat a waiting context lookup
+  if (lookup_pending_ && !in.redirect_fire && !reclaim_busy()) lookup_context(lookup_ctx_);
 
   // Record resolutions, dropping those younger than a redirect of this cycle
   int redirect_index = in.redirect_fire ? block_index(in.redirect.id) : -1;
@@ -2428,11 +2554,12 @@ bool OlModelImpl::step(uint64_t cycle, const Inputs& in, const Trace& trace) {
       // Let S1 fire in the next cycle, because the registered redirect was read a cycle earlier
       no_s1_cycle_ = ~uint64_t(0);
 
-      int ctx = context_id(redirect.ctx);
-      if (ctx < 0) {
-        return fail("context map full with every ID in use", "an ID to reclaim", "none");
+      if (reclaim_busy()) {
+        lookup_pending_ = true;
+        lookup_ctx_ = redirect.ctx;
+      } else {
+        lookup_context(redirect.ctx);
       }
-      ctx_cur_ = uint8_t(ctx);
       if (redirect.cause == kCauseFencei) clear_ubtb();
       note("back-end flush " + to_string(expected));
     } else {
@@ -2598,6 +2725,7 @@ bool OlModelImpl::step(uint64_t cycle, const Inputs& in, const Trace& trace) {
     }
   }
   if (ras_clear_ && cycle_ >= ras_clear_cycle_) clear_ras();
+  if (reclaim_apply_ && cycle_ > reclaim_drain_cycle_) apply_reclaim(reclaim_id_);
   if (predictor_clear_mask_ != 0 && cycle_ >= predictor_clear_cycle_) clear_predictor_flops();
   if (flush_cmd_ && flush_cmd_discard_) apply_flush_command();
   if (in.csr_fire) apply_csr(in.csr);

@@ -97,6 +97,7 @@ struct BtbEntry {
 struct RegionEntry {
   uint32_t upper = 0;  // 18 bits
   uint8_t ctx = 0;
+  bool reclaimed = false;  // matches nothing until a training write replaces it
 };
 
 // blk_desc_t
@@ -337,6 +338,11 @@ struct Trace {
   IttEntry itt_wr_data[kIttTables];
 
   uint16_t loop_spec[kLoopEntries] = {};
+
+  bool bim_silent = false;
+  bool tage_silent[kTageTables] = {};
+  bool sc_silent = false;
+  bool itt_silent[kIttTables] = {};
 };
 
 // Top-level inputs transferred in one cycle (valid and ready both high)

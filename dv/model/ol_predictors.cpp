@@ -243,9 +243,8 @@ bool same_itt(const IttEntry& a, const IttEntry& b) {
 
 // Loop predictor
 
-int LoopTable::search(uint16_t key, uint8_t cond_slots) const {
+int LoopTable::search(uint16_t key) const {
   for (int s = 0; s < 2; s++) {
-    if (!((cond_slots >> s) & 1)) continue;
     for (int e = 0; e < kLoopEntries; e++) {
       if (entry[e].valid && entry[e].tag == key && entry[e].slot == s) return e;
     }

@@ -79,8 +79,8 @@ bool same_itt(const IttEntry& a, const IttEntry& b);
 struct LoopTable {
   LoopEntry entry[kLoopEntries];
 
-  // Match for a block, or -1. Only slots set in cond_slots can match.
-  int search(uint16_t key, uint8_t cond_slots) const;
+  // Match for a block (lowest slot, then lowest entry), or -1
+  int search(uint16_t key) const;
   void train(const Update& update);
   void clear();
 };

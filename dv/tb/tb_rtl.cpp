@@ -428,6 +428,12 @@ class RtlDut : public Dut {
     // Loop counts, entry 31 in the upper bits
     FieldReader loop(top.trace_loop_spec_o, ol::kLoopEntries * 10);
     for (int e = ol::kLoopEntries - 1; e >= 0; e--) trace.loop_spec[e] = uint16_t(loop.take(10));
+
+    // Silent completions
+    trace.bim_silent = top.trace_bim_silent_o != 0;
+    for (int t = 0; t < ol::kTageTables; t++) trace.tage_silent[t] = (top.trace_tage_silent_o >> t) & 1;
+    trace.sc_silent = top.trace_sc_silent_o != 0;
+    for (int j = 0; j < ol::kIttTables; j++) trace.itt_silent[j] = (top.trace_itt_silent_o >> j) & 1;
   }
 
   std::unique_ptr<VerilatedContext> context_;

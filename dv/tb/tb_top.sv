@@ -282,7 +282,11 @@ module tb_top
     output logic [IttageTables-1:0] trace_itt_wr_valid_o,
     output logic [IttageTables*IttageIdxBits-1:0] trace_itt_wr_row_o,
     output logic [IttageTables*$bits(itt_entry_t)-1:0] trace_itt_wr_data_o,
-    output logic [LoopEntries*LoopCountBits-1:0] trace_loop_spec_o
+    output logic [LoopEntries*LoopCountBits-1:0] trace_loop_spec_o,
+    output logic trace_bim_silent_o,
+    output logic [TageTables-1:0] trace_tage_silent_o,
+    output logic trace_sc_silent_o,
+    output logic [IttageTables-1:0] trace_itt_silent_o
 );
 
   ol_redirect_t redir;
@@ -599,5 +603,9 @@ module tb_top
   assign trace_itt_wr_row_o = trace.itt_wr_row;
   assign trace_itt_wr_data_o = trace.itt_wr_data;
   assign trace_loop_spec_o = trace.loop_spec;
+  assign trace_bim_silent_o = trace.bim_silent;
+  assign trace_tage_silent_o = trace.tage_silent;
+  assign trace_sc_silent_o = trace.sc_silent;
+  assign trace_itt_silent_o = trace.itt_silent;
 
 endmodule
