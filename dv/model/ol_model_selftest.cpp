@@ -825,6 +825,9 @@ Script predictor_scenario() {
   t18.tage_wr_row[0] = kTageRow;
   t18.tage_wr_data[0].entry[0] = ol::TageEntry{kTageTag, 4, 0};
   t18.tage_wr_data[0].entry[1] = ol::TageEntry{0, 3, 0};
+
+  // Tables 1 to 5 keep their rows, so the update completes there silently
+  for (int t = 1; t < ol::kTageTables; t++) t18.tage_silent[t] = true;
   Trace& t19 = script[19].trace;
   t19.sc_wr_valid = true;
   t19.sc_wr_row = kScRow;
@@ -1128,6 +1131,15 @@ int loop_cases() {
   table.train(update);
   failures += check_case("new trip count drops the confidence",
                          entry.trip == 5 && entry.conf == 0 && entry.iter == 0);
+
+  // The search takes the lowest slot before the lowest entry
+  ol::LoopTable both;
+  const uint16_t key = ol::loop_tag_of(kStart);
+  both.entry[2] = ol::LoopEntry{true, key, 1, true, 3, 0, 3, 3};
+  both.entry[5] = ol::LoopEntry{true, key, 0, true, 3, 0, 3, 3};
+  failures += check_case("search prefers slot 0 over a lower entry", both.search(key) == 5);
+  both.entry[5].valid = false;
+  failures += check_case("search falls back to slot 1", both.search(key) == 2);
   return failures;
 }
 
@@ -1451,6 +1463,19 @@ int main() {
          c.trace.tage_wr_row[3] = 5;
          c.trace.tage_wr_data[3] = ol::TageLine{{ol::TageEntry{0, 3, 0}, ol::TageEntry{0, 3, 0}}};
        }},
+      {"silent completion of a changed row", 18,
+       [](Cycle& c) {
+         c.trace.tage_wr_valid[0] = false;
+         c.trace.tage_silent[0] = true;
+       }},
+      {"write of an unchanged row", 18,
+       [](Cycle& c) {
+         c.trace.tage_silent[2] = false;
+         c.trace.tage_wr_valid[2] = true;
+         c.trace.tage_wr_row[2] = c.trace.tage_wr_row[0];
+         c.trace.tage_wr_data[2] = ol::TageLine{{ol::TageEntry{0, 3, 0}, ol::TageEntry{0, 3, 0}}};
+       }},
+      {"silent completion with nothing queued", 19, [](Cycle& c) { c.trace.bim_silent = true; }},
       {"corrector write direction", 19, [](Cycle& c) { c.trace.sc_wr_data = 0xFF; }},
       {"corrector threshold", 20, [](Cycle& c) { c.trace.sc_thr = 17; }},
       {"speculative loop count", 18, [](Cycle& c) { c.trace.loop_spec[0] = 1; }},
