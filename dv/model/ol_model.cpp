@@ -29,6 +29,7 @@ constexpr uint32_t kCtrlReset = 0x3FF;
 constexpr uint16_t kCsrCtrl = 0x000;
 constexpr uint16_t kCsrFlush = 0x008;
 constexpr uint64_t kReclaimSweepCycles = 512;
+constexpr uint64_t kFlushSweepCycles = 256;
 
 // Cycles an expected update may wait for its trace event
 constexpr uint64_t kUpdateWait = 8;
@@ -634,6 +635,7 @@ class OlModelImpl {
   int aging_last_row_[kTageTables] = {};
   uint64_t aging_pass_wrap_[kTageTables] = {};
   uint32_t predictor_clear_mask_ = 0;
+  uint64_t sc_sweep_last_ = 0;
   bool silent_bim_ = false;
   bool silent_tage_[kTageTables] = {};
   bool silent_sc_ = false;
@@ -1884,13 +1886,14 @@ void OlModelImpl::write_loop_record(Block& block, uint8_t len, uint8_t hist_cnt,
                          : uint16_t(0);
 }
 
-// Loop table and threshold training, whether or not the update queue takes the update
+// Loop table and threshold training, whether or not the update queue takes the update. The
+// threshold stays at its reset value in every cycle of a corrector sweep.
 void OlModelImpl::train_at_retire(const Update& update) {
   if (ctrl_ & kCtrlLoop) {
     loop_.train(update);
     if (update.cond_valid) stats.loop_trainings++;
   }
-  if (!(ctrl_ & kCtrlSc)) return;
+  if (!(ctrl_ & kCtrlSc) || cycle_ <= sc_sweep_last_) return;
   const ScMeta& sc = update.meta.sc;
   for (int s = 0; s < 2; s++) {
     if (!((update.cond_valid & sc.used & sc.reversed) >> s & 1)) continue;
@@ -2094,6 +2097,7 @@ void OlModelImpl::flush_predictors(uint32_t mask) {
   if (mask & kCtrlSc) {
     for (auto& row : sc_) row = 0;
     sc_queue_.clear();
+    sc_sweep_last_ = cycle_ + 1 + kFlushSweepCycles;
   }
   if (mask & kCtrlIttage) {
     for (auto& table : itt_) {
