@@ -329,7 +329,9 @@ CSR request to response                                       1
 A redirect accepted in cycle r offers the first fetch request of its new path by cycle r + 3. The
 bound holds while the FTQ has a free entry and prediction is not held for a sweep, and the request
 waits longer only while the request port still owes an older block its request (after a kill, or
-under backpressure). For a decode redirect, r is the cycle in which it is taken.
+under backpressure). For a decode redirect, r is the cycle in which it is taken. The update engine
+may also hold prediction for one cycle once a training update has waited 8 cycles for its array,
+and such a hold delays the request by one cycle.
 
 Reset
 -----

@@ -472,6 +472,8 @@ class OlModelImpl {
   void reset(uint64_t reset_pc);
   bool step(uint64_t cycle, const Inputs& in, const Trace& trace);
 
+  bool training_waits(uint64_t cycle, uint64_t cycles) const;
+
   std::string error;
   Stats stats;
   bool verbose = false;
@@ -2111,6 +2113,16 @@ void OlModelImpl::flush_predictors(uint32_t mask) {
   }
 }
 
+bool OlModelImpl::training_waits(uint64_t cycle, uint64_t cycles) const {
+  std::vector<const std::deque<PendingUpdate>*> queues = {&btb_queue_, &bim_queue_, &sc_queue_};
+  for (const auto& queue : tage_queue_) queues.push_back(&queue);
+  for (const auto& queue : itt_queue_) queues.push_back(&queue);
+  for (const auto* queue : queues) {
+    if (!queue->empty() && queue->front().cycle + cycles <= cycle) return true;
+  }
+  return false;
+}
+
 // Silent completions
 
 bool OlModelImpl::bim_front_silent() const {
@@ -2759,5 +2771,9 @@ void OlModel::set_verbose(bool verbose) { impl_->verbose = verbose; }
 void OlModel::set_checks(uint32_t groups) { impl_->check_groups = groups; }
 
 const Stats& OlModel::stats() const { return impl_->stats; }
+
+bool OlModel::training_waits(uint64_t cycle, uint64_t cycles) const {
+  return impl_->training_waits(cycle, cycles);
+}
 
 }  // namespace ol

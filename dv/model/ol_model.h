@@ -417,6 +417,10 @@ class OlModel {
 
   const Stats& stats() const;
 
+  // Whether the oldest queued update of some array reached the queue at least `cycles` cycles
+  // before `cycle`, which a training-port starvation hold of S1 needs
+  bool training_waits(uint64_t cycle, uint64_t cycles) const;
+
  private:
   std::unique_ptr<OlModelImpl> impl_;
 };

@@ -33,6 +33,7 @@ constexpr uint16_t kStatus = 0x010;
 constexpr uint16_t kCounterFirst = 0x100;
 constexpr uint16_t kCounterLast = 0x1c8;
 constexpr uint64_t kNotRead = ~uint64_t(0);
+constexpr uint64_t kStarvationWait = 8;
 
 const char* counter_name(uint16_t addr) {
   static const char* const names[] = {
@@ -919,6 +920,9 @@ void Harness::check_restarts(const DutOutputs& out) {
     }
     const uint64_t age = cycle_ - restart.accepted;
     if (flush_busy_ || hold_suspected_) restart.exempt = true;
+
+    // Allow for a starvation hold of S1 while a training update waits for its port
+    if (knobs_["model"] > 0 && model_.training_waits(cycle_, kStarvationWait)) restart.exempt = true;
     if (age + 1 == restart.deadline - restart.accepted && blocks_.size() >= 32) restart.exempt = true;
     if (out.fetch_req_valid && !out.fetch_kill) {
       const bool wanted = out.fetch_req_id == restart.id &&

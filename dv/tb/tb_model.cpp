@@ -33,8 +33,14 @@ std::string ModelCheck::summary() const {
        << stats.decode_flushes << ", s3 " << stats.s3_overrides << "), updates "
        << stats.update_checks << " (dropped " << stats.update_drops << "), btb writes "
        << stats.btb_write_checks << ", bimodal writes " << stats.bim_write_checks << ", retires "
-       << stats.retires;
+       << stats.retires << ", tagged writes " << stats.tage_write_checks << ", corrector writes "
+       << stats.sc_write_checks << ", indirect writes " << stats.itt_write_checks
+       << ", silent completions " << stats.silent_writes;
   return text.str();
+}
+
+bool ModelCheck::training_waits(uint64_t cycle, uint64_t cycles) const {
+  return model_->training_waits(cycle, cycles);
 }
 
 #else
@@ -49,6 +55,7 @@ std::string ModelCheck::error() const { return "reference model not built"; }
 void ModelCheck::set_memory(std::function<bool(uint64_t pc, uint16_t* parcel)>) {}
 void ModelCheck::set_verbose(bool) {}
 std::string ModelCheck::summary() const { return "reference model not built"; }
+bool ModelCheck::training_waits(uint64_t, uint64_t) const { return false; }
 
 #endif
 

@@ -25,6 +25,7 @@ class ModelCheck {
   void set_memory(std::function<bool(uint64_t pc, uint16_t* parcel)> read_parcel);
   void set_verbose(bool verbose);
   std::string summary() const;
+  bool training_waits(uint64_t cycle, uint64_t cycles) const;
 
  private:
 #ifdef OL_HAVE_MODEL
