@@ -20,6 +20,12 @@ rtl/ol_ftq.sv
 rtl/ol_predec_insn.sv
 rtl/ol_predec.sv
 rtl/ol_lpbuf.sv
+rtl/ol_update_port.sv
+rtl/ol_update_btb.sv
+rtl/ol_update_bim.sv
+rtl/ol_update_tage.sv
+rtl/ol_update_sc.sv
+rtl/ol_update_itt.sv
 rtl/ol_update.sv
 rtl/ol_ctl_counters.sv
 rtl/ol_ctl.sv

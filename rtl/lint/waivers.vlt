@@ -32,11 +32,5 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/ol_bpu.sv" -match "*'tage_upd_rsp'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ol_bpu.sv" -match "*'sc_upd_rsp'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ol_bpu.sv" -match "*'itt_upd_rsp'*"
 
-// The indirect-branch fields of an update have no load until the indirect tables are trained.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/ol_update.sv" -match "*'commit_i'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/ol_update.sv" -match "*'decode_i'*"
-
-// The update engine neither trains the tagged tables nor takes rows from prediction reads yet.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/ol_update.sv" -match "*'btb_rsp_i'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/ol_bpu.sv" -match "*'tage_upd_rsp'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/ol_update.sv" -match "*'bim_rsp_i'*"
+// Each array's training takes the whole update and uses only the fields of its own merge.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ol_update_*.sv" -match "*'push_upd_i'*"
