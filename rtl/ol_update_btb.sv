@@ -166,6 +166,7 @@ module ol_update_btb
   endfunction
 
   logic [1:0] push_valid;
+  logic [1:0][IdxBits-1:0] push_idx;
   btb_set_t [1:0] push_row;
   work_t [1:0] push_work;
   work_t head_work;
@@ -179,12 +180,11 @@ module ol_update_btb
   logic unused_head_idle;
   logic unused_silent;
 
-  // Keep the fields the merge uses
+  // Keep the fields the merge uses, and move a lone decode update to the first place
   always_comb begin
+    work_t [1:0] work;
     for (int p = 0; p < 2; p++) begin
-      push_valid[p] = push_valid_i[p];
-      push_row[p] = btb_set_of(push_upd_i[p].start);
-      push_work[p] = '{
+      work[p] = '{
           start: push_upd_i[p].start,
           ctx: push_upd_i[p].ctx,
           new_pos: push_upd_i[p].new_pos,
@@ -192,6 +192,12 @@ module ol_update_btb
           new_rvc: push_upd_i[p].new_rvc,
           new_target: push_upd_i[p].new_target
       };
+    end
+    push_valid = {&push_valid_i, |push_valid_i};
+    push_work  = {work[1], push_valid_i[0] ? work[0] : work[1]};
+    push_idx   = {push_idx_i[1], push_valid_i[0] ? push_idx_i[0] : push_idx_i[1]};
+    for (int p = 0; p < 2; p++) begin
+      push_row[p] = btb_set_of(push_work[p].start);
     end
   end
 
@@ -211,7 +217,7 @@ module ol_update_btb
       .kill_i       (kill_i),
       .drop_i       (drop_i),
       .push_valid_i (push_valid),
-      .push_idx_i   (push_idx_i),
+      .push_idx_i   (push_idx),
       .push_row_i   (push_row),
       .push_work_i  (push_work),
       .idle_valid_i (1'b0),

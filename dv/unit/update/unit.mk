@@ -1,6 +1,8 @@
 # Update engine unit test
 
-UPDATE_UNIT_SOURCES := rtl/ol_pkg.sv rtl/ol_update.sv dv/unit/update/tb_update.sv
+UPDATE_UNIT_SOURCES := rtl/ol_pkg.sv rtl/ol_update_port.sv rtl/ol_update_btb.sv \
+  rtl/ol_update_bim.sv rtl/ol_update_tage.sv rtl/ol_update_sc.sv rtl/ol_update_itt.sv \
+  rtl/ol_update.sv dv/unit/update/tb_update.sv
 
 TEST_TARGETS += test-unit-update
 
