@@ -602,14 +602,24 @@ pick P of the slot computed from the metadata (only when ``tage_read`` is set):
    nonzero ``u``, the current ``u`` of slot s in each of those tables decrements instead, and the
    aging count increments.
 
-All changes to one table for one update go to its one row in a single write. The aging count is a
-10-bit counter in ``ol_update``. When it wraps to 0, an aging pass starts unless one is running:
-every row of every tagged table, in row order, is rewritten with the ``u`` of both entries shifted
-right by one bit. The pass of a table uses only cycles in which no queued update still needs that
-table, and it skips silent rows.
+All changes to one table for one update go to its one row in a single write. An update needs a
+tagged table only when one of these rules names that table for one of its slots (as provider, as
+the alternate used, or as the table that allocates or decrements ``u``). A table that no rule
+names could not change, so the update has no work on it, takes no row of it and reports no silent
+completion for it.
+
+The aging count is a 10-bit counter in ``ol_update``. It grows when an update enters the queue
+while ``CTRL.TAGE`` is set and the tagged tables are not being discarded, by one for every slot
+that found no table to allocate in. When it wraps to 0, an aging pass starts unless one is
+running: every row of every tagged table, in row order, is rewritten with the ``u`` of both
+entries shifted right by one bit. The pass of a table uses only cycles in which no queued update
+still needs that table, it skips silent rows, and it pauses while ``CTRL.TAGE`` is clear. The
+pass is running until every table has passed its last row. Aging writes are not updates, so they
+report no silent completion and do not count towards the hold below.
 
 Corrector. For each slot s with ``cond_valid[s]`` and ``sc.used[s]`` set, the field of the slot's
-TAGE direction counts towards the outcome.
+TAGE direction (``meta.tage_dir[s]``) counts towards the outcome. An update with no such slot has
+no corrector work.
 
 Indirect tables. For an update with ``ind_valid`` and ``meta.itt.read`` set, with actual target
 a and the provider P from the metadata hit bits:
@@ -621,6 +631,8 @@ a and the provider P from the metadata hit bits:
    block start's, and P is not table 2, the lowest table above P whose metadata ``u`` is 0 takes a
    new entry (valid, the block's tag and context ID, a's target bits, confidence 0, ``u`` 0). When
    there is none, ``u`` of each table above P is cleared instead.
+
+As for the tagged tables, an update needs an indirect table only when one of these rules names it.
 
 Training ports
 ^^^^^^^^^^^^^^
@@ -643,14 +655,25 @@ prediction reads the other half.
 
 A captured row stays current because ``ol_update`` is the only writer: every write to a row also
 updates every captured copy of that row, and a row returned in the cycle of a write to it is
-patched with the written data. A sweep (reset, ``FLUSH`` or context) drops every captured row of
-its arrays, and a sweep of the tagged tables also ends a running aging pass and clears the aging
-count.
+patched with the written data. Because the bimodal, tagged-table, corrector and indirect-table
+writes carry the whole row, a write (or a silent completion) also gives its row to every update of
+those four that still waits for that row, so a run of updates to one row writes once per cycle. In
+the cycle the oldest update finishes, the fifth-oldest joins the four and can take its row in that
+cycle. A BTB write does not patch: it drops the captured copies of its set, because an allocation
+picks its way inside the BTB, and those updates take the set again from a later read. A sweep
+(reset, ``FLUSH`` or context) drops every captured row of its arrays, and a sweep of the tagged
+tables also ends a running aging pass and clears the aging count.
 
-When the oldest update of an array has waited 8 cycles without a grant, ``ol_update`` holds S1
-for one cycle, so that the prediction reads leave the macros free, and again after each further 8
-cycles. This bounds the wait of an update whose row prediction never reads, for example one older
-than a tight loop that reads other rows every cycle.
+The BTB can make a training read in one half while prediction reads the other. Its port then
+returns the training read.
+
+When the oldest update of an array has requested its port in 8 cycles without a grant,
+``ol_update`` holds S1 for one cycle (``hold_o``, registered), so that the prediction reads leave
+the macros free, and again after each further 8 such cycles. A cycle in which the oldest update
+waits for its own read to return is not counted, and a grant or the end of its work starts the
+count again. This bounds the wait of an update whose row prediction never reads, for example one
+older than a tight loop that reads other rows every cycle. The corrector and indirect tables are
+read at S2, so their macros are free in the cycle after the hold.
 
 Silent writes are suppressed in the bimodal, tagged tables, corrector and indirect tables. A BTB
 write is always issued, because it also invalidates the micro-BTB copies of its set and way and
