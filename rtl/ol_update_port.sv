@@ -124,10 +124,10 @@ module ol_update_port
   // Decide the head's request
   assign head_arriving = rdata_valid_i && rdata_row_i == head_row;
   assign silent = SuppressSilent && head_has_row && merged_i == copy_q[head_slot];
-  assign write_req = head_valid && !kill_i && head_has_row && !silent;
+  assign write_req = head_valid && !kill_i && !drop_i && head_has_row && !silent;
   assign read_req = head_valid && !kill_i && !drop_i && !head_has_row && !read_wait_q &&
       !head_arriving;
-  assign complete = head_valid && !kill_i && head_has_row && (silent || gnt_i);
+  assign complete = head_valid && !kill_i && !drop_i && head_has_row && (silent || gnt_i);
 
   assign req_valid_o = write_req || read_req;
   assign req_write_o = write_req;
@@ -263,7 +263,7 @@ module ol_update_port
 
   WriteHeld_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   req_write_o && !gnt_i && !drop_i && count_q != '0 ##1 !kill_i |->
+                   req_write_o && !gnt_i && count_q != '0 ##1 !kill_i && !drop_i |->
                    req_write_o && $stable(
       req_row_o
   ));

@@ -269,8 +269,12 @@ module ol_update_tage
 
   // Assertions
 `ifndef SYNTHESIS
-  AgingOnlyIdle_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (aging_head & ~aging_active_q) == '0);
+  SweepEndsAging_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   drop_i |=> aging_count_q == '0 && aging_active_q == '0);
+
+  AgingWriteIsAging_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (aging_done & ~aging_active_q) == '0);
 `endif
 
 endmodule

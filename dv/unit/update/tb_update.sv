@@ -137,7 +137,10 @@ module tb_update;
   end
 
   // Decide grants by the port rules
+  bit ports_blocked;
+
   function automatic bit grant(int array, bit write, int row, int half_bit);
+    if (ports_blocked) return 1'b0;
     if (!pred_on[array]) return 1'b1;
     if (write && pred_row[array] == row) return 1'b1;
     if (half_bit >= 0 && ((pred_row[array] >> half_bit) & 1) != ((row >> half_bit) & 1)) begin
@@ -474,6 +477,26 @@ module tb_update;
     return result;
   endfunction
 
+  // Slots of an update that find no table to allocate in
+  function automatic int aging_steps(ol_update_t upd);
+    tage_pick_t pick;
+    int steps;
+    bit found;
+    steps = 0;
+    if (!upd.meta.tage_read) return 0;
+    for (int s = 0; s < 2; s++) begin
+      if (!upd.cond_valid[s]) continue;
+      pick = tage_pick(upd.meta.tage, s, upd.meta.bim_pred[s], upd.meta.bim_hyst[s]);
+      if (pick.dir == upd.cond_taken[s] || int'(pick.provider) == TageTables) continue;
+      found = 1'b0;
+      for (int c = int'(pick.provider); c < TageTables; c++) begin
+        if (upd.meta.tage.u[s][c] == 0) found = 1'b1;
+      end
+      steps += int'(!found);
+    end
+    return steps;
+  endfunction
+
   // Arrays an update needs
   function automatic array_mask_t model_needs(ol_update_t upd, bit decode);
     array_mask_t needs;
@@ -506,6 +529,9 @@ module tb_update;
   model_entry_t model_q[$];
   int wait_cycles[Arrays];
   int last_aging_row[TageTables];
+  int last_aging_wrap[TageTables];
+  int aging_count;
+  int aging_wraps;
 
   function automatic int oldest_pending(int array);
     foreach (model_q[i]) if (model_q[i].pend[array]) return i;
@@ -552,7 +578,12 @@ module tb_update;
       model_q.delete();
       ret_valid_q <= '0;
       hold_s2_q   <= 1'b0;
-      for (int t = 0; t < TageTables; t++) last_aging_row[t] = -1;
+      for (int t = 0; t < TageTables; t++) begin
+        last_aging_row[t]  = -1;
+        last_aging_wrap[t] = 0;
+      end
+      aging_count = 0;
+      aging_wraps = 0;
       for (int a = 0; a < Arrays; a++) wait_cycles[a] = 0;
     end else begin
       automatic logic [CtxIds-1:0] exp_in_use = '0;
@@ -659,10 +690,11 @@ module tb_update;
           check(!kill[ArrayTage+t], "aging write while the tables are off");
           check(tage_req[t].wdata == expected && expected != tage_mem[t][row], $sformatf(
                 "table %0d: aging write %h over %h", t, tage_req[t].wdata, tage_mem[t][row]));
-          check(row > last_aging_row[t], $sformatf(
+          check(row > last_aging_row[t] || aging_wraps > last_aging_wrap[t], $sformatf(
                 "table %0d: aging row %0d after row %0d", t, row, last_aging_row[t]));
-          last_aging_row[t] = row == TageRowsTb - 1 ? -1 : row;
-          tage_mem[t][row]  = tage_req[t].wdata;
+          last_aging_row[t]  = row == TageRowsTb - 1 ? -1 : row;
+          last_aging_wrap[t] = aging_wraps;
+          tage_mem[t][row]   = tage_req[t].wdata;
           aging_seen++;
         end else if (write || tage_silent[t]) begin
           check(!(write && tage_silent[t]), "tagged-table write in a silent completion");
@@ -730,7 +762,7 @@ module tb_update;
         if (a == ArraySc && read_gnt[a]) row = int'(sc_req.row);
         if (a >= ArrayTage && a < ArrayItt && read_gnt[a]) row = int'(tage_req[a-ArrayTage].row);
         if (a >= ArrayItt && read_gnt[a]) row = int'(itt_req[a-ArrayItt].row);
-        ret_valid_q[a] <= read_gnt[a] || pred_on[a];
+        ret_valid_q[a] <= read_gnt[a] || (pred_on[a] && !ports_blocked);
         ret_row_q[a]   <= row;
         if (a == ArrayBtb) begin
           for (int w = 0; w < BtbWays; w++) btb_ret_q[w] <= btb_mem[row][w];
@@ -760,6 +792,7 @@ module tb_update;
             end
             last_aging_row[t] = -1;
           end
+          aging_count = 0;
         end
         if (sweep.mask.sc) sc_mem[sweep.row] = '0;
         if (sweep.mask.ittage) begin
@@ -782,6 +815,15 @@ module tb_update;
 
       // Discard the work of switched-off or flushed arrays
       foreach (model_q[i]) model_q[i].pend &= ~kill;
+
+      // Count the aging steps of an accepted update
+      if (commit_ok && !kill[ArrayTage]) begin
+        aging_count += aging_steps(commit_upd);
+        if (aging_count >= 1024) begin
+          aging_count -= 1024;
+          aging_wraps++;
+        end
+      end
 
       // Queue arrivals, commit first
       if (commit_ok) begin
@@ -1144,9 +1186,9 @@ module tb_update;
     pred_pool_pct = 0;
     accepted = 0;
 
-    // Offer two updates a cycle with every port busy and its rows never read, for fewer cycles
-    // than it takes a hold to free a port
-    for (int i = 0; i < 9; i++) begin
+    // Offer two updates a cycle with every port busy and no row returned
+    ports_blocked = 1'b1;
+    for (int i = 0; i < 10; i++) begin
       drive_cycle(100, 100, 0, 0, 0);
       commit_upd.new_valid = 1'b1;
       @(posedge clk);
@@ -1155,6 +1197,7 @@ module tb_update;
     end
     check(accepted == QueueDepth, $sformatf(
           "%0d accepted before drops, expected %0d", accepted, QueueDepth));
+    ports_blocked = 1'b0;
     drain("drops");
     pred_pool_pct = 80;
   endtask
@@ -1308,6 +1351,7 @@ module tb_update;
     pred_pct = 30;
     pred_pool_pct = 80;
     loop_mode = 1'b0;
+    ports_blocked = 1'b0;
     idle_inputs();
     commit_upd = '0;
     decode_upd = '0;
