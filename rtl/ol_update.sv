@@ -171,6 +171,7 @@ module ol_update
   assign commit_need[ArrayBtb] = commit_i.new_valid;
 
   ol_update_btb #(
+      .Depth    (QueueDepth),
       .btb_req_t(btb_req_t),
       .btb_rsp_t(btb_rsp_t)
   ) u_btb (
@@ -195,6 +196,7 @@ module ol_update
 
   // Bimodal
   ol_update_bim #(
+      .Depth    (QueueDepth),
       .bim_req_t(bim_req_t),
       .bim_rsp_t(bim_rsp_t)
   ) u_bim (
@@ -216,7 +218,9 @@ module ol_update
   );
 
   // Tagged tables
-  ol_update_tage u_tage (
+  ol_update_tage #(
+      .Depth(QueueDepth)
+  ) u_tage (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .kill_i      (kill[ArrayTage]),
@@ -234,7 +238,9 @@ module ol_update
   );
 
   // Corrector
-  ol_update_sc u_sc (
+  ol_update_sc #(
+      .Depth(QueueDepth)
+  ) u_sc (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .kill_i      (kill[ArraySc]),
@@ -253,7 +259,9 @@ module ol_update
   );
 
   // Indirect tables
-  ol_update_itt u_itt (
+  ol_update_itt #(
+      .Depth(QueueDepth)
+  ) u_itt (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .kill_i      (kill[ArrayItt]),

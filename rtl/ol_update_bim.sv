@@ -5,7 +5,8 @@ module ol_update_bim
 #(
     parameter type bim_req_t = ol_bim_upd_req_t,
     parameter type bim_rsp_t = ol_bim_upd_rsp_t,
-    localparam int unsigned IdxBits = $clog2(UpdateQueue)
+    parameter int unsigned Depth = UpdateQueue,
+    localparam int unsigned IdxBits = $clog2(Depth)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -105,6 +106,7 @@ module ol_update_bim
 
   // Run the port
   ol_update_port #(
+      .Depth (Depth),
       .row_t (sram_row_t),
       .data_t(data_t),
       .work_t(work_t)

@@ -5,7 +5,8 @@ module ol_update_btb
 #(
     parameter type btb_req_t = ol_btb_upd_req_t,
     parameter type btb_rsp_t = ol_btb_upd_rsp_t,
-    localparam int unsigned IdxBits = $clog2(UpdateQueue)
+    parameter int unsigned Depth = UpdateQueue,
+    localparam int unsigned IdxBits = $clog2(Depth)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -206,6 +207,7 @@ module ol_update_btb
   // Run the port. A BTB write is never silent, and it drops the other copies of its set
   // because an allocation picks its way inside the BTB.
   ol_update_port #(
+      .Depth         (Depth),
       .row_t         (btb_set_t),
       .data_t        (data_t),
       .work_t        (work_t),

@@ -3,7 +3,8 @@
 module ol_update_itt
   import ol_pkg::*;
 #(
-    localparam int unsigned IdxBits = $clog2(UpdateQueue)
+    parameter  int unsigned Depth   = UpdateQueue,
+    localparam int unsigned IdxBits = $clog2(Depth)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -133,6 +134,7 @@ module ol_update_itt
   // Run one port per table
   for (genvar j = 0; j < IttageTables; j++) begin : g_table
     ol_update_port #(
+        .Depth (Depth),
         .row_t (itt_row_t),
         .data_t(itt_entry_t),
         .work_t(work_t)

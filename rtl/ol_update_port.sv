@@ -243,6 +243,11 @@ module ol_update_port
   assign hold_o  = hold_q;
   assign empty_o = count_q == '0;
 
+  // Check parameters
+  if (Depth % Window != 0) begin : gen_depth_check
+    $error("ol_update_port needs a depth that is a multiple of the window");
+  end
+
   // Assertions
 `ifndef SYNTHESIS
   CountInRange_A :

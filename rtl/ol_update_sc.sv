@@ -3,7 +3,8 @@
 module ol_update_sc
   import ol_pkg::*;
 #(
-    localparam int unsigned IdxBits = $clog2(UpdateQueue)
+    parameter  int unsigned Depth   = UpdateQueue,
+    localparam int unsigned IdxBits = $clog2(Depth)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -78,6 +79,7 @@ module ol_update_sc
 
   // Run the port
   ol_update_port #(
+      .Depth (Depth),
       .row_t (sram_row_t),
       .data_t(sc_line_t),
       .work_t(work_t)

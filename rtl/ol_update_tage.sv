@@ -3,7 +3,8 @@
 module ol_update_tage
   import ol_pkg::*;
 #(
-    localparam int unsigned IdxBits = $clog2(UpdateQueue)
+    parameter  int unsigned Depth   = UpdateQueue,
+    localparam int unsigned IdxBits = $clog2(Depth)
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -212,6 +213,7 @@ module ol_update_tage
   // Run one port per table
   for (genvar t = 0; t < TageTables; t++) begin : g_table
     ol_update_port #(
+        .Depth (Depth),
         .row_t (tage_row_t),
         .data_t(tage_line_t),
         .work_t(work_t)
