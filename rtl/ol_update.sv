@@ -115,11 +115,12 @@ module ol_update
   logic itt_hold;
 
   // Retirement from the head
+  queue_mask_t busy;
   queue_mask_t busy_next;
   queue_count_t leave_offset;
   queue_count_t leave_count;
 
-  queue_mask_t busy;
+  // Engines with nothing queued
   logic btb_empty;
   logic bim_empty;
   logic sc_empty;
