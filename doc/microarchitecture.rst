@@ -572,9 +572,10 @@ The commit update also carries ``ind_valid``, ``ind_pos`` and ``ind_target``: th
 ``BR_IJMP`` or ``BR_ICALL`` slot, when a resolution or redirect gave its target, with that target,
 or the indirect jump or call that a back-end redirect cut the block at.
 
-An update needs the BTB when ``new_valid`` is set, the direction arrays (bimodal, tagged tables and
-corrector) when any ``cond_valid`` is set, and the indirect tables when ``ind_valid`` and
-``meta.itt.read`` are set. It is queued when it needs any of them.
+An update is queued when ``new_valid`` is set (it needs the BTB), when any ``cond_valid`` is set (it
+needs the bimodal, and the tagged tables and corrector that Training writes names), or when
+``ind_valid`` and ``meta.itt.read`` are set (it needs the indirect tables that Training writes
+names). An update that needs no array once queued leaves the queue in the next cycle.
 
 Training writes
 ^^^^^^^^^^^^^^^
