@@ -575,7 +575,7 @@ or the indirect jump or call that a back-end redirect cut the block at.
 An update is queued when ``new_valid`` is set (it needs the BTB), when any ``cond_valid`` is set (it
 needs the bimodal, and the tagged tables and corrector that Training writes names), or when
 ``ind_valid`` and ``meta.itt.read`` are set (it needs the indirect tables that Training writes
-names). An update that needs no array once queued leaves the queue in the next cycle.
+names). A queued update that needs no array holds no place from the next cycle on.
 
 Training writes
 ^^^^^^^^^^^^^^^
