@@ -238,6 +238,11 @@ module ol_bpu
   logic commit_drop;
   logic decode_drop;
   logic update_empty;
+  logic update_hold;
+  logic bim_silent;
+  logic [TageTables-1:0] tage_silent;
+  logic sc_silent;
+  logic [IttageTables-1:0] itt_silent;
   logic [CtxIds-1:0] update_ctx_in_use;
 
   // Trace pieces
@@ -330,7 +335,7 @@ module ol_bpu
       .clk_i                (clk_i),
       .rst_ni               (rst_ni),
       .enable_i             (enable),
-      .hold_i               (hold),
+      .hold_i               (hold || update_hold),
       .reset_pc_i           (reset_pc_i),
       .ctx_i                (ctx),
       .idle_o               (pred_idle),
@@ -738,6 +743,7 @@ module ol_bpu
       .rst_ni        (rst_ni),
       .enable_i      (enable),
       .discard_i     (discard),
+      .sweep_i       (sweep),
       .commit_valid_i(commit_upd_valid),
       .commit_i      (commit_upd),
       .decode_valid_i(decode_upd_valid),
@@ -752,16 +758,20 @@ module ol_bpu
       .region_idx_i  (region_idx),
       .bim_req_o     (bim_upd_req),
       .bim_rsp_i     (bim_upd_rsp),
+      .tage_req_o    (tage_upd_req),
+      .tage_rsp_i    (tage_upd_rsp),
+      .sc_req_o      (sc_upd_req),
+      .sc_rsp_i      (sc_upd_rsp),
+      .itt_req_o     (itt_upd_req),
+      .itt_rsp_i     (itt_upd_rsp),
+      .hold_o        (update_hold),
+      .bim_silent_o  (bim_silent),
+      .tage_silent_o (tage_silent),
+      .sc_silent_o   (sc_silent),
+      .itt_silent_o  (itt_silent),
       .empty_o       (update_empty),
       .ctx_in_use_o  (update_ctx_in_use)
   );
-
-  // Hold the tagged-table, corrector and indirect training ports idle
-  // The update engine does not drive these ports yet, and their responses have no load until it
-  // does.
-  assign tage_upd_req = '0;
-  assign sc_upd_req = '0;
-  assign itt_upd_req = '0;
 
   // Counted events
   assign events.ubtb_read = ubtb_read;
@@ -818,6 +828,10 @@ module ol_bpu
     trace_o.tage_wr_data = tage_wr_data;
     trace_o.retire_valid = retire_valid;
     trace_o.retire_id = retire_id;
+    trace_o.bim_silent = bim_silent;
+    trace_o.tage_silent = tage_silent;
+    trace_o.sc_silent = sc_silent;
+    trace_o.itt_silent = itt_silent;
     trace_o.final_meta = ftq_final_meta;
     trace_o.tage_wr_valid = tage_wr_valid;
     trace_o.tage_wr_aging = tage_wr_aging;
