@@ -56,7 +56,7 @@ queue. Everything else it computes and compares.
 
 Each training write is applied in the cycle the trace reports it, before the prediction reads of
 that cycle. The model keeps one queue per array (the BTB, the bimodal, each tagged table, the
-corrector and each indirect table) holding the queued updates that need it, in queue order. A
+corrector and each indirect table) holding the queued updates that have work on it, in queue order. A
 write must belong to the update at the front of its array's queue, and it must change the row,
 except in the BTB, where every update ends in a write. A silent completion (``*_silent``) retires
 the update at the front of its array's queue, and that update's new row must equal the current

@@ -1908,13 +1908,16 @@ void OlModelImpl::train_at_retire(const Update& update) {
   }
 }
 
-// Every queued update that needs the direction arrays waits for each tagged table and the
-// corrector, so a write that is not issued is a silent one
+// A queued update waits in the queue of every table that a training rule names for it, and
+// leaves it with a write or a silent completion
 void OlModelImpl::queue_predictor_update(const PendingUpdate& pending) {
   const Update& update = pending.update;
   if (update.cond_valid && update.meta.tage_read && (ctrl_ & kCtrlTage) &&
       !discards(kCtrlTage)) {
-    for (auto& queue : tage_queue_) queue.push_back(pending);
+    const uint8_t named = tage_tables_named(update);
+    for (int t = 0; t < kTageTables; t++) {
+      if ((named >> t) & 1) tage_queue_[t].push_back(pending);
+    }
     aging_count_ += tage_aging_steps(update);
     if (aging_count_ >= kAgingCount) {
       aging_count_ -= kAgingCount;
@@ -1922,10 +1925,13 @@ void OlModelImpl::queue_predictor_update(const PendingUpdate& pending) {
       note("tagged-table aging count wrapped");
     }
   }
-  if (update.cond_valid && (ctrl_ & kCtrlSc) && !discards(kCtrlSc)) sc_queue_.push_back(pending);
+  if (sc_named(update) && (ctrl_ & kCtrlSc) && !discards(kCtrlSc)) sc_queue_.push_back(pending);
   if (update.ind_valid && update.meta.itt.read && (ctrl_ & kCtrlIttage) &&
       !discards(kCtrlIttage)) {
-    for (auto& queue : itt_queue_) queue.push_back(pending);
+    const uint8_t named = itt_tables_named(update);
+    for (int j = 0; j < kIttTables; j++) {
+      if ((named >> j) & 1) itt_queue_[j].push_back(pending);
+    }
   }
 }
 

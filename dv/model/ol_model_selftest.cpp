@@ -825,9 +825,6 @@ Script predictor_scenario() {
   t18.tage_wr_row[0] = kTageRow;
   t18.tage_wr_data[0].entry[0] = ol::TageEntry{kTageTag, 4, 0};
   t18.tage_wr_data[0].entry[1] = ol::TageEntry{0, 3, 0};
-
-  // Tables 1 to 5 keep their rows, so the update completes there silently
-  for (int t = 1; t < ol::kTageTables; t++) t18.tage_silent[t] = true;
   Trace& t19 = script[19].trace;
   t19.sc_wr_valid = true;
   t19.sc_wr_row = kScRow;
@@ -1468,9 +1465,10 @@ int main() {
          c.trace.tage_wr_valid[0] = false;
          c.trace.tage_silent[0] = true;
        }},
-      {"write of an unchanged row", 18,
+      {"silent completion in a table with no work", 18,
+       [](Cycle& c) { c.trace.tage_silent[3] = true; }},
+      {"write in a table with no work", 18,
        [](Cycle& c) {
-         c.trace.tage_silent[2] = false;
          c.trace.tage_wr_valid[2] = true;
          c.trace.tage_wr_row[2] = c.trace.tage_wr_row[0];
          c.trace.tage_wr_data[2] = ol::TageLine{{ol::TageEntry{0, 3, 0}, ol::TageEntry{0, 3, 0}}};

@@ -166,6 +166,58 @@ int tage_aging_steps(const Update& update) {
   return steps;
 }
 
+uint8_t tage_tables_named(const Update& update) {
+  const Meta& meta = update.meta;
+  if (!meta.tage_read) return 0;
+  uint8_t named = 0;
+  for (int s = 0; s < 2; s++) {
+    if (!((update.cond_valid >> s) & 1)) continue;
+    bool taken = (update.cond_taken >> s) & 1;
+    TagePick pick = tage_pick(meta.tage, s, (meta.bim_pred >> s) & 1, (meta.bim_hyst >> s) & 1);
+
+    // Provider, and the alternate that gave the direction
+    if (pick.provider != 0) named |= uint8_t(1u << (pick.provider - 1));
+    if (pick.use_alt && pick.alt != 0) named |= uint8_t(1u << (pick.alt - 1));
+
+    // Table that allocates, or every table above the provider
+    if (pick.dir != taken && pick.provider != kTageTables) {
+      int target = -1;
+      for (int t = pick.provider; t < kTageTables && target < 0; t++) {
+        if (meta.tage.u[s][t] == 0) target = t;
+      }
+      if (target >= 0) {
+        named |= uint8_t(1u << target);
+      } else {
+        for (int t = pick.provider; t < kTageTables; t++) named |= uint8_t(1u << t);
+      }
+    }
+  }
+  return named;
+}
+
+uint8_t itt_tables_named(const Update& update) {
+  const IttMeta& meta = update.meta.itt;
+  if (!update.ind_valid || !meta.read) return 0;
+  uint8_t named = 0;
+  int provider = itt_provider(meta);
+  if (provider >= 0) named |= uint8_t(1u << provider);
+  bool same_region = (update.ind_target >> 25) == (update.start >> 25);
+  if (meta.target != update.ind_target && same_region && provider != kIttTables - 1) {
+    int target = -1;
+    for (int j = provider + 1; j < kIttTables && target < 0; j++) {
+      if (!((meta.u >> j) & 1)) target = j;
+    }
+    if (target >= 0) {
+      named |= uint8_t(1u << target);
+    } else {
+      for (int j = provider + 1; j < kIttTables; j++) named |= uint8_t(1u << j);
+    }
+  }
+  return named;
+}
+
+bool sc_named(const Update& update) { return (update.cond_valid & update.meta.sc.used) != 0; }
+
 TageLine tage_age(const TageLine& current) {
   TageLine line = current;
   for (auto& entry : line.entry) entry.u = uint8_t(entry.u >> 1);

@@ -72,6 +72,12 @@ IttEntry itt_train(int table, const Update& update, const IttEntry& current);
 // Slots whose allocation found no table with a zero useful counter
 int tage_aging_steps(const Update& update);
 
+// Tables that a training rule names for an update (bit t is table t). An update has no work on
+// any other table, and no silent completion there.
+uint8_t tage_tables_named(const Update& update);
+uint8_t itt_tables_named(const Update& update);
+bool sc_named(const Update& update);
+
 bool same_line(const TageLine& a, const TageLine& b);
 bool same_itt(const IttEntry& a, const IttEntry& b);
 
