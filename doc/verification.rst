@@ -29,7 +29,9 @@ Back-end model Checks the delivered stream against the recorded path, resolves b
                traps, interrupts and serializing redirects, commits in order, and discards the
                lanes it takes in a redirect cycle and the cycle after it
 Restart check  Fails the run when the first fetch request of a redirect's new path is not
-               offered within three cycles, under the conditions of the latency rule
+               offered within three cycles, under the conditions of the latency rule. The
+               bound is waived while the model holds a training update that has waited 8
+               cycles. ``+restart_check=0`` turns the check off for debugging
 Context check  Mirrors the BTB tags and context IDs from the trace's BTB writes and reads
                ``STATUS`` after every context switch for the current context ID. A block may
                receive a BTB or micro-BTB entry only when its own ID trained it, must use one that

@@ -99,6 +99,7 @@ void default_knobs(Knobs& knobs) {
   // Run control
   knobs.set_default("warmup", 50000);
   knobs.set_default("watchdog", 20000);
+  knobs.set_default("restart_check", 1);
   knobs.set_default("max_cycles", 0);
   knobs.set_default("reset_at", 0);
   knobs.set_default("reset_random", 0);
@@ -935,7 +936,7 @@ void Harness::check_restarts(const DutOutputs& out) {
       if (age >= 2) restart.exempt = true;
     }
     if (cycle_ >= restart.deadline) {
-      if (!restart.exempt) {
+      if (!restart.exempt && knobs_["restart_check"] > 0) {
         failure_.fail(cycle_, "ftq",
                       std::string("no fetch request for block ") + std::to_string(restart.id) +
                           (restart.pc_known ? " at " + hex(restart.pc) : std::string()) + " within " +
