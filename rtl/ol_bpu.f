@@ -8,6 +8,7 @@ rtl/ol_tage.sv
 rtl/ol_ras.sv
 rtl/ol_hist.sv
 rtl/ol_pred.sv
+rtl/ol_backend_reg.sv
 rtl/ol_ftq_fetch.sv
 rtl/ol_ftq_redirect.sv
 rtl/ol_ftq.sv

@@ -188,6 +188,14 @@ module ol_bpu
   decode_t [PredecWidth-1:0] predec_out;
   logic predec_rsp_ready;
 
+  // Back-end transfers of the previous cycle
+  logic backend_redir_valid;
+  redirect_t backend_redir;
+  logic [ResolvePorts-1:0] backend_resolve_valid;
+  resolve_t [ResolvePorts-1:0] backend_resolve;
+  logic [CommitWidth-1:0] backend_commit_valid;
+  commit_t [CommitWidth-1:0] backend_commit;
+
   // Update engine
   logic commit_drop;
   logic decode_drop;
@@ -440,19 +448,47 @@ module ol_bpu
   ol_hist #(
       .Cfg(Cfg)
   ) u_hist (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .clear_i     (sweep.valid && sweep.row == '0 && !ready),
-      .cur_o       (hist_cur),
-      .ghist_o     (ghist),
-      .push_valid_i(hist_push_valid),
-      .push_id_i   (hist_push_id),
-      .push_cnt_i  (hist_push_cnt),
-      .push_bits_i (hist_push_bits),
-      .path_push_i (hist_path_push),
-      .path_bits_i (hist_path_bits),
-      .flush_i     (flush),
-      .stage_ckpt_i(hist_stage_ckpt)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .clear_i           (sweep.valid && sweep.row == '0 && !ready),
+      .cur_o             (hist_cur),
+      .ghist_o           (ghist),
+      .push_valid_i      (hist_push_valid),
+      .push_id_i         (hist_push_id),
+      .push_cnt_i        (hist_push_cnt),
+      .push_bits_i       (hist_push_bits),
+      .path_push_i       (hist_path_push),
+      .path_bits_i       (hist_path_bits),
+      .redir_read_valid_i(redir_valid_i && redir_ready_o),
+      .redir_read_id_i   (redir_i.id),
+      .flush_i           (flush),
+      .stage_ckpt_i      (hist_stage_ckpt)
+  );
+
+  // Back-end port registers
+  ol_backend_reg #(
+      .redirect_t(redirect_t),
+      .resolve_t (resolve_t),
+      .commit_t  (commit_t)
+  ) u_backend_reg (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .ready_i        (ready),
+      .redir_valid_i  (redir_valid_i),
+      .redir_ready_o  (redir_ready_o),
+      .redir_i        (redir_i),
+      .resolve_valid_i(resolve_valid_i),
+      .resolve_ready_o(resolve_ready_o),
+      .resolve_i      (resolve_i),
+      .commit_valid_i (commit_valid_i),
+      .commit_ready_o (commit_ready_o),
+      .commit_i       (commit_i),
+      .redir_valid_o  (backend_redir_valid),
+      .redir_o        (backend_redir),
+      .resolve_valid_o(backend_resolve_valid),
+      .resolve_o      (backend_resolve),
+      .commit_valid_o (backend_commit_valid),
+      .commit_o       (backend_commit)
   );
 
   // Fetch target queue
@@ -483,17 +519,14 @@ module ol_bpu
       .dec_redir_valid_i (dec_redir_valid),
       .dec_redir_i       (dec_redir),
       .dec_redir_ras_i   (dec_redir_ras),
-      .redir_valid_i     (redir_valid_i),
-      .redir_ready_o     (redir_ready_o),
-      .redir_i           (redir_i),
+      .redir_valid_i     (backend_redir_valid),
+      .redir_i           (backend_redir),
       .ras_restore_pc_i  (ras_restore_pc),
       .flush_o           (flush),
-      .resolve_valid_i   (resolve_valid_i),
-      .resolve_ready_o   (resolve_ready_o),
-      .resolve_i         (resolve_i),
-      .commit_valid_i    (commit_valid_i),
-      .commit_ready_o    (commit_ready_o),
-      .commit_i          (commit_i),
+      .resolve_valid_i   (backend_resolve_valid),
+      .resolve_i         (backend_resolve),
+      .commit_valid_i    (backend_commit_valid),
+      .commit_i          (backend_commit),
       .fetch_req_valid_o (fetch_req_valid_o),
       .fetch_req_ready_i (fetch_req_ready_i),
       .fetch_req_o       (fetch_req_o),
@@ -625,39 +658,50 @@ module ol_bpu
   assign events.update_drop = {1'b0, commit_drop} + {1'b0, decode_drop};
 
   // Verification trace
+  ol_trace_t trace;
+
   always_comb begin
-    trace_o = '0;
-    trace_o.s1_valid = trace_s1_valid;
-    trace_o.s1_id = trace_s1_id;
-    trace_o.s1_pc = trace_s1_pc;
-    trace_o.s1_ubtb_hit = trace_s1_ubtb_hit;
-    trace_o.s1_next = trace_s1_next;
-    trace_o.s1_hist_cnt = trace_s1_hist_cnt;
-    trace_o.s1_hist_bits = trace_s1_hist_bits;
-    trace_o.s1_ghist = ghist;
-    trace_o.s1_path = hist_cur.path;
-    trace_o.final_valid = ftq_final_valid;
-    trace_o.final_id = ftq_final_id;
-    trace_o.final_pred = ftq_final_pred;
-    trace_o.final_ras_ptr = trace_final_ras_ptr;
-    trace_o.final_ras_top = trace_final_ras_top;
-    trace_o.flush = flush;
-    trace_o.upd_commit_valid = commit_upd_valid;
-    trace_o.upd_commit_drop = commit_drop;
-    trace_o.upd_commit = commit_upd;
-    trace_o.upd_decode_valid = decode_upd_valid;
-    trace_o.upd_decode_drop = decode_drop;
-    trace_o.upd_decode = decode_upd;
-    trace_o.btb_wr_valid = btb_wr_valid;
-    trace_o.btb_wr_set = btb_wr_set;
-    trace_o.btb_wr_way = btb_wr_way;
-    trace_o.btb_wr_entry = btb_wr_entry;
-    trace_o.bim_wr_valid = bim_wr_valid;
-    trace_o.bim_wr_row = bim_wr_row;
-    trace_o.bim_wr_pred = bim_wr_pred;
-    trace_o.bim_wr_hyst = bim_wr_hyst;
-    trace_o.retire_valid = retire_valid;
-    trace_o.retire_id = retire_id;
+    trace = '0;
+    trace.s1_valid = trace_s1_valid;
+    trace.s1_id = trace_s1_id;
+    trace.s1_pc = trace_s1_pc;
+    trace.s1_ubtb_hit = trace_s1_ubtb_hit;
+    trace.s1_next = trace_s1_next;
+    trace.s1_hist_cnt = trace_s1_hist_cnt;
+    trace.s1_hist_bits = trace_s1_hist_bits;
+    trace.s1_ghist = ghist;
+    trace.s1_path = hist_cur.path;
+    trace.final_valid = ftq_final_valid;
+    trace.final_id = ftq_final_id;
+    trace.final_pred = ftq_final_pred;
+    trace.final_ras_ptr = trace_final_ras_ptr;
+    trace.final_ras_top = trace_final_ras_top;
+    trace.flush = flush;
+    trace.upd_commit_valid = commit_upd_valid;
+    trace.upd_commit_drop = commit_drop;
+    trace.upd_commit = commit_upd;
+    trace.upd_decode_valid = decode_upd_valid;
+    trace.upd_decode_drop = decode_drop;
+    trace.upd_decode = decode_upd;
+    trace.btb_wr_valid = btb_wr_valid;
+    trace.btb_wr_set = btb_wr_set;
+    trace.btb_wr_way = btb_wr_way;
+    trace.btb_wr_entry = btb_wr_entry;
+    trace.bim_wr_valid = bim_wr_valid;
+    trace.bim_wr_row = bim_wr_row;
+    trace.bim_wr_pred = bim_wr_pred;
+    trace.bim_wr_hyst = bim_wr_hyst;
+    trace.retire_valid = retire_valid;
+    trace.retire_id = retire_id;
+  end
+
+  // Report each cycle in the next
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      trace_o <= '0;
+    end else begin
+      trace_o <= trace;
+    end
   end
 
 endmodule

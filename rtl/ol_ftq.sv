@@ -36,18 +36,15 @@ module ol_ftq
     input  redirect_t dec_redir_i,
     input  logic      dec_redir_ras_i,
     input  logic      redir_valid_i,
-    output logic      redir_ready_o,
     input  redirect_t redir_i,
     input  pc_t       ras_restore_pc_i,
     output ol_flush_t flush_o,
 
     // Resolutions and commit
-    input  logic     [ResolvePorts-1:0] resolve_valid_i,
-    output logic                        resolve_ready_o,
-    input  resolve_t [ResolvePorts-1:0] resolve_i,
-    input  logic     [ CommitWidth-1:0] commit_valid_i,
-    output logic                        commit_ready_o,
-    input  commit_t  [ CommitWidth-1:0] commit_i,
+    input logic     [ResolvePorts-1:0] resolve_valid_i,
+    input resolve_t [ResolvePorts-1:0] resolve_i,
+    input logic     [ CommitWidth-1:0] commit_valid_i,
+    input commit_t  [ CommitWidth-1:0] commit_i,
 
     // Fetch requests, kill and response tracking
     output logic             fetch_req_valid_o,
@@ -179,11 +176,6 @@ module ol_ftq
       live_mask[e] = {1'b0, ftq_idx_t'(e) - idx_of(head_q)} < used;
     end
   end
-
-  // Port readiness
-  assign redir_ready_o   = ready_i;
-  assign resolve_ready_o = ready_i;
-  assign commit_ready_o  = ready_i;
 
   // Select the flush of this cycle
   logic backend_take;

@@ -26,6 +26,13 @@ module ol_hist
     input logic          path_push_i,
     input logic    [1:0] path_bits_i,
 
+    // Back-end redirect accepted this cycle, broadcast in the next
+    input logic    redir_read_valid_i,
+    // The wrap bit only matters to the FTQ
+    /* verilator lint_off UNUSEDSIGNAL */
+    input ftq_id_t redir_read_id_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+
     // Restore from a stage copy or from the checkpoint array
     // Only the history fields of a flush are used here
     /* verilator lint_off UNUSEDSIGNAL */
@@ -100,12 +107,14 @@ module ol_hist
 
   // Flush decode
   logic flush_stage;
-  logic flush_array;
+  logic flush_backend;
+  logic flush_decode;
   logic push_fire;
   push_t flush_push;
 
   assign flush_stage = flush_i.valid && (flush_i.src == SRC_S3 || flush_i.src == SRC_S4);
-  assign flush_array = flush_i.valid && (flush_i.src == SRC_BACKEND || flush_i.src == SRC_DECODE);
+  assign flush_backend = flush_i.valid && flush_i.src == SRC_BACKEND;
+  assign flush_decode = flush_i.valid && flush_i.src == SRC_DECODE;
   assign push_fire = push_valid_i && !flush_i.valid && !restore_q && !clear_i;
   // Push nothing for a block removed whole
   assign flush_push = '{
@@ -124,6 +133,9 @@ module ol_hist
     push = '{cnt: push_cnt_i, bits: push_bits_i, path_push: path_push_i, path_bits: path_bits_i};
     if (flush_stage) begin
       base = stage_ckpt_i;
+      push = flush_push;
+    end else if (flush_backend) begin
+      base = ckpt_rdata;
       push = flush_push;
     end else if (restore_q) begin
       base = ckpt_rdata;
@@ -212,21 +224,29 @@ module ol_hist
     end
   end
 
-  // Load a redirect checkpoint one cycle after its read
+  // Load a decode redirect checkpoint one cycle after its read
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       restore_q      <= 1'b0;
       restore_push_q <= '0;
     end else begin
-      restore_q <= flush_array && !clear_i;
-      if (flush_array) begin
+      restore_q <= flush_decode && !clear_i;
+      if (flush_decode) begin
         restore_push_q <= flush_push;
       end
     end
   end
 
   // Checkpoint array
+  // A back-end redirect reads at its acceptance and takes the port from a decode redirect of that
+  // cycle, whose restore its own flush replaces in the next cycle.
   logic [CkptBits-1:0] ckpt_rdata_raw;
+  logic ckpt_re;
+  ftq_idx_t ckpt_raddr;
+
+  assign ckpt_re = redir_read_valid_i || flush_decode;
+  assign ckpt_raddr = redir_read_valid_i ? redir_read_id_i[FtqIdxBits-1:0] :
+      flush_i.id[FtqIdxBits-1:0];
 
   ol_regfile #(
       .Depth(CkptEntries),
@@ -236,8 +256,8 @@ module ol_hist
       .we_i   (push_fire),
       .waddr_i(push_id_i[FtqIdxBits-1:0]),
       .wdata_i(cur_q),
-      .re_i   (flush_array),
-      .raddr_i(flush_i.id[FtqIdxBits-1:0]),
+      .re_i   (ckpt_re),
+      .raddr_i(ckpt_raddr),
       .rdata_o(ckpt_rdata_raw)
   );
 
@@ -271,6 +291,15 @@ module ol_hist
                    flush_i.valid |-> flush_i.hist_cnt <= 2'd2);
   NoStageFlushInRestore_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni) flush_stage |-> !restore_q);
+  BackendFlushRead_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) flush_backend |-> $past(
+      redir_read_valid_i
+  ) && $past(
+      redir_read_id_i[FtqIdxBits-1:0]
+  ) == flush_i.id[FtqIdxBits-1:0]);
+  ReadBroadcast_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   redir_read_valid_i && !clear_i |=> flush_backend);
 `endif
 
 endmodule

@@ -182,7 +182,12 @@ module ol_pred
   assign s1_miss_pred = predict_block(s1_pc_q, MissDesc, 2'b00, ras_top_i);
   assign s1_pred = s1_hit ? s1_hit_pred : s1_miss_pred;
 
-  // Track reset and the restart gap after a back-end or decode flush
+  // Track reset and the restart gap after a decode flush
+  // A back-end flush needs no gap, because its checkpoint was read a cycle ahead of the broadcast.
+  logic flush_decode;
+
+  assign flush_decode = flush_i.valid && flush_i.src == SRC_DECODE;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       boot_q         <= 1'b1;
@@ -190,8 +195,8 @@ module ol_pred
       restart_ras_q  <= 1'b0;
     end else begin
       boot_q         <= 1'b0;
-      restart_wait_q <= flush_front;
-      restart_ras_q  <= flush_front && flush_i.next_from_ras;
+      restart_wait_q <= flush_decode;
+      restart_ras_q  <= flush_decode && flush_i.next_from_ras;
     end
   end
 
@@ -481,8 +486,8 @@ module ol_pred
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       ftq_alloc_valid_o |-> !hold_i && !flush_i.valid);
 
-  AllocAfterFrontFlush_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) flush_front |=> !ftq_alloc_valid_o);
+  AllocAfterDecodeFlush_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) flush_decode |=> !ftq_alloc_valid_o);
 
   AllocInOrder_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

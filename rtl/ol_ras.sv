@@ -111,15 +111,16 @@ module ol_ras
 
   // Find the value at a position: the youngest record older than the anchor that pushed there,
   // else the committed value. Records are searched downwards from the anchor, wrapping once.
-  function automatic ras_entry_t lookup(record_array_t records, stack_array_t committed,
-                                        ras_ptr_t pos, ftq_idx_t anchor, logic skip_anchor);
+  function automatic ras_entry_t lookup(record_array_t records, logic [Records-1:0] live,
+                                        stack_array_t committed, ras_ptr_t pos, ftq_idx_t anchor,
+                                        logic skip_anchor);
     logic [Records-1:0] hit;
     logic [Records-1:0] select;
     logic [Records-1:0] pick;
     logic [Records-1:0] above;
     ras_entry_t found;
     for (int i = 0; i < Records; i++) begin
-      hit[i] = records[i].valid && records[i].pushes && records[i].pos == pos &&
+      hit[i] = records[i].valid && live[i] && records[i].pushes && records[i].pos == pos &&
           !(skip_anchor && ftq_idx_t'(i) == anchor);
     end
     for (int i = 0; i < Records; i++) begin
@@ -177,12 +178,14 @@ module ol_ras
   ftq_idx_t defer_idx_q;
 
   // Flush decode
+  logic [Records-1:0] younger;
   logic flush_override;
   logic flush_redirect;
   ftq_idx_t flush_idx;
   ras_op_t flush_op;
   ras_entry_t flush_entry;
   ras_record_t flush_record;
+  ras_ptr_t flush_ptr;
 
   assign flush_override = flush_i.valid && (flush_i.src == SRC_S3 || flush_i.src == SRC_S4);
   assign flush_redirect = flush_i.valid && (flush_i.src == SRC_BACKEND || flush_i.src == SRC_DECODE);
@@ -200,15 +203,35 @@ module ol_ras
           ctx: flush_i.src != SRC_S3 && flush_recorded ? record_q[flush_idx].entry.ctx : ctx_i
       };
 
-  // Search for the value two below the top
-  // A redirect restore borrows this search, because no block is in S3 in that cycle.
-  ras_ptr_t   deep_pos;
-  ftq_idx_t   deep_anchor;
-  ras_entry_t deep_entry;
+  // Restore a back-end redirect in its flush cycle and a decode redirect in the cycle after
+  logic flush_backend;
+  logic flush_decode;
+  logic restore_valid;
+  ftq_idx_t restore_idx;
+  ras_ptr_t restore_ptr;
+  ras_op_t restore_op;
+  ras_entry_t restore_entry;
 
-  assign deep_pos = (pend_q ? pend_ptr_q : top_ptr_q) - ras_ptr_t'(2);
-  assign deep_anchor = pend_q ? pend_idx_q : anchor_q[FtqIdxBits-1:0];
-  assign deep_entry = lookup(record_q, committed_q, deep_pos, deep_anchor, pend_q);
+  assign flush_backend = flush_i.valid && flush_i.src == SRC_BACKEND;
+  assign flush_decode = flush_i.valid && flush_i.src == SRC_DECODE;
+  assign restore_valid = flush_backend || pend_q;
+  assign restore_idx = flush_backend ? flush_idx : pend_idx_q;
+  assign restore_ptr = flush_backend ? flush_ptr : pend_ptr_q;
+  assign restore_op = flush_backend ? flush_op : pend_op_q;
+  assign restore_entry = flush_backend ? flush_entry : pend_entry_q;
+
+  // Search for the value two below the top
+  // A redirect restore borrows this search, because no block is in S3 in that cycle. The records
+  // that a flush of this cycle removes are still valid, so they are masked.
+  ras_ptr_t deep_pos;
+  ftq_idx_t deep_anchor;
+  ras_entry_t deep_entry;
+  logic [Records-1:0] keep;
+
+  assign keep = flush_i.valid ? ~younger : '1;
+  assign deep_pos = (restore_valid ? restore_ptr : top_ptr_q) - ras_ptr_t'(2);
+  assign deep_anchor = restore_valid ? restore_idx : anchor_q[FtqIdxBits-1:0];
+  assign deep_entry = lookup(record_q, keep, committed_q, deep_pos, deep_anchor, restore_valid);
 
   // Current view
   ras_view_t cur_view;
@@ -219,9 +242,13 @@ module ol_ras
   ras_view_t redirect_view;
 
   assign redirect_view = '{
-          ptr: pend_ptr_q,
-          top: lookup(record_q, committed_q, pend_ptr_q, pend_idx_q, 1'b1),
-          below: lookup(record_q, committed_q, pend_ptr_q - ras_ptr_t'(1), pend_idx_q, 1'b1),
+          ptr: restore_ptr,
+          top: lookup(record_q, keep, committed_q, restore_ptr, restore_idx, 1'b1),
+          below:
+          lookup
+          (
+              record_q, keep, committed_q, restore_ptr - ras_ptr_t'(1), restore_idx, 1'b1
+          ),
           deep: deep_entry
       };
 
@@ -232,7 +259,6 @@ module ol_ras
   assign override_view = flush_i.src == SRC_S3 ? cur_view : prev_q;
 
   // Record rewritten by a flush
-  ras_ptr_t flush_ptr;
 
   always_comb begin
     if (flush_override) begin
@@ -256,7 +282,6 @@ module ol_ras
   assign retire_idx  = defer_q ? defer_idx_q : retire_id_i[FtqIdxBits-1:0];
 
   // Find the blocks younger than the flushed block
-  logic [Records-1:0] younger;
 
   always_comb begin
     for (int i = 0; i < Records; i++) begin
@@ -357,8 +382,8 @@ module ol_ras
     next_view = '{ptr: top_ptr_q, top: top_q, below: below_q};
     if (flush_override) begin
       next_view = apply_op(flush_op, flush_entry, override_view);
-    end else if (pend_q) begin
-      next_view = apply_op(pend_op_q, pend_entry_q, redirect_view);
+    end else if (restore_valid) begin
+      next_view = apply_op(restore_op, restore_entry, redirect_view);
     end else if (s3_fire) begin
       next_view = apply_op(s3_op, '{value: s3_push_i, ctx: ctx_i}, cur_view);
     end
@@ -416,9 +441,9 @@ module ol_ras
       pend_op_q         <= RAS_NONE;
       pend_entry_q      <= '0;
     end else begin
-      pend_q <= flush_redirect && !clear_i;
-      cleared_restore_q <= flush_redirect && clear_i;
-      if (flush_redirect) begin
+      pend_q <= flush_decode && !clear_i;
+      cleared_restore_q <= flush_decode && clear_i;
+      if (flush_decode) begin
         pend_idx_q   <= flush_idx;
         pend_ptr_q   <= flush_ptr;
         pend_op_q    <= flush_op;
@@ -447,13 +472,18 @@ module ol_ras
     end
   end
 
+  // Find the value a decode redirect pops
+  // A back-end flush in the same cycle takes the restore search, but the decode update still needs
+  // this value.
+  ras_entry_t pend_top;
+
+  assign pend_top = lookup(record_q, '1, committed_q, pend_ptr_q, pend_idx_q, 1'b1);
+
   // Outputs
   assign top_o = visible(top_q, ctx_i);
   assign top_ptr_o = top_ptr_q;
   // A redirect in the clear cycle finds the stack already cleared
-  assign restore_pc_o = cleared_restore_q ? '0 : visible(
-      pend_q ? redirect_view.top : restore_q, ctx_i
-  );
+  assign restore_pc_o = cleared_restore_q ? '0 : visible(pend_q ? pend_top : restore_q, ctx_i);
 
   // Check parameters
   if (Entries != RasEntries || Records != FtqEntries) begin : gen_size_check

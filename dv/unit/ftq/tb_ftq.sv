@@ -49,15 +49,12 @@ module tb_ftq;
   ol_redirect_t dec_redir;
   logic dec_redir_ras;
   logic redir_valid;
-  logic redir_ready;
   ol_redirect_t redir;
   pc_t ras_restore_pc;
   ol_flush_t flush;
   logic [ResolvePorts-1:0] resolve_valid;
-  logic resolve_ready;
   ol_resolve_t [ResolvePorts-1:0] resolve;
   logic [CommitWidth-1:0] commit_valid;
-  logic commit_ready;
   ol_commit_t [CommitWidth-1:0] commit;
   logic fetch_req_valid;
   logic fetch_req_ready;
@@ -112,15 +109,12 @@ module tb_ftq;
       .dec_redir_i       (dec_redir),
       .dec_redir_ras_i   (dec_redir_ras),
       .redir_valid_i     (redir_valid),
-      .redir_ready_o     (redir_ready),
       .redir_i           (redir),
       .ras_restore_pc_i  (ras_restore_pc),
       .flush_o           (flush),
       .resolve_valid_i   (resolve_valid),
-      .resolve_ready_o   (resolve_ready),
       .resolve_i         (resolve),
       .commit_valid_i    (commit_valid),
-      .commit_ready_o    (commit_ready),
       .commit_i          (commit),
       .fetch_req_valid_o (fetch_req_valid),
       .fetch_req_ready_i (fetch_req_ready),
@@ -1088,7 +1082,6 @@ module tb_ftq;
           ));
     check(alloc_ready == (used() < FtqEntries), "alloc_ready");
     check(alloc_id == m_tail, $sformatf("alloc_id %0d expected %0d", alloc_id, m_tail));
-    check(redir_ready && resolve_ready && commit_ready, "port ready");
     nreq = next_request();
     if (nreq >= 0 && flush_expected && age(ftq_id_t'(nreq)) >= age(keep_tail)) begin
       nreq = -1;
@@ -1492,8 +1485,7 @@ module tb_ftq;
     repeat (2) begin
       @(negedge clk);
       #1;
-      check(!fetch_req_valid && !prefetch_valid && !redir_ready && !retire_valid,
-            "outputs active before ready");
+      check(!fetch_req_valid && !prefetch_valid && !retire_valid, "outputs active before ready");
     end
 
     for (int c = 0; c < cycles_to_run; c++) begin

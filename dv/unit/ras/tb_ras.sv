@@ -62,6 +62,8 @@ module tb_ras;
   logic path_push;
   logic [1:0] path_bits;
   ol_ckpt_t stage_ckpt;
+  logic redir_read_valid;
+  ftq_id_t redir_read_id;
 
   // Responses
   pc_t top;
@@ -89,19 +91,21 @@ module tb_ras;
   );
 
   ol_hist u_hist (
-      .clk_i       (clk),
-      .rst_ni      (rst_n),
-      .clear_i     (hist_clear),
-      .cur_o       (hist_cur),
-      .ghist_o     (ghist),
-      .push_valid_i(push_valid),
-      .push_id_i   (push_id),
-      .push_cnt_i  (push_cnt),
-      .push_bits_i (push_bits),
-      .path_push_i (path_push),
-      .path_bits_i (path_bits),
-      .flush_i     (flush),
-      .stage_ckpt_i(stage_ckpt)
+      .clk_i             (clk),
+      .rst_ni            (rst_n),
+      .clear_i           (hist_clear),
+      .cur_o             (hist_cur),
+      .ghist_o           (ghist),
+      .push_valid_i      (push_valid),
+      .push_id_i         (push_id),
+      .push_cnt_i        (push_cnt),
+      .push_bits_i       (push_bits),
+      .path_push_i       (path_push),
+      .path_bits_i       (path_bits),
+      .redir_read_valid_i(redir_read_valid),
+      .redir_read_id_i   (redir_read_id),
+      .flush_i           (flush),
+      .stage_ckpt_i      (stage_ckpt)
   );
 
   // Random numbers (xorshift64*)
@@ -277,6 +281,8 @@ module tb_ras;
     path_push = 1'b0;
     path_bits = '0;
     stage_ckpt = '0;
+    redir_read_valid = 1'b0;
+    redir_read_id = '0;
   endtask
 
   function automatic ras_op_t random_op(profile_t prof);
@@ -326,6 +332,11 @@ module tb_ras;
     logic s1_allowed;
     logic s3_block;
     ol_ckpt_t s1_ckpt;
+    logic plan_valid;
+    ftq_id_t plan_id;
+    int keep_count;
+    int first_kept;
+    int candidates[$];
 
     rng_state = seed;
     checks = 0;
@@ -354,6 +365,8 @@ module tb_ras;
     skip_next = 1'b0;
     restore_check = 1'b0;
     redirect_last = 1'b0;
+    plan_valid = 1'b0;
+    plan_id = '0;
     draining = 1'b0;
     drain_clear = 1'b0;
     drain_ctx = 1'b0;
@@ -393,7 +406,12 @@ module tb_ras;
       is_redirect = 1'b0;
       is_override = 1'b0;
       target_pos  = -1;
-      if (final_count > 0 && chance(prof.redirect)) begin
+      // A back-end redirect announced last cycle is broadcast now
+      if (plan_valid) begin
+        foreach (live[i]) if (live[i] == plan_id) target_pos = i;
+        if (target_pos < 0) report("announced redirect names a live block", 0, 1);
+        is_redirect = 1'b1;
+      end else if (final_count > 0 && chance(prof.redirect)) begin
         target_pos  = rand_below(final_count);
         is_redirect = 1'b1;
       end else if (s4_pos >= 0 && chance(prof.s4)) begin
@@ -410,7 +428,7 @@ module tb_ras;
         whole = is_redirect && chance(prof.whole);
         flush.valid = 1'b1;
         if (is_redirect) begin
-          flush.src = chance(50) ? SRC_BACKEND : SRC_DECODE;
+          flush.src = plan_valid ? SRC_BACKEND : SRC_DECODE;
         end else begin
           flush.src  = stage[tidx] == 4 ? SRC_S4 : SRC_S3;
           stage_ckpt = block_ckpt[tidx];
@@ -474,7 +492,7 @@ module tb_ras;
       end
       draining = drain_clear || drain_ctx || drain_ras;
 
-      // S1 fires outside flush cycles and the cycle after a redirect
+      // S1 fires outside flush cycles and the cycle after a decode redirect
       s1_allowed = !flush.valid && !redirect_last && !draining && !hist_clear &&
           live.size() < FtqEntries;
       if (s1_allowed && (cycle == 0 || chance(prof.s1))) begin
@@ -485,6 +503,23 @@ module tb_ras;
         path_push = chance(50);
         path_bits = 2'(rand_below(4));
         s1_ckpt = hist_cur;
+      end
+
+      // Announce a back-end redirect for the next cycle on a final block that survives this one
+      keep_count = live.size();
+      if (flush.valid) begin
+        foreach (live[i]) if (live[i] == flush.id) keep_count = flush.whole ? i : i + 1;
+      end
+      first_kept = retire_valid ? 1 : 0;
+      candidates.delete();
+      for (int i = first_kept; i < keep_count; i++) begin
+        if (stage[idx_of(live[i])] == 5) candidates.push_back(i);
+      end
+      plan_valid = candidates.size() > 0 && chance(prof.redirect / 2);
+      if (plan_valid) begin
+        plan_id = live[candidates[rand_below(candidates.size())]];
+        redir_read_valid = 1'b1;
+        redir_read_id = plan_id;
       end
 
       if (trace) begin
@@ -519,7 +554,9 @@ module tb_ras;
           end
           ras_base = ras_model;
         end
-        restore_check = !flush.whole && (flush.ras_op == RAS_POP || flush.ras_op == RAS_POPPUSH);
+        // A back-end redirect never takes its next address from the return stack
+        restore_check = !flush.whole && flush.src != SRC_BACKEND &&
+            (flush.ras_op == RAS_POP || flush.ras_op == RAS_POPPUSH);
         restore_expect = ras_base.values[ras_base.ptr];
         op = enable && !flush.whole ? flush.ras_op : RAS_NONE;
         if (flush.src == SRC_S3) begin
@@ -589,7 +626,8 @@ module tb_ras;
         if (stage[tidx] < 5) stage[tidx]++;
       end
 
-      redirect_last = flush.valid && (flush.src == SRC_BACKEND || flush.src == SRC_DECODE);
+      // A back-end redirect restores in its own cycle, and a decode redirect in the next
+      redirect_last = flush.valid && flush.src == SRC_DECODE;
       skip_next = redirect_last;
 
       @(negedge clk);
