@@ -698,9 +698,13 @@ module ol_ftq
   end
 
   // The recorded slot was a valid indirect slot of the final prediction, which never changes
-  assign indirect_new = target_valid_q[head_idx] && head_below[head_target_slot] &&
-      target_q[head_idx] != predicted_target;
+  logic indirect_resolved;
+  logic indirect_cut;
+
+  assign indirect_resolved = target_valid_q[head_idx] && head_below[head_target_slot];
+  assign indirect_new = indirect_resolved && target_q[head_idx] != predicted_target;
   assign recorded_new = new_valid_q[head_idx] && blk_len_t'(new_q[head_idx].pos) < head_len;
+  assign indirect_cut = recorded_new && is_indirect(new_q[head_idx].kind);
 
   always_comb begin
     upd_o = '0;
@@ -728,10 +732,22 @@ module ol_ftq
       upd_o.new_target = target_q[head_idx];
       upd_o.new_taken = 1'b1;
     end
+
+    // Give the indirect tables the actual target
+    if (indirect_cut) begin
+      upd_o.ind_valid  = 1'b1;
+      upd_o.ind_pos    = new_q[head_idx].pos;
+      upd_o.ind_target = new_q[head_idx].target;
+    end else if (indirect_resolved) begin
+      upd_o.ind_valid  = 1'b1;
+      upd_o.ind_pos    = target_pos;
+      upd_o.ind_target = target_q[head_idx];
+    end
     upd_o.meta = meta_rdata;
   end
 
-  assign upd_valid_o = retire && (upd_o.new_valid || upd_o.cond_valid != 2'b00);
+  assign upd_valid_o = retire &&
+      (upd_o.new_valid || upd_o.cond_valid != 2'b00 || (upd_o.ind_valid && upd_o.meta.itt.read));
   assign retire_valid_o = retire;
   assign retire_id_o = head_q;
 

@@ -248,6 +248,8 @@ module tb_ftq;
   int cov_whole;
   int cov_empty_retire;
   int cov_indirect_new;
+  int cov_indirect_only;
+  int cov_indirect_cut;
   int cov_full;
   int cov_older_after_younger;
   int cov_straddle_retire;
@@ -644,7 +646,27 @@ module tb_ftq;
         u.new_taken = 1'b1;
       end
     end
+
+    // The indirect tables train on a cut indirect branch or a resolved indirect slot
+    if (m_nv[id] && blk_len_t'(m_npos[id]) < pred.len && is_indirect(m_nkind[id])) begin
+      u.ind_valid  = 1'b1;
+      u.ind_pos    = m_npos[id];
+      u.ind_target = m_ntgt[id];
+    end else if (m_tv[id]) begin
+      slot_info_t slot;
+      slot = pred.slot[m_ts[id]];
+      if (slot.valid && is_indirect(slot.kind) && blk_len_t'(slot.pos) < pred.len) begin
+        u.ind_valid  = 1'b1;
+        u.ind_pos    = slot.pos;
+        u.ind_target = m_tgt[id];
+      end
+    end
     return u;
+  endfunction
+
+  // An update is queued when any array needs it
+  function automatic bit update_needed(ol_update_t u);
+    return u.new_valid || u.cond_valid != 2'b00 || (u.ind_valid && u.meta.itt.read);
   endfunction
 
   // Oldest live block not yet requested
@@ -998,6 +1020,7 @@ module tb_ftq;
       final_id = st_id[4];
       final_pred = m_pred[st_id[4]];
       final_meta = ol_meta_t'(13'($urandom));
+      final_meta.itt.read = chance(50);
       if (chance(p_s4)) begin
         final_pred = random_pred(m_pred[st_id[4]].start);
         s4o = 1'b1;
@@ -1140,10 +1163,16 @@ module tb_ftq;
     if (retire_valid && used() > 0 && retire_id == m_head) begin
       ol_update_t u;
       u = expected_update(m_head);
-      check(upd_valid == (u.new_valid || u.cond_valid != 2'b00), $sformatf(
+      check(upd_valid == update_needed(u), $sformatf(
             "update valid %0b for block %0d", upd_valid, m_head));
       if (u.new_valid && !(m_nv[m_head] && blk_len_t'(m_npos[m_head]) < m_pred[m_head].len)) begin
         cov_indirect_new++;
+      end
+      if (u.ind_valid && u.meta.itt.read && !u.new_valid && u.cond_valid == 2'b00) begin
+        cov_indirect_only++;
+      end
+      if (u.ind_valid && m_nv[m_head] && blk_len_t'(m_npos[m_head]) < m_pred[m_head].len) begin
+        cov_indirect_cut++;
       end
       if (upd_valid) begin
         check(upd == u, $sformatf("update %s expected %s", fmt_update(upd), fmt_update(u)));
@@ -1623,8 +1652,10 @@ module tb_ftq;
              cov_full, cov_older_after_younger, cov_straddle_retire);
     $display("  blocks with a carried half retired %0d, emptied to it %0d, removed by rule 5 %0d,",
              cov_carried_retire, cov_carried_empty, cov_rule5);
-    $display("  straddling ends cut by rule 4 %0d", cov_rule4);
-    if (cov_rule4 == 0 || cov_multi_done == 0 || cov_redirect_commit == 0 || cov_whole == 0 || cov_empty_retire == 0 ||
+    $display(
+        "  straddling ends cut by rule 4 %0d, indirect-only updates %0d, cut indirect jumps %0d",
+        cov_rule4, cov_indirect_only, cov_indirect_cut);
+    if (cov_indirect_only == 0 || cov_indirect_cut == 0 || cov_rule4 == 0 || cov_multi_done == 0 || cov_redirect_commit == 0 || cov_whole == 0 || cov_empty_retire == 0 ||
         cov_indirect_new == 0 || cov_full == 0 || cov_older_after_younger == 0 ||
         cov_straddle_retire == 0 || cov_carried_retire == 0 || cov_carried_empty == 0 ||
         cov_rule5 == 0) begin
