@@ -17,9 +17,12 @@ module ol_ftq
     input ctx_id_t ctx_i,
 
     // Allocation at S1, S3 write, final write at S4
+    // The history and return-stack fields travel with the flushes, so the queue keeps only the
+    // fields it reads later.
     output logic     alloc_ready_o,
     output ftq_id_t  alloc_id_o,
     input  logic     alloc_valid_i,
+    /* verilator lint_off UNUSEDSIGNAL */
     input  ol_pred_t alloc_pred_i,
     input  logic     s3_valid_i,
     input  ftq_id_t  s3_id_i,
@@ -27,6 +30,7 @@ module ol_ftq
     input  logic     final_valid_i,
     input  ftq_id_t  final_id_i,
     input  ol_pred_t final_pred_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  ol_meta_t final_meta_i,
 
     // Redirect sources and the flush broadcast
@@ -87,7 +91,26 @@ module ol_ftq
 
 
   localparam int unsigned Entries = Cfg.ftq_entries;
-  localparam int unsigned MetaBits = $bits(ol_meta_t);
+
+  // Prediction fields that the queue reads after allocation
+  typedef struct packed {
+    pc_t              start;
+    blk_len_t         len;
+    slot_info_t [1:0] slot;
+    logic             taken;
+    logic             tslot;
+    pc_t              next;
+  } entry_pred_t;
+
+  // Fields read only at retirement, kept in the metadata array
+  typedef struct packed {
+    pc_t              start;
+    ctx_id_t          ctx;
+    slot_info_t [1:0] slot;
+    ol_meta_t         meta;
+  } retire_row_t;
+
+  localparam int unsigned RetireBits = $bits(retire_row_t);
 
   // Branch a back-end redirect cut the block at
   typedef struct packed {
@@ -103,7 +126,7 @@ module ol_ftq
   ftq_id_t used;
 
   // Entry storage
-  ol_pred_t pred_q[Entries];
+  entry_pred_t pred_q[Entries];
   ctx_id_t ctx_q[Entries];
   logic [Entries-1:0] final_q;
   logic [Entries-1:0] done_q;
@@ -121,7 +144,7 @@ module ol_ftq
 
   // Metadata array read control
   logic meta_reread_q;
-  ol_meta_t meta_rdata;
+  retire_row_t retire_row;
 
   // Age of a block ID relative to the oldest entry
   function automatic ftq_id_t age_of(ftq_id_t id, ftq_id_t base);
@@ -539,32 +562,33 @@ module ol_ftq
   end
 
   // Write predictions, context IDs and redirect corrections
+  // Slots, taken slot and next address are read only once the block is final, so the allocation
+  // and the S3 write leave them alone. The length is read by the next allocation.
   always_ff @(posedge clk_i) begin
     for (int e = 0; e < Entries; e++) begin
       if (alloc_sel[e]) begin
-        pred_q[e] <= alloc_pred_i;
-        ctx_q[e]  <= ctx_i;
+        pred_q[e].start <= alloc_pred_i.start;
+        pred_q[e].len <= alloc_pred_i.len;
+        ctx_q[e] <= ctx_i;
       end
       if (s3_valid_i && idx_of(s3_id_i) == ftq_idx_t'(e)) begin
-        pred_q[e] <= s3_pred_i;
+        pred_q[e].len <= s3_pred_i.len;
       end
       if (final_valid_i && idx_of(final_id_i) == ftq_idx_t'(e)) begin
-        pred_q[e] <= final_pred_i;
+        pred_q[e].len   <= final_pred_i.len;
+        pred_q[e].slot  <= final_pred_i.slot;
+        pred_q[e].taken <= final_pred_i.taken;
+        pred_q[e].tslot <= final_pred_i.tslot;
+        pred_q[e].next  <= final_pred_i.next;
       end
       if (ras_fix_q && ras_fix_idx_q == ftq_idx_t'(e)) begin
         pred_q[e].next <= ras_restore_pc_i;
       end
       if (redir_sel[e]) begin
-        pred_q[e].len <= redir_cut;
+        pred_q[e].len   <= redir_cut;
         pred_q[e].taken <= redir_taken;
         pred_q[e].tslot <= redir_taken && redir_slot_hit[1];
-        pred_q[e].next <= redir.target;
-        pred_q[e].hist_cnt <= redir_flush.hist_cnt;
-        pred_q[e].hist_bits <= redir_flush.hist_bits;
-        pred_q[e].path_push <= redir_flush.path_push;
-        pred_q[e].path_bits <= redir_flush.path_bits;
-        pred_q[e].ras_op <= redir_flush.ras_op;
-        pred_q[e].ras_push <= redir_flush.ras_push;
+        pred_q[e].next  <= redir.target;
       end
     end
   end
@@ -643,24 +667,36 @@ module ol_ftq
   end
 
   // Metadata array, read for the next head ahead of its retirement
+  // The block start, context and slots ride along, because only retirement reads them here and a
+  // narrow read port is far smaller than one more read of the flop arrays.
   logic meta_we;
   logic meta_re;
+  retire_row_t meta_wdata;
+  logic [RetireBits-1:0] meta_rdata;
 
   assign meta_we = final_valid_i;
   assign meta_re = head_d != head_q || meta_reread_q;
+  assign meta_wdata = '{
+          start: final_pred_i.start,
+          ctx: ctx_q[idx_of(final_id_i)],
+          slot: final_pred_i.slot,
+          meta: final_meta_i
+      };
 
   ol_regfile #(
       .Depth(Entries),
-      .Width(MetaBits)
+      .Width(RetireBits)
   ) u_meta (
       .clk_i  (clk_i),
       .we_i   (meta_we),
       .waddr_i(idx_of(final_id_i)),
-      .wdata_i(final_meta_i),
+      .wdata_i(meta_wdata),
       .re_i   (meta_re),
       .raddr_i(idx_of(head_d)),
       .rdata_o(meta_rdata)
   );
+
+  assign retire_row = retire_row_t'(meta_rdata);
 
   // Read the head row again after a write to it
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -683,8 +719,8 @@ module ol_ftq
   logic indirect_new;
   logic recorded_new;
 
-  assign head_start = pred_q[head_idx].start;
-  assign head_slots = pred_q[head_idx].slot;
+  assign head_start = retire_row.start;
+  assign head_slots = retire_row.slot;
   assign head_len = pred_q[head_idx].len;
   assign head_target_slot = target_slot_q[head_idx];
   assign target_pos = head_slots[head_target_slot].pos;
@@ -710,7 +746,7 @@ module ol_ftq
     upd_o = '0;
     upd_o.src = UPD_COMMIT;
     upd_o.start = head_start;
-    upd_o.ctx = ctx_q[head_idx];
+    upd_o.ctx = retire_row.ctx;
     upd_o.slot = head_slots;
     for (int s = 0; s < 2; s++) begin
       upd_o.cond_valid[s] = head_below[s] && head_slots[s].kind == BR_COND &&
@@ -743,7 +779,7 @@ module ol_ftq
       upd_o.ind_pos    = target_pos;
       upd_o.ind_target = target_q[head_idx];
     end
-    upd_o.meta = meta_rdata;
+    upd_o.meta = retire_row.meta;
   end
 
   assign upd_valid_o = retire &&
@@ -758,8 +794,15 @@ module ol_ftq
   assign view_idx = idx_of(view_id_i);
   assign view_next_id = view_id_i + ftq_id_t'(1);
   assign view_final_o = age_of(view_id_i, head_q) < used && final_q[view_idx];
+  // Show only the fields that predecode takes, valid once the block is final
   always_comb begin
-    view_pred_o = pred_q[view_idx];
+    view_pred_o = '0;
+    view_pred_o.start = pred_q[view_idx].start;
+    view_pred_o.len = pred_q[view_idx].len;
+    view_pred_o.slot = pred_q[view_idx].slot;
+    view_pred_o.taken = pred_q[view_idx].taken;
+    view_pred_o.tslot = pred_q[view_idx].tslot;
+    view_pred_o.next = pred_q[view_idx].next;
     if (ras_fix_q && ras_fix_idx_q == view_idx) begin
       view_pred_o.next = ras_restore_pc_i;
     end

@@ -1185,9 +1185,16 @@ module tb_ftq;
     // Check the view port, head and context IDs
     check(head == m_head, "head");
     check(view_final == (is_live(view_id) && m_final[view_id]), "view final flag");
-    if (is_live(view_id)) begin
+    // The view carries the fields predecode takes, and only a final block's are defined
+    if (is_live(view_id) && m_final[view_id]) begin
       ol_pred_t expected;
-      expected = m_pred[view_id];
+      expected = '0;
+      expected.start = m_pred[view_id].start;
+      expected.len = m_pred[view_id].len;
+      expected.slot = m_pred[view_id].slot;
+      expected.taken = m_pred[view_id].taken;
+      expected.tslot = m_pred[view_id].tslot;
+      expected.next = m_pred[view_id].next;
       if (ras_fix_pending && ras_fix_id == view_id) begin
         expected.next = ras_value;
       end
