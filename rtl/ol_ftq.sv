@@ -102,24 +102,6 @@ module ol_ftq
     pc_t              next;
   } entry_pred_t;
 
-  // Fields read only at retirement, kept in the metadata array
-  typedef struct packed {
-    pc_t              start;
-    ctx_id_t          ctx;
-    slot_info_t [1:0] slot;
-    ol_meta_t         meta;
-  } retire_row_t;
-
-  localparam int unsigned RetireBits = $bits(retire_row_t);
-
-  // Branch a back-end redirect cut the block at
-  typedef struct packed {
-    parcel_t  pos;
-    br_kind_t kind;
-    logic     rvc;
-    pc_t      target;
-  } new_branch_t;
-
   // Queue pointers (block IDs with wrap bit)
   ftq_id_t head_q, head_d;
   ftq_id_t tail_q, tail_d;
@@ -141,10 +123,6 @@ module ol_ftq
   // Pending next address from the return stack after a decode redirect
   logic ras_fix_q;
   ftq_idx_t ras_fix_idx_q;
-
-  // Metadata array read control
-  logic meta_reread_q;
-  retire_row_t retire_row;
 
   // Age of a block ID relative to the oldest entry
   function automatic ftq_id_t age_of(ftq_id_t id, ftq_id_t base);
@@ -265,26 +243,17 @@ module ol_ftq
 
   // Resolutions, minus those younger than a same-cycle back-end redirect
   logic [ResolvePorts-1:0] resolve_fire;
-  logic [ResolvePorts-1:0][1:0] resolve_cond_hit;
-  logic [ResolvePorts-1:0][1:0] resolve_target_hit;
+  slot_info_t [ResolvePorts-1:0][1:0] resolve_slots;
 
   always_comb begin
     for (int l = 0; l < ResolvePorts; l++) begin
-      slot_info_t [1:0] res_slots;
       logic younger;
       younger = age_of(resolve_i[l].id, head_q) > age_of(redir_i.id, head_q) ||
           (resolve_i[l].id == redir_i.id &&
            (resolve_i[l].off > redir_i.off ||
             (resolve_i[l].off == redir_i.off && redir_i.cut_before)));
       resolve_fire[l] = resolve_valid_i[l] && ready_i && !(backend_take && younger);
-      res_slots = pred_q[idx_of(resolve_i[l].id)].slot;
-      for (int s = 0; s < 2; s++) begin
-        logic hit;
-        hit = res_slots[s].valid && res_slots[s].pos == resolve_i[l].off &&
-            res_slots[s].kind == resolve_i[l].kind;
-        resolve_cond_hit[l][s] = hit && resolve_i[l].kind == BR_COND;
-        resolve_target_hit[l][s] = hit && is_indirect(resolve_i[l].kind);
-      end
+      resolve_slots[l] = pred_q[idx_of(resolve_i[l].id)].slot;
     end
   end
 
@@ -323,30 +292,13 @@ module ol_ftq
   // Select the entries each event writes
   logic [Entries-1:0] alloc_sel;
   logic [Entries-1:0] redir_sel;
-  logic [ResolvePorts-1:0][Entries-1:0] resolve_sel;
-  logic [1:0] redir_cond_hit;
-  logic [1:0] redir_target_hit;
-  logic redir_new;
 
   always_comb begin
     for (int e = 0; e < Entries; e++) begin
       alloc_sel[e] = alloc_fire && idx_of(tail_q) == ftq_idx_t'(e);
       redir_sel[e] = redir_take && redir_idx == ftq_idx_t'(e);
-      for (int l = 0; l < ResolvePorts; l++) begin
-        resolve_sel[l][e] = resolve_fire[l] && idx_of(resolve_i[l].id) == ftq_idx_t'(e);
-      end
     end
   end
-
-  // Only a back-end redirect of a branch reports an outcome
-  always_comb begin
-    for (int s = 0; s < 2; s++) begin
-      redir_cond_hit[s] = backend_take && redir_cond && redir_slot_hit[s];
-      redir_target_hit[s] = backend_take && !redir.cut_before && is_indirect(redir.kind) &&
-          redir_slot_hit[s];
-    end
-  end
-  assign redir_new = redir_taken && redir_slot_hit == 2'b00;
 
   // Carry the overhang of an instruction that straddles out of its block into the next block
   logic [CommitWidth-1:0] carry_valid;
@@ -441,122 +393,6 @@ module ol_ftq
             done_q[e] <= 1'b1;
           end
         end
-      end
-    end
-  end
-
-  // Record conditional outcomes
-  logic [1:0] cond_valid_q[Entries];
-  logic [1:0] cond_taken_q[Entries];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int e = 0; e < Entries; e++) begin
-        cond_valid_q[e] <= '0;
-      end
-    end else begin
-      for (int e = 0; e < Entries; e++) begin
-        for (int s = 0; s < 2; s++) begin
-          if (alloc_sel[e]) begin
-            cond_valid_q[e][s] <= 1'b0;
-          end
-          for (int l = 0; l < ResolvePorts; l++) begin
-            if (resolve_sel[l][e] && resolve_cond_hit[l][s]) begin
-              cond_valid_q[e][s] <= 1'b1;
-            end
-          end
-          if (redir_sel[e] && redir_cond_hit[s]) begin
-            cond_valid_q[e][s] <= 1'b1;
-          end
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    for (int e = 0; e < Entries; e++) begin
-      for (int s = 0; s < 2; s++) begin
-        for (int l = 0; l < ResolvePorts; l++) begin
-          if (resolve_sel[l][e] && resolve_cond_hit[l][s]) begin
-            cond_taken_q[e][s] <= resolve_i[l].taken;
-          end
-        end
-        if (redir_sel[e] && redir_cond_hit[s]) begin
-          cond_taken_q[e][s] <= redir.taken;
-        end
-      end
-    end
-  end
-
-  // Record resolved indirect targets
-  logic [Entries-1:0] target_valid_q;
-  logic [Entries-1:0] target_slot_q;
-  logic [Entries-1:0] target_rvc_q;
-  pc_t target_q[Entries];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      target_valid_q <= '0;
-    end else begin
-      for (int e = 0; e < Entries; e++) begin
-        if (alloc_sel[e]) begin
-          target_valid_q[e] <= 1'b0;
-        end
-        for (int l = 0; l < ResolvePorts; l++) begin
-          if (resolve_sel[l][e] && resolve_target_hit[l] != 2'b00) begin
-            target_valid_q[e] <= 1'b1;
-          end
-        end
-        if (redir_sel[e] && redir_target_hit != 2'b00) begin
-          target_valid_q[e] <= 1'b1;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    for (int e = 0; e < Entries; e++) begin
-      for (int l = 0; l < ResolvePorts; l++) begin
-        if (resolve_sel[l][e] && resolve_target_hit[l] != 2'b00) begin
-          target_slot_q[e] <= resolve_target_hit[l][1];
-          target_rvc_q[e] <= resolve_i[l].rvc;
-          target_q[e] <= resolve_i[l].target;
-        end
-      end
-      if (redir_sel[e] && redir_target_hit != 2'b00) begin
-        target_slot_q[e] <= redir_target_hit[1];
-        target_rvc_q[e] <= redir.rvc;
-        target_q[e] <= redir.target;
-      end
-    end
-  end
-
-  // Record the branch a back-end redirect cut the block at
-  logic [Entries-1:0] new_valid_q;
-  new_branch_t new_q[Entries];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      new_valid_q <= '0;
-    end else begin
-      for (int e = 0; e < Entries; e++) begin
-        if (alloc_sel[e]) begin
-          new_valid_q[e] <= 1'b0;
-        end
-        if (redir_sel[e] && backend_take) begin
-          new_valid_q[e] <= redir_new;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    for (int e = 0; e < Entries; e++) begin
-      if (redir_sel[e] && backend_take && redir_new) begin
-        new_q[e].pos <= redir.off;
-        new_q[e].kind <= redir.kind;
-        new_q[e].rvc <= redir.rvc;
-        new_q[e].target <= redir.target;
       end
     end
   end
@@ -666,124 +502,39 @@ module ol_ftq
     end
   end
 
-  // Metadata array, read for the next head ahead of its retirement
-  // The block start, context and slots ride along, because only retirement reads them here and a
-  // narrow read port is far smaller than one more read of the flop arrays.
-  logic meta_we;
-  logic meta_re;
-  retire_row_t meta_wdata;
-  logic [RetireBits-1:0] meta_rdata;
-
-  assign meta_we = final_valid_i;
-  assign meta_re = head_d != head_q || meta_reread_q;
-  assign meta_wdata = '{
-          start: final_pred_i.start,
-          ctx: ctx_q[idx_of(final_id_i)],
-          slot: final_pred_i.slot,
-          meta: final_meta_i
-      };
-
-  ol_regfile #(
-      .Depth(Entries),
-      .Width(RetireBits)
-  ) u_meta (
-      .clk_i  (clk_i),
-      .we_i   (meta_we),
-      .waddr_i(idx_of(final_id_i)),
-      .wdata_i(meta_wdata),
-      .re_i   (meta_re),
-      .raddr_i(idx_of(head_d)),
-      .rdata_o(meta_rdata)
+  // Record outcomes and form the commit update
+  ol_ftq_outcome #(
+      .Cfg       (Cfg),
+      .redirect_t(redirect_t),
+      .resolve_t (resolve_t)
+  ) u_outcome (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .alloc_valid_i   (alloc_fire),
+      .alloc_id_i      (tail_q),
+      .final_valid_i   (final_valid_i),
+      .final_id_i      (final_id_i),
+      .final_start_i   (final_pred_i.start),
+      .final_slots_i   (final_pred_i.slot),
+      .final_ctx_i     (ctx_q[idx_of(final_id_i)]),
+      .final_meta_i    (final_meta_i),
+      .resolve_fire_i  (resolve_fire),
+      .resolve_i       (resolve_i),
+      .resolve_slots_i (resolve_slots),
+      .redir_valid_i   (redir_take),
+      .backend_i       (backend_take),
+      .redir_i         (redir),
+      .redir_cond_i    (redir_cond),
+      .redir_taken_i   (redir_taken),
+      .redir_slot_hit_i(redir_slot_hit),
+      .head_i          (head_q),
+      .head_next_i     (head_d),
+      .head_len_i      (pred_q[head_idx].len),
+      .retire_i        (retire),
+      .upd_valid_o     (upd_valid_o),
+      .upd_o           (upd_o)
   );
 
-  assign retire_row = retire_row_t'(meta_rdata);
-
-  // Read the head row again after a write to it
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      meta_reread_q <= 1'b0;
-    end else begin
-      meta_reread_q <= meta_we && idx_of(final_id_i) == idx_of(head_d);
-    end
-  end
-
-  // Form the commit update of the retiring entry
-  pc_t head_start;
-  slot_info_t [1:0] head_slots;
-  blk_len_t head_len;
-  logic head_target_slot;
-  logic [1:0] head_below;
-  parcel_t target_pos;
-  br_kind_t target_kind;
-  pc_t predicted_target;
-  logic indirect_new;
-  logic recorded_new;
-
-  assign head_start = retire_row.start;
-  assign head_slots = retire_row.slot;
-  assign head_len = pred_q[head_idx].len;
-  assign head_target_slot = target_slot_q[head_idx];
-  assign target_pos = head_slots[head_target_slot].pos;
-  assign target_kind = head_slots[head_target_slot].kind;
-  assign predicted_target = head_slots[head_target_slot].target;
-
-  always_comb begin
-    for (int s = 0; s < 2; s++) begin
-      head_below[s] = head_slots[s].valid && blk_len_t'(head_slots[s].pos) < head_len;
-    end
-  end
-
-  // The recorded slot was a valid indirect slot of the final prediction, which never changes
-  logic indirect_resolved;
-  logic indirect_cut;
-
-  assign indirect_resolved = target_valid_q[head_idx] && head_below[head_target_slot];
-  assign indirect_new = indirect_resolved && target_q[head_idx] != predicted_target;
-  assign recorded_new = new_valid_q[head_idx] && blk_len_t'(new_q[head_idx].pos) < head_len;
-  assign indirect_cut = recorded_new && is_indirect(new_q[head_idx].kind);
-
-  always_comb begin
-    upd_o = '0;
-    upd_o.src = UPD_COMMIT;
-    upd_o.start = head_start;
-    upd_o.ctx = retire_row.ctx;
-    upd_o.slot = head_slots;
-    for (int s = 0; s < 2; s++) begin
-      upd_o.cond_valid[s] = head_below[s] && head_slots[s].kind == BR_COND &&
-          cond_valid_q[head_idx][s];
-      upd_o.cond_taken[s] = upd_o.cond_valid[s] && cond_taken_q[head_idx][s];
-    end
-    if (recorded_new) begin
-      upd_o.new_valid = 1'b1;
-      upd_o.new_pos = new_q[head_idx].pos;
-      upd_o.new_kind = new_q[head_idx].kind;
-      upd_o.new_rvc = new_q[head_idx].rvc;
-      upd_o.new_target = new_q[head_idx].target;
-      upd_o.new_taken = 1'b1;
-    end else if (indirect_new) begin
-      upd_o.new_valid = 1'b1;
-      upd_o.new_pos = target_pos;
-      upd_o.new_kind = target_kind;
-      upd_o.new_rvc = target_rvc_q[head_idx];
-      upd_o.new_target = target_q[head_idx];
-      upd_o.new_taken = 1'b1;
-    end
-
-    // Give the indirect tables the actual target
-    if (indirect_cut) begin
-      upd_o.ind_valid  = 1'b1;
-      upd_o.ind_pos    = new_q[head_idx].pos;
-      upd_o.ind_target = new_q[head_idx].target;
-    end else if (indirect_resolved) begin
-      upd_o.ind_valid  = 1'b1;
-      upd_o.ind_pos    = target_pos;
-      upd_o.ind_target = target_q[head_idx];
-    end
-    upd_o.meta = retire_row.meta;
-  end
-
-  assign upd_valid_o = retire &&
-      (upd_o.new_valid || upd_o.cond_valid != 2'b00 || (upd_o.ind_valid && upd_o.meta.itt.read));
   assign retire_valid_o = retire;
   assign retire_id_o = head_q;
 
@@ -989,17 +740,12 @@ module ol_ftq
       fetch_req_o
   ));
 
-  // Retirement reads a fresh metadata row of a final entry
+  // Retirement takes a final entry
   RetireFinal_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni) retire |-> final_q[head_idx]);
-  RetireMetaFresh_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      retire |-> !meta_reread_q && !(meta_we && final_idx == head_idx));
   SourceTail_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       flush_take |-> source_tail[flush_o.src] == flush_tail && source_take[flush_o.src]);
-  UpdateOnRetire_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) upd_valid_o |-> retire_valid_o);
 `endif
 
 endmodule

@@ -1,0 +1,370 @@
+// Outcome records and commit update of the fetch target queue
+
+module ol_ftq_outcome
+  import ol_pkg::*;
+#(
+    parameter ol_cfg_t Cfg = OL_CFG,
+    parameter type redirect_t = ol_redirect_t,
+    parameter type resolve_t = ol_resolve_t
+) (
+    input logic clk_i,
+    input logic rst_ni,
+
+    // Allocation and the final write at S4
+    input logic             alloc_valid_i,
+    input ftq_id_t          alloc_id_i,
+    input logic             final_valid_i,
+    input ftq_id_t          final_id_i,
+    input pc_t              final_start_i,
+    input slot_info_t [1:0] final_slots_i,
+    input ctx_id_t          final_ctx_i,
+    input ol_meta_t         final_meta_i,
+
+    // Resolutions taken and the slots of their blocks
+    input logic       [ResolvePorts-1:0]      resolve_fire_i,
+    input resolve_t   [ResolvePorts-1:0]      resolve_i,
+    input slot_info_t [ResolvePorts-1:0][1:0] resolve_slots_i,
+
+    // Redirect taken and how it meets the named block
+    // Only the named instruction and its outcome are read here
+    input logic            redir_valid_i,
+    input logic            backend_i,
+    /* verilator lint_off UNUSEDSIGNAL */
+    input redirect_t       redir_i,
+    /* verilator lint_on UNUSEDSIGNAL */
+    input logic            redir_cond_i,
+    input logic            redir_taken_i,
+    input logic      [1:0] redir_slot_hit_i,
+
+    // Retirement of the oldest entry
+    input  ftq_id_t    head_i,
+    input  ftq_id_t    head_next_i,
+    input  blk_len_t   head_len_i,
+    input  logic       retire_i,
+    output logic       upd_valid_o,
+    output ol_update_t upd_o
+);
+
+  localparam int unsigned Entries = Cfg.ftq_entries;
+
+  // Fields read only at retirement, kept in the metadata array
+  typedef struct packed {
+    pc_t              start;
+    ctx_id_t          ctx;
+    slot_info_t [1:0] slot;
+    ol_meta_t         meta;
+  } retire_row_t;
+
+  localparam int unsigned RetireBits = $bits(retire_row_t);
+
+  // Branch a back-end redirect cut the block at
+  typedef struct packed {
+    parcel_t  pos;
+    br_kind_t kind;
+    logic     rvc;
+    pc_t      target;
+  } new_branch_t;
+
+  // Entry index of a block ID, dropping the wrap bit
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic ftq_idx_t idx_of(ftq_id_t id);
+    return id[FtqIdxBits-1:0];
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  logic meta_reread_q;
+  retire_row_t retire_row;
+  ftq_idx_t head_idx;
+
+  assign head_idx = idx_of(head_i);
+
+  // Select the entries each event writes
+  logic [Entries-1:0] alloc_sel;
+  logic [Entries-1:0] redir_sel;
+  logic [ResolvePorts-1:0][Entries-1:0] resolve_sel;
+
+  always_comb begin
+    for (int e = 0; e < Entries; e++) begin
+      alloc_sel[e] = alloc_valid_i && idx_of(alloc_id_i) == ftq_idx_t'(e);
+      redir_sel[e] = redir_valid_i && idx_of(redir_i.id) == ftq_idx_t'(e);
+      for (int l = 0; l < ResolvePorts; l++) begin
+        resolve_sel[l][e] = resolve_fire_i[l] && idx_of(resolve_i[l].id) == ftq_idx_t'(e);
+      end
+    end
+  end
+
+  // Match each resolution with the slots of its block
+  logic [ResolvePorts-1:0][1:0] resolve_cond_hit;
+  logic [ResolvePorts-1:0][1:0] resolve_target_hit;
+
+  always_comb begin
+    for (int l = 0; l < ResolvePorts; l++) begin
+      for (int s = 0; s < 2; s++) begin
+        logic hit;
+        hit = resolve_slots_i[l][s].valid && resolve_slots_i[l][s].pos == resolve_i[l].off &&
+            resolve_slots_i[l][s].kind == resolve_i[l].kind;
+        resolve_cond_hit[l][s] = hit && resolve_i[l].kind == BR_COND;
+        resolve_target_hit[l][s] = hit && is_indirect(resolve_i[l].kind);
+      end
+    end
+  end
+
+  // Only a back-end redirect of a branch reports an outcome
+  logic [1:0] redir_cond_hit;
+  logic [1:0] redir_target_hit;
+  logic redir_new;
+
+  always_comb begin
+    for (int s = 0; s < 2; s++) begin
+      redir_cond_hit[s] = backend_i && redir_cond_i && redir_slot_hit_i[s];
+      redir_target_hit[s] = backend_i && !redir_i.cut_before && is_indirect(redir_i.kind) &&
+          redir_slot_hit_i[s];
+    end
+  end
+  assign redir_new = redir_taken_i && redir_slot_hit_i == 2'b00;
+
+  // Record conditional outcomes
+  logic [1:0] cond_valid_q[Entries];
+  logic [1:0] cond_taken_q[Entries];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int e = 0; e < Entries; e++) begin
+        cond_valid_q[e] <= '0;
+      end
+    end else begin
+      for (int e = 0; e < Entries; e++) begin
+        for (int s = 0; s < 2; s++) begin
+          if (alloc_sel[e]) begin
+            cond_valid_q[e][s] <= 1'b0;
+          end
+          for (int l = 0; l < ResolvePorts; l++) begin
+            if (resolve_sel[l][e] && resolve_cond_hit[l][s]) begin
+              cond_valid_q[e][s] <= 1'b1;
+            end
+          end
+          if (redir_sel[e] && redir_cond_hit[s]) begin
+            cond_valid_q[e][s] <= 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int e = 0; e < Entries; e++) begin
+      for (int s = 0; s < 2; s++) begin
+        for (int l = 0; l < ResolvePorts; l++) begin
+          if (resolve_sel[l][e] && resolve_cond_hit[l][s]) begin
+            cond_taken_q[e][s] <= resolve_i[l].taken;
+          end
+        end
+        if (redir_sel[e] && redir_cond_hit[s]) begin
+          cond_taken_q[e][s] <= redir_i.taken;
+        end
+      end
+    end
+  end
+
+  // Record resolved indirect targets
+  logic [Entries-1:0] target_valid_q;
+  logic [Entries-1:0] target_slot_q;
+  logic [Entries-1:0] target_rvc_q;
+  pc_t target_q[Entries];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      target_valid_q <= '0;
+    end else begin
+      for (int e = 0; e < Entries; e++) begin
+        if (alloc_sel[e]) begin
+          target_valid_q[e] <= 1'b0;
+        end
+        for (int l = 0; l < ResolvePorts; l++) begin
+          if (resolve_sel[l][e] && resolve_target_hit[l] != 2'b00) begin
+            target_valid_q[e] <= 1'b1;
+          end
+        end
+        if (redir_sel[e] && redir_target_hit != 2'b00) begin
+          target_valid_q[e] <= 1'b1;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int e = 0; e < Entries; e++) begin
+      for (int l = 0; l < ResolvePorts; l++) begin
+        if (resolve_sel[l][e] && resolve_target_hit[l] != 2'b00) begin
+          target_slot_q[e] <= resolve_target_hit[l][1];
+          target_rvc_q[e] <= resolve_i[l].rvc;
+          target_q[e] <= resolve_i[l].target;
+        end
+      end
+      if (redir_sel[e] && redir_target_hit != 2'b00) begin
+        target_slot_q[e] <= redir_target_hit[1];
+        target_rvc_q[e] <= redir_i.rvc;
+        target_q[e] <= redir_i.target;
+      end
+    end
+  end
+
+  // Record the branch a back-end redirect cut the block at
+  logic [Entries-1:0] new_valid_q;
+  new_branch_t new_q[Entries];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      new_valid_q <= '0;
+    end else begin
+      for (int e = 0; e < Entries; e++) begin
+        if (alloc_sel[e]) begin
+          new_valid_q[e] <= 1'b0;
+        end
+        if (redir_sel[e] && backend_i) begin
+          new_valid_q[e] <= redir_new;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int e = 0; e < Entries; e++) begin
+      if (redir_sel[e] && backend_i && redir_new) begin
+        new_q[e].pos <= redir_i.off;
+        new_q[e].kind <= redir_i.kind;
+        new_q[e].rvc <= redir_i.rvc;
+        new_q[e].target <= redir_i.target;
+      end
+    end
+  end
+
+  // Metadata array, read for the next head ahead of its retirement
+  // The block start, context and slots ride along, because only retirement reads them here and a
+  // narrow read port is far smaller than one more read of the flop arrays.
+  logic meta_we;
+  logic meta_re;
+  retire_row_t meta_wdata;
+  logic [RetireBits-1:0] meta_rdata;
+
+  assign meta_we = final_valid_i;
+  assign meta_re = head_next_i != head_i || meta_reread_q;
+  assign meta_wdata = '{
+          start: final_start_i,
+          ctx: final_ctx_i,
+          slot: final_slots_i,
+          meta: final_meta_i
+      };
+
+  ol_regfile #(
+      .Depth(Entries),
+      .Width(RetireBits)
+  ) u_meta (
+      .clk_i  (clk_i),
+      .we_i   (meta_we),
+      .waddr_i(idx_of(final_id_i)),
+      .wdata_i(meta_wdata),
+      .re_i   (meta_re),
+      .raddr_i(idx_of(head_next_i)),
+      .rdata_o(meta_rdata)
+  );
+
+  assign retire_row = retire_row_t'(meta_rdata);
+
+  // Read the head row again after a write to it
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      meta_reread_q <= 1'b0;
+    end else begin
+      meta_reread_q <= meta_we && idx_of(final_id_i) == idx_of(head_next_i);
+    end
+  end
+
+  // Form the commit update of the retiring entry
+  pc_t head_start;
+  slot_info_t [1:0] head_slots;
+  logic head_target_slot;
+  logic [1:0] head_below;
+  parcel_t target_pos;
+  br_kind_t target_kind;
+  pc_t predicted_target;
+  logic indirect_new;
+  logic recorded_new;
+
+  assign head_start = retire_row.start;
+  assign head_slots = retire_row.slot;
+  assign head_target_slot = target_slot_q[head_idx];
+  assign target_pos = head_slots[head_target_slot].pos;
+  assign target_kind = head_slots[head_target_slot].kind;
+  assign predicted_target = head_slots[head_target_slot].target;
+
+  always_comb begin
+    for (int s = 0; s < 2; s++) begin
+      head_below[s] = head_slots[s].valid && blk_len_t'(head_slots[s].pos) < head_len_i;
+    end
+  end
+
+  // The recorded slot was a valid indirect slot of the final prediction, which never changes
+  logic indirect_resolved;
+  logic indirect_cut;
+
+  assign indirect_resolved = target_valid_q[head_idx] && head_below[head_target_slot];
+  assign indirect_new = indirect_resolved && target_q[head_idx] != predicted_target;
+  assign recorded_new = new_valid_q[head_idx] && blk_len_t'(new_q[head_idx].pos) < head_len_i;
+  assign indirect_cut = recorded_new && is_indirect(new_q[head_idx].kind);
+
+  always_comb begin
+    upd_o = '0;
+    upd_o.src = UPD_COMMIT;
+    upd_o.start = head_start;
+    upd_o.ctx = retire_row.ctx;
+    upd_o.slot = head_slots;
+    for (int s = 0; s < 2; s++) begin
+      upd_o.cond_valid[s] = head_below[s] && head_slots[s].kind == BR_COND &&
+          cond_valid_q[head_idx][s];
+      upd_o.cond_taken[s] = upd_o.cond_valid[s] && cond_taken_q[head_idx][s];
+    end
+    if (recorded_new) begin
+      upd_o.new_valid = 1'b1;
+      upd_o.new_pos = new_q[head_idx].pos;
+      upd_o.new_kind = new_q[head_idx].kind;
+      upd_o.new_rvc = new_q[head_idx].rvc;
+      upd_o.new_target = new_q[head_idx].target;
+      upd_o.new_taken = 1'b1;
+    end else if (indirect_new) begin
+      upd_o.new_valid = 1'b1;
+      upd_o.new_pos = target_pos;
+      upd_o.new_kind = target_kind;
+      upd_o.new_rvc = target_rvc_q[head_idx];
+      upd_o.new_target = target_q[head_idx];
+      upd_o.new_taken = 1'b1;
+    end
+
+    // Give the indirect tables the actual target
+    if (indirect_cut) begin
+      upd_o.ind_valid  = 1'b1;
+      upd_o.ind_pos    = new_q[head_idx].pos;
+      upd_o.ind_target = new_q[head_idx].target;
+    end else if (indirect_resolved) begin
+      upd_o.ind_valid  = 1'b1;
+      upd_o.ind_pos    = target_pos;
+      upd_o.ind_target = target_q[head_idx];
+    end
+    upd_o.meta = retire_row.meta;
+  end
+
+  assign upd_valid_o = retire_i &&
+      (upd_o.new_valid || upd_o.cond_valid != 2'b00 || (upd_o.ind_valid && upd_o.meta.itt.read));
+
+  // Assertions
+`ifndef SYNTHESIS
+  RetireMetaFresh_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      retire_i |-> !meta_reread_q && !(meta_we && idx_of(
+      final_id_i
+  ) == head_idx));
+  UpdateOnRetire_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) upd_valid_o |-> retire_i);
+`endif
+
+endmodule
