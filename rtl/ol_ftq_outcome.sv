@@ -1,4 +1,4 @@
-// Outcome records and commit update of the fetch target queue
+// FTQ outcomes and commit update
 
 module ol_ftq_outcome
   import ol_pkg::*;

@@ -226,36 +226,12 @@ module ol_predec
 
   // Block scan: boundaries, faults and the rules, one block per cycle
 
-  logic [Parcels-1:0][15:0] scan_parcel;
-  parcel_mask_t scan_rvc;
-  parcel_mask_t scan_start;
-  parcel_mask_t scan_inside;
-  parcel_mask_t scan_fault;
-  parcel_mask_t scan_cross;
-  parcel_mask_t scan_strad;
-  parcel_mask_t scan_full;
-  parcel_mask_t scan_jal;
-  parcel_mask_t scan_ret;
-  parcel_mask_t scan_contains;
+  parcel_mask_t scan_keep;
+  parcel_mask_t scan_first;
+  parcel_mask_t scan_incomplete;
   parcel_mask_t scan_rule_jal;
   parcel_mask_t scan_rule_ret;
-  parcel_mask_t scan_fire;
-  parcel_mask_t scan_cut;
-  parcel_mask_t scan_incomplete;
-  parcel_mask_t scan_ge_err;
-  parcel_mask_t scan_keep;
-  parcel_mask_t scan_stop;
-  parcel_mask_t scan_first;
-  parcel_mask_t scan_upto;
-  br_kind_t [Parcels-1:0] scan_kind;
-  pc_t [Parcels-1:0] scan_imm;
   logic scan_skip;
-  slot_info_t scan_tslot;
-  logic scan_taken;
-  pc_t scan_toffset;
-  logic scan_match_kind;
-  logic scan_match;
-  logic scan_seq;
   logic scan_empty;
   logic scan_named;
   parcel_t scan_named_off;
@@ -278,108 +254,37 @@ module ol_predec
   logic c_named_q;
   logic carry_out;
 
-  assign carry_out   = c_strad_q && !c_named_q;
-  assign scan_skip   = c_valid_q ? carry_out : carry_q && carry_id_q == b_id_q;
+  assign carry_out = c_strad_q && !c_named_q;
+  assign scan_skip = c_valid_q ? carry_out : carry_q && carry_id_q == b_id_q;
 
-  assign scan_parcel = rsp_head.parcels;
-  assign scan_tslot  = b_blk_q.slot[b_blk_q.tslot];
-  assign scan_taken  = b_blk_q.taken && scan_tslot.valid;
+  // Find the boundaries and apply the rules
+  ol_predec_scan #(
+      .Cfg(Cfg)
+  ) u_scan (
+      .parcels_i   (rsp_head.parcels),
+      .err_i       (rsp_head.err),
+      .err_parcel_i(rsp_head.err_parcel),
+      .skip_i      (scan_skip),
+      .start_i     (b_blk_q.start),
+      .len_i       (b_blk_q.len),
+      .slots_i     (b_blk_q.slot),
+      .taken_i     (b_blk_q.taken),
+      .tslot_i     (b_blk_q.tslot),
+      .next_i      (b_blk_q.next),
+      .keep_o      (scan_keep),
+      .first_o     (scan_first),
+      .incomplete_o(scan_incomplete),
+      .rule_jal_o  (scan_rule_jal),
+      .rule_ret_o  (scan_rule_ret),
+      .empty_o     (scan_empty),
+      .named_o     (scan_named),
+      .fault_kept_o(scan_fault_kept),
+      .fault_rvc_o (scan_fault_rvc),
+      .cross_kept_o(scan_cross_kept),
+      .strad_kept_o(scan_strad_kept)
+  );
 
-  // Decode every parcel position
-  for (genvar i = 0; i < Parcels; i++) begin : gen_scan_insn
-    logic [15:0] upper;
-    if (i + 1 < Parcels) begin : gen_upper
-      assign upper = scan_parcel[i+1];
-    end else begin : gen_last
-      assign upper = '0;
-    end
-    ol_predec_insn u_insn (
-        .insn_i({upper, scan_parcel[i]}),
-        .rvc_o (scan_rvc[i]),
-        .kind_o(scan_kind[i]),
-        .imm_o (scan_imm[i])
-    );
-  end
-
-  // Walk instruction starts from parcel 0, or 1 after a straddling instruction
-  // A parcel starts an instruction unless the one before it started a 32-bit instruction.
-  always_comb begin
-    logic start;
-    start = !scan_skip;
-    for (int unsigned i = 0; i < Parcels; i++) begin
-      scan_start[i] = start;
-      start = !start || scan_rvc[i];
-    end
-  end
-
-  // Classify each instruction start
-  // A 32-bit instruction that crosses the length below parcel 15 is whole in the response, so its
-  // second half is read, and faults, from this response. Only one at parcel 15 waits for the next.
-  always_comb begin
-    for (int unsigned i = 0; i < Parcels; i++) begin
-      logic upper_err;
-      upper_err = i + 1 < Parcels && parcel_t'(i + 1) == rsp_head.err_parcel;
-      scan_inside[i] = scan_start[i] && blk_len_t'(i) < b_blk_q.len;
-      scan_ge_err[i] = parcel_t'(i) >= rsp_head.err_parcel;
-      scan_fault[i] = scan_inside[i] && rsp_head.err &&
-          (scan_ge_err[i] || (!scan_rvc[i] && upper_err));
-      scan_cross[i] = scan_inside[i] && !scan_rvc[i] && !scan_fault[i] &&
-          blk_len_t'(i + 1) == b_blk_q.len;
-      scan_strad[i] = scan_cross[i] && i + 1 == Parcels;
-      scan_full[i] = scan_inside[i] && !scan_fault[i] && !scan_strad[i];
-      scan_jal[i] = scan_kind[i] == BR_JAL || scan_kind[i] == BR_CALL;
-      scan_ret[i] = scan_kind[i] == BR_RET || scan_kind[i] == BR_RETCALL;
-      scan_contains[i] = scan_tslot.pos == parcel_t'(i) ||
-          (!scan_rvc[i] && i + 1 < Parcels && scan_tslot.pos == parcel_t'(i + 1));
-    end
-  end
-
-  // Compare the predicted taken slot with the instruction at its position
-  // The slot offset is formed from registers alone, so that no adder follows the decode. Rules 1
-  // and 2 compare kind and target only, and rule 3 compares the size as well.
-  assign scan_toffset = scan_tslot.target - (b_blk_q.start + pc_t'(scan_tslot.pos));
-  always_comb begin
-    scan_match_kind = scan_kind[scan_tslot.pos] == scan_tslot.kind;
-    if (scan_tslot.kind == BR_COND || scan_tslot.kind == BR_JAL || scan_tslot.kind == BR_CALL) begin
-      scan_match_kind = scan_match_kind && scan_imm[scan_tslot.pos] == scan_toffset;
-    end
-    scan_match = scan_match_kind && scan_rvc[scan_tslot.pos] == scan_tslot.rvc;
-  end
-
-  // Apply rules 1 to 3 to complete instructions, then rule 4 to a crossing last one
-  assign scan_seq = b_blk_q.next == b_blk_q.start + pc_t'(b_blk_q.len);
-  always_comb begin
-    for (int unsigned i = 0; i < Parcels; i++) begin
-      logic at_slot;
-      logic mismatch;
-      at_slot = scan_taken && scan_tslot.pos == parcel_t'(i);
-      scan_rule_jal[i] = scan_jal[i] && !(at_slot && scan_match_kind);
-      scan_rule_ret[i] = scan_ret[i] && !(at_slot && scan_match_kind);
-      mismatch = scan_taken && scan_contains[i] && !(at_slot && scan_match);
-      scan_fire[i] = scan_full[i] && (scan_rule_jal[i] || scan_rule_ret[i] || mismatch);
-      scan_cut[i] = scan_cross[i] && !scan_seq;
-      scan_incomplete[i] = scan_cut[i] && !scan_fire[i];
-    end
-  end
-
-  // Name parcel 0 of a block that holds only the tail of the previous instruction, or whose
-  // taken slot sits on that tail. The cut to length zero lets the FTQ retire a block of which no
-  // instruction would ever commit.
-  assign scan_empty = scan_skip &&
-      (b_blk_q.len <= blk_len_t'(1) || (scan_taken && scan_tslot.pos == '0));
-
-  // Pick the first instruction that ends the block
-  // A rule 4 candidate stops the walk whether or not a lower rule also applies to it
-  assign scan_stop = scan_inside & (scan_fire | scan_fault | scan_cut);
-  assign scan_first = scan_stop & (~scan_stop + parcel_mask_t'(1));
-  assign scan_upto = scan_first | (scan_first - parcel_mask_t'(1));
-  assign scan_keep = scan_empty ? '0 : scan_inside & scan_upto & ~(scan_first & scan_incomplete);
-  assign scan_named = scan_empty || (scan_first & (scan_fire | scan_incomplete)) != '0;
-  assign scan_fault_kept = !scan_empty && (scan_first & scan_fault) != '0;
-  assign scan_fault_rvc = (scan_first & scan_fault & scan_ge_err) != '0;
-  assign scan_cross_kept = (scan_keep & scan_cross) != '0;
-  assign scan_strad_kept = (scan_keep & scan_strad) != '0;
-
+  // Name the instruction that ends the block and the rule that applies
   always_comb begin
     scan_named_off = '0;
     for (int unsigned i = 0; i < Parcels; i++) begin
