@@ -92,14 +92,13 @@ module ol_ftq
 
   localparam int unsigned Entries = Cfg.ftq_entries;
 
-  // Prediction fields that the queue reads after allocation
+  // Prediction fields that the queue reads after allocation, apart from the slots
   typedef struct packed {
-    pc_t              start;
-    blk_len_t         len;
-    slot_info_t [1:0] slot;
-    logic             taken;
-    logic             tslot;
-    pc_t              next;
+    pc_t      start;
+    blk_len_t len;
+    logic     taken;
+    logic     tslot;
+    pc_t      next;
   } entry_pred_t;
 
   // Queue pointers (block IDs with wrap bit)
@@ -109,6 +108,7 @@ module ol_ftq
 
   // Entry storage
   entry_pred_t pred_q[Entries];
+  slot_info_t [1:0] slot_q[Entries];
   ctx_id_t ctx_q[Entries];
   logic [Entries-1:0] final_q;
   logic [Entries-1:0] done_q;
@@ -216,7 +216,7 @@ module ol_ftq
       .backend_i (backend_take),
       .ras_i     (dec_redir_ras_i),
       .start_i   (pred_q[redir_idx].start),
-      .slots_i   (pred_q[redir_idx].slot),
+      .slots_i   (slot_q[redir_idx]),
       .flush_o   (redir_flush),
       .cut_o     (redir_cut),
       .whole_o   (redir_whole),
@@ -253,7 +253,7 @@ module ol_ftq
            (resolve_i[l].off > redir_i.off ||
             (resolve_i[l].off == redir_i.off && redir_i.cut_before)));
       resolve_fire[l] = resolve_valid_i[l] && ready_i && !(backend_take && younger);
-      resolve_slots[l] = pred_q[idx_of(resolve_i[l].id)].slot;
+      resolve_slots[l] = slot_q[idx_of(resolve_i[l].id)];
     end
   end
 
@@ -411,11 +411,11 @@ module ol_ftq
         pred_q[e].len <= s3_pred_i.len;
       end
       if (final_valid_i && idx_of(final_id_i) == ftq_idx_t'(e)) begin
-        pred_q[e].len   <= final_pred_i.len;
-        pred_q[e].slot  <= final_pred_i.slot;
+        pred_q[e].len <= final_pred_i.len;
+        slot_q[e] <= final_pred_i.slot;
         pred_q[e].taken <= final_pred_i.taken;
         pred_q[e].tslot <= final_pred_i.tslot;
-        pred_q[e].next  <= final_pred_i.next;
+        pred_q[e].next <= final_pred_i.next;
       end
       if (ras_fix_q && ras_fix_idx_q == ftq_idx_t'(e)) begin
         pred_q[e].next <= ras_restore_pc_i;
@@ -550,7 +550,7 @@ module ol_ftq
     view_pred_o = '0;
     view_pred_o.start = pred_q[view_idx].start;
     view_pred_o.len = pred_q[view_idx].len;
-    view_pred_o.slot = pred_q[view_idx].slot;
+    view_pred_o.slot = slot_q[view_idx];
     view_pred_o.taken = pred_q[view_idx].taken;
     view_pred_o.tslot = pred_q[view_idx].tslot;
     view_pred_o.next = pred_q[view_idx].next;
