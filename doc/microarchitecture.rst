@@ -8,22 +8,23 @@ from it and from the interface specification predicts every block bit for bit.
 Units
 -----
 
-=============== ========================================================================
-Unit            Contents
-=============== ========================================================================
-``ol_bpu``      Top level, connects the units by name
-``ol_pred``     Prediction stages S1 to S4, next-block selection, stalls, overrides
-``ol_ubtb``     32-entry fully associative micro-BTB
-``ol_btb``      512-set, 4-way BTB with partial tags, region table, pseudo-LRU
-``ol_tage``     Bimodal base with shared hysteresis, tagged tables
-``ol_ras``      Return stack with per-block records and one-cycle restore
-``ol_hist``     Global and path history, folded histories, checkpoint array
-``ol_ftq``      Fetch target queue, fetch requests, redirect arbitration, commit
-``ol_predec``   Response alignment, instruction boundaries, decode-time checks
-``ol_lpbuf``    Instruction buffer and decode port, later the loop buffer
-``ol_update``   Update queue and the training writes
-``ol_ctl``      CSR registers, enables, sweeps, contexts, counters, clock enables
-=============== ========================================================================
+================== ========================================================================
+Unit               Contents
+================== ========================================================================
+``ol_bpu``         Top level, connects the units by name
+``ol_pred``        Prediction stages S1 to S4, next-block selection, stalls, overrides
+``ol_ubtb``        32-entry fully associative micro-BTB
+``ol_btb``         512-set, 4-way BTB with partial tags, region table, pseudo-LRU
+``ol_tage``        Bimodal base with shared hysteresis, tagged tables
+``ol_ras``         Return stack with per-block records and one-cycle restore
+``ol_hist``        Global and path history, folded histories, checkpoint array
+``ol_ftq``         Fetch target queue, fetch requests, redirect arbitration, commit
+``ol_backend_reg`` Registers of the back-end redirect, resolution and commit ports
+``ol_predec``      Response alignment, instruction boundaries, decode-time checks
+``ol_lpbuf``       Instruction buffer and decode port, later the loop buffer
+``ol_update``      Update queue and the training writes
+``ol_ctl``         CSR registers, enables, sweeps, contexts, counters, clock enables
+================== ========================================================================
 
 Arrays sit behind ``ol_sram_sp`` (one port, no write mask, read data in the next cycle) and
 ``ol_regfile`` (one read port with read data in the next cycle, one write port).
@@ -35,7 +36,7 @@ A block enters S1 in the cycle its FTQ entry is allocated (S1 fires). It is in S
 S3 two cycles later and S4 three cycles later, and it becomes final at the end of its S4 cycle.
 Only S1 can stall. It does not fire while the FTQ has no free entry, while ``ol_ctl`` holds
 prediction (sweep or flush), in a cycle where a flush is broadcast, and in the cycle after a
-back-end or decode redirect. S2 to S4 advance every cycle.
+decode redirect. S2 to S4 advance every cycle.
 
 In the cycle S1 fires for a block that starts at ``start``:
 
@@ -316,12 +317,15 @@ and the arrays among them are swept over the following 256 cycles before S1 is r
 The return-stack clear in cycle d + 1 zeroes the committed stack, the top pointer and every value
 pushed by a block in flight, after the restore and the retire of that cycle. The pointers recorded
 for the blocks in flight are kept, so a later redirect of such a block restores its pointer, and
-the values it finds are zero unless pushed after the clear. A redirect accepted in cycle d + 1
-finds the stack already clear: the pointer is zero afterwards, and a return that it names pops
-zero.
+the values it finds are zero unless pushed after the clear. A decode redirect taken in cycle
+d + 1 finds the stack already clear: the pointer is zero afterwards, and a return that it names
+pops zero. A back-end redirect accepted in cycle d restores the stack in cycle d + 1 ahead of the
+clear, so the pointer is zero afterwards too. One accepted in cycle d + 1 restores its pointer in
+cycle d + 2 like any later redirect.
 
-The context of a back-end redirect is looked up in the cycle after the redirect, so the blocks
-that S1 predicts from two cycles after the redirect carry the new context ID. The map gives a
+The context of a back-end redirect is looked up in the cycle after its acceptance, the cycle of
+its broadcast, so the blocks that S1 predicts from two cycles after the acceptance carry the new
+context ID. The map gives a
 context already in it its ID, and a new context the lowest free ID. When no ID is free, the least
 recently used ID that no block in flight and no queued update carries is reclaimed, and only the
 entries that carry it are invalidated. Prediction is held at S1 as for a ``FLUSH`` command. Once
