@@ -704,4 +704,22 @@ module ol_bpu
     end
   end
 
+  // Assertions
+`ifndef SYNTHESIS
+  BackendBroadcastNext_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      redir_valid_i && redir_ready_o |=> flush.valid && flush.src == SRC_BACKEND &&
+      flush.id == $past(
+      redir_i.id
+  ) && flush.next == $past(
+      redir_i.target
+  ));
+  BackendRestartNext_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
+      flush.valid && flush.src == SRC_BACKEND
+  ) && !flush.valid && !hold && ftq_alloc_ready |-> trace_s1_valid && trace_s1_pc == $past(
+      flush.next
+  ));
+`endif
+
 endmodule
