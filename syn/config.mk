@@ -21,6 +21,10 @@ export SDC_FILE = $(SYN_DIR)/constraint.sdc
 # (ol_predec) for more than half an hour, and the encodings are the designers' choice.
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc -nofsm
+
+# Memory limit
+# The flow's default of 4,096 bits holds. Every larger array sits behind ol_sram_sp or ol_regfile,
+# and the flop arrays stay below it (the largest, in ol_lpbuf, has 3,904 bits).
 export ADDER_MAP_FILE =
 
 # Macros
