@@ -294,8 +294,10 @@ module ol_hist
   BackendFlushRead_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni) flush_backend |-> $past(
       redir_read_valid_i
-  ) && $past(
-      redir_read_id_i[FtqIdxBits-1:0]
+  ));
+  BackendFlushReadRow_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) flush_backend |-> $past(
+      ckpt_raddr
   ) == flush_i.id[FtqIdxBits-1:0]);
   ReadBroadcast_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

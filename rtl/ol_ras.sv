@@ -240,15 +240,14 @@ module ol_ras
 
   // Form the view before a redirected block
   ras_view_t redirect_view;
+  ras_ptr_t  restore_below;
+
+  assign restore_below = restore_ptr - ras_ptr_t'(1);
 
   assign redirect_view = '{
           ptr: restore_ptr,
           top: lookup(record_q, keep, committed_q, restore_ptr, restore_idx, 1'b1),
-          below:
-          lookup
-          (
-              record_q, keep, committed_q, restore_ptr - ras_ptr_t'(1), restore_idx, 1'b1
-          ),
+          below: lookup(record_q, keep, committed_q, restore_below, restore_idx, 1'b1),
           deep: deep_entry
       };
 
@@ -259,7 +258,6 @@ module ol_ras
   assign override_view = flush_i.src == SRC_S3 ? cur_view : prev_q;
 
   // Record rewritten by a flush
-
   always_comb begin
     if (flush_override) begin
       flush_ptr = override_view.ptr;
