@@ -165,6 +165,7 @@ module ol_bpu
   logic fetch_rsp_fire;
   ftq_id_t rsp_id;
   ftq_id_t view_id;
+  ftq_id_t view_next_id;
   logic view_final;
   ol_pred_t view_pred;
   ctx_id_t view_ctx;
@@ -537,6 +538,7 @@ module ol_bpu
       .prefetch_ready_i  (prefetch_ready_i),
       .prefetch_o        (prefetch_o),
       .view_id_i         (view_id),
+      .view_next_id_i    (view_next_id),
       .view_final_o      (view_final),
       .view_pred_o       (view_pred),
       .view_ctx_o        (view_ctx),
@@ -579,6 +581,7 @@ module ol_bpu
       .rsp_i            (fetch_rsp_i),
       .rsp_id_i         (rsp_id),
       .view_id_o        (view_id),
+      .view_next_id_o   (view_next_id),
       .view_final_i     (view_final),
       .view_pred_i      (view_pred),
       .view_ctx_i       (view_ctx),

@@ -61,8 +61,9 @@ module ol_ftq
     input  logic             prefetch_ready_i,
     output ol_prefetch_req_t prefetch_o,
 
-    // Entry view for predecode
+    // Entry view for predecode, with the block to view in the next cycle
     input  ftq_id_t  view_id_i,
+    input  ftq_id_t  view_next_id_i,
     output logic     view_final_o,
     output ol_pred_t view_pred_o,
     output ctx_id_t  view_ctx_o,
@@ -538,6 +539,42 @@ module ol_ftq
   assign retire_valid_o = retire;
   assign retire_id_o = head_q;
 
+  // Read the slots of the next viewed block into a register file
+  // Only predecode reads the slot targets, so they leave the flop array. A final write to the row
+  // being read is forwarded, because the file returns the row as it was before the write.
+  localparam int unsigned SlotsBits = $bits(slot_info_t) * 2;
+
+  logic [SlotsBits-1:0] view_slots;
+  logic view_forward_q;
+  slot_info_t [1:0] view_slots_q;
+
+  ol_regfile #(
+      .Depth(Entries),
+      .Width(SlotsBits)
+  ) u_view_slots (
+      .clk_i  (clk_i),
+      .we_i   (final_valid_i),
+      .waddr_i(idx_of(final_id_i)),
+      .wdata_i(final_pred_i.slot),
+      .re_i   (1'b1),
+      .raddr_i(idx_of(view_next_id_i)),
+      .rdata_o(view_slots)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      view_forward_q <= 1'b0;
+    end else begin
+      view_forward_q <= final_valid_i && idx_of(final_id_i) == idx_of(view_next_id_i);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (final_valid_i) begin
+      view_slots_q <= final_pred_i.slot;
+    end
+  end
+
   // Entry view for predecode
   ftq_idx_t view_idx;
   ftq_id_t  view_next_id;
@@ -550,7 +587,7 @@ module ol_ftq
     view_pred_o = '0;
     view_pred_o.start = pred_q[view_idx].start;
     view_pred_o.len = pred_q[view_idx].len;
-    view_pred_o.slot = slot_q[view_idx];
+    view_pred_o.slot = view_forward_q ? view_slots_q : view_slots;
     view_pred_o.taken = pred_q[view_idx].taken;
     view_pred_o.tslot = pred_q[view_idx].tslot;
     view_pred_o.next = pred_q[view_idx].next;

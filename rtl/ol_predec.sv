@@ -26,6 +26,7 @@ module ol_predec
 
     // FTQ entry view
     output ftq_id_t  view_id_o,
+    output ftq_id_t  view_next_id_o,
     input  logic     view_final_i,
     // History, path and return-stack fields of the prediction are not needed here.
     /* verilator lint_off UNUSEDSIGNAL */
@@ -181,6 +182,7 @@ module ol_predec
   // Final prediction capture
 
   ftq_id_t load_id_q;
+  ftq_id_t load_id_d;
   logic b_valid_q;
   ftq_id_t b_id_q;
   block_t b_blk_q;
@@ -191,20 +193,38 @@ module ol_predec
   assign view_id_o = load_id_q;
   assign b_load = view_final_i && (!b_valid_q || b_to_c) && !flush_i.valid;
 
+  // Step to the next block, or back to the first one a flush keeps
+  always_comb begin
+    load_id_d = load_id_q;
+    if (flush_i.valid) begin
+      if (removed(load_id_q, flush_i.valid, flush_i.id, flush_i.whole)) begin
+        load_id_d = flush_i.whole ? flush_i.id : flush_i.id + ftq_id_t'(1);
+      end
+    end else if (b_load) begin
+      load_id_d = load_id_q + ftq_id_t'(1);
+    end
+  end
+
+  // The FTQ reads the view one cycle ahead
+  assign view_next_id_o = load_id_d;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       load_id_q <= '0;
+    end else begin
+      load_id_q <= load_id_d;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       b_valid_q <= 1'b0;
       b_id_q    <= '0;
     end else if (flush_i.valid) begin
-      if (removed(load_id_q, flush_i.valid, flush_i.id, flush_i.whole)) begin
-        load_id_q <= flush_i.whole ? flush_i.id : flush_i.id + ftq_id_t'(1);
-      end
       if (removed(b_id_q, flush_i.valid, flush_i.id, flush_i.whole)) begin
         b_valid_q <= 1'b0;
       end
     end else if (b_load) begin
-      load_id_q <= load_id_q + ftq_id_t'(1);
       b_valid_q <= 1'b1;
       b_id_q    <= load_id_q;
     end else if (b_to_c) begin

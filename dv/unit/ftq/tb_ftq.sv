@@ -66,6 +66,7 @@ module tb_ftq;
   logic prefetch_ready;
   ol_prefetch_req_t prefetch;
   ftq_id_t view_id;
+  ftq_id_t view_next_id;
   logic view_final;
   ol_pred_t view_pred;
   ctx_id_t view_ctx;
@@ -126,6 +127,7 @@ module tb_ftq;
       .prefetch_ready_i  (prefetch_ready),
       .prefetch_o        (prefetch),
       .view_id_i         (view_id),
+      .view_next_id_i    (view_next_id),
       .view_final_o      (view_final),
       .view_pred_o       (view_pred),
       .view_ctx_o        (view_ctx),
@@ -711,6 +713,7 @@ module tb_ftq;
       m_built[i] = 1'b0;
     end
     any_alloc = 1'b0;
+    view_next_id = '0;
     restart_valid = 1'b0;
     chain = 0;
     m_head = '0;
@@ -1083,7 +1086,9 @@ module tb_ftq;
     fetch_req_ready = chance(p_fetch_ready);
     prefetch_ready = chance(50);
     rsp_valid = cache_id.size() > 0 && cache_time[0] <= cycle;
-    view_id = chance(70) && used() > 0 ? m_head + ftq_id_t'($urandom_range(0, used() - 1)) :
+    // Announce the block to view one cycle ahead, as predecode does
+    view_id = view_next_id;
+    view_next_id = chance(70) && used() > 0 ? m_head + ftq_id_t'($urandom_range(0, used() - 1)) :
         ftq_id_t'($urandom);
 
     #1;

@@ -88,6 +88,7 @@ module tb_predec;
       .rsp_i            (rsp),
       .rsp_id_i         (rsp_id),
       .view_id_o        (view_id),
+      .view_next_id_o   (),
       .view_final_i     (view_final),
       .view_pred_i      (view_pred),
       .view_ctx_i       (view_ctx),
