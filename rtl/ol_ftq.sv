@@ -539,26 +539,33 @@ module ol_ftq
   assign retire_valid_o = retire;
   assign retire_id_o = head_q;
 
-  // Read the slots of the next viewed block into a register file
+  // Read the start and slots of the next viewed block from a register file
   // Only predecode reads the slot targets, so they leave the flop array. A final write to the row
   // being read is forwarded, because the file returns the row as it was before the write.
-  localparam int unsigned SlotsBits = $bits(slot_info_t) * 2;
+  typedef struct packed {
+    pc_t              start;
+    slot_info_t [1:0] slot;
+  } view_row_t;
 
-  logic [SlotsBits-1:0] view_slots;
+  logic [$bits(view_row_t)-1:0] view_rdata;
+  view_row_t view_wdata;
+  view_row_t view_row;
+  view_row_t view_forward_row_q;
   logic view_forward_q;
-  slot_info_t [1:0] view_slots_q;
+
+  assign view_wdata = '{start: final_pred_i.start, slot: final_pred_i.slot};
 
   ol_regfile #(
       .Depth(Entries),
-      .Width(SlotsBits)
-  ) u_view_slots (
+      .Width($bits(view_row_t))
+  ) u_view (
       .clk_i  (clk_i),
       .we_i   (final_valid_i),
       .waddr_i(idx_of(final_id_i)),
-      .wdata_i(final_pred_i.slot),
+      .wdata_i(view_wdata),
       .re_i   (1'b1),
       .raddr_i(idx_of(view_next_id_i)),
-      .rdata_o(view_slots)
+      .rdata_o(view_rdata)
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -571,9 +578,11 @@ module ol_ftq
 
   always_ff @(posedge clk_i) begin
     if (final_valid_i) begin
-      view_slots_q <= final_pred_i.slot;
+      view_forward_row_q <= view_wdata;
     end
   end
+
+  assign view_row = view_forward_q ? view_forward_row_q : view_row_t'(view_rdata);
 
   // Entry view for predecode
   ftq_idx_t view_idx;
@@ -585,9 +594,9 @@ module ol_ftq
   // Show only the fields that predecode takes, valid once the block is final
   always_comb begin
     view_pred_o = '0;
-    view_pred_o.start = pred_q[view_idx].start;
+    view_pred_o.start = view_row.start;
     view_pred_o.len = pred_q[view_idx].len;
-    view_pred_o.slot = view_forward_q ? view_slots_q : view_slots;
+    view_pred_o.slot = view_row.slot;
     view_pred_o.taken = pred_q[view_idx].taken;
     view_pred_o.tslot = pred_q[view_idx].tslot;
     view_pred_o.next = pred_q[view_idx].next;
