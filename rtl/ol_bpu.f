@@ -14,10 +14,13 @@ rtl/ol_ras.sv
 rtl/ol_hist.sv
 rtl/ol_pred_s4.sv
 rtl/ol_pred.sv
+rtl/ol_backend_reg.sv
 rtl/ol_ftq_fetch.sv
 rtl/ol_ftq_redirect.sv
+rtl/ol_ftq_outcome.sv
 rtl/ol_ftq.sv
 rtl/ol_predec_insn.sv
+rtl/ol_predec_scan.sv
 rtl/ol_predec.sv
 rtl/ol_lpbuf.sv
 rtl/ol_update_port.sv

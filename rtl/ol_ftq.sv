@@ -17,9 +17,12 @@ module ol_ftq
     input ctx_id_t ctx_i,
 
     // Allocation at S1, S3 write, final write at S4
+    // The history and return-stack fields travel with the flushes, so the queue keeps only the
+    // fields it reads later.
     output logic     alloc_ready_o,
     output ftq_id_t  alloc_id_o,
     input  logic     alloc_valid_i,
+    /* verilator lint_off UNUSEDSIGNAL */
     input  ol_pred_t alloc_pred_i,
     input  logic     s3_valid_i,
     input  ftq_id_t  s3_id_i,
@@ -27,6 +30,7 @@ module ol_ftq
     input  logic     final_valid_i,
     input  ftq_id_t  final_id_i,
     input  ol_pred_t final_pred_i,
+    /* verilator lint_on UNUSEDSIGNAL */
     input  ol_meta_t final_meta_i,
 
     // Redirect sources and the flush broadcast
@@ -36,18 +40,15 @@ module ol_ftq
     input  redirect_t dec_redir_i,
     input  logic      dec_redir_ras_i,
     input  logic      redir_valid_i,
-    output logic      redir_ready_o,
     input  redirect_t redir_i,
     input  pc_t       ras_restore_pc_i,
     output ol_flush_t flush_o,
 
     // Resolutions and commit
-    input  logic     [ResolvePorts-1:0] resolve_valid_i,
-    output logic                        resolve_ready_o,
-    input  resolve_t [ResolvePorts-1:0] resolve_i,
-    input  logic     [ CommitWidth-1:0] commit_valid_i,
-    output logic                        commit_ready_o,
-    input  commit_t  [ CommitWidth-1:0] commit_i,
+    input logic     [ResolvePorts-1:0] resolve_valid_i,
+    input resolve_t [ResolvePorts-1:0] resolve_i,
+    input logic     [ CommitWidth-1:0] commit_valid_i,
+    input commit_t  [ CommitWidth-1:0] commit_i,
 
     // Fetch requests, kill and response tracking
     output logic             fetch_req_valid_o,
@@ -60,8 +61,9 @@ module ol_ftq
     input  logic             prefetch_ready_i,
     output ol_prefetch_req_t prefetch_o,
 
-    // Entry view for predecode
+    // Entry view for predecode, with the block to view in the next cycle
     input  ftq_id_t  view_id_i,
+    input  ftq_id_t  view_next_id_i,
     output logic     view_final_o,
     output ol_pred_t view_pred_o,
     output ctx_id_t  view_ctx_o,
@@ -90,15 +92,15 @@ module ol_ftq
 
 
   localparam int unsigned Entries = Cfg.ftq_entries;
-  localparam int unsigned MetaBits = $bits(ol_meta_t);
 
-  // Branch a back-end redirect cut the block at
+  // Prediction fields that the queue reads after allocation, apart from the slots
   typedef struct packed {
-    parcel_t  pos;
-    br_kind_t kind;
-    logic     rvc;
-    pc_t      target;
-  } new_branch_t;
+    pc_t      start;
+    blk_len_t len;
+    logic     taken;
+    logic     tslot;
+    pc_t      next;
+  } entry_pred_t;
 
   // Queue pointers (block IDs with wrap bit)
   ftq_id_t head_q, head_d;
@@ -106,7 +108,8 @@ module ol_ftq
   ftq_id_t used;
 
   // Entry storage
-  ol_pred_t pred_q[Entries];
+  entry_pred_t pred_q[Entries];
+  slot_info_t [1:0] slot_q[Entries];
   ctx_id_t ctx_q[Entries];
   logic [Entries-1:0] final_q;
   logic [Entries-1:0] done_q;
@@ -121,10 +124,6 @@ module ol_ftq
   // Pending next address from the return stack after a decode redirect
   logic ras_fix_q;
   ftq_idx_t ras_fix_idx_q;
-
-  // Metadata array read control
-  logic meta_reread_q;
-  ol_meta_t meta_rdata;
 
   // Age of a block ID relative to the oldest entry
   function automatic ftq_id_t age_of(ftq_id_t id, ftq_id_t base);
@@ -180,11 +179,6 @@ module ol_ftq
     end
   end
 
-  // Port readiness
-  assign redir_ready_o   = ready_i;
-  assign resolve_ready_o = ready_i;
-  assign commit_ready_o  = ready_i;
-
   // Select the flush of this cycle
   logic backend_take;
   logic decode_take;
@@ -223,7 +217,7 @@ module ol_ftq
       .backend_i (backend_take),
       .ras_i     (dec_redir_ras_i),
       .start_i   (pred_q[redir_idx].start),
-      .slots_i   (pred_q[redir_idx].slot),
+      .slots_i   (slot_q[redir_idx]),
       .flush_o   (redir_flush),
       .cut_o     (redir_cut),
       .whole_o   (redir_whole),
@@ -250,26 +244,17 @@ module ol_ftq
 
   // Resolutions, minus those younger than a same-cycle back-end redirect
   logic [ResolvePorts-1:0] resolve_fire;
-  logic [ResolvePorts-1:0][1:0] resolve_cond_hit;
-  logic [ResolvePorts-1:0][1:0] resolve_target_hit;
+  slot_info_t [ResolvePorts-1:0][1:0] resolve_slots;
 
   always_comb begin
     for (int l = 0; l < ResolvePorts; l++) begin
-      slot_info_t [1:0] res_slots;
       logic younger;
       younger = age_of(resolve_i[l].id, head_q) > age_of(redir_i.id, head_q) ||
           (resolve_i[l].id == redir_i.id &&
            (resolve_i[l].off > redir_i.off ||
             (resolve_i[l].off == redir_i.off && redir_i.cut_before)));
       resolve_fire[l] = resolve_valid_i[l] && ready_i && !(backend_take && younger);
-      res_slots = pred_q[idx_of(resolve_i[l].id)].slot;
-      for (int s = 0; s < 2; s++) begin
-        logic hit;
-        hit = res_slots[s].valid && res_slots[s].pos == resolve_i[l].off &&
-            res_slots[s].kind == resolve_i[l].kind;
-        resolve_cond_hit[l][s] = hit && resolve_i[l].kind == BR_COND;
-        resolve_target_hit[l][s] = hit && is_indirect(resolve_i[l].kind);
-      end
+      resolve_slots[l] = slot_q[idx_of(resolve_i[l].id)];
     end
   end
 
@@ -308,30 +293,13 @@ module ol_ftq
   // Select the entries each event writes
   logic [Entries-1:0] alloc_sel;
   logic [Entries-1:0] redir_sel;
-  logic [ResolvePorts-1:0][Entries-1:0] resolve_sel;
-  logic [1:0] redir_cond_hit;
-  logic [1:0] redir_target_hit;
-  logic redir_new;
 
   always_comb begin
     for (int e = 0; e < Entries; e++) begin
       alloc_sel[e] = alloc_fire && idx_of(tail_q) == ftq_idx_t'(e);
       redir_sel[e] = redir_take && redir_idx == ftq_idx_t'(e);
-      for (int l = 0; l < ResolvePorts; l++) begin
-        resolve_sel[l][e] = resolve_fire[l] && idx_of(resolve_i[l].id) == ftq_idx_t'(e);
-      end
     end
   end
-
-  // Only a back-end redirect of a branch reports an outcome
-  always_comb begin
-    for (int s = 0; s < 2; s++) begin
-      redir_cond_hit[s] = backend_take && redir_cond && redir_slot_hit[s];
-      redir_target_hit[s] = backend_take && !redir.cut_before && is_indirect(redir.kind) &&
-          redir_slot_hit[s];
-    end
-  end
-  assign redir_new = redir_taken && redir_slot_hit == 2'b00;
 
   // Carry the overhang of an instruction that straddles out of its block into the next block
   logic [CommitWidth-1:0] carry_valid;
@@ -430,149 +398,34 @@ module ol_ftq
     end
   end
 
-  // Record conditional outcomes
-  logic [1:0] cond_valid_q[Entries];
-  logic [1:0] cond_taken_q[Entries];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      for (int e = 0; e < Entries; e++) begin
-        cond_valid_q[e] <= '0;
-      end
-    end else begin
-      for (int e = 0; e < Entries; e++) begin
-        for (int s = 0; s < 2; s++) begin
-          if (alloc_sel[e]) begin
-            cond_valid_q[e][s] <= 1'b0;
-          end
-          for (int l = 0; l < ResolvePorts; l++) begin
-            if (resolve_sel[l][e] && resolve_cond_hit[l][s]) begin
-              cond_valid_q[e][s] <= 1'b1;
-            end
-          end
-          if (redir_sel[e] && redir_cond_hit[s]) begin
-            cond_valid_q[e][s] <= 1'b1;
-          end
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    for (int e = 0; e < Entries; e++) begin
-      for (int s = 0; s < 2; s++) begin
-        for (int l = 0; l < ResolvePorts; l++) begin
-          if (resolve_sel[l][e] && resolve_cond_hit[l][s]) begin
-            cond_taken_q[e][s] <= resolve_i[l].taken;
-          end
-        end
-        if (redir_sel[e] && redir_cond_hit[s]) begin
-          cond_taken_q[e][s] <= redir.taken;
-        end
-      end
-    end
-  end
-
-  // Record resolved indirect targets
-  logic [Entries-1:0] target_valid_q;
-  logic [Entries-1:0] target_slot_q;
-  logic [Entries-1:0] target_rvc_q;
-  pc_t target_q[Entries];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      target_valid_q <= '0;
-    end else begin
-      for (int e = 0; e < Entries; e++) begin
-        if (alloc_sel[e]) begin
-          target_valid_q[e] <= 1'b0;
-        end
-        for (int l = 0; l < ResolvePorts; l++) begin
-          if (resolve_sel[l][e] && resolve_target_hit[l] != 2'b00) begin
-            target_valid_q[e] <= 1'b1;
-          end
-        end
-        if (redir_sel[e] && redir_target_hit != 2'b00) begin
-          target_valid_q[e] <= 1'b1;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    for (int e = 0; e < Entries; e++) begin
-      for (int l = 0; l < ResolvePorts; l++) begin
-        if (resolve_sel[l][e] && resolve_target_hit[l] != 2'b00) begin
-          target_slot_q[e] <= resolve_target_hit[l][1];
-          target_rvc_q[e] <= resolve_i[l].rvc;
-          target_q[e] <= resolve_i[l].target;
-        end
-      end
-      if (redir_sel[e] && redir_target_hit != 2'b00) begin
-        target_slot_q[e] <= redir_target_hit[1];
-        target_rvc_q[e] <= redir.rvc;
-        target_q[e] <= redir.target;
-      end
-    end
-  end
-
-  // Record the branch a back-end redirect cut the block at
-  logic [Entries-1:0] new_valid_q;
-  new_branch_t new_q[Entries];
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      new_valid_q <= '0;
-    end else begin
-      for (int e = 0; e < Entries; e++) begin
-        if (alloc_sel[e]) begin
-          new_valid_q[e] <= 1'b0;
-        end
-        if (redir_sel[e] && backend_take) begin
-          new_valid_q[e] <= redir_new;
-        end
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    for (int e = 0; e < Entries; e++) begin
-      if (redir_sel[e] && backend_take && redir_new) begin
-        new_q[e].pos <= redir.off;
-        new_q[e].kind <= redir.kind;
-        new_q[e].rvc <= redir.rvc;
-        new_q[e].target <= redir.target;
-      end
-    end
-  end
-
   // Write predictions, context IDs and redirect corrections
+  // Slots, taken slot and next address are read only once the block is final, so the allocation
+  // and the S3 write leave them alone. The length is read by the next allocation.
   always_ff @(posedge clk_i) begin
     for (int e = 0; e < Entries; e++) begin
       if (alloc_sel[e]) begin
-        pred_q[e] <= alloc_pred_i;
-        ctx_q[e]  <= ctx_i;
+        pred_q[e].start <= alloc_pred_i.start;
+        pred_q[e].len <= alloc_pred_i.len;
+        ctx_q[e] <= ctx_i;
       end
       if (s3_valid_i && idx_of(s3_id_i) == ftq_idx_t'(e)) begin
-        pred_q[e] <= s3_pred_i;
+        pred_q[e].len <= s3_pred_i.len;
       end
       if (final_valid_i && idx_of(final_id_i) == ftq_idx_t'(e)) begin
-        pred_q[e] <= final_pred_i;
+        pred_q[e].len <= final_pred_i.len;
+        slot_q[e] <= final_pred_i.slot;
+        pred_q[e].taken <= final_pred_i.taken;
+        pred_q[e].tslot <= final_pred_i.tslot;
+        pred_q[e].next <= final_pred_i.next;
       end
       if (ras_fix_q && ras_fix_idx_q == ftq_idx_t'(e)) begin
         pred_q[e].next <= ras_restore_pc_i;
       end
       if (redir_sel[e]) begin
-        pred_q[e].len <= redir_cut;
+        pred_q[e].len   <= redir_cut;
         pred_q[e].taken <= redir_taken;
         pred_q[e].tslot <= redir_taken && redir_slot_hit[1];
-        pred_q[e].next <= redir.target;
-        pred_q[e].hist_cnt <= redir_flush.hist_cnt;
-        pred_q[e].hist_bits <= redir_flush.hist_bits;
-        pred_q[e].path_push <= redir_flush.path_push;
-        pred_q[e].path_bits <= redir_flush.path_bits;
-        pred_q[e].ras_op <= redir_flush.ras_op;
-        pred_q[e].ras_push <= redir_flush.ras_push;
+        pred_q[e].next  <= redir.target;
       end
     end
   end
@@ -650,98 +503,86 @@ module ol_ftq
     end
   end
 
-  // Metadata array, read for the next head ahead of its retirement
-  logic meta_we;
-  logic meta_re;
+  // Record outcomes and form the commit update
+  ol_ftq_outcome #(
+      .Cfg       (Cfg),
+      .redirect_t(redirect_t),
+      .resolve_t (resolve_t)
+  ) u_outcome (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .alloc_valid_i   (alloc_fire),
+      .alloc_id_i      (tail_q),
+      .final_valid_i   (final_valid_i),
+      .final_id_i      (final_id_i),
+      .final_start_i   (final_pred_i.start),
+      .final_slots_i   (final_pred_i.slot),
+      .final_ctx_i     (ctx_q[idx_of(final_id_i)]),
+      .final_meta_i    (final_meta_i),
+      .resolve_fire_i  (resolve_fire),
+      .resolve_i       (resolve_i),
+      .resolve_slots_i (resolve_slots),
+      .redir_valid_i   (redir_take),
+      .backend_i       (backend_take),
+      .redir_i         (redir),
+      .redir_cond_i    (redir_cond),
+      .redir_taken_i   (redir_taken),
+      .redir_slot_hit_i(redir_slot_hit),
+      .head_i          (head_q),
+      .head_next_i     (head_d),
+      .head_len_i      (pred_q[head_idx].len),
+      .retire_i        (retire),
+      .upd_valid_o     (upd_valid_o),
+      .upd_o           (upd_o)
+  );
 
-  assign meta_we = final_valid_i;
-  assign meta_re = head_d != head_q || meta_reread_q;
+  assign retire_valid_o = retire;
+  assign retire_id_o = head_q;
+
+  // Read the start and slots of the next viewed block from a register file
+  // Only predecode reads the slot targets, so they leave the flop array. A final write to the row
+  // being read is forwarded, because the file returns the row as it was before the write.
+  typedef struct packed {
+    pc_t              start;
+    slot_info_t [1:0] slot;
+  } view_row_t;
+
+  logic [$bits(view_row_t)-1:0] view_rdata;
+  view_row_t view_wdata;
+  view_row_t view_row;
+  view_row_t view_forward_row_q;
+  logic view_forward_q;
+
+  assign view_wdata = '{start: final_pred_i.start, slot: final_pred_i.slot};
 
   ol_regfile #(
       .Depth(Entries),
-      .Width(MetaBits)
-  ) u_meta (
+      .Width($bits(view_row_t))
+  ) u_view (
       .clk_i  (clk_i),
-      .we_i   (meta_we),
+      .we_i   (final_valid_i),
       .waddr_i(idx_of(final_id_i)),
-      .wdata_i(final_meta_i),
-      .re_i   (meta_re),
-      .raddr_i(idx_of(head_d)),
-      .rdata_o(meta_rdata)
+      .wdata_i(view_wdata),
+      .re_i   (1'b1),
+      .raddr_i(idx_of(view_next_id_i)),
+      .rdata_o(view_rdata)
   );
 
-  // Read the head row again after a write to it
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      meta_reread_q <= 1'b0;
+      view_forward_q <= 1'b0;
     end else begin
-      meta_reread_q <= meta_we && idx_of(final_id_i) == idx_of(head_d);
+      view_forward_q <= final_valid_i && idx_of(final_id_i) == idx_of(view_next_id_i);
     end
   end
 
-  // Form the commit update of the retiring entry
-  pc_t head_start;
-  slot_info_t [1:0] head_slots;
-  blk_len_t head_len;
-  logic head_target_slot;
-  logic [1:0] head_below;
-  parcel_t target_pos;
-  br_kind_t target_kind;
-  pc_t predicted_target;
-  logic indirect_new;
-  logic recorded_new;
-
-  assign head_start = pred_q[head_idx].start;
-  assign head_slots = pred_q[head_idx].slot;
-  assign head_len = pred_q[head_idx].len;
-  assign head_target_slot = target_slot_q[head_idx];
-  assign target_pos = head_slots[head_target_slot].pos;
-  assign target_kind = head_slots[head_target_slot].kind;
-  assign predicted_target = head_slots[head_target_slot].target;
-
-  always_comb begin
-    for (int s = 0; s < 2; s++) begin
-      head_below[s] = head_slots[s].valid && blk_len_t'(head_slots[s].pos) < head_len;
+  always_ff @(posedge clk_i) begin
+    if (final_valid_i) begin
+      view_forward_row_q <= view_wdata;
     end
   end
 
-  // The recorded slot was a valid indirect slot of the final prediction, which never changes
-  assign indirect_new = target_valid_q[head_idx] && head_below[head_target_slot] &&
-      target_q[head_idx] != predicted_target;
-  assign recorded_new = new_valid_q[head_idx] && blk_len_t'(new_q[head_idx].pos) < head_len;
-
-  always_comb begin
-    upd_o = '0;
-    upd_o.src = UPD_COMMIT;
-    upd_o.start = head_start;
-    upd_o.ctx = ctx_q[head_idx];
-    upd_o.slot = head_slots;
-    for (int s = 0; s < 2; s++) begin
-      upd_o.cond_valid[s] = head_below[s] && head_slots[s].kind == BR_COND &&
-          cond_valid_q[head_idx][s];
-      upd_o.cond_taken[s] = upd_o.cond_valid[s] && cond_taken_q[head_idx][s];
-    end
-    if (recorded_new) begin
-      upd_o.new_valid = 1'b1;
-      upd_o.new_pos = new_q[head_idx].pos;
-      upd_o.new_kind = new_q[head_idx].kind;
-      upd_o.new_rvc = new_q[head_idx].rvc;
-      upd_o.new_target = new_q[head_idx].target;
-      upd_o.new_taken = 1'b1;
-    end else if (indirect_new) begin
-      upd_o.new_valid = 1'b1;
-      upd_o.new_pos = target_pos;
-      upd_o.new_kind = target_kind;
-      upd_o.new_rvc = target_rvc_q[head_idx];
-      upd_o.new_target = target_q[head_idx];
-      upd_o.new_taken = 1'b1;
-    end
-    upd_o.meta = meta_rdata;
-  end
-
-  assign upd_valid_o = retire && (upd_o.new_valid || upd_o.cond_valid != 2'b00);
-  assign retire_valid_o = retire;
-  assign retire_id_o = head_q;
+  assign view_row = view_forward_q ? view_forward_row_q : view_row_t'(view_rdata);
 
   // Entry view for predecode
   ftq_idx_t view_idx;
@@ -750,8 +591,15 @@ module ol_ftq
   assign view_idx = idx_of(view_id_i);
   assign view_next_id = view_id_i + ftq_id_t'(1);
   assign view_final_o = age_of(view_id_i, head_q) < used && final_q[view_idx];
+  // Show only the fields that predecode takes, valid once the block is final
   always_comb begin
-    view_pred_o = pred_q[view_idx];
+    view_pred_o = '0;
+    view_pred_o.start = view_row.start;
+    view_pred_o.len = pred_q[view_idx].len;
+    view_pred_o.slot = view_row.slot;
+    view_pred_o.taken = pred_q[view_idx].taken;
+    view_pred_o.tslot = pred_q[view_idx].tslot;
+    view_pred_o.next = pred_q[view_idx].next;
     if (ras_fix_q && ras_fix_idx_q == view_idx) begin
       view_pred_o.next = ras_restore_pc_i;
     end
@@ -938,17 +786,12 @@ module ol_ftq
       fetch_req_o
   ));
 
-  // Retirement reads a fresh metadata row of a final entry
+  // Retirement takes a final entry
   RetireFinal_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni) retire |-> final_q[head_idx]);
-  RetireMetaFresh_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      retire |-> !meta_reread_q && !(meta_we && final_idx == head_idx));
   SourceTail_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       flush_take |-> source_tail[flush_o.src] == flush_tail && source_take[flush_o.src]);
-  UpdateOnRetire_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) upd_valid_o |-> retire_valid_o);
 `endif
 
 endmodule

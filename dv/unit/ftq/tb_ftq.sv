@@ -49,15 +49,12 @@ module tb_ftq;
   ol_redirect_t dec_redir;
   logic dec_redir_ras;
   logic redir_valid;
-  logic redir_ready;
   ol_redirect_t redir;
   pc_t ras_restore_pc;
   ol_flush_t flush;
   logic [ResolvePorts-1:0] resolve_valid;
-  logic resolve_ready;
   ol_resolve_t [ResolvePorts-1:0] resolve;
   logic [CommitWidth-1:0] commit_valid;
-  logic commit_ready;
   ol_commit_t [CommitWidth-1:0] commit;
   logic fetch_req_valid;
   logic fetch_req_ready;
@@ -69,6 +66,7 @@ module tb_ftq;
   logic prefetch_ready;
   ol_prefetch_req_t prefetch;
   ftq_id_t view_id;
+  ftq_id_t view_next_id;
   logic view_final;
   ol_pred_t view_pred;
   ctx_id_t view_ctx;
@@ -112,15 +110,12 @@ module tb_ftq;
       .dec_redir_i       (dec_redir),
       .dec_redir_ras_i   (dec_redir_ras),
       .redir_valid_i     (redir_valid),
-      .redir_ready_o     (redir_ready),
       .redir_i           (redir),
       .ras_restore_pc_i  (ras_restore_pc),
       .flush_o           (flush),
       .resolve_valid_i   (resolve_valid),
-      .resolve_ready_o   (resolve_ready),
       .resolve_i         (resolve),
       .commit_valid_i    (commit_valid),
-      .commit_ready_o    (commit_ready),
       .commit_i          (commit),
       .fetch_req_valid_o (fetch_req_valid),
       .fetch_req_ready_i (fetch_req_ready),
@@ -132,6 +127,7 @@ module tb_ftq;
       .prefetch_ready_i  (prefetch_ready),
       .prefetch_o        (prefetch),
       .view_id_i         (view_id),
+      .view_next_id_i    (view_next_id),
       .view_final_o      (view_final),
       .view_pred_o       (view_pred),
       .view_ctx_o        (view_ctx),
@@ -254,6 +250,8 @@ module tb_ftq;
   int cov_whole;
   int cov_empty_retire;
   int cov_indirect_new;
+  int cov_indirect_only;
+  int cov_indirect_cut;
   int cov_full;
   int cov_older_after_younger;
   int cov_straddle_retire;
@@ -650,7 +648,27 @@ module tb_ftq;
         u.new_taken = 1'b1;
       end
     end
+
+    // The indirect tables train on a cut indirect branch or a resolved indirect slot
+    if (m_nv[id] && blk_len_t'(m_npos[id]) < pred.len && is_indirect(m_nkind[id])) begin
+      u.ind_valid  = 1'b1;
+      u.ind_pos    = m_npos[id];
+      u.ind_target = m_ntgt[id];
+    end else if (m_tv[id]) begin
+      slot_info_t slot;
+      slot = pred.slot[m_ts[id]];
+      if (slot.valid && is_indirect(slot.kind) && blk_len_t'(slot.pos) < pred.len) begin
+        u.ind_valid  = 1'b1;
+        u.ind_pos    = slot.pos;
+        u.ind_target = m_tgt[id];
+      end
+    end
     return u;
+  endfunction
+
+  // An update is queued when any array needs it
+  function automatic bit update_needed(ol_update_t u);
+    return u.new_valid || u.cond_valid != 2'b00 || (u.ind_valid && u.meta.itt.read);
   endfunction
 
   // Oldest live block not yet requested
@@ -695,6 +713,7 @@ module tb_ftq;
       m_built[i] = 1'b0;
     end
     any_alloc = 1'b0;
+    view_next_id = '0;
     restart_valid = 1'b0;
     chain = 0;
     m_head = '0;
@@ -1004,6 +1023,7 @@ module tb_ftq;
       final_id = st_id[4];
       final_pred = m_pred[st_id[4]];
       final_meta = ol_meta_t'(13'($urandom));
+      final_meta.itt.read = chance(50);
       if (chance(p_s4)) begin
         final_pred = random_pred(m_pred[st_id[4]].start);
         s4o = 1'b1;
@@ -1066,7 +1086,9 @@ module tb_ftq;
     fetch_req_ready = chance(p_fetch_ready);
     prefetch_ready = chance(50);
     rsp_valid = cache_id.size() > 0 && cache_time[0] <= cycle;
-    view_id = chance(70) && used() > 0 ? m_head + ftq_id_t'($urandom_range(0, used() - 1)) :
+    // Announce the block to view one cycle ahead, as predecode does
+    view_id = view_next_id;
+    view_next_id = chance(70) && used() > 0 ? m_head + ftq_id_t'($urandom_range(0, used() - 1)) :
         ftq_id_t'($urandom);
 
     #1;
@@ -1088,7 +1110,6 @@ module tb_ftq;
           ));
     check(alloc_ready == (used() < FtqEntries), "alloc_ready");
     check(alloc_id == m_tail, $sformatf("alloc_id %0d expected %0d", alloc_id, m_tail));
-    check(redir_ready && resolve_ready && commit_ready, "port ready");
     nreq = next_request();
     if (nreq >= 0 && flush_expected && age(ftq_id_t'(nreq)) >= age(keep_tail)) begin
       nreq = -1;
@@ -1147,10 +1168,16 @@ module tb_ftq;
     if (retire_valid && used() > 0 && retire_id == m_head) begin
       ol_update_t u;
       u = expected_update(m_head);
-      check(upd_valid == (u.new_valid || u.cond_valid != 2'b00), $sformatf(
+      check(upd_valid == update_needed(u), $sformatf(
             "update valid %0b for block %0d", upd_valid, m_head));
       if (u.new_valid && !(m_nv[m_head] && blk_len_t'(m_npos[m_head]) < m_pred[m_head].len)) begin
         cov_indirect_new++;
+      end
+      if (u.ind_valid && u.meta.itt.read && !u.new_valid && u.cond_valid == 2'b00) begin
+        cov_indirect_only++;
+      end
+      if (u.ind_valid && m_nv[m_head] && blk_len_t'(m_npos[m_head]) < m_pred[m_head].len) begin
+        cov_indirect_cut++;
       end
       if (upd_valid) begin
         check(upd == u, $sformatf("update %s expected %s", fmt_update(upd), fmt_update(u)));
@@ -1163,9 +1190,16 @@ module tb_ftq;
     // Check the view port, head and context IDs
     check(head == m_head, "head");
     check(view_final == (is_live(view_id) && m_final[view_id]), "view final flag");
-    if (is_live(view_id)) begin
+    // The view carries the fields predecode takes, and only a final block's are defined
+    if (is_live(view_id) && m_final[view_id]) begin
       ol_pred_t expected;
-      expected = m_pred[view_id];
+      expected = '0;
+      expected.start = m_pred[view_id].start;
+      expected.len = m_pred[view_id].len;
+      expected.slot = m_pred[view_id].slot;
+      expected.taken = m_pred[view_id].taken;
+      expected.tslot = m_pred[view_id].tslot;
+      expected.next = m_pred[view_id].next;
       if (ras_fix_pending && ras_fix_id == view_id) begin
         expected.next = ras_value;
       end
@@ -1492,8 +1526,7 @@ module tb_ftq;
     repeat (2) begin
       @(negedge clk);
       #1;
-      check(!fetch_req_valid && !prefetch_valid && !redir_ready && !retire_valid,
-            "outputs active before ready");
+      check(!fetch_req_valid && !prefetch_valid && !retire_valid, "outputs active before ready");
     end
 
     for (int c = 0; c < cycles_to_run; c++) begin
@@ -1631,8 +1664,10 @@ module tb_ftq;
              cov_full, cov_older_after_younger, cov_straddle_retire);
     $display("  blocks with a carried half retired %0d, emptied to it %0d, removed by rule 5 %0d,",
              cov_carried_retire, cov_carried_empty, cov_rule5);
-    $display("  straddling ends cut by rule 4 %0d", cov_rule4);
-    if (cov_rule4 == 0 || cov_multi_done == 0 || cov_redirect_commit == 0 || cov_whole == 0 || cov_empty_retire == 0 ||
+    $display(
+        "  straddling ends cut by rule 4 %0d, indirect-only updates %0d, cut indirect jumps %0d",
+        cov_rule4, cov_indirect_only, cov_indirect_cut);
+    if (cov_indirect_only == 0 || cov_indirect_cut == 0 || cov_rule4 == 0 || cov_multi_done == 0 || cov_redirect_commit == 0 || cov_whole == 0 || cov_empty_retire == 0 ||
         cov_indirect_new == 0 || cov_full == 0 || cov_older_after_younger == 0 ||
         cov_straddle_retire == 0 || cov_carried_retire == 0 || cov_carried_empty == 0 ||
         cov_rule5 == 0) begin
