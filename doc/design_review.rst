@@ -108,3 +108,19 @@ Design review
      - Low
      - The trace reports every silent completion per array, and the aging pass waits while any queued update still needs its table.
      - ``test-top``
+   * - P1. A tight loop keeps an indirect-table port busy, and an older update reaches its 8-cycle wait in the cycle a back-end redirect is broadcast. The starvation hold then delays S1 to r + 3 and the first fetch request past r + 3.
+     - Medium
+     - The latency bound is stated to hold only while prediction is not held, the starvation hold included, and the restart assertion allows for it. The hold itself is not moved off the restart.
+     - ``test-top`` restart check, ``BackendRestartNext_A``
+   * - P2. The interface said a redirect is accepted during the reset sweep, while every ready output is low then.
+     - Low
+     - Only flush and reclaim sweeps accept redirects, and the ready rows name the reset sweep.
+     - ``reset_first_access``
+   * - P3. The registered trace reports a threshold of 0 in the first cycle after reset.
+     - Low
+     - The trace register resets the threshold field to its reset value.
+     - ``test-top``
+   * - P4. A commit lane of a block that a same-cycle redirect removes, and a redirect that names an instruction already committed, pass the port assertions.
+     - Low
+     - None yet. Both are back-end rule violations that the harness never makes, and the assertions that would flag them are listed in the known issues.
+     - not covered

@@ -135,7 +135,7 @@ Resolutions
 Port                  Dir Type                 Description
 ===================== === ==================== ==================================================
 ``resolve_valid_i``   in  2                    One valid bit per resolution lane
-``resolve_ready_o``   out 1                    High whenever the block is out of reset and sweep
+``resolve_ready_o``   out 1                    High whenever the block is out of reset and its reset sweep
 ``resolve_i``         in  2 x ``ol_resolve_t`` Outcome of an executed branch
 ===================== === ==================== ==================================================
 
@@ -152,7 +152,7 @@ Commit
 Port                  Dir Type                 Description
 ===================== === ==================== ==================================================
 ``commit_valid_i``    in  4                    Lane valid bits, contiguous from lane 0
-``commit_ready_o``    out 1                    High whenever the block is out of reset and sweep
+``commit_ready_o``    out 1                    High whenever the block is out of reset and its reset sweep
 ``commit_i``          in  4 x ``ol_commit_t``  Committed instructions in program order, lane 0
                                                oldest
 ===================== === ==================== ==================================================
@@ -307,7 +307,7 @@ Training write and prediction read of one array  The prediction read is done. A 
 Update arriving at a full update queue           Dropped and counted in ``UPDATE_DROPS``, commit
                                                  does not stall
 Two resolutions of one block                     Both applied
-Redirect during a flush, reclaim or reset sweep  Accepted, prediction restarts after the sweep
+Redirect during a flush or reclaim sweep         Accepted, prediction restarts after the sweep
 CSR flush and a queued update of that structure  The update is discarded
 ================================================ ===============================================
 
@@ -327,7 +327,8 @@ CSR request to response                                       1
 ============================================================= ==========================
 
 A redirect accepted in cycle r offers the first fetch request of its new path by cycle r + 3. The
-bound holds while the FTQ has a free entry and prediction is not held for a sweep, and the request
+bound holds while the FTQ has a free entry and prediction is held neither for a sweep nor by the
+training engine's starvation hold (see the microarchitecture document), and the request
 waits longer only while the request port still owes an older block its request (after a kill, or
 under backpressure). For a decode redirect, r is the cycle in which it is taken.
 

@@ -885,6 +885,7 @@ module ol_bpu
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       trace_o <= '0;
+      trace_o.sc_thr <= sc_thr_t'(ScThrReset);
     end else begin
       trace_o <= trace;
     end
@@ -903,7 +904,8 @@ module ol_bpu
   BackendRestartNext_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
       flush.valid && flush.src == SRC_BACKEND
-  ) && !flush.valid && !hold && ftq_alloc_ready |-> trace_s1_valid && trace_s1_pc == $past(
+  ) && !flush.valid && !hold && !update_hold &&
+      ftq_alloc_ready |-> trace_s1_valid && trace_s1_pc == $past(
       flush.next
   ));
 `endif
