@@ -8,26 +8,7 @@ from it and from the interface specification predicts every block bit for bit.
 Units
 -----
 
-=============== ========================================================================
-Unit            Contents
-=============== ========================================================================
-``ol_bpu``      Top level, connects the units by name
-``ol_pred``     Prediction stages S1 to S3, next-block selection, stalls, overrides
-``ol_pred_s4``  Prediction stage S4 inside ``ol_pred``: corrector reversal, indirect target
-``ol_ubtb``     32-entry fully associative micro-BTB
-``ol_btb``      512-set, 4-way BTB with partial tags, region table, pseudo-LRU
-``ol_tage``     Bimodal base with shared hysteresis, tagged tables
-``ol_sc_loop``  Loop predictor with its per-block records, statistical corrector
-``ol_ittage``   Three tagged indirect-target tables
-``ol_ras``      Return stack with per-block records and one-cycle restore
-``ol_hist``     Global and path history, folded histories, checkpoint array
-``ol_ftq``      Fetch target queue, fetch requests, redirect arbitration, commit
-``ol_predec``   Response alignment, instruction boundaries, decode-time checks
-``ol_lpbuf``    Instruction buffer and decode port, later the loop buffer
-``ol_update``   Update queue and the training writes
-``ol_ctl``      CSR registers, enables, sweeps, contexts, counters, clock enables
-=============== ========================================================================
-
+=============== =================================================================
 Arrays sit behind ``ol_sram_sp`` (one port, no write mask, read data in the next cycle) and
 ``ol_regfile`` (one read port with read data in the next cycle, one write port).
 
@@ -329,9 +310,11 @@ and the arrays among them are swept over the following 256 cycles before S1 is r
 The return-stack clear in cycle d + 1 zeroes the committed stack, the top pointer and every value
 pushed by a block in flight, after the restore and the retire of that cycle. The pointers recorded
 for the blocks in flight are kept, so a later redirect of such a block restores its pointer, and
-the values it finds are zero unless pushed after the clear. A redirect accepted in cycle d + 1
-finds the stack already clear: the pointer is zero afterwards, and a return that it names pops
-zero.
+the values it finds are zero unless pushed after the clear. A decode redirect taken in cycle
+d + 1 finds the stack already clear: the pointer is zero afterwards, and a return that it names
+pops zero. A back-end redirect accepted in cycle d restores the stack in cycle d + 1 ahead of the
+clear, so the pointer is zero afterwards too. One accepted in cycle d + 1 restores its pointer in
+cycle d + 2 like any later redirect.
 
 The loop table with the loop records of the blocks in flight, and the corrector threshold, are
 likewise cleared at the end of cycle d + 1, after the retire of that cycle, so a loop or threshold
