@@ -330,9 +330,7 @@ A redirect accepted in cycle r offers the first fetch request of its new path by
 bound holds while the FTQ has a free entry and prediction is held neither for a sweep nor by the
 training engine's starvation hold (see the microarchitecture document), and the request
 waits longer only while the request port still owes an older block its request (after a kill, or
-under backpressure). For a decode redirect, r is the cycle in which it is taken. The update engine
-may also hold prediction for one cycle once a training update has waited 8 cycles for its array,
-and such a hold delays the request by one cycle.
+under backpressure). For a decode redirect, r is the cycle in which it is taken.
 
 Reset
 -----

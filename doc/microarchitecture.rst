@@ -8,7 +8,27 @@ from it and from the interface specification predicts every block bit for bit.
 Units
 -----
 
-=============== =================================================================
+================== ========================================================================
+Unit               Contents
+================== ========================================================================
+``ol_bpu``         Top level, connects the units by name
+``ol_pred``        Prediction stages S1 to S3, next-block selection, stalls, overrides
+``ol_pred_s4``     Prediction stage S4 inside ``ol_pred``: corrector reversal, indirect target
+``ol_ubtb``        32-entry fully associative micro-BTB
+``ol_btb``         512-set, 4-way BTB with partial tags, region table, pseudo-LRU
+``ol_tage``        Bimodal base with shared hysteresis, tagged tables
+``ol_sc_loop``     Loop predictor with its per-block records, statistical corrector
+``ol_ittage``      Three tagged indirect-target tables
+``ol_ras``         Return stack with per-block records and one-cycle restore
+``ol_hist``        Global and path history, folded histories, checkpoint array
+``ol_ftq``         Fetch target queue, fetch requests, redirect arbitration, commit
+``ol_backend_reg`` Registers of the back-end redirect, resolution and commit ports
+``ol_predec``      Response alignment, instruction boundaries, decode-time checks
+``ol_lpbuf``       Instruction buffer and decode port, later the loop buffer
+``ol_update``      Update queue and the training writes
+``ol_ctl``         CSR registers, enables, sweeps, contexts, counters, clock enables
+================== ========================================================================
+
 Arrays sit behind ``ol_sram_sp`` (one port, no write mask, read data in the next cycle) and
 ``ol_regfile`` (one read port with read data in the next cycle, one write port).
 
