@@ -100,6 +100,7 @@ void default_knobs(Knobs& knobs) {
   knobs.set_default("warmup", 50000);
   knobs.set_default("watchdog", 20000);
   knobs.set_default("restart_check", 1);
+  knobs.set_default("model_checks", ol::kCheckAll);
   knobs.set_default("max_cycles", 0);
   knobs.set_default("reset_at", 0);
   knobs.set_default("reset_random", 0);
@@ -414,6 +415,7 @@ class Harness {
       return fetch_.mapped(byte_pc);
     });
     model_.set_verbose(knobs_["verbose"] > 1);
+    model_.set_checks(uint32_t(knobs_["model_checks"]));
   }
 
   bool run();
@@ -676,6 +678,7 @@ void Harness::debug_cycle(const DutInputs& in, const DutOutputs& out) {
         hex(from_port(trace.flush.next)));
   }
   if (trace.retire_valid) add("retire block " + std::to_string(trace.retire_id));
+  add("corrector threshold " + std::to_string(trace.sc_thr));
   if (out.fetch_req_valid) {
     add("fetch request block " + std::to_string(out.fetch_req_id) + " pc " + hex(from_port(out.fetch_req_pc)) +
         (in.fetch_req_ready ? " accepted" : " held"));

@@ -25,6 +25,8 @@ void ModelCheck::set_memory(std::function<bool(uint64_t pc, uint16_t* parcel)> r
 
 void ModelCheck::set_verbose(bool verbose) { model_->set_verbose(verbose); }
 
+void ModelCheck::set_checks(uint32_t groups) { model_->set_checks(groups); }
+
 std::string ModelCheck::summary() const {
   const ol::Stats& stats = model_->stats();
   std::ostringstream text;
@@ -54,6 +56,7 @@ bool ModelCheck::step(uint64_t, const ol::Inputs&, const ol::Trace&) { return tr
 std::string ModelCheck::error() const { return "reference model not built"; }
 void ModelCheck::set_memory(std::function<bool(uint64_t pc, uint16_t* parcel)>) {}
 void ModelCheck::set_verbose(bool) {}
+void ModelCheck::set_checks(uint32_t) {}
 std::string ModelCheck::summary() const { return "reference model not built"; }
 bool ModelCheck::training_waits(uint64_t, uint64_t) const { return false; }
 

@@ -24,6 +24,7 @@ class ModelCheck {
   std::string error() const;
   void set_memory(std::function<bool(uint64_t pc, uint16_t* parcel)> read_parcel);
   void set_verbose(bool verbose);
+  void set_checks(uint32_t groups);
   std::string summary() const;
   bool training_waits(uint64_t cycle, uint64_t cycles) const;
 
