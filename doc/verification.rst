@@ -123,7 +123,8 @@ A prediction or metadata mismatch names the block ID and start address, and a fi
 ``tage.ctr1.3`` (slot 1, table 3). A training-write mismatch names the block ID and start address
 of the update the write belongs to. A flush mismatch also prints the metadata of the blocks in S3
 and S4. ``OlModel::set_checks`` turns off the metadata checks (``kCheckMeta``) or the threshold and
-loop-count checks (``kCheckPredictorState``). Every group is on by default.
+loop-count checks (``kCheckPredictorState``), and the harness passes its ``+model_checks`` knob
+(the group bits) to it. Every group is on by default.
 
 The metadata fields are compared as follows.
 
