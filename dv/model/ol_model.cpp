@@ -638,6 +638,8 @@ class OlModelImpl {
   uint64_t aging_pass_wrap_[kTageTables] = {};
   uint32_t predictor_clear_mask_ = 0;
   uint64_t sc_sweep_last_ = 0;
+  bool loop_clear_seen_ = false;
+  uint64_t loop_clear_cycle_ = 0;
   bool silent_bim_ = false;
   bool silent_tage_[kTageTables] = {};
   bool silent_sc_ = false;
@@ -1940,7 +1942,14 @@ bool OlModelImpl::check_predictor_state(const Trace& trace) {
   if (trace.sc_thr != sc_thr_) {
     return fail("corrector threshold", std::to_string(sc_thr_), std::to_string(trace.sc_thr));
   }
+  // Every count is zero in the cycle after a loop-table clear
+  const bool just_cleared = loop_clear_seen_ && loop_clear_cycle_ + 1 == cycle_;
   for (int e = 0; e < kLoopEntries; e++) {
+    if (just_cleared && trace.loop_spec[e] != 0) {
+      return fail("speculative count of loop entry " + std::to_string(e) +
+                      " after the loop table was cleared",
+                  "0", std::to_string(trace.loop_spec[e]));
+    }
     if (!loop_.entry[e].valid) continue;
     uint16_t count = loop_spec(e);
     if (trace.loop_spec[e] != count) {
@@ -2202,6 +2211,8 @@ bool OlModelImpl::check_silent(const Trace& trace, bool first_pass) {
 void OlModelImpl::clear_predictor_flops() {
   if (predictor_clear_mask_ & kCtrlSc) sc_thr_ = kScThrReset;
   if (predictor_clear_mask_ & kCtrlLoop) {
+    loop_clear_seen_ = true;
+    loop_clear_cycle_ = cycle_;
     loop_.clear();
     for (Block& block : blocks_) block.loop_rec = false;
   }
