@@ -527,6 +527,7 @@ module ol_bpu
       .sc_enable_i(enable.sc),
       .sweep_i(sweep),
       .loop_clear_i(clear.loop),
+      .sc_clear_i(clear.sc),
       .loop_rd_valid_i(loop_rd_valid),
       .loop_rd_pc_i(loop_rd_pc),
       .loop_rsp_o(loop_rsp),

@@ -11,10 +11,11 @@ module ol_sc
     input logic rst_ni,
 
     // Controls
-    input logic enable_i,
+    input logic      enable_i,
     // Only the corrector bit of the sweep mask is used here
     /* verilator lint_off UNUSEDSIGNAL */
     input ol_sweep_t sweep_i,
+    input logic      clear_i,
 
     // S2 read, S3 data
     input  logic     rd_valid_i,
@@ -153,11 +154,11 @@ module ol_sc
     end
   end
 
-  // A sweep cycle holds the threshold at its reset value, whatever retires meanwhile
+  // Reset the threshold with the flush clear, and hold it through the sweep whatever retires
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       thr_q <= ThrReset;
-    end else if (sweep_write) begin
+    end else if (clear_i || sweep_write) begin
       thr_q <= ThrReset;
     end else begin
       thr_q <= thr_d;

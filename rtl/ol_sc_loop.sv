@@ -15,6 +15,7 @@ module ol_sc_loop
     input logic      sc_enable_i,
     input ol_sweep_t sweep_i,
     input logic      loop_clear_i,
+    input logic      sc_clear_i,
 
     // Loop lookup in S2, result in S3
     input  logic         loop_rd_valid_i,
@@ -88,6 +89,7 @@ module ol_sc_loop
       .rst_ni        (rst_ni),
       .enable_i      (sc_enable_i),
       .sweep_i       (sweep_i),
+      .clear_i       (sc_clear_i),
       .rd_valid_i    (sc_rd_valid_i),
       .rd_pc_i       (sc_rd_pc_i),
       .rdata_o       (sc_rdata_o),

@@ -90,6 +90,7 @@ module tb_sc_loop;
       .sc_enable_i       (sc_enable),
       .sweep_i           (sweep),
       .loop_clear_i      (loop_clear),
+      .sc_clear_i        (1'b0),
       .loop_rd_valid_i   (loop_rd_valid),
       .loop_rd_pc_i      (loop_rd_pc),
       .loop_rsp_o        (loop_rsp),
