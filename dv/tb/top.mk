@@ -59,6 +59,7 @@ TOP_DIRECTED_CASES += \
   reclaim_trained/isolate/1 \
   machine_context/isolate_short/4 \
   loop_trip/loopexit_short/1 \
+  loop_trip/looptrip_short/1 \
   loop_break/loopbreak_short/1 \
   sc_reversal/scbias_short/1 \
   s4_meets_redirect/dispatch_short/1 \
@@ -87,7 +88,8 @@ $(HARNESS_BIN): $(HARNESS_RTL) $(HARNESS_CPP) $(HARNESS_HDRS) $(HARNESS_MODEL_SR
 # Cases that fail for a reason listed in the README's known issues. Such a case still runs and
 # prints its verdict, and its failure is reported as known without failing the target.
 KNOWN_ISSUE_CASES := \
-  loop_trip/loopexit_short/1
+  loop_trip/loopexit_short/1 \
+  loop_trip/looptrip_short/1
 
 define harness_cases
 	@mkdir -p $(HARNESS_LOGS); rm -f $(HARNESS_LOGS)/$(2)-*.log; passed=0; failed=0; known=0; index=0; \
