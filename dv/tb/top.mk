@@ -84,13 +84,13 @@ $(HARNESS_BIN): $(HARNESS_RTL) $(HARNESS_CPP) $(HARNESS_HDRS) $(HARNESS_MODEL_SR
 	  $(abspath $(HARNESS_CPP)) $(HARNESS_MODEL_FLAGS) -CFLAGS -std=c++17 \
 	  -CFLAGS -I$(abspath dv/tb) -CFLAGS -I$(abspath dv/model))
 
-# Run cases given as test/program/seed[/+knob=value...] and print the totals
 # Cases that fail for a reason listed in the README's known issues. Such a case still runs and
 # prints its verdict, and its failure is reported as known without failing the target.
 KNOWN_ISSUE_CASES := \
   loop_trip/loopexit_short/1 \
   loop_trip/looptrip_short/1
 
+# Run cases given as test/program/seed[/+knob=value...] and print the totals
 define harness_cases
 	@mkdir -p $(HARNESS_LOGS); rm -f $(HARNESS_LOGS)/$(2)-*.log; passed=0; failed=0; known=0; index=0; \
 	for spec in $(1); do \
