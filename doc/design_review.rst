@@ -43,7 +43,7 @@ Design review
    * - 9. The corrector sum and threshold do not fit in S4 at 2.5 ns.
      - Medium
      - The corrector read starts in S2 and its sum is registered in S3.
-     - *planned* (corrector, ``make synth``)
+     - ``sc_reversal`` and ``s4_meets_redirect`` for the function; ``make synth`` not run on this revision
    * - 10. 18-bit context tags exceed the state budget.
      - Medium
      - A 16-entry context map gives 4-bit context IDs.
@@ -75,7 +75,7 @@ Design review
    * - R6. Supervisor code of two processes shares one context, so one process's kernel-mode targets steer another's.
      - High
      - User and supervisor contexts are keyed by privilege and ASID, and machine mode is one context.
-     - *planned* (isolation test)
+     - ``isolation_supervisor``, ``isolation_user``
    * - T1. A one-block loop reads one bimodal row every cycle, and an update queued before the loop needs another row that prediction never reads and never leaves free. It blocks every later update of that array, the queue fills and the loop's updates are dropped.
      - High
      - When an array's oldest update has waited 8 cycles without a grant, the update engine holds S1 for one cycle.

@@ -230,7 +230,7 @@ Test                          Purpose                                           
 ``isolation_supervisor``      As ``isolation_user`` in supervisor mode             Pass
 ``switch_in_flight``          ASID switch with older branches of the old context   Pass
                               unresolved, which train with their own ID
-``reclaim_trained``           20 contexts in turn around one home context, so IDs  Fail
+``reclaim_trained``           20 contexts in turn around one home context, so IDs  Pass
                               are reclaimed while the home context stays trained
 ``machine_context``           Machine mode under changing ASIDs keeps one context  Pass
                               and its training
@@ -239,28 +239,26 @@ Test                          Purpose                                           
                               warmup
 ``loop_break``                A break taken from inside the block that holds the   Pass
                               loop's closing branch
-``sc_reversal``               Random branches with a strong bias, reversed by the  Fail
+``sc_reversal``               Random branches with a strong bias, reversed by the  Pass
                               corrector at S4
-``s4_meets_redirect``         S4 overrides in the cycle of a decode redirect and   Fail
+``s4_meets_redirect``         S4 overrides in the cycle of a decode redirect and   Pass
                               of an older back-end redirect
-``indirect_dispatch``         Interpreter dispatch through twelve targets, with    Fail
+``indirect_dispatch``         Interpreter dispatch through twelve targets, with    Pass
                               indirect-table hits and the BTB fallback
-``tage_aging``                Random branches, so that allocations fail often      Fail
+``tage_aging``                Random branches, so that allocations fail often      Pass
                               enough to wrap the 10-bit aging count
-``callret_s4``                Indirect call and return in one 32-byte window with  Fail
+``callret_s4``                Indirect call and return in one 32-byte window with  Pass
                               S4 overrides of the call target
-``perf``, ``perf_ipc``        Accuracy, return targets, update drops and           Not run
+``perf``, ``perf_ipc``        Accuracy, return targets, update drops and           Pass
                               throughput figures
 ============================= ==================================================== ==========
 
-The results are those of ``make test-model test-top test-top-directed`` on the current sources,
-with the back-end ports and the trace registered as specified. Until the design registers them,
-every top-level test fails at its first redirect. ``context_reclaim`` and ``reclaim_trained`` fail
-while the design flushes the micro-BTB, BTB, region table and return stack on a reclaim instead
-of invalidating the entries of the reclaimed ID. The tests of the loop predictor, corrector,
-indirect tables and tagged tables fail until those units are built, and ``loop_break`` passes
-without the loop predictor only because no loop count is kept yet. The ``perf`` figures are in the
-README.
+The results are those of ``make test-model test-top test-top-directed perf`` on the current
+sources. Both ``loop_trip`` cases fail and are listed as known issues in the README, so
+``test-top-directed`` reports them without failing: ``loopexit_short`` runs one loop branch with
+two trip counts in turn, which the specified loop predictor cannot follow, and ``looptrip_short``
+(two loops with one trip count each) also misses its loop exits, for a reason not found yet. The
+``perf`` figures are in the README.
 
 Loop predictor and corrector testbench
 --------------------------------------

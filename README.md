@@ -9,19 +9,25 @@ Branch outcomes from the back end train the predictors at commit.
 ```
               back end: redirect, 2 resolutions, commit of 4 with 2 branches
                                       |
+                              ol_backend_reg (one register stage)
    reset pc   +-----------------------v-----------------------+
   ----------->| ol_ftq   32 blocks, redirect arbitration,     |---> fetch request, kill
               |          fetch and prefetch, commit, retire   |---> prefetch hint
               +---^-------------^------------------|----------+
      S1 alloc,    |  S3, S4     |                  | commit updates
      S3, S4 write |  overrides  |                  v
-  +---------------+-------------+---+     +-----------------+
-  | ol_pred   S1 -> S2 -> S3 -> S4   |     | ol_update       |
-  |  S1  ol_ubtb (zero bubbles)      |<----| 16-entry queue, |
-  |  S2  ol_btb, ol_tage (bimodal)   |     | read-modify-    |
-  |  S3  main prediction, override   |     | write training  |
-  |  ol_ras records, ol_hist ckpts   |     +--------^--------+
-  +----------------------------------+              | decode fixes
+  +---------------+-------------+-----+   +-------------------+
+  | ol_pred   S1 -> S2 -> S3 -> S4     |   | ol_update         |
+  |  S1  ol_ubtb (zero bubbles)        |<--| 16-entry queue,   |
+  |  S1  ol_btb, ol_tage reads         |   | one port engine   |
+  |  S2  tag compares, loop lookup,    |   | per array, rows   |
+  |      corrector and ol_ittage reads |   | taken from        |
+  |  S3  main prediction, override     |   | prediction reads  |
+  |  S4  corrector, indirect target,   |   +---------^---------+
+  |      override (ol_pred_s4)         |             | decode fixes
+  |  ol_ras, ol_sc_loop records,       |             |
+  |  ol_hist checkpoints               |             |
+  +------------------------------------+             |
   fetch response --> ol_predec: boundaries, straddling, decode redirects
                          |
                          v
@@ -39,36 +45,52 @@ These run in the top-level tests today.
   the BTB by invalidation on every BTB write.
 - 512-set, 4-way BTB with 12-bit partial tags, seven branch kinds, 20-bit target offsets, a
   16-entry region table for far targets and pseudo-LRU replacement.
-- 8,192-entry bimodal direction predictor with shared hysteresis.
+- TAGE direction prediction: an 8,192-entry bimodal base with shared hysteresis and six
+  1,024-entry tagged tables with histories of 8 to 256 bits, 9- to 12-bit tags, 3-bit counters,
+  2-bit useful bits, allocation on a misprediction and periodic aging.
+- 32-entry loop predictor with 10-bit trip counts and confidence. Its speculative iteration counts
+  are kept per block and repaired exactly in one cycle on every flush, including a redirect that
+  cuts the block holding a count.
+- Statistical corrector of bias counters with an adaptive threshold, which may reverse only a
+  low-confidence TAGE direction, at S4.
+- Three 256-entry tagged indirect-target tables indexed by global and path history, falling back
+  to the BTB target, with their target applied at S4.
 - 32-entry return stack restored exactly in one cycle from per-block records after any redirect
   or override.
 - Global history ring, path history and the folded histories of six TAGE and three ITTAGE tables,
   with a checkpoint per block and a one-cycle restore.
-- S3 override of the micro-BTB by the main prediction at a cost of two bubbles.
+- S3 override of the micro-BTB by the main prediction at a cost of two bubbles, and S4 override by
+  the corrector and indirect tables at a cost of three.
 - Fetch target queue of 32 blocks with in-order fetch requests, kill and reissue, prefetch hints,
   back-end redirect arbitration under the three back-end rules, traps that cut before an
-  instruction, two resolutions and a commit of four instructions per cycle.
+  instruction, two resolutions and a commit of four instructions per cycle. The back-end
+  redirect, resolution and commit ports are registered, and the first fetch request of a new path
+  still leaves within three cycles of a redirect.
 - Predecode with RVC boundary tracking, 32-bit instructions that straddle blocks, the first
   faulting parcel of a fetch error, and decode redirects for partial-tag false hits and for
   unpredicted jumps, calls and returns.
-- Training at commit through a 16-entry queue of read-modify-write updates that never stalls
-  commit, drops and counts when full, and loses no neighbouring counter.
-- CSR port with per-structure enables, flush commands, context map keyed by privilege and ASID,
-  64-bit event counters and clock enables. The C header is `include/ol_bpu_regs.h`.
+- Training at commit through a 16-entry queue that never stalls commit. Each array takes the
+  current row from any prediction read of it, writes in a free cycle or in the cycle prediction
+  reads the same row, suppresses silent writes, and loses no neighbouring counter. A starvation
+  hold bounds the wait of an update whose row is never read.
+- CSR port with per-structure enables, flush commands, 64-bit event counters and clock enables.
+  The C header is `include/ol_bpu_regs.h`.
+- Context isolation: contexts keyed by privilege and ASID map to 16 context IDs stored in the
+  micro-BTB, BTB, region table, return stack and indirect tables. Reclaiming an ID invalidates only
+  the entries that carry it, by a sweep, so every other context stays trained.
 
 ## Using it
 
 | Command | What it does |
 | --- | --- |
-| `make lint test elab` | The checks that CI runs: Verilator `-Wall` and slang, unit and top-level tests, Yosys elaboration |
-| `make mutants` | Applies each planted test bug of `dv/mutants/mutants.tsv` to a copy and runs its test |
+| `make lint test elab mutants` | The checks that CI runs: Verilator `-Wall` and slang, unit and top-level tests, Yosys elaboration, and the planted test bugs of `dv/mutants/mutants.tsv`, each applied to a copy and run against its test |
 | `make perf` | Throughput and accuracy of the full programs, printed against the targets |
 | `make coverage` | Line, branch and cover-point coverage of the tests |
 | `make synth` | ASAP7 synthesis of the whole design and timing at the WC and BC corners |
 | `make pnr` | Stock OpenROAD flow unit by unit to a routed layout (hours, outside CI) |
 | `make programs` | Builds the test programs and records their committed paths |
 
-The test command is `make lint test elab`. The tools are Verilator 5.052, slang, Yosys with
+The test command is `make lint test elab mutants`. The tools are Verilator 5.052, slang, Yosys with
 `read_slang`, and `gcc-riscv64-unknown-elf` and `qemu-user` from Debian, which `.ci/run`
 installs.
 
@@ -90,74 +112,82 @@ served by the package registries that the project installs from.
 Figures from `make perf` (part of `make test`), seed 1, full programs. Throughput runs have the
 fetch model always hitting and decode always ready. "Steady" counts only cycles more than 40
 after the last back-end redirect. Accuracy counts conditional branches after a 50,000-instruction
-warmup, and return accuracy counts the returns that a 32-entry stack can hold.
+warmup. Return accuracy is given over all returns and over the returns that a 32-entry stack can
+hold. Drops are updates lost at a full update queue.
 
-| Program | Instructions per cycle to decode | Steady | Conditional accuracy | Return accuracy |
-| --- | --- | --- | --- | --- |
-| straight | 3.93 | 3.94 | no conditionals | 100% |
-| shortloop | 1.42 | 3.63 | 87.20% | 100% |
-| interp | 0.46 | 0.08 | 96.55% (521 misses) | 100% |
-| tree | 0.42 | 0.29 | 69.82% (11,354 misses) | 100% |
-| sort | 0.44 | 1.01 | 76.65% (12,283 misses) | 100% |
-| fir | 1.58 | 2.03 | 95.75% (1,023 misses) | 100% |
-| hash | 0.82 | 1.35 | 87.97% (4,612 misses) | 100% |
-| loops | 0.40 | 1.26 | 70.01% (8,492 misses) | 100% |
-| recurse | 1.51 | 1.89 | 96.76% (146 misses) | 100% (9,600 returns) |
-| dense | 0.31 | 0.09 | 48.23% (6,770 misses) | 100% |
-| straddle | 1.53 | 1.82 | 71.28% (284 misses) | 100% |
+| Program | Instructions per cycle to decode | Steady | Conditional accuracy | Returns, all | Returns within 32 levels | Updates dropped |
+| --- | --- | --- | --- | --- | --- | --- |
+| straight | 3.93 | 3.94 | no conditionals | 100% | 100% | 0 of 6 |
+| shortloop | 2.42 | 3.66 | 95.36% (152 misses) | 100% | 100% | 3 of 12,296 |
+| interp | 0.75 | 0.98 | 97.24% (416 misses) | 100% | 100% | 0 of 32,629 |
+| tree | 0.64 | 1.23 | 82.61% (6,544 misses) | 100% | 100% | 0 of 33,888 |
+| sort | 0.53 | 1.09 | 82.55% (9,180 misses) | 100% | 100% | 0 of 48,376 |
+| fir | 1.83 | 2.17 | 97.50% (603 misses) | 100% | 100% | 0 of 30,377 |
+| hash | 1.00 | 1.50 | 91.96% (3,081 misses) | 100% | 100% | 0 of 32,543 |
+| loops | 1.62 | 2.12 | 97.59% (683 misses) | 100% | 100% | 0 of 26,516 |
+| recurse | 1.73 | 1.89 | 99.98% (1 miss) | 98.45% | 100% (9,600 returns) | 0 of 9,988 |
+| dense | 0.99 | 1.52 | 95.16% (633 misses) | 100% | 100% | 0 of 15,880 |
+| straddle | 2.20 | 2.23 | 99.90% (1 miss) | 100% | 100% | 0 of 2,417 |
+| callret | 0.84 | 0.84 | no conditionals | 100% | 100% | 0 of 1,032 |
 
 | Target (requirements) | Measured | Make target | Status |
 | --- | --- | --- | --- |
 | 3.5 instructions per cycle on straight-line code | 3.93 | `make perf` | met |
-| 3.5 instructions per cycle on micro-BTB loops | 3.63 steady, 1.42 over the run | `make perf` | met only away from redirects |
-| 96% conditional accuracy per workload | 7 of 10 workloads below | `make perf` | not met, see known issues |
+| 3.5 instructions per cycle on micro-BTB loops | 3.66 steady, 2.42 over the run | `make perf` | met only away from redirects |
+| 96% conditional accuracy per workload | 4 of 11 workloads below: tree 82.61%, sort 82.55%, hash 91.96%, dense 95.16% | `make perf` | not met, see known issues |
 | 99% return targets within 32 levels | 100% | `make perf` | met |
 | 30% fewer array reads with the loop buffer and filters | not measured | | not built |
 
-Verification (`make test`): the reference model matches every prediction, flush, update and
-training write bit for bit, and the delivered stream equals the recorded path, in 64 random runs
-(16 programs, 4 seeds) and 25 directed runs. The unit tests of `ol_ftq`, `ol_predec`, `ol_ras`
-with `ol_hist`, and `ol_update` pass. `make mutants`: 26 of the 30 planted
-test bugs killed, 2 proved equivalent with eqy (m006, m020) and 2 waived with reasons (m017,
-m018), in about 10 minutes with four rows at a time. `make coverage`, last run on an earlier
-revision of the same RTL: 99.2% of lines and 98.7% of branches, with 6 of the 40 cover points
-of the test plan not hit. `make synth SYNTH_MEMORY_MAX_BITS=8192` (322,254
-cells and 23 macros) gives a worst setup slack of -862 ps at the WC corner, all on paths from
-ports, and +301 ps between registers and macros, against the 2,500 ps clock. `make pnr` routed
-`ol_tage`, `ol_pred` and `ol_ctl` with positive setup and hold slack at WC.
+Verification (`make test`): the reference model matches every prediction, override, flush,
+update, training write, silent completion, loop count and corrector threshold bit for bit, and the
+delivered stream equals the recorded path, in 64 random runs (16 programs, 4 seeds) and 40
+directed runs, of which the 2 loop-trip runs fail as known issues. The unit tests of `ol_ftq`,
+`ol_predec`, `ol_ras` with `ol_hist`, `ol_update`, `ol_tage`, `ol_sc_loop`, the boundary
+registers and the context reclaim pass. MUTANTS_LINE
+
+`make synth` and `make coverage` were not run on this revision. The last `make synth`, on an
+earlier revision without the tagged tables, loop predictor, corrector, indirect tables and the
+registered back-end ports, gave 322,254 cells and 23 macros and a worst setup slack of -862 ps at
+the WC corner, all on paths from ports. A run on this revision's predecessor was stopped after 80
+minutes in technology mapping. `ol_ftq` alone, measured with a Yosys `synth -flatten` run with the
+register-file macros as black boxes, went from 91,159 to 51,002 cells. `make pnr` last routed
+`ol_tage` (bimodal only), `ol_pred` and `ol_ctl` with positive slack, on that earlier revision.
 
 ## Known issues
 
-- Conditional accuracy is below the 96% target on dense, straddle, tree, sort, fir, hash and
-  loops. Only the bimodal base predicts directions. The TAGE tables, loop predictor and
-  corrector are not built yet. Tree, sort and hash branch on random data, which no history
-  predictor learns well.
-- Training writes starve in tight loops, because prediction reads win every port cycle and each
-  write needs a free read cycle and a free write cycle. `UPDATE_DROPS` reaches 8,381 on
-  shortloop. Lookup filtering, which frees ports, is not built yet.
-- Micro-BTB loops reach 3.63 instructions per cycle only away from redirects, and 1.42 over the
+- Conditional accuracy is below the 96% target on tree (82.61%), sort (82.55%), hash (91.96%)
+  and dense (95.16%), measured by `make perf`. Tree, sort and hash branch on random data, which
+  no history predictor learns well.
+- The loop predictor does not remove the exit mispredictions of counted loops. `loop_trip` on
+  `loopexit_short` (one loop branch run with trip counts 300 and 37 in turn, which the specified
+  loop predictor cannot follow) sees 16 conditional misses after the warmup, and `loop_trip` on
+  `looptrip_short` (two loops with one trip count each) sees 15, against 2 allowed. The cause of
+  the second is not found yet. Both run in `make test` as known issues.
+- Micro-BTB loops reach 3.66 instructions per cycle only away from redirects, and 2.42 over the
   whole shortloop run, which includes its loop-exit mispredictions.
-- Not built yet: the TAGE tagged tables, the loop predictor, the statistical corrector, the
-  indirect predictor, the loop buffer, lookup filtering, way prediction, silent-write
-  suppression, the cross-ASID isolation test with supervisor contexts, and the array-read
-  reduction measurement.
-- A context reclaim invalidates only the entries of the reclaimed ID, which its unit test checks,
-  but the reference model still flushes the micro-BTB, BTB, region table and return stack on a
-  reclaim, so the `context_reclaim` top-level runs disagree with it.
-- `make synth` stops at the default memory limit of the flow, because the 7,232-bit prediction
-  array of `ol_ftq` is not behind a wrapper. It runs with `SYNTH_MEMORY_MAX_BITS=8192`.
-- Timing is not closed at 400 MHz (`make synth`, WC corner, before placement). Every failing
-  path starts at a port, mostly the redirect input, which fans out to a few thousand flops.
-  The worst path runs from `redir_valid_i` to the unregistered `trace_o` at
-  -862 ps. `make pnr` has not laid out `ol_ubtb`, `ol_ras`, `ol_hist`, `ol_predec`, `ol_lpbuf`
-  and `ol_update` yet, and leaves out `ol_ftq` and `ol_btb`, which have no reduced size. The
-  formal proofs are not in the repository yet.
-- `make coverage` fails on 6 cover points that no test reaches: predecode rules 4 and 5 at the
-  top level (a partial-tag alias needs addresses more than 1 GiB apart), the micro-BTB
+- Not built yet: the loop buffer, lookup filtering of the micro-BTB, BTB, bimodal and tagged
+  reads, BTB way prediction, clock gating driven by the loop buffer, and the array-read reduction
+  measurement. The corrector and indirect reads are already filtered at S2.
+- A BTB write can land while a block that read the same set is in S2, and that block's S3 fill
+  then copies the old entry into the micro-BTB. The next BTB update of the block invalidates the
+  copy. This must be closed before lookup filtering lets a micro-BTB hit skip the BTB read.
+- Two back-end rule violations pass the port assertions unflagged: a commit lane of a block that
+  a redirect of the same cycle removes, and a redirect that names an instruction already
+  committed. The harness never makes either.
+- Timing and size of this revision are not measured: `make synth` was not run on it, see
+  Measured results. `make pnr` has not laid out `ol_ubtb`, `ol_ras`, `ol_hist`, `ol_predec`,
+  `ol_lpbuf`, `ol_update`, `ol_sc_loop` and `ol_ittage`, and leaves out `ol_ftq` and `ol_btb`,
+  which have no reduced size.
+- The formal proofs are not in the repository. Proofs of an earlier FTQ and update queue passed,
+  but they bind to internals that have since changed, and the instruction-buffer proofs timed out.
+- `make coverage` last failed on 6 cover points that no test reached: predecode rules 4 and 5 at
+  the top level (a partial-tag alias needs addresses more than 1 GiB apart), the micro-BTB
   invalidation at S3, region-table match and allocation, and a BTB merge past the block length.
-  Coverage and formal are not yet part of CI, because not every unit of the block is built.
-- `make mutants` is not yet part of CI. The waived mutants m017 and m018 change reset values
-  that no legal input can observe, and m006 is equivalent only while no loop predictor uses its
-  clock enable.
+  Coverage and formal are not yet part of CI.
+- The waived mutants m017 and m018 change reset values that no legal input can observe, and m006
+  is equivalent because the loop predictor's clock enable has no load: the loop records run on the
+  free clock.
 - Verilator does not measure line coverage inside package functions, so `predict_block` and
   the hashes in `ol_pkg` have no coverage figure.
+- CI takes longer than its ten-minute aim, because the top-level runs and the mutant rows run one
+  after another. CI_TIME_LINE
