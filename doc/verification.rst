@@ -257,7 +257,8 @@ The results are those of ``make test-model test-top test-top-directed perf`` on 
 sources. Both ``loop_trip`` cases fail and are listed as known issues in the README, so
 ``test-top-directed`` reports them without failing: ``loopexit_short`` runs one loop branch with
 two trip counts in turn, which the specified loop predictor cannot follow, and ``looptrip_short``
-(two loops with one trip count each) also misses its loop exits, for a reason not found yet. The
+(two loops with one trip count each) also misses its loop exits, because an entry allocated
+with the wrong loop direction becomes confident on exits after zero iterations. The
 ``perf`` figures are in the README.
 
 Loop predictor and corrector testbench

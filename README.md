@@ -161,8 +161,12 @@ register-file macros as black boxes, went from 91,159 to 51,002 cells. `make pnr
 - The loop predictor does not remove the exit mispredictions of counted loops. `loop_trip` on
   `loopexit_short` (one loop branch run with trip counts 300 and 37 in turn, which the specified
   loop predictor cannot follow) sees 16 conditional misses after the warmup, and `loop_trip` on
-  `looptrip_short` (two loops with one trip count each) sees 15, against 2 allowed. The cause of
-  the second is not found yet. Both run in `make test` as known issues.
+  `looptrip_short` (two loops with one trip count each) sees 15, against 2 allowed. Both run in
+  `make test` as known issues. The cause of the second lies in the specified training rule: a
+  cold loop branch is first mispredicted not taken, so its entry is allocated with the loop
+  direction not taken, every taken outcome then counts as an exit after zero iterations, which
+  matches the zero trip count and raises the confidence, and the confident entry predicts taken
+  after every iteration. An exit after zero iterations should instead free the entry.
 - Micro-BTB loops reach 3.66 instructions per cycle only away from redirects, and 2.42 over the
   whole shortloop run, which includes its loop-exit mispredictions.
 - Not built yet: the loop buffer, lookup filtering of the micro-BTB, BTB, bimodal and tagged
