@@ -15,22 +15,16 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/ol_pkg.sv" -match "*function variable*'s
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ol_pkg.sv" -match "*function variable*'ckpt'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ol_pkg.sv" -match "*function variable*'meta'*"
 
-// The return stack and the loop buffer run on the free-running clock, so their clock enables have
-// no load.
+// The return stack, the loop predictor with the corrector, and the loop buffer run on the
+// free-running clock, so their clock enables have no load.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ol_bpu.sv" -match "*'clk_en'*"
 
-// The tagged tables, the corrector and the indirect tables are cleared by their sweep, so their
-// clear pulses have no load.
+// The tagged tables and the indirect tables are cleared by their sweep, and the loop buffer is not
+// built, so their clear pulses have no load.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ol_bpu.sv" -match "*'clear'*"
 
 // The bimodal and tagged tables are never swept by context, so they ignore its fields.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ol_tage.sv" -match "*'sweep_i'*"
-
-// The update engine does not drive the tagged-table, corrector and indirect training ports yet,
-// so their responses have no load.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/ol_bpu.sv" -match "*'tage_upd_rsp'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/ol_bpu.sv" -match "*'sc_upd_rsp'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/ol_bpu.sv" -match "*'itt_upd_rsp'*"
 
 // Each array's training takes the whole update and uses only the fields of its own merge.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ol_update_*.sv" -match "*'push_upd_i'*"
