@@ -202,6 +202,8 @@ module ol_tage_table
     assert property (@(posedge clk_i) disable iff (!rst_ni)
                      pred_en[h] && train_en[h] |-> upd_req_i.write && same_row);
   end
+  S2OnlyAfterRead_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s2_valid_q |-> $past(rd_fire && rst_ni));
   ReadData_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rd_fire || train_read |=>
                    upd_rsp_o.rdata_valid);
