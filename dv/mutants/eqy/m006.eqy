@@ -4,13 +4,13 @@
 
 [gold]
 read_slang --ignore-assertions -f gold.f --top ol_bpu --keep-hierarchy
-blackbox ol_clock_gate* ol_pred$* ol_ubtb$* ol_btb$* ol_tage$* ol_ras$* ol_hist$* ol_ftq$* ol_predec$* ol_lpbuf$* ol_update$* ol_ctl_counters$*
+blackbox ol_clock_gate* ol_pred$* ol_ubtb$* ol_btb$* ol_tage$* ol_sc_loop$* ol_ittage$* ol_ras$* ol_hist$* ol_ftq$* ol_backend_reg$* ol_predec$* ol_lpbuf$* ol_update$* ol_ctl_counters$*
 hierarchy -top ol_bpu
 flatten
 
 [gate]
 read_slang --ignore-assertions -f gate.f --top ol_bpu --keep-hierarchy
-blackbox ol_clock_gate* ol_pred$* ol_ubtb$* ol_btb$* ol_tage$* ol_ras$* ol_hist$* ol_ftq$* ol_predec$* ol_lpbuf$* ol_update$* ol_ctl_counters$*
+blackbox ol_clock_gate* ol_pred$* ol_ubtb$* ol_btb$* ol_tage$* ol_sc_loop$* ol_ittage$* ol_ras$* ol_hist$* ol_ftq$* ol_backend_reg$* ol_predec$* ol_lpbuf$* ol_update$* ol_ctl_counters$*
 hierarchy -top ol_bpu
 flatten
 

@@ -143,7 +143,8 @@ update, training write, silent completion, loop count and corrector threshold bi
 delivered stream equals the recorded path, in 64 random runs (16 programs, 4 seeds) and 40
 directed runs, of which the 2 loop-trip runs fail as known issues. The unit tests of `ol_ftq`,
 `ol_predec`, `ol_ras` with `ol_hist`, `ol_update`, `ol_tage`, `ol_sc_loop`, the boundary
-registers and the context reclaim pass. MUTANTS_LINE
+registers and the context reclaim pass. `make mutants` (part of CI): 32 of the 36 planted test bugs
+killed, 2 equivalent (m006, m020) and 2 waived with reasons (m017, m018).
 
 `make synth` and `make coverage` were not run on this revision. The last `make synth`, on an
 earlier revision without the tagged tables, loop predictor, corrector, indirect tables and the
@@ -194,4 +195,8 @@ register-file macros as black boxes, went from 91,159 to 51,002 cells. `make pnr
 - Verilator does not measure line coverage inside package functions, so `predict_block` and
   the hashes in `ol_pkg` have no coverage figure.
 - CI takes longer than its ten-minute aim, because the top-level runs and the mutant rows run one
-  after another. CI_TIME_LINE
+  after another: `make lint test elab` took about 40 minutes here and `make mutants` about 40 more.
+- The equivalence proofs of m006 and m020 were made on an earlier revision. m006's proof was run
+  again on this revision. m020's line is unchanged, but `ol_ras` around it changed with the
+  registered back-end ports, and its proof run on this revision did not finish within 25 minutes,
+  so its equivalence on this revision is not proved.
