@@ -196,7 +196,8 @@ register-file macros as black boxes, went from 91,159 to 51,002 cells. `make pnr
   the hashes in `ol_pkg` have no coverage figure.
 - CI takes longer than its ten-minute aim, because the top-level runs and the mutant rows run one
   after another: `make lint test elab` took about 40 minutes here and `make mutants` about 40 more.
-- The equivalence proofs of m006 and m020 were made on an earlier revision. m006's proof was run
-  again on this revision. m020's line is unchanged, but `ol_ras` around it changed with the
-  registered back-end ports, and its proof run on this revision did not finish within 25 minutes,
-  so its equivalence on this revision is not proved.
+- The equivalence proofs of m006 and m020 were made on an earlier revision and are not yet proved
+  on this one. m006's proof, with the new units as black boxes, was started again and had not
+  finished when this revision was committed. m020's line is unchanged, but `ol_ras` around it
+  changed with the registered back-end ports, and its proof run on this revision did not finish
+  within 25 minutes.
