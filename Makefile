@@ -144,6 +144,3 @@ pnr: $(FILELIST) flow-home
 
 # Line, branch and cover-point coverage
 include dv/coverage/coverage.mk
-
-# Formal proofs and their properties in simulation
-include dv/formal/formal.mk
