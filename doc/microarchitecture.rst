@@ -301,6 +301,8 @@ Field                               Meaning
 ``s1_hist_cnt``, ``s1_hist_bits``   History bits pushed at S1
 ``s1_ghist``, ``s1_path``           The 256 newest history bits (bit 0 newest) and the path
                                     history before the block
+``s1_replay``                        The S1 block is replayed by the loop buffer
+``s2_way_hold``                     The block in S2 stays for a second cycle (way miss)
 ``final_valid``, ``final_id``,      A block became final with this prediction, and the
 ``final_pred``, ``final_ras_ptr``,  return-stack top pointer and value its S3 used
 ``final_ras_top``
@@ -477,7 +479,10 @@ update queue takes the update or drops it. For the slot s of the block's loop ma
 ``cond_valid[s]`` set and outcome o, and only while the entry still holds the same key and slot:
 
 * o equal to ``dir``: ``iter`` increments; an entry that would pass 1,023 is invalidated.
-* o different from ``dir`` (an exit): when ``iter`` equals ``trip``, the confidence increments
+* o different from ``dir`` after no iteration (``iter`` 0): the entry is invalidated, because
+  its ``dir`` does not continue a loop. A cold loop branch first mispredicted taken allocates such
+  an entry, and would otherwise gain confidence with ``trip`` 0 on every taken outcome.
+* o different from ``dir`` (an exit) with ``iter`` above 0: when ``iter`` equals ``trip``, the confidence increments
   (saturating) and the age becomes 3; otherwise ``trip`` takes ``iter`` and the confidence becomes
   0. ``iter`` then becomes 0.
 
@@ -693,9 +698,117 @@ fall in one cycle, the response carries the training read. Sweep reads are not r
 sweep only clears valid bits of an ID that no queued update carries, so a row captured before it
 stays usable after it.
 
-Rules fixed ahead of the loop buffer
-------------------------------------
+Lookup filtering and way prediction
+-----------------------------------
 
-The loop buffer holds the instructions of one loop. While older blocks that the loop buffer must
-replay still wait for delivery to decode, ``ol_predec`` holds the first block of a new capture, so
-a second loop can never overwrite instructions that replayed blocks of the first loop still need.
+While ``CTRL.FILTER`` is set, reads whose result cannot change the prediction are skipped. The
+bits are sampled when the read would be launched, and a skipped read counts as no access.
+
+* A block that hits the micro-BTB at S1 makes no BTB read. Its S2 description is the micro-BTB
+  entry's description, its BTB hit, set and way (for the metadata) are those stored in the entry,
+  and the entry's set and way are touched in the BTB pseudo-LRU state at the end of the block's S2
+  cycle, as a read that hit would touch them. The inclusion rules of the micro-BTB make this
+  exactly the result the BTB read would have given.
+* A block that hits the micro-BTB with no valid ``BR_COND`` slot in the entry makes no bimodal
+  and no tagged-table read. It therefore makes no corrector read either.
+* The loop predictor is searched only for a block whose S2 description has a valid ``BR_COND``
+  slot.
+* The corrector and indirect-table filters are those of Reads and what they see.
+
+The micro-BTB is inclusive of the BTB under these rules, whatever ``CTRL.FILTER`` holds:
+
+* Every BTB write invalidates, in its cycle and after any S3 write, every micro-BTB entry copied
+  from the written set, whichever way it came from.
+* Every region-table write invalidates every micro-BTB entry.
+* A block does not fill the micro-BTB at its S3 when a BTB write to its set was made in any cycle
+  from its S1 cycle up to the cycle before its S3 cycle. Its S3 then neither writes nor
+  invalidates a micro-BTB entry.
+
+While ``CTRL.WAYPRED`` is set, a BTB prediction read enables only the predicted way of the set.
+The valid bits and pseudo-LRU state at the start of the S1 cycle decide it. The most recently used
+way is the way on the tree path opposite every bit (side ``!lru[0]``, then ``!lru[1]`` within ways
+0 and 1 or ``!lru[2]`` within ways 2 and 3). The predicted way is that way when it is valid, else
+the lowest valid way. A set with no valid way is not read, and the block misses the BTB with no
+further read.
+
+When the predicted way does not hit and the set held other valid ways at the start of the S1
+cycle, the block makes a second read in its S2 cycle, of those other valid ways, and stays in S2
+for one more cycle (a way miss). In that cycle S1 does not fire and no block enters S3. The hit is
+decided in the second S2 cycle from the second read together with the first, the pseudo-LRU touch
+of a hit lands at the end of that cycle, and the loop search and the corrector and indirect-table
+launches of S2 are made in that cycle only. The bimodal and tagged-table data of the S1 read stay
+in use, because a macro's read data holds until its next read. A flush in the first S2 cycle that
+removes the block ends the way miss. The update engine treats both cycles as prediction reads of
+the block's half, so training writes of that half wait as for any prediction read.
+``BTB_READS`` counts the way macros read, one for a predicted-way read and one per way of a second
+read.
+
+Loop buffer
+-----------
+
+The loop buffer replays one loop whose body is a short run of fall-through blocks closed by a
+confident backward conditional branch. Every decision is made at S3 from the S3 prediction, so
+the loop buffer never depends on fetch timing. While ``CTRL.LPBUF`` is clear it stays idle.
+
+A block at S3 is a closing block when its S3 prediction has a taken ``BR_COND`` slot whose loop
+predictor entry is used and confident, with ``dir`` taken, ``hist_cnt`` is 1, its target is not
+above the slot's address, and the body from the target to the block end (``start + len``) spans
+at most 64 parcels. The run of a block is the sequence of blocks at S3 since the last taken block
+before it. A run is clean when every block in it before the closing block has ``hist_cnt`` 0 and
+no taken slot, and the blocks are contiguous (each starts at the previous ``start + len``). A
+closing block is eligible when its run is clean, starts at its target and holds at most 8 blocks
+including itself.
+
+The sequencer in ``ol_pred`` has three states.
+
+* Idle. An eligible closing block X at S3 arms the sequencer with X's closing slot address, the
+  target and X's loop entry.
+* Capture. Every following block at S3 is recorded with its start and S3 description, up to 8
+  blocks, and its FTQ entry is marked as captured with its index in the capture. When the block
+  that comes back to the same closing slot address is eligible, the capture is complete and the
+  sequencer locks. A taken block that is not that closing block, a ninth block, or a closing
+  block that is not eligible returns the sequencer to idle.
+* Locked. The lock is taken in the S3 cycle of the closing block X' as an S3 override of X' with
+  its own S3 prediction (S1 and S2 are flushed, ``src`` is ``SRC_S3``), and S1 fires for the
+  first recorded block in the next cycle. The count ``c`` starts at X''s loop count after the
+  block.
+
+While locked, S1 takes each block from the recording in order, and after the closing block starts
+again at the first. Before the closing block fires, the sequencer compares ``c`` with the entry's
+``trip``. When they are equal the lock ends and S1 predicts that block as usual, so the exit comes
+from the arrays. Otherwise the block fires as a replayed block, with the S1 prediction
+``predict_block(start, desc, dir, ras_top)`` of the recorded description, ``dir`` set only for the
+closing slot, and ``c`` increments. A replayed block makes no micro-BTB, BTB, bimodal,
+tagged-table, corrector or indirect-table read, touches no pseudo-LRU state and does not fill the
+micro-BTB. It is searched in the loop predictor as usual, and S3 uses the recorded description
+in place of the BTB result, with TAGE directions 0. S3 and S4 then work as for any block, so any
+difference from the S1 prediction becomes an override.
+
+The lock ends, and the sequencer returns to idle, at the exit above, on any flush other than the
+one that takes the lock (an S3 override of a replayed block included), on a ``LPBUF`` flush, on
+``fence.i`` and when ``CTRL.LPBUF`` is cleared. Capture ends on the same events, except that an
+S3 override leaves it alone, because it removes only blocks the sequencer has not seen.
+
+A replayed block's FTQ entry is marked as replayed with its index in the recording. It sends no
+fetch or prefetch request, and predecode makes no check of it. When it retires it trains the loop
+predictor as any block does, and its update is never queued, so it writes no other array.
+
+``ol_lpbuf`` keeps the instructions of the capture, up to 64, with their offsets and sizes. It
+writes them as the captured blocks are delivered to decode, which is after every older block,
+so a new capture never overwrites instructions that an older replayed block still needs. A
+replayed block is delivered in its FTQ order from these instructions, with its own block ID and
+the predicted taken bit and target of its closing branch. A capture is not kept when one of its
+blocks was cut, holds a faulted instruction, or ends in a 32-bit instruction that straddles into
+the next block. The first replayed block of a capture that was not kept is then not delivered.
+It raises a decode redirect with ``cut_before`` at offset 0, kind ``BR_NONE`` and target its own
+start, which removes it whole, ends the lock, and restarts prediction at that block as usual.
+``LPBUF_INSNS`` counts the instructions delivered from the loop buffer.
+
+Clock gating
+------------
+
+``ol_ctl`` drives one clock enable per structure through ``ol_clock_gate``. A structure's clock
+runs in a cycle only when the structure is read, written, swept, cleared or has state to update
+in that cycle. A disabled structure, a structure not read because of a filter or the loop buffer,
+and the loop buffer storage outside a capture are therefore not clocked. Gating never changes
+what a structure holds or returns.

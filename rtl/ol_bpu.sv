@@ -841,6 +841,8 @@ module ol_bpu
     trace.s1_hist_bits = trace_s1_hist_bits;
     trace.s1_ghist = ghist;
     trace.s1_path = hist_cur.path;
+    trace.s1_replay = 1'b0;
+    trace.s2_way_hold = 1'b0;
     trace.final_valid = ftq_final_valid;
     trace.final_id = ftq_final_id;
     trace.final_pred = ftq_final_pred;

@@ -28,6 +28,7 @@ package ol_pkg;
     int unsigned update_queue;
     int unsigned ibuf_insns;
     int unsigned lpbuf_insns;
+    int unsigned lpbuf_blocks;
     int unsigned decode_width;
     int unsigned predec_width;
     int unsigned commit_width;
@@ -60,6 +61,7 @@ package ol_pkg;
       update_queue: 16,
       ibuf_insns: 24,
       lpbuf_insns: 64,
+      lpbuf_blocks: 8,
       decode_width: 4,
       predec_width: 8,
       commit_width: 4,
@@ -607,6 +609,17 @@ package ol_pkg;
     blk_desc_t desc;
   } ol_btb_rsp_t;
 
+  // Loop buffer marks of an FTQ entry
+  localparam int unsigned LpbufBlocks = OL_CFG.lpbuf_blocks;
+  localparam int unsigned LpbufBlockBits = $clog2(OL_CFG.lpbuf_blocks);
+  typedef logic [LpbufBlockBits-1:0] lpbuf_blk_t;
+
+  typedef struct packed {
+    logic       capture;
+    logic       replay;
+    lpbuf_blk_t index;
+  } ol_lpbuf_mark_t;
+
   // CSR control view
   typedef struct packed {
     logic ubtb;
@@ -681,6 +694,8 @@ package ol_pkg;
     logic [1:0]                    s1_hist_bits;
     logic [GhistUsedBits-1:0]      s1_ghist;
     path_t                         s1_path;
+    logic                          s1_replay;
+    logic                          s2_way_hold;
     logic                          final_valid;
     ftq_id_t                       final_id;
     ol_pred_t                      final_pred;
