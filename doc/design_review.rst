@@ -147,7 +147,7 @@ these.
      - Covered by
    * - L1. Block B fires in cycle t and misses its predicted way, which is found in cycle t + 1. Nothing stops S1 in t + 1, so block C fires, launches its bimodal and tagged-table reads, and is in S2 with B in t + 2. If S1 is stopped in t + 1 instead, those macros are free and the oldest update may read or write them, and a BTB write to B's predicted way is granted because it names the set that prediction reads. Either way the outputs that B still uses in t + 2 hold another row, so its hit, corrector launch and S3 directions come from data that no rule names.
      - High
-     - S1 does not fire in the cycle a way miss is found and fires again in the second S2 cycle. The held block's predicted-way, bimodal and tagged-table data are registered at the end of its first S2 cycle instead of being left in the macros. The pipeline text that S2 to S4 advance every cycle names this exception. The way-miss compare is shorter than the S3 compare that already stops S1, so it adds no critical path.
+     - S1 does not fire in the cycle a way miss is found and fires again in the second S2 cycle. The bimodal and tagged-table macros that the held block read take no training access in its first S2 cycle, so their outputs still hold its rows, and BTB writes to its half wait in both cycles.
      - *planned* ``waypred_hold``, consecutive way misses with the update queue loaded, model compare
    * - L2. With way prediction a prediction read enables one way macro, yet it is still returned to ``ol_update`` as the four ways of its set. The three unread outputs hold rows of other sets. An update whose entry sits in an unread way takes that set, finds no tag match, and allocates a second entry or overwrites a way, while the model works from the real set.
      - High
@@ -163,7 +163,7 @@ these.
      - *planned* ``lpbuf_flush``, a flush command while locked under decode backpressure
    * - L5. A two-block loop whose first block ends in a 32-bit instruction at parcel 15. The loop arms, captures and locks, and the capture is found not kept when its blocks are delivered. The first replayed block raises a decode redirect in cycle d, S1 restarts in d + 2, the next two iterations arm and capture again, and the lock is taken in d + 7. The next decode redirect cannot come before d + 9, so the loop runs at most four blocks in nine cycles instead of four, less than half its rate with the buffer off, for as long as it runs.
      - Medium
-     - The sequencer keeps the closing slot address of a capture that was not kept and does not arm on it again until another loop locks, an ``LPBUF`` flush or ``fence.i``. Keeping a straddling instruction whole in the loop buffer would also remove the case.
+     - A straddling instruction is kept whole with the captured block where it starts, and predecode treats a replayed block as fetched, so the closing block after it starts at parcel 1. The rule that a capture is not kept is removed, because a cut or faulted captured block is always followed by a redirect that removes every replayed block.
      - *planned* ``throughput`` on a short loop with a 32-bit instruction at parcel 15, loop buffer on and off
    * - L6. Block B reads the BTB in cycle t, and its entry has a far slot naming region entry k. In t + 1 a training write to another set reallocates k, which invalidates every micro-BTB entry. B reads the region table in t + 1, before that write lands, and its S3 in t + 2 fills the micro-BTB with the old upper bits. No BTB write touched B's set, so the no-fill rule does not apply. With filtering on, every later hit of B skips the BTB read and predicts a target the BTB no longer gives. The order of a region write and an S3 write of the same cycle is not stated either.
      - Medium
@@ -175,7 +175,7 @@ these.
      - *planned* ``flush_btb`` and a ``CTRL`` write, each issued while locked
    * - L8. Block B hits micro-BTB entry E (set s, way w) in cycle t with filtering on, so no BTB read is made and a training write to set s is granted in t. The write invalidates E after the hit, and B keeps E's old description, while a BTB read in t would have returned the written row. If the write replaced way w, B's touch marks the new entry most recently used. With way prediction, a way allocated in B's S1 cycle is left out of the second read, and a write in the first S2 cycle is seen by the second read though a full read would not see it. The outcome is defined, but filtering and way prediction then change the prediction.
      - Low
-     - In the S1 cycle of a filtered micro-BTB hit and in both cycles of a way miss, no BTB write to that set is granted, and the second-read ways are taken from the valid bits at the start of the first S2 cycle. If that grant path is too late, the specification states the difference instead.
+     - A BTB read skipped by the filter counts as a prediction read of its half for the training port, so no BTB write lands in the S1 cycle of a filtered hit. Both cycles of a way miss already keep writes off the block's half, and the second-read ways come from the valid bits at the start of the S1 cycle.
      - *planned* ``test-unit-update`` grant checks, and ``random`` with ``FILTER`` and ``WAYPRED`` on and off
    * - L9. An inner loop holds a forward conditional branch that was never taken, so it is not in the BTB and the loop is eligible. It is first taken in a replayed block, and the back-end redirect sets ``new_*``, but a replayed block's update is never queued. The branch is never allocated, while with the loop buffer off it is, and the loop then stops being eligible. Replayed closing branches also leave the bimodal, tagged tables and BTB pseudo-LRU untrained. The outcome is defined, but training differs from the run with the buffer off.
      - Low

@@ -476,7 +476,8 @@ speculative counts are correct when the bit is set again.
 
 Training happens at retire, in the retire cycle, from the commit update of the block, whether the
 update queue takes the update or drops it. For the slot s of the block's loop match, with
-``cond_valid[s]`` set and outcome o, and only while the entry still holds the same key and slot:
+``cond_valid[s]`` set and outcome o, and only while the entry is valid and still holds the same key
+and slot:
 
 * o equal to ``dir``: ``iter`` increments; an entry that would pass 1,023 is invalidated.
 * o different from ``dir`` after no iteration (``iter`` 0): the entry is invalidated, because
@@ -707,8 +708,9 @@ bits are sampled when the read would be launched, and a skipped read counts as n
 * A block that hits the micro-BTB at S1 makes no BTB read. Its S2 description is the micro-BTB
   entry's description, its BTB hit, set and way (for the metadata) are those stored in the entry,
   and the entry's set and way are touched in the BTB pseudo-LRU state at the end of the block's S2
-  cycle, as a read that hit would touch them. The inclusion rules of the micro-BTB make this
-  exactly the result the BTB read would have given.
+  cycle, as a read that hit would touch them. For the training port the skipped read still
+  counts as a prediction read of its half, so no BTB write lands in the S1 cycle. The inclusion
+  rules of the micro-BTB then make this exactly the result the BTB read would have given.
 * A block that hits the micro-BTB with no valid ``BR_COND`` slot in the entry makes no bimodal
   and no tagged-table read. It therefore makes no corrector read either.
 * The loop predictor is searched only for a block whose S2 description has a valid ``BR_COND``
@@ -719,10 +721,10 @@ The micro-BTB is inclusive of the BTB under these rules, whatever ``CTRL.FILTER`
 
 * Every BTB write invalidates, in its cycle and after any S3 write, every micro-BTB entry copied
   from the written set, whichever way it came from.
-* Every region-table write invalidates every micro-BTB entry.
-* A block does not fill the micro-BTB at its S3 when a BTB write to its set was made in any cycle
-  from its S1 cycle up to the cycle before its S3 cycle. Its S3 then neither writes nor
-  invalidates a micro-BTB entry.
+* Every region-table write invalidates every micro-BTB entry, after any S3 write of its cycle.
+* A block does not fill the micro-BTB at its S3 when a BTB write to its set, or any region-table
+  write, was made in any cycle from its S1 cycle up to the cycle before its S3 cycle. Its S3 then
+  neither writes nor invalidates a micro-BTB entry.
 
 While ``CTRL.WAYPRED`` is set, a BTB prediction read enables only the predicted way of the set.
 The valid bits and pseudo-LRU state at the start of the S1 cycle decide it. The most recently used
@@ -732,14 +734,17 @@ the lowest valid way. A set with no valid way is not read, and the block misses 
 further read.
 
 When the predicted way does not hit and the set held other valid ways at the start of the S1
-cycle, the block makes a second read in its S2 cycle, of those other valid ways, and stays in S2
-for one more cycle (a way miss). In that cycle S1 does not fire and no block enters S3. The hit is
-decided in the second S2 cycle from the second read together with the first, the pseudo-LRU touch
-of a hit lands at the end of that cycle, and the loop search and the corrector and indirect-table
-launches of S2 are made in that cycle only. The bimodal and tagged-table data of the S1 read stay
-in use, because a macro's read data holds until its next read. A flush in the first S2 cycle that
-removes the block ends the way miss. The update engine treats both cycles as prediction reads of
-the block's half, so training writes of that half wait as for any prediction read.
+cycle, the block makes a second read in its first S2 cycle, of those other valid ways, and stays
+in S2 for one more cycle (a way miss). S1 does not fire in the first S2 cycle, so no block follows
+it into S2, and no block enters S3 in the next cycle. The hit is decided in the second S2 cycle
+from the second read together with the first, the pseudo-LRU touch of a hit lands at the end of
+that cycle, and the loop search and the corrector and indirect-table launches of S2 are made in
+that cycle only. The bimodal and tagged-table macros that the block read take no training access
+in its first S2 cycle, so their read data still holds its rows in the second. A flush in the
+first S2 cycle that removes the block ends the way miss. The update engine treats both cycles as
+prediction reads of the block's half, so training writes of that half wait as for any prediction
+read. A way-predicted read gives the update engine the row of its set only when every valid way
+of the set was read.
 ``BTB_READS`` counts the way macros read, one for a predicted-way read and one per way of a second
 read.
 
@@ -781,27 +786,35 @@ from the arrays. Otherwise the block fires as a replayed block, with the S1 pred
 closing slot, and ``c`` increments. A replayed block makes no micro-BTB, BTB, bimodal,
 tagged-table, corrector or indirect-table read, touches no pseudo-LRU state and does not fill the
 micro-BTB. It is searched in the loop predictor as usual, and S3 uses the recorded description
-in place of the BTB result, with TAGE directions 0. S3 and S4 then work as for any block, so any
-difference from the S1 prediction becomes an override.
+in place of the BTB result, with TAGE directions 0. S3 and S4 then work as for any block. When
+the S3 prediction of a replayed block differs from its S1 prediction (a retire changed the loop
+entry, for example), its S3 override removes it whole (``whole`` set, ``next`` its own start), so
+S1 predicts it again from the arrays and it is fetched as usual.
 
 The lock ends, and the sequencer returns to idle, at the exit above, on any flush other than the
-one that takes the lock (an S3 override of a replayed block included), on a ``LPBUF`` flush, on
-``fence.i`` and when ``CTRL.LPBUF`` is cleared. Capture ends on the same events, except that an
-S3 override leaves it alone, because it removes only blocks the sequencer has not seen.
+one that takes the lock (an S3 override of a replayed block included), on ``fence.i``, and on
+every ``FLUSH`` command and every ``CTRL`` write. Capture ends on the same events, except that an
+S3 override leaves it alone, because it removes only blocks the sequencer has not seen. The lock
+is taken only when its override is the flush taken in its cycle. When an older redirect wins that
+cycle, the sequencer returns to idle.
 
 A replayed block's FTQ entry is marked as replayed with its index in the recording. It sends no
 fetch or prefetch request, and predecode makes no check of it. When it retires it trains the loop
-predictor as any block does, and its update is never queued, so it writes no other array.
+predictor as any block does. Its update is queued only when it has a new branch (``new_valid``),
+and then with every ``cond_valid`` bit clear, so it trains no direction predictor.
 
 ``ol_lpbuf`` keeps the instructions of the capture, up to 64, with their offsets and sizes. It
 writes them as the captured blocks are delivered to decode, which is after every older block,
 so a new capture never overwrites instructions that an older replayed block still needs. A
-replayed block is delivered in its FTQ order from these instructions, with its own block ID and
-the predicted taken bit and target of its closing branch. A capture is not kept when one of its
-blocks was cut, holds a faulted instruction, or ends in a 32-bit instruction that straddles into
-the next block. The first replayed block of a capture that was not kept is then not delivered.
-It raises a decode redirect with ``cut_before`` at offset 0, kind ``BR_NONE`` and target its own
-start, which removes it whole, ends the lock, and restarts prediction at that block as usual.
+replayed block is delivered in its FTQ order with its own block ID and exactly the instructions
+that its captured block delivered, fault marks included, and with the predicted taken bit and
+target of its closing branch. A captured block that was cut or faulted is always followed by the
+redirect that removes every replayed block, and until then its replays are wrong-path blocks. A
+captured block whose last instruction straddles into the next block keeps that instruction whole,
+and the next captured block starts at parcel 1. Predecode treats a replayed block as if it had
+been fetched, so when the lock ends at the exit after a replayed block that straddles, the closing
+block is predecoded from parcel 1. A ``LPBUF`` flush and ``fence.i`` drop the recording but keep
+the instructions for the replayed blocks still in flight.
 ``LPBUF_INSNS`` counts the instructions delivered from the loop buffer.
 
 Clock gating
@@ -810,5 +823,5 @@ Clock gating
 ``ol_ctl`` drives one clock enable per structure through ``ol_clock_gate``. A structure's clock
 runs in a cycle only when the structure is read, written, swept, cleared or has state to update
 in that cycle. A disabled structure, a structure not read because of a filter or the loop buffer,
-and the loop buffer storage outside a capture are therefore not clocked. Gating never changes
+and the loop buffer storage outside the delivery of a captured block are therefore not clocked. Gating never changes
 what a structure holds or returns.
