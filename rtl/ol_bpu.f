@@ -12,6 +12,7 @@ rtl/ol_sc_loop.sv
 rtl/ol_ittage.sv
 rtl/ol_ras.sv
 rtl/ol_hist.sv
+rtl/ol_pred_s2.sv
 rtl/ol_pred_s4.sv
 rtl/ol_pred.sv
 rtl/ol_backend_reg.sv

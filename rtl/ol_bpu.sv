@@ -98,6 +98,8 @@ module ol_bpu
   logic ubtb_inval_valid;
   btb_set_t ubtb_inval_set;
   btb_way_t ubtb_inval_way;
+  logic region_write;
+  logic ubtb_lookup_stale;
   logic ubtb_read;
   logic ubtb_write;
 
@@ -106,6 +108,11 @@ module ol_bpu
   pc_t btb_rd_pc;
   ctx_id_t btb_rd_ctx;
   ol_btb_rsp_t btb_rsp;
+  logic btb_way_hold;
+  logic btb_touch_valid;
+  btb_set_t btb_touch_set;
+  btb_way_t btb_touch_way;
+  logic s2_way_hold;
   ol_btb_upd_req_t btb_upd_req;
   ol_btb_upd_rsp_t btb_upd_rsp;
   upper_t region_upper;
@@ -357,6 +364,7 @@ module ol_bpu
       .ubtb_lookup_hit_i    (ubtb_lookup_hit),
       .ubtb_lookup_idx_i    (ubtb_lookup_idx),
       .ubtb_lookup_entry_i  (ubtb_lookup_entry),
+      .ubtb_lookup_stale_i  (ubtb_lookup_stale),
       .ubtb_s3_valid_o      (ubtb_s3_valid),
       .ubtb_s3_pc_o         (ubtb_s3_pc),
       .ubtb_s3_ctx_o        (ubtb_s3_ctx),
@@ -369,6 +377,13 @@ module ol_bpu
       .btb_rd_pc_o          (btb_rd_pc),
       .btb_rd_ctx_o         (btb_rd_ctx),
       .btb_rsp_i            (btb_rsp),
+      .btb_way_hold_i       (btb_way_hold),
+      .btb_wr_valid_i       (btb_wr_valid),
+      .btb_wr_set_i         (btb_wr_set),
+      .btb_region_write_i   (region_write),
+      .btb_touch_valid_o    (btb_touch_valid),
+      .btb_touch_set_o      (btb_touch_set),
+      .btb_touch_way_o      (btb_touch_way),
       .dir_rd_valid_o       (dir_rd_valid),
       .dir_rd_pc_o          (dir_rd_pc),
       .dir_rd_ckpt_o        (dir_rd_ckpt),
@@ -420,6 +435,7 @@ module ol_bpu
       .trace_s1_next_o      (trace_s1_next),
       .trace_s1_hist_cnt_o  (trace_s1_hist_cnt),
       .trace_s1_hist_bits_o (trace_s1_hist_bits),
+      .trace_s2_way_hold_o  (s2_way_hold),
       .trace_final_ras_ptr_o(trace_final_ras_ptr),
       .trace_final_ras_top_o(trace_final_ras_top)
   );
@@ -428,32 +444,43 @@ module ol_bpu
   ol_ubtb #(
       .Cfg(Cfg)
   ) u_ubtb (
-      .clk_i         (clk_ubtb),
-      .rst_ni        (rst_ni),
-      .enable_i      (enable.ubtb && enable.btb),
-      .clear_i       (clear.ubtb || clear.btb || flush.fencei),
-      .ctx_i         (ctx),
-      .lookup_valid_i(ubtb_lookup_valid),
-      .lookup_pc_i   (ubtb_lookup_pc),
-      .lookup_hit_o  (ubtb_lookup_hit),
-      .lookup_idx_o  (ubtb_lookup_idx),
-      .lookup_entry_o(ubtb_lookup_entry),
-      .s3_valid_i    (ubtb_s3_valid),
-      .s3_pc_i       (ubtb_s3_pc),
-      .s3_ctx_i      (ubtb_s3_ctx),
-      .s3_btb_hit_i  (ubtb_s3_btb_hit),
-      .s3_set_i      (ubtb_s3_set),
-      .s3_way_i      (ubtb_s3_way),
-      .s3_desc_i     (ubtb_s3_desc),
-      .s3_dir_i      (ubtb_s3_dir),
-      .inval_valid_i (ubtb_inval_valid),
-      .inval_set_i   (ubtb_inval_set),
-      .inval_way_i   (ubtb_inval_way),
-      .reclaim_i     (reclaim),
-      .reclaim_ctx_i (reclaim_ctx),
-      .read_o        (ubtb_read),
-      .write_o       (ubtb_write)
+      .clk_i           (clk_ubtb),
+      .rst_ni          (rst_ni),
+      .enable_i        (enable.ubtb && enable.btb),
+      .clear_i         (clear.ubtb || clear.btb || flush.fencei),
+      .ctx_i           (ctx),
+      .lookup_valid_i  (ubtb_lookup_valid),
+      .lookup_pc_i     (ubtb_lookup_pc),
+      .lookup_hit_o    (ubtb_lookup_hit),
+      .lookup_idx_o    (ubtb_lookup_idx),
+      .lookup_entry_o  (ubtb_lookup_entry),
+      .lookup_stale_o  (ubtb_lookup_stale),
+      .pending_valid_i (btb_upd_req.valid && btb_upd_req.write),
+      .pending_set_i   (btb_upd_req.set),
+      .pending_region_i(btb_upd_req.region_write),
+      .s3_valid_i      (ubtb_s3_valid),
+      .s3_pc_i         (ubtb_s3_pc),
+      .s3_ctx_i        (ubtb_s3_ctx),
+      .s3_btb_hit_i    (ubtb_s3_btb_hit),
+      .s3_set_i        (ubtb_s3_set),
+      .s3_way_i        (ubtb_s3_way),
+      .s3_desc_i       (ubtb_s3_desc),
+      .s3_dir_i        (ubtb_s3_dir),
+      .inval_valid_i   (ubtb_inval_valid),
+      .inval_set_i     (ubtb_inval_set),
+      .region_write_i  (region_write),
+      .reclaim_i       (reclaim),
+      .reclaim_ctx_i   (reclaim_ctx),
+      .read_o          (ubtb_read),
+      .write_o         (ubtb_write)
   );
+
+  // No way miss holds a block in S2 while way prediction is not built
+  assign btb_way_hold = 1'b0;
+
+  // The micro-BTB drops every entry of a written set, so the written way has no load
+  logic unused_inval_way;
+  assign unused_inval_way = ^ubtb_inval_way;
 
   // BTB
   ol_btb #(
@@ -470,6 +497,9 @@ module ol_bpu
       .rd_pc_i           (btb_rd_pc),
       .rd_ctx_i          (btb_rd_ctx),
       .rsp_o             (btb_rsp),
+      .touch_valid_i     (btb_touch_valid),
+      .touch_set_i       (btb_touch_set),
+      .touch_way_i       (btb_touch_way),
       .upd_req_i         (btb_upd_req),
       .upd_rsp_o         (btb_upd_rsp),
       .region_upper_i    (region_upper),
@@ -479,6 +509,7 @@ module ol_bpu
       .ubtb_inval_valid_o(ubtb_inval_valid),
       .ubtb_inval_set_o  (ubtb_inval_set),
       .ubtb_inval_way_o  (ubtb_inval_way),
+      .region_write_o    (region_write),
       .wr_valid_o        (btb_wr_valid),
       .wr_set_o          (btb_wr_set),
       .wr_way_o          (btb_wr_way),
@@ -842,7 +873,7 @@ module ol_bpu
     trace.s1_ghist = ghist;
     trace.s1_path = hist_cur.path;
     trace.s1_replay = 1'b0;
-    trace.s2_way_hold = 1'b0;
+    trace.s2_way_hold = s2_way_hold;
     trace.final_valid = ftq_final_valid;
     trace.final_id = ftq_final_id;
     trace.final_pred = ftq_final_pred;

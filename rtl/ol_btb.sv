@@ -25,6 +25,11 @@ module ol_btb
     input  ctx_id_t     rd_ctx_i,
     output ol_btb_rsp_t rsp_o,
 
+    // Pseudo-LRU touch of a micro-BTB hit that skipped the read
+    input logic     touch_valid_i,
+    input btb_set_t touch_set_i,
+    input btb_way_t touch_way_i,
+
     // Training port
     input  upd_req_t upd_req_i,
     output upd_rsp_t upd_rsp_o,
@@ -39,6 +44,7 @@ module ol_btb
     output logic     ubtb_inval_valid_o,
     output btb_set_t ubtb_inval_set_o,
     output btb_way_t ubtb_inval_way_o,
+    output logic     region_write_o,
 
     // Trace and counted events
     output logic             wr_valid_o,
@@ -181,6 +187,7 @@ module ol_btb
   blk_desc_t [Ways-1:0] s2_way_desc;
   blk_desc_t s2_desc;
   logic pred_touch;
+  btb_set_t pred_touch_set;
   tree_t pred_tree;
 
   way_mask_t upd_valid_ways;
@@ -336,13 +343,15 @@ module ol_btb
   assign rsp_o.set = s2_set_q;
   assign rsp_o.desc = s2_desc;
 
-  // Touch the S2 hit way
-  assign pred_touch = s2_hit;
-  assign pred_tree = tree_touch(plru_q[s2_set_q], s2_hit_way);
+  // Touch the S2 hit way, or the way of a filtered micro-BTB hit
+  assign pred_touch = s2_hit || touch_valid_i;
+  assign pred_touch_set = touch_valid_i ? touch_set_i : s2_set_q;
+  assign pred_tree = tree_touch(plru_q[pred_touch_set], touch_valid_i ? touch_way_i : s2_hit_way);
 
   // Choose the training write way after the prediction touch
   assign upd_valid_ways = valid_q[upd_req_i.set];
-  assign upd_tree = (pred_touch && s2_set_q == upd_req_i.set) ? pred_tree : plru_q[upd_req_i.set];
+  assign upd_tree = (pred_touch && pred_touch_set == upd_req_i.set) ?
+      pred_tree : plru_q[upd_req_i.set];
 
   always_comb begin
     free_found = 1'b0;
@@ -379,7 +388,7 @@ module ol_btb
     valid_d = valid_q;
     plru_d  = plru_q;
     if (pred_touch) begin
-      plru_d[s2_set_q] = pred_tree;
+      plru_d[pred_touch_set] = pred_tree;
     end
     if (train_write) begin
       valid_d[upd_req_i.set][write_way] = 1'b1;
@@ -485,6 +494,7 @@ module ol_btb
   assign ubtb_inval_valid_o = train_write;
   assign ubtb_inval_set_o = upd_req_i.set;
   assign ubtb_inval_way_o = write_way;
+  assign region_write_o = train_write && upd_req_i.region_write;
   assign wr_valid_o = train_write;
   assign wr_set_o = upd_req_i.set;
   assign wr_way_o = write_way;
@@ -548,6 +558,9 @@ module ol_btb
   )}] & $past(
       sweep_hit[1]
   )) == '0);
+
+  TouchWithoutRead_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) touch_valid_i |-> !s2_valid_q);
 
   OneHitWayUsed_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(s2_way_sel));

@@ -609,6 +609,57 @@ package ol_pkg;
     blk_desc_t desc;
   } ol_btb_rsp_t;
 
+  // Fields of the S1 prediction that S3 compares against
+  typedef struct packed {
+    pc_t        next;
+    logic [1:0] hist_cnt;
+    logic [1:0] hist_bits;
+    logic       path_push;
+    logic [1:0] path_bits;
+  } ol_s1_outcome_t;
+
+  // Block registered at S1
+  typedef struct packed {
+    ftq_id_t        id;
+    pc_t            start;
+    ctx_id_t        ctx;
+    ol_s1_outcome_t s1;
+    logic           ubtb_hit;
+    ubtb_idx_t      ubtb_idx;
+    logic           btb_read;
+    logic           dir_read;
+    logic           filtered;
+    btb_set_t       ubtb_set;
+    btb_way_t       ubtb_way;
+    blk_desc_t      ubtb_desc;
+    ol_ckpt_t       ckpt;
+  } ol_s2_stage_t;
+
+  // Block registered at the end of S2
+  typedef struct packed {
+    ftq_id_t        id;
+    pc_t            start;
+    ctx_id_t        ctx;
+    ol_s1_outcome_t s1;
+    logic           ubtb_hit;
+    ubtb_idx_t      ubtb_idx;
+    logic           btb_hit;
+    btb_set_t       btb_set;
+    btb_way_t       btb_way;
+    logic           btb_written;
+    blk_desc_t      desc;
+    logic           dir_read;
+    logic [1:0]     tage_dir;
+    logic [1:0]     low_conf;
+    ol_tage_meta_t  tage;
+    logic [1:0]     bim_pred;
+    logic [1:0]     bim_hyst;
+    logic           loop_read;
+    logic           sc_read;
+    logic           itt_read;
+    ol_ckpt_t       ckpt;
+  } ol_s3_stage_t;
+
   // Loop buffer marks of an FTQ entry
   localparam int unsigned LpbufBlocks = OL_CFG.lpbuf_blocks;
   localparam int unsigned LpbufBlockBits = $clog2(OL_CFG.lpbuf_blocks);

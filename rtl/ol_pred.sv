@@ -27,6 +27,7 @@ module ol_pred
     input  logic              ubtb_lookup_hit_i,
     input  ubtb_idx_t         ubtb_lookup_idx_i,
     input  ubtb_entry_t       ubtb_lookup_entry_i,
+    input  logic              ubtb_lookup_stale_i,
     output logic              ubtb_s3_valid_o,
     output pc_t               ubtb_s3_pc_o,
     output ctx_id_t           ubtb_s3_ctx_o,
@@ -41,6 +42,13 @@ module ol_pred
     output pc_t         btb_rd_pc_o,
     output ctx_id_t     btb_rd_ctx_o,
     input  ol_btb_rsp_t btb_rsp_i,
+    input  logic        btb_way_hold_i,
+    input  logic        btb_wr_valid_i,
+    input  btb_set_t    btb_wr_set_i,
+    input  logic        btb_region_write_i,
+    output logic        btb_touch_valid_o,
+    output btb_set_t    btb_touch_set_o,
+    output btb_way_t    btb_touch_way_o,
 
     // Direction predictor
     output logic        dir_rd_valid_o,
@@ -108,6 +116,7 @@ module ol_pred
     output pc_t            trace_s1_next_o,
     output logic     [1:0] trace_s1_hist_cnt_o,
     output logic     [1:0] trace_s1_hist_bits_o,
+    output logic           trace_s2_way_hold_o,
     output ras_ptr_t       trace_final_ras_ptr_o,
     output pc_t            trace_final_ras_top_o
 );
@@ -115,50 +124,6 @@ module ol_pred
   // Sequential block for a lookup miss
   localparam blk_len_t FullLen = blk_len_t'(Cfg.block_parcels);
   localparam blk_desc_t MissDesc = '{len: FullLen, slot: '0};
-
-  // Fields of the S1 prediction that S3 compares against
-  typedef struct packed {
-    pc_t        next;
-    logic [1:0] hist_cnt;
-    logic [1:0] hist_bits;
-    logic       path_push;
-    logic [1:0] path_bits;
-  } s1_outcome_t;
-
-  typedef struct packed {
-    ftq_id_t     id;
-    pc_t         start;
-    ctx_id_t     ctx;
-    s1_outcome_t s1;
-    logic        ubtb_hit;
-    ubtb_idx_t   ubtb_idx;
-    logic        btb_read;
-    logic        dir_read;
-    ol_ckpt_t    ckpt;
-  } s2_stage_t;
-
-  typedef struct packed {
-    ftq_id_t       id;
-    pc_t           start;
-    ctx_id_t       ctx;
-    s1_outcome_t   s1;
-    logic          ubtb_hit;
-    ubtb_idx_t     ubtb_idx;
-    logic          btb_hit;
-    btb_set_t      btb_set;
-    btb_way_t      btb_way;
-    blk_desc_t     desc;
-    logic          dir_read;
-    logic [1:0]    tage_dir;
-    logic [1:0]    low_conf;
-    ol_tage_meta_t tage;
-    logic [1:0]    bim_pred;
-    logic [1:0]    bim_hyst;
-    logic          loop_read;
-    logic          sc_read;
-    logic          itt_read;
-    ol_ckpt_t      ckpt;
-  } s3_stage_t;
 
   // Flush classes
   logic flush_front;
@@ -185,7 +150,9 @@ module ol_pred
   assign ubtb_use = enable_i.ubtb && enable_i.btb;
 
   // Fire condition, kept off the lookup path
-  assign s1_fire = !boot_q && !hold_i && ftq_alloc_ready_i && !flush_i.valid && !restart_wait_q;
+  // A way miss in S2 holds S1, which puts the S2 tag compare on this path.
+  assign s1_fire = !boot_q && !hold_i && ftq_alloc_ready_i && !flush_i.valid && !restart_wait_q &&
+      !btb_way_hold_i;
 
   // Predict from the micro-BTB entry or sequentially
   assign s1_hit = ubtb_use && ubtb_lookup_hit_i;
@@ -199,6 +166,25 @@ module ol_pred
   );
   assign s1_miss_pred = predict_block(s1_pc_q, MissDesc, 2'b00, ras_top_i);
   assign s1_pred = s1_hit ? s1_hit_pred : s1_miss_pred;
+
+  // Skip the reads that a micro-BTB hit makes useless
+  // The micro-BTB holds only copies of BTB ways, so a hit stands in for the BTB read, and a copy
+  // with no conditional slot needs no direction. A hit that a training write of this cycle may
+  // change reads the arrays as a miss would, because the read sees that write.
+  logic s1_filtered;
+  logic s1_skip_dir;
+  logic s1_copy_cond;
+
+  always_comb begin
+    s1_copy_cond = 1'b0;
+    for (int s = 0; s < 2; s++) begin
+      s1_copy_cond = s1_copy_cond || (ubtb_lookup_entry_i.desc.slot[s].valid &&
+          ubtb_lookup_entry_i.desc.slot[s].kind == BR_COND);
+    end
+  end
+
+  assign s1_filtered = enable_i.filter && s1_hit && !ubtb_lookup_stale_i;
+  assign s1_skip_dir = s1_filtered && !s1_copy_cond;
 
   // Track reset and the restart gap after a decode flush
   // A back-end flush needs no gap, because its checkpoint was read a cycle ahead of the broadcast.
@@ -237,11 +223,11 @@ module ol_pred
   assign ubtb_lookup_valid_o = s1_fire && ubtb_use;
   assign ubtb_lookup_pc_o = s1_pc_q;
 
-  assign btb_rd_valid_o = s1_fire && enable_i.btb;
+  assign btb_rd_valid_o = s1_fire && enable_i.btb && !s1_filtered;
   assign btb_rd_pc_o = s1_pc_q;
   assign btb_rd_ctx_o = ctx_i;
 
-  assign dir_rd_valid_o = s1_fire && enable_i.tage;
+  assign dir_rd_valid_o = s1_fire && enable_i.tage && !s1_skip_dir;
   assign dir_rd_pc_o = s1_pc_q;
   assign dir_rd_ckpt_o = hist_cur_i;
 
@@ -265,9 +251,9 @@ module ol_pred
 
   // S2 stage
 
-  logic s2_valid_q;
-  s2_stage_t s2_q;
-  s2_stage_t s2_d;
+  logic s2_valid;
+  ftq_id_t s2_id;
+  ol_s2_stage_t s2_d;
 
   // Capture the block at S1
   always_comb begin
@@ -281,88 +267,56 @@ module ol_pred
     s2_d.s1.path_bits = s1_pred.path_bits;
     s2_d.ubtb_hit     = s1_hit;
     s2_d.ubtb_idx     = ubtb_lookup_idx_i;
-    s2_d.btb_read     = enable_i.btb;
-    s2_d.dir_read     = enable_i.tage;
+    s2_d.btb_read     = enable_i.btb && !s1_filtered;
+    s2_d.dir_read     = enable_i.tage && !s1_skip_dir;
+    s2_d.filtered     = s1_filtered;
+    s2_d.ubtb_set     = ubtb_lookup_entry_i.set;
+    s2_d.ubtb_way     = ubtb_lookup_entry_i.way;
+    s2_d.ubtb_desc    = ubtb_lookup_entry_i.desc;
     s2_d.ckpt         = hist_cur_i;
   end
 
-  always_ff @(posedge clk_i) begin
-    if (s1_fire) begin
-      s2_q <= s2_d;
-    end
-  end
+  logic s3_valid_q;
+  ol_s3_stage_t s3_q;
 
-  // Take the S2 description from the BTB hit, else the miss description
-  logic s2_btb_hit;
-  blk_desc_t s2_desc;
-  logic [1:0] s2_cond;
-  logic [1:0] s2_indirect;
-  logic [1:0] s2_low_conf;
-
-  assign s2_btb_hit = s2_q.btb_read && btb_rsp_i.hit;
-  assign s2_desc = s2_btb_hit ? btb_rsp_i.desc : MissDesc;
-
-  always_comb begin
-    for (int s = 0; s < 2; s++) begin
-      s2_cond[s] = s2_desc.slot[s].valid && s2_desc.slot[s].kind == BR_COND;
-      s2_indirect[s] = s2_desc.slot[s].valid && is_indirect(s2_desc.slot[s].kind);
-      s2_low_conf[s] = s2_q.dir_read && dir_rsp_i.pick[s].low_conf;
-    end
-  end
-
-  // Launch the loop, corrector and indirect reads
-  // With CTRL.FILTER set, a read is made only when its result can be used for this block.
-  assign loop_rd_valid_o = s2_valid_q && enable_i.loop;
-  assign loop_rd_pc_o = s2_q.start;
-
-  assign sc_rd_valid_o = s2_valid_q && enable_i.sc && s2_q.dir_read &&
-      (!enable_i.filter || (s2_cond & s2_low_conf) != 2'b00);
-  assign sc_rd_pc_o = s2_q.start;
-
-  assign itt_rd_valid_o = s2_valid_q && enable_i.ittage &&
-      (!enable_i.filter || s2_indirect != 2'b00);
-  assign itt_rd_pc_o = s2_q.start;
-  assign itt_rd_ckpt_o = s2_q.ckpt;
-  assign itt_rd_ctx_o = s2_q.ctx;
+  ol_pred_s2 #(
+      .Cfg(Cfg)
+  ) u_s2 (
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .enable_i          (enable_i),
+      .flush_valid_i     (flush_i.valid),
+      .s1_fire_i         (s1_fire),
+      .s1_block_i        (s2_d),
+      .btb_rsp_i         (btb_rsp_i),
+      .btb_way_hold_i    (btb_way_hold_i),
+      .dir_rsp_i         (dir_rsp_i),
+      .btb_wr_valid_i    (btb_wr_valid_i),
+      .btb_wr_set_i      (btb_wr_set_i),
+      .btb_region_write_i(btb_region_write_i),
+      .btb_touch_valid_o (btb_touch_valid_o),
+      .btb_touch_set_o   (btb_touch_set_o),
+      .btb_touch_way_o   (btb_touch_way_o),
+      .loop_rd_valid_o   (loop_rd_valid_o),
+      .loop_rd_pc_o      (loop_rd_pc_o),
+      .sc_rd_valid_o     (sc_rd_valid_o),
+      .sc_rd_pc_o        (sc_rd_pc_o),
+      .itt_rd_valid_o    (itt_rd_valid_o),
+      .itt_rd_pc_o       (itt_rd_pc_o),
+      .itt_rd_ckpt_o     (itt_rd_ckpt_o),
+      .itt_rd_ctx_o      (itt_rd_ctx_o),
+      .valid_o           (s2_valid),
+      .id_o              (s2_id),
+      .way_hold_o        (trace_s2_way_hold_o),
+      .s3_valid_o        (s3_valid_q),
+      .s3_o              (s3_q)
+  );
 
   // S3 stage
 
-  logic s3_valid_q;
   logic s3_alive;
   logic s3_differs;
-  s3_stage_t s3_q;
-  s3_stage_t s3_d;
   ol_pred_t s3_pred;
-
-  // Register the array results at the end of S2
-  always_comb begin
-    s3_d.id        = s2_q.id;
-    s3_d.start     = s2_q.start;
-    s3_d.ctx       = s2_q.ctx;
-    s3_d.s1        = s2_q.s1;
-    s3_d.ubtb_hit  = s2_q.ubtb_hit;
-    s3_d.ubtb_idx  = s2_q.ubtb_idx;
-    s3_d.btb_hit   = s2_btb_hit;
-    s3_d.btb_set   = btb_rsp_i.set;
-    s3_d.btb_way   = btb_rsp_i.way;
-    s3_d.desc      = s2_desc;
-    s3_d.dir_read  = s2_q.dir_read;
-    s3_d.tage_dir  = s2_q.dir_read ? dir_rsp_i.dir & s2_cond : 2'b00;
-    s3_d.low_conf  = s2_low_conf;
-    s3_d.tage      = s2_q.dir_read ? dir_rsp_i.meta : '0;
-    s3_d.bim_pred  = s2_q.dir_read ? dir_rsp_i.bim_pred : 2'b00;
-    s3_d.bim_hyst  = s2_q.dir_read ? dir_rsp_i.bim_hyst : 2'b00;
-    s3_d.loop_read = loop_rd_valid_o;
-    s3_d.sc_read   = sc_rd_valid_o;
-    s3_d.itt_read  = itt_rd_valid_o;
-    s3_d.ckpt      = s2_q.ckpt;
-  end
-
-  always_ff @(posedge clk_i) begin
-    if (s2_valid_q) begin
-      s3_q <= s3_d;
-    end
-  end
 
   // Use the loop match on a conditional slot of the description
   ol_loop_rsp_t loop_rsp;
@@ -452,7 +406,9 @@ module ol_pred
   assign loop_s3_pred_o = s3_pred;
 
   // Fill or invalidate the micro-BTB
-  assign ubtb_s3_valid_o = s3_alive && ubtb_use;
+  // A BTB write seen since S1 may have left the block's copy stale, so the block neither fills nor
+  // invalidates.
+  assign ubtb_s3_valid_o = s3_alive && ubtb_use && !s3_q.btb_written;
   assign ubtb_s3_pc_o = s3_q.start;
   assign ubtb_s3_ctx_o = s3_q.ctx;
   assign ubtb_s3_btb_hit_o = s3_q.btb_hit;
@@ -546,18 +502,7 @@ module ol_pred
 
   // Stage valid bits
 
-  // Advance S2 and S3, dropping blocks that a flush removes
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      s2_valid_q <= 1'b0;
-      s3_valid_q <= 1'b0;
-    end else begin
-      s2_valid_q <= s1_fire;
-      s3_valid_q <= s2_valid_q && !flush_i.valid;
-    end
-  end
-
-  assign idle_o = !s2_valid_q && !s3_valid_q && !s4_valid;
+  assign idle_o = !s2_valid && !s3_valid_q && !s4_valid;
 
   // Unused fields
   // The micro-BTB key and origin, and the history bits of a flush, are consumed by other units.
@@ -565,8 +510,6 @@ module ol_pred
   assign unused = ^{
       ubtb_lookup_entry_i.start,
       ubtb_lookup_entry_i.ctx,
-      ubtb_lookup_entry_i.set,
-      ubtb_lookup_entry_i.way,
       ubtb_lookup_entry_i.ctr[1][0],
       ubtb_lookup_entry_i.ctr[0][0],
       flush_i.id,
@@ -582,7 +525,10 @@ module ol_pred
       flush_s3,
       enable_i.ras,
       enable_i.lpbuf,
-      enable_i.waypred
+      enable_i.waypred,
+      enable_i.loop,
+      enable_i.sc,
+      enable_i.ittage
   };
 
   // Assertions
@@ -595,8 +541,8 @@ module ol_pred
   always_comb begin
     youngest_valid = 1'b1;
     youngest_id    = s4_id;
-    if (s2_valid_q) begin
-      youngest_id = s2_q.id;
+    if (s2_valid) begin
+      youngest_id = s2_id;
     end else if (s3_valid_q) begin
       youngest_id = s3_q.id;
     end else if (!s4_valid) begin
@@ -622,7 +568,7 @@ module ol_pred
   // Stage order
   StageOrderS2S3_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      s2_valid_q && s3_valid_q |-> s2_q.id == s3_q.id + ftq_id_t'(1));
+      s2_valid && s3_valid_q |-> s2_id == s3_q.id + ftq_id_t'(1));
 
   StageOrderS3S4_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -630,20 +576,20 @@ module ol_pred
 
   StageOrderS2S4_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      s2_valid_q && !s3_valid_q && s4_valid |-> s2_q.id == s4_id + ftq_id_t'(1));
+      s2_valid && !s3_valid_q && s4_valid |-> s2_id == s4_id + ftq_id_t'(1));
 
   // Stage valid bits after each flush class
   FrontFlushEmpties_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      flush_front |=> !s2_valid_q && !s3_valid_q && !s4_valid);
+      flush_front |=> !s2_valid && !s3_valid_q && !s4_valid);
 
   S4FlushKeepsS4_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      flush_s4 |=> !s2_valid_q && !s3_valid_q && !s4_valid);
+      flush_s4 |=> !s2_valid && !s3_valid_q && !s4_valid);
 
   S3FlushKeepsS3_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      flush_s3 |=> !s2_valid_q && !s3_valid_q && s4_valid);
+      flush_s3 |=> !s2_valid && !s3_valid_q && s4_valid);
 
   // Overrides name a live block and match the flush taken
   OverrideS3Live_A :
@@ -661,21 +607,22 @@ module ol_pred
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       flush_i.valid && flush_i.next_from_ras |-> flush_front);
 
-  // S2 reads belong to a block and follow their enables
-  S2ReadsNeedBlock_A :
+  // S1 reads follow the filter
+  FilterSkipsBtb_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      loop_rd_valid_o || sc_rd_valid_o || itt_rd_valid_o |-> s2_valid_q);
+      s1_fire && enable_i.filter && s1_hit && !ubtb_lookup_stale_i |-> !btb_rd_valid_o);
 
-  CorrectorAfterTagged_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) sc_rd_valid_o |-> s2_q.dir_read);
-
-  FilterCorrector_A :
+  FilterKeepsDirection_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      sc_rd_valid_o && enable_i.filter |-> (s2_cond & s2_low_conf) != 2'b00);
+      dir_rd_valid_o == (s1_fire && enable_i.tage && !(s1_filtered && !s1_copy_cond)));
 
-  FilterIndirect_A :
+  WayHoldStopsS1_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      itt_rd_valid_o && enable_i.filter |-> s2_indirect != 2'b00);
+      btb_way_hold_i |-> !ftq_alloc_valid_o && !ubtb_lookup_valid_o && !btb_rd_valid_o &&
+      !dir_rd_valid_o);
+
+  FilteredFillNeedsFreshCopy_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ubtb_s3_valid_o |-> !s3_q.btb_written);
 
   // Loop and corrector use at S3
   LoopUseOnConditional_A :

@@ -19,6 +19,12 @@ module ol_ubtb
     output logic        lookup_hit_o,
     output ubtb_idx_t   lookup_idx_o,
     output ubtb_entry_t lookup_entry_o,
+    output logic        lookup_stale_o,
+
+    // BTB training write offered in the lookup cycle
+    input logic     pending_valid_i,
+    input btb_set_t pending_set_i,
+    input logic     pending_region_i,
 
     // S3 fill or invalidate
     input logic            s3_valid_i,
@@ -33,7 +39,7 @@ module ol_ubtb
     // BTB coherence
     input logic     inval_valid_i,
     input btb_set_t inval_set_i,
-    input btb_way_t inval_way_i,
+    input logic     region_write_i,
 
     // Reclaimed context ID
     input logic    reclaim_i,
@@ -134,6 +140,19 @@ module ol_ubtb
   end
 
   assign lookup_hit_o = |lookup_match;
+
+  // Flag a hit whose copy a write of this cycle may change
+  // The set compare runs beside the key compare, so the flag costs one gate after the hit.
+  entry_mask_t pending_match;
+
+  always_comb begin
+    for (int i = 0; i < Entries; i++) begin
+      pending_match[i] = entry_q[i].set == pending_set_i;
+    end
+  end
+
+  assign lookup_stale_o = pending_valid_i &&
+      (pending_region_i || (lookup_match & pending_match) != '0);
   assign lookup_idx_o = lookup_idx;
   assign lookup_entry_o = lookup_entry;
 
@@ -204,15 +223,15 @@ module ol_ubtb
   end
 
   // Match the coherence invalidation after the S3 write
-  assign inval_new_match = s3_set_i == inval_set_i && s3_way_i == inval_way_i;
+  // Every way of the written set is dropped, because a write can change which way hits first.
+  assign inval_new_match = s3_set_i == inval_set_i;
 
   always_comb begin
     for (int i = 0; i < Entries; i++) begin
       if (write_sel[i]) begin
         inval_match[i] = inval_valid_i && inval_new_match;
       end else begin
-        inval_match[i] = inval_valid_i && entry_q[i].set == inval_set_i &&
-            entry_q[i].way == inval_way_i;
+        inval_match[i] = inval_valid_i && entry_q[i].set == inval_set_i;
       end
     end
   end
@@ -225,14 +244,15 @@ module ol_ubtb
   end
 
   // Apply S3 write, S3 drop and invalidations in that order
-  // A reclaim holds S1 until S2 to S4 are empty, so no S3 write meets the context match.
+  // A reclaim holds S1 until S2 to S4 are empty, so no S3 write meets the context match. A region
+  // write drops every entry, since any far slot may name the rewritten region.
   always_comb begin
     valid_d = valid_q | write_sel;
     if (s3_drop) begin
       valid_d = valid_d & ~s3_match;
     end
     valid_d = valid_d & ~inval_match & ~ctx_match;
-    if (clear_i || !enable_i) begin
+    if (clear_i || !enable_i || region_write_i) begin
       valid_d = '0;
     end
   end
@@ -289,7 +309,7 @@ module ol_ubtb
 
   WriteLands_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      s3_write && !(inval_valid_i && inval_new_match) |=> valid_q[$past(
+      s3_write && !(inval_valid_i && inval_new_match) && !region_write_i |=> valid_q[$past(
       fill_idx
   )]);
 
@@ -302,6 +322,14 @@ module ol_ubtb
 
   NoFillInReclaim_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni) reclaim_i |-> !s3_write);
+
+  WrittenSetGone_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) inval_valid_i |=> (valid_q & $past(
+      inval_match
+  )) == '0);
+
+  RegionWriteEmpties_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) region_write_i |=> valid_q == '0);
 
   ReclaimedIdGone_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni) reclaim_i |=> (valid_q & $past(

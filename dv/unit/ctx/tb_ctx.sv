@@ -53,6 +53,10 @@ module tb_ctx;
   logic inval_valid;
   btb_set_t inval_set;
   btb_way_t inval_way;
+  logic region_write;
+  logic btb_touch_valid;
+  btb_set_t btb_touch_set;
+  btb_way_t btb_touch_way;
 
   // Micro-BTB ports
   logic ubtb_lookup_valid;
@@ -62,6 +66,7 @@ module tb_ctx;
   pc_t ubtb_s3_pc;
   ctx_id_t ubtb_s3_ctx;
   btb_set_t ubtb_s3_set;
+  btb_way_t ubtb_s3_way;
   blk_desc_t ubtb_s3_desc;
 
   // Return-stack ports
@@ -117,6 +122,9 @@ module tb_ctx;
       .rd_pc_i           (btb_rd_pc),
       .rd_ctx_i          (btb_rd_ctx),
       .rsp_o             (btb_rsp),
+      .touch_valid_i     (btb_touch_valid),
+      .touch_set_i       (btb_touch_set),
+      .touch_way_i       (btb_touch_way),
       .upd_req_i         (upd_req),
       .upd_rsp_o         (upd_rsp),
       .region_upper_i    (region_upper),
@@ -126,6 +134,7 @@ module tb_ctx;
       .ubtb_inval_valid_o(inval_valid),
       .ubtb_inval_set_o  (inval_set),
       .ubtb_inval_way_o  (inval_way),
+      .region_write_o    (region_write),
       .wr_valid_o        (),
       .wr_set_o          (),
       .wr_way_o          (),
@@ -135,31 +144,35 @@ module tb_ctx;
   );
 
   ol_ubtb u_ubtb (
-      .clk_i         (clk),
-      .rst_ni        (rst_n),
-      .enable_i      (enable.ubtb && enable.btb),
-      .clear_i       (clear.ubtb || clear.btb),
-      .ctx_i         (ctx),
-      .lookup_valid_i(ubtb_lookup_valid),
-      .lookup_pc_i   (ubtb_lookup_pc),
-      .lookup_hit_o  (ubtb_hit),
-      .lookup_idx_o  (),
-      .lookup_entry_o(),
-      .s3_valid_i    (ubtb_s3_valid),
-      .s3_pc_i       (ubtb_s3_pc),
-      .s3_ctx_i      (ubtb_s3_ctx),
-      .s3_btb_hit_i  (1'b1),
-      .s3_set_i      (ubtb_s3_set),
-      .s3_way_i      ('0),
-      .s3_desc_i     (ubtb_s3_desc),
-      .s3_dir_i      ('0),
-      .inval_valid_i (inval_valid),
-      .inval_set_i   (inval_set),
-      .inval_way_i   (inval_way),
-      .reclaim_i     (reclaim),
-      .reclaim_ctx_i (reclaim_ctx),
-      .read_o        (),
-      .write_o       ()
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .enable_i        (enable.ubtb && enable.btb),
+      .clear_i         (clear.ubtb || clear.btb),
+      .ctx_i           (ctx),
+      .lookup_valid_i  (ubtb_lookup_valid),
+      .lookup_pc_i     (ubtb_lookup_pc),
+      .lookup_hit_o    (ubtb_hit),
+      .lookup_idx_o    (),
+      .lookup_entry_o  (),
+      .lookup_stale_o  (),
+      .pending_valid_i (1'b0),
+      .pending_set_i   ('0),
+      .pending_region_i(1'b0),
+      .s3_valid_i      (ubtb_s3_valid),
+      .s3_pc_i         (ubtb_s3_pc),
+      .s3_ctx_i        (ubtb_s3_ctx),
+      .s3_btb_hit_i    (1'b1),
+      .s3_set_i        (ubtb_s3_set),
+      .s3_way_i        (ubtb_s3_way),
+      .s3_desc_i       (ubtb_s3_desc),
+      .s3_dir_i        ('0),
+      .inval_valid_i   (inval_valid),
+      .inval_set_i     (inval_set),
+      .region_write_i  (region_write),
+      .reclaim_i       (reclaim),
+      .reclaim_ctx_i   (reclaim_ctx),
+      .read_o          (),
+      .write_o         ()
   );
 
   ol_ras u_ras (
@@ -248,7 +261,11 @@ module tb_ctx;
     ubtb_s3_pc = '0;
     ubtb_s3_ctx = '0;
     ubtb_s3_set = '0;
+    ubtb_s3_way = '0;
     ubtb_s3_desc = '0;
+    btb_touch_valid = 1'b0;
+    btb_touch_set = '0;
+    btb_touch_way = '0;
     ras_s3_valid = 1'b0;
     ras_s3_id = '0;
     ras_s3_op = RAS_NONE;
@@ -341,7 +358,7 @@ module tb_ctx;
     result = btb_rsp;
   endtask
 
-  // Fill the micro-BTB from S3 with a copy of BTB way 0
+  // Fill the micro-BTB from S3 with a copy of the BTB way in ubtb_s3_way
   task automatic ubtb_fill(input pc_t pc, input ctx_id_t id);
     ubtb_s3_valid = 1'b1;
     ubtb_s3_pc = pc;
@@ -450,12 +467,16 @@ module tb_ctx;
     end
     for (int unsigned i = 0; i < CtxIds; i++) begin
       btb_write(btb_set_of(entry_pc(i)), make_entry(entry_pc(i), ctx_id_t'(i)), 1'b1, '0);
-      ubtb_fill(entry_pc(i), ctx_id_t'(i));
     end
     btb_write_region(btb_set_of(entry_pc(1)) + btb_set_t'(1), make_entry(entry_pc(1), 4'd1),
                      region_idx_t'(0), region_upper_of(1));
     btb_write_region(btb_set_of(entry_pc(2)) + btb_set_t'(1), make_entry(entry_pc(2), 4'd2),
                      region_idx_t'(1), region_upper_of(2));
+
+    // Fill the micro-BTB after the region writes, which drop every copy
+    for (int unsigned i = 0; i < CtxIds; i++) begin
+      ubtb_fill(entry_pc(i), ctx_id_t'(i));
+    end
 
     // Leave ID 1 on top of the stack with ID 2 below it
     send_redirect(user_context(2));
@@ -592,6 +613,64 @@ module tb_ctx;
           "training read reported ahead of the prediction read");
   endtask
 
+  // Micro-BTB inclusion and the pseudo-LRU touch of a filtered hit
+  task automatic inclusion();
+    pc_t first;
+    pc_t second;
+    pc_t other;
+    btb_set_t set;
+    logic [BtbWays-2:0] tree_before;
+    int unsigned left;
+    $display("inclusion: a BTB write drops every copy of its set, whichever way it names");
+    first = entry_pc(6);
+    second = first;
+    second[30:19] = 12'h3AB;
+    other = entry_pc(7);
+    set = btb_set_of(first);
+    check(btb_set_of(second) == set && btb_set_of(other) != set, "test blocks share one set");
+    ubtb_s3_way = btb_way_t'(0);
+    ubtb_fill(first, ctx);
+    ubtb_s3_way = btb_way_t'(3);
+    ubtb_fill(second, ctx);
+    ubtb_s3_way = btb_way_t'(1);
+    ubtb_fill(other, ctx);
+    ubtb_s3_way = '0;
+    check(ubtb_count(ctx) == 3, "three copies filled");
+    btb_write(set, make_entry(first, ctx), 1'b0, btb_way_t'(2));
+    left = 0;
+    for (int i = 0; i < UbtbEntries; i++) begin
+      if (u_ubtb.valid_q[i] && btb_set_of(u_ubtb.entry_q[i].start) == set) begin
+        left++;
+      end
+    end
+    check(left == 0, $sformatf("%0d copies of the written set left", left));
+    check(ubtb_count(ctx) == 1, "copy of another set kept");
+
+    $display("inclusion: a region write drops every copy");
+    ubtb_fill(first, ctx);
+    check(u_ubtb.valid_q != '0, "micro-BTB holds copies before the region write");
+    btb_write_region(btb_set_of(entry_pc(9)), make_entry(entry_pc(9), ctx), region_idx_t'(2),
+                     region_upper_of(9));
+    check(u_ubtb.valid_q == '0, "micro-BTB empty after the region write");
+
+    $display("inclusion: a filtered hit touches its way in the pseudo-LRU tree");
+    set = btb_set_of(entry_pc(11));
+    tree_before = u_btb.plru_q[set];
+    btb_touch_valid = 1'b1;
+    btb_touch_set = set;
+    btb_touch_way = btb_way_t'(2);
+    step();
+    btb_touch_valid = 1'b0;
+    check(u_btb.plru_q[set] == {1'b1, tree_before[1], 1'b0}, $sformatf(
+          "touch of way 2 gives tree %b from %b", u_btb.plru_q[set], tree_before));
+    btb_touch_valid = 1'b1;
+    btb_touch_way   = btb_way_t'(1);
+    step();
+    btb_touch_valid = 1'b0;
+    check(u_btb.plru_q[set] == 3'b101, $sformatf("touch of way 1 gives tree %b", u_btb.plru_q[set]
+          ));
+  endtask
+
   // A redirect during the sweep is looked up after it
   task automatic redirect_during_reclaim();
     int unsigned cycles;
@@ -670,6 +749,7 @@ module tb_ctx;
     fill_contexts();
     reclaim_one();
     training_port();
+    inclusion();
     redirect_during_reclaim();
     flush_during_reclaim();
     reset_during_reclaim();
