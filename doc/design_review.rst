@@ -98,8 +98,8 @@ Design review
      - ``test-unit-update``, ``test-top`` (the model compares every written row)
    * - T6. A BTB write lands while a block that read the same set is in S2, whose S3 fill then copies the old entry into the micro-BTB. A silent BTB update would never invalidate that copy.
      - Medium
-     - BTB writes are never suppressed as silent, so the next BTB update of the block invalidates the copy. The stale fill itself remains, see the known issues.
-     - ``test-top``
+     - A block does not fill the micro-BTB when a BTB write to its set, or a region-table write, was made from its S1 cycle to the cycle before its S3. A BTB write invalidates the copies of every way of its set, and a region write invalidates every copy.
+     - ``test-unit-ctx`` (invalidation), ``FilteredFillNeedsFreshCopy_A``, ``test-top-smoke`` with filtering on and off
    * - T7. A far slot's region entry is reallocated while the BTB row stays the same, so a silent-write check suppresses the region write too.
      - Low
      - BTB writes are never suppressed as silent.

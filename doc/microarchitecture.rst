@@ -13,6 +13,7 @@ Unit               Contents
 ================== ========================================================================
 ``ol_bpu``         Top level, connects the units by name
 ``ol_pred``        Prediction stages S1 to S3, next-block selection, stalls, overrides
+``ol_pred_s2``     Prediction stage S2 inside ``ol_pred``: S2 description, way-miss hold, S2 reads
 ``ol_pred_s4``     Prediction stage S4 inside ``ol_pred``: corrector reversal, indirect target
 ``ol_ubtb``        32-entry fully associative micro-BTB
 ``ol_btb``         512-set, 4-way BTB with partial tags, region table, pseudo-LRU
@@ -102,9 +103,10 @@ In every S3 cycle of a block that was not flushed in that cycle, with ``CTRL.UBT
 
 The S3 write lands at the end of the cycle, after the S1 touch of that cycle, and a victim is
 picked from the tree with that touch applied. The lowest invalid entry is found
-from the valid bits at the start of the cycle. The tree state is cleared with the entries. Every BTB write
-invalidates, in the same cycle and after any S3 write, every entry copied from the written set and
-way. ``fence.i``, a micro-BTB flush and a BTB flush invalidate every entry.
+from the valid bits at the start of the cycle. The tree state is cleared with the entries. BTB and
+region-table writes invalidate entries as the inclusion rules of Lookup filtering and way
+prediction give, and those rules also decide when an S3 may not write. ``fence.i``, a micro-BTB
+flush and a BTB flush invalidate every entry.
 
 BTB
 ^^^
@@ -302,7 +304,8 @@ Field                               Meaning
 ``s1_ghist``, ``s1_path``           The 256 newest history bits (bit 0 newest) and the path
                                     history before the block
 ``s1_replay``                        The S1 block is replayed by the loop buffer
-``s2_way_hold``                     The block in S2 stays for a second cycle (way miss)
+``s2_way_hold``                     The block in S2 stays for a second cycle (way miss), clear
+                                    when a flush of that cycle removes it
 ``final_valid``, ``final_id``,      A block became final with this prediction, and the
 ``final_pred``, ``final_ras_ptr``,  return-stack top pointer and value its S3 used
 ``final_ras_top``
@@ -711,6 +714,12 @@ bits are sampled when the read would be launched, and a skipped read counts as n
   exactly the result the BTB read would have given.
 * A block that hits the micro-BTB with no valid ``BR_COND`` slot in the entry makes no bimodal
   and no tagged-table read. It therefore makes no corrector read either.
+* Neither read is skipped when, in the S1 cycle, the BTB training port is offered a write
+  (``valid`` and ``write`` set) whose set is the hit entry's set or which writes a region entry.
+  The block then reads the BTB, bimodal and tagged tables as a block that missed the micro-BTB,
+  and its S2 description comes from the BTB. A granted write of that cycle is seen by the BTB
+  read, while the micro-BTB entry is invalidated only at the end of the cycle, so the entry could
+  differ from what the read returns. The S1 prediction still comes from the hit entry.
 * The loop predictor is searched only for a block whose S2 description has a valid ``BR_COND``
   slot.
 * The corrector and indirect-table filters are those of Reads and what they see.
@@ -720,9 +729,11 @@ The micro-BTB is inclusive of the BTB under these rules, whatever ``CTRL.FILTER`
 * Every BTB write invalidates, in its cycle and after any S3 write, every micro-BTB entry copied
   from the written set, whichever way it came from.
 * Every region-table write invalidates every micro-BTB entry.
-* A block does not fill the micro-BTB at its S3 when a BTB write to its set was made in any cycle
-  from its S1 cycle up to the cycle before its S3 cycle. Its S3 then neither writes nor
-  invalidates a micro-BTB entry.
+* A block does not fill the micro-BTB at its S3 when a BTB write to its set, or any region-table
+  write, was made in any cycle from its S1 cycle up to the cycle before its S3 cycle. Its S3 then
+  neither writes nor invalidates a micro-BTB entry. The region write is included because the
+  region table is read in S2, so a far target expanded before the write would otherwise be
+  copied into the micro-BTB after the write emptied it.
 
 While ``CTRL.WAYPRED`` is set, a BTB prediction read enables only the predicted way of the set.
 The valid bits and pseudo-LRU state at the start of the S1 cycle decide it. The most recently used
@@ -733,11 +744,13 @@ further read.
 
 When the predicted way does not hit and the set held other valid ways at the start of the S1
 cycle, the block makes a second read in its S2 cycle, of those other valid ways, and stays in S2
-for one more cycle (a way miss). In that cycle S1 does not fire and no block enters S3. The hit is
+for one more cycle (a way miss). In the first S2 cycle S1 does not fire, and at its end no block
+enters S3. The hit is
 decided in the second S2 cycle from the second read together with the first, the pseudo-LRU touch
 of a hit lands at the end of that cycle, and the loop search and the corrector and indirect-table
-launches of S2 are made in that cycle only. The bimodal and tagged-table data of the S1 read stay
-in use, because a macro's read data holds until its next read. A flush in the first S2 cycle that
+launches of S2 are made in that cycle only. The bimodal and tagged-table results of the S1 read
+are kept in ``ol_pred`` for the second cycle, because a training access may use those macros in
+the first. A flush in the first S2 cycle that
 removes the block ends the way miss. The update engine treats both cycles as prediction reads of
 the block's half, so training writes of that half wait as for any prediction read.
 ``BTB_READS`` counts the way macros read, one for a predicted-way read and one per way of a second

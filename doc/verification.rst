@@ -302,6 +302,28 @@ full queue         32 blocks in flight most of the time                      Pas
 You run it with ``make test-unit-sc-loop``. Each run prints its checks, errors and event counts,
 and the first mismatches with the expected and seen values.
 
+Prediction stage S2 testbench
+-----------------------------
+
+``dv/unit/pred_s2`` drives ``ol_pred_s2`` alone with directed blocks, because a way miss cannot
+happen at the top level until way prediction is built. Its expected values come from Lookup
+filtering and way prediction in the microarchitecture specification.
+
+===================== ==========================================================================
+Sequence              Checks
+===================== ==========================================================================
+plain                 BTB description at S3, loop and corrector launches, no indirect launch
+way miss              Second S2 cycle, launches only in it, no block into S3, direction of the
+                      S1 read kept while the direction input changes
+way miss flushed      A flush in the first cycle removes the block and its launches
+filtered              Micro-BTB description, set and way at S3, pseudo-LRU touch, filter off
+fill                  BTB writes to the set and region writes from S1 to the cycle before S3
+                      stop the fill, later writes and other sets do not
+===================== ==========================================================================
+
+You run it with ``make test-unit-pred-s2``. The micro-BTB inclusion rules and the touch port of
+``ol_btb`` are checked in ``make test-unit-ctx``.
+
 Cover points
 ------------
 

@@ -42,7 +42,10 @@ These run in the top-level tests today.
 - One fetch block per cycle, starting at any parcel, up to 32 bytes and two branches, ending at
   the stored block length so that dense branches and loops at any alignment fit.
 - 32-entry fully associative micro-BTB giving the next block in the same cycle, kept a subset of
-  the BTB by invalidation on every BTB write.
+  the BTB: a BTB write invalidates every copy of its set, a region write every copy.
+- Lookup filtering: a micro-BTB hit skips the BTB read, a hit with no conditional branch also
+  skips the bimodal and tagged reads, and the loop predictor is searched only for blocks with a
+  conditional branch.
 - 512-set, 4-way BTB with 12-bit partial tags, seven branch kinds, 20-bit target offsets, a
   16-entry region table for far targets and pseudo-LRU replacement.
 - TAGE direction prediction: an 8,192-entry bimodal base with shared hysteresis and six
@@ -142,8 +145,8 @@ Verification (`make test`): the reference model matches every prediction, overri
 update, training write, silent completion, loop count and corrector threshold bit for bit, and the
 delivered stream equals the recorded path, in 64 random runs (16 programs, 4 seeds) and 40
 directed runs, of which the 2 loop-trip runs fail as known issues. The unit tests of `ol_ftq`,
-`ol_predec`, `ol_ras` with `ol_hist`, `ol_update`, `ol_tage`, `ol_sc_loop`, the boundary
-registers and the context reclaim pass. `make mutants` (part of CI): 32 of the 36 planted test bugs
+`ol_predec`, `ol_ras` with `ol_hist`, `ol_update`, `ol_tage`, `ol_sc_loop`, `ol_pred_s2`, the
+boundary registers and the context reclaim pass. `make mutants` (part of CI): 32 of the 36 planted test bugs
 killed, 2 equivalent (m006, m020) and 2 waived with reasons (m017, m018).
 
 `make synth` and `make coverage` were not run on this revision. The last `make synth`, on an
@@ -170,12 +173,11 @@ register-file macros as black boxes, went from 91,159 to 51,002 cells. `make pnr
   after every iteration. An exit after zero iterations should instead free the entry.
 - Micro-BTB loops reach 3.66 instructions per cycle only away from redirects, and 2.42 over the
   whole shortloop run, which includes its loop-exit mispredictions.
-- Not built yet: the loop buffer, lookup filtering of the micro-BTB, BTB, bimodal and tagged
-  reads, BTB way prediction, clock gating driven by the loop buffer, and the array-read reduction
+- Not built yet: the loop buffer, BTB way prediction, clock gating driven by the loop buffer, and the array-read reduction
   measurement. The corrector and indirect reads are already filtered at S2.
-- A BTB write can land while a block that read the same set is in S2, and that block's S3 fill
-  then copies the old entry into the micro-BTB. The next BTB update of the block invalidates the
-  copy. This must be closed before lookup filtering lets a micro-BTB hit skip the BTB read.
+- The reference model does not yet follow lookup filtering and the micro-BTB inclusion rules,
+  so with the micro-BTB enabled the top-level model comparison fails. Runs with `+model=0` still
+  check the delivered stream against the recorded path.
 - Two back-end rule violations pass the port assertions unflagged: a commit lane of a block that
   a redirect of the same cycle removes, and a redirect that names an instruction already
   committed. The harness never makes either.
