@@ -500,12 +500,11 @@ module ol_pred
   // Restore history from the overriding stage
   assign hist_stage_ckpt_o = flush_i.src == SRC_S4 ? s4_ckpt : s3_q.ckpt;
 
-  // Stage valid bits
-
+  // Report an empty pipeline
   assign idle_o = !s2_valid && !s3_valid_q && !s4_valid;
 
   // Unused fields
-  // The micro-BTB key and origin, and the history bits of a flush, are consumed by other units.
+  // The micro-BTB key, and the history bits of a flush, are consumed by other units.
   logic unused;
   assign unused = ^{
       ubtb_lookup_entry_i.start,
