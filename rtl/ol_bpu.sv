@@ -106,6 +106,7 @@ module ol_bpu
   pc_t btb_rd_pc;
   ctx_id_t btb_rd_ctx;
   ol_btb_rsp_t btb_rsp;
+  logic unused_btb_way_hold;
   ol_btb_upd_req_t btb_upd_req;
   ol_btb_upd_rsp_t btb_upd_rsp;
   upper_t region_upper;
@@ -456,12 +457,15 @@ module ol_bpu
   );
 
   // BTB
+  // Way prediction stays off until ol_pred holds S2 on a way miss, because a block would
+  // otherwise leave S2 before its second read returns.
   ol_btb #(
       .Cfg(Cfg)
   ) u_btb (
       .clk_i             (clk_btb),
       .rst_ni            (rst_ni),
       .enable_i          (enable.btb),
+      .waypred_i         (1'b0),
       .clear_i           (clear.btb),
       .sweep_i           (sweep),
       .reclaim_i         (reclaim),
@@ -470,6 +474,8 @@ module ol_bpu
       .rd_pc_i           (btb_rd_pc),
       .rd_ctx_i          (btb_rd_ctx),
       .rsp_o             (btb_rsp),
+      .way_hold_o        (unused_btb_way_hold),
+      .hold_cancel_i     (1'b0),
       .upd_req_i         (btb_upd_req),
       .upd_rsp_o         (btb_upd_rsp),
       .region_upper_i    (region_upper),

@@ -12,6 +12,7 @@ module ol_btb
 
     // Controls
     input logic      enable_i,
+    input logic      waypred_i,
     input logic      clear_i,
     input ol_sweep_t sweep_i,
 
@@ -24,6 +25,10 @@ module ol_btb
     input  pc_t         rd_pc_i,
     input  ctx_id_t     rd_ctx_i,
     output ol_btb_rsp_t rsp_o,
+
+    // Way miss of the block in its first S2 cycle
+    output logic way_hold_o,
+    input  logic hold_cancel_i,
 
     // Training port
     input  upd_req_t upd_req_i,
@@ -91,6 +96,18 @@ module ol_btb
     return way;
   endfunction
 
+  // Follow the tree away from every victim bit to the most recently used way
+  function automatic btb_way_t tree_mru(tree_t tree);
+    btb_way_t way;
+    node_t node;
+    way = '0;
+    for (int level = 0; level < WayBits; level++) begin
+      node = node_t'((1 << level) - 1 + (32'(way) >> (WayBits - level)));
+      way[WayBits-1-level] = !tree[node];
+    end
+    return way;
+  endfunction
+
   // Expand a slot target, dropping far slots of an invalid region or of another context
   function automatic slot_info_t slot_expand(btb_slot_t slot, ctx_id_t ctx, upper_t near_upper,
                                              region_entry_t [Regions-1:0] regions,
@@ -138,9 +155,16 @@ module ol_btb
   upper_t s2_upper_q;
   ctx_id_t s2_ctx_q;
   btb_set_t s2_set_q;
+  way_mask_t s2_read_ways_q;
+  way_mask_t s2_other_ways_q;
+
+  // Second S2 cycle of a way miss
+  logic s2_again_q;
+  btb_entry_t [Ways-1:0] s2_kept_q;
 
   // Read reported to the training port
   logic report_q;
+  logic report_join_q;
   btb_set_t report_set_q;
 
   // Training write bypassed into the prediction read of its set
@@ -161,17 +185,37 @@ module ol_btb
   logic sweep_check;
   btb_set_t rd_set;
   logic rd_fire;
+  way_mask_t rd_valid_ways;
+  logic rd_any_valid;
+  btb_way_t rd_mru_way;
+  btb_way_t rd_low_way;
+  btb_way_t rd_pred_way;
+  way_mask_t rd_read_ways;
+  way_mask_t rd_other_ways;
+  logic rd_launch;
+  logic rd_complete;
+  logic second_may;
+  logic way_miss;
   logic upd_half;
   logic upd_same_set;
+  logic upd_second_set;
+  logic pred_refuse;
+  logic second_refuse;
   logic train_read;
   logic train_write;
   logic train_bypass;
   logic [Halves-1:0] pred_half_en;
+  logic [Halves-1:0] second_half_en;
   logic [Halves-1:0] train_half_en;
   btb_entry_t [Halves-1:0][Ways-1:0] read_entry;
   logic [Halves-1:0][Ways-1:0] sweep_hit;
 
   btb_entry_t [Ways-1:0] s2_entry;
+  btb_entry_t [Ways-1:0] s2_cmp_entry;
+  way_mask_t s2_cmp_ways;
+  logic s2_cmp_valid;
+  btb_entry_t [Ways-1:0] report_row;
+  way_mask_t report_fresh;
   slot_info_t [Ways-1:0][1:0] s2_slot;
   way_mask_t s2_valid_ways;
   way_mask_t s2_way_hit;
@@ -203,32 +247,81 @@ module ol_btb
   assign rd_set = btb_set_of(rd_pc_i);
   assign rd_fire = rd_valid_i && enable_i && !sweep_active;
 
-  // Grant training outside the half read by prediction, or a write to the set it reads
+  // Predict the way from the valid bits and tree at the start of the S1 cycle
+  // The choice needs only flops and the set hash, so it settles in parallel with rd_valid_i and
+  // leaves the macro enables one AND gate behind the S1 fire.
+  assign rd_valid_ways = valid_q[rd_set];
+  assign rd_any_valid = |rd_valid_ways;
+  assign rd_mru_way = tree_mru(plru_q[rd_set]);
+
+  always_comb begin
+    rd_low_way = '0;
+    for (int w = Ways - 1; w >= 0; w--) begin
+      if (rd_valid_ways[w]) begin
+        rd_low_way = btb_way_t'(w);
+      end
+    end
+  end
+
+  assign rd_pred_way = rd_valid_ways[rd_mru_way] ? rd_mru_way : rd_low_way;
+
+  always_comb begin
+    if (!waypred_i) begin
+      rd_read_ways  = '1;
+      rd_other_ways = '0;
+    end else if (!rd_any_valid) begin
+      rd_read_ways  = '0;
+      rd_other_ways = '0;
+    end else begin
+      rd_read_ways  = way_mask_t'(1) << rd_pred_way;
+      rd_other_ways = rd_valid_ways & ~rd_read_ways;
+    end
+  end
+
+  // Skip the read of an empty set and report only a read that covers every valid way
+  assign rd_launch = rd_fire && rd_read_ways != '0;
+  assign rd_complete = rd_other_ways == '0;
+
+  // Make the second read of a way miss
+  // The half is reserved for it from the flops alone, so the tag compare stays off the grant.
+  assign second_may = s2_valid_q && s2_other_ways_q != '0;
+  assign way_miss = second_may && !s2_hit && enable_i && !sweep_active;
+  assign way_hold_o = way_miss;
+
+  // Grant training outside the halves read by prediction, or a write to the set they read
   assign upd_half = upd_req_i.set[BtbSetBits-1];
   assign upd_same_set = upd_req_i.write && upd_req_i.set == rd_set;
-  assign upd_rsp_o.gnt = !sweep_active &&
-      (!rd_fire || upd_half != rd_set[BtbSetBits-1] || upd_same_set);
+  assign upd_second_set = upd_req_i.write && upd_req_i.set == s2_set_q;
+  assign pred_refuse = rd_launch && upd_half == rd_set[BtbSetBits-1] && !upd_same_set;
+  assign second_refuse = second_may && upd_half == s2_set_q[BtbSetBits-1] && !upd_second_set;
+  assign upd_rsp_o.gnt = !sweep_active && !pred_refuse && !second_refuse;
   assign train_read = upd_req_i.valid && !upd_req_i.write && upd_rsp_o.gnt;
   assign train_write = upd_req_i.valid && upd_req_i.write && upd_rsp_o.gnt;
-  assign train_bypass = train_write && rd_fire && upd_same_set;
+  assign train_bypass = train_write &&
+      ((rd_launch && upd_same_set) || (way_miss && upd_second_set));
 
   // Drive the macro ports
   // A write to the set that prediction reads takes its way macro, and the other ways still read.
   always_comb begin
     for (int h = 0; h < Halves; h++) begin
-      pred_half_en[h]  = rd_fire && rd_set[BtbSetBits-1] == 1'(h);
-      train_half_en[h] = upd_req_i.valid && upd_rsp_o.gnt && upd_half == 1'(h);
+      pred_half_en[h]   = rd_launch && rd_set[BtbSetBits-1] == 1'(h);
+      second_half_en[h] = way_miss && s2_set_q[BtbSetBits-1] == 1'(h);
+      train_half_en[h]  = upd_req_i.valid && upd_rsp_o.gnt && upd_half == 1'(h);
       if (sweep_active) begin
         sram_addr[h] = sweep_i.row;
       end else if (pred_half_en[h]) begin
         sram_addr[h] = rd_set[SramRowBits-1:0];
+      end else if (second_may && s2_set_q[BtbSetBits-1] == 1'(h)) begin
+        sram_addr[h] = s2_set_q[SramRowBits-1:0];
       end else begin
         sram_addr[h] = upd_req_i.set[SramRowBits-1:0];
       end
       for (int w = 0; w < Ways; w++) begin
         sram_we[h][w] = sweep_whole ||
             (train_half_en[h] && upd_req_i.write && write_way == btb_way_t'(w));
-        sram_req[h][w] = sram_we[h][w] || sweep_read || pred_half_en[h] ||
+        sram_req[h][w] = sram_we[h][w] || sweep_read ||
+            (pred_half_en[h] && rd_read_ways[w]) ||
+            (second_half_en[h] && s2_other_ways_q[w]) ||
             (train_half_en[h] && !upd_req_i.write);
       end
     end
@@ -257,17 +350,35 @@ module ol_btb
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s2_valid_q <= 1'b0;
-      s2_tag_q   <= '0;
+      s2_tag_q <= '0;
       s2_upper_q <= '0;
-      s2_ctx_q   <= '0;
-      s2_set_q   <= '0;
+      s2_ctx_q <= '0;
+      s2_set_q <= '0;
+      s2_read_ways_q <= '0;
+      s2_other_ways_q <= '0;
     end else begin
       s2_valid_q <= rd_fire;
       if (rd_fire) begin
-        s2_tag_q   <= btb_tag_of(rd_pc_i);
+        s2_tag_q <= btb_tag_of(rd_pc_i);
         s2_upper_q <= rd_pc_i[VaddrBits-1:OffsetBits+1];
-        s2_ctx_q   <= rd_ctx_i;
-        s2_set_q   <= rd_set;
+        s2_ctx_q <= rd_ctx_i;
+        s2_set_q <= rd_set;
+        s2_read_ways_q <= rd_read_ways;
+        s2_other_ways_q <= rd_other_ways;
+      end
+    end
+  end
+
+  // Keep the first read for the second S2 cycle
+  // A flush of the block in its first S2 cycle ends the way miss, and the read still counts.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s2_again_q <= 1'b0;
+      s2_kept_q  <= '0;
+    end else begin
+      s2_again_q <= way_miss && !hold_cancel_i;
+      if (way_miss) begin
+        s2_kept_q <= s2_entry;
       end
     end
   end
@@ -284,13 +395,25 @@ module ol_btb
     end
   end
 
-  // Compare the ways of the S2 set
+  // Join the second read to the kept first read
+  // Each way takes the data of the read that covered it, so the predicted way keeps its first
+  // read even when a training write lands on it during the second read.
+  assign s2_cmp_valid = s2_valid_q || s2_again_q;
+  assign s2_cmp_ways  = s2_again_q ? (s2_read_ways_q | s2_other_ways_q) : s2_read_ways_q;
+
+  always_comb begin
+    for (int w = 0; w < Ways; w++) begin
+      s2_cmp_entry[w] = (s2_again_q && !s2_other_ways_q[w]) ? s2_kept_q[w] : s2_entry[w];
+    end
+  end
+
+  // Compare the ways read for the S2 set
   assign s2_valid_ways = valid_q[s2_set_q];
 
   always_comb begin
     for (int w = 0; w < Ways; w++) begin
-      s2_way_hit[w] = s2_valid_q && s2_valid_ways[w] &&
-          s2_entry[w].tag == s2_tag_q && s2_entry[w].ctx == s2_ctx_q;
+      s2_way_hit[w] = s2_cmp_valid && s2_cmp_ways[w] && s2_valid_ways[w] &&
+          s2_cmp_entry[w].tag == s2_tag_q && s2_cmp_entry[w].ctx == s2_ctx_q;
     end
   end
 
@@ -314,10 +437,10 @@ module ol_btb
   always_comb begin
     for (int w = 0; w < Ways; w++) begin
       for (int s = 0; s < 2; s++) begin
-        s2_slot[w][s] =
-            slot_expand(s2_entry[w].slot[s], s2_entry[w].ctx, s2_upper_q, region_q, region_live_q);
+        s2_slot[w][s] = slot_expand(s2_cmp_entry[w].slot[s], s2_cmp_entry[w].ctx, s2_upper_q,
+                                    region_q, region_live_q);
       end
-      s2_way_desc[w] = desc_pack(s2_entry[w].len, s2_slot[w]);
+      s2_way_desc[w] = desc_pack(s2_cmp_entry[w].len, s2_slot[w]);
     end
   end
 
@@ -457,16 +580,20 @@ module ol_btb
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       report_q       <= 1'b0;
+      report_join_q  <= 1'b0;
       report_set_q   <= '0;
       bypass_q       <= 1'b0;
       bypass_way_q   <= '0;
       bypass_entry_q <= '0;
     end else begin
-      report_q <= train_read || rd_fire;
+      report_q <= train_read || (rd_launch && rd_complete) || way_miss;
+      report_join_q <= !train_read && way_miss;
       if (train_read) begin
         report_set_q <= upd_req_i.set;
-      end else if (rd_fire) begin
+      end else if (rd_launch) begin
         report_set_q <= rd_set;
+      end else if (way_miss) begin
+        report_set_q <= s2_set_q;
       end
       bypass_q <= train_bypass;
       if (train_bypass) begin
@@ -476,9 +603,21 @@ module ol_btb
     end
   end
 
+  // Return the joined row of a second read with the kept ways and a write of the read cycle
+  assign report_fresh = s2_other_ways_q | (bypass_q ? way_mask_t'(1) << bypass_way_q : '0);
+
+  always_comb begin
+    for (int w = 0; w < Ways; w++) begin
+      report_row[w] = read_entry[report_set_q[BtbSetBits-1]][w];
+      if (report_join_q && !report_fresh[w]) begin
+        report_row[w] = s2_kept_q[w];
+      end
+    end
+  end
+
   assign upd_rsp_o.rdata_valid = report_q;
   assign upd_rsp_o.rdata_set = report_set_q;
-  assign upd_rsp_o.rdata = read_entry[report_set_q[BtbSetBits-1]];
+  assign upd_rsp_o.rdata = report_row;
   assign upd_rsp_o.rvalid = valid_q[report_set_q];
 
   // Report the write
@@ -491,24 +630,37 @@ module ol_btb
   assign wr_entry_o = upd_req_i.entry;
 
   // Count macro reads and entry writes
-  assign read_count_o = (rd_fire ? ReadCountBits'(train_bypass ? Ways - 1 : Ways) : '0) +
-      (train_read ? ReadCountBits'(Ways) : '0);
+  always_comb begin
+    read_count_o = '0;
+    if (!sweep_active) begin
+      for (int h = 0; h < Halves; h++) begin
+        for (int w = 0; w < Ways; w++) begin
+          read_count_o += ReadCountBits'(sram_req[h][w] && !sram_we[h][w]);
+        end
+      end
+    end
+  end
   assign write_o = train_write;
 
 `ifndef SYNTHESIS
   // Assertions
   NoGrantOnPredHalf_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rd_fire && upd_req_i.valid && upd_rsp_o.gnt && !upd_same_set |->
+      rd_launch && upd_req_i.valid && upd_rsp_o.gnt && !upd_same_set |->
       upd_half != rd_set[BtbSetBits-1]);
+
+  NoGrantOnSecondHalf_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      second_may && upd_req_i.valid && upd_rsp_o.gnt && !upd_second_set |->
+      upd_half != s2_set_q[BtbSetBits-1]);
 
   SharedHalfIsBypass_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      (pred_half_en & train_half_en) != '0 |-> train_bypass);
+      ((pred_half_en | second_half_en) & train_half_en) != '0 |-> train_bypass);
 
   BypassServesRead_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      train_bypass |=> s2_valid_q && s2_entry[$past(
+      train_bypass |=> (s2_valid_q || report_join_q) && s2_entry[$past(
       write_way
   )] == $past(
       upd_req_i.entry
@@ -526,11 +678,17 @@ module ol_btb
 
   PredReadReported_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rd_fire && !train_read |=> upd_rsp_o.rdata_valid && upd_rsp_o.rdata_set == s2_set_q);
+      rd_launch && rd_complete && !train_read |=>
+      upd_rsp_o.rdata_valid && upd_rsp_o.rdata_set == s2_set_q);
+
+  SecondReadReported_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      way_miss && !train_read |=> upd_rsp_o.rdata_valid && report_join_q &&
+      upd_rsp_o.rdata_set == s2_set_q);
 
   ReadDataOnlyAfterRead_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni) upd_rsp_o.rdata_valid |-> $past(
-      train_read || rd_fire
+      train_read || rd_launch || way_miss
   ));
 
   SweepNoWrite_A :
@@ -572,6 +730,26 @@ module ol_btb
   SlotOrder_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       rsp_o.desc.slot[1].valid |-> rsp_o.desc.slot[0].valid);
+
+  PredictedWayIsValid_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_launch && waypred_i |-> $onehot(
+      rd_read_ways
+  ) && (rd_read_ways & rd_valid_ways) != '0);
+
+  HoldStopsS1_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) way_hold_o |-> !rd_valid_i);
+
+  SecondReadOfOtherWays_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      way_miss |-> (s2_other_ways_q & s2_read_ways_q) == '0 && !rsp_o.hit);
+
+  SecondCycleAfterMiss_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s2_again_q |-> $past(
+      way_miss
+  ) && !s2_valid_q);
+
+  OneReadPerHalf_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (pred_half_en & second_half_en) == '0);
 
   MissIsEmpty_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
