@@ -127,8 +127,8 @@ write replaces it.
 The pseudo-LRU state of a set is a 3-bit tree: bit 0 chooses between ways 0 and 1 (0) or 2 and 3
 (1) as the victim side, bit 1 the victim within ways 0 and 1, bit 2 the victim within ways 2 and
 3. Touching way w points every bit on its path away from w. A prediction read in cycle t that hits
-touches the hit way at the end of cycle t + 1. A write touches the written way at the end of its
-cycle, after the prediction touch of that cycle.
+touches the hit way at the end of cycle t + 1, or at the end of cycle t + 2 after a way miss. A
+write touches the written way at the end of its cycle, after the prediction touch of that cycle.
 
 A training write that allocates picks its victim after the prediction touch of the same cycle.
 The region table is read in S2, so a region entry written in the S1 cycle of a block is already
@@ -136,7 +136,7 @@ used for that block's targets.
 
 The arrays are eight ``ol_sram_sp`` instances of 256 rows, one per way and half of the sets. The
 half is set bit 8 and the row is set bits 7 to 0. A prediction read enables the four macros of
-its half.
+its half, or fewer while ``CTRL.WAYPRED`` is set (see Lookup filtering and way prediction).
 
 Bimodal
 ^^^^^^^
@@ -694,7 +694,15 @@ or when it is a write to the set that prediction reads in that cycle. One cycle 
 prediction or training read, ``rdata_valid`` is high, ``rdata_set`` names the set, ``rdata`` holds
 its four ways (with a write of the read cycle in its way) and ``rvalid`` holds its valid bits at
 the start of the response cycle. When a training read and a prediction read of the other half
-fall in one cycle, the response carries the training read. Sweep reads are not returned. A context
+fall in one cycle, the response carries the training read. Sweep reads are not returned.
+
+While ``CTRL.WAYPRED`` is set, only a prediction read that returns every valid way of its set is
+returned, because the update engine captures whole rows. A predicted-way read is returned when
+the predicted way was the only valid way at the start of the S1 cycle, and a read of an empty set
+is not made and not returned. The response to a second read joins it with the first read. It
+holds the ways of the second read, the way of a write in either read cycle, and the first read's data
+for the other ways. Such a row holds the current data of every way valid at the start of the
+response cycle. A context
 sweep only clears valid bits of an ID that no queued update carries, so a row captured before it
 stays usable after it.
 
@@ -738,10 +746,29 @@ decided in the second S2 cycle from the second read together with the first, the
 of a hit lands at the end of that cycle, and the loop search and the corrector and indirect-table
 launches of S2 are made in that cycle only. The bimodal and tagged-table data of the S1 read stay
 in use, because a macro's read data holds until its next read. A flush in the first S2 cycle that
-removes the block ends the way miss. The update engine treats both cycles as prediction reads of
-the block's half, so training writes of that half wait as for any prediction read.
-``BTB_READS`` counts the way macros read, one for a predicted-way read and one per way of a second
+removes the block ends the way miss. The second read is still made in that cycle and counted, but
+the block gets no second S2 cycle and touches no pseudo-LRU state. A flush in the second S2 cycle
+does not stop the touch, as for a flush in the S2 cycle of any block. A block whose first S2
+cycle finds ``CTRL.BTB`` clear makes no second read and misses.
+
+The hit is decided over the ways the block read, and each way takes the data of the read that
+covered it. A way hits when it is also valid at the start of the cycle that decides the hit. A
+training write to the set in the cycle of a read is seen by that read only in a way the read
+covers, so a block whose S1 read found the set empty misses even when a write fills a way in that
+cycle, and the predicted way keeps its first-read data when a write lands on it during the second
 read.
+
+The update engine treats both cycles as prediction reads of the block's half, so training writes
+of that half wait as for any prediction read. The half is reserved in the first S2 cycle of every
+block that may make a second read (its set held other valid ways at the start of its S1 cycle),
+whether or not the predicted way then hits. This keeps the tag compare off the training grant. In
+that cycle a training request of the half is granted only when it is a write to the block's set.
+When the predicted way hit and the block in S1 reads the same half, the write must also be to the
+S1 block's set.
+
+``BTB_READS`` counts the way macros read, one for a predicted-way read and one per way of a second
+read. A way macro that a training write takes in the cycle of a prediction read counts as a write
+and not as a read, as for a read of every way.
 
 Loop buffer
 -----------

@@ -302,6 +302,45 @@ full queue         32 blocks in flight most of the time                      Pas
 You run it with ``make test-unit-sc-loop``. Each run prints its checks, errors and event counts,
 and the first mismatches with the expected and seen values.
 
+BTB testbench
+-------------
+
+``ol_btb`` has a testbench of its own (``dv/unit/btb/tb_btb.sv``) for way prediction, whose
+second reads, holds and joined rows are rare at the top level. Its model is written from the BTB,
+Training ports and Lookup filtering and way prediction sections of the microarchitecture
+specification. It keeps the array contents, the valid bits and the pseudo-LRU trees, and the
+block in S2 with the data each of its reads returned.
+
+The stimulus uses eight sets, four in each half, with six block starts each, so ways are
+replaced and blocks miss the predicted way. One read in ten is of a random start, most often in
+an empty set. The testbench never fires S1 while it expects a hold, and it ends one way miss in
+five with ``hold_cancel_i``. Training requests are reads and writes of the pool sets, often of the
+set that S1 reads or that a held block reads again, with allocations to free ways and to the tree
+victim. Every set is written once before the runs, so that unread macros hold stale rows.
+
+Every cycle the testbench compares ``rsp_o``, ``way_hold_o``, the grant, ``read_count_o``, the
+write trace and the returned row (``rdata_valid``, ``rdata_set``, ``rvalid`` and every valid way)
+with the model, and after every cycle it compares the valid bits and trees of all 512 sets. It
+fails when any of its listed cases, such as a read of the lowest valid way, a hit in a second
+read or a write into a second read, was never reached.
+
+======================= ========================================================= ======
+Run                     Emphasis                                                  Result
+======================= ========================================================= ======
+way prediction off      Every way read, the behaviour without ``CTRL.WAYPRED``    Pass
+way prediction on       Predicted-way reads, way misses and second reads          Pass
+way prediction toggled  ``waypred_i`` random in every cycle                       Pass
+writes to the read set  Training writes into first and second reads               Pass
+sparse sets             Reads of empty sets, allocations, clears                  Pass
+clears and resets       BTB clears and resets in mid-traffic, a read in the       Pass
+                        first cycle after each reset
+context sweeps          Ways of one context ID swept out, so the most recently    Pass
+                        used way can be invalid
+======================= ========================================================= ======
+
+You run it with ``make test-unit-btb``. It prints each run, its errors and the count of every
+case it reached.
+
 Cover points
 ------------
 
