@@ -319,7 +319,7 @@ set that S1 reads or that a held block reads again, with allocations to free way
 victim. Every set is written once before the runs, so that unread macros hold stale rows.
 
 Every cycle the testbench compares ``rsp_o``, ``way_hold_o``, the grant, ``read_count_o``, the
-write trace and the returned row (``rdata_valid``, ``rdata_set``, ``rvalid`` and every valid way)
+way macros enabled for a read, the write trace and the returned row (``rdata_valid``, ``rdata_set``, ``rvalid`` and every valid way)
 with the model, and after every cycle it compares the valid bits and trees of all 512 sets. It
 fails when any of its listed cases, such as a read of the lowest valid way, a hit in a second
 read or a write into a second read, was never reached.

@@ -351,6 +351,7 @@ module tb_btb;
     btb_way_t write_way;
     tree_t write_tree;
     int unsigned reads;
+    logic [1:0][BtbWays-1:0] read_macros;
     logic touch_valid;
     btb_way_t touch_way;
     block_t next;
@@ -455,25 +456,26 @@ module tb_btb;
       count_victims += int'(train_write);
     end
 
-    // Count the macros read, a way written in its read cycle counts as a write
-    reads = 0;
+    // Find the macros read, a way written in its read cycle counts as a write
+    read_macros = '0;
     if (launch) begin
-      reads += ones(read_ways);
+      read_macros[rd_set[BtbSetBits-1]] = read_ways;
       if (train_write && upd_req.set == rd_set && read_ways[write_way]) begin
-        reads--;
+        read_macros[rd_set[BtbSetBits-1]][write_way] = 1'b0;
         count_first_bypass++;
       end
     end
     if (hold) begin
-      reads += ones(s2.other_ways);
+      read_macros[s2.set[BtbSetBits-1]] = s2.other_ways;
       if (train_write && upd_req.set == s2.set && s2.other_ways[write_way]) begin
-        reads--;
+        read_macros[s2.set[BtbSetBits-1]][write_way] = 1'b0;
         count_second_bypass++;
       end
     end
     if (train_read) begin
-      reads += BtbWays;
+      read_macros[upd_req.set[BtbSetBits-1]] = '1;
     end
+    reads = ones(read_macros[0]) + ones(read_macros[1]);
 
     #1;
 
@@ -496,6 +498,7 @@ module tb_btb;
       count_refused += int'(!gnt);
     end
     check("read_count", 128'(read_count), 128'(reads));
+    check("way macros read", 128'(8'(dut.sram_req & ~dut.sram_we)), 128'(read_macros));
     check("write", 128'(write), 128'(train_write));
     check("wr_valid", 128'(wr_valid), 128'(train_write));
     check("ubtb_inval_valid", 128'(ubtb_inval_valid), 128'(train_write));
