@@ -682,7 +682,10 @@ the macros free, and again after each further 8 such cycles. A cycle in which th
 waits for its own read to return is not counted, and a grant or the end of its work starts the
 count again. This bounds the wait of an update whose row prediction never reads, for example one
 older than a tight loop that reads other rows every cycle. The corrector and indirect tables are
-read at S2, so their macros are free in the cycle after the hold.
+read at S2, so their macros are free in the cycle after the hold. While ``CTRL.WAYPRED`` is set, a
+hold raised for the BTB lasts two cycles. The block that S1 fired just before the hold may make
+its second read, or reserve its half for one, in the first cycle, so only the second cycle is
+certain to leave the BTB macros free.
 
 Silent writes are suppressed in the bimodal, tagged tables, corrector and indirect tables. A BTB
 write is always issued, because it also invalidates the micro-BTB copies of its set and way and

@@ -14,6 +14,7 @@ module ol_update_btb
     // Controls
     input logic kill_i,
     input logic drop_i,
+    input logic waypred_i,
 
     // Arrivals, commit first
     input logic       [1:0]              push_valid_i,
@@ -180,6 +181,8 @@ module ol_update_btb
   logic unused_idle;
   logic unused_head_idle;
   logic unused_silent;
+  logic port_hold;
+  logic hold_again_q;
 
   // Keep the fields the merge uses, and move a lone decode update to the first place
   always_comb begin
@@ -239,9 +242,22 @@ module ol_update_btb
       .done_o       (done_o),
       .done_idx_o   (done_idx_o),
       .silent_o     (unused_silent),
-      .hold_o       (hold_o),
+      .hold_o       (port_hold),
       .empty_o      (empty_o)
   );
+
+  // Stretch the starvation hold to two cycles under way prediction
+  // A block fired just before the hold may make its second read, or reserve its half for one, in
+  // the first hold cycle, so only the second cycle is sure to leave the BTB macros free.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_again_q <= 1'b0;
+    end else begin
+      hold_again_q <= port_hold && waypred_i;
+    end
+  end
+
+  assign hold_o = port_hold || hold_again_q;
 
   // Merge the head update
   assign merged = btb_merge(head_work, head_data);

@@ -142,8 +142,8 @@ Verification (`make test`): the reference model matches every prediction, overri
 update, training write, silent completion, loop count and corrector threshold bit for bit, and the
 delivered stream equals the recorded path, in 64 random runs (16 programs, 4 seeds) and 40
 directed runs, of which the 2 loop-trip runs fail as known issues. The unit tests of `ol_ftq`,
-`ol_predec`, `ol_ras` with `ol_hist`, `ol_update`, `ol_tage`, `ol_sc_loop`, the boundary
-registers and the context reclaim pass. `make mutants` (part of CI): 32 of the 36 planted test bugs
+`ol_predec`, `ol_ras` with `ol_hist`, `ol_update`, `ol_tage`, `ol_sc_loop`, `ol_btb` (way
+prediction), the boundary registers and the context reclaim pass. `make mutants` (part of CI): 32 of the 36 planted test bugs
 killed, 2 equivalent (m006, m020) and 2 waived with reasons (m017, m018).
 
 `make synth` and `make coverage` were not run on this revision. The last `make synth`, on an
@@ -171,8 +171,10 @@ register-file macros as black boxes, went from 91,159 to 51,002 cells. `make pnr
 - Micro-BTB loops reach 3.66 instructions per cycle only away from redirects, and 2.42 over the
   whole shortloop run, which includes its loop-exit mispredictions.
 - Not built yet: the loop buffer, lookup filtering of the micro-BTB, BTB, bimodal and tagged
-  reads, BTB way prediction, clock gating driven by the loop buffer, and the array-read reduction
-  measurement. The corrector and indirect reads are already filtered at S2.
+  reads, clock gating driven by the loop buffer, and the array-read reduction measurement. The
+  corrector and indirect reads are already filtered at S2. BTB way prediction is built in
+  `ol_btb` and passes its unit test, but it is tied off at the top until `ol_pred` holds S2 on a
+  way miss.
 - A BTB write can land while a block that read the same set is in S2, and that block's S3 fill
   then copies the old entry into the micro-BTB. The next BTB update of the block invalidates the
   copy. This must be closed before lookup filtering lets a micro-BTB hit skip the BTB read.
