@@ -759,7 +759,8 @@ covered it. A way hits when it is also valid at the start of the cycle that deci
 training write to the set in the cycle of a read is seen by that read only in a way the read
 covers, so a block whose S1 read found the set empty misses even when a write fills a way in that
 cycle, and the predicted way keeps its first-read data when a write lands on it during the second
-read.
+read. The targets of a hit in the second S2 cycle are expanded with the region table of that
+cycle.
 
 The update engine treats both cycles as prediction reads of the block's half, so training writes
 of that half wait as for any prediction read. The half is reserved in the first S2 cycle of every
