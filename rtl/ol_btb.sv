@@ -301,7 +301,8 @@ module ol_btb
       ((rd_launch && upd_same_set) || (way_miss && upd_second_set));
 
   // Drive the macro ports
-  // A write to the set that prediction reads takes its way macro, and the other ways still read.
+  // A write to the set that prediction reads takes its way macro, and the other enabled ways
+  // still read.
   always_comb begin
     for (int h = 0; h < Halves; h++) begin
       pred_half_en[h]   = rd_launch && rd_set[BtbSetBits-1] == 1'(h);
@@ -575,8 +576,8 @@ module ol_btb
 
   assign region_hit_o = |region_match;
 
-  // Report every prediction and training read, a training read ahead of a prediction read
-  // of the other half
+  // Report training reads and prediction reads of whole rows, a training read ahead of a
+  // prediction read of the other half
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       report_q       <= 1'b0;
