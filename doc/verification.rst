@@ -334,8 +334,8 @@ writes to the read set  Training writes into first and second reads             
 sparse sets             Reads of empty sets, allocations, clears                  Pass
 clears and resets       BTB clears and resets in mid-traffic, a read in the       Pass
                         first cycle after each reset
-context sweeps          Ways of one context ID swept out, so the most recently    Pass
-                        used way can be invalid
+context sweeps          Ways of context IDs 1 and 0 swept out in turn, so the     Pass
+                        most recently used way can be invalid
 ======================= ========================================================= ======
 
 You run it with ``make test-unit-btb``. It prints each run, its errors and the count of every

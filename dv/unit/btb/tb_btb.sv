@@ -44,7 +44,7 @@ module tb_btb;
     profiles[3] = '{"writes to the read set", WAYPRED_ON, 90, 95, 80, 80, 60, 30, 20, 0, 0, 0};
     profiles[4] = '{"sparse sets", WAYPRED_ON, 70, 50, 20, 70, 10, 80, 10, 1, 0, 0};
     profiles[5] = '{"clears and resets", WAYPRED_MIXED, 80, 90, 40, 60, 20, 50, 20, 1, 1, 0};
-    profiles[6] = '{"context sweeps", WAYPRED_ON, 80, 90, 30, 60, 20, 50, 20, 0, 0, 3};
+    profiles[6] = '{"context sweeps", WAYPRED_ON, 80, 90, 30, 60, 20, 50, 20, 0, 0, 4};
   end
 
   // Clock and reset
@@ -657,7 +657,7 @@ module tb_btb;
         sweep_due = 1'b1;
       end
       if (sweep_due && !s2.valid) begin
-        run_context_sweep(ctx_id_t'(1));
+        run_context_sweep(ctx_id_t'(count_sweeps % 2));
         sweep_due = 1'b0;
       end
       if (prof.reset != 0 && rand_below(1000) < prof.reset * 3) begin
