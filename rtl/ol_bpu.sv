@@ -475,20 +475,20 @@ module ol_bpu
       .write_o         (ubtb_write)
   );
 
-  // No way miss holds a block in S2 while way prediction is not built
-  assign btb_way_hold = 1'b0;
-
   // The micro-BTB drops every entry of a written set, so the written way has no load
   logic unused_inval_way;
   assign unused_inval_way = ^ubtb_inval_way;
 
   // BTB
+  // Way prediction stays off until ol_pred holds S2 on a way miss, because a block would
+  // otherwise leave S2 before its second read returns.
   ol_btb #(
       .Cfg(Cfg)
   ) u_btb (
       .clk_i             (clk_btb),
       .rst_ni            (rst_ni),
       .enable_i          (enable.btb),
+      .waypred_i         (enable.waypred),
       .clear_i           (clear.btb),
       .sweep_i           (sweep),
       .reclaim_i         (reclaim),
@@ -500,6 +500,8 @@ module ol_bpu
       .touch_valid_i     (btb_touch_valid),
       .touch_set_i       (btb_touch_set),
       .touch_way_i       (btb_touch_way),
+      .way_hold_o        (btb_way_hold),
+      .hold_cancel_i     (btb_way_hold && flush.valid),
       .upd_req_i         (btb_upd_req),
       .upd_rsp_o         (btb_upd_rsp),
       .region_upper_i    (region_upper),
