@@ -1129,6 +1129,26 @@ int loop_cases() {
   failures += check_case("new trip count drops the confidence",
                          entry.trip == 5 && entry.conf == 0 && entry.iter == 0);
 
+  // An exit with no iteration since the last one invalidates the entry
+  update.cond_taken = 0;
+  table.train(update);
+  failures += check_case("exit after no iteration invalidates", !entry.valid);
+
+  // A cold branch first mispredicted taken allocates with dir not taken, then taken kills it
+  ol::LoopTable cold;
+  ol::Update first;
+  first.start = kStart;
+  first.cond_valid = 1;
+  first.cond_taken = 1;
+  cold.train(first);
+  const ol::LoopEntry& fresh = cold.entry[0];
+  bool allocated = fresh.valid && !fresh.dir && fresh.iter == 0 && fresh.trip == 0;
+  first.meta.loop.hit = true;
+  first.meta.loop.idx = 0;
+  first.meta.loop.slot = 0;
+  cold.train(first);
+  failures += check_case("cold taken branch gains no confidence", allocated && !fresh.valid);
+
   // The search takes the lowest slot before the lowest entry
   ol::LoopTable both;
   const uint16_t key = ol::loop_tag_of(kStart);

@@ -320,6 +320,12 @@ void LoopTable::train(const Update& update) {
       }
       return;
     }
+
+    // An exit after no iteration means dir does not continue a loop
+    if (e.iter == 0) {
+      e.valid = false;
+      return;
+    }
     if (e.iter == e.trip) {
       e.conf = uint8_t(step_ctr(e.conf, true, 0, 3));
       e.age = 3;
