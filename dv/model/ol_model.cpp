@@ -34,6 +34,9 @@ constexpr uint64_t kFlushSweepCycles = 256;
 // Cycles an expected update may wait for its trace event
 constexpr uint64_t kUpdateWait = 8;
 
+// Cycles of BTB writes kept for the micro-BTB fill rule, at least S1 to S3 with a way miss
+constexpr uint64_t kSetWriteWindow = 4;
+
 // Cycles the oldest block may wait to retire once it is done
 constexpr uint64_t kRetireWait = 64;
 
@@ -473,6 +476,11 @@ class OlModelImpl {
   bool step(uint64_t cycle, const Inputs& in, const Trace& trace);
 
   bool training_waits(uint64_t cycle, uint64_t cycles) const;
+  void load_btb(uint16_t set, uint8_t way, const BtbEntry& entry) {
+    btb_[set][way] = entry;
+    btb_valid_[set] |= uint8_t(1u << way);
+  }
+  void load_loop(int index, const LoopEntry& entry) { loop_.entry[index] = entry; }
 
   std::string error;
   Stats stats;
@@ -512,6 +520,7 @@ class OlModelImpl {
                        uint64_t next_start);
   void do_s3(Block& block);
   void do_s3_ubtb(const Block& block, uint8_t dir);
+  bool set_written_in_flight(const Block& block) const;
   void walk_block(Block& block);
   bool form_commit_update(Block& block, Update* update);
   bool check_retire(const Trace& trace);
@@ -589,8 +598,13 @@ class OlModelImpl {
   };
   std::deque<Touch> btb_touches_;
   bool ubtb_stale_ = false;
+  bool ubtb_stale_all_ = false;
   uint16_t ubtb_stale_set_ = 0;
-  uint8_t ubtb_stale_way_ = 0;
+  struct SetWrite {
+    uint64_t cycle;
+    uint16_t set;
+  };
+  std::deque<SetWrite> btb_set_writes_;
 
   // Bimodal
   uint8_t bim_pred_[kSramRows * kBimRowBits] = {};
@@ -967,8 +981,20 @@ void OlModelImpl::do_s3(Block& block) {
   if (block.ras_op == kRasPop) ras_ptr_ = uint8_t((ras_ptr_ + kRasEntries - 1) % kRasEntries);
 
   write_loop_record(block, pred.len, pred.hist_cnt, pred.hist_bits);
-  if ((ctrl_ & kCtrlUbtb) && (ctrl_ & kCtrlBtb)) do_s3_ubtb(block, pred.dir);
+  if ((ctrl_ & kCtrlUbtb) && (ctrl_ & kCtrlBtb) && !set_written_in_flight(block)) {
+    do_s3_ubtb(block, pred.dir);
+  }
   if (verbose) note("S3 block " + std::to_string(block.id) + " " + to_string(block.meta));
+}
+
+// A BTB write to the block's set from its S1 cycle up to the cycle before its S3 may have
+// changed what the block read, so its S3 neither fills nor invalidates a micro-BTB entry
+bool OlModelImpl::set_written_in_flight(const Block& block) const {
+  uint16_t set = btb_set_of(block.start);
+  for (const SetWrite& write : btb_set_writes_) {
+    if (write.set == set && write.cycle >= block.s1_cycle && write.cycle < cycle_) return true;
+  }
+  return false;
 }
 
 // The victim comes from the pseudo-LRU tree with the S1 touch of the cycle applied
@@ -1610,21 +1636,24 @@ bool OlModelImpl::check_btb_write(const Trace& trace) {
     region_rr_ = uint8_t((region_rr_ + 1) % kRegionEntries);
   }
   ubtb_stale_ = true;
+  ubtb_stale_all_ = write.region_write;
   ubtb_stale_set_ = write.set;
-  ubtb_stale_way_ = write.way;
+  btb_set_writes_.push_back(SetWrite{cycle_, write.set});
+  while (btb_set_writes_.front().cycle + kSetWriteWindow < cycle_) btb_set_writes_.pop_front();
   note("BTB write set " + std::to_string(write.set) + " way " + std::to_string(write.way) + " " +
        to_string(write.entry));
   return true;
 }
 
+// A BTB write invalidates the copies of its whole set, and a region write every entry, which
+// keeps the tree
 void OlModelImpl::invalidate_ubtb_copies() {
   if (!ubtb_stale_) return;
   ubtb_stale_ = false;
   for (auto& cached : ubtb_) {
-    if (cached.valid && cached.set == ubtb_stale_set_ && cached.way == ubtb_stale_way_) {
-      cached.valid = false;
-    }
+    if (cached.valid && (ubtb_stale_all_ || cached.set == ubtb_stale_set_)) cached.valid = false;
   }
+  ubtb_stale_all_ = false;
 }
 
 // Row of the bimodal that an update writes, with its counters trained in slot order
@@ -2788,6 +2817,15 @@ void OlModel::set_verbose(bool verbose) { impl_->verbose = verbose; }
 void OlModel::set_checks(uint32_t groups) { impl_->check_groups = groups; }
 
 const Stats& OlModel::stats() const { return impl_->stats; }
+
+void OlModel::load_btb(uint16_t set, uint8_t way, const BtbEntry& entry) {
+  impl_->load_btb(set, way, entry);
+}
+
+void OlModel::load_loop(int index, uint64_t start, uint8_t slot, bool dir, uint16_t trip,
+                        uint8_t conf) {
+  impl_->load_loop(index, LoopEntry{true, loop_tag_of(start), slot, dir, trip, 0, conf, 3});
+}
 
 bool OlModel::training_waits(uint64_t cycle, uint64_t cycles) const {
   return impl_->training_waits(cycle, cycles);

@@ -417,6 +417,11 @@ class OlModel {
 
   const Stats& stats() const;
 
+  // Backdoor loads for directed tests: a valid BTB way, and a loop entry for the slot of a
+  // block start with iteration count 0 and age 3
+  void load_btb(uint16_t set, uint8_t way, const BtbEntry& entry);
+  void load_loop(int index, uint64_t start, uint8_t slot, bool dir, uint16_t trip, uint8_t conf);
+
   // Whether the oldest queued update of some array reached the queue at least `cycles` cycles
   // before `cycle`, which a training-port starvation hold of S1 needs
   bool training_waits(uint64_t cycle, uint64_t cycles) const;

@@ -1229,11 +1229,15 @@ int indirect_cases() {
   return failures;
 }
 
+// Backdoor loads of a scenario, applied before its first cycle
+using Preload = std::function<void(ol::OlModel&)>;
+
 // Run a script, returning the cycle of the first mismatch or -1
 long run(const Script& script, std::string* error, const Image* image, uint64_t reset_pc,
-         uint32_t checks) {
+         uint32_t checks, const Preload& preload) {
   ol::OlModel model(reset_pc);
   model.set_checks(checks);
+  if (preload) preload(model);
   if (image != nullptr) {
     model.set_memory([image](uint64_t pc, uint16_t* parcel) {
       auto found = image->find(pc);
@@ -1267,11 +1271,11 @@ constexpr uint32_t kBlockChecks = ol::kCheckAll & ~uint32_t(ol::kCheckMeta);
 
 int run_mutants(const char* title, const std::function<Script()>& make, const Image* image,
                 const std::vector<Mutant>& mutants, uint64_t reset_pc = kStart,
-                uint32_t checks = kBlockChecks) {
+                uint32_t checks = kBlockChecks, const Preload& preload = nullptr) {
   int failures = 0;
   std::string error;
   std::printf("selftest: %s\n", title);
-  long bad = run(make(), &error, image, reset_pc, checks);
+  long bad = run(make(), &error, image, reset_pc, checks, preload);
   if (bad >= 0) {
     std::printf("selftest: FAIL, the model rejects the correct sequence\n%s\n", error.c_str());
     failures++;
@@ -1281,7 +1285,7 @@ int run_mutants(const char* title, const std::function<Script()>& make, const Im
   for (const Mutant& mutant : mutants) {
     Script script = make();
     mutant.apply(script[mutant.cycle]);
-    long cycle = run(script, &error, image, reset_pc, checks);
+    long cycle = run(script, &error, image, reset_pc, checks, preload);
     uint64_t expected = mutant.caught_by != 0 ? mutant.caught_by : mutant.cycle;
     bool caught = cycle == long(expected);
     std::printf("selftest: %-40s %s", mutant.name, caught ? "caught" : "MISSED");
@@ -1291,6 +1295,100 @@ int run_mutants(const char* title, const std::function<Script()>& make, const Im
       if (cycle >= 0) std::printf("%s\n", error.c_str());
       failures++;
     }
+  }
+  return failures;
+}
+
+// Micro-BTB inclusion. The branch learned at kStart (set 0x11E) jumps to a block whose BTB entry
+// is preloaded with no slots, so its own S3 fills the micro-BTB in cycle 7 unless the BTB write
+// of the learned branch, in cycle `write_cycle`, blocks or removes the copy before the block
+// starts again in cycle 11.
+constexpr uint64_t kSameSet = 0x4004091A;   // set 0x11E, tag 0
+constexpr uint64_t kOtherSet = 0x4000095A;  // set 0x15E, near kStart
+constexpr uint64_t kFarSet = 0x4010095A;    // set 0x15E, upper bits 0x401
+
+ol::BtbEntry empty_entry(uint64_t start) {
+  ol::BtbEntry entry;
+  entry.tag = ol::btb_tag_of(start);
+  entry.len = 16;
+  return entry;
+}
+
+Script inclusion_scenario(uint64_t target, uint64_t write_cycle, bool hit_again) {
+  Script script;
+  const bool far = (target >> 20) != (kStart >> 20);
+  s1(script, 0, 0, kStart, add(kStart, 16), 0, 0);
+  final_pred(script, 3, 0, kStart);
+  redirect(script, 4, 0, 4, false, ol::kBrCond, target);
+  ol::Flush& f4 = flush(script, 4, ol::kSrcBackend, 0, 6, target);
+  f4.hist_cnt = 1;
+  f4.hist_bits = 1;
+  f4.path_push = true;
+  f4.path_bits = 2;
+  commit(script, 4, 0, 0, 0, false, false, false);
+  commit(script, 4, 1, 0, 2, false, false, false);
+  commit(script, 4, 2, 0, 4, false, true, false);
+  script[5].trace.retire_valid = true;
+  script[5].trace.retire_id = 0;
+  ol::Update& u5 = update(script, 5, kStart);
+  u5.new_valid = true;
+  u5.new_pos = 4;
+  u5.new_kind = ol::kBrCond;
+  u5.new_target = target;
+  u5.new_taken = true;
+
+  // The new entry takes way 0, the lowest invalid way of set 0x11E
+  ol::BtbSlot& slot = btb_write(script, write_cycle, 0x11E, 0);
+  slot.pos = 4;
+  slot.kind = ol::kBrCond;
+  slot.offset = uint32_t(target & 0xFFFFF);
+  slot.far_target = far;
+
+  // The target block and the one after it, removed whole by an interrupt
+  s1(script, 5, 1, target, add(target, 16), 1, 2);
+  s1(script, 6, 2, add(target, 16), add(target, 32), 1, 2);
+  final_pred(script, 8, 1, target);
+  final_pred(script, 9, 2, add(target, 16));
+  ol::Redirect& r10 = redirect(script, 10, 2, 0, false, ol::kBrNone, target);
+  r10.taken = false;
+  r10.cut_before = true;
+  r10.cause = ol::kCauseTrap;
+  flush(script, 10, ol::kSrcBackend, 2, 0, target).whole = true;
+  s1(script, 11, 2, target, add(target, 16), 1, 2, hit_again);
+  final_pred(script, 14, 2, target);
+  return script;
+}
+
+Preload preload_empty(uint64_t start, uint8_t way) {
+  return [start, way](ol::OlModel& model) {
+    model.load_btb(ol::btb_set_of(start), way, empty_entry(start));
+  };
+}
+
+int inclusion_cases() {
+  int failures = 0;
+  struct Case {
+    const char* title;
+    uint64_t target;
+    uint64_t write_cycle;
+    bool hit_again;
+  };
+  const Case cases[] = {
+      {"micro-BTB fill blocked by a BTB write to the set in S2", kSameSet, 6, false},
+      {"micro-BTB copy of another way invalidated by a set write", kSameSet, 8, false},
+      {"micro-BTB copy kept until a later set write", kSameSet, 12, true},
+      {"micro-BTB copy of another set kept by a near write", kOtherSet, 8, true},
+      {"micro-BTB copy of another set invalidated by a region write", kFarSet, 8, false},
+  };
+  for (const Case& c : cases) {
+    const bool hit = c.hit_again;
+    const std::vector<Mutant> mutants = {
+        {hit ? "copy lost" : "copy still used", 11,
+         [hit](Cycle& cycle) { cycle.trace.s1_ubtb_hit = !hit; }},
+    };
+    failures += run_mutants(
+        c.title, [c] { return inclusion_scenario(c.target, c.write_cycle, c.hit_again); },
+        nullptr, mutants, kStart, kBlockChecks, preload_empty(c.target, 1));
   }
   return failures;
 }
@@ -1448,6 +1546,9 @@ int main() {
   };
   failures += run_mutants("scenario with the BTB disabled after a learned branch",
                           [] { return csr_scenario(false); }, nullptr, disable_mutants);
+
+  // Micro-BTB inclusion of the BTB
+  failures += inclusion_cases();
 
   // Predictor structures, case by case
   std::printf("selftest: hand-worked predictor cases\n");
