@@ -84,6 +84,13 @@ std::string btb_slot_string(const BtbSlot& slot) {
   return out.str();
 }
 
+bool has_cond(const BlkDesc& desc) {
+  for (const SlotInfo& slot : desc.slot) {
+    if (slot.valid && slot.kind == kBrCond) return true;
+  }
+  return false;
+}
+
 bool same_slot(const SlotInfo& a, const SlotInfo& b) {
   if (a.valid != b.valid) return false;
   if (!a.valid) return true;
@@ -409,6 +416,8 @@ struct Block {
   Meta meta;
   BlkDesc desc;
   BtbEntry btb_entry;
+  bool btb_read = false;
+  bool direction_read = false;
   bool bim_read = false;
   uint16_t ckpt_head = 0;
   uint16_t ckpt_path = 0;
@@ -597,6 +606,11 @@ class OlModelImpl {
     uint8_t way;
   };
   std::deque<Touch> btb_touches_;
+  void add_touch(const Touch& touch) {
+    auto at = btb_touches_.end();
+    while (at != btb_touches_.begin() && std::prev(at)->cycle > touch.cycle) --at;
+    btb_touches_.insert(at, touch);
+  }
   bool ubtb_stale_ = false;
   bool ubtb_stale_all_ = false;
   uint16_t ubtb_stale_set_ = 0;
@@ -927,9 +941,23 @@ bool OlModelImpl::check_s1(const Trace& trace) {
                 seen.str());
   }
 
-  // Launch the BTB and bimodal reads
+  // A filtered micro-BTB hit takes the entry's copy of the BTB way in place of a BTB read, and
+  // reads no direction table when the copy holds no conditional branch
   block.desc = miss;
-  if (ctrl_ & kCtrlTage) {
+  const bool filter = (ctrl_ & kCtrlFilter) != 0;
+  block.btb_read = (ctrl_ & kCtrlBtb) && !(filter && hit >= 0);
+  block.direction_read =
+      (ctrl_ & kCtrlTage) && !(filter && hit >= 0 && !has_cond(ubtb_[hit].desc));
+  if (filter && hit >= 0) {
+    const UbtbEntry& entry = ubtb_[hit];
+    block.desc = entry.desc;
+    block.meta.btb_hit = true;
+    block.meta.btb_way = entry.way;
+    add_touch(Touch{cycle_ + 1, entry.set, entry.way});
+  }
+
+  // Launch the bimodal read
+  if (block.direction_read) {
     block.bim_read = true;
     for (int s = 0; s < 2; s++) {
       unsigned index = (unsigned(bim_block_of(block.start)) << 1) | unsigned(s);
@@ -1760,7 +1788,7 @@ std::string OlModelImpl::write_owner(const PendingUpdate& pending) const {
 // The tagged tables are read with the history before the block, in its S1 cycle
 void OlModelImpl::predictor_reads_s1(Block& block) {
   block.index = table_index(block.start, ring_, kGhistRingBits, head_, path_);
-  if (!(ctrl_ & kCtrlTage)) return;
+  if (!block.direction_read) return;
   TageMeta& meta = block.meta.tage;
   block.meta.tage_read = true;
   for (int t = 0; t < kTageTables; t++) {
@@ -1795,8 +1823,9 @@ void OlModelImpl::predictor_reads_s2(Block& block) {
   }
   const bool filter = (ctrl_ & kCtrlFilter) != 0;
 
-  // Use the match only when its slot is a valid conditional slot of the S2 description
-  if (ctrl_ & kCtrlLoop) {
+  // Use the match only when its slot is a valid conditional slot of the S2 description. The
+  // filter skips the search for a description with no such slot.
+  if ((ctrl_ & kCtrlLoop) && (!filter || cond_slots != 0)) {
     int match = loop_.search(loop_tag_of(block.start));
     if (match >= 0 && ((cond_slots >> loop_.entry[match].slot) & 1)) {
       meta.loop.hit = true;
@@ -2770,19 +2799,19 @@ bool OlModelImpl::step(uint64_t cycle, const Inputs& in, const Trace& trace) {
 
   // A training write of this cycle is seen by the BTB read launched in it
   for (Block& block : blocks_) {
-    if (block.s1_cycle == cycle_ && (ctrl_ & kCtrlBtb)) {
+    if (block.s1_cycle == cycle_ && block.btb_read) {
       uint8_t way = 0;
       if (btb_lookup(block.start, block.ctx, &way, &block.btb_entry)) {
         block.meta.btb_hit = true;
         block.meta.btb_way = way;
-        btb_touches_.push_back(Touch{cycle_ + 1, btb_set_of(block.start), way});
+        add_touch(Touch{cycle_ + 1, btb_set_of(block.start), way});
       }
     }
   }
 
   // Expand the targets of this cycle's BTB hit, because the region table is read in S2
   for (Block& block : blocks_) {
-    if (block.s1_cycle == cycle_ && block.meta.btb_hit) {
+    if (block.s1_cycle == cycle_ && block.btb_read && block.meta.btb_hit) {
       block.desc = expand(block.start, block.btb_entry, block.ctx);
     }
   }

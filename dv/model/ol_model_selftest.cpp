@@ -965,6 +965,9 @@ Script indirect_scenario() {
   u30.slot[0] = ol::SlotInfo{true, 2, ol::kBrIjmp, true, kTarget};
   u30.meta.ubtb_hit = true;
   u30.meta.btb_hit = true;
+
+  // The filtered micro-BTB hit holds no conditional slot, so the bimodal was not read
+  u30.meta.bim_hyst = 0;
   script[31].trace.retire_valid = true;
   script[31].trace.retire_id = 5;
   dropped_jal_update(script, 31, kTarget, 1);
@@ -1635,6 +1638,8 @@ int main() {
          c.trace.s1_pc = add(kTarget, 32);
        }},
       {"S1 on the overridden path", 35, [](Cycle& c) { c.trace.s1_pc = kTarget; }},
+      {"bimodal read on a filtered hit without a conditional", 30,
+       [](Cycle& c) { c.trace.upd_commit.meta.bim_hyst = 3; }},
   };
   failures += run_mutants("scenario with an indirect-table allocation and an S4 override",
                           indirect_scenario, nullptr, indirect_mutants);
