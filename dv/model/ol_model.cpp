@@ -22,7 +22,9 @@ constexpr uint32_t kCtrlSc = 1u << 3;
 constexpr uint32_t kCtrlLoop = 1u << 4;
 constexpr uint32_t kCtrlIttage = 1u << 5;
 constexpr uint32_t kCtrlRas = 1u << 6;
+constexpr uint32_t kCtrlLpbuf = 1u << 7;
 constexpr uint32_t kCtrlFilter = 1u << 8;
+constexpr uint32_t kCtrlWaypred = 1u << 9;
 constexpr uint32_t kCtrlReset = 0x3FF;
 
 // CSR addresses
@@ -418,6 +420,10 @@ struct Block {
   BtbEntry btb_entry;
   bool btb_read = false;
   bool direction_read = false;
+
+  // A way miss keeps the block in S2 for a second cycle, which reads the other valid ways
+  uint8_t hold = 0;
+  uint8_t second_ways = 0;
   bool bim_read = false;
   uint16_t ckpt_head = 0;
   uint16_t ckpt_path = 0;
@@ -465,6 +471,10 @@ struct Block {
   bool complete = false;
   bool oldest_done = false;
   uint64_t complete_cycle = 0;
+
+  uint64_t s2_last_cycle() const { return s1_cycle + 1 + hold; }
+  uint64_t s3_cycle() const { return s1_cycle + 2 + hold; }
+  uint64_t s4_cycle() const { return s1_cycle + 3 + hold; }
 };
 
 struct BtbWrite;
@@ -507,7 +517,11 @@ class OlModelImpl {
 
   // Reads
   int ubtb_lookup(uint64_t start, uint8_t ctx) const;
-  bool btb_lookup(uint64_t start, uint8_t ctx, uint8_t* way, BtbEntry* entry) const;
+  bool btb_lookup(uint64_t start, uint8_t ctx, uint8_t* way, BtbEntry* entry,
+                  uint8_t ways = 0xF) const;
+  void btb_read_s1(Block& block);
+  void btb_read_second(Block& block);
+  void btb_hit(Block& block, uint8_t way);
   BlkDesc expand(uint64_t start, const BtbEntry& entry, uint8_t ctx) const;
   uint64_t ras_value_at(uint8_t pos, const Block* below) const;
   uint64_t ras_top() const { return ras_value_at(ras_ptr_, nullptr); }
@@ -619,6 +633,8 @@ class OlModelImpl {
     uint16_t set;
   };
   std::deque<SetWrite> btb_set_writes_;
+  uint8_t s1_valid_start_ = 0;
+  uint8_t s1_plru_start_ = 0;
 
   // Bimodal
   uint8_t bim_pred_[kSramRows * kBimRowBits] = {};
@@ -801,18 +817,61 @@ BlkDesc OlModelImpl::expand(uint64_t start, const BtbEntry& entry, uint8_t ctx) 
   return desc;
 }
 
-bool OlModelImpl::btb_lookup(uint64_t start, uint8_t ctx, uint8_t* way, BtbEntry* found) const {
+bool OlModelImpl::btb_lookup(uint64_t start, uint8_t ctx, uint8_t* way, BtbEntry* found,
+                             uint8_t ways) const {
   uint16_t set = btb_set_of(start);
   uint16_t tag = btb_tag_of(start);
   for (int w = 0; w < kBtbWays; w++) {
     const BtbEntry& entry = btb_[set][w];
-    if (((btb_valid_[set] >> w) & 1) && entry.tag == tag && entry.ctx == ctx) {
+    if (((btb_valid_[set] & ways) >> w & 1) && entry.tag == tag && entry.ctx == ctx) {
       *way = uint8_t(w);
       *found = entry;
       return true;
     }
   }
   return false;
+}
+
+// The hit way is touched at the end of the cycle after its read, and the targets are expanded
+// then, because the region table is read in S2
+void OlModelImpl::btb_hit(Block& block, uint8_t way) {
+  block.meta.btb_hit = true;
+  block.meta.btb_way = way;
+  add_touch(Touch{cycle_ + 1, btb_set_of(block.start), way});
+  block.desc = expand(block.start, block.btb_entry, block.ctx);
+}
+
+// With way prediction the valid bits and tree at the start of the cycle choose the one way to
+// read: the most recently used way when it is valid, else the lowest valid way
+void OlModelImpl::btb_read_s1(Block& block) {
+  uint8_t way = 0;
+  if (!(ctrl_ & kCtrlWaypred)) {
+    if (btb_lookup(block.start, block.ctx, &way, &block.btb_entry)) btb_hit(block, way);
+    return;
+  }
+  const uint8_t valid = s1_valid_start_;
+  if (valid == 0) return;
+  const uint8_t tree = s1_plru_start_;
+  const unsigned side = ~tree & 1;
+  unsigned predicted = side ? 2 + (~tree >> 2 & 1) : (~tree >> 1 & 1);
+  if (!(valid >> predicted & 1)) {
+    predicted = 0;
+    while (!(valid >> predicted & 1)) predicted++;
+  }
+  if (btb_lookup(block.start, block.ctx, &way, &block.btb_entry, uint8_t(1u << predicted))) {
+    btb_hit(block, way);
+    return;
+  }
+  block.second_ways = uint8_t(valid & ~(1u << predicted));
+  block.hold = block.second_ways != 0;
+}
+
+// The second read of a way miss, in the first S2 cycle, decides the hit in the second
+void OlModelImpl::btb_read_second(Block& block) {
+  uint8_t way = 0;
+  if (btb_lookup(block.start, block.ctx, &way, &block.btb_entry, block.second_ways)) {
+    btb_hit(block, way);
+  }
 }
 
 // Value at a stack position: the youngest surviving block that pushed there, else the committed
@@ -2470,10 +2529,17 @@ bool OlModelImpl::step(uint64_t cycle, const Inputs& in, const Trace& trace) {
   if (!error.empty()) return false;
   cycle_ = cycle;
   stats.cycles++;
+
+  // Keep the valid bits and tree of the set that S1 reads as they stand at the start of the cycle
+  if (trace.s1_valid) {
+    const uint16_t set = btb_set_of(trace.s1_pc);
+    s1_valid_start_ = btb_valid_[set];
+    s1_plru_start_ = btb_plru_[set];
+  }
   if (flush_cmd_ && cycle_ > flush_cmd_cycle_) {
     bool busy = false;
     for (const Block& block : blocks_) {
-      busy |= block.s1_cycle + 3 >= cycle_ && block.s1_cycle < cycle_;
+      busy |= block.s4_cycle() >= cycle_ && block.s1_cycle < cycle_;
     }
     flush_cmd_discard_ = !busy;
   }
@@ -2494,7 +2560,7 @@ bool OlModelImpl::step(uint64_t cycle, const Inputs& in, const Trace& trace) {
 
   // Launch the S2 reads
   for (Block& block : blocks_) {
-    if (block.s1_cycle + 1 == cycle_) predictor_reads_s2(block);
+    if (block.s2_last_cycle() == cycle_) predictor_reads_s2(block);
   }
 
   // Form the final prediction of the block in S4 and whether it overrides
@@ -2503,7 +2569,7 @@ bool OlModelImpl::step(uint64_t cycle, const Inputs& in, const Trace& trace) {
   Meta s4_meta;
   bool s4_override = false;
   for (const Block& block : blocks_) {
-    if (!block.s3_done || block.is_final || block.s1_cycle + 3 != cycle_) continue;
+    if (!block.s3_done || block.is_final || block.s4_cycle() != cycle_) continue;
     s4_id = block.id;
     s4_meta = block.meta;
     s4_pred = s4_predict(block, &s4_meta);
@@ -2520,10 +2586,10 @@ bool OlModelImpl::step(uint64_t cycle, const Inputs& in, const Trace& trace) {
   bool override = false;
   for (const Block& block : blocks_) {
     if (block.s3_done) continue;
-    if (block.s1_cycle + 2 < cycle_) {
+    if (block.s3_cycle() < cycle_) {
       return fail("model lost block " + std::to_string(block.id), "S3", "none");
     }
-    if (block.s1_cycle + 2 == cycle_) {
+    if (block.s3_cycle() == cycle_) {
       s3_id = block.id;
       s3_pred = s3_predict(block, &s3_meta);
       override = s3_pred.next != block.s1.next || s3_pred.hist_cnt != block.s1.hist_cnt ||
@@ -2592,6 +2658,19 @@ bool OlModelImpl::step(uint64_t cycle, const Inputs& in, const Trace& trace) {
     }
   }
 
+  // A way miss holds its block in S2 and S1 in its first S2 cycle. Every flush of that cycle
+  // removes the block and ends the way miss.
+  bool way_hold = false;
+  for (const Block& block : blocks_) way_hold |= block.hold && block.s1_cycle + 1 == cycle_;
+  way_hold &= !trace.flush.valid;
+  if (trace.s2_way_hold != way_hold) {
+    return fail("S2 way-miss hold", std::to_string(way_hold), std::to_string(trace.s2_way_hold));
+  }
+  if (way_hold && trace.s1_valid) {
+    return fail("S1 fired while a way miss holds S2", "no S1",
+                "block " + std::to_string(trace.s1_id));
+  }
+
   if (trace.s1_valid && lookup_pending_) {
     return fail("S1 fired while the context lookup waits", "no S1",
                 "block " + std::to_string(trace.s1_id));
@@ -2627,7 +2706,7 @@ bool OlModelImpl::step(uint64_t cycle, const Inputs& in, const Trace& trace) {
   if (source == kBackend || source == kDecode) {
     Block& block = *find_block(expected.id);
     for (const Block& other : blocks_) {
-      if (other.s1_cycle + 3 == cycle_ && &other != &block) removed_s4.push_back(other.id);
+      if (other.s4_cycle() == cycle_ && &other != &block) removed_s4.push_back(other.id);
     }
     if (source == kBackend) {
       stats.backend_flushes++;
@@ -2691,7 +2770,7 @@ bool OlModelImpl::step(uint64_t cycle, const Inputs& in, const Trace& trace) {
 
   // S3 of the surviving block
   Block* s3_block = s3_id >= 0 ? find_block(uint8_t(s3_id)) : nullptr;
-  if (s3_block != nullptr && !s3_block->s3_done && s3_block->s1_cycle + 2 == cycle_) {
+  if (s3_block != nullptr && !s3_block->s3_done && s3_block->s3_cycle() == cycle_) {
     do_s3(*s3_block);
     if (source == kOverride) {
       stats.s3_overrides++;
@@ -2799,21 +2878,8 @@ bool OlModelImpl::step(uint64_t cycle, const Inputs& in, const Trace& trace) {
 
   // A training write of this cycle is seen by the BTB read launched in it
   for (Block& block : blocks_) {
-    if (block.s1_cycle == cycle_ && block.btb_read) {
-      uint8_t way = 0;
-      if (btb_lookup(block.start, block.ctx, &way, &block.btb_entry)) {
-        block.meta.btb_hit = true;
-        block.meta.btb_way = way;
-        add_touch(Touch{cycle_ + 1, btb_set_of(block.start), way});
-      }
-    }
-  }
-
-  // Expand the targets of this cycle's BTB hit, because the region table is read in S2
-  for (Block& block : blocks_) {
-    if (block.s1_cycle == cycle_ && block.btb_read && block.meta.btb_hit) {
-      block.desc = expand(block.start, block.btb_entry, block.ctx);
-    }
+    if (block.s1_cycle == cycle_ && block.btb_read) btb_read_s1(block);
+    if (block.hold && block.s1_cycle + 1 == cycle_) btb_read_second(block);
   }
   if (ras_clear_ && cycle_ >= ras_clear_cycle_) clear_ras();
   if (reclaim_apply_ && cycle_ > reclaim_drain_cycle_) apply_reclaim(reclaim_id_);

@@ -1305,7 +1305,9 @@ int run_mutants(const char* title, const std::function<Script()>& make, const Im
 // Micro-BTB inclusion. The branch learned at kStart (set 0x11E) jumps to a block whose BTB entry
 // is preloaded with no slots, so its own S3 fills the micro-BTB in cycle 7 unless the BTB write
 // of the learned branch, in cycle `write_cycle`, blocks or removes the copy before the block
-// starts again in cycle 11.
+// starts again in cycle 11. Without the copy, a target in set 0x11E reads way 0, the most
+// recently used way after the touches of cycle 6 (way 1) and of the write (way 0), so the block
+// misses that way and stays in S2 in cycle 12 to read way 1.
 constexpr uint64_t kSameSet = 0x4004091A;   // set 0x11E, tag 0
 constexpr uint64_t kOtherSet = 0x4000095A;  // set 0x15E, near kStart
 constexpr uint64_t kFarSet = 0x4010095A;    // set 0x15E, upper bits 0x401
@@ -1358,7 +1360,9 @@ Script inclusion_scenario(uint64_t target, uint64_t write_cycle, bool hit_again)
   r10.cause = ol::kCauseTrap;
   flush(script, 10, ol::kSrcBackend, 2, 0, target).whole = true;
   s1(script, 11, 2, target, add(target, 16), 1, 2, hit_again);
-  final_pred(script, 14, 2, target);
+  const bool way_miss = !hit_again && ol::btb_set_of(target) == 0x11E;
+  script[12].trace.s2_way_hold = way_miss;
+  final_pred(script, way_miss ? 15 : 14, 2, target);
   return script;
 }
 
@@ -1385,10 +1389,30 @@ int inclusion_cases() {
   };
   for (const Case& c : cases) {
     const bool hit = c.hit_again;
-    const std::vector<Mutant> mutants = {
+    std::vector<Mutant> mutants = {
         {hit ? "copy lost" : "copy still used", 11,
          [hit](Cycle& cycle) { cycle.trace.s1_ubtb_hit = !hit; }},
     };
+    if (c.target == kSameSet && hit) {
+      mutants.push_back({"BTB read by a filtered micro-BTB hit", 12,
+                         [](Cycle& cycle) { cycle.trace.s2_way_hold = true; }});
+    } else if (c.target == kSameSet) {
+      mutants.push_back({"way miss not held", 12,
+                         [](Cycle& cycle) { cycle.trace.s2_way_hold = false; }});
+      mutants.push_back({"S1 in the way-miss hold cycle", 12, [](Cycle& cycle) {
+                           cycle.trace.s1_valid = true;
+                           cycle.trace.s1_id = 3;
+                           cycle.trace.s1_pc = add(kSameSet, 16);
+                           cycle.trace.s1_next = add(kSameSet, 32);
+                         }});
+      mutants.push_back({"block in S3 one cycle early", 14, [](Cycle& cycle) {
+                           cycle.trace.final_valid = true;
+                           cycle.trace.final_id = 2;
+                         }});
+    } else {
+      mutants.push_back({"only valid way not predicted", 12,
+                         [](Cycle& cycle) { cycle.trace.s2_way_hold = true; }});
+    }
     failures += run_mutants(
         c.title, [c] { return inclusion_scenario(c.target, c.write_cycle, c.hit_again); },
         nullptr, mutants, kStart, kBlockChecks, preload_empty(c.target, 1));
