@@ -36,6 +36,10 @@ constexpr uint64_t kFlushSweepCycles = 256;
 // Cycles an expected update may wait for its trace event
 constexpr uint64_t kUpdateWait = 8;
 
+// Loop buffer limits
+constexpr size_t kLpbufBlocks = 8;
+constexpr uint64_t kLpbufParcels = 64;
+
 // Cycles of BTB writes kept for the micro-BTB fill rule, at least S1 to S3 with a way miss
 constexpr uint64_t kSetWriteWindow = 4;
 
@@ -424,6 +428,13 @@ struct Block {
   // A way miss keeps the block in S2 for a second cycle, which reads the other valid ways
   uint8_t hold = 0;
   uint8_t second_ways = 0;
+
+  // Loop buffer marks
+  bool captured = false;
+  uint32_t capture_epoch = 0;
+  bool replay = false;
+  bool first_replay = false;
+  bool capture_dropped = false;
   bool bim_read = false;
   uint16_t ckpt_head = 0;
   uint16_t ckpt_path = 0;
@@ -591,6 +602,13 @@ class OlModelImpl {
   bool check_silent(const Trace& trace, bool first_pass);
   std::string write_owner(const PendingUpdate& pending) const;
 
+  // Loop buffer
+  bool closing_block(const Block& block, const Pred& pred, const Meta& meta) const;
+  bool eligible(const Block& block, const Pred& pred, const Meta& meta) const;
+  bool sequencer_locks(const Block& block, const Pred& pred, const Meta& meta) const;
+  void sequencer_s3(Block& block, bool lock);
+  void end_sequencer(const char* why);
+
   // History
   void push_hist(unsigned bit);
   void push_path(unsigned bits) { path_ = uint16_t(((path_ << 2) | (bits & 3)) & 0xFFFF); }
@@ -708,6 +726,31 @@ class OlModelImpl {
   // Context lookup that waits for a free ID or for the end of a reclaim
   bool lookup_pending_ = false;
   Context lookup_ctx_;
+
+  // Loop buffer sequencer, and the run of blocks at S3 since the last taken one
+  enum class Sequencer { kIdle, kCapture, kLocked };
+  struct Recorded {
+    uint64_t start = 0;
+    BlkDesc desc;
+    uint8_t dir = 0;
+  };
+  struct RunBlock {
+    uint64_t start = 0;
+    uint8_t len = 0;
+    uint8_t hist_cnt = 0;
+  };
+  Sequencer sequencer_ = Sequencer::kIdle;
+  uint64_t closing_pc_ = 0;
+  uint64_t loop_target_ = 0;
+  uint8_t loop_index_ = 0;
+  std::vector<Recorded> recording_;
+  size_t replay_next_ = 0;
+  uint16_t replay_count_ = 0;
+  bool replay_first_ = false;
+  uint32_t capture_epoch_ = 0;
+  bool capture_dropped_ = false;
+  std::vector<RunBlock> run_;
+  size_t run_length_ = 0;
 };
 
 void OlModelImpl::reset(uint64_t reset_pc) {
@@ -972,15 +1015,43 @@ bool OlModelImpl::check_s1(const Trace& trace) {
     return fail("S1 path history of " + id_text, hex(path_), hex(trace.s1_path));
   }
 
+  // While locked, every block comes from the recording, except a closing block whose count has
+  // reached the trip count, which the arrays predict
+  bool replay = false;
+  const Recorded* recorded = nullptr;
+  if (sequencer_ == Sequencer::kLocked) {
+    recorded = &recording_[replay_next_];
+    const bool closing = replay_next_ + 1 == recording_.size();
+    if (closing && replay_count_ == loop_.entry[loop_index_].trip) {
+      end_sequencer("exit at the trip count");
+    } else {
+      replay = true;
+      block.replay = true;
+      block.first_replay = replay_first_;
+      replay_first_ = false;
+      block.capture_dropped = capture_dropped_;
+      replay_next_ = closing ? 0 : replay_next_ + 1;
+      if (closing) replay_count_++;
+    }
+  }
+  if (trace.s1_replay != replay) {
+    return fail("S1 replay of " + id_text + " at " + hex(block.start), std::to_string(replay),
+                std::to_string(trace.s1_replay));
+  }
+
   // Search the micro-BTB
   BlkDesc miss;
   miss.len = kBlockParcels;
-  int hit = ubtb_lookup(block.start, block.ctx);
+  int hit = replay ? -1 : ubtb_lookup(block.start, block.ctx);
   uint8_t dir = 0;
   if (hit >= 0) {
     dir = uint8_t((((ubtb_[hit].ctr[1] >> 1) & 1) << 1) | ((ubtb_[hit].ctr[0] >> 1) & 1));
   }
-  block.s1 = predict_block(block.start, hit >= 0 ? ubtb_[hit].desc : miss, dir, ras_top());
+  if (replay) {
+    block.s1 = predict_block(block.start, recorded->desc, recorded->dir, ras_top());
+  } else {
+    block.s1 = predict_block(block.start, hit >= 0 ? ubtb_[hit].desc : miss, dir, ras_top());
+  }
   block.meta.ubtb_hit = hit >= 0;
   block.meta.ubtb_idx = hit >= 0 ? uint8_t(hit) : 0;
   if (trace.s1_ubtb_hit != (hit >= 0)) {
@@ -1002,11 +1073,11 @@ bool OlModelImpl::check_s1(const Trace& trace) {
 
   // A filtered micro-BTB hit takes the entry's copy of the BTB way in place of a BTB read, and
   // reads no direction table when the copy holds no conditional branch
-  block.desc = miss;
+  block.desc = replay ? recorded->desc : miss;
   const bool filter = (ctrl_ & kCtrlFilter) != 0;
-  block.btb_read = (ctrl_ & kCtrlBtb) && !(filter && hit >= 0);
+  block.btb_read = (ctrl_ & kCtrlBtb) && !(filter && hit >= 0) && !replay;
   block.direction_read =
-      (ctrl_ & kCtrlTage) && !(filter && hit >= 0 && !has_cond(ubtb_[hit].desc));
+      (ctrl_ & kCtrlTage) && !(filter && hit >= 0 && !has_cond(ubtb_[hit].desc)) && !replay;
   if (filter && hit >= 0) {
     const UbtbEntry& entry = ubtb_[hit];
     block.desc = entry.desc;
@@ -1068,7 +1139,8 @@ void OlModelImpl::do_s3(Block& block) {
   if (block.ras_op == kRasPop) ras_ptr_ = uint8_t((ras_ptr_ + kRasEntries - 1) % kRasEntries);
 
   write_loop_record(block, pred.len, pred.hist_cnt, pred.hist_bits);
-  if ((ctrl_ & kCtrlUbtb) && (ctrl_ & kCtrlBtb) && !set_written_in_flight(block)) {
+  if ((ctrl_ & kCtrlUbtb) && (ctrl_ & kCtrlBtb) && !block.replay &&
+      !set_written_in_flight(block)) {
     do_s3_ubtb(block, pred.dir);
   }
   if (verbose) note("S3 block " + std::to_string(block.id) + " " + to_string(block.meta));
@@ -1122,6 +1194,92 @@ void OlModelImpl::do_s3_ubtb(const Block& block, uint8_t dir) {
   entry.desc = block.desc;
   ubtb_[index] = entry;
   ubtb_plru_ = plru_touch(ubtb_plru_, 5, unsigned(index));
+}
+
+// Loop buffer
+
+// A closing block ends at the taken backward branch of a confident loop entry that continues
+// on taken, with a body of at most 64 parcels
+bool OlModelImpl::closing_block(const Block& block, const Pred& pred, const Meta& meta) const {
+  if (!pred.taken || pred.hist_cnt != 1) return false;
+  const SlotInfo& slot = pred.slot[pred.tslot];
+  if (slot.kind != kBrCond || !meta.loop.used || meta.loop.slot != pred.tslot) return false;
+  if (!loop_.entry[meta.loop.idx].dir) return false;
+  const uint64_t slot_pc = pc_add(block.start, slot.pos);
+  const uint64_t end = pc_add(block.start, pred.len);
+  return pred.next <= slot_pc && end - pred.next <= kLpbufParcels;
+}
+
+// The run since the last taken block must be contiguous fall-through blocks without a
+// conditional, start at the target, and hold at most eight blocks with the closing one
+bool OlModelImpl::eligible(const Block& block, const Pred& pred, const Meta& meta) const {
+  if (!closing_block(block, pred, meta)) return false;
+  if (run_length_ + 1 > kLpbufBlocks) return false;
+  uint64_t expected = pred.next;
+  for (const RunBlock& earlier : run_) {
+    if (earlier.start != expected || earlier.hist_cnt != 0) return false;
+    expected = pc_add(earlier.start, earlier.len);
+  }
+  return block.start == expected;
+}
+
+bool OlModelImpl::sequencer_locks(const Block& block, const Pred& pred, const Meta& meta) const {
+  if (sequencer_ != Sequencer::kCapture || !(ctrl_ & kCtrlLpbuf)) return false;
+  if (recording_.size() >= kLpbufBlocks || !pred.taken) return false;
+  const uint64_t slot_pc = pc_add(block.start, pred.slot[pred.tslot].pos);
+  return slot_pc == closing_pc_ && eligible(block, pred, meta);
+}
+
+void OlModelImpl::end_sequencer(const char* why) {
+  if (sequencer_ == Sequencer::kIdle) return;
+  sequencer_ = Sequencer::kIdle;
+  recording_.clear();
+  note(std::string("loop buffer idle, ") + why);
+}
+
+// Arm on an eligible closing block, record every later block at S3, and lock on the block that
+// comes back to the armed closing slot. Every block at S3 extends or restarts the run.
+void OlModelImpl::sequencer_s3(Block& block, bool lock) {
+  const Pred& pred = block.s3;
+  if (lock) {
+    block.captured = true;
+    block.capture_epoch = capture_epoch_;
+    recording_.push_back(Recorded{block.start, block.desc, uint8_t(1u << pred.tslot)});
+    sequencer_ = Sequencer::kLocked;
+    replay_next_ = 0;
+    replay_count_ = block.loop_after;
+    replay_first_ = true;
+    note("loop buffer locked with " + std::to_string(recording_.size()) + " blocks, count " +
+         std::to_string(replay_count_));
+  } else if (sequencer_ == Sequencer::kCapture) {
+    if (recording_.size() >= kLpbufBlocks) {
+      end_sequencer("ninth block");
+    } else {
+      block.captured = true;
+      block.capture_epoch = capture_epoch_;
+      recording_.push_back(Recorded{block.start, block.desc, 0});
+        if (pred.taken) end_sequencer("taken block that does not lock");
+    }
+  } else if (sequencer_ == Sequencer::kIdle && (ctrl_ & kCtrlLpbuf) &&
+             eligible(block, pred, block.meta)) {
+    sequencer_ = Sequencer::kCapture;
+    closing_pc_ = pc_add(block.start, pred.slot[pred.tslot].pos);
+    loop_target_ = pred.next;
+    loop_index_ = block.meta.loop.idx;
+    recording_.clear();
+      capture_epoch_++;
+    capture_dropped_ = false;
+    note("loop buffer armed at " + hex(closing_pc_));
+  }
+
+  // Extend or restart the run
+  if (pred.taken) {
+    run_.clear();
+    run_length_ = 0;
+  } else {
+    run_length_++;
+    if (run_.size() < kLpbufBlocks) run_.push_back(RunBlock{block.start, pred.len, pred.hist_cnt});
+  }
 }
 
 // Flushes
@@ -1180,6 +1338,22 @@ bool OlModelImpl::expected_decode_flush(const Trace& trace, Flush* flush, NamedI
   if (block == nullptr || !block->is_final) {
     return fail("decode redirect names a block that is not final and in flight",
                 "a final block", "block " + std::to_string(trace.flush.id));
+  }
+  // Only the first replayed block of a lock is redirected, when its capture was not kept
+  if (block->replay) {
+    if (!block->first_replay) {
+      return fail("decode redirect of a replayed block after the first of its lock", "none",
+                  to_string(trace.flush));
+    }
+    *checked = true;
+    *named = NamedInsn{0, false, kBrNone, false, true, block->start};
+    flush->valid = true;
+    flush->src = kSrcDecode;
+    flush->id = block->id;
+    flush->next = block->start;
+    flush->whole = true;
+    cut_fields(*block, *named, flush);
+    return true;
   }
   *checked = bool(read_parcel);
   if (!*checked) {
@@ -1506,10 +1680,16 @@ bool OlModelImpl::check_retire(const Trace& trace) {
     note("committed return stack " + std::to_string(pos) + " " + hex(block.ras_value));
   }
 
+  if (block.first_replay && block.capture_dropped && !block.decode_flushed) {
+    return fail("block " + std::to_string(block.id) + " replayed from a capture that was not kept",
+                "decode redirect of its own start", "retire");
+  }
+
+  // A replayed block trains only the loop predictor
   Update update;
   bool needed = form_commit_update(block, &update);
   train_at_retire(update);
-  if (needed) expect_commit_.push_back(PendingUpdate{update, cycle_, block.id});
+  if (needed && !block.replay) expect_commit_.push_back(PendingUpdate{update, cycle_, block.id});
   note("retire block " + std::to_string(block.id));
   stats.retires++;
   blocks_.pop_front();
@@ -1899,7 +2079,7 @@ void OlModelImpl::predictor_reads_s2(Block& block) {
     block.sc_line = sc_[meta.sc.row];
   }
 
-  if ((ctrl_ & kCtrlIttage) && (!filter || indirect)) {
+  if ((ctrl_ & kCtrlIttage) && (!filter || indirect) && !block.replay) {
     meta.itt.read = true;
     for (int j = 0; j < kIttTables; j++) {
       meta.itt.row[j] = block.index.itt_row[j];
@@ -2348,6 +2528,7 @@ void OlModelImpl::apply_csr(const CsrReq& req) {
   if (!req.write || (req.addr & 7) != 0) return;
   if (req.addr == kCsrCtrl) {
     ctrl_ = uint32_t(req.wdata & kCtrlReset);
+    if (!(ctrl_ & kCtrlLpbuf)) end_sequencer("CTRL.LPBUF cleared");
     if (!(ctrl_ & kCtrlUbtb) || !(ctrl_ & kCtrlBtb)) clear_ubtb();
     if (!(ctrl_ & kCtrlBtb)) btb_queue_.clear();
     if (!(ctrl_ & kCtrlTage)) bim_queue_.clear();
@@ -2386,6 +2567,7 @@ void OlModelImpl::apply_flush_command() {
   flush_cmd_discard_ = false;
   flush_cmd_mask_ = 0;
   if (mask & (kCtrlUbtb | kCtrlBtb)) clear_ubtb();
+  if (mask & kCtrlLpbuf) end_sequencer("loop buffer flush");
   if (mask & kCtrlBtb) {
     for (auto& set : btb_) {
       for (auto& entry : set) entry = BtbEntry{};
@@ -2599,6 +2781,16 @@ bool OlModelImpl::step(uint64_t cycle, const Inputs& in, const Trace& trace) {
     }
   }
 
+  // The loop buffer locks as an S3 override of the closing block with its own prediction, unless
+  // an older flush removes the block
+  bool lock = false;
+  const bool older_flush =
+      in.redirect_fire || (trace.flush.valid && trace.flush.src == kSrcDecode) || s4_override;
+  if (s3_id >= 0 && !older_flush) {
+    lock = sequencer_locks(*find_block(uint8_t(s3_id)), s3_pred, s3_meta);
+    override |= lock;
+  }
+
   // Expected flush by priority
   enum { kNone, kBackend, kDecode, kS4Override, kOverride } source = kNone;
   Flush expected;
@@ -2701,6 +2893,11 @@ bool OlModelImpl::step(uint64_t cycle, const Inputs& in, const Trace& trace) {
     blocks_[index].outcomes[res.off] = Outcome{res.kind, res.rvc, res.taken, res.target};
   }
 
+  // Every flush ends a lock, except the one that takes it, and every flush but an S3 override
+  // ends a capture
+  if (source == kBackend || source == kDecode || source == kS4Override) end_sequencer("flush");
+  if (source == kOverride && !lock && sequencer_ == Sequencer::kLocked) end_sequencer("override");
+
   // Apply the flush
   std::vector<uint8_t> removed_s4;
   if (source == kBackend || source == kDecode) {
@@ -2772,6 +2969,7 @@ bool OlModelImpl::step(uint64_t cycle, const Inputs& in, const Trace& trace) {
   Block* s3_block = s3_id >= 0 ? find_block(uint8_t(s3_id)) : nullptr;
   if (s3_block != nullptr && !s3_block->s3_done && s3_block->s3_cycle() == cycle_) {
     do_s3(*s3_block);
+    sequencer_s3(*s3_block, lock);
     if (source == kOverride) {
       stats.s3_overrides++;
       remove_younger(block_index(s3_block->id));
@@ -2830,11 +3028,19 @@ bool OlModelImpl::step(uint64_t cycle, const Inputs& in, const Trace& trace) {
     final_block->is_final = true;
     note("final " + name + " return stack " + std::to_string(final_block->s3_ras_ptr) + " " +
          hex(final_block->s3_ras_top));
-    if (read_parcel) {
+    if (read_parcel && !final_block->replay) {
       walk_block(*final_block);
       prev_straddle_out_ = final_block->straddle_out;
-      prev_end_ = pc_add(final_block->start, final_block->s3.len);
+
+      // A captured block that ends in a straddling instruction keeps the capture from use
+      if (final_block->captured && final_block->capture_epoch == capture_epoch_ &&
+          final_block->straddle_out) {
+        capture_dropped_ = true;
+      }
+    } else if (read_parcel) {
+      prev_straddle_out_ = false;
     }
+    prev_end_ = pc_add(final_block->start, final_block->s3.len);
   }
 
   // Commits, after the redirect of the same cycle

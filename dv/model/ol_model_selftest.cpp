@@ -1420,6 +1420,109 @@ int inclusion_cases() {
   return failures;
 }
 
+// Loop buffer. The block at kLoop holds one backward conditional branch at parcel 6 to its own
+// start, and a confident loop entry with trip count 3 predicts it. TAGE, the corrector and the
+// indirect tables are off.
+constexpr uint64_t kLoop = 0x40001000;
+constexpr uint8_t kLoopBranch = 6;
+constexpr uint16_t kLoopTrip = 3;
+constexpr uint64_t kLoopCtrl = 0x3D3;
+
+ol::SlotInfo loop_slot() { return ol::SlotInfo{true, kLoopBranch, ol::kBrCond, false, kLoop}; }
+
+Preload preload_loop() {
+  return [](ol::OlModel& model) {
+    ol::BtbEntry entry;
+    entry.tag = ol::btb_tag_of(kLoop);
+    entry.len = 8;
+    entry.slot[0] = ol::BtbSlot{true, kLoopBranch, ol::kBrCond, false, uint32_t(kLoop & 0xFFFFF),
+                                false, 0};
+    model.load_btb(ol::btb_set_of(kLoop), 0, entry);
+    model.load_loop(0, kLoop, 0, true, kLoopTrip, 3);
+  };
+}
+
+// Final prediction of the loop block, taken back to its start or falling through
+void loop_final(Script& script, uint64_t cycle, uint8_t id, bool taken) {
+  ol::Pred& pred = final_pred(script, cycle, id, kLoop);
+  pred.len = 8;
+  pred.slot[0] = loop_slot();
+  pred.dir = taken;
+  pred.taken = taken;
+  pred.next = taken ? kLoop : add(kLoop, 8);
+  pred.hist_cnt = 1;
+  pred.hist_bits = taken;
+  pred.path_push = taken;
+  pred.path_bits = taken ? 2 : 0;
+}
+
+ol::Flush& loop_override(Script& script, uint64_t cycle, uint8_t id, bool taken) {
+  ol::Flush& value = flush(script, cycle, ol::kSrcS3, id, 8, taken ? kLoop : add(kLoop, 8));
+  value.hist_cnt = 1;
+  value.hist_bits = taken;
+  value.path_push = taken;
+  value.path_bits = taken ? 2 : 0;
+  return value;
+}
+
+// Block 0 misses the micro-BTB, its S3 overrides with the loop entry and arms the sequencer.
+// Block 1 comes back to the same branch from the micro-BTB, and its S3 locks with an override
+// of its own prediction, at count 2. Block 2 is replayed and counts 3, so block 3 is predicted by
+// the arrays again, and its S3 predicts the exit.
+Script loop_buffer_scenario() {
+  Script script;
+  Inputs& in0 = script[0].in;
+  in0.csr_fire = true;
+  in0.csr.write = true;
+  in0.csr.addr = 0x000;
+  in0.csr.wdata = kLoopCtrl;
+
+  s1(script, 1, 0, kLoop, add(kLoop, 16), 0, 0);
+  s1(script, 2, 1, add(kLoop, 16), add(kLoop, 32), 0, 0);
+  loop_override(script, 3, 0, true);
+  loop_final(script, 4, 0, true);
+  s1(script, 4, 1, kLoop, kLoop, 1, 2, true, 1, 1);
+  s1(script, 5, 2, kLoop, kLoop, 3, 0xA, true, 1, 1);
+  loop_override(script, 6, 1, true);
+  s1(script, 7, 2, kLoop, kLoop, 3, 0xA, false, 1, 1);
+  script[7].trace.s1_replay = true;
+  loop_final(script, 7, 1, true);
+  s1(script, 8, 3, kLoop, kLoop, 7, 0x2A, true, 1, 1);
+  s1(script, 9, 4, kLoop, kLoop, 0xF, 0xAA, true, 1, 1);
+  loop_final(script, 10, 2, true);
+  loop_override(script, 10, 3, false);
+  loop_final(script, 11, 3, false);
+  s1(script, 11, 4, add(kLoop, 8), add(kLoop, 24), 0xE, 0x2A);
+  final_pred(script, 14, 4, add(kLoop, 8));
+
+  // Count of the loop entry after the youngest block that records it
+  for (uint64_t cycle = 4; cycle <= 10; cycle++) {
+    script[cycle].trace.loop_spec[0] = cycle < 7 ? 1 : cycle < 10 ? 2 : 3;
+  }
+  return script;
+}
+
+int loop_buffer_cases() {
+  const std::vector<Mutant> mutants = {
+      {"lock without its override", 6, [](Cycle& c) { c.trace.flush = ol::Flush{}; }},
+      {"S1 after the lock override", 6,
+       [](Cycle& c) {
+         c.trace.s1_valid = true;
+         c.trace.s1_id = 2;
+         c.trace.s1_pc = kLoop;
+       }},
+      {"replayed block not marked", 7, [](Cycle& c) { c.trace.s1_replay = false; }},
+      {"replayed block reads the micro-BTB", 7, [](Cycle& c) { c.trace.s1_ubtb_hit = true; }},
+      {"closing block replayed at the trip count", 8, [](Cycle& c) {
+         c.trace.s1_replay = true;
+         c.trace.s1_ubtb_hit = false;
+       }},
+      {"exit not predicted after the replay", 10, [](Cycle& c) { c.trace.flush = ol::Flush{}; }},
+  };
+  return run_mutants("scenario with a loop-buffer lock, a replay and the exit",
+                     loop_buffer_scenario, nullptr, mutants, kLoop, kBlockChecks, preload_loop());
+}
+
 }  // namespace
 
 int main() {
@@ -1576,6 +1679,9 @@ int main() {
 
   // Micro-BTB inclusion of the BTB
   failures += inclusion_cases();
+
+  // Loop buffer sequencing
+  failures += loop_buffer_cases();
 
   // Predictor structures, case by case
   std::printf("selftest: hand-worked predictor cases\n");
