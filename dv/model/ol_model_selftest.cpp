@@ -1465,11 +1465,35 @@ ol::Flush& loop_override(Script& script, uint64_t cycle, uint8_t id, bool taken)
   return value;
 }
 
+// Commit the four 32-bit instructions of a taken loop block
+void commit_loop_block(Script& script, uint64_t cycle, uint8_t id) {
+  for (int lane = 0; lane < 4; lane++) {
+    commit(script, cycle, lane, id, uint8_t(2 * lane), false, lane == 3, lane == 3);
+  }
+}
+
+ol::Update& loop_update(Script& script, uint64_t cycle, bool ubtb_hit) {
+  ol::Update& value = update(script, cycle, kLoop);
+  value.slot[0] = loop_slot();
+  value.cond_valid = 1;
+  value.cond_taken = 1;
+  value.meta.ubtb_hit = ubtb_hit;
+  value.meta.btb_hit = true;
+  value.meta.bim_hyst = 0;
+  return value;
+}
+
+enum class LoopVariant { kBase, kTrain, kDropped };
+
 // Block 0 misses the micro-BTB, its S3 overrides with the loop entry and arms the sequencer.
 // Block 1 comes back to the same branch from the micro-BTB, and its S3 locks with an override
 // of its own prediction, at count 2. Block 2 is replayed and counts 3, so block 3 is predicted by
 // the arrays again, and its S3 predicts the exit.
-Script loop_buffer_scenario() {
+//
+// kTrain retires blocks 0 to 2, the replayed one without an update, and removes blocks 3 and 4,
+// so that the next block at kLoop finds the committed count 3 and predicts the exit. kDropped
+// has the capture not kept, so decode redirects block 2 to its own start.
+Script loop_buffer_scenario(LoopVariant variant) {
   Script script;
   Inputs& in0 = script[0].in;
   in0.csr_fire = true;
@@ -1491,14 +1515,53 @@ Script loop_buffer_scenario() {
   s1(script, 9, 4, kLoop, kLoop, 0xF, 0xAA, true, 1, 1);
   loop_final(script, 10, 2, true);
   loop_override(script, 10, 3, false);
-  loop_final(script, 11, 3, false);
-  s1(script, 11, 4, add(kLoop, 8), add(kLoop, 24), 0xE, 0x2A);
-  final_pred(script, 14, 4, add(kLoop, 8));
 
   // Count of the loop entry after the youngest block that records it
   for (uint64_t cycle = 4; cycle <= 10; cycle++) {
     script[cycle].trace.loop_spec[0] = cycle < 7 ? 1 : cycle < 10 ? 2 : 3;
   }
+
+  if (variant == LoopVariant::kDropped) {
+    flush(script, 11, ol::kSrcDecode, 2, 0, kLoop).whole = true;
+    s1(script, 13, 2, kLoop, kLoop, 3, 0xA, true, 1, 1);
+    loop_final(script, 16, 2, true);
+    for (uint64_t cycle = 12; cycle <= kLastCycle; cycle++) {
+      script[cycle].trace.loop_spec[0] = cycle < 16 ? 2 : 3;
+    }
+    return script;
+  }
+  loop_final(script, 11, 3, false);
+  s1(script, 11, 4, add(kLoop, 8), add(kLoop, 24), 0xE, 0x2A);
+  final_pred(script, 14, 4, add(kLoop, 8));
+  if (variant == LoopVariant::kBase) return script;
+
+  // Resolve and retire blocks 0 to 2
+  Inputs& in12 = script[12].in;
+  in12.resolve_fire[0] = true;
+  in12.resolve[0] = ol::Resolve{0, kLoopBranch, false, ol::kBrCond, true, kLoop};
+  in12.resolve_fire[1] = true;
+  in12.resolve[1] = ol::Resolve{1, kLoopBranch, false, ol::kBrCond, true, kLoop};
+  Inputs& in13 = script[13].in;
+  in13.resolve_fire[0] = true;
+  in13.resolve[0] = ol::Resolve{2, kLoopBranch, false, ol::kBrCond, true, kLoop};
+  for (uint8_t id = 0; id < 3; id++) {
+    commit_loop_block(script, 12 + id, id);
+    script[13 + id].trace.retire_valid = true;
+    script[13 + id].trace.retire_id = id;
+  }
+  loop_update(script, 13, false);
+  loop_update(script, 14, true);
+
+  // An interrupt removes blocks 3 and 4, and block 3 again predicts the exit
+  ol::Redirect& r16 = redirect(script, 16, 3, 0, false, ol::kBrNone, kLoop);
+  r16.taken = false;
+  r16.cut_before = true;
+  r16.cause = ol::kCauseTrap;
+  flush(script, 16, ol::kSrcBackend, 3, 0, kLoop).whole = true;
+  s1(script, 17, 3, kLoop, kLoop, 7, 0x2A, true, 1, 1);
+  loop_override(script, 19, 3, false);
+  loop_final(script, 20, 3, false);
+  for (uint64_t cycle = 17; cycle <= 19; cycle++) script[cycle].trace.loop_spec[0] = 3;
   return script;
 }
 
@@ -1519,8 +1582,47 @@ int loop_buffer_cases() {
        }},
       {"exit not predicted after the replay", 10, [](Cycle& c) { c.trace.flush = ol::Flush{}; }},
   };
-  return run_mutants("scenario with a loop-buffer lock, a replay and the exit",
-                     loop_buffer_scenario, nullptr, mutants, kLoop, kBlockChecks, preload_loop());
+  int failures = run_mutants(
+      "scenario with a loop-buffer lock, a replay and the exit",
+      [] { return loop_buffer_scenario(LoopVariant::kBase); }, nullptr, mutants, kLoop,
+      kBlockChecks, preload_loop());
+
+  const std::vector<Mutant> retire_mutants = {
+      {"replayed block left the loop count alone", 17,
+       [](Cycle& c) { c.trace.loop_spec[0] = 2; }},
+      {"update of a replayed block", 15,
+       [](Cycle& c) {
+         c.trace.upd_commit_valid = true;
+         c.trace.upd_commit = ol::Update{};
+         c.trace.upd_commit.start = kLoop;
+         c.trace.upd_commit.slot[0] = loop_slot();
+         c.trace.upd_commit.cond_valid = 1;
+         c.trace.upd_commit.cond_taken = 1;
+       }},
+      {"exit missed after the replayed training", 19,
+       [](Cycle& c) { c.trace.flush = ol::Flush{}; }},
+  };
+  failures += run_mutants(
+      "scenario with replayed blocks retiring", [] { return loop_buffer_scenario(LoopVariant::kTrain); },
+      nullptr, retire_mutants, kLoop, kBlockChecks, preload_loop());
+
+  const std::vector<Mutant> dropped_mutants = {
+      {"loop-buffer decode redirect not whole", 11,
+       [](Cycle& c) { c.trace.flush.whole = false; }},
+      {"loop-buffer decode redirect to the next block", 11,
+       [](Cycle& c) { c.trace.flush.next = add(kLoop, 8); }},
+      {"S1 in the cycle after the decode redirect", 12,
+       [](Cycle& c) {
+         c.trace.s1_valid = true;
+         c.trace.s1_id = 2;
+         c.trace.s1_pc = kLoop;
+       }},
+  };
+  failures += run_mutants(
+      "scenario with a capture that was not kept",
+      [] { return loop_buffer_scenario(LoopVariant::kDropped); }, nullptr, dropped_mutants, kLoop,
+      kBlockChecks, preload_loop());
+  return failures;
 }
 
 }  // namespace
