@@ -1483,7 +1483,7 @@ ol::Update& loop_update(Script& script, uint64_t cycle, bool ubtb_hit) {
   return value;
 }
 
-enum class LoopVariant { kBase, kTrain, kDropped };
+enum class LoopVariant { kBase, kTrain, kDropped, kDisabled };
 
 // Block 0 misses the micro-BTB, its S3 overrides with the loop entry and arms the sequencer.
 // Block 1 comes back to the same branch from the micro-BTB, and its S3 locks with an override
@@ -1499,7 +1499,7 @@ Script loop_buffer_scenario(LoopVariant variant) {
   in0.csr_fire = true;
   in0.csr.write = true;
   in0.csr.addr = 0x000;
-  in0.csr.wdata = kLoopCtrl;
+  in0.csr.wdata = variant == LoopVariant::kDisabled ? kLoopCtrl & ~uint64_t(0x80) : kLoopCtrl;
 
   s1(script, 1, 0, kLoop, add(kLoop, 16), 0, 0);
   s1(script, 2, 1, add(kLoop, 16), add(kLoop, 32), 0, 0);
@@ -1507,6 +1507,22 @@ Script loop_buffer_scenario(LoopVariant variant) {
   loop_final(script, 4, 0, true);
   s1(script, 4, 1, kLoop, kLoop, 1, 2, true, 1, 1);
   s1(script, 5, 2, kLoop, kLoop, 3, 0xA, true, 1, 1);
+
+  // Without the loop buffer the arrays predict every block, and block 3 exits
+  if (variant == LoopVariant::kDisabled) {
+    s1(script, 6, 3, kLoop, kLoop, 7, 0x2A, true, 1, 1);
+    s1(script, 7, 4, kLoop, kLoop, 0xF, 0xAA, true, 1, 1);
+    loop_final(script, 7, 1, true);
+    loop_final(script, 8, 2, true);
+    loop_override(script, 8, 3, false);
+    loop_final(script, 9, 3, false);
+    s1(script, 9, 4, add(kLoop, 8), add(kLoop, 24), 0xE, 0x2A);
+    final_pred(script, 12, 4, add(kLoop, 8));
+    for (uint64_t cycle = 4; cycle <= 8; cycle++) {
+      script[cycle].trace.loop_spec[0] = cycle < 7 ? 1 : cycle < 8 ? 2 : 3;
+    }
+    return script;
+  }
   loop_override(script, 6, 1, true);
   s1(script, 7, 2, kLoop, kLoop, 3, 0xA, false, 1, 1);
   script[7].trace.s1_replay = true;
@@ -1606,6 +1622,31 @@ int loop_buffer_cases() {
       "scenario with replayed blocks retiring", [] { return loop_buffer_scenario(LoopVariant::kTrain); },
       nullptr, retire_mutants, kLoop, kBlockChecks, preload_loop());
 
+  const std::vector<Mutant> disabled_mutants = {
+      {"lock with CTRL.LPBUF clear", 6,
+       [](Cycle& c) {
+         c.trace.s1_valid = false;
+         c.trace.flush = ol::Flush{};
+         c.trace.flush.valid = true;
+         c.trace.flush.src = ol::kSrcS3;
+         c.trace.flush.id = 1;
+         c.trace.flush.cut = 8;
+         c.trace.flush.next = kLoop;
+         c.trace.flush.hist_cnt = 1;
+         c.trace.flush.hist_bits = 1;
+         c.trace.flush.path_push = true;
+         c.trace.flush.path_bits = 2;
+       }},
+      {"replay with CTRL.LPBUF clear", 7,
+       [](Cycle& c) {
+         c.trace.s1_replay = true;
+         c.trace.s1_ubtb_hit = false;
+       }},
+  };
+  failures += run_mutants(
+      "scenario with the loop buffer disabled",
+      [] { return loop_buffer_scenario(LoopVariant::kDisabled); }, nullptr, disabled_mutants,
+      kLoop, kBlockChecks, preload_loop());
   const std::vector<Mutant> dropped_mutants = {
       {"loop-buffer decode redirect not whole", 11,
        [](Cycle& c) { c.trace.flush.whole = false; }},
