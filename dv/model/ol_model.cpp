@@ -491,6 +491,9 @@ struct Block {
 struct BtbWrite;
 struct BimWrite;
 
+// Loop buffer sequencer states
+enum class Sequencer { kIdle, kCapture, kLocked };
+
 struct PendingUpdate {
   Update update;
   uint64_t cycle = 0;
@@ -606,7 +609,7 @@ class OlModelImpl {
   bool closing_block(const Block& block, const Pred& pred, const Meta& meta) const;
   bool eligible(const Block& block, const Pred& pred, const Meta& meta) const;
   bool sequencer_locks(const Block& block, const Pred& pred, const Meta& meta) const;
-  void sequencer_s3(Block& block, bool lock);
+  void sequencer_s3(Block& block, bool lock, Sequencer at_start);
   void end_sequencer(const char* why);
 
   // History
@@ -728,7 +731,6 @@ class OlModelImpl {
   Context lookup_ctx_;
 
   // Loop buffer sequencer, and the run of blocks at S3 since the last taken one
-  enum class Sequencer { kIdle, kCapture, kLocked };
   struct Recorded {
     uint64_t start = 0;
     BlkDesc desc;
@@ -1239,7 +1241,7 @@ void OlModelImpl::end_sequencer(const char* why) {
 
 // Arm on an eligible closing block, record every later block at S3, and lock on the block that
 // comes back to the armed closing slot. Every block at S3 extends or restarts the run.
-void OlModelImpl::sequencer_s3(Block& block, bool lock) {
+void OlModelImpl::sequencer_s3(Block& block, bool lock, Sequencer at_start) {
   const Pred& pred = block.s3;
   if (lock) {
     block.captured = true;
@@ -1260,7 +1262,7 @@ void OlModelImpl::sequencer_s3(Block& block, bool lock) {
       recording_.push_back(Recorded{block.start, block.desc, 0});
         if (pred.taken) end_sequencer("taken block that does not lock");
     }
-  } else if (sequencer_ == Sequencer::kIdle && (ctrl_ & kCtrlLpbuf) &&
+  } else if (at_start == Sequencer::kIdle && (ctrl_ & kCtrlLpbuf) &&
              eligible(block, pred, block.meta)) {
     sequencer_ = Sequencer::kCapture;
     closing_pc_ = pc_add(block.start, pred.slot[pred.tslot].pos);
@@ -2782,7 +2784,9 @@ bool OlModelImpl::step(uint64_t cycle, const Inputs& in, const Trace& trace) {
   }
 
   // The loop buffer locks as an S3 override of the closing block with its own prediction, unless
-  // an older flush removes the block
+  // an older flush removes the block. S3 arms only from the state at the start of the cycle, so
+  // not in the cycle of an exit at S1.
+  const Sequencer sequencer_at_start = sequencer_;
   bool lock = false;
   const bool older_flush =
       in.redirect_fire || (trace.flush.valid && trace.flush.src == kSrcDecode) || s4_override;
@@ -2969,7 +2973,7 @@ bool OlModelImpl::step(uint64_t cycle, const Inputs& in, const Trace& trace) {
   Block* s3_block = s3_id >= 0 ? find_block(uint8_t(s3_id)) : nullptr;
   if (s3_block != nullptr && !s3_block->s3_done && s3_block->s3_cycle() == cycle_) {
     do_s3(*s3_block);
-    sequencer_s3(*s3_block, lock);
+    sequencer_s3(*s3_block, lock, sequencer_at_start);
     if (source == kOverride) {
       stats.s3_overrides++;
       remove_younger(block_index(s3_block->id));

@@ -1581,6 +1581,93 @@ Script loop_buffer_scenario(LoopVariant variant) {
   return script;
 }
 
+// Two-block loop: the block at kBody has no BTB entry and falls through to kClose, whose branch
+// at parcel 6 goes back to kBody. The sequencer arms on block 1, records blocks 2 and 3 and locks
+// on block 3 at count 2. Blocks 4 and 5 are replayed, and the exit at count 3 comes from the
+// micro-BTB entry of kClose again, which S3 overrides with the loop entry.
+constexpr uint64_t kBody = 0x40002000;
+constexpr uint64_t kClose = 0x40002010;
+
+Preload preload_two_blocks() {
+  return [](ol::OlModel& model) {
+    ol::BtbEntry entry;
+    entry.tag = ol::btb_tag_of(kClose);
+    entry.len = 8;
+    entry.slot[0] = ol::BtbSlot{true, kLoopBranch, ol::kBrCond, false, uint32_t(kBody & 0xFFFFF),
+                                false, 0};
+    model.load_btb(ol::btb_set_of(kClose), 0, entry);
+    model.load_loop(0, kClose, 0, true, kLoopTrip, 3);
+  };
+}
+
+void close_final(Script& script, uint64_t cycle, uint8_t id, bool taken) {
+  ol::Pred& pred = final_pred(script, cycle, id, kClose);
+  pred.len = 8;
+  pred.slot[0] = ol::SlotInfo{true, kLoopBranch, ol::kBrCond, false, kBody};
+  pred.dir = taken;
+  pred.taken = taken;
+  pred.next = taken ? kBody : add(kClose, 8);
+  pred.hist_cnt = 1;
+  pred.hist_bits = taken;
+  pred.path_push = taken;
+  pred.path_bits = taken ? 2 : 0;
+}
+
+ol::Flush& close_override(Script& script, uint64_t cycle, uint8_t id, bool taken) {
+  ol::Flush& value = flush(script, cycle, ol::kSrcS3, id, 8, taken ? kBody : add(kClose, 8));
+  value.hist_cnt = 1;
+  value.hist_bits = taken;
+  value.path_push = taken;
+  value.path_bits = taken ? 2 : 0;
+  return value;
+}
+
+Script two_block_scenario() {
+  Script script;
+  Inputs& in0 = script[0].in;
+  in0.csr_fire = true;
+  in0.csr.write = true;
+  in0.csr.addr = 0x000;
+  in0.csr.wdata = kLoopCtrl;
+
+  // First pass, the S3 of block 1 arms the sequencer
+  s1(script, 1, 0, kBody, kClose, 0, 0);
+  s1(script, 2, 1, kClose, add(kClose, 16), 0, 0);
+  s1(script, 3, 2, add(kClose, 16), add(kClose, 32), 0, 0);
+  close_override(script, 4, 1, true);
+  final_pred(script, 4, 0, kBody);
+  s1(script, 5, 2, kBody, kClose, 1, 2);
+  close_final(script, 5, 1, true);
+  s1(script, 6, 3, kClose, kBody, 1, 2, true, 1, 1);
+  s1(script, 7, 4, kBody, kClose, 3, 0xA);
+
+  // Block 3 locks, blocks 4 and 5 are replayed
+  close_override(script, 8, 3, true);
+  final_pred(script, 8, 2, kBody);
+  s1(script, 9, 4, kBody, kClose, 3, 0xA);
+  script[9].trace.s1_replay = true;
+  close_final(script, 9, 3, true);
+  s1(script, 10, 5, kClose, kBody, 3, 0xA, false, 1, 1);
+  script[10].trace.s1_replay = true;
+  s1(script, 11, 6, kBody, kClose, 7, 0x2A);
+  script[11].trace.s1_replay = true;
+
+  // Count 3 reaches the trip count, block 7 comes from the micro-BTB and exits at S3
+  s1(script, 12, 7, kClose, kBody, 7, 0x2A, true, 1, 1);
+  final_pred(script, 12, 4, kBody);
+  s1(script, 13, 8, kBody, kClose, 0xF, 0xAA);
+  close_final(script, 13, 5, true);
+  close_override(script, 14, 7, false);
+  final_pred(script, 14, 6, kBody);
+  s1(script, 15, 8, add(kClose, 8), add(kClose, 24), 0xE, 0x2A);
+  close_final(script, 15, 7, false);
+  final_pred(script, 18, 8, add(kClose, 8));
+  for (uint64_t cycle = 5; cycle <= 14; cycle++) {
+    script[cycle].trace.loop_spec[0] = cycle < 9 ? 1 : cycle < 13 ? 2 : 3;
+  }
+  return script;
+}
+
 int loop_buffer_cases() {
   const std::vector<Mutant> mutants = {
       {"lock without its override", 6, [](Cycle& c) { c.trace.flush = ol::Flush{}; }},
@@ -1621,6 +1708,20 @@ int loop_buffer_cases() {
   failures += run_mutants(
       "scenario with replayed blocks retiring", [] { return loop_buffer_scenario(LoopVariant::kTrain); },
       nullptr, retire_mutants, kLoop, kBlockChecks, preload_loop());
+
+  const std::vector<Mutant> two_block_mutants = {
+      {"recording replayed out of order", 9, [](Cycle& c) { c.trace.s1_pc = kClose; }},
+      {"first recorded block not replayed", 9, [](Cycle& c) { c.trace.s1_replay = false; }},
+      {"second iteration not replayed", 11, [](Cycle& c) { c.trace.s1_replay = false; }},
+      {"closing block replayed at the trip count", 12,
+       [](Cycle& c) {
+         c.trace.s1_replay = true;
+         c.trace.s1_ubtb_hit = false;
+       }},
+  };
+  failures += run_mutants("scenario with a two-block loop in the loop buffer",
+                          two_block_scenario, nullptr, two_block_mutants, kBody, kBlockChecks,
+                          preload_two_blocks());
 
   const std::vector<Mutant> disabled_mutants = {
       {"lock with CTRL.LPBUF clear", 6,
