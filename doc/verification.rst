@@ -48,13 +48,15 @@ Reference model
 
 The model (``dv/model/ol_model.h``, ``dv/model/ol_model.cpp``) holds its own copy of the
 micro-BTB, the BTB with its valid bits, pseudo-LRU trees and region table, the bimodal table, the
-return stack with per-block records, the global history ring, the path history, the context map
-and a mirror of the FTQ. The direction and target predictors (``dv/model/ol_predictors.h``,
+return stack with per-block records, the global history ring, the path history, the context map,
+the loop-buffer sequencer with its recording, and a mirror of the FTQ. The direction and target predictors (``dv/model/ol_predictors.h``,
 ``dv/model/ol_predictors.cpp``) add the six tagged tables, the loop table with the per-block loop
 records, the corrector array and threshold, and the three indirect tables. The model takes from the
 trace only the facts that depend on fetch and decode timing: the cycle and ID of each S1, the
 decode redirects, the cycle of each training write, and which updates were dropped at a full
-queue. Everything else it computes and compares.
+queue. Everything else it computes and compares. The model cannot see fetch faults, so it accepts
+the decode redirect of the first replayed block of a lock whenever it comes, and requires it only
+when a captured block ended in a straddling instruction.
 
 Each training write is applied in the cycle the trace reports it, before the prediction reads of
 that cycle. The model keeps one queue per array (the BTB, the bimodal, each tagged table, the
@@ -69,26 +71,32 @@ is taken first if the front update is silent, and after the write otherwise.
 Trace event                Checks
 ========================== ======================================================================
 ``s1_*``                   S1 does not fire in a flush cycle, in the cycle after a back-end or
-                           decode redirect, with 32 blocks in flight or while a flush command
-                           holds prediction. The block ID follows the previous one, the start
-                           equals the expected next address, and the micro-BTB hit, next
-                           address, history bits, 256 newest history bits and path history
-                           match the model.
-``final_*``                Every surviving block is final exactly three cycles after its S1. The
-                           whole prediction, the return-stack pointer and the top value used by
-                           its S3 match.
+                           decode redirect, in a way-miss hold, with 32 blocks in flight or
+                           while a flush command holds prediction. The block ID follows the
+                           previous one, the start equals the expected next address, and the
+                           micro-BTB hit, replay mark, next address, history bits, 256 newest
+                           history bits and path history match the model.
+``s2_way_hold``            Raised exactly in the first S2 cycle of a block whose predicted BTB
+                           way missed while the set held other valid ways, unless a flush of
+                           that cycle removes the block.
+``final_*``                Every surviving block is final exactly three cycles after its S1, or
+                           four after a way miss. The whole prediction, the return-stack pointer
+                           and the top value used by its S3 match.
 ``flush``                  A back-end redirect gives a flush in the same cycle whose cut,
                            ``whole``, next address, history bits, path bits, return-stack
                            operation and ``fencei`` match. An S3 override is raised exactly when
-                           the main prediction differs from S1, with the S3 fields. A decode
-                           redirect is checked against the predecode rules applied to the
-                           program image. No other flush appears.
+                           the main prediction differs from S1, with the S3 fields, and when the
+                           loop buffer locks. A decode redirect is checked against the predecode
+                           rules applied to the program image, and one that names a replayed
+                           block must be the first of its lock, removed whole and restarted at
+                           its own start. No other flush appears.
 ``retire_*``               Blocks retire oldest first, once each, after their last instruction
                            committed or was cut away, and the oldest block retires within 64
                            cycles of being done.
-``upd_commit_*``           Each retired block that needs a write gives exactly one update, with
-                           the slots of its final prediction, the conditional outcomes below its
-                           length, the new branch and the prediction metadata.
+``upd_commit_*``           Each retired block that needs a write and was not replayed by the
+                           loop buffer gives exactly one update, with the slots of its final
+                           prediction, the conditional outcomes below its length, the new branch
+                           and the prediction metadata.
 ``upd_decode_*``           Each decode redirect of an unpredicted jump, call or return gives one
                            update with that instruction as the new branch.
 ``btb_wr_*``               Each write belongs to the oldest queued update that needs the BTB. Its
