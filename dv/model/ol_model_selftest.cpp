@@ -1319,9 +1319,19 @@ ol::BtbEntry empty_entry(uint64_t start) {
   return entry;
 }
 
-Script inclusion_scenario(uint64_t target, uint64_t write_cycle, bool hit_again) {
+Script inclusion_scenario(uint64_t target, uint64_t write_cycle, bool hit_again,
+                          bool way_prediction = true) {
   Script script;
   const bool far = (target >> 20) != (kStart >> 20);
+
+  // Without way prediction every way of the set is read
+  if (!way_prediction) {
+    Inputs& in2 = script[2].in;
+    in2.csr_fire = true;
+    in2.csr.write = true;
+    in2.csr.addr = 0x000;
+    in2.csr.wdata = 0x1FF;
+  }
   s1(script, 0, 0, kStart, add(kStart, 16), 0, 0);
   final_pred(script, 3, 0, kStart);
   redirect(script, 4, 0, 4, false, ol::kBrCond, target);
@@ -1360,7 +1370,7 @@ Script inclusion_scenario(uint64_t target, uint64_t write_cycle, bool hit_again)
   r10.cause = ol::kCauseTrap;
   flush(script, 10, ol::kSrcBackend, 2, 0, target).whole = true;
   s1(script, 11, 2, target, add(target, 16), 1, 2, hit_again);
-  const bool way_miss = !hit_again && ol::btb_set_of(target) == 0x11E;
+  const bool way_miss = !hit_again && ol::btb_set_of(target) == 0x11E && way_prediction;
   script[12].trace.s2_way_hold = way_miss;
   final_pred(script, way_miss ? 15 : 14, 2, target);
   return script;
@@ -1417,6 +1427,14 @@ int inclusion_cases() {
         c.title, [c] { return inclusion_scenario(c.target, c.write_cycle, c.hit_again); },
         nullptr, mutants, kStart, kBlockChecks, preload_empty(c.target, 1));
   }
+  const std::vector<Mutant> full_read_mutants = {
+      {"way miss without way prediction", 12,
+       [](Cycle& cycle) { cycle.trace.s2_way_hold = true; }},
+  };
+  failures += run_mutants(
+      "micro-BTB fill blocked, with every way read",
+      [] { return inclusion_scenario(kSameSet, 6, false, false); }, nullptr, full_read_mutants,
+      kStart, kBlockChecks, preload_empty(kSameSet, 1));
   return failures;
 }
 
