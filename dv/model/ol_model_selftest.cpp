@@ -1448,15 +1448,15 @@ constexpr uint64_t kLoopCtrl = 0x3D3;
 
 ol::SlotInfo loop_slot() { return ol::SlotInfo{true, kLoopBranch, ol::kBrCond, false, kLoop}; }
 
-Preload preload_loop() {
-  return [](ol::OlModel& model) {
+Preload preload_loop(uint16_t trip = kLoopTrip) {
+  return [trip](ol::OlModel& model) {
     ol::BtbEntry entry;
     entry.tag = ol::btb_tag_of(kLoop);
     entry.len = 8;
     entry.slot[0] = ol::BtbSlot{true, kLoopBranch, ol::kBrCond, false, uint32_t(kLoop & 0xFFFFF),
                                 false, 0};
     model.load_btb(ol::btb_set_of(kLoop), 0, entry);
-    model.load_loop(0, kLoop, 0, true, kLoopTrip, 3);
+    model.load_loop(0, kLoop, 0, true, trip, 3);
   };
 }
 
@@ -1501,7 +1501,7 @@ ol::Update& loop_update(Script& script, uint64_t cycle, bool ubtb_hit) {
   return value;
 }
 
-enum class LoopVariant { kBase, kTrain, kDropped, kDisabled };
+enum class LoopVariant { kBase, kTrain, kDropped, kDisabled, kLoopOff };
 
 // Block 0 misses the micro-BTB, its S3 overrides with the loop entry and arms the sequencer.
 // Block 1 comes back to the same branch from the micro-BTB, and its S3 locks with an override
@@ -1545,6 +1545,26 @@ Script loop_buffer_scenario(LoopVariant variant) {
   s1(script, 7, 2, kLoop, kLoop, 3, 0xA, false, 1, 1);
   script[7].trace.s1_replay = true;
   loop_final(script, 7, 1, true);
+
+  // With trip count 4, block 3 is replayed too. CTRL.LOOP is cleared in cycle 7, so block 2 finds
+  // no loop entry in S2, and its S3 predicts not taken, which overrides and ends the lock.
+  if (variant == LoopVariant::kLoopOff) {
+    Inputs& in7 = script[7].in;
+    in7.csr_fire = true;
+    in7.csr.write = true;
+    in7.csr.addr = 0x000;
+    in7.csr.wdata = kLoopCtrl & ~uint64_t(0x10);
+    s1(script, 8, 3, kLoop, kLoop, 7, 0x2A, false, 1, 1);
+    script[8].trace.s1_replay = true;
+    loop_override(script, 9, 2, false);
+    s1(script, 10, 3, add(kLoop, 8), add(kLoop, 24), 6, 0xA);
+    loop_final(script, 10, 2, false);
+    final_pred(script, 13, 3, add(kLoop, 8));
+    for (uint64_t cycle = 4; cycle <= kLastCycle; cycle++) {
+      script[cycle].trace.loop_spec[0] = cycle < 7 ? 1 : 2;
+    }
+    return script;
+  }
   s1(script, 8, 3, kLoop, kLoop, 7, 0x2A, true, 1, 1);
   s1(script, 9, 4, kLoop, kLoop, 0xF, 0xAA, true, 1, 1);
   loop_final(script, 10, 2, true);
@@ -1740,6 +1760,16 @@ int loop_buffer_cases() {
   failures += run_mutants("scenario with a two-block loop in the loop buffer",
                           two_block_scenario, nullptr, two_block_mutants, kBody, kBlockChecks,
                           preload_two_blocks());
+
+  const std::vector<Mutant> loop_off_mutants = {
+      {"override of a replayed block missing", 9, [](Cycle& c) { c.trace.flush = ol::Flush{}; }},
+      {"replay after an override of a replayed block", 10,
+       [](Cycle& c) { c.trace.s1_replay = true; }},
+  };
+  failures += run_mutants(
+      "scenario with a replayed block overridden at S3",
+      [] { return loop_buffer_scenario(LoopVariant::kLoopOff); }, nullptr, loop_off_mutants, kLoop,
+      kBlockChecks, preload_loop(4));
 
   const std::vector<Mutant> disabled_mutants = {
       {"lock with CTRL.LPBUF clear", 6,
