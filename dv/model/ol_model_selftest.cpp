@@ -1501,7 +1501,7 @@ ol::Update& loop_update(Script& script, uint64_t cycle, bool ubtb_hit) {
   return value;
 }
 
-enum class LoopVariant { kBase, kTrain, kDropped, kDisabled, kLoopOff };
+enum class LoopVariant { kBase, kTrain, kDropped, kDisabled, kLoopOff, kUnlocked };
 
 // Block 0 misses the micro-BTB, its S3 overrides with the loop entry and arms the sequencer.
 // Block 1 comes back to the same branch from the micro-BTB, and its S3 locks with an override
@@ -1548,6 +1548,28 @@ Script loop_buffer_scenario(LoopVariant variant) {
 
   // With trip count 4, block 3 is replayed too. CTRL.LOOP is cleared in cycle 7, so block 2 finds
   // no loop entry in S2, and its S3 predicts not taken, which overrides and ends the lock.
+  if (variant == LoopVariant::kUnlocked) {
+    // With trip count 4, clearing CTRL.LPBUF in cycle 7 ends the lock, so the arrays predict block
+    // 3 on, and block 4 exits
+    Inputs& in7 = script[7].in;
+    in7.csr_fire = true;
+    in7.csr.write = true;
+    in7.csr.addr = 0x000;
+    in7.csr.wdata = kLoopCtrl & ~uint64_t(0x80);
+    s1(script, 8, 3, kLoop, kLoop, 7, 0x2A, true, 1, 1);
+    s1(script, 9, 4, kLoop, kLoop, 0xF, 0xAA, true, 1, 1);
+    s1(script, 10, 5, kLoop, kLoop, 0x1F, 0x2AA, true, 1, 1);
+    loop_final(script, 10, 2, true);
+    loop_override(script, 11, 4, false);
+    loop_final(script, 11, 3, true);
+    s1(script, 12, 5, add(kLoop, 8), add(kLoop, 24), 0x1E, 0xAA);
+    loop_final(script, 12, 4, false);
+    final_pred(script, 15, 5, add(kLoop, 8));
+    for (uint64_t cycle = 4; cycle <= 11; cycle++) {
+      script[cycle].trace.loop_spec[0] = uint16_t(cycle < 7 ? 1 : cycle < 10 ? 2 : cycle - 7);
+    }
+    return script;
+  }
   if (variant == LoopVariant::kLoopOff) {
     Inputs& in7 = script[7].in;
     in7.csr_fire = true;
@@ -1770,6 +1792,18 @@ int loop_buffer_cases() {
       "scenario with a replayed block overridden at S3",
       [] { return loop_buffer_scenario(LoopVariant::kLoopOff); }, nullptr, loop_off_mutants, kLoop,
       kBlockChecks, preload_loop(4));
+
+  const std::vector<Mutant> unlocked_mutants = {
+      {"replay after CTRL.LPBUF was cleared", 8,
+       [](Cycle& c) {
+         c.trace.s1_replay = true;
+         c.trace.s1_ubtb_hit = false;
+       }},
+  };
+  failures += run_mutants(
+      "scenario with CTRL.LPBUF cleared while locked",
+      [] { return loop_buffer_scenario(LoopVariant::kUnlocked); }, nullptr, unlocked_mutants,
+      kLoop, kBlockChecks, preload_loop(4));
 
   const std::vector<Mutant> disabled_mutants = {
       {"lock with CTRL.LPBUF clear", 6,
