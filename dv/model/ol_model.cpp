@@ -743,7 +743,6 @@ class OlModelImpl {
   };
   Sequencer sequencer_ = Sequencer::kIdle;
   uint64_t closing_pc_ = 0;
-  uint64_t loop_target_ = 0;
   uint8_t loop_index_ = 0;
   std::vector<Recorded> recording_;
   size_t replay_next_ = 0;
@@ -1260,16 +1259,15 @@ void OlModelImpl::sequencer_s3(Block& block, bool lock, Sequencer at_start) {
       block.captured = true;
       block.capture_epoch = capture_epoch_;
       recording_.push_back(Recorded{block.start, block.desc, 0});
-        if (pred.taken) end_sequencer("taken block that does not lock");
+      if (pred.taken) end_sequencer("taken block that does not lock");
     }
   } else if (at_start == Sequencer::kIdle && (ctrl_ & kCtrlLpbuf) &&
              eligible(block, pred, block.meta)) {
     sequencer_ = Sequencer::kCapture;
     closing_pc_ = pc_add(block.start, pred.slot[pred.tslot].pos);
-    loop_target_ = pred.next;
     loop_index_ = block.meta.loop.idx;
     recording_.clear();
-      capture_epoch_++;
+    capture_epoch_++;
     capture_dropped_ = false;
     note("loop buffer armed at " + hex(closing_pc_));
   }

@@ -1766,8 +1766,9 @@ int loop_buffer_cases() {
        [](Cycle& c) { c.trace.flush = ol::Flush{}; }},
   };
   failures += run_mutants(
-      "scenario with replayed blocks retiring", [] { return loop_buffer_scenario(LoopVariant::kTrain); },
-      nullptr, retire_mutants, kLoop, kBlockChecks, preload_loop());
+      "scenario with replayed blocks retiring",
+      [] { return loop_buffer_scenario(LoopVariant::kTrain); }, nullptr, retire_mutants, kLoop,
+      kBlockChecks, preload_loop());
 
   const std::vector<Mutant> two_block_mutants = {
       {"recording replayed out of order", 9, [](Cycle& c) { c.trace.s1_pc = kClose; }},
