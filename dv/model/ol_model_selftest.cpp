@@ -1728,6 +1728,69 @@ Script two_block_scenario() {
   return script;
 }
 
+// Five-block loop whose body from kLong to the end of the block at kLoop spans 72 parcels, so
+// its closing block never arms the sequencer, and the second pass runs with no lock
+constexpr uint64_t kLong = kLoop - 64;
+
+Preload preload_long_body() {
+  return [](ol::OlModel& model) {
+    ol::BtbEntry entry;
+    entry.tag = ol::btb_tag_of(kLoop);
+    entry.len = 8;
+    entry.slot[0] = ol::BtbSlot{true, kLoopBranch, ol::kBrCond, false, uint32_t(kLong & 0xFFFFF),
+                                false, 0};
+    model.load_btb(ol::btb_set_of(kLoop), 0, entry);
+    model.load_loop(0, kLoop, 0, true, 10, 3);
+  };
+}
+
+Script long_body_scenario() {
+  Script script;
+  Inputs& in0 = script[0].in;
+  in0.csr_fire = true;
+  in0.csr.write = true;
+  in0.csr.addr = 0x000;
+  in0.csr.wdata = kLoopCtrl;
+  for (uint8_t k = 0; k < 4; k++) {
+    s1(script, 1 + k, k, add(kLong, 16 * k), add(kLong, 16 * k + 16), 0, 0);
+    final_pred(script, 4 + k, k, add(kLong, 16 * k));
+  }
+  s1(script, 5, 4, kLoop, add(kLoop, 16), 0, 0);
+  s1(script, 6, 5, add(kLoop, 16), add(kLoop, 32), 0, 0);
+  ol::Flush& f7 = flush(script, 7, ol::kSrcS3, 4, 8, kLong);
+  f7.hist_cnt = 1;
+  f7.hist_bits = 1;
+  f7.path_push = true;
+  f7.path_bits = 2;
+
+  // Second pass, the closing block comes from the micro-BTB and is not overridden
+  for (uint8_t k = 0; k < 4; k++) {
+    s1(script, 8 + k, uint8_t(5 + k), add(kLong, 16 * k), add(kLong, 16 * k + 16), 1, 2);
+    final_pred(script, 11 + k, uint8_t(5 + k), add(kLong, 16 * k));
+  }
+  s1(script, 12, 9, kLoop, kLong, 1, 2, true, 1, 1);
+  s1(script, 13, 10, kLong, add(kLong, 16), 3, 0xA);
+  s1(script, 14, 11, add(kLong, 16), add(kLong, 32), 3, 0xA);
+  for (uint64_t cycle : {uint64_t(8), uint64_t(15)}) {
+    ol::Pred& pred = final_pred(script, cycle, cycle == 8 ? 4 : 9, kLoop);
+    pred.len = 8;
+    pred.slot[0] = ol::SlotInfo{true, kLoopBranch, ol::kBrCond, false, kLong};
+    pred.dir = 1;
+    pred.taken = true;
+    pred.next = kLong;
+    pred.hist_cnt = 1;
+    pred.hist_bits = 1;
+    pred.path_push = true;
+    pred.path_bits = 2;
+  }
+  final_pred(script, 16, 10, kLong);
+  final_pred(script, 17, 11, add(kLong, 16));
+  for (uint64_t cycle = 8; cycle <= kLastCycle; cycle++) {
+    script[cycle].trace.loop_spec[0] = cycle < 15 ? 1 : 2;
+  }
+  return script;
+}
+
 int loop_buffer_cases() {
   const std::vector<Mutant> mutants = {
       {"lock without its override", 6, [](Cycle& c) { c.trace.flush = ol::Flush{}; }},
@@ -1805,6 +1868,26 @@ int loop_buffer_cases() {
       "scenario with CTRL.LPBUF cleared while locked",
       [] { return loop_buffer_scenario(LoopVariant::kUnlocked); }, nullptr, unlocked_mutants,
       kLoop, kBlockChecks, preload_loop(4));
+
+  const std::vector<Mutant> long_mutants = {
+      {"lock on a body of 72 parcels", 14,
+       [](Cycle& c) {
+         c.trace.s1_valid = false;
+         c.trace.flush = ol::Flush{};
+         c.trace.flush.valid = true;
+         c.trace.flush.src = ol::kSrcS3;
+         c.trace.flush.id = 9;
+         c.trace.flush.cut = 8;
+         c.trace.flush.next = kLong;
+         c.trace.flush.hist_cnt = 1;
+         c.trace.flush.hist_bits = 1;
+         c.trace.flush.path_push = true;
+         c.trace.flush.path_bits = 2;
+       }},
+  };
+  failures += run_mutants("scenario with a loop body longer than the loop buffer",
+                          long_body_scenario, nullptr, long_mutants, kLong, kBlockChecks,
+                          preload_long_body());
 
   const std::vector<Mutant> disabled_mutants = {
       {"lock with CTRL.LPBUF clear", 6,
