@@ -1382,6 +1382,40 @@ Preload preload_empty(uint64_t start, uint8_t way) {
   };
 }
 
+// Way prediction with lookup filtering off. The learned branch of kStart takes way 0 of set
+// 0x11E in cycle 6, so the block at kSameSet in cycle 7 reads way 0, the most recently used, and
+// misses it: it stays in S2 in cycle 8 and hits way 1 with its second read. That touch makes way 1
+// the most recently used, so the same block in cycle 14 reads way 1 first and hits it.
+Script way_scenario() {
+  Script script = inclusion_scenario(kSameSet, 6, false);
+  for (uint64_t cycle = 5; cycle <= kLastCycle; cycle++) {
+    script[cycle].trace.s1_valid = false;
+    script[cycle].trace.final_valid = false;
+    script[cycle].trace.flush = ol::Flush{};
+    script[cycle].trace.s2_way_hold = false;
+    script[cycle].in.redirect_fire = false;
+  }
+  Inputs& in2 = script[2].in;
+  in2.csr_fire = true;
+  in2.csr.write = true;
+  in2.csr.addr = 0x000;
+  in2.csr.wdata = 0x2FF;
+
+  s1(script, 7, 1, kSameSet, add(kSameSet, 16), 1, 2);
+  script[8].trace.s2_way_hold = true;
+  s1(script, 9, 2, add(kSameSet, 16), add(kSameSet, 32), 1, 2);
+  final_pred(script, 11, 1, kSameSet);
+  final_pred(script, 12, 2, add(kSameSet, 16));
+  ol::Redirect& r13 = redirect(script, 13, 2, 0, false, ol::kBrNone, kSameSet);
+  r13.taken = false;
+  r13.cut_before = true;
+  r13.cause = ol::kCauseTrap;
+  flush(script, 13, ol::kSrcBackend, 2, 0, kSameSet).whole = true;
+  s1(script, 14, 2, kSameSet, add(kSameSet, 16), 1, 2, true);
+  final_pred(script, 17, 2, kSameSet);
+  return script;
+}
+
 int inclusion_cases() {
   int failures = 0;
   struct Case {
@@ -1427,6 +1461,24 @@ int inclusion_cases() {
         c.title, [c] { return inclusion_scenario(c.target, c.write_cycle, c.hit_again); },
         nullptr, mutants, kStart, kBlockChecks, preload_empty(c.target, 1));
   }
+  const std::vector<Mutant> way_mutants = {
+      {"way miss of the most recently used way not held", 8,
+       [](Cycle& cycle) { cycle.trace.s2_way_hold = false; }},
+      {"hit in the most recently used way held", 15,
+       [](Cycle& cycle) { cycle.trace.s2_way_hold = true; }},
+      {"block of a way miss final after three cycles", 10,
+       [](Cycle& cycle) {
+         cycle.trace.final_valid = true;
+         cycle.trace.final_id = 1;
+         cycle.trace.final_pred = ol::Pred{};
+         cycle.trace.final_pred.start = kSameSet;
+         cycle.trace.final_pred.len = 16;
+         cycle.trace.final_pred.next = add(kSameSet, 16);
+       }},
+  };
+  failures += run_mutants("scenario with a way miss and a way hit", way_scenario, nullptr,
+                          way_mutants, kStart, kBlockChecks, preload_empty(kSameSet, 1));
+
   const std::vector<Mutant> full_read_mutants = {
       {"way miss without way prediction", 12,
        [](Cycle& cycle) { cycle.trace.s2_way_hold = true; }},
