@@ -1843,6 +1843,74 @@ Script long_body_scenario() {
   return script;
 }
 
+// Two-block loop whose first block holds a conditional branch at parcel 2 that is never taken,
+// so the run before the closing block is not clean and the loop buffer never arms
+constexpr uint64_t kBodyTarget = kBody + 0x40;
+
+Preload preload_unclean() {
+  return [](ol::OlModel& model) {
+    preload_two_blocks()(model);
+    ol::BtbEntry entry;
+    entry.tag = ol::btb_tag_of(kBody);
+    entry.len = 16;
+    entry.slot[0] = ol::BtbSlot{true, 2, ol::kBrCond, false, uint32_t(kBodyTarget & 0xFFFFF),
+                                false, 0};
+    model.load_btb(ol::btb_set_of(kBody), 0, entry);
+  };
+}
+
+// Final prediction of the body block, its branch not taken
+void body_final(Script& script, uint64_t cycle, uint8_t id) {
+  ol::Pred& pred = final_pred(script, cycle, id, kBody);
+  pred.slot[0] = ol::SlotInfo{true, 2, ol::kBrCond, false, kBodyTarget};
+  pred.hist_cnt = 1;
+}
+
+Script unclean_scenario() {
+  Script script;
+  Inputs& in0 = script[0].in;
+  in0.csr_fire = true;
+  in0.csr.write = true;
+  in0.csr.addr = 0x000;
+  in0.csr.wdata = kLoopCtrl;
+
+  // First pass, both blocks overridden at S3
+  s1(script, 1, 0, kBody, kClose, 0, 0);
+  s1(script, 2, 1, kClose, add(kClose, 16), 0, 0);
+  flush(script, 3, ol::kSrcS3, 0, 16, kClose).hist_cnt = 1;
+  s1(script, 4, 1, kClose, add(kClose, 16), 0, 0);
+  body_final(script, 4, 0);
+  s1(script, 5, 2, add(kClose, 16), add(kClose, 32), 0, 0);
+  close_override(script, 6, 1, true);
+
+  // Later passes from the micro-BTB, with no lock at the S3 of blocks 3 and 5
+  const uint64_t ghist[] = {1, 2, 5, 0xA, 0x15, 0x2A, 0x55};
+  const uint16_t path[] = {2, 2, 0xA, 0xA, 0x2A, 0x2A, 0xAA};
+  for (int k = 0; k < 7; k++) {
+    const bool body = k % 2 == 0;
+    s1(script, uint64_t(7 + k), uint8_t(2 + k), body ? kBody : kClose, body ? kClose : kBody,
+       ghist[k], path[k], true, 1, body ? 0 : 1);
+  }
+  close_final(script, 7, 1, true);
+  for (uint8_t id = 2; id < 7; id++) {
+    if (id % 2 == 0) {
+      body_final(script, uint64_t(id + 8), id);
+    } else {
+      close_final(script, uint64_t(id + 8), id, true);
+    }
+  }
+
+  // Block 7 exits at the trip count
+  close_override(script, 14, 7, false);
+  s1(script, 15, 8, add(kClose, 8), add(kClose, 24), 0x54, 0x2A);
+  close_final(script, 15, 7, false);
+  final_pred(script, 18, 8, add(kClose, 8));
+  for (uint64_t cycle = 7; cycle <= 14; cycle++) {
+    script[cycle].trace.loop_spec[0] = cycle < 11 ? 1 : cycle < 13 ? 2 : 3;
+  }
+  return script;
+}
+
 int loop_buffer_cases() {
   const std::vector<Mutant> mutants = {
       {"lock without its override", 6, [](Cycle& c) { c.trace.flush = ol::Flush{}; }},
@@ -1940,6 +2008,26 @@ int loop_buffer_cases() {
   failures += run_mutants("scenario with a loop body longer than the loop buffer",
                           long_body_scenario, nullptr, long_mutants, kLong, kBlockChecks,
                           preload_long_body());
+
+  const std::vector<Mutant> unclean_mutants = {
+      {"lock after a run with a conditional", 12,
+       [](Cycle& c) {
+         c.trace.s1_valid = false;
+         c.trace.flush = ol::Flush{};
+         c.trace.flush.valid = true;
+         c.trace.flush.src = ol::kSrcS3;
+         c.trace.flush.id = 5;
+         c.trace.flush.cut = 8;
+         c.trace.flush.next = kBody;
+         c.trace.flush.hist_cnt = 1;
+         c.trace.flush.hist_bits = 1;
+         c.trace.flush.path_push = true;
+         c.trace.flush.path_bits = 2;
+       }},
+  };
+  failures += run_mutants("scenario with a conditional branch in the loop body",
+                          unclean_scenario, nullptr, unclean_mutants, kBody, kBlockChecks,
+                          preload_unclean());
 
   const std::vector<Mutant> disabled_mutants = {
       {"lock with CTRL.LPBUF clear", 6,
