@@ -1734,7 +1734,10 @@ ol::Flush& close_override(Script& script, uint64_t cycle, uint8_t id, bool taken
   return value;
 }
 
-Script two_block_scenario() {
+// With `redirected`, a back-end redirect of block 3's branch in cycle 11 removes the replayed
+// blocks and ends the lock. The loop then runs from the arrays, arms again on block 5 and exits
+// at block 7.
+Script two_block_scenario(bool redirected) {
   Script script;
   Inputs& in0 = script[0].in;
   in0.csr_fire = true;
@@ -1761,6 +1764,31 @@ Script two_block_scenario() {
   close_final(script, 9, 3, true);
   s1(script, 10, 5, kClose, kBody, 3, 0xA, false, 1, 1);
   script[10].trace.s1_replay = true;
+  if (redirected) {
+    ol::Redirect& r11 = redirect(script, 11, 3, kLoopBranch, false, ol::kBrCond, kBody);
+    r11.ctx = ol::Context{3, 0};
+    ol::Flush& f11 = flush(script, 11, ol::kSrcBackend, 3, 8, kBody);
+    f11.hist_cnt = 1;
+    f11.hist_bits = 1;
+    f11.path_push = true;
+    f11.path_bits = 2;
+    s1(script, 12, 4, kBody, kClose, 3, 0xA);
+    s1(script, 13, 5, kClose, kBody, 3, 0xA, true, 1, 1);
+    s1(script, 14, 6, kBody, kClose, 7, 0x2A);
+    s1(script, 15, 7, kClose, kBody, 7, 0x2A, true, 1, 1);
+    s1(script, 16, 8, kBody, kClose, 0xF, 0xAA);
+    final_pred(script, 15, 4, kBody);
+    close_final(script, 16, 5, true);
+    final_pred(script, 17, 6, kBody);
+    close_override(script, 17, 7, false);
+    s1(script, 18, 8, add(kClose, 8), add(kClose, 24), 0xE, 0x2A);
+    close_final(script, 18, 7, false);
+    final_pred(script, 21, 8, add(kClose, 8));
+    for (uint64_t cycle = 5; cycle <= 17; cycle++) {
+      script[cycle].trace.loop_spec[0] = cycle < 9 ? 1 : cycle < 16 ? 2 : 3;
+    }
+    return script;
+  }
   s1(script, 11, 6, kBody, kClose, 7, 0x2A);
   script[11].trace.s1_replay = true;
 
@@ -1964,8 +1992,14 @@ int loop_buffer_cases() {
        }},
   };
   failures += run_mutants("scenario with a two-block loop in the loop buffer",
-                          two_block_scenario, nullptr, two_block_mutants, kBody, kBlockChecks,
-                          preload_two_blocks());
+                          [] { return two_block_scenario(false); }, nullptr, two_block_mutants,
+                          kBody, kBlockChecks, preload_two_blocks());
+  const std::vector<Mutant> redirect_mutants = {
+      {"replay after a back-end redirect", 12, [](Cycle& c) { c.trace.s1_replay = true; }},
+  };
+  failures += run_mutants("scenario with a back-end redirect while locked",
+                          [] { return two_block_scenario(true); }, nullptr, redirect_mutants,
+                          kBody, kBlockChecks, preload_two_blocks());
 
   const std::vector<Mutant> loop_off_mutants = {
       {"override of a replayed block missing", 9, [](Cycle& c) { c.trace.flush = ol::Flush{}; }},
