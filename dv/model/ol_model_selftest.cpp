@@ -1939,6 +1939,58 @@ Script unclean_scenario() {
   return script;
 }
 
+// Program image of the two-block loop with a 32-bit nop at the last parcel of the body block, so
+// the body block straddles into the closing block, whose BEQ at parcel 6 goes back 44 bytes
+Image straddling_loop_image() {
+  Image image;
+  for (int k = 0; k < 15; k++) image[add(kBody, k)] = 0x0001;
+  image[add(kBody, 15)] = 0x0013;
+  image[kClose] = 0x0000;
+  for (int k = 1; k < 6; k++) image[add(kClose, k)] = 0x0001;
+  image[add(kClose, 6)] = 0x0AE3;
+  image[add(kClose, 7)] = 0xFC00;
+  return image;
+}
+
+// The capture holds a block that straddles into the next, so it is not kept. In the correct
+// sequence decode removes block 4, the first replayed one, and S1 restarts at its start.
+Script straddling_capture_scenario() {
+  Script script = two_block_scenario(false);
+  for (uint64_t cycle = 13; cycle <= kLastCycle; cycle++) script.erase(cycle);
+  flush(script, 13, ol::kSrcDecode, 4, 0, kBody).whole = true;
+  s1(script, 15, 4, kBody, kClose, 3, 0xA);
+  final_pred(script, 18, 4, kBody);
+  script[13].trace.loop_spec[0] = 3;
+  for (uint64_t cycle = 14; cycle <= kLastCycle; cycle++) script[cycle].trace.loop_spec[0] = 2;
+  return script;
+}
+
+// Commit every instruction of the blocks up to block 4 instead, which must fail at the retire of
+// block 4 in cycle 29
+Script straddling_retire_scenario() {
+  Script script = two_block_scenario(false);
+  uint64_t cycle = 13;
+  for (uint8_t id = 0; id < 5; id++) {
+    const bool body = id % 2 == 0;
+    std::vector<std::pair<uint8_t, bool>> insns;
+    if (body) {
+      for (uint8_t off = 0; off < 15; off++) insns.push_back({off, true});
+      insns.push_back({15, false});
+    } else {
+      for (uint8_t off = 1; off < 6; off++) insns.push_back({off, true});
+      insns.push_back({6, false});
+    }
+    for (size_t k = 0; k < insns.size(); k++) {
+      const bool last = k + 1 == insns.size();
+      commit(script, cycle, int(k % 4), id, insns[k].first, insns[k].second, !body && last, last);
+      if (k % 4 == 3 || last) cycle++;
+    }
+    script[cycle].trace.retire_valid = true;
+    script[cycle].trace.retire_id = id;
+  }
+  return script;
+}
+
 int loop_buffer_cases() {
   const std::vector<Mutant> mutants = {
       {"lock without its override", 6, [](Cycle& c) { c.trace.flush = ol::Flush{}; }},
@@ -2062,6 +2114,20 @@ int loop_buffer_cases() {
   failures += run_mutants("scenario with a conditional branch in the loop body",
                           unclean_scenario, nullptr, unclean_mutants, kBody, kBlockChecks,
                           preload_unclean());
+
+  const Image straddling = straddling_loop_image();
+  const std::vector<Mutant> straddling_mutants = {
+      {"decode redirect of the first replayed block to the next block", 13,
+       [](Cycle& c) { c.trace.flush.next = kClose; }},
+  };
+  failures += run_mutants("scenario with a capture that straddles", straddling_capture_scenario,
+                          &straddling, straddling_mutants, kBody, kBlockChecks,
+                          preload_two_blocks());
+  std::string error;
+  const long stop = run(straddling_retire_scenario(), &error, &straddling, kBody, kBlockChecks,
+                        preload_two_blocks());
+  failures += check_case("replay of a straddling capture retired", stop == 29);
+  if (stop != 29) std::printf("%s\n", error.c_str());
 
   const std::vector<Mutant> disabled_mutants = {
       {"lock with CTRL.LPBUF clear", 6,
