@@ -1416,6 +1416,54 @@ Script way_scenario() {
   return script;
 }
 
+// Interrupt that removes block 2 whole and restarts at `target`
+void restart(Script& script, uint64_t cycle, uint64_t target) {
+  ol::Redirect& value = redirect(script, cycle, 2, 0, false, ol::kBrNone, target);
+  value.taken = false;
+  value.cut_before = true;
+  value.cause = ol::kCauseTrap;
+  flush(script, cycle, ol::kSrcBackend, 2, 0, target).whole = true;
+}
+
+void write_ctrl(Script& script, uint64_t cycle, uint64_t value) {
+  Inputs& in = script[cycle].in;
+  in.csr_fire = true;
+  in.csr.write = true;
+  in.csr.addr = 0x000;
+  in.csr.wdata = value;
+}
+
+// After the way scenario, kStart misses way 1 and hits way 0 in a second read, which makes way 0
+// the most recently used. A filtered micro-BTB hit of kSameSet then touches way 1, so the next
+// BTB read of kStart, with filtering off, misses way 1 again.
+Script filtered_touch_scenario() {
+  Script script = way_scenario();
+  restart(script, 18, kStart);
+  s1(script, 19, 2, kStart, add(kStart, 16), 1, 2);
+  script[20].trace.s2_way_hold = true;
+  ol::Flush& f22 = flush(script, 22, ol::kSrcS3, 2, 16, add(kStart, 16));
+  f22.hist_cnt = 1;
+  ol::Pred& p23 = final_pred(script, 23, 2, kStart);
+  p23.slot[0] = ol::SlotInfo{true, 4, ol::kBrCond, false, kSameSet};
+  p23.hist_cnt = 1;
+
+  // Filtered hit of kSameSet in cycle 25
+  restart(script, 24, kSameSet);
+  write_ctrl(script, 24, 0x3FF);
+  s1(script, 25, 2, kSameSet, add(kSameSet, 16), 1, 2, true);
+  write_ctrl(script, 26, 0x2FF);
+  final_pred(script, 28, 2, kSameSet);
+
+  // kStart from the micro-BTB, with its BTB read of way 1
+  restart(script, 29, kStart);
+  s1(script, 30, 2, kStart, add(kStart, 16), 1, 2, true, 1, 0);
+  script[31].trace.s2_way_hold = true;
+  ol::Pred& p34 = final_pred(script, 34, 2, kStart);
+  p34.slot[0] = p23.slot[0];
+  p34.hist_cnt = 1;
+  return script;
+}
+
 int inclusion_cases() {
   int failures = 0;
   struct Case {
@@ -1478,6 +1526,16 @@ int inclusion_cases() {
   };
   failures += run_mutants("scenario with a way miss and a way hit", way_scenario, nullptr,
                           way_mutants, kStart, kBlockChecks, preload_empty(kSameSet, 1));
+
+  const std::vector<Mutant> touch_mutants = {
+      {"way miss after the second read not held", 20,
+       [](Cycle& cycle) { cycle.trace.s2_way_hold = false; }},
+      {"filtered hit left the tree alone", 31,
+       [](Cycle& cycle) { cycle.trace.s2_way_hold = false; }},
+  };
+  failures += run_mutants("scenario with the BTB touch of a filtered micro-BTB hit",
+                          filtered_touch_scenario, nullptr, touch_mutants, kStart, kBlockChecks,
+                          preload_empty(kSameSet, 1));
 
   const std::vector<Mutant> full_read_mutants = {
       {"way miss without way prediction", 12,
