@@ -22,7 +22,9 @@ constexpr uint32_t kCtrlSc = 1u << 3;
 constexpr uint32_t kCtrlLoop = 1u << 4;
 constexpr uint32_t kCtrlIttage = 1u << 5;
 constexpr uint32_t kCtrlRas = 1u << 6;
+constexpr uint32_t kCtrlLpbuf = 1u << 7;
 constexpr uint32_t kCtrlFilter = 1u << 8;
+constexpr uint32_t kCtrlWaypred = 1u << 9;
 constexpr uint32_t kCtrlReset = 0x3FF;
 
 // CSR addresses
@@ -33,6 +35,13 @@ constexpr uint64_t kFlushSweepCycles = 256;
 
 // Cycles an expected update may wait for its trace event
 constexpr uint64_t kUpdateWait = 8;
+
+// Loop buffer limits
+constexpr size_t kLpbufBlocks = 8;
+constexpr uint64_t kLpbufParcels = 64;
+
+// Cycles of BTB writes kept for the micro-BTB fill rule, at least S1 to S3 with a way miss
+constexpr uint64_t kSetWriteWindow = 4;
 
 // Cycles the oldest block may wait to retire once it is done
 constexpr uint64_t kRetireWait = 64;
@@ -79,6 +88,13 @@ std::string btb_slot_string(const BtbSlot& slot) {
       << " offset " << hex(slot.offset) << " far " << slot.far_target << " region "
       << int(slot.region) << "}";
   return out.str();
+}
+
+bool has_cond(const BlkDesc& desc) {
+  for (const SlotInfo& slot : desc.slot) {
+    if (slot.valid && slot.kind == kBrCond) return true;
+  }
+  return false;
 }
 
 bool same_slot(const SlotInfo& a, const SlotInfo& b) {
@@ -406,6 +422,19 @@ struct Block {
   Meta meta;
   BlkDesc desc;
   BtbEntry btb_entry;
+  bool btb_read = false;
+  bool direction_read = false;
+
+  // A way miss keeps the block in S2 for a second cycle, which reads the other valid ways
+  uint8_t hold = 0;
+  uint8_t second_ways = 0;
+
+  // Loop buffer marks
+  bool captured = false;
+  uint32_t capture_epoch = 0;
+  bool replay = false;
+  bool first_replay = false;
+  bool capture_dropped = false;
   bool bim_read = false;
   uint16_t ckpt_head = 0;
   uint16_t ckpt_path = 0;
@@ -453,10 +482,17 @@ struct Block {
   bool complete = false;
   bool oldest_done = false;
   uint64_t complete_cycle = 0;
+
+  uint64_t s2_last_cycle() const { return s1_cycle + 1 + hold; }
+  uint64_t s3_cycle() const { return s1_cycle + 2 + hold; }
+  uint64_t s4_cycle() const { return s1_cycle + 3 + hold; }
 };
 
 struct BtbWrite;
 struct BimWrite;
+
+// Loop buffer sequencer states
+enum class Sequencer { kIdle, kCapture, kLocked };
 
 struct PendingUpdate {
   Update update;
@@ -473,6 +509,11 @@ class OlModelImpl {
   bool step(uint64_t cycle, const Inputs& in, const Trace& trace);
 
   bool training_waits(uint64_t cycle, uint64_t cycles) const;
+  void load_btb(uint16_t set, uint8_t way, const BtbEntry& entry) {
+    btb_[set][way] = entry;
+    btb_valid_[set] |= uint8_t(1u << way);
+  }
+  void load_loop(int index, const LoopEntry& entry) { loop_.entry[index] = entry; }
 
   std::string error;
   Stats stats;
@@ -490,7 +531,11 @@ class OlModelImpl {
 
   // Reads
   int ubtb_lookup(uint64_t start, uint8_t ctx) const;
-  bool btb_lookup(uint64_t start, uint8_t ctx, uint8_t* way, BtbEntry* entry) const;
+  bool btb_lookup(uint64_t start, uint8_t ctx, uint8_t* way, BtbEntry* entry,
+                  uint8_t ways = 0xF) const;
+  void btb_read_s1(Block& block);
+  void btb_read_second(Block& block);
+  void btb_hit(Block& block, uint8_t way);
   BlkDesc expand(uint64_t start, const BtbEntry& entry, uint8_t ctx) const;
   uint64_t ras_value_at(uint8_t pos, const Block* below) const;
   uint64_t ras_top() const { return ras_value_at(ras_ptr_, nullptr); }
@@ -512,6 +557,7 @@ class OlModelImpl {
                        uint64_t next_start);
   void do_s3(Block& block);
   void do_s3_ubtb(const Block& block, uint8_t dir);
+  bool set_written_in_flight(const Block& block) const;
   void walk_block(Block& block);
   bool form_commit_update(Block& block, Update* update);
   bool check_retire(const Trace& trace);
@@ -559,6 +605,13 @@ class OlModelImpl {
   bool check_silent(const Trace& trace, bool first_pass);
   std::string write_owner(const PendingUpdate& pending) const;
 
+  // Loop buffer
+  bool closing_block(const Block& block, const Pred& pred, const Meta& meta) const;
+  bool eligible(const Block& block, const Pred& pred, const Meta& meta) const;
+  bool sequencer_locks(const Block& block, const Pred& pred, const Meta& meta) const;
+  void sequencer_s3(Block& block, bool lock, Sequencer at_start);
+  void end_sequencer(const char* why);
+
   // History
   void push_hist(unsigned bit);
   void push_path(unsigned bits) { path_ = uint16_t(((path_ << 2) | (bits & 3)) & 0xFFFF); }
@@ -588,9 +641,21 @@ class OlModelImpl {
     uint8_t way;
   };
   std::deque<Touch> btb_touches_;
+  void add_touch(const Touch& touch) {
+    auto at = btb_touches_.end();
+    while (at != btb_touches_.begin() && std::prev(at)->cycle > touch.cycle) --at;
+    btb_touches_.insert(at, touch);
+  }
   bool ubtb_stale_ = false;
+  bool ubtb_stale_all_ = false;
   uint16_t ubtb_stale_set_ = 0;
-  uint8_t ubtb_stale_way_ = 0;
+  struct SetWrite {
+    uint64_t cycle;
+    uint16_t set;
+  };
+  std::deque<SetWrite> btb_set_writes_;
+  uint8_t s1_valid_start_ = 0;
+  uint8_t s1_plru_start_ = 0;
 
   // Bimodal
   uint8_t bim_pred_[kSramRows * kBimRowBits] = {};
@@ -664,6 +729,29 @@ class OlModelImpl {
   // Context lookup that waits for a free ID or for the end of a reclaim
   bool lookup_pending_ = false;
   Context lookup_ctx_;
+
+  // Loop buffer sequencer, and the run of blocks at S3 since the last taken one
+  struct Recorded {
+    uint64_t start = 0;
+    BlkDesc desc;
+    uint8_t dir = 0;
+  };
+  struct RunBlock {
+    uint64_t start = 0;
+    uint8_t len = 0;
+    uint8_t hist_cnt = 0;
+  };
+  Sequencer sequencer_ = Sequencer::kIdle;
+  uint64_t closing_pc_ = 0;
+  uint8_t loop_index_ = 0;
+  std::vector<Recorded> recording_;
+  size_t replay_next_ = 0;
+  uint16_t replay_count_ = 0;
+  bool replay_first_ = false;
+  uint32_t capture_epoch_ = 0;
+  bool capture_dropped_ = false;
+  std::vector<RunBlock> run_;
+  size_t run_length_ = 0;
 };
 
 void OlModelImpl::reset(uint64_t reset_pc) {
@@ -773,18 +861,61 @@ BlkDesc OlModelImpl::expand(uint64_t start, const BtbEntry& entry, uint8_t ctx) 
   return desc;
 }
 
-bool OlModelImpl::btb_lookup(uint64_t start, uint8_t ctx, uint8_t* way, BtbEntry* found) const {
+bool OlModelImpl::btb_lookup(uint64_t start, uint8_t ctx, uint8_t* way, BtbEntry* found,
+                             uint8_t ways) const {
   uint16_t set = btb_set_of(start);
   uint16_t tag = btb_tag_of(start);
   for (int w = 0; w < kBtbWays; w++) {
     const BtbEntry& entry = btb_[set][w];
-    if (((btb_valid_[set] >> w) & 1) && entry.tag == tag && entry.ctx == ctx) {
+    if (((btb_valid_[set] & ways) >> w & 1) && entry.tag == tag && entry.ctx == ctx) {
       *way = uint8_t(w);
       *found = entry;
       return true;
     }
   }
   return false;
+}
+
+// The hit way is touched at the end of the cycle after its read, and the targets are expanded
+// then, because the region table is read in S2
+void OlModelImpl::btb_hit(Block& block, uint8_t way) {
+  block.meta.btb_hit = true;
+  block.meta.btb_way = way;
+  add_touch(Touch{cycle_ + 1, btb_set_of(block.start), way});
+  block.desc = expand(block.start, block.btb_entry, block.ctx);
+}
+
+// With way prediction the valid bits and tree at the start of the cycle choose the one way to
+// read: the most recently used way when it is valid, else the lowest valid way
+void OlModelImpl::btb_read_s1(Block& block) {
+  uint8_t way = 0;
+  if (!(ctrl_ & kCtrlWaypred)) {
+    if (btb_lookup(block.start, block.ctx, &way, &block.btb_entry)) btb_hit(block, way);
+    return;
+  }
+  const uint8_t valid = s1_valid_start_;
+  if (valid == 0) return;
+  const uint8_t tree = s1_plru_start_;
+  const unsigned side = ~tree & 1;
+  unsigned predicted = side ? 2 + (~tree >> 2 & 1) : (~tree >> 1 & 1);
+  if (!(valid >> predicted & 1)) {
+    predicted = 0;
+    while (!(valid >> predicted & 1)) predicted++;
+  }
+  if (btb_lookup(block.start, block.ctx, &way, &block.btb_entry, uint8_t(1u << predicted))) {
+    btb_hit(block, way);
+    return;
+  }
+  block.second_ways = uint8_t(valid & ~(1u << predicted));
+  block.hold = block.second_ways != 0;
+}
+
+// The second read of a way miss, in the first S2 cycle, decides the hit in the second
+void OlModelImpl::btb_read_second(Block& block) {
+  uint8_t way = 0;
+  if (btb_lookup(block.start, block.ctx, &way, &block.btb_entry, block.second_ways)) {
+    btb_hit(block, way);
+  }
 }
 
 // Value at a stack position: the youngest surviving block that pushed there, else the committed
@@ -885,15 +1016,43 @@ bool OlModelImpl::check_s1(const Trace& trace) {
     return fail("S1 path history of " + id_text, hex(path_), hex(trace.s1_path));
   }
 
+  // While locked, every block comes from the recording, except a closing block whose count has
+  // reached the trip count, which the arrays predict
+  bool replay = false;
+  const Recorded* recorded = nullptr;
+  if (sequencer_ == Sequencer::kLocked) {
+    recorded = &recording_[replay_next_];
+    const bool closing = replay_next_ + 1 == recording_.size();
+    if (closing && replay_count_ == loop_.entry[loop_index_].trip) {
+      end_sequencer("exit at the trip count");
+    } else {
+      replay = true;
+      block.replay = true;
+      block.first_replay = replay_first_;
+      replay_first_ = false;
+      block.capture_dropped = capture_dropped_;
+      replay_next_ = closing ? 0 : replay_next_ + 1;
+      if (closing) replay_count_++;
+    }
+  }
+  if (trace.s1_replay != replay) {
+    return fail("S1 replay of " + id_text + " at " + hex(block.start), std::to_string(replay),
+                std::to_string(trace.s1_replay));
+  }
+
   // Search the micro-BTB
   BlkDesc miss;
   miss.len = kBlockParcels;
-  int hit = ubtb_lookup(block.start, block.ctx);
+  int hit = replay ? -1 : ubtb_lookup(block.start, block.ctx);
   uint8_t dir = 0;
   if (hit >= 0) {
     dir = uint8_t((((ubtb_[hit].ctr[1] >> 1) & 1) << 1) | ((ubtb_[hit].ctr[0] >> 1) & 1));
   }
-  block.s1 = predict_block(block.start, hit >= 0 ? ubtb_[hit].desc : miss, dir, ras_top());
+  if (replay) {
+    block.s1 = predict_block(block.start, recorded->desc, recorded->dir, ras_top());
+  } else {
+    block.s1 = predict_block(block.start, hit >= 0 ? ubtb_[hit].desc : miss, dir, ras_top());
+  }
   block.meta.ubtb_hit = hit >= 0;
   block.meta.ubtb_idx = hit >= 0 ? uint8_t(hit) : 0;
   if (trace.s1_ubtb_hit != (hit >= 0)) {
@@ -913,9 +1072,23 @@ bool OlModelImpl::check_s1(const Trace& trace) {
                 seen.str());
   }
 
-  // Launch the BTB and bimodal reads
-  block.desc = miss;
-  if (ctrl_ & kCtrlTage) {
+  // A filtered micro-BTB hit takes the entry's copy of the BTB way in place of a BTB read, and
+  // reads no direction table when the copy holds no conditional branch
+  block.desc = replay ? recorded->desc : miss;
+  const bool filter = (ctrl_ & kCtrlFilter) != 0;
+  block.btb_read = (ctrl_ & kCtrlBtb) && !(filter && hit >= 0) && !replay;
+  block.direction_read =
+      (ctrl_ & kCtrlTage) && !(filter && hit >= 0 && !has_cond(ubtb_[hit].desc)) && !replay;
+  if (filter && hit >= 0) {
+    const UbtbEntry& entry = ubtb_[hit];
+    block.desc = entry.desc;
+    block.meta.btb_hit = true;
+    block.meta.btb_way = entry.way;
+    add_touch(Touch{cycle_ + 1, entry.set, entry.way});
+  }
+
+  // Launch the bimodal read
+  if (block.direction_read) {
     block.bim_read = true;
     for (int s = 0; s < 2; s++) {
       unsigned index = (unsigned(bim_block_of(block.start)) << 1) | unsigned(s);
@@ -967,8 +1140,21 @@ void OlModelImpl::do_s3(Block& block) {
   if (block.ras_op == kRasPop) ras_ptr_ = uint8_t((ras_ptr_ + kRasEntries - 1) % kRasEntries);
 
   write_loop_record(block, pred.len, pred.hist_cnt, pred.hist_bits);
-  if ((ctrl_ & kCtrlUbtb) && (ctrl_ & kCtrlBtb)) do_s3_ubtb(block, pred.dir);
+  if ((ctrl_ & kCtrlUbtb) && (ctrl_ & kCtrlBtb) && !block.replay &&
+      !set_written_in_flight(block)) {
+    do_s3_ubtb(block, pred.dir);
+  }
   if (verbose) note("S3 block " + std::to_string(block.id) + " " + to_string(block.meta));
+}
+
+// A BTB write to the block's set from its S1 cycle up to the cycle before its S3 may have
+// changed what the block read, so its S3 neither fills nor invalidates a micro-BTB entry
+bool OlModelImpl::set_written_in_flight(const Block& block) const {
+  uint16_t set = btb_set_of(block.start);
+  for (const SetWrite& write : btb_set_writes_) {
+    if (write.set == set && write.cycle >= block.s1_cycle && write.cycle < cycle_) return true;
+  }
+  return false;
 }
 
 // The victim comes from the pseudo-LRU tree with the S1 touch of the cycle applied
@@ -1009,6 +1195,91 @@ void OlModelImpl::do_s3_ubtb(const Block& block, uint8_t dir) {
   entry.desc = block.desc;
   ubtb_[index] = entry;
   ubtb_plru_ = plru_touch(ubtb_plru_, 5, unsigned(index));
+}
+
+// Loop buffer
+
+// A closing block ends at the taken backward branch of a confident loop entry that continues
+// on taken, with a body of at most 64 parcels
+bool OlModelImpl::closing_block(const Block& block, const Pred& pred, const Meta& meta) const {
+  if (!pred.taken || pred.hist_cnt != 1) return false;
+  const SlotInfo& slot = pred.slot[pred.tslot];
+  if (slot.kind != kBrCond || !meta.loop.used || meta.loop.slot != pred.tslot) return false;
+  if (!loop_.entry[meta.loop.idx].dir) return false;
+  const uint64_t slot_pc = pc_add(block.start, slot.pos);
+  const uint64_t end = pc_add(block.start, pred.len);
+  return pred.next <= slot_pc && end - pred.next <= kLpbufParcels;
+}
+
+// The run since the last taken block must be contiguous fall-through blocks without a
+// conditional, start at the target, and hold at most eight blocks with the closing one
+bool OlModelImpl::eligible(const Block& block, const Pred& pred, const Meta& meta) const {
+  if (!closing_block(block, pred, meta)) return false;
+  if (run_length_ + 1 > kLpbufBlocks) return false;
+  uint64_t expected = pred.next;
+  for (const RunBlock& earlier : run_) {
+    if (earlier.start != expected || earlier.hist_cnt != 0) return false;
+    expected = pc_add(earlier.start, earlier.len);
+  }
+  return block.start == expected;
+}
+
+bool OlModelImpl::sequencer_locks(const Block& block, const Pred& pred, const Meta& meta) const {
+  if (sequencer_ != Sequencer::kCapture || !(ctrl_ & kCtrlLpbuf)) return false;
+  if (recording_.size() >= kLpbufBlocks || !pred.taken) return false;
+  const uint64_t slot_pc = pc_add(block.start, pred.slot[pred.tslot].pos);
+  return slot_pc == closing_pc_ && eligible(block, pred, meta);
+}
+
+void OlModelImpl::end_sequencer(const char* why) {
+  if (sequencer_ == Sequencer::kIdle) return;
+  sequencer_ = Sequencer::kIdle;
+  recording_.clear();
+  note(std::string("loop buffer idle, ") + why);
+}
+
+// Arm on an eligible closing block, record every later block at S3, and lock on the block that
+// comes back to the armed closing slot. Every block at S3 extends or restarts the run.
+void OlModelImpl::sequencer_s3(Block& block, bool lock, Sequencer at_start) {
+  const Pred& pred = block.s3;
+  if (lock) {
+    block.captured = true;
+    block.capture_epoch = capture_epoch_;
+    recording_.push_back(Recorded{block.start, block.desc, uint8_t(1u << pred.tslot)});
+    sequencer_ = Sequencer::kLocked;
+    replay_next_ = 0;
+    replay_count_ = block.loop_after;
+    replay_first_ = true;
+    note("loop buffer locked with " + std::to_string(recording_.size()) + " blocks, count " +
+         std::to_string(replay_count_));
+  } else if (sequencer_ == Sequencer::kCapture) {
+    if (recording_.size() >= kLpbufBlocks) {
+      end_sequencer("ninth block");
+    } else {
+      block.captured = true;
+      block.capture_epoch = capture_epoch_;
+      recording_.push_back(Recorded{block.start, block.desc, 0});
+      if (pred.taken) end_sequencer("taken block that does not lock");
+    }
+  } else if (at_start == Sequencer::kIdle && (ctrl_ & kCtrlLpbuf) &&
+             eligible(block, pred, block.meta)) {
+    sequencer_ = Sequencer::kCapture;
+    closing_pc_ = pc_add(block.start, pred.slot[pred.tslot].pos);
+    loop_index_ = block.meta.loop.idx;
+    recording_.clear();
+    capture_epoch_++;
+    capture_dropped_ = false;
+    note("loop buffer armed at " + hex(closing_pc_));
+  }
+
+  // Extend or restart the run
+  if (pred.taken) {
+    run_.clear();
+    run_length_ = 0;
+  } else {
+    run_length_++;
+    if (run_.size() < kLpbufBlocks) run_.push_back(RunBlock{block.start, pred.len, pred.hist_cnt});
+  }
 }
 
 // Flushes
@@ -1067,6 +1338,22 @@ bool OlModelImpl::expected_decode_flush(const Trace& trace, Flush* flush, NamedI
   if (block == nullptr || !block->is_final) {
     return fail("decode redirect names a block that is not final and in flight",
                 "a final block", "block " + std::to_string(trace.flush.id));
+  }
+  // Only the first replayed block of a lock is redirected, when its capture was not kept
+  if (block->replay) {
+    if (!block->first_replay) {
+      return fail("decode redirect of a replayed block after the first of its lock", "none",
+                  to_string(trace.flush));
+    }
+    *checked = true;
+    *named = NamedInsn{0, false, kBrNone, false, true, block->start};
+    flush->valid = true;
+    flush->src = kSrcDecode;
+    flush->id = block->id;
+    flush->next = block->start;
+    flush->whole = true;
+    cut_fields(*block, *named, flush);
+    return true;
   }
   *checked = bool(read_parcel);
   if (!*checked) {
@@ -1393,10 +1680,16 @@ bool OlModelImpl::check_retire(const Trace& trace) {
     note("committed return stack " + std::to_string(pos) + " " + hex(block.ras_value));
   }
 
+  if (block.first_replay && block.capture_dropped && !block.decode_flushed) {
+    return fail("block " + std::to_string(block.id) + " replayed from a capture that was not kept",
+                "decode redirect of its own start", "retire");
+  }
+
+  // A replayed block trains only the loop predictor
   Update update;
   bool needed = form_commit_update(block, &update);
   train_at_retire(update);
-  if (needed) expect_commit_.push_back(PendingUpdate{update, cycle_, block.id});
+  if (needed && !block.replay) expect_commit_.push_back(PendingUpdate{update, cycle_, block.id});
   note("retire block " + std::to_string(block.id));
   stats.retires++;
   blocks_.pop_front();
@@ -1610,21 +1903,24 @@ bool OlModelImpl::check_btb_write(const Trace& trace) {
     region_rr_ = uint8_t((region_rr_ + 1) % kRegionEntries);
   }
   ubtb_stale_ = true;
+  ubtb_stale_all_ = write.region_write;
   ubtb_stale_set_ = write.set;
-  ubtb_stale_way_ = write.way;
+  btb_set_writes_.push_back(SetWrite{cycle_, write.set});
+  while (btb_set_writes_.front().cycle + kSetWriteWindow < cycle_) btb_set_writes_.pop_front();
   note("BTB write set " + std::to_string(write.set) + " way " + std::to_string(write.way) + " " +
        to_string(write.entry));
   return true;
 }
 
+// A BTB write invalidates the copies of its whole set, and a region write every entry, which
+// keeps the tree
 void OlModelImpl::invalidate_ubtb_copies() {
   if (!ubtb_stale_) return;
   ubtb_stale_ = false;
   for (auto& cached : ubtb_) {
-    if (cached.valid && cached.set == ubtb_stale_set_ && cached.way == ubtb_stale_way_) {
-      cached.valid = false;
-    }
+    if (cached.valid && (ubtb_stale_all_ || cached.set == ubtb_stale_set_)) cached.valid = false;
   }
+  ubtb_stale_all_ = false;
 }
 
 // Row of the bimodal that an update writes, with its counters trained in slot order
@@ -1731,7 +2027,7 @@ std::string OlModelImpl::write_owner(const PendingUpdate& pending) const {
 // The tagged tables are read with the history before the block, in its S1 cycle
 void OlModelImpl::predictor_reads_s1(Block& block) {
   block.index = table_index(block.start, ring_, kGhistRingBits, head_, path_);
-  if (!(ctrl_ & kCtrlTage)) return;
+  if (!block.direction_read) return;
   TageMeta& meta = block.meta.tage;
   block.meta.tage_read = true;
   for (int t = 0; t < kTageTables; t++) {
@@ -1766,8 +2062,9 @@ void OlModelImpl::predictor_reads_s2(Block& block) {
   }
   const bool filter = (ctrl_ & kCtrlFilter) != 0;
 
-  // Use the match only when its slot is a valid conditional slot of the S2 description
-  if (ctrl_ & kCtrlLoop) {
+  // Use the match only when its slot is a valid conditional slot of the S2 description. The
+  // filter skips the search for a description with no such slot.
+  if ((ctrl_ & kCtrlLoop) && (!filter || cond_slots != 0)) {
     int match = loop_.search(loop_tag_of(block.start));
     if (match >= 0 && ((cond_slots >> loop_.entry[match].slot) & 1)) {
       meta.loop.hit = true;
@@ -1782,7 +2079,7 @@ void OlModelImpl::predictor_reads_s2(Block& block) {
     block.sc_line = sc_[meta.sc.row];
   }
 
-  if ((ctrl_ & kCtrlIttage) && (!filter || indirect)) {
+  if ((ctrl_ & kCtrlIttage) && (!filter || indirect) && !block.replay) {
     meta.itt.read = true;
     for (int j = 0; j < kIttTables; j++) {
       meta.itt.row[j] = block.index.itt_row[j];
@@ -2231,6 +2528,7 @@ void OlModelImpl::apply_csr(const CsrReq& req) {
   if (!req.write || (req.addr & 7) != 0) return;
   if (req.addr == kCsrCtrl) {
     ctrl_ = uint32_t(req.wdata & kCtrlReset);
+    if (!(ctrl_ & kCtrlLpbuf)) end_sequencer("CTRL.LPBUF cleared");
     if (!(ctrl_ & kCtrlUbtb) || !(ctrl_ & kCtrlBtb)) clear_ubtb();
     if (!(ctrl_ & kCtrlBtb)) btb_queue_.clear();
     if (!(ctrl_ & kCtrlTage)) bim_queue_.clear();
@@ -2269,6 +2567,7 @@ void OlModelImpl::apply_flush_command() {
   flush_cmd_discard_ = false;
   flush_cmd_mask_ = 0;
   if (mask & (kCtrlUbtb | kCtrlBtb)) clear_ubtb();
+  if (mask & kCtrlLpbuf) end_sequencer("loop buffer flush");
   if (mask & kCtrlBtb) {
     for (auto& set : btb_) {
       for (auto& entry : set) entry = BtbEntry{};
@@ -2412,10 +2711,17 @@ bool OlModelImpl::step(uint64_t cycle, const Inputs& in, const Trace& trace) {
   if (!error.empty()) return false;
   cycle_ = cycle;
   stats.cycles++;
+
+  // Keep the valid bits and tree of the set that S1 reads as they stand at the start of the cycle
+  if (trace.s1_valid) {
+    const uint16_t set = btb_set_of(trace.s1_pc);
+    s1_valid_start_ = btb_valid_[set];
+    s1_plru_start_ = btb_plru_[set];
+  }
   if (flush_cmd_ && cycle_ > flush_cmd_cycle_) {
     bool busy = false;
     for (const Block& block : blocks_) {
-      busy |= block.s1_cycle + 3 >= cycle_ && block.s1_cycle < cycle_;
+      busy |= block.s4_cycle() >= cycle_ && block.s1_cycle < cycle_;
     }
     flush_cmd_discard_ = !busy;
   }
@@ -2436,7 +2742,7 @@ bool OlModelImpl::step(uint64_t cycle, const Inputs& in, const Trace& trace) {
 
   // Launch the S2 reads
   for (Block& block : blocks_) {
-    if (block.s1_cycle + 1 == cycle_) predictor_reads_s2(block);
+    if (block.s2_last_cycle() == cycle_) predictor_reads_s2(block);
   }
 
   // Form the final prediction of the block in S4 and whether it overrides
@@ -2445,7 +2751,7 @@ bool OlModelImpl::step(uint64_t cycle, const Inputs& in, const Trace& trace) {
   Meta s4_meta;
   bool s4_override = false;
   for (const Block& block : blocks_) {
-    if (!block.s3_done || block.is_final || block.s1_cycle + 3 != cycle_) continue;
+    if (!block.s3_done || block.is_final || block.s4_cycle() != cycle_) continue;
     s4_id = block.id;
     s4_meta = block.meta;
     s4_pred = s4_predict(block, &s4_meta);
@@ -2462,10 +2768,10 @@ bool OlModelImpl::step(uint64_t cycle, const Inputs& in, const Trace& trace) {
   bool override = false;
   for (const Block& block : blocks_) {
     if (block.s3_done) continue;
-    if (block.s1_cycle + 2 < cycle_) {
+    if (block.s3_cycle() < cycle_) {
       return fail("model lost block " + std::to_string(block.id), "S3", "none");
     }
-    if (block.s1_cycle + 2 == cycle_) {
+    if (block.s3_cycle() == cycle_) {
       s3_id = block.id;
       s3_pred = s3_predict(block, &s3_meta);
       override = s3_pred.next != block.s1.next || s3_pred.hist_cnt != block.s1.hist_cnt ||
@@ -2473,6 +2779,18 @@ bool OlModelImpl::step(uint64_t cycle, const Inputs& in, const Trace& trace) {
                  s3_pred.path_push != block.s1.path_push ||
                  s3_pred.path_bits != block.s1.path_bits;
     }
+  }
+
+  // The loop buffer locks as an S3 override of the closing block with its own prediction, unless
+  // an older flush removes the block. S3 arms only from the state at the start of the cycle, so
+  // not in the cycle of an exit at S1.
+  const Sequencer sequencer_at_start = sequencer_;
+  bool lock = false;
+  const bool older_flush =
+      in.redirect_fire || (trace.flush.valid && trace.flush.src == kSrcDecode) || s4_override;
+  if (s3_id >= 0 && !older_flush) {
+    lock = sequencer_locks(*find_block(uint8_t(s3_id)), s3_pred, s3_meta);
+    override |= lock;
   }
 
   // Expected flush by priority
@@ -2534,6 +2852,19 @@ bool OlModelImpl::step(uint64_t cycle, const Inputs& in, const Trace& trace) {
     }
   }
 
+  // A way miss holds its block in S2 and S1 in its first S2 cycle. Every flush of that cycle
+  // removes the block and ends the way miss.
+  bool way_hold = false;
+  for (const Block& block : blocks_) way_hold |= block.hold && block.s1_cycle + 1 == cycle_;
+  way_hold &= !trace.flush.valid;
+  if (trace.s2_way_hold != way_hold) {
+    return fail("S2 way-miss hold", std::to_string(way_hold), std::to_string(trace.s2_way_hold));
+  }
+  if (way_hold && trace.s1_valid) {
+    return fail("S1 fired while a way miss holds S2", "no S1",
+                "block " + std::to_string(trace.s1_id));
+  }
+
   if (trace.s1_valid && lookup_pending_) {
     return fail("S1 fired while the context lookup waits", "no S1",
                 "block " + std::to_string(trace.s1_id));
@@ -2564,12 +2895,17 @@ bool OlModelImpl::step(uint64_t cycle, const Inputs& in, const Trace& trace) {
     blocks_[index].outcomes[res.off] = Outcome{res.kind, res.rvc, res.taken, res.target};
   }
 
+  // Every flush ends a lock, except the one that takes it, and every flush but an S3 override
+  // ends a capture
+  if (source == kBackend || source == kDecode || source == kS4Override) end_sequencer("flush");
+  if (source == kOverride && !lock && sequencer_ == Sequencer::kLocked) end_sequencer("override");
+
   // Apply the flush
   std::vector<uint8_t> removed_s4;
   if (source == kBackend || source == kDecode) {
     Block& block = *find_block(expected.id);
     for (const Block& other : blocks_) {
-      if (other.s1_cycle + 3 == cycle_ && &other != &block) removed_s4.push_back(other.id);
+      if (other.s4_cycle() == cycle_ && &other != &block) removed_s4.push_back(other.id);
     }
     if (source == kBackend) {
       stats.backend_flushes++;
@@ -2633,8 +2969,9 @@ bool OlModelImpl::step(uint64_t cycle, const Inputs& in, const Trace& trace) {
 
   // S3 of the surviving block
   Block* s3_block = s3_id >= 0 ? find_block(uint8_t(s3_id)) : nullptr;
-  if (s3_block != nullptr && !s3_block->s3_done && s3_block->s1_cycle + 2 == cycle_) {
+  if (s3_block != nullptr && !s3_block->s3_done && s3_block->s3_cycle() == cycle_) {
     do_s3(*s3_block);
+    sequencer_s3(*s3_block, lock, sequencer_at_start);
     if (source == kOverride) {
       stats.s3_overrides++;
       remove_younger(block_index(s3_block->id));
@@ -2693,11 +3030,19 @@ bool OlModelImpl::step(uint64_t cycle, const Inputs& in, const Trace& trace) {
     final_block->is_final = true;
     note("final " + name + " return stack " + std::to_string(final_block->s3_ras_ptr) + " " +
          hex(final_block->s3_ras_top));
-    if (read_parcel) {
+    if (read_parcel && !final_block->replay) {
       walk_block(*final_block);
       prev_straddle_out_ = final_block->straddle_out;
-      prev_end_ = pc_add(final_block->start, final_block->s3.len);
+
+      // A captured block that ends in a straddling instruction keeps the capture from use
+      if (final_block->captured && final_block->capture_epoch == capture_epoch_ &&
+          final_block->straddle_out) {
+        capture_dropped_ = true;
+      }
+    } else if (read_parcel) {
+      prev_straddle_out_ = false;
     }
+    prev_end_ = pc_add(final_block->start, final_block->s3.len);
   }
 
   // Commits, after the redirect of the same cycle
@@ -2741,21 +3086,8 @@ bool OlModelImpl::step(uint64_t cycle, const Inputs& in, const Trace& trace) {
 
   // A training write of this cycle is seen by the BTB read launched in it
   for (Block& block : blocks_) {
-    if (block.s1_cycle == cycle_ && (ctrl_ & kCtrlBtb)) {
-      uint8_t way = 0;
-      if (btb_lookup(block.start, block.ctx, &way, &block.btb_entry)) {
-        block.meta.btb_hit = true;
-        block.meta.btb_way = way;
-        btb_touches_.push_back(Touch{cycle_ + 1, btb_set_of(block.start), way});
-      }
-    }
-  }
-
-  // Expand the targets of this cycle's BTB hit, because the region table is read in S2
-  for (Block& block : blocks_) {
-    if (block.s1_cycle == cycle_ && block.meta.btb_hit) {
-      block.desc = expand(block.start, block.btb_entry, block.ctx);
-    }
+    if (block.s1_cycle == cycle_ && block.btb_read) btb_read_s1(block);
+    if (block.hold && block.s1_cycle + 1 == cycle_) btb_read_second(block);
   }
   if (ras_clear_ && cycle_ >= ras_clear_cycle_) clear_ras();
   if (reclaim_apply_ && cycle_ > reclaim_drain_cycle_) apply_reclaim(reclaim_id_);
@@ -2788,6 +3120,15 @@ void OlModel::set_verbose(bool verbose) { impl_->verbose = verbose; }
 void OlModel::set_checks(uint32_t groups) { impl_->check_groups = groups; }
 
 const Stats& OlModel::stats() const { return impl_->stats; }
+
+void OlModel::load_btb(uint16_t set, uint8_t way, const BtbEntry& entry) {
+  impl_->load_btb(set, way, entry);
+}
+
+void OlModel::load_loop(int index, uint64_t start, uint8_t slot, bool dir, uint16_t trip,
+                        uint8_t conf) {
+  impl_->load_loop(index, LoopEntry{true, loop_tag_of(start), slot, dir, trip, 0, conf, 3});
+}
 
 bool OlModel::training_waits(uint64_t cycle, uint64_t cycles) const {
   return impl_->training_waits(cycle, cycles);

@@ -292,6 +292,8 @@ struct Trace {
   uint8_t s1_hist_bits = 0;
   std::array<uint64_t, 4> s1_ghist{};  // bit k of the 256 is word k / 64, bit k % 64
   uint16_t s1_path = 0;
+  bool s1_replay = false;
+  bool s2_way_hold = false;
 
   bool final_valid = false;
   uint8_t final_id = 0;
@@ -416,6 +418,11 @@ class OlModel {
   void set_checks(uint32_t groups);
 
   const Stats& stats() const;
+
+  // Backdoor loads for directed tests: a valid BTB way, and a loop entry for the slot of a
+  // block start with iteration count 0 and age 3
+  void load_btb(uint16_t set, uint8_t way, const BtbEntry& entry);
+  void load_loop(int index, uint64_t start, uint8_t slot, bool dir, uint16_t trip, uint8_t conf);
 
   // Whether the oldest queued update of some array reached the queue at least `cycles` cycles
   // before `cycle`, which a training-port starvation hold of S1 needs

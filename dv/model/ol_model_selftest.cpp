@@ -965,6 +965,9 @@ Script indirect_scenario() {
   u30.slot[0] = ol::SlotInfo{true, 2, ol::kBrIjmp, true, kTarget};
   u30.meta.ubtb_hit = true;
   u30.meta.btb_hit = true;
+
+  // The filtered micro-BTB hit holds no conditional slot, so the bimodal was not read
+  u30.meta.bim_hyst = 0;
   script[31].trace.retire_valid = true;
   script[31].trace.retire_id = 5;
   dropped_jal_update(script, 31, kTarget, 1);
@@ -1129,6 +1132,26 @@ int loop_cases() {
   failures += check_case("new trip count drops the confidence",
                          entry.trip == 5 && entry.conf == 0 && entry.iter == 0);
 
+  // An exit with no iteration since the last one invalidates the entry
+  update.cond_taken = 0;
+  table.train(update);
+  failures += check_case("exit after no iteration invalidates", !entry.valid);
+
+  // A cold branch first mispredicted taken allocates with dir not taken, then taken kills it
+  ol::LoopTable cold;
+  ol::Update first;
+  first.start = kStart;
+  first.cond_valid = 1;
+  first.cond_taken = 1;
+  cold.train(first);
+  const ol::LoopEntry& fresh = cold.entry[0];
+  bool allocated = fresh.valid && !fresh.dir && fresh.iter == 0 && fresh.trip == 0;
+  first.meta.loop.hit = true;
+  first.meta.loop.idx = 0;
+  first.meta.loop.slot = 0;
+  cold.train(first);
+  failures += check_case("cold taken branch gains no confidence", allocated && !fresh.valid);
+
   // The search takes the lowest slot before the lowest entry
   ol::LoopTable both;
   const uint16_t key = ol::loop_tag_of(kStart);
@@ -1209,11 +1232,15 @@ int indirect_cases() {
   return failures;
 }
 
+// Backdoor loads of a scenario, applied before its first cycle
+using Preload = std::function<void(ol::OlModel&)>;
+
 // Run a script, returning the cycle of the first mismatch or -1
 long run(const Script& script, std::string* error, const Image* image, uint64_t reset_pc,
-         uint32_t checks) {
+         uint32_t checks, const Preload& preload) {
   ol::OlModel model(reset_pc);
   model.set_checks(checks);
+  if (preload) preload(model);
   if (image != nullptr) {
     model.set_memory([image](uint64_t pc, uint16_t* parcel) {
       auto found = image->find(pc);
@@ -1247,11 +1274,11 @@ constexpr uint32_t kBlockChecks = ol::kCheckAll & ~uint32_t(ol::kCheckMeta);
 
 int run_mutants(const char* title, const std::function<Script()>& make, const Image* image,
                 const std::vector<Mutant>& mutants, uint64_t reset_pc = kStart,
-                uint32_t checks = kBlockChecks) {
+                uint32_t checks = kBlockChecks, const Preload& preload = nullptr) {
   int failures = 0;
   std::string error;
   std::printf("selftest: %s\n", title);
-  long bad = run(make(), &error, image, reset_pc, checks);
+  long bad = run(make(), &error, image, reset_pc, checks, preload);
   if (bad >= 0) {
     std::printf("selftest: FAIL, the model rejects the correct sequence\n%s\n", error.c_str());
     failures++;
@@ -1261,7 +1288,7 @@ int run_mutants(const char* title, const std::function<Script()>& make, const Im
   for (const Mutant& mutant : mutants) {
     Script script = make();
     mutant.apply(script[mutant.cycle]);
-    long cycle = run(script, &error, image, reset_pc, checks);
+    long cycle = run(script, &error, image, reset_pc, checks, preload);
     uint64_t expected = mutant.caught_by != 0 ? mutant.caught_by : mutant.cycle;
     bool caught = cycle == long(expected);
     std::printf("selftest: %-40s %s", mutant.name, caught ? "caught" : "MISSED");
@@ -1272,6 +1299,935 @@ int run_mutants(const char* title, const std::function<Script()>& make, const Im
       failures++;
     }
   }
+  return failures;
+}
+
+// Micro-BTB inclusion. The branch learned at kStart (set 0x11E) jumps to a block whose BTB entry
+// is preloaded with no slots, so its own S3 fills the micro-BTB in cycle 7 unless the BTB write
+// of the learned branch, in cycle `write_cycle`, blocks or removes the copy before the block
+// starts again in cycle 11. Without the copy, a target in set 0x11E reads way 0, the most
+// recently used way after the touches of cycle 6 (way 1) and of the write (way 0), so the block
+// misses that way and stays in S2 in cycle 12 to read way 1.
+constexpr uint64_t kSameSet = 0x4004091A;   // set 0x11E, tag 0
+constexpr uint64_t kOtherSet = 0x4000095A;  // set 0x15E, near kStart
+constexpr uint64_t kFarSet = 0x4010095A;    // set 0x15E, upper bits 0x401
+
+ol::BtbEntry empty_entry(uint64_t start) {
+  ol::BtbEntry entry;
+  entry.tag = ol::btb_tag_of(start);
+  entry.len = 16;
+  return entry;
+}
+
+Script inclusion_scenario(uint64_t target, uint64_t write_cycle, bool hit_again,
+                          bool way_prediction = true) {
+  Script script;
+  const bool far = (target >> 20) != (kStart >> 20);
+
+  // Without way prediction every way of the set is read
+  if (!way_prediction) {
+    Inputs& in2 = script[2].in;
+    in2.csr_fire = true;
+    in2.csr.write = true;
+    in2.csr.addr = 0x000;
+    in2.csr.wdata = 0x1FF;
+  }
+  s1(script, 0, 0, kStart, add(kStart, 16), 0, 0);
+  final_pred(script, 3, 0, kStart);
+  redirect(script, 4, 0, 4, false, ol::kBrCond, target);
+  ol::Flush& f4 = flush(script, 4, ol::kSrcBackend, 0, 6, target);
+  f4.hist_cnt = 1;
+  f4.hist_bits = 1;
+  f4.path_push = true;
+  f4.path_bits = 2;
+  commit(script, 4, 0, 0, 0, false, false, false);
+  commit(script, 4, 1, 0, 2, false, false, false);
+  commit(script, 4, 2, 0, 4, false, true, false);
+  script[5].trace.retire_valid = true;
+  script[5].trace.retire_id = 0;
+  ol::Update& u5 = update(script, 5, kStart);
+  u5.new_valid = true;
+  u5.new_pos = 4;
+  u5.new_kind = ol::kBrCond;
+  u5.new_target = target;
+  u5.new_taken = true;
+
+  // The new entry takes way 0, the lowest invalid way of set 0x11E
+  ol::BtbSlot& slot = btb_write(script, write_cycle, 0x11E, 0);
+  slot.pos = 4;
+  slot.kind = ol::kBrCond;
+  slot.offset = uint32_t(target & 0xFFFFF);
+  slot.far_target = far;
+
+  // The target block and the one after it, removed whole by an interrupt
+  s1(script, 5, 1, target, add(target, 16), 1, 2);
+  s1(script, 6, 2, add(target, 16), add(target, 32), 1, 2);
+  final_pred(script, 8, 1, target);
+  final_pred(script, 9, 2, add(target, 16));
+  ol::Redirect& r10 = redirect(script, 10, 2, 0, false, ol::kBrNone, target);
+  r10.taken = false;
+  r10.cut_before = true;
+  r10.cause = ol::kCauseTrap;
+  flush(script, 10, ol::kSrcBackend, 2, 0, target).whole = true;
+  s1(script, 11, 2, target, add(target, 16), 1, 2, hit_again);
+  const bool way_miss = !hit_again && ol::btb_set_of(target) == 0x11E && way_prediction;
+  script[12].trace.s2_way_hold = way_miss;
+  final_pred(script, way_miss ? 15 : 14, 2, target);
+  return script;
+}
+
+Preload preload_empty(uint64_t start, uint8_t way) {
+  return [start, way](ol::OlModel& model) {
+    model.load_btb(ol::btb_set_of(start), way, empty_entry(start));
+  };
+}
+
+// Way prediction with lookup filtering off. The learned branch of kStart takes way 0 of set
+// 0x11E in cycle 6, so the block at kSameSet in cycle 7 reads way 0, the most recently used, and
+// misses it: it stays in S2 in cycle 8 and hits way 1 with its second read. That touch makes way 1
+// the most recently used, so the same block in cycle 14 reads way 1 first and hits it.
+Script way_scenario() {
+  Script script = inclusion_scenario(kSameSet, 6, false);
+  for (uint64_t cycle = 5; cycle <= kLastCycle; cycle++) {
+    script[cycle].trace.s1_valid = false;
+    script[cycle].trace.final_valid = false;
+    script[cycle].trace.flush = ol::Flush{};
+    script[cycle].trace.s2_way_hold = false;
+    script[cycle].in.redirect_fire = false;
+  }
+  Inputs& in2 = script[2].in;
+  in2.csr_fire = true;
+  in2.csr.write = true;
+  in2.csr.addr = 0x000;
+  in2.csr.wdata = 0x2FF;
+
+  s1(script, 7, 1, kSameSet, add(kSameSet, 16), 1, 2);
+  script[8].trace.s2_way_hold = true;
+  s1(script, 9, 2, add(kSameSet, 16), add(kSameSet, 32), 1, 2);
+  final_pred(script, 11, 1, kSameSet);
+  final_pred(script, 12, 2, add(kSameSet, 16));
+  ol::Redirect& r13 = redirect(script, 13, 2, 0, false, ol::kBrNone, kSameSet);
+  r13.taken = false;
+  r13.cut_before = true;
+  r13.cause = ol::kCauseTrap;
+  flush(script, 13, ol::kSrcBackend, 2, 0, kSameSet).whole = true;
+  s1(script, 14, 2, kSameSet, add(kSameSet, 16), 1, 2, true);
+  final_pred(script, 17, 2, kSameSet);
+  return script;
+}
+
+// Interrupt that removes block 2 whole and restarts at `target`
+void restart(Script& script, uint64_t cycle, uint64_t target) {
+  ol::Redirect& value = redirect(script, cycle, 2, 0, false, ol::kBrNone, target);
+  value.taken = false;
+  value.cut_before = true;
+  value.cause = ol::kCauseTrap;
+  flush(script, cycle, ol::kSrcBackend, 2, 0, target).whole = true;
+}
+
+void write_ctrl(Script& script, uint64_t cycle, uint64_t value) {
+  Inputs& in = script[cycle].in;
+  in.csr_fire = true;
+  in.csr.write = true;
+  in.csr.addr = 0x000;
+  in.csr.wdata = value;
+}
+
+// After the way scenario, kStart misses way 1 and hits way 0 in a second read, which makes way 0
+// the most recently used. A filtered micro-BTB hit of kSameSet then touches way 1, so the next
+// BTB read of kStart, with filtering off, misses way 1 again.
+Script filtered_touch_scenario() {
+  Script script = way_scenario();
+  restart(script, 18, kStart);
+  s1(script, 19, 2, kStart, add(kStart, 16), 1, 2);
+  script[20].trace.s2_way_hold = true;
+  ol::Flush& f22 = flush(script, 22, ol::kSrcS3, 2, 16, add(kStart, 16));
+  f22.hist_cnt = 1;
+  ol::Pred& p23 = final_pred(script, 23, 2, kStart);
+  p23.slot[0] = ol::SlotInfo{true, 4, ol::kBrCond, false, kSameSet};
+  p23.hist_cnt = 1;
+
+  // Filtered hit of kSameSet in cycle 25
+  restart(script, 24, kSameSet);
+  write_ctrl(script, 24, 0x3FF);
+  s1(script, 25, 2, kSameSet, add(kSameSet, 16), 1, 2, true);
+  write_ctrl(script, 26, 0x2FF);
+  final_pred(script, 28, 2, kSameSet);
+
+  // kStart from the micro-BTB, with its BTB read of way 1
+  restart(script, 29, kStart);
+  s1(script, 30, 2, kStart, add(kStart, 16), 1, 2, true, 1, 0);
+  script[31].trace.s2_way_hold = true;
+  ol::Pred& p34 = final_pred(script, 34, 2, kStart);
+  p34.slot[0] = p23.slot[0];
+  p34.hist_cnt = 1;
+  return script;
+}
+
+int inclusion_cases() {
+  int failures = 0;
+  struct Case {
+    const char* title;
+    uint64_t target;
+    uint64_t write_cycle;
+    bool hit_again;
+  };
+  const Case cases[] = {
+      {"micro-BTB fill blocked by a BTB write to the set in S2", kSameSet, 6, false},
+      {"micro-BTB copy of another way invalidated by a set write", kSameSet, 8, false},
+      {"micro-BTB copy kept until a later set write", kSameSet, 12, true},
+      {"micro-BTB copy of another set kept by a near write", kOtherSet, 8, true},
+      {"micro-BTB copy of another set invalidated by a region write", kFarSet, 8, false},
+  };
+  for (const Case& c : cases) {
+    const bool hit = c.hit_again;
+    std::vector<Mutant> mutants = {
+        {hit ? "copy lost" : "copy still used", 11,
+         [hit](Cycle& cycle) { cycle.trace.s1_ubtb_hit = !hit; }},
+    };
+    if (c.target == kSameSet && hit) {
+      mutants.push_back({"BTB read by a filtered micro-BTB hit", 12,
+                         [](Cycle& cycle) { cycle.trace.s2_way_hold = true; }});
+    } else if (c.target == kSameSet) {
+      mutants.push_back({"way miss not held", 12,
+                         [](Cycle& cycle) { cycle.trace.s2_way_hold = false; }});
+      mutants.push_back({"S1 in the way-miss hold cycle", 12, [](Cycle& cycle) {
+                           cycle.trace.s1_valid = true;
+                           cycle.trace.s1_id = 3;
+                           cycle.trace.s1_pc = add(kSameSet, 16);
+                           cycle.trace.s1_next = add(kSameSet, 32);
+                         }});
+      mutants.push_back({"block in S3 one cycle early", 14, [](Cycle& cycle) {
+                           cycle.trace.final_valid = true;
+                           cycle.trace.final_id = 2;
+                         }});
+    } else {
+      mutants.push_back({"only valid way not predicted", 12,
+                         [](Cycle& cycle) { cycle.trace.s2_way_hold = true; }});
+    }
+    failures += run_mutants(
+        c.title, [c] { return inclusion_scenario(c.target, c.write_cycle, c.hit_again); },
+        nullptr, mutants, kStart, kBlockChecks, preload_empty(c.target, 1));
+  }
+  const std::vector<Mutant> way_mutants = {
+      {"way miss of the most recently used way not held", 8,
+       [](Cycle& cycle) { cycle.trace.s2_way_hold = false; }},
+      {"hit in the most recently used way held", 15,
+       [](Cycle& cycle) { cycle.trace.s2_way_hold = true; }},
+      {"block of a way miss final after three cycles", 10,
+       [](Cycle& cycle) {
+         cycle.trace.final_valid = true;
+         cycle.trace.final_id = 1;
+         cycle.trace.final_pred = ol::Pred{};
+         cycle.trace.final_pred.start = kSameSet;
+         cycle.trace.final_pred.len = 16;
+         cycle.trace.final_pred.next = add(kSameSet, 16);
+       }},
+  };
+  failures += run_mutants("scenario with a way miss and a way hit", way_scenario, nullptr,
+                          way_mutants, kStart, kBlockChecks, preload_empty(kSameSet, 1));
+
+  const std::vector<Mutant> touch_mutants = {
+      {"way miss after the second read not held", 20,
+       [](Cycle& cycle) { cycle.trace.s2_way_hold = false; }},
+      {"filtered hit left the tree alone", 31,
+       [](Cycle& cycle) { cycle.trace.s2_way_hold = false; }},
+  };
+  failures += run_mutants("scenario with the BTB touch of a filtered micro-BTB hit",
+                          filtered_touch_scenario, nullptr, touch_mutants, kStart, kBlockChecks,
+                          preload_empty(kSameSet, 1));
+
+  const std::vector<Mutant> full_read_mutants = {
+      {"way miss without way prediction", 12,
+       [](Cycle& cycle) { cycle.trace.s2_way_hold = true; }},
+  };
+  failures += run_mutants(
+      "micro-BTB fill blocked, with every way read",
+      [] { return inclusion_scenario(kSameSet, 6, false, false); }, nullptr, full_read_mutants,
+      kStart, kBlockChecks, preload_empty(kSameSet, 1));
+  return failures;
+}
+
+// Loop buffer. The block at kLoop holds one backward conditional branch at parcel 6 to its own
+// start, and a confident loop entry with trip count 3 predicts it. TAGE, the corrector and the
+// indirect tables are off.
+constexpr uint64_t kLoop = 0x40001000;
+constexpr uint8_t kLoopBranch = 6;
+constexpr uint16_t kLoopTrip = 3;
+constexpr uint64_t kLoopCtrl = 0x3D3;
+
+ol::SlotInfo loop_slot() { return ol::SlotInfo{true, kLoopBranch, ol::kBrCond, false, kLoop}; }
+
+Preload preload_loop(uint16_t trip = kLoopTrip) {
+  return [trip](ol::OlModel& model) {
+    ol::BtbEntry entry;
+    entry.tag = ol::btb_tag_of(kLoop);
+    entry.len = 8;
+    entry.slot[0] = ol::BtbSlot{true, kLoopBranch, ol::kBrCond, false, uint32_t(kLoop & 0xFFFFF),
+                                false, 0};
+    model.load_btb(ol::btb_set_of(kLoop), 0, entry);
+    model.load_loop(0, kLoop, 0, true, trip, 3);
+  };
+}
+
+// Final prediction of the loop block, taken back to its start or falling through
+void loop_final(Script& script, uint64_t cycle, uint8_t id, bool taken) {
+  ol::Pred& pred = final_pred(script, cycle, id, kLoop);
+  pred.len = 8;
+  pred.slot[0] = loop_slot();
+  pred.dir = taken;
+  pred.taken = taken;
+  pred.next = taken ? kLoop : add(kLoop, 8);
+  pred.hist_cnt = 1;
+  pred.hist_bits = taken;
+  pred.path_push = taken;
+  pred.path_bits = taken ? 2 : 0;
+}
+
+ol::Flush& loop_override(Script& script, uint64_t cycle, uint8_t id, bool taken) {
+  ol::Flush& value = flush(script, cycle, ol::kSrcS3, id, 8, taken ? kLoop : add(kLoop, 8));
+  value.hist_cnt = 1;
+  value.hist_bits = taken;
+  value.path_push = taken;
+  value.path_bits = taken ? 2 : 0;
+  return value;
+}
+
+// Commit the four 32-bit instructions of a taken loop block
+void commit_loop_block(Script& script, uint64_t cycle, uint8_t id) {
+  for (int lane = 0; lane < 4; lane++) {
+    commit(script, cycle, lane, id, uint8_t(2 * lane), false, lane == 3, lane == 3);
+  }
+}
+
+ol::Update& loop_update(Script& script, uint64_t cycle, bool ubtb_hit) {
+  ol::Update& value = update(script, cycle, kLoop);
+  value.slot[0] = loop_slot();
+  value.cond_valid = 1;
+  value.cond_taken = 1;
+  value.meta.ubtb_hit = ubtb_hit;
+  value.meta.btb_hit = true;
+  value.meta.bim_hyst = 0;
+  return value;
+}
+
+enum class LoopVariant { kBase, kTrain, kDropped, kDisabled, kLoopOff, kUnlocked };
+
+// Block 0 misses the micro-BTB, its S3 overrides with the loop entry and arms the sequencer.
+// Block 1 comes back to the same branch from the micro-BTB, and its S3 locks with an override
+// of its own prediction, at count 2. Block 2 is replayed and counts 3, so block 3 is predicted by
+// the arrays again, and its S3 predicts the exit.
+//
+// kTrain retires blocks 0 to 2, the replayed one without an update, and removes blocks 3 and 4,
+// so that the next block at kLoop finds the committed count 3 and predicts the exit. kDropped
+// has the capture not kept, so decode redirects block 2 to its own start.
+Script loop_buffer_scenario(LoopVariant variant) {
+  Script script;
+  Inputs& in0 = script[0].in;
+  in0.csr_fire = true;
+  in0.csr.write = true;
+  in0.csr.addr = 0x000;
+  in0.csr.wdata = variant == LoopVariant::kDisabled ? kLoopCtrl & ~uint64_t(0x80) : kLoopCtrl;
+
+  s1(script, 1, 0, kLoop, add(kLoop, 16), 0, 0);
+  s1(script, 2, 1, add(kLoop, 16), add(kLoop, 32), 0, 0);
+  loop_override(script, 3, 0, true);
+  loop_final(script, 4, 0, true);
+  s1(script, 4, 1, kLoop, kLoop, 1, 2, true, 1, 1);
+  s1(script, 5, 2, kLoop, kLoop, 3, 0xA, true, 1, 1);
+
+  // Without the loop buffer the arrays predict every block, and block 3 exits
+  if (variant == LoopVariant::kDisabled) {
+    s1(script, 6, 3, kLoop, kLoop, 7, 0x2A, true, 1, 1);
+    s1(script, 7, 4, kLoop, kLoop, 0xF, 0xAA, true, 1, 1);
+    loop_final(script, 7, 1, true);
+    loop_final(script, 8, 2, true);
+    loop_override(script, 8, 3, false);
+    loop_final(script, 9, 3, false);
+    s1(script, 9, 4, add(kLoop, 8), add(kLoop, 24), 0xE, 0x2A);
+    final_pred(script, 12, 4, add(kLoop, 8));
+    for (uint64_t cycle = 4; cycle <= 8; cycle++) {
+      script[cycle].trace.loop_spec[0] = cycle < 7 ? 1 : cycle < 8 ? 2 : 3;
+    }
+    return script;
+  }
+  loop_override(script, 6, 1, true);
+  s1(script, 7, 2, kLoop, kLoop, 3, 0xA, false, 1, 1);
+  script[7].trace.s1_replay = true;
+  loop_final(script, 7, 1, true);
+
+  // With trip count 4, block 3 is replayed too. CTRL.LOOP is cleared in cycle 7, so block 2 finds
+  // no loop entry in S2, and its S3 predicts not taken, which overrides and ends the lock.
+  if (variant == LoopVariant::kUnlocked) {
+    // With trip count 4, clearing CTRL.LPBUF in cycle 7 ends the lock, so the arrays predict block
+    // 3 on, and block 4 exits
+    Inputs& in7 = script[7].in;
+    in7.csr_fire = true;
+    in7.csr.write = true;
+    in7.csr.addr = 0x000;
+    in7.csr.wdata = kLoopCtrl & ~uint64_t(0x80);
+    s1(script, 8, 3, kLoop, kLoop, 7, 0x2A, true, 1, 1);
+    s1(script, 9, 4, kLoop, kLoop, 0xF, 0xAA, true, 1, 1);
+    s1(script, 10, 5, kLoop, kLoop, 0x1F, 0x2AA, true, 1, 1);
+    loop_final(script, 10, 2, true);
+    loop_override(script, 11, 4, false);
+    loop_final(script, 11, 3, true);
+    s1(script, 12, 5, add(kLoop, 8), add(kLoop, 24), 0x1E, 0xAA);
+    loop_final(script, 12, 4, false);
+    final_pred(script, 15, 5, add(kLoop, 8));
+    for (uint64_t cycle = 4; cycle <= 11; cycle++) {
+      script[cycle].trace.loop_spec[0] = uint16_t(cycle < 7 ? 1 : cycle < 10 ? 2 : cycle - 7);
+    }
+    return script;
+  }
+  if (variant == LoopVariant::kLoopOff) {
+    Inputs& in7 = script[7].in;
+    in7.csr_fire = true;
+    in7.csr.write = true;
+    in7.csr.addr = 0x000;
+    in7.csr.wdata = kLoopCtrl & ~uint64_t(0x10);
+    s1(script, 8, 3, kLoop, kLoop, 7, 0x2A, false, 1, 1);
+    script[8].trace.s1_replay = true;
+    loop_override(script, 9, 2, false);
+    s1(script, 10, 3, add(kLoop, 8), add(kLoop, 24), 6, 0xA);
+    loop_final(script, 10, 2, false);
+    final_pred(script, 13, 3, add(kLoop, 8));
+    for (uint64_t cycle = 4; cycle <= kLastCycle; cycle++) {
+      script[cycle].trace.loop_spec[0] = cycle < 7 ? 1 : 2;
+    }
+    return script;
+  }
+  s1(script, 8, 3, kLoop, kLoop, 7, 0x2A, true, 1, 1);
+  s1(script, 9, 4, kLoop, kLoop, 0xF, 0xAA, true, 1, 1);
+  loop_final(script, 10, 2, true);
+  loop_override(script, 10, 3, false);
+
+  // Count of the loop entry after the youngest block that records it
+  for (uint64_t cycle = 4; cycle <= 10; cycle++) {
+    script[cycle].trace.loop_spec[0] = cycle < 7 ? 1 : cycle < 10 ? 2 : 3;
+  }
+
+  if (variant == LoopVariant::kDropped) {
+    flush(script, 11, ol::kSrcDecode, 2, 0, kLoop).whole = true;
+    s1(script, 13, 2, kLoop, kLoop, 3, 0xA, true, 1, 1);
+    loop_final(script, 16, 2, true);
+    for (uint64_t cycle = 12; cycle <= kLastCycle; cycle++) {
+      script[cycle].trace.loop_spec[0] = cycle < 16 ? 2 : 3;
+    }
+    return script;
+  }
+  loop_final(script, 11, 3, false);
+  s1(script, 11, 4, add(kLoop, 8), add(kLoop, 24), 0xE, 0x2A);
+  final_pred(script, 14, 4, add(kLoop, 8));
+  if (variant == LoopVariant::kBase) return script;
+
+  // Resolve and retire blocks 0 to 2
+  Inputs& in12 = script[12].in;
+  in12.resolve_fire[0] = true;
+  in12.resolve[0] = ol::Resolve{0, kLoopBranch, false, ol::kBrCond, true, kLoop};
+  in12.resolve_fire[1] = true;
+  in12.resolve[1] = ol::Resolve{1, kLoopBranch, false, ol::kBrCond, true, kLoop};
+  Inputs& in13 = script[13].in;
+  in13.resolve_fire[0] = true;
+  in13.resolve[0] = ol::Resolve{2, kLoopBranch, false, ol::kBrCond, true, kLoop};
+  for (uint8_t id = 0; id < 3; id++) {
+    commit_loop_block(script, 12 + id, id);
+    script[13 + id].trace.retire_valid = true;
+    script[13 + id].trace.retire_id = id;
+  }
+  loop_update(script, 13, false);
+  loop_update(script, 14, true);
+
+  // An interrupt removes blocks 3 and 4, and block 3 again predicts the exit
+  ol::Redirect& r16 = redirect(script, 16, 3, 0, false, ol::kBrNone, kLoop);
+  r16.taken = false;
+  r16.cut_before = true;
+  r16.cause = ol::kCauseTrap;
+  flush(script, 16, ol::kSrcBackend, 3, 0, kLoop).whole = true;
+  s1(script, 17, 3, kLoop, kLoop, 7, 0x2A, true, 1, 1);
+  loop_override(script, 19, 3, false);
+  loop_final(script, 20, 3, false);
+  for (uint64_t cycle = 17; cycle <= 19; cycle++) script[cycle].trace.loop_spec[0] = 3;
+  return script;
+}
+
+// Two-block loop: the block at kBody has no BTB entry and falls through to kClose, whose branch
+// at parcel 6 goes back to kBody. The sequencer arms on block 1, records blocks 2 and 3 and locks
+// on block 3 at count 2. Blocks 4 and 5 are replayed, and the exit at count 3 comes from the
+// micro-BTB entry of kClose again, which S3 overrides with the loop entry.
+constexpr uint64_t kBody = 0x40002000;
+constexpr uint64_t kClose = 0x40002010;
+
+Preload preload_two_blocks() {
+  return [](ol::OlModel& model) {
+    ol::BtbEntry entry;
+    entry.tag = ol::btb_tag_of(kClose);
+    entry.len = 8;
+    entry.slot[0] = ol::BtbSlot{true, kLoopBranch, ol::kBrCond, false, uint32_t(kBody & 0xFFFFF),
+                                false, 0};
+    model.load_btb(ol::btb_set_of(kClose), 0, entry);
+    model.load_loop(0, kClose, 0, true, kLoopTrip, 3);
+  };
+}
+
+void close_final(Script& script, uint64_t cycle, uint8_t id, bool taken) {
+  ol::Pred& pred = final_pred(script, cycle, id, kClose);
+  pred.len = 8;
+  pred.slot[0] = ol::SlotInfo{true, kLoopBranch, ol::kBrCond, false, kBody};
+  pred.dir = taken;
+  pred.taken = taken;
+  pred.next = taken ? kBody : add(kClose, 8);
+  pred.hist_cnt = 1;
+  pred.hist_bits = taken;
+  pred.path_push = taken;
+  pred.path_bits = taken ? 2 : 0;
+}
+
+ol::Flush& close_override(Script& script, uint64_t cycle, uint8_t id, bool taken) {
+  ol::Flush& value = flush(script, cycle, ol::kSrcS3, id, 8, taken ? kBody : add(kClose, 8));
+  value.hist_cnt = 1;
+  value.hist_bits = taken;
+  value.path_push = taken;
+  value.path_bits = taken ? 2 : 0;
+  return value;
+}
+
+// With `redirected`, a back-end redirect of block 3's branch in cycle 11 removes the replayed
+// blocks and ends the lock. The loop then runs from the arrays, arms again on block 5 and exits
+// at block 7.
+Script two_block_scenario(bool redirected) {
+  Script script;
+  Inputs& in0 = script[0].in;
+  in0.csr_fire = true;
+  in0.csr.write = true;
+  in0.csr.addr = 0x000;
+  in0.csr.wdata = kLoopCtrl;
+
+  // First pass, the S3 of block 1 arms the sequencer
+  s1(script, 1, 0, kBody, kClose, 0, 0);
+  s1(script, 2, 1, kClose, add(kClose, 16), 0, 0);
+  s1(script, 3, 2, add(kClose, 16), add(kClose, 32), 0, 0);
+  close_override(script, 4, 1, true);
+  final_pred(script, 4, 0, kBody);
+  s1(script, 5, 2, kBody, kClose, 1, 2);
+  close_final(script, 5, 1, true);
+  s1(script, 6, 3, kClose, kBody, 1, 2, true, 1, 1);
+  s1(script, 7, 4, kBody, kClose, 3, 0xA);
+
+  // Block 3 locks, blocks 4 and 5 are replayed
+  close_override(script, 8, 3, true);
+  final_pred(script, 8, 2, kBody);
+  s1(script, 9, 4, kBody, kClose, 3, 0xA);
+  script[9].trace.s1_replay = true;
+  close_final(script, 9, 3, true);
+  s1(script, 10, 5, kClose, kBody, 3, 0xA, false, 1, 1);
+  script[10].trace.s1_replay = true;
+  if (redirected) {
+    ol::Redirect& r11 = redirect(script, 11, 3, kLoopBranch, false, ol::kBrCond, kBody);
+    r11.ctx = ol::Context{3, 0};
+    ol::Flush& f11 = flush(script, 11, ol::kSrcBackend, 3, 8, kBody);
+    f11.hist_cnt = 1;
+    f11.hist_bits = 1;
+    f11.path_push = true;
+    f11.path_bits = 2;
+    s1(script, 12, 4, kBody, kClose, 3, 0xA);
+    s1(script, 13, 5, kClose, kBody, 3, 0xA, true, 1, 1);
+    s1(script, 14, 6, kBody, kClose, 7, 0x2A);
+    s1(script, 15, 7, kClose, kBody, 7, 0x2A, true, 1, 1);
+    s1(script, 16, 8, kBody, kClose, 0xF, 0xAA);
+    final_pred(script, 15, 4, kBody);
+    close_final(script, 16, 5, true);
+    final_pred(script, 17, 6, kBody);
+    close_override(script, 17, 7, false);
+    s1(script, 18, 8, add(kClose, 8), add(kClose, 24), 0xE, 0x2A);
+    close_final(script, 18, 7, false);
+    final_pred(script, 21, 8, add(kClose, 8));
+    for (uint64_t cycle = 5; cycle <= 17; cycle++) {
+      script[cycle].trace.loop_spec[0] = cycle < 9 ? 1 : cycle < 16 ? 2 : 3;
+    }
+    return script;
+  }
+  s1(script, 11, 6, kBody, kClose, 7, 0x2A);
+  script[11].trace.s1_replay = true;
+
+  // Count 3 reaches the trip count, block 7 comes from the micro-BTB and exits at S3
+  s1(script, 12, 7, kClose, kBody, 7, 0x2A, true, 1, 1);
+  final_pred(script, 12, 4, kBody);
+  s1(script, 13, 8, kBody, kClose, 0xF, 0xAA);
+  close_final(script, 13, 5, true);
+  close_override(script, 14, 7, false);
+  final_pred(script, 14, 6, kBody);
+  s1(script, 15, 8, add(kClose, 8), add(kClose, 24), 0xE, 0x2A);
+  close_final(script, 15, 7, false);
+  final_pred(script, 18, 8, add(kClose, 8));
+  for (uint64_t cycle = 5; cycle <= 14; cycle++) {
+    script[cycle].trace.loop_spec[0] = cycle < 9 ? 1 : cycle < 13 ? 2 : 3;
+  }
+  return script;
+}
+
+// Five-block loop whose body from kLong to the end of the block at kLoop spans 72 parcels, so
+// its closing block never arms the sequencer, and the second pass runs with no lock
+constexpr uint64_t kLong = kLoop - 64;
+
+Preload preload_long_body() {
+  return [](ol::OlModel& model) {
+    ol::BtbEntry entry;
+    entry.tag = ol::btb_tag_of(kLoop);
+    entry.len = 8;
+    entry.slot[0] = ol::BtbSlot{true, kLoopBranch, ol::kBrCond, false, uint32_t(kLong & 0xFFFFF),
+                                false, 0};
+    model.load_btb(ol::btb_set_of(kLoop), 0, entry);
+    model.load_loop(0, kLoop, 0, true, 10, 3);
+  };
+}
+
+Script long_body_scenario() {
+  Script script;
+  Inputs& in0 = script[0].in;
+  in0.csr_fire = true;
+  in0.csr.write = true;
+  in0.csr.addr = 0x000;
+  in0.csr.wdata = kLoopCtrl;
+  for (uint8_t k = 0; k < 4; k++) {
+    s1(script, 1 + k, k, add(kLong, 16 * k), add(kLong, 16 * k + 16), 0, 0);
+    final_pred(script, 4 + k, k, add(kLong, 16 * k));
+  }
+  s1(script, 5, 4, kLoop, add(kLoop, 16), 0, 0);
+  s1(script, 6, 5, add(kLoop, 16), add(kLoop, 32), 0, 0);
+  ol::Flush& f7 = flush(script, 7, ol::kSrcS3, 4, 8, kLong);
+  f7.hist_cnt = 1;
+  f7.hist_bits = 1;
+  f7.path_push = true;
+  f7.path_bits = 2;
+
+  // Second pass, the closing block comes from the micro-BTB and is not overridden
+  for (uint8_t k = 0; k < 4; k++) {
+    s1(script, 8 + k, uint8_t(5 + k), add(kLong, 16 * k), add(kLong, 16 * k + 16), 1, 2);
+    final_pred(script, 11 + k, uint8_t(5 + k), add(kLong, 16 * k));
+  }
+  s1(script, 12, 9, kLoop, kLong, 1, 2, true, 1, 1);
+  s1(script, 13, 10, kLong, add(kLong, 16), 3, 0xA);
+  s1(script, 14, 11, add(kLong, 16), add(kLong, 32), 3, 0xA);
+  for (uint64_t cycle : {uint64_t(8), uint64_t(15)}) {
+    ol::Pred& pred = final_pred(script, cycle, cycle == 8 ? 4 : 9, kLoop);
+    pred.len = 8;
+    pred.slot[0] = ol::SlotInfo{true, kLoopBranch, ol::kBrCond, false, kLong};
+    pred.dir = 1;
+    pred.taken = true;
+    pred.next = kLong;
+    pred.hist_cnt = 1;
+    pred.hist_bits = 1;
+    pred.path_push = true;
+    pred.path_bits = 2;
+  }
+  final_pred(script, 16, 10, kLong);
+  final_pred(script, 17, 11, add(kLong, 16));
+  for (uint64_t cycle = 8; cycle <= kLastCycle; cycle++) {
+    script[cycle].trace.loop_spec[0] = cycle < 15 ? 1 : 2;
+  }
+  return script;
+}
+
+// Two-block loop whose first block holds a conditional branch at parcel 2 that is never taken,
+// so the run before the closing block is not clean and the loop buffer never arms
+constexpr uint64_t kBodyTarget = kBody + 0x40;
+
+Preload preload_unclean() {
+  return [](ol::OlModel& model) {
+    preload_two_blocks()(model);
+    ol::BtbEntry entry;
+    entry.tag = ol::btb_tag_of(kBody);
+    entry.len = 16;
+    entry.slot[0] = ol::BtbSlot{true, 2, ol::kBrCond, false, uint32_t(kBodyTarget & 0xFFFFF),
+                                false, 0};
+    model.load_btb(ol::btb_set_of(kBody), 0, entry);
+  };
+}
+
+// Final prediction of the body block, its branch not taken
+void body_final(Script& script, uint64_t cycle, uint8_t id) {
+  ol::Pred& pred = final_pred(script, cycle, id, kBody);
+  pred.slot[0] = ol::SlotInfo{true, 2, ol::kBrCond, false, kBodyTarget};
+  pred.hist_cnt = 1;
+}
+
+Script unclean_scenario() {
+  Script script;
+  Inputs& in0 = script[0].in;
+  in0.csr_fire = true;
+  in0.csr.write = true;
+  in0.csr.addr = 0x000;
+  in0.csr.wdata = kLoopCtrl;
+
+  // First pass, both blocks overridden at S3
+  s1(script, 1, 0, kBody, kClose, 0, 0);
+  s1(script, 2, 1, kClose, add(kClose, 16), 0, 0);
+  flush(script, 3, ol::kSrcS3, 0, 16, kClose).hist_cnt = 1;
+  s1(script, 4, 1, kClose, add(kClose, 16), 0, 0);
+  body_final(script, 4, 0);
+  s1(script, 5, 2, add(kClose, 16), add(kClose, 32), 0, 0);
+  close_override(script, 6, 1, true);
+
+  // Later passes from the micro-BTB, with no lock at the S3 of blocks 3 and 5
+  const uint64_t ghist[] = {1, 2, 5, 0xA, 0x15, 0x2A, 0x55};
+  const uint16_t path[] = {2, 2, 0xA, 0xA, 0x2A, 0x2A, 0xAA};
+  for (int k = 0; k < 7; k++) {
+    const bool body = k % 2 == 0;
+    s1(script, uint64_t(7 + k), uint8_t(2 + k), body ? kBody : kClose, body ? kClose : kBody,
+       ghist[k], path[k], true, 1, body ? 0 : 1);
+  }
+  close_final(script, 7, 1, true);
+  for (uint8_t id = 2; id < 7; id++) {
+    if (id % 2 == 0) {
+      body_final(script, uint64_t(id + 8), id);
+    } else {
+      close_final(script, uint64_t(id + 8), id, true);
+    }
+  }
+
+  // Block 7 exits at the trip count
+  close_override(script, 14, 7, false);
+  s1(script, 15, 8, add(kClose, 8), add(kClose, 24), 0x54, 0x2A);
+  close_final(script, 15, 7, false);
+  final_pred(script, 18, 8, add(kClose, 8));
+  for (uint64_t cycle = 7; cycle <= 14; cycle++) {
+    script[cycle].trace.loop_spec[0] = cycle < 11 ? 1 : cycle < 13 ? 2 : 3;
+  }
+  return script;
+}
+
+// Program image of the two-block loop with a 32-bit nop at the last parcel of the body block, so
+// the body block straddles into the closing block, whose BEQ at parcel 6 goes back 44 bytes
+Image straddling_loop_image() {
+  Image image;
+  for (int k = 0; k < 15; k++) image[add(kBody, k)] = 0x0001;
+  image[add(kBody, 15)] = 0x0013;
+  image[kClose] = 0x0000;
+  for (int k = 1; k < 6; k++) image[add(kClose, k)] = 0x0001;
+  image[add(kClose, 6)] = 0x0AE3;
+  image[add(kClose, 7)] = 0xFC00;
+  return image;
+}
+
+// The capture holds a block that straddles into the next, so it is not kept. In the correct
+// sequence decode removes block 4, the first replayed one, and S1 restarts at its start.
+Script straddling_capture_scenario() {
+  Script script = two_block_scenario(false);
+  for (uint64_t cycle = 13; cycle <= kLastCycle; cycle++) script.erase(cycle);
+  flush(script, 13, ol::kSrcDecode, 4, 0, kBody).whole = true;
+  s1(script, 15, 4, kBody, kClose, 3, 0xA);
+  final_pred(script, 18, 4, kBody);
+  script[13].trace.loop_spec[0] = 3;
+  for (uint64_t cycle = 14; cycle <= kLastCycle; cycle++) script[cycle].trace.loop_spec[0] = 2;
+  return script;
+}
+
+// Commit every instruction of the blocks up to block 4 instead, which must fail at the retire of
+// block 4 in cycle 29
+Script straddling_retire_scenario() {
+  Script script = two_block_scenario(false);
+  uint64_t cycle = 13;
+  for (uint8_t id = 0; id < 5; id++) {
+    const bool body = id % 2 == 0;
+    std::vector<std::pair<uint8_t, bool>> insns;
+    if (body) {
+      for (uint8_t off = 0; off < 15; off++) insns.push_back({off, true});
+      insns.push_back({15, false});
+    } else {
+      for (uint8_t off = 1; off < 6; off++) insns.push_back({off, true});
+      insns.push_back({6, false});
+    }
+    for (size_t k = 0; k < insns.size(); k++) {
+      const bool last = k + 1 == insns.size();
+      commit(script, cycle, int(k % 4), id, insns[k].first, insns[k].second, !body && last, last);
+      if (k % 4 == 3 || last) cycle++;
+    }
+    script[cycle].trace.retire_valid = true;
+    script[cycle].trace.retire_id = id;
+  }
+  return script;
+}
+
+int loop_buffer_cases() {
+  const std::vector<Mutant> mutants = {
+      {"lock without its override", 6, [](Cycle& c) { c.trace.flush = ol::Flush{}; }},
+      {"S1 after the lock override", 6,
+       [](Cycle& c) {
+         c.trace.s1_valid = true;
+         c.trace.s1_id = 2;
+         c.trace.s1_pc = kLoop;
+       }},
+      {"replayed block not marked", 7, [](Cycle& c) { c.trace.s1_replay = false; }},
+      {"replayed block reads the micro-BTB", 7, [](Cycle& c) { c.trace.s1_ubtb_hit = true; }},
+      {"closing block replayed at the trip count", 8, [](Cycle& c) {
+         c.trace.s1_replay = true;
+         c.trace.s1_ubtb_hit = false;
+       }},
+      {"exit not predicted after the replay", 10, [](Cycle& c) { c.trace.flush = ol::Flush{}; }},
+  };
+  int failures = run_mutants(
+      "scenario with a loop-buffer lock, a replay and the exit",
+      [] { return loop_buffer_scenario(LoopVariant::kBase); }, nullptr, mutants, kLoop,
+      kBlockChecks, preload_loop());
+
+  const std::vector<Mutant> retire_mutants = {
+      {"replayed block left the loop count alone", 17,
+       [](Cycle& c) { c.trace.loop_spec[0] = 2; }},
+      {"update of a replayed block", 15,
+       [](Cycle& c) {
+         c.trace.upd_commit_valid = true;
+         c.trace.upd_commit = ol::Update{};
+         c.trace.upd_commit.start = kLoop;
+         c.trace.upd_commit.slot[0] = loop_slot();
+         c.trace.upd_commit.cond_valid = 1;
+         c.trace.upd_commit.cond_taken = 1;
+       }},
+      {"exit missed after the replayed training", 19,
+       [](Cycle& c) { c.trace.flush = ol::Flush{}; }},
+  };
+  failures += run_mutants(
+      "scenario with replayed blocks retiring",
+      [] { return loop_buffer_scenario(LoopVariant::kTrain); }, nullptr, retire_mutants, kLoop,
+      kBlockChecks, preload_loop());
+
+  const std::vector<Mutant> two_block_mutants = {
+      {"recording replayed out of order", 9, [](Cycle& c) { c.trace.s1_pc = kClose; }},
+      {"first recorded block not replayed", 9, [](Cycle& c) { c.trace.s1_replay = false; }},
+      {"second iteration not replayed", 11, [](Cycle& c) { c.trace.s1_replay = false; }},
+      {"closing block replayed at the trip count", 12,
+       [](Cycle& c) {
+         c.trace.s1_replay = true;
+         c.trace.s1_ubtb_hit = false;
+       }},
+  };
+  failures += run_mutants("scenario with a two-block loop in the loop buffer",
+                          [] { return two_block_scenario(false); }, nullptr, two_block_mutants,
+                          kBody, kBlockChecks, preload_two_blocks());
+  const std::vector<Mutant> redirect_mutants = {
+      {"replay after a back-end redirect", 12, [](Cycle& c) { c.trace.s1_replay = true; }},
+  };
+  failures += run_mutants("scenario with a back-end redirect while locked",
+                          [] { return two_block_scenario(true); }, nullptr, redirect_mutants,
+                          kBody, kBlockChecks, preload_two_blocks());
+
+  const std::vector<Mutant> loop_off_mutants = {
+      {"override of a replayed block missing", 9, [](Cycle& c) { c.trace.flush = ol::Flush{}; }},
+      {"replay after an override of a replayed block", 10,
+       [](Cycle& c) { c.trace.s1_replay = true; }},
+  };
+  failures += run_mutants(
+      "scenario with a replayed block overridden at S3",
+      [] { return loop_buffer_scenario(LoopVariant::kLoopOff); }, nullptr, loop_off_mutants, kLoop,
+      kBlockChecks, preload_loop(4));
+
+  const std::vector<Mutant> unlocked_mutants = {
+      {"replay after CTRL.LPBUF was cleared", 8,
+       [](Cycle& c) {
+         c.trace.s1_replay = true;
+         c.trace.s1_ubtb_hit = false;
+       }},
+  };
+  failures += run_mutants(
+      "scenario with CTRL.LPBUF cleared while locked",
+      [] { return loop_buffer_scenario(LoopVariant::kUnlocked); }, nullptr, unlocked_mutants,
+      kLoop, kBlockChecks, preload_loop(4));
+
+  const std::vector<Mutant> long_mutants = {
+      {"lock on a body of 72 parcels", 14,
+       [](Cycle& c) {
+         c.trace.s1_valid = false;
+         c.trace.flush = ol::Flush{};
+         c.trace.flush.valid = true;
+         c.trace.flush.src = ol::kSrcS3;
+         c.trace.flush.id = 9;
+         c.trace.flush.cut = 8;
+         c.trace.flush.next = kLong;
+         c.trace.flush.hist_cnt = 1;
+         c.trace.flush.hist_bits = 1;
+         c.trace.flush.path_push = true;
+         c.trace.flush.path_bits = 2;
+       }},
+  };
+  failures += run_mutants("scenario with a loop body longer than the loop buffer",
+                          long_body_scenario, nullptr, long_mutants, kLong, kBlockChecks,
+                          preload_long_body());
+
+  const std::vector<Mutant> unclean_mutants = {
+      {"lock after a run with a conditional", 12,
+       [](Cycle& c) {
+         c.trace.s1_valid = false;
+         c.trace.flush = ol::Flush{};
+         c.trace.flush.valid = true;
+         c.trace.flush.src = ol::kSrcS3;
+         c.trace.flush.id = 5;
+         c.trace.flush.cut = 8;
+         c.trace.flush.next = kBody;
+         c.trace.flush.hist_cnt = 1;
+         c.trace.flush.hist_bits = 1;
+         c.trace.flush.path_push = true;
+         c.trace.flush.path_bits = 2;
+       }},
+  };
+  failures += run_mutants("scenario with a conditional branch in the loop body",
+                          unclean_scenario, nullptr, unclean_mutants, kBody, kBlockChecks,
+                          preload_unclean());
+
+  const Image straddling = straddling_loop_image();
+  const std::vector<Mutant> straddling_mutants = {
+      {"decode redirect of the first replayed block to the next block", 13,
+       [](Cycle& c) { c.trace.flush.next = kClose; }},
+  };
+  failures += run_mutants("scenario with a capture that straddles", straddling_capture_scenario,
+                          &straddling, straddling_mutants, kBody, kBlockChecks,
+                          preload_two_blocks());
+  std::string error;
+  const long stop = run(straddling_retire_scenario(), &error, &straddling, kBody, kBlockChecks,
+                        preload_two_blocks());
+  failures += check_case("replay of a straddling capture retired", stop == 29);
+  if (stop != 29) std::printf("%s\n", error.c_str());
+
+  const std::vector<Mutant> disabled_mutants = {
+      {"lock with CTRL.LPBUF clear", 6,
+       [](Cycle& c) {
+         c.trace.s1_valid = false;
+         c.trace.flush = ol::Flush{};
+         c.trace.flush.valid = true;
+         c.trace.flush.src = ol::kSrcS3;
+         c.trace.flush.id = 1;
+         c.trace.flush.cut = 8;
+         c.trace.flush.next = kLoop;
+         c.trace.flush.hist_cnt = 1;
+         c.trace.flush.hist_bits = 1;
+         c.trace.flush.path_push = true;
+         c.trace.flush.path_bits = 2;
+       }},
+      {"replay with CTRL.LPBUF clear", 7,
+       [](Cycle& c) {
+         c.trace.s1_replay = true;
+         c.trace.s1_ubtb_hit = false;
+       }},
+  };
+  failures += run_mutants(
+      "scenario with the loop buffer disabled",
+      [] { return loop_buffer_scenario(LoopVariant::kDisabled); }, nullptr, disabled_mutants,
+      kLoop, kBlockChecks, preload_loop());
+  const std::vector<Mutant> dropped_mutants = {
+      {"loop-buffer decode redirect not whole", 11,
+       [](Cycle& c) { c.trace.flush.whole = false; }},
+      {"loop-buffer decode redirect to the next block", 11,
+       [](Cycle& c) { c.trace.flush.next = add(kLoop, 8); }},
+      {"S1 in the cycle after the decode redirect", 12,
+       [](Cycle& c) {
+         c.trace.s1_valid = true;
+         c.trace.s1_id = 2;
+         c.trace.s1_pc = kLoop;
+       }},
+  };
+  failures += run_mutants(
+      "scenario with a capture that was not kept",
+      [] { return loop_buffer_scenario(LoopVariant::kDropped); }, nullptr, dropped_mutants, kLoop,
+      kBlockChecks, preload_loop());
   return failures;
 }
 
@@ -1429,6 +2385,12 @@ int main() {
   failures += run_mutants("scenario with the BTB disabled after a learned branch",
                           [] { return csr_scenario(false); }, nullptr, disable_mutants);
 
+  // Micro-BTB inclusion of the BTB
+  failures += inclusion_cases();
+
+  // Loop buffer sequencing
+  failures += loop_buffer_cases();
+
   // Predictor structures, case by case
   std::printf("selftest: hand-worked predictor cases\n");
   failures += tage_cases();
@@ -1514,6 +2476,8 @@ int main() {
          c.trace.s1_pc = add(kTarget, 32);
        }},
       {"S1 on the overridden path", 35, [](Cycle& c) { c.trace.s1_pc = kTarget; }},
+      {"bimodal read on a filtered hit without a conditional", 30,
+       [](Cycle& c) { c.trace.upd_commit.meta.bim_hyst = 3; }},
   };
   failures += run_mutants("scenario with an indirect-table allocation and an S4 override",
                           indirect_scenario, nullptr, indirect_mutants);
