@@ -283,6 +283,11 @@ every reset, and some runs add corrector flushes, sweeps of other structures, en
 ``LOOP`` flushes with S2 to S4 empty. Every run resets the unit once in mid-traffic, and the
 first cycle after each reset makes a loop lookup.
 
+A directed run comes first. It retires a cold loop branch eight times taken while TAGE predicts
+it not taken, so every miss allocates an entry whose ``dir`` is not taken. The next outcome is
+an exit after zero iterations, which must invalidate the entry, and no entry may ever gain
+confidence.
+
 Every cycle the testbench compares ``loop_rsp_o``, all 32 ``loop_spec_o`` counts, the loop table,
 the threshold, the corrector read data with ``rdata_valid`` and ``rdata_row``, the grant, the write
 trace and every event output with the model.
@@ -290,6 +295,7 @@ trace and every event output with the model.
 ================== ========================================================= ======
 Run                Emphasis                                                  Result
 ================== ========================================================= ======
+cold loop branch   Entry allocated with the wrong ``dir`` and invalidated    Pass
 few loops          Six starts, confident loops and exit predictions          Pass
 override storm     One S3 or S4 override in four cycles, corrector flushes   Pass
 table pressure     64 starts, replacement and age decrements                 Pass

@@ -335,6 +335,7 @@ module ol_loop
   end
 
   // Count an iteration or settle an exit
+  // An exit with no iteration drops the entry, because its dir does not continue a loop.
   always_comb begin
     train_next = train_entry;
     if (train_outcome == train_entry.dir) begin
@@ -344,7 +345,9 @@ module ol_loop
         train_next.iter = train_entry.iter + loop_count_t'(1);
       end
     end else begin
-      if (train_entry.iter == train_entry.trip) begin
+      if (train_entry.iter == '0) begin
+        train_next.valid = 1'b0;
+      end else if (train_entry.iter == train_entry.trip) begin
         train_next.conf = train_entry.conf == ConfMax ? ConfMax : train_entry.conf + 2'd1;
         train_next.age  = AgeMax;
       end else begin

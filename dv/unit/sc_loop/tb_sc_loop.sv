@@ -552,7 +552,10 @@ module tb_sc_loop;
             tbl[e].iter = tbl[e].iter + 1'b1;
           end
         end else begin
-          if (tbl[e].iter == tbl[e].trip) begin
+          if (tbl[e].iter == '0) begin
+            tbl[e].valid = 1'b0;
+            invalidates  = 1;
+          end else if (tbl[e].iter == tbl[e].trip) begin
             if (tbl[e].conf != 2'd3) tbl[e].conf = tbl[e].conf + 2'd1;
             tbl[e].age = 2'd3;
           end else begin
@@ -1078,7 +1081,90 @@ module tb_sc_loop;
         count_forward, count_train_read, count_thr_moves, count_sweeps);
   endtask
 
-  // Fixed seeds, one per profile
+  // Cold loop branch allocated with the wrong dir
+  // The branch is always taken and TAGE predicts it not taken, so every miss allocates an entry
+  // whose dir is not taken. Its next outcome is an exit with no iteration and must drop it.
+  task automatic run_cold_loop();
+    pc_t start;
+    blk_desc_t desc;
+    ol_pred_t pred;
+    ol_loop_rsp_t rsp;
+    ftq_id_t id;
+
+    checks = 0;
+    errors = 0;
+    loop_enable = 1'b1;
+    sc_enable = 1'b1;
+    start = pc_t'(64'h40_1234);
+    desc = '0;
+    desc.len = blk_len_t'(BlockParcels);
+    desc.slot[0] = '{valid: 1'b1, pos: 4'd4, kind: BR_COND, rvc: 1'b1, target: start};
+    pred = predict_block(start, desc, 2'b00, '0);
+
+    // Start from reset
+    idle_inputs();
+    rst_n = 1'b0;
+    repeat (2) @(negedge clk);
+    rst_n = 1'b1;
+    id = '0;
+
+    for (int outcome = 0; outcome < 8; outcome++) begin
+      // Look the block up in S2
+      idle_inputs();
+      loop_rd_valid = 1'b1;
+      loop_rd_pc = start;
+      @(negedge clk);
+
+      // Record it at S3 with the not-taken TAGE direction
+      idle_inputs();
+      loop_s3_valid = 1'b1;
+      loop_s3_id = id;
+      loop_s3_pred = pred;
+      #1;
+      rsp = loop_rsp;
+      check("cold loop hit", 128'(rsp.hit), 128'(outcome % 2));
+      check("cold loop confident", 128'(rsp.confident), 128'(0));
+      @(negedge clk);
+
+      // Retire it taken
+      idle_inputs();
+      retire_valid = 1'b1;
+      retire_id = id;
+      commit_upd_valid = 1'b1;
+      commit_upd.src = UPD_COMMIT;
+      commit_upd.start = start;
+      commit_upd.slot = desc.slot;
+      commit_upd.cond_valid = 2'b01;
+      commit_upd.cond_taken = 2'b01;
+      commit_upd.meta.loop = '{
+          hit: rsp.hit,
+          idx: rsp.idx,
+          slot: rsp.slot,
+          used: 1'b0,
+          iter: rsp.iter
+      };
+      @(negedge clk);
+
+      // Expect a new entry after a miss and no entry after a hit
+      idle_inputs();
+      check("cold loop entry valid", 128'(u_sc_loop.u_loop.table_q[0].valid),
+            128'(outcome % 2 == 0));
+      check("cold loop entry dir", 128'(u_sc_loop.u_loop.table_q[0].dir), 128'(0));
+      for (int e = 0; e < LoopEntries; e++) begin
+        check($sformatf("cold loop entry %0d conf", e), 128'(u_sc_loop.u_loop.table_q[e].conf),
+              128'(0));
+      end
+      for (int e = 1; e < LoopEntries; e++) begin
+        check($sformatf("cold loop entry %0d valid", e), 128'(u_sc_loop.u_loop.table_q[e].valid),
+              128'(0));
+      end
+      id = id + 1'b1;
+    end
+
+    $display("cold loop branch: %0d outcomes, %0d checks, %0d errors", 8, checks, errors);
+  endtask
+
+  // Fixed seeds, one per profile, then the directed cases
   initial begin
     int unsigned passed;
     int unsigned failed;
@@ -1088,6 +1174,12 @@ module tb_sc_loop;
     idle_inputs();
     sc_req = '0;
     @(negedge clk);
+    run_cold_loop();
+    if (errors == 0) begin
+      passed++;
+    end else begin
+      failed++;
+    end
     for (int p = 0; p < Profiles; p++) begin
       run(p, profiles[p], 64'h9E3779B97F4A7C15 * (longint'(p) + 64'd1));
       if (errors == 0) begin
