@@ -767,6 +767,20 @@ package ol_pkg;
     return kind == BR_IJMP || kind == BR_ICALL;
   endfunction
 
+  // Age of a block in flight against a flushed block
+  function automatic logic ftq_id_younger(ftq_id_t id, ftq_id_t flushed);
+    ftq_idx_t idx;
+    ftq_idx_t flushed_idx;
+    idx = id[FtqIdxBits-1:0];
+    flushed_idx = flushed[FtqIdxBits-1:0];
+    if (idx > flushed_idx) begin
+      return id[FtqIdxBits] == flushed[FtqIdxBits];
+    end else if (idx < flushed_idx) begin
+      return id[FtqIdxBits] != flushed[FtqIdxBits];
+    end
+    return 1'b0;
+  endfunction
+
   // Tagged-table row and tag of table t for a block
   function automatic tage_row_t tage_row_of(pc_t start, ol_ckpt_t ckpt, int unsigned t);
     return start[TageIdxBits:1] ^ start[2*TageIdxBits:TageIdxBits+1] ^ ckpt.tage_idx[t];

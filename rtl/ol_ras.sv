@@ -297,13 +297,7 @@ module ol_ras
 
   always_comb begin
     for (int i = 0; i < Records; i++) begin
-      if (ftq_idx_t'(i) > flush_idx) begin
-        younger[i] = record_q[i].wrap == flush_i.id[FtqIdxBits];
-      end else if (ftq_idx_t'(i) < flush_idx) begin
-        younger[i] = record_q[i].wrap != flush_i.id[FtqIdxBits];
-      end else begin
-        younger[i] = 1'b0;
-      end
+      younger[i] = ftq_id_younger({record_q[i].wrap, ftq_idx_t'(i)}, flush_i.id);
     end
   end
 
