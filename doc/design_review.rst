@@ -122,5 +122,5 @@ Design review
      - ``test-top``
    * - P4. A commit lane of a block that a same-cycle redirect removes, and a redirect that names an instruction already committed, pass the port assertions.
      - Low
-     - None yet. Both are back-end rule violations that the harness never makes, and the assertions that would flag them are listed in the known issues.
-     - not covered
+     - ``ol_ftq`` asserts both rules at its registered back-end ports. A commit lane taken with a back-end redirect must name an instruction older than the redirected one, or that instruction itself without ``cut_before`` (``CommitNotRemoved_A``), and a back-end redirect must name an instruction at or after the commit progress (``RedirectNotCommitted_A``).
+     - Assertions on in ``test-unit-boundary``, ``test-top-smoke`` and ``test-top``, which make only legal traffic

@@ -737,6 +737,11 @@ module ol_ftq
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       redir_take |-> redir_age < used && final_q[redir_idx] && !done_q[redir_idx] &&
       blk_len_t'(redir.off) < redir_len);
+  RedirectNotCommitted_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      backend_take && progress_valid_q |-> redir_age > age_of(
+      progress_id_q, head_q
+  ) || (redir_i.id == progress_id_q && blk_len_t'(redir_i.off) >= progress_q));
   RedirectResponded_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni) redir_take |-> redir_age < rsp_age);
   OverrideLive_A :
@@ -758,6 +763,11 @@ module ol_ftq
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         commit_fire[l] |-> commit_age[l] < used && final_q[commit_idx[l]] &&
         !done_q[commit_idx[l]] && blk_len_t'(commit_i[l].off) < commit_len[l]);
+    CommitNotRemoved_A :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        backend_take && commit_fire[l] |-> commit_age[l] < redir_age ||
+        (commit_i[l].id == redir_i.id && (commit_i[l].off < redir_i.off ||
+        (commit_i[l].off == redir_i.off && !redir_i.cut_before))));
     if (l > 0) begin : gen_order
       CommitContiguous_A :
       assert property (@(posedge clk_i) disable iff (!rst_ni)

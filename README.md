@@ -176,9 +176,6 @@ register-file macros as black boxes, went from 91,159 to 51,002 cells. `make pnr
 - A BTB write can land while a block that read the same set is in S2, and that block's S3 fill
   then copies the old entry into the micro-BTB. The next BTB update of the block invalidates the
   copy. This must be closed before lookup filtering lets a micro-BTB hit skip the BTB read.
-- Two back-end rule violations pass the port assertions unflagged: a commit lane of a block that
-  a redirect of the same cycle removes, and a redirect that names an instruction already
-  committed. The harness never makes either.
 - Timing and size of this revision are not measured: `make synth` was not run on it, see
   Measured results. `make pnr` has not laid out `ol_ubtb`, `ol_ras`, `ol_hist`, `ol_predec`,
   `ol_lpbuf`, `ol_update`, `ol_sc_loop` and `ol_ittage`, and leaves out `ol_ftq` and `ol_btb`,
