@@ -405,7 +405,8 @@ Bit Name         Effect of ``CTRL`` bit cleared (``FLUSH`` bit written 1: clear 
 9   ``WAYPRED``  Way prediction off, every BTB way of the set is read
 === ============ =================================================================================
 
-Clearing a ``CTRL`` bit keeps the contents of the structure and stops its clock, except that
+Clearing a ``CTRL`` bit keeps the contents of the structure and stops its clock (the per-block
+records of the loop predictor and return stack still follow flushes and retires), except that
 clearing ``UBTB`` or ``BTB`` invalidates every micro-BTB entry, so the micro-BTB never holds an
 entry that the BTB lost meanwhile. A write to ``FLUSH`` first stops prediction at S1 and lets
 the blocks in S2 to S4 complete, discards the queued updates and pending allocations of the named

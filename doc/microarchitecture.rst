@@ -812,3 +812,32 @@ runs in a cycle only when the structure is read, written, swept, cleared or has 
 in that cycle. A disabled structure, a structure not read because of a filter or the loop buffer,
 and the loop buffer storage outside a capture are therefore not clocked. Gating never changes
 what a structure holds or returns.
+
+``ol_bpu`` reports the accesses of each structure as they appear at its unit ports, and ``ol_ctl``
+opens the clock in the cycle of an access and, for structures whose stage and response registers
+settle after it, in the one or two cycles that follow. Every clock also runs while the reset
+sweep lasts and, for the structures named by a ``FLUSH`` command or a context reclaim, from the
+drain to the end of the sweep.
+
+=============== ================================================================== ==========
+Structure       Accesses                                                           Settling
+=============== ================================================================== ==========
+Micro-BTB       Lookup while enabled, S3 write or invalidation, BTB-write           none
+                invalidation, clear, ``fence.i``, reclaim, and the first cycle
+                after ``UBTB`` or ``BTB`` is cleared
+BTB             Prediction read while enabled, granted training request, reclaim   2 cycles
+Bimodal, tagged Prediction read while enabled, granted training request of any     1 cycle
+tables          table
+Corrector       Prediction read while enabled, granted training request, retire     1 cycle
+                with an update while enabled
+Loop predictor  Lookup while enabled, S3 record, flush, retire                     1 cycle
+Indirect tables Prediction read while enabled, granted training request of any     1 cycle
+                table
+Return stack    S3 record, flush, retire, reclaim                                  2 cycles
+=============== ================================================================== ==========
+
+The loop predictor and return stack keep their per-block records while disabled, so their clocks
+follow the flushes and retires whatever ``CTRL`` holds. The BTB settles for two cycles because its
+pseudo-LRU touch lands one cycle after the read, and the return stack because a restore or
+deferred retire one cycle after a flush changes the view that an S4 override reads in the cycle
+after that. The loop-buffer storage has no clock gate yet.

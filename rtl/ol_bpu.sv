@@ -265,13 +265,45 @@ module ol_bpu
   ras_ptr_t trace_final_ras_ptr;
   pc_t trace_final_ras_top;
 
+  // Structure accesses seen at the unit ports
+  ol_struct_mask_t access;
+  logic tage_train;
+  logic itt_train;
+
+  always_comb begin
+    tage_train = bim_upd_req.valid && bim_upd_rsp.gnt;
+    for (int t = 0; t < TageTables; t++) begin
+      tage_train = tage_train || (tage_upd_req[t].valid && tage_upd_rsp[t].gnt);
+    end
+    itt_train = 1'b0;
+    for (int j = 0; j < IttageTables; j++) begin
+      itt_train = itt_train || (itt_upd_req[j].valid && itt_upd_rsp[j].gnt);
+    end
+  end
+
+  always_comb begin
+    access = '0;
+    access.ubtb = ubtb_read || ubtb_s3_valid || ubtb_inval_valid || clear.ubtb || clear.btb ||
+        flush.fencei || reclaim;
+    access.btb = (btb_rd_valid && enable.btb) || (btb_upd_req.valid && btb_upd_rsp.gnt) || reclaim;
+    access.tage = (dir_rd_valid && enable.tage) || tage_train;
+    access.sc = (sc_rd_valid && enable.sc) || (sc_upd_req.valid && sc_upd_rsp.gnt) ||
+        (retire_valid && commit_upd_valid && enable.sc);
+    access.loop = (loop_rd_valid && enable.loop) || loop_s3_valid || flush.valid || retire_valid;
+    access.ittage = (itt_rd_valid && enable.ittage) || itt_train;
+    access.ras = ras_s3_valid || flush.valid || retire_valid || reclaim;
+  end
+
   // Gated clocks
   logic clk_ubtb;
   logic clk_btb;
   logic clk_tage;
-  logic clk_sc_loop;
+  logic clk_sc;
+  logic clk_loop;
   logic clk_ittage;
+  logic clk_ras;
 
+  // Run the micro-BTB on lookups, S3 writes, invalidations and clears
   ol_clock_gate u_cg_ubtb (
       .clk_i    (clk_i),
       .en_i     (clk_en.ubtb),
@@ -279,6 +311,7 @@ module ol_bpu
       .clk_o    (clk_ubtb)
   );
 
+  // Run the BTB on prediction and training accesses, the pseudo-LRU touch after a read, and sweeps
   ol_clock_gate u_cg_btb (
       .clk_i    (clk_i),
       .en_i     (clk_en.btb),
@@ -286,6 +319,7 @@ module ol_bpu
       .clk_o    (clk_btb)
   );
 
+  // Run the bimodal and tagged tables on prediction and training accesses, and sweeps
   ol_clock_gate u_cg_tage (
       .clk_i    (clk_i),
       .en_i     (clk_en.tage),
@@ -293,15 +327,36 @@ module ol_bpu
       .clk_o    (clk_tage)
   );
 
-  // The loop records follow every flush and retire even while the loop predictor and the
-  // corrector are off, so their unit runs on the free clock.
-  assign clk_sc_loop = clk_i;
+  // Run the corrector on reads, training, threshold updates and sweeps
+  ol_clock_gate u_cg_sc (
+      .clk_i    (clk_i),
+      .en_i     (clk_en.sc),
+      .test_en_i(1'b0),
+      .clk_o    (clk_sc)
+  );
 
+  // Run the loop predictor on lookups, records, flushes and retires, even while it is off
+  ol_clock_gate u_cg_loop (
+      .clk_i    (clk_i),
+      .en_i     (clk_en.loop),
+      .test_en_i(1'b0),
+      .clk_o    (clk_loop)
+  );
+
+  // Run the indirect tables on prediction and training accesses, and sweeps
   ol_clock_gate u_cg_ittage (
       .clk_i    (clk_i),
       .en_i     (clk_en.ittage),
       .test_en_i(1'b0),
       .clk_o    (clk_ittage)
+  );
+
+  // Run the return stack on records, flushes, retires and reclaims, even while it is off
+  ol_clock_gate u_cg_ras (
+      .clk_i    (clk_i),
+      .en_i     (clk_en.ras),
+      .test_en_i(1'b0),
+      .clk_o    (clk_ras)
   );
 
   // Control and registers
@@ -324,6 +379,7 @@ module ol_bpu
       .update_empty_i     (update_empty),
       .ftq_ctx_in_use_i   (ftq_ctx_in_use),
       .update_ctx_in_use_i(update_ctx_in_use),
+      .access_i           (access),
       .enable_o           (enable),
       .ready_o            (ready),
       .hold_o             (hold),
@@ -521,7 +577,8 @@ module ol_bpu
   ol_sc_loop #(
       .Cfg(Cfg)
   ) u_sc_loop (
-      .clk_i(clk_sc_loop),
+      .loop_clk_i(clk_loop),
+      .sc_clk_i(clk_sc),
       .rst_ni(rst_ni),
       .loop_enable_i(enable.loop),
       .sc_enable_i(enable.sc),
@@ -581,7 +638,7 @@ module ol_bpu
   ol_ras #(
       .Cfg(Cfg)
   ) u_ras (
-      .clk_i         (clk_i),
+      .clk_i         (clk_ras),
       .rst_ni        (rst_ni),
       .enable_i      (enable.ras),
       .clear_i       (clear.ras),

@@ -28,6 +28,9 @@ module ol_ctl
     input logic [CtxIds-1:0] ftq_ctx_in_use_i,
     input logic [CtxIds-1:0] update_ctx_in_use_i,
 
+    // Structure reads, writes and state updates of this cycle
+    input ol_struct_mask_t access_i,
+
     // Control outputs
     output ol_enable_t      enable_o,
     output logic            ready_o,
@@ -62,6 +65,10 @@ module ol_ctl
 
   // Arrays swept for a reclaimed context ID
   localparam ol_struct_mask_t ReclaimMask = '{btb: 1'b1, ittage: 1'b1, default: 1'b0};
+
+  // Structures whose registers still settle one and two cycles after an access
+  localparam ol_struct_mask_t SettleOneMask = '{ubtb: 1'b0, lpbuf: 1'b0, default: 1'b1};
+  localparam ol_struct_mask_t SettleTwoMask = '{btb: 1'b1, ras: 1'b1, default: 1'b0};
 
   typedef logic [$clog2(SweepRows)-1:0] row_t;
   typedef logic [CtrlBits-1:0] ctrl_t;
@@ -131,6 +138,8 @@ module ol_ctl
   logic reclaim_q;
   logic ready_q;
   logic ubtb_on_q;
+  ol_struct_mask_t access_q;
+  ol_struct_mask_t access_prev_q;
 
   // Context map state
   logic ctx_pend_q;
@@ -365,16 +374,21 @@ module ol_ctl
   // ---------------------------------------------------------------------------------------------
   // Clock enables
 
-  // Keep the micro-BTB clock one cycle past its disable so that it invalidates
+  // Remember the accesses of the last two cycles
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ubtb_on_q <= 1'b1;
+      ubtb_on_q     <= 1'b1;
+      access_q      <= '0;
+      access_prev_q <= '0;
     end else begin
-      ubtb_on_q <= enable_o.ubtb && enable_o.btb;
+      ubtb_on_q     <= enable_o.ubtb && enable_o.btb;
+      access_q      <= access_i;
+      access_prev_q <= access_q;
     end
   end
 
-  // Open the clock of every structure that is enabled or being cleared
+  // Open the clock of every structure that is accessed, settling or being cleared
+  // The micro-BTB also takes one edge after its disable, which invalidates every entry.
   always_comb begin
     ol_struct_mask_t busy_mask;
     busy_mask = '0;
@@ -383,14 +397,9 @@ module ol_ctl
     end else if (seq_q != SeqRun) begin
       busy_mask = active_mask;
     end
-    clk_en_o.ubtb = (enable_o.ubtb && enable_o.btb) || ubtb_on_q || busy_mask.ubtb || busy_mask.btb;
-    clk_en_o.btb = enable_o.btb || busy_mask.btb;
-    clk_en_o.tage = enable_o.tage || busy_mask.tage;
-    clk_en_o.sc = enable_o.sc || busy_mask.sc;
-    clk_en_o.loop = enable_o.loop || busy_mask.loop;
-    clk_en_o.ittage = enable_o.ittage || busy_mask.ittage;
-    clk_en_o.ras = enable_o.ras || busy_mask.ras;
-    clk_en_o.lpbuf = enable_o.lpbuf || busy_mask.lpbuf;
+    clk_en_o = access_i | (access_q & SettleOneMask) | (access_prev_q & SettleTwoMask) | busy_mask;
+    clk_en_o.ubtb = clk_en_o.ubtb || busy_mask.btb ||
+        (ubtb_on_q && !(enable_o.ubtb && enable_o.btb));
   end
 
   // ---------------------------------------------------------------------------------------------

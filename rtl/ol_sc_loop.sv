@@ -7,7 +7,8 @@ module ol_sc_loop
     parameter type sc_req_t = ol_sc_upd_req_t,
     parameter type sc_rsp_t = ol_sc_upd_rsp_t
 ) (
-    input logic clk_i,
+    input logic loop_clk_i,
+    input logic sc_clk_i,
     input logic rst_ni,
 
     // Controls
@@ -60,7 +61,7 @@ module ol_sc_loop
   ol_loop #(
       .Cfg(Cfg)
   ) u_loop (
-      .clk_i         (clk_i),
+      .clk_i         (loop_clk_i),
       .rst_ni        (rst_ni),
       .enable_i      (loop_enable_i),
       .clear_i       (loop_clear_i),
@@ -85,7 +86,7 @@ module ol_sc_loop
       .sc_req_t(sc_req_t),
       .sc_rsp_t(sc_rsp_t)
   ) u_sc (
-      .clk_i         (clk_i),
+      .clk_i         (sc_clk_i),
       .rst_ni        (rst_ni),
       .enable_i      (sc_enable_i),
       .sweep_i       (sweep_i),

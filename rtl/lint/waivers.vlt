@@ -15,9 +15,8 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/ol_pkg.sv" -match "*function variable*'s
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ol_pkg.sv" -match "*function variable*'ckpt'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ol_pkg.sv" -match "*function variable*'meta'*"
 
-// The return stack, the loop predictor with the corrector, and the loop buffer run on the
-// free-running clock, so their clock enables have no load.
-lint_off -rule UNUSEDSIGNAL -file "*rtl/ol_bpu.sv" -match "*'clk_en'*"
+// The loop-buffer storage is not built yet, so its clock enable, bit 0 of the mask, has no load.
+lint_off -rule UNUSEDSIGNAL -file "*rtl/ol_bpu.sv" -match "*'clk_en'[0]*"
 
 // The tagged tables and the indirect tables are cleared by their sweep, and the loop buffer is not
 // built, so their clear pulses have no load.

@@ -92,6 +92,7 @@ module tb_ctx;
       .update_empty_i     (1'b1),
       .ftq_ctx_in_use_i   (ftq_in_use),
       .update_ctx_in_use_i(update_in_use),
+      .access_i           ('0),
       .enable_o           (enable),
       .ready_o            (ready),
       .hold_o             (hold),

@@ -84,7 +84,8 @@ module tb_sc_loop;
   logic sc_write;
 
   ol_sc_loop u_sc_loop (
-      .clk_i             (clk),
+      .loop_clk_i        (clk),
+      .sc_clk_i          (clk),
       .rst_ni            (rst_n),
       .loop_enable_i     (loop_enable),
       .sc_enable_i       (sc_enable),

@@ -143,8 +143,9 @@ update, training write, silent completion, loop count and corrector threshold bi
 delivered stream equals the recorded path, in 64 random runs (16 programs, 4 seeds) and 40
 directed runs, of which the 2 loop-trip runs fail as known issues. The unit tests of `ol_ftq`,
 `ol_predec`, `ol_ras` with `ol_hist`, `ol_update`, `ol_tage`, `ol_sc_loop`, the boundary
-registers and the context reclaim pass. `make mutants` (part of CI): 32 of the 36 planted test bugs
-killed, 2 equivalent (m006, m020) and 2 waived with reasons (m017, m018).
+registers and the context reclaim pass. `make mutants` (part of CI): 31 of the 34 planted test bugs
+killed, 1 equivalent (m020) and 2 waived with reasons (m017, m018). Rows m006 and m012 left the
+table when their lines went with the fine-grained clock enables.
 
 `make synth` and `make coverage` were not run on this revision. The last `make synth`, on an
 earlier revision without the tagged tables, loop predictor, corrector, indirect tables and the
@@ -186,15 +187,12 @@ register-file macros as black boxes, went from 91,159 to 51,002 cells. `make pnr
   the top level (a partial-tag alias needs addresses more than 1 GiB apart), the micro-BTB
   invalidation at S3, region-table match and allocation, and a BTB merge past the block length.
   Coverage and formal are not yet part of CI.
-- The waived mutants m017 and m018 change reset values that no legal input can observe, and m006
-  is equivalent because the loop predictor's clock enable has no load: the loop records run on the
-  free clock.
+- The waived mutants m017 and m018 change reset values that no legal input can observe.
 - Verilator does not measure line coverage inside package functions, so `predict_block` and
   the hashes in `ol_pkg` have no coverage figure.
 - CI takes longer than its ten-minute aim, because the top-level runs and the mutant rows run one
   after another: `make lint test elab` took about 40 minutes here and `make mutants` about 40 more.
-- The equivalence proofs of m006 and m020 were made on an earlier revision and are not yet proved
-  on this one. m006's proof, with the new units as black boxes, was started again and had not
-  finished when this revision was committed. m020's line is unchanged, but `ol_ras` around it
+- The equivalence proof of m020 was made on an earlier revision and is not yet proved on this
+  one. m020's line is unchanged, but `ol_ras` around it
   changed with the registered back-end ports, and its proof run on this revision did not finish
   within 25 minutes.
