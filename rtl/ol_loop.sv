@@ -190,13 +190,7 @@ module ol_loop
 
   always_comb begin
     for (int i = 0; i < Records; i++) begin
-      if (ftq_idx_t'(i) > flush_idx) begin
-        younger[i] = record_q[i].wrap == flush_i.id[FtqIdxBits];
-      end else if (ftq_idx_t'(i) < flush_idx) begin
-        younger[i] = record_q[i].wrap != flush_i.id[FtqIdxBits];
-      end else begin
-        younger[i] = 1'b0;
-      end
+      younger[i] = ftq_id_younger({record_q[i].wrap, ftq_idx_t'(i)}, flush_i.id);
     end
   end
 
@@ -335,6 +329,7 @@ module ol_loop
   end
 
   // Count an iteration or settle an exit
+  // An exit with no iteration drops the entry, because its dir does not continue a loop.
   always_comb begin
     train_next = train_entry;
     if (train_outcome == train_entry.dir) begin
@@ -344,7 +339,9 @@ module ol_loop
         train_next.iter = train_entry.iter + loop_count_t'(1);
       end
     end else begin
-      if (train_entry.iter == train_entry.trip) begin
+      if (train_entry.iter == '0) begin
+        train_next.valid = 1'b0;
+      end else if (train_entry.iter == train_entry.trip) begin
         train_next.conf = train_entry.conf == ConfMax ? ConfMax : train_entry.conf + 2'd1;
         train_next.age  = AgeMax;
       end else begin

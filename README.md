@@ -191,15 +191,12 @@ register-file macros as black boxes, went from 91,159 to 51,002 cells. `make pnr
   the top level (a partial-tag alias needs addresses more than 1 GiB apart), the micro-BTB
   invalidation at S3, region-table match and allocation, and a BTB merge past the block length.
   Coverage and formal are not yet part of CI.
-- The waived mutants m017 and m018 change reset values that no legal input can observe, and m006
-  is equivalent because the loop predictor's clock enable has no load: the loop records run on the
-  free clock.
+- The waived mutants m017 and m018 change reset values that no legal input can observe.
 - Verilator does not measure line coverage inside package functions, so `predict_block` and
   the hashes in `ol_pkg` have no coverage figure.
 - CI takes longer than its ten-minute aim, because the top-level runs and the mutant rows run one
   after another: `make lint test elab` took about 40 minutes here and `make mutants` about 40 more.
-- The equivalence proofs of m006 and m020 were made on an earlier revision and are not yet proved
-  on this one. m006's proof, with the new units as black boxes, was started again and had not
-  finished when this revision was committed. m020's line is unchanged, but `ol_ras` around it
+- The equivalence proof of m020 was made on an earlier revision and is not yet proved on this
+  one. m020's line is unchanged, but `ol_ras` around it
   changed with the registered back-end ports, and its proof run on this revision did not finish
   within 25 minutes.
