@@ -290,9 +290,10 @@ module ol_bpu
 
   always_comb begin
     access = '0;
-    access.ubtb = ubtb_read || ubtb_s3_valid || ubtb_inval_valid || clear.ubtb || clear.btb ||
-        flush.fencei || reclaim;
-    access.btb = (btb_rd_valid && enable.btb) || (btb_upd_req.valid && btb_upd_rsp.gnt) || reclaim;
+    access.ubtb = ubtb_read || ubtb_s3_valid || ubtb_inval_valid || region_write || clear.ubtb ||
+        clear.btb || flush.fencei || reclaim;
+    access.btb = (btb_rd_valid && enable.btb) || btb_touch_valid ||
+        (btb_upd_req.valid && btb_upd_rsp.gnt) || reclaim;
     access.tage = (dir_rd_valid && enable.tage) || tage_train;
     access.sc = (sc_rd_valid && enable.sc) || (sc_upd_req.valid && sc_upd_rsp.gnt) ||
         (retire_valid && commit_upd_valid && enable.sc);
