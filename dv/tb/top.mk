@@ -90,27 +90,11 @@ KNOWN_ISSUE_CASES := \
   loop_trip/loopexit_short/1 \
   loop_trip/looptrip_short/1
 
-# Run cases given as test/program/seed[/+knob=value...] and print the totals
+# Run cases given as test/program/seed[/+knob=value...], $(JOBS) at a time, and print the totals
+harness_run = CASE_JOBS=$(JOBS) KNOWN_ISSUE_CASES="$(strip $(KNOWN_ISSUE_CASES))" dv/tb/run_cases.sh $(2) \
+  $(HARNESS_BIN) $(PROG_BUILD) $(HARNESS_LOGS) $(1)
 define harness_cases
-	@mkdir -p $(HARNESS_LOGS); rm -f $(HARNESS_LOGS)/$(2)-*.log; passed=0; failed=0; known=0; index=0; \
-	for spec in $(1); do \
-	  index=$$((index + 1)); \
-	  IFS=/ read -r test program seed extra <<< "$$spec"; \
-	  log=$(HARNESS_LOGS)/$(2)-$$index-$$test-$$program-$$seed.log; \
-	  echo "$(2): $$test on $$program, seed $$seed $${extra//\// }"; \
-	  if $(HARNESS_BIN) +test=$$test +program=$(PROG_BUILD)/$$program +seed=$$seed \
-	      $${extra//\// } +verilator+rand+reset+2 +verilator+seed+$$seed > $$log 2>&1; then \
-	    passed=$$((passed + 1)); \
-	  elif [[ " $(KNOWN_ISSUE_CASES) " == *" $$spec "* ]]; then \
-	    known=$$((known + 1)); echo "$(2): $$spec fails as a known issue"; \
-	  else \
-	    failed=$$((failed + 1)); \
-	  fi; \
-	  grep -A2 -E '^(PASS|FAIL) ' $$log || { echo "FAIL $$test $$program seed $$seed: no verdict, see $$log"; \
-	    tail -n 5 $$log; }; \
-	done; \
-	echo "$(2): $$passed passed, $$failed failed, $$known known issues"; \
-	[ $$failed -eq 0 ]
+	@$(call harness_run,$(1),$(2))
 endef
 
 TEST_TARGETS += test-top-selftest test-top test-top-directed perf
