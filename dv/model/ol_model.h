@@ -292,6 +292,8 @@ struct Trace {
   uint8_t s1_hist_bits = 0;
   std::array<uint64_t, 4> s1_ghist{};  // bit k of the 256 is word k / 64, bit k % 64
   uint16_t s1_path = 0;
+  bool s1_replay = false;
+  bool s2_way_hold = false;
 
   bool final_valid = false;
   uint8_t final_id = 0;

@@ -141,6 +141,17 @@ void default_knobs(Knobs& knobs) {
   knobs.set_default("min_cuts_before_cond", 0);
   knobs.set_default("max_cond_miss_warm", -1);
   knobs.set_default("min_ipc_x100", 0);
+
+  // Loop-buffer events a directed test must reach
+  knobs.set_default("reset_in_replay", 0);
+  knobs.set_default("min_lpbuf_locks", 0);
+  knobs.set_default("min_lpbuf_insns", 0);
+  knobs.set_default("min_lpbuf_trip_exits", 0);
+  knobs.set_default("min_lpbuf_exit_rollbacks", 0);
+  knobs.set_default("min_lpbuf_mid_redirects", 0);
+  knobs.set_default("min_lpbuf_back_to_back", 0);
+  knobs.set_default("min_lpbuf_fencei", 0);
+  knobs.set_default("min_lpbuf_locks_after_reset", 0);
 }
 
 // Apply a test's own knob values
@@ -246,6 +257,29 @@ bool apply_test(const std::string& test, Knobs& knobs) {
        {{"miss_rate", 0}, {"req_ready", 100}, {"hit_latency", 1}, {"min_s4_overrides", 50}}},
       {"reset_first_access", {{"first_access", 1}, {"reset_random", 1}, {"min_resets", 1}}},
       {"perf", {{"fault_rate", 0}}},
+      {"filter_equiv",
+       {{"fault_rate", 20}, {"irq_rate", 5}, {"ctx_switch", 30}, {"vary", 1}, {"ctx_check", 1}}},
+      {"lpbuf_older_exit",
+       {{"resolve_min", 24},
+        {"resolve_max", 40},
+        {"wrong_resolve_min", 24},
+        {"wrong_resolve_max", 40},
+        {"min_lpbuf_locks", 20},
+        {"min_lpbuf_exit_rollbacks", 3}}},
+      {"lpbuf_trip_exit",
+       {{"warmup", 10000},
+        {"max_cond_miss_warm", 2},
+        {"min_lpbuf_locks", 40},
+        {"min_lpbuf_trip_exits", 40},
+        {"min_lpbuf_insns", 4000}}},
+      {"lpbuf_mid_redirect",
+       {{"irq_rate", 40}, {"min_lpbuf_locks", 10}, {"min_lpbuf_mid_redirects", 5}}},
+      {"lpbuf_back_to_back",
+       {{"min_lpbuf_locks", 40}, {"min_lpbuf_trip_exits", 20}, {"min_lpbuf_back_to_back", 10}}},
+      {"lpbuf_fencei",
+       {{"serial_at_commit", 100}, {"min_lpbuf_locks", 10}, {"min_lpbuf_fencei", 3}}},
+      {"lpbuf_reset",
+       {{"reset_in_replay", 200}, {"min_resets", 1}, {"min_lpbuf_locks_after_reset", 5}}},
       {"perf_ipc",
        {{"miss_rate", 0},
         {"req_ready", 100},
@@ -361,7 +395,22 @@ struct Since {
   uint64_t update_drops = 0;
   uint64_t btb_writes = 0;
   uint64_t csr_flushes = 0;
+  uint64_t lpbuf_insns = 0;
   uint64_t release_cycle = 0;
+};
+
+// Loop-buffer replays seen through the trace's s1_replay
+struct ReplayStats {
+  uint64_t replayed_blocks = 0;
+  uint64_t locks = 0;
+  uint64_t locks_after_reset = 0;
+  uint64_t trip_exits = 0;
+  uint64_t exit_rollbacks = 0;
+  uint64_t older_redirects = 0;
+  uint64_t mid_redirects = 0;
+  uint64_t back_to_back = 0;
+  uint64_t fencei = 0;
+  uint64_t delivered = 0;
 };
 
 // Port transfers of one cycle, kept until the trace reports the cycle in which they take effect
@@ -474,6 +523,20 @@ class Harness {
   ol::Pred finals_[64];
   uint64_t cuts_before_cond_ = 0;
 
+  // Loop-buffer state as the trace shows it
+  void observe_replay_flush(const ol::Trace& trace, const std::vector<Block>& removed);
+  void observe_replay_s1(const ol::Trace& trace);
+  ReplayStats replay_;
+  bool replayed_[64] = {};
+  bool exit_block_[64] = {};
+  bool replaying_ = false;
+  uint64_t replay_since_reset_ = 0;
+  uint64_t lock_pc_ = 0;
+  uint64_t exited_lock_pc_ = 0;
+  bool exited_at_trip_ = false;
+  uint64_t blocks_predicted_ = 0;
+  uint64_t stream_hash_ = 1469598103934665603ull;
+
   Phase phase_ = Phase::kReset;
   uint64_t cycle_ = 0;
   uint64_t phase_cycle_ = 0;
@@ -528,6 +591,10 @@ void Harness::start_reset(uint64_t cycle) {
   hold_suspected_ = false;
   fetch_requests_at_reset_ = fetch_.stats().requests;
   committed_at_reset_ = backend_.stats().committed;
+  replaying_ = false;
+  exited_at_trip_ = false;
+  replay_.locks_after_reset = 0;
+  for (int id = 0; id < 64; id++) replayed_[id] = exit_block_[id] = false;
   resets_++;
 }
 
@@ -620,6 +687,7 @@ std::map<uint16_t, uint64_t> Harness::expected_counters() const {
       {0x180, since_.s3_flushes},
       {0x188, since_.s4_flushes},
       {0x1b8, since_.update_drops},
+      {0x178, since_.lpbuf_insns},
       {0x118, since_.btb_writes},
       {0x1c8, cycle_ + 1 - since_.release_cycle},
   };
@@ -775,6 +843,7 @@ void Harness::observe_trace(const ol::Trace& trace) {
   if (trace.flush.valid) {
     if (trace.s1_valid) failure_.fail(now, "pred", "S1 fired in a flush cycle");
     const std::vector<Block> removed = blocks_.flush(now, trace.flush.id, trace.flush.whole, failure_);
+    observe_replay_flush(trace, removed);
     fetch_.flushed(now, removed);
     switch (trace.flush.src) {
       case ol::kSrcBackend: since_.backend_flushes++; break;
@@ -816,6 +885,7 @@ void Harness::observe_trace(const ol::Trace& trace) {
   // Allocate the block of S1
   if (trace.s1_valid) {
     blocks_.allocate(now, trace.s1_id, from_port(trace.s1_pc), failure_);
+    observe_replay_s1(trace);
     s1_cycles_[trace.s1_id & 63] = now;
     if (hold_suspected_ && now > hold_from_ + 1) {
       hold_suspected_ = false;
@@ -830,6 +900,55 @@ void Harness::observe_trace(const ol::Trace& trace) {
   since_.update_drops += (trace.upd_commit_valid && trace.upd_commit_drop) +
                          (trace.upd_decode_valid && trace.upd_decode_drop);
   since_.btb_writes += trace.btb_wr_valid;
+}
+
+// Classify a flush against the replay in progress: a back-end redirect that names a replayed
+// block while the lock holds, an older redirect that removes replayed blocks (and the exit block
+// that followed them), and a fence.i that removes replayed blocks
+void Harness::observe_replay_flush(const ol::Trace& trace, const std::vector<Block>& removed) {
+  bool removes_replay = false;
+  bool removes_exit_after_replay = false;
+  for (const Block& block : removed) {
+    if (replayed_[block.id & 63]) removes_replay = true;
+    if (removes_replay && exit_block_[block.id & 63]) removes_exit_after_replay = true;
+  }
+  const uint8_t named = trace.flush.id & 63;
+  if (trace.flush.src == ol::kSrcBackend) {
+    if (replayed_[named] && replaying_) replay_.mid_redirects++;
+    if (!replayed_[named] && removes_replay) replay_.older_redirects++;
+    if (!replayed_[named] && removes_exit_after_replay) replay_.exit_rollbacks++;
+    exited_at_trip_ = false;
+  }
+  if (trace.flush.fencei && (replaying_ || removes_replay)) replay_.fencei++;
+  for (const Block& block : removed) replayed_[block.id & 63] = exit_block_[block.id & 63] = false;
+  replaying_ = false;
+}
+
+// Count locks, replayed blocks and exits at the trip count, where S1 leaves the replay with no
+// flush in between
+void Harness::observe_replay_s1(const ol::Trace& trace) {
+  const uint8_t id = trace.s1_id & 63;
+  blocks_predicted_++;
+  replayed_[id] = trace.s1_replay;
+  exit_block_[id] = false;
+  if (trace.s1_replay) {
+    replay_.replayed_blocks++;
+    replay_since_reset_++;
+    if (!replaying_) {
+      replay_.locks++;
+      replay_.locks_after_reset++;
+      lock_pc_ = from_port(trace.s1_pc);
+      if (exited_at_trip_ && lock_pc_ != exited_lock_pc_) replay_.back_to_back++;
+      exited_at_trip_ = false;
+    }
+    replaying_ = true;
+  } else if (replaying_) {
+    replay_.trip_exits++;
+    exit_block_[id] = true;
+    exited_at_trip_ = true;
+    exited_lock_pc_ = lock_pc_;
+    replaying_ = false;
+  }
 }
 
 // Check that a prefetch hint taken last cycle named a block in flight that was not hinted before
@@ -1083,6 +1202,13 @@ bool Harness::run() {
       // Take the trace of the previous cycle before the transfers of this one
       observe_trace(out.trace);
       fetch_.end_cycle(cycle_ - 1);
+
+      // A replayed block is served by the loop buffer and never fetched
+      if (out.fetch_req_valid && !out.fetch_kill && replayed_[out.fetch_req_id & 63] &&
+          blocks_.find(out.fetch_req_id) != nullptr) {
+        failure_.fail(cycle_, "ftq", "fetch request for block " + std::to_string(out.fetch_req_id) +
+                                         ", which the loop buffer replays");
+      }
       step_model(out.trace);
       check_restarts(out);
 
@@ -1121,6 +1247,15 @@ bool Harness::run() {
           lanes[lane_count] = lane;
           lane_blocks[lane_count] = block->serial;
           lane_count++;
+
+          // Count loop-buffer deliveries and hash the delivered stream, wrong paths included
+          if (replayed_[lane.id & 63]) {
+            since_.lpbuf_insns++;
+            replay_.delivered++;
+          }
+          for (uint64_t word : {lane.pc, uint64_t(lane.insn), lane.pred_target, uint64_t(lane.pred_taken)}) {
+            stream_hash_ = (stream_hash_ ^ word) * 1099511628211ull;
+          }
         }
       }
 
@@ -1210,6 +1345,14 @@ bool Harness::run() {
       }
     }
     if (phase_ == Phase::kRun) maybe_flush_command(out);
+
+    // Reset once while the loop buffer replays, after enough replayed blocks
+    if (phase_ == Phase::kRun && knobs_["reset_in_replay"] > 0 && resets_ == 0 && mid_reset_at_ == 0 &&
+        replaying_ && replay_since_reset_ >= uint64_t(knobs_["reset_in_replay"])) {
+      line("harness: resetting while the loop buffer replays, after " + std::to_string(replay_since_reset_) +
+           " replayed blocks");
+      mid_reset_at_ = cycle_ + 1;
+    }
 
     // Keep the counts of recent cycles for the counter reads at the end
     if (phase_ == Phase::kRun || phase_ == Phase::kDrain) {
@@ -1354,6 +1497,17 @@ bool Harness::report() {
     }
     require("min_ipc_x100", uint64_t(steady_ipc * 100.0),
             "instructions per cycle to decode away from redirects (x100)");
+    require("min_lpbuf_locks", replay_.locks, "loop-buffer locks");
+    require("min_lpbuf_insns", counters_.count(0x178) ? counters_[0x178] : 0,
+            "instructions delivered from the loop buffer (LPBUF_INSNS)");
+    require("min_lpbuf_trip_exits", replay_.trip_exits, "loop-buffer exits at the trip count");
+    require("min_lpbuf_exit_rollbacks", replay_.exit_rollbacks,
+            "older redirects that remove a loop-buffer exit and the replay before it");
+    require("min_lpbuf_mid_redirects", replay_.mid_redirects, "back-end redirects of a replayed block while locked");
+    require("min_lpbuf_back_to_back", replay_.back_to_back,
+            "locks on a second loop right after an exit at the trip count");
+    require("min_lpbuf_fencei", replay_.fencei, "fence.i redirects that remove replayed blocks");
+    require("min_lpbuf_locks_after_reset", replay_.locks_after_reset, "loop-buffer locks after the last reset");
   }
   if (knobs_["model"] > 0 && !model_.available()) problems.push_back("reference model not built, its checks did not run");
   if (!problems.empty()) pass = false;
@@ -1410,9 +1564,27 @@ bool Harness::report() {
     }
     line(text);
   }
+  line("  loop buffer: " + std::to_string(replay_.locks) + " locks (" + std::to_string(replay_.locks_after_reset) +
+       " since the last reset), " + std::to_string(replay_.replayed_blocks) + " replayed blocks of " +
+       std::to_string(blocks_predicted_) + ", " + std::to_string(replay_.delivered) +
+       " instructions delivered from it, exits at the trip count " + std::to_string(replay_.trip_exits) +
+       " (" + std::to_string(replay_.back_to_back) + " followed by a lock on another loop), redirects of a replayed block " +
+       std::to_string(replay_.mid_redirects) + ", older redirects over a replay " +
+       std::to_string(replay_.older_redirects) + " (" + std::to_string(replay_.exit_rollbacks) +
+       " over an exit), fence.i over a replay " + std::to_string(replay_.fencei));
   if (model_.available()) line("  model checks: " + model_.summary());
   auto counter = [&](uint16_t addr) {
     return counters_.count(addr) ? std::to_string(counters_[addr]) : std::string("none");
+  };
+
+  // Sum the array read counters, UBTB_READS to ITTAGE_READS
+  auto array_reads = [&]() {
+    uint64_t total = 0;
+    for (uint16_t addr = 0x100; addr <= 0x160; addr += 0x10) {
+      if (counters_.count(addr) == 0) return std::string("none");
+      total += counters_[addr];
+    }
+    return std::to_string(total);
   };
   line("perf: program=" + program_.name() + " test=" + test_ + " seed=" + std::to_string(seed_) +
        " ipc=" + std::to_string(ipc) + " steady_ipc=" + std::to_string(steady_ipc) +
@@ -1426,7 +1598,11 @@ bool Harness::report() {
        " misp_indirect=" + counter(0x1a0) + " misp_return=" + counter(0x1a8) + " misp_other=" +
        counter(0x1b0) + " misp_decode=" + counter(0x190) + " override_s3=" + counter(0x180) +
        " override_s4=" + counter(0x188) + " updates=" + std::to_string(since_.updates) + " drops=" +
-       std::to_string(since_.update_drops) + " update_drops=" + counter(0x1b8));
+       std::to_string(since_.update_drops) + " update_drops=" + counter(0x1b8) + " ctrl=" +
+       hex(uint64_t(knobs_["ctrl"])) + " reads=" + array_reads() + " commit_insns=" + counter(0x1c0) +
+       " btb_reads=" + counter(0x110) + " lpbuf_insns=" + counter(0x178) + " blocks=" +
+       std::to_string(blocks_predicted_) + " replayed=" + std::to_string(replay_.replayed_blocks) +
+       " cycles=" + counter(0x1c8) + " stream=" + hex(stream_hash_));
   for (const std::string& problem : problems) line("  problem: " + problem);
 
   // Print the verdict

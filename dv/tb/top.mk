@@ -88,7 +88,13 @@ $(HARNESS_BIN): $(HARNESS_RTL) $(HARNESS_CPP) $(HARNESS_HDRS) $(HARNESS_MODEL_SR
 # prints its verdict, and its failure is reported as known without failing the target.
 KNOWN_ISSUE_CASES := \
   loop_trip/loopexit_short/1 \
-  loop_trip/looptrip_short/1
+  loop_trip/looptrip_short/1 \
+  lpbuf_older_exit/lpexit_short/1 \
+  lpbuf_trip_exit/qmac_short/1 \
+  lpbuf_mid_redirect/qmac_short/2 \
+  lpbuf_back_to_back/qmac_short/3 \
+  lpbuf_fencei/lpfence_short/1 \
+  lpbuf_reset/qmac_short/4
 
 # Run cases given as test/program/seed[/+knob=value...], $(JOBS) at a time, and print the totals
 harness_run = CASE_JOBS=$(JOBS) KNOWN_ISSUE_CASES="$(strip $(KNOWN_ISSUE_CASES))" dv/tb/run_cases.sh $(2) \
@@ -137,6 +143,16 @@ test-top-selftest: $(HARNESS_BIN) $(TOP_PROGRAMS)
 	done; \
 	echo "test-top-selftest: $$passed passed, $$failed failed"; \
 	[ $$failed -eq 0 ]
+
+# Loop buffer: an exit with an older branch unresolved, the exit at the trip count, a redirect
+# inside a replay, a second loop right after the first, fence.i and reset while locked
+TOP_DIRECTED_CASES += \
+  lpbuf_older_exit/lpexit_short/1 \
+  lpbuf_trip_exit/qmac_short/1 \
+  lpbuf_mid_redirect/qmac_short/2 \
+  lpbuf_back_to_back/qmac_short/3 \
+  lpbuf_fencei/lpfence_short/1 \
+  lpbuf_reset/qmac_short/4
 
 # Structures that CTRL turns off must be neither read nor written
 TOP_DIRECTED_CASES += \
