@@ -250,16 +250,86 @@ Test                          Purpose                                           
 ``callret_s4``                Indirect call and return in one 32-byte window with  Pass
                               S4 overrides of the call target
 ``perf``, ``perf_ipc``        Accuracy, return targets, update drops and           Pass
-                              throughput figures
+                              throughput figures, array reads per retired
+                              instruction and BTB reads per block
+``lpbuf_older_exit``          A loop-buffer exit while a random branch before the  Fail
+                              loop is unresolved, whose redirect removes the
+                              replay and the exit
+``lpbuf_trip_exit``           Exits at the trip count of two fixed-point loops,    Fail
+                              at most 2 conditional misses after the warmup
+``lpbuf_mid_redirect``        Interrupts that name a replayed block while locked   Fail
+``lpbuf_back_to_back``        A second loop locked right after the first exits     Fail
+``lpbuf_fencei``              ``fence.i`` redirects that remove replayed blocks    Fail
+``lpbuf_reset``               Reset while locked, then locks again after the sweep Fail
+``filter_equiv``              Every program with ``CTRL.FILTER`` set and clear,    Fail
+                              the same committed predictions and misses
 ============================= ==================================================== ==========
 
 The results are those of ``make test-model test-top test-top-directed perf`` on the current
-sources. Both ``loop_trip`` cases fail and are listed as known issues in the README, so
+sources. The ``lpbuf_*`` cases fail because the loop buffer is not built yet, so no block is
+replayed, and they are listed as known issues until it lands. ``filter_equiv`` fails on
+``interp_short`` (the indirect tables, read for every block with ``FILTER`` clear, train
+differently) and on ``sort_short`` (879 conditional misses with ``FILTER`` clear, 874 with it
+set), which are known issues too. Both ``loop_trip`` cases fail and are listed as known issues in the README, so
 ``test-top-directed`` reports them without failing: ``loopexit_short`` runs one loop branch with
 two trip counts in turn, which the specified loop predictor cannot follow, and ``looptrip_short``
 (two loops with one trip count each) also misses its loop exits, because an entry allocated
 with the wrong loop direction becomes confident on exits after zero iterations. The
 ``perf`` figures are in the README.
+
+Loop buffer and lookup filtering
+--------------------------------
+
+The harness follows the loop buffer through the trace. A block whose S1 reports ``s1_replay`` is
+a replayed block, and the first replayed block after any other S1 or a flush starts a lock. When
+S1 then fires a block that is not replayed with no flush in between, the lock ended at the trip
+count. The harness fails a run that sends a fetch request for a replayed block, and it counts
+every instruction that decode takes from a replayed block, which ``LPBUF_INSNS`` must equal. Each
+``lpbuf_*`` test needs a minimum number of locks and of its own event, so a run in which the loop
+buffer never locks fails.
+
+=========================== ==================================================================
+Event                       Counted when
+=========================== ==================================================================
+Lock                        The first replayed S1 after a flush or a block that was not
+                            replayed
+Exit at the trip count      A block that is not replayed follows a replayed one at S1
+Exit over an older branch   A back-end redirect names a block that was not replayed and
+                            removes replayed blocks and the exit block after them
+Redirect inside a replay    A back-end redirect names a replayed block while locked
+Back-to-back loops          A lock on another loop after an exit at the trip count, with no
+                            back-end redirect in between
+``fence.i`` over a replay   A ``fence.i`` flush while locked or removing replayed blocks
+Reset while locked          ``reset_in_replay`` asserts reset while locked, after that many
+                            replayed blocks
+=========================== ==================================================================
+
+``make test-filter`` runs every program twice on the same seed, with ``CTRL`` at 0x1FF and 0x0FF,
+so only ``FILTER`` differs. The timing knobs are fixed (no fetch misses, decode always ready,
+fixed execution and resolution latencies, no wrong-path mispredictions, interrupts or faults), so
+the harness draws the same outcomes in both runs. Way prediction is off in both runs, because with
+it a micro-BTB hit also removes the way-miss hold. The two runs must commit every instruction with
+the same predicted taken bit and target as delivered, with the same conditional and return
+misses and the same ``COMMIT_INSNS``, ``LPBUF_INSNS`` and ``MISP_*`` counters. The ``*_READS`` and
+``*_WRITES`` counters, ``FETCH_REQS``, ``UPDATE_DROPS``, the override counters, ``CYCLES`` and the
+wrong-path lanes may differ, because a skipped read frees its macro for a training write, which
+then lands earlier. The target prints the read totals of both runs per program.
+
+``make perf`` measures the targets below. A target that is not met is printed as not met, and
+fails the target only with ``PERF_STRICT=1``.
+
+================================================ ==========================================
+Target                                           Measurement
+================================================ ==========================================
+Array reads per retired instruction at least 30% Sum of the ``*_READS`` counters over
+lower on the fixed-point loop kernels, at the    ``COMMIT_INSNS`` on ``fir`` and ``qmac``,
+same conditional misses after the warmup         ``CTRL`` 0x27F against 0x3FF
+3.5 instructions per cycle to decode             ``perf_ipc`` on ``straight`` and on
+                                                 ``shortloop`` with the loop buffer locked
+BTB reads per block lower with way prediction    ``BTB_READS`` over the predicted blocks on
+                                                 ``straight`` and ``dense``, ``CTRL`` 0x3FF
+                                                 against 0x1FF
+================================================ ==========================================
 
 Loop predictor and corrector testbench
 --------------------------------------
@@ -338,8 +408,10 @@ Running
 
 You run every test with ``make test``. The reference model self-test alone is
 ``make test-model``, which builds ``build/model/selftest`` and prints one line per planted fault.
-The top-level tests are ``make test-top`` and ``make test-top-directed``, and ``make perf``
-prints the throughput and accuracy figures. A failing run prints the program, the seed, the cycle,
+The top-level tests are ``make test-top``, ``make test-top-directed`` and ``make test-filter``,
+and ``make perf`` prints the throughput, accuracy and array-read figures. Each runs its cases
+``JOBS`` at a time (the number of cores by default), prints one report per case as it ends and a
+summary at the end, and keeps every log in ``build/harness/logs``. A failing run prints the program, the seed, the cycle,
 and the expected and seen values of the first mismatch. To follow the model cycle by cycle, you
 set the harness's verbose option, which prints every S1, flush, retire and training write that the
 model checks.

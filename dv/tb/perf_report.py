@@ -11,6 +11,12 @@ RETURN_TARGET = 99.0
 DROP_LIMIT = 1.0
 IPC_PROGRAMS = {"straight", "shortloop"}
 RETURN_PROGRAMS = {"recurse"}
+READS_TARGET = 30.0
+ACCESS_PROGRAMS = ["fir", "qmac"]
+WAYPRED_PROGRAMS = [("perf_ipc", "straight"), ("perf", "dense")]
+FULL_CTRL = 0x3FF
+PLAIN_CTRL = 0x27F
+NO_WAYPRED_CTRL = 0x1FF
 
 
 def parse(path):
@@ -35,11 +41,110 @@ def shown(value, width):
     return f"{value:{width - 1}.2f}%" if value is not None else f"{'n/a':>{width}}"
 
 
+def ctrl_of(row):
+    """The CTRL value of a run, 0x3FF when the log does not say."""
+    return int(row.get("ctrl", "3ff"), 16)
+
+
+def ratio(row, numerator, denominator):
+    """numerator / denominator of a row, or None when either counter is missing or zero."""
+    top, bottom = row.get(numerator, "none"), row.get(denominator, "none")
+    if "none" in (top, bottom) or int(bottom) == 0:
+        return None
+    return int(top) / int(bottom)
+
+
+def find(rows, test, name, ctrl):
+    """The row of one test, program and CTRL value, or None."""
+    for row in rows:
+        if row["test"] == test and row["program"] == name and ctrl_of(row) == ctrl:
+            return row
+    return None
+
+
+def access_report(rows, problems, unmet):
+    """Print array reads per retired instruction with the loop buffer and filtering off and on."""
+    print()
+    print(f"Array reads per retired instruction, CTRL {PLAIN_CTRL:#x} (LPBUF and FILTER clear) against "
+          f"{FULL_CTRL:#x}, target at least {READS_TARGET:.0f}% lower at the same conditional misses after "
+          f"the warmup")
+    print(f"{'program':<10} {'reads/insn off':>14} {'reads/insn on':>13} {'reduction':>9} "
+          f"{'warm misses off':>15} {'warm misses on':>14} {'lpbuf insns':>11}  result")
+    for name in ACCESS_PROGRAMS:
+        plain, full = find(rows, "perf", name, PLAIN_CTRL), find(rows, "perf", name, FULL_CTRL)
+        if plain is None or full is None:
+            problems.append(f"{name}: no perf run at CTRL {PLAIN_CTRL:#x} and {FULL_CTRL:#x}")
+            continue
+        off, on = ratio(plain, "reads", "commit_insns"), ratio(full, "reads", "commit_insns")
+        if off is None or on is None:
+            problems.append(f"{name}: the array read or COMMIT_INSNS counters are missing")
+            continue
+        reduction = 100.0 * (off - on) / off if off else 0.0
+        same = plain["cond_warm_miss"] == full["cond_warm_miss"]
+        met = reduction >= READS_TARGET and same
+        print(f"{name:<10} {off:14.3f} {on:13.3f} {reduction:8.1f}% {plain['cond_warm_miss']:>15} "
+              f"{full['cond_warm_miss']:>14} {full.get('lpbuf_insns', 'none'):>11}  {'met' if met else 'NOT MET'}")
+        if reduction < READS_TARGET:
+            unmet.append(f"{name}: array reads per retired instruction {reduction:.1f}% lower with the loop "
+                          f"buffer and filtering, target {READS_TARGET:.0f}%")
+        if not same:
+            unmet.append(f"{name}: conditional misses after the warmup {plain['cond_warm_miss']} with the loop "
+                         f"buffer and filtering off, {full['cond_warm_miss']} with them on")
+
+
+def ipc_report(rows, problems, unmet):
+    """Print the throughput targets, with the loop buffer locked on the micro-BTB loops."""
+    print()
+    print(f"Instructions per cycle to decode away from redirects, CTRL {FULL_CTRL:#x}, target {IPC_TARGET}")
+    for name, needs_lock in (("straight", False), ("shortloop", True)):
+        row = find(rows, "perf_ipc", name, FULL_CTRL)
+        if row is None:
+            problems.append(f"{name}: no perf_ipc run at CTRL {FULL_CTRL:#x}")
+            continue
+        steady = float(row["steady_ipc"])
+        lpbuf = row.get("lpbuf_insns", "none")
+        locked = lpbuf not in ("none", "0")
+        met = steady >= IPC_TARGET and (locked or not needs_lock)
+        note = f", {lpbuf} instructions from the loop buffer" if needs_lock else ""
+        print(f"{name:<10} {steady:5.2f}{note}  {'met' if met else 'NOT MET'}")
+        if needs_lock and not locked:
+            unmet.append(f"{name}: the loop buffer never locked, so the locked-loop throughput is not measured")
+
+
+def waypred_report(rows, problems, unmet):
+    """Print BTB reads per predicted block with way prediction on and off."""
+    print()
+    print(f"BTB reads per predicted block, CTRL {NO_WAYPRED_CTRL:#x} (WAYPRED clear) against {FULL_CTRL:#x}, "
+          f"target lower with WAYPRED set, and {IPC_TARGET} instructions per cycle on straight-line code")
+    for test, name in WAYPRED_PROGRAMS:
+        off_row, on_row = find(rows, test, name, NO_WAYPRED_CTRL), find(rows, test, name, FULL_CTRL)
+        if off_row is None or on_row is None:
+            problems.append(f"{name}: no {test} run at CTRL {NO_WAYPRED_CTRL:#x} and {FULL_CTRL:#x}")
+            continue
+        off, on = ratio(off_row, "btb_reads", "blocks"), ratio(on_row, "btb_reads", "blocks")
+        if off is None or on is None:
+            problems.append(f"{name}: the BTB_READS counter or the block count is missing")
+            continue
+        steady = float(on_row["steady_ipc"])
+        met = on < off and (test != "perf_ipc" or steady >= IPC_TARGET)
+        print(f"{name:<10} {off:6.3f} off {on:6.3f} on, {steady:5.2f} instructions per cycle with WAYPRED  "
+              f"{'met' if met else 'NOT MET'}")
+        if on >= off:
+            unmet.append(f"{name}: {on:.3f} BTB reads per block with way prediction, {off:.3f} without")
+        if test == "perf_ipc" and steady < IPC_TARGET:
+            unmet.append(f"{name}: {steady:.2f} instructions per cycle with way prediction, target {IPC_TARGET}")
+
+
 def main():
     problems = []
     unmet = []
     rows = []
-    for path in sys.argv[1:]:
+    # Take the logs in case order, which their names give after the target name
+    def case_index(path):
+        found = re.search(r"-(\d+)-", os.path.basename(path))
+        return int(found.group(1)) if found else 0
+
+    for path in sorted(sys.argv[1:], key=case_index):
         fields, verdict = parse(path)
         if fields is None or verdict is None:
             problems.append(f"{path}: no perf line or verdict")
@@ -50,7 +155,7 @@ def main():
     if not rows:
         problems.append("no perf logs")
 
-    print(f"{'program':<10} {'test':<9} {'ipc':>5} {'steady':>6} {'cond misses (warm)':>20} {'cond acc':>9} "
+    print(f"{'program':<10} {'test':<9} {'ctrl':>5} {'ipc':>5} {'steady':>6} {'cond misses (warm)':>20} {'cond acc':>9} "
           f"{'ret acc':>8} {'ret in reach':>12} {'reach acc':>9} {'updates':>8} {'drops':>6} {'drop %':>7} "
           f"{'MISP c/i/r/o/d':>20}")
     for row in rows:
@@ -67,20 +172,21 @@ def main():
         steady = float(row["steady_ipc"])
         misp = "/".join(row[key] for key in ("misp_cond", "misp_indirect", "misp_return",
                                              "misp_other", "misp_decode"))
-        print(f"{name:<10} {row['test']:<9} {ipc:5.2f} {steady:6.2f} "
+        print(f"{name:<10} {row['test']:<9} {ctrl_of(row):#5x} {ipc:5.2f} {steady:6.2f} "
               f"{warm_miss:>9} of {warm:<8} {shown(cond_acc, 9)} {shown(ret_all_acc, 8)} "
               f"{ret_miss:>4} of {ret:<5} {shown(ret_acc, 9)} {updates:>8} {drops:>6} {drop_share:6.2f}% "
               f"{misp:>20}")
 
-        # Compare with the targets
+        # Compare with the targets, on the runs with every feature enabled
         # The throughput target applies away from the refill after a back-end redirect
-        if row["test"] == "perf_ipc" and name in IPC_PROGRAMS and steady < IPC_TARGET:
+        full = ctrl_of(row) == FULL_CTRL
+        if full and row["test"] == "perf_ipc" and name in IPC_PROGRAMS and steady < IPC_TARGET:
             problems.append(f"{name}: {steady:.2f} instructions per cycle away from redirects, "
                             f"target {IPC_TARGET}")
-        if row["test"] == "perf" and cond_acc is not None and cond_acc < COND_TARGET:
+        if full and row["test"] == "perf" and cond_acc is not None and cond_acc < COND_TARGET:
             unmet.append(f"{name}: conditional accuracy {cond_acc:.2f}% after the warmup, "
                          f"target {COND_TARGET}%")
-        if row["test"] == "perf" and name in RETURN_PROGRAMS and (ret_acc is None or ret_acc < RETURN_TARGET):
+        if full and row["test"] == "perf" and name in RETURN_PROGRAMS and (ret_acc is None or ret_acc < RETURN_TARGET):
             text = "n/a" if ret_acc is None else f"{ret_acc:.2f}%"
             unmet.append(f"{name}: return accuracy within the 32-entry reach {text}, target {RETURN_TARGET}%")
 
@@ -93,7 +199,12 @@ def main():
         if row.get("update_drops") not in (None, "none") and int(row["update_drops"]) != drops:
             problems.append(f"{name}: UPDATE_DROPS reads {row['update_drops']}, the trace shows {drops} drops")
 
+    access_report(rows, problems, unmet)
+    ipc_report(rows, problems, unmet)
+    waypred_report(rows, problems, unmet)
+
     # Accuracy targets and drop shares fail the report only when PERF_STRICT is set
+    print()
     for problem in problems:
         print(f"perf: FAILED: {problem}")
     for target in unmet:

@@ -258,7 +258,24 @@ bool apply_test(const std::string& test, Knobs& knobs) {
       {"reset_first_access", {{"first_access", 1}, {"reset_random", 1}, {"min_resets", 1}}},
       {"perf", {{"fault_rate", 0}}},
       {"filter_equiv",
-       {{"fault_rate", 20}, {"irq_rate", 5}, {"ctx_switch", 30}, {"vary", 1}, {"ctx_check", 1}}},
+       {{"miss_rate", 0},
+        {"req_ready", 100},
+        {"prefetch_ready", 100},
+        {"dec_ready", 100},
+        {"exec_min", 2},
+        {"exec_max", 2},
+        {"resolve_min", 12},
+        {"resolve_max", 12},
+        {"wrong_resolve_min", 12},
+        {"wrong_resolve_max", 12},
+        {"wrong_misp", 0},
+        {"younger_resolve", 0},
+        {"redirect_commit", 0},
+        {"serial_at_commit", 100},
+        {"commit_stall", 0},
+        {"commit_min", 4},
+        {"jal_resolve", 0},
+        {"csr_rsp_ready", 100}}},
       {"lpbuf_older_exit",
        {{"resolve_min", 24},
         {"resolve_max", 40},
@@ -530,12 +547,14 @@ class Harness {
   bool replayed_[64] = {};
   bool exit_block_[64] = {};
   bool replaying_ = false;
-  uint64_t replay_since_reset_ = 0;
+  uint64_t replayed_since_reset_ = 0;
   uint64_t lock_pc_ = 0;
   uint64_t exited_lock_pc_ = 0;
   bool exited_at_trip_ = false;
   uint64_t blocks_predicted_ = 0;
   uint64_t stream_hash_ = 1469598103934665603ull;
+  uint64_t committed_hash_ = 1469598103934665603ull;
+  uint64_t lane_hash_[64][16] = {};
 
   Phase phase_ = Phase::kReset;
   uint64_t cycle_ = 0;
@@ -593,6 +612,7 @@ void Harness::start_reset(uint64_t cycle) {
   committed_at_reset_ = backend_.stats().committed;
   replaying_ = false;
   exited_at_trip_ = false;
+  replayed_since_reset_ = 0;
   replay_.locks_after_reset = 0;
   for (int id = 0; id < 64; id++) replayed_[id] = exit_block_[id] = false;
   resets_++;
@@ -933,7 +953,7 @@ void Harness::observe_replay_s1(const ol::Trace& trace) {
   exit_block_[id] = false;
   if (trace.s1_replay) {
     replay_.replayed_blocks++;
-    replay_since_reset_++;
+    replayed_since_reset_++;
     if (!replaying_) {
       replay_.locks++;
       replay_.locks_after_reset++;
@@ -1253,9 +1273,12 @@ bool Harness::run() {
             since_.lpbuf_insns++;
             replay_.delivered++;
           }
+          uint64_t lane_hash = 1469598103934665603ull;
           for (uint64_t word : {lane.pc, uint64_t(lane.insn), lane.pred_target, uint64_t(lane.pred_taken)}) {
             stream_hash_ = (stream_hash_ ^ word) * 1099511628211ull;
+            lane_hash = (lane_hash ^ word) * 1099511628211ull;
           }
+          lane_hash_[lane.id & 63][lane.off & 15] = lane_hash;
         }
       }
 
@@ -1321,6 +1344,11 @@ bool Harness::run() {
       }
       for (int i = 0; i < 4; i++) {
         now.commit_fired[i] = in.commit_valid[i] && out.commit_ready;
+
+        // Hash the committed instructions with the prediction they were delivered with
+        if (now.commit_fired[i]) {
+          committed_hash_ = (committed_hash_ ^ lane_hash_[in.commit[i].id & 63][in.commit[i].off & 15]) * 1099511628211ull;
+        }
         now.commit[i] = in.commit[i];
       }
       now.csr_fired = in.csr_req_valid && out.csr_req_ready;
@@ -1348,8 +1376,8 @@ bool Harness::run() {
 
     // Reset once while the loop buffer replays, after enough replayed blocks
     if (phase_ == Phase::kRun && knobs_["reset_in_replay"] > 0 && resets_ == 0 && mid_reset_at_ == 0 &&
-        replaying_ && replay_since_reset_ >= uint64_t(knobs_["reset_in_replay"])) {
-      line("harness: resetting while the loop buffer replays, after " + std::to_string(replay_since_reset_) +
+        replaying_ && replayed_since_reset_ >= uint64_t(knobs_["reset_in_replay"])) {
+      line("harness: resetting while the loop buffer replays, after " + std::to_string(replayed_since_reset_) +
            " replayed blocks");
       mid_reset_at_ = cycle_ + 1;
     }
@@ -1602,7 +1630,8 @@ bool Harness::report() {
        hex(uint64_t(knobs_["ctrl"])) + " reads=" + array_reads() + " commit_insns=" + counter(0x1c0) +
        " btb_reads=" + counter(0x110) + " lpbuf_insns=" + counter(0x178) + " blocks=" +
        std::to_string(blocks_predicted_) + " replayed=" + std::to_string(replay_.replayed_blocks) +
-       " cycles=" + counter(0x1c8) + " stream=" + hex(stream_hash_));
+       " cycles=" + counter(0x1c8) + " stream=" + hex(stream_hash_) +
+       " committed_stream=" + hex(committed_hash_));
   for (const std::string& problem : problems) line("  problem: " + problem);
 
   // Print the verdict

@@ -71,11 +71,16 @@ TOP_DIRECTED_CASES += \
 PERF_CASES := perf_ipc/straight/1 perf_ipc/shortloop/1 \
   $(foreach name,interp tree sort fir hash loops recurse dense straddle callret,perf/$(name)/1)
 
+# Array reads of the loop kernels with the loop buffer and filtering off (CTRL 0x27F), and BTB
+# reads with way prediction off (CTRL 0x1FF)
+PERF_CASES += perf/fir/1/+ctrl=0x27f perf/qmac/1 perf/qmac/1/+ctrl=0x27f \
+  perf_ipc/straight/1/+ctrl=0x1ff perf/dense/1/+ctrl=0x1ff
+
 TOP_PROGRAMS := $(call PROG_OUTPUTS,$(PROG_SHORT) pagecross_short)
 DIRECTED_PROGRAMS := $(call PROG_OUTPUTS,$(PROG_SHORT) pagecross_short shortloop straight isolate \
   $(addsuffix _short,$(PROG_DIRECTED)))
 PERF_PROGRAMS := $(call PROG_OUTPUTS,straight shortloop interp tree sort fir hash loops recurse dense \
-  straddle callret)
+  straddle callret qmac)
 
 $(HARNESS_BIN): $(HARNESS_RTL) $(HARNESS_CPP) $(HARNESS_HDRS) $(HARNESS_MODEL_SRCS) $(MODEL_HDRS) \
   $(WAIVERS) dv/tb/top.mk
@@ -153,6 +158,23 @@ TOP_DIRECTED_CASES += \
   lpbuf_back_to_back/qmac_short/3 \
   lpbuf_fencei/lpfence_short/1 \
   lpbuf_reset/qmac_short/4
+
+# Lookup filtering changes only the read counters: every program with CTRL.FILTER set and clear,
+# way prediction off in both so that way-miss holds do not change the timing
+FILTER_PROGRAMS := $(PROGRAMS) pagecross qmac lpexit lpfence
+FILTER_CASES := $(foreach name,$(FILTER_PROGRAMS),filter_equiv/$(name)_short/1/+ctrl=0x1ff \
+  filter_equiv/$(name)_short/1/+ctrl=0x0ff)
+
+# Programs whose runs differ as a known issue in the README: with FILTER clear the corrector and
+# indirect tables are read, and so trained, for more blocks
+FILTER_KNOWN_ISSUES := interp_short sort_short
+
+TEST_TARGETS += test-filter
+.PHONY: test-filter
+test-filter: $(HARNESS_BIN) $(call PROG_OUTPUTS,$(addsuffix _short,$(FILTER_PROGRAMS)))
+	@status=0; $(call harness_run,$(FILTER_CASES),test-filter) || status=1; \
+	FILTER_KNOWN_ISSUES="$(FILTER_KNOWN_ISSUES)" python3 dv/tb/compare_filter.py $(HARNESS_LOGS)/test-filter-*.log || status=1; \
+	exit $$status
 
 # Structures that CTRL turns off must be neither read nor written
 TOP_DIRECTED_CASES += \

@@ -84,7 +84,8 @@ These run in the top-level tests today.
 | Command | What it does |
 | --- | --- |
 | `make lint test elab mutants` | The checks that CI runs: Verilator `-Wall` and slang, unit and top-level tests, Yosys elaboration, and the planted test bugs of `dv/mutants/mutants.tsv`, each applied to a copy and run against its test |
-| `make perf` | Throughput and accuracy of the full programs, printed against the targets |
+| `make perf` | Throughput, accuracy and array reads of the full programs, printed against the targets |
+| `make test-filter` | Every program with lookup filtering on and off, which must differ only in the read counters |
 | `make coverage` | Line, branch and cover-point coverage of the tests |
 | `make synth` | ASAP7 synthesis of the whole design and timing at the WC and BC corners |
 | `make pnr` | Stock OpenROAD flow unit by unit to a routed layout (hours, outside CI) |
@@ -133,10 +134,11 @@ hold. Drops are updates lost at a full update queue.
 | Target (requirements) | Measured | Make target | Status |
 | --- | --- | --- | --- |
 | 3.5 instructions per cycle on straight-line code | 3.93 | `make perf` | met |
-| 3.5 instructions per cycle on micro-BTB loops | 3.66 steady, 2.42 over the run | `make perf` | met only away from redirects |
+| 3.5 instructions per cycle on micro-BTB loops | 3.66 steady, 2.42 over the run, the loop buffer never locked | `make perf` | met only away from redirects, not measured with the loop buffer locked |
 | 96% conditional accuracy per workload | 4 of 11 workloads below: tree 82.61%, sort 82.55%, hash 91.96%, dense 95.16% | `make perf` | not met, see known issues |
 | 99% return targets within 32 levels | 100% | `make perf` | met |
-| 30% fewer array reads with the loop buffer and filters | not measured | | not built |
+| 30% fewer array reads per retired instruction with the loop buffer and filters, at the same conditional misses | fir 22.2% (598 and 603 misses after the warmup), qmac 20.7% (1,296 and 1,296) | `make perf` | not met, see known issues |
+| BTB reads per block lower with way prediction | 3.995 with and without on straight, 4.002 on dense | `make perf` | not met, not built |
 
 Verification (`make test`): the reference model matches every prediction, override, flush,
 update, training write, silent completion, loop count and corrector threshold bit for bit, and the
@@ -194,8 +196,19 @@ register-file macros as black boxes, went from 91,159 to 51,002 cells. `make pnr
   free clock.
 - Verilator does not measure line coverage inside package functions, so `predict_block` and
   the hashes in `ol_pkg` have no coverage figure.
-- CI takes longer than its ten-minute aim, because the top-level runs and the mutant rows run one
-  after another: `make lint test elab` took about 40 minutes here and `make mutants` about 40 more.
+- CI takes longer than its ten-minute aim. The top-level cases of each target now run `JOBS` at a
+  time (the number of cores by default), which took `make test-top` from 11.6 to 3.1 minutes at
+  `JOBS=2` on a loaded machine, but every mutant row still builds its own copy of the harness.
+- The six loop-buffer cases of `make test-top-directed` (`lpbuf_older_exit`, `lpbuf_trip_exit`,
+  `lpbuf_mid_redirect`, `lpbuf_back_to_back`, `lpbuf_fencei`, `lpbuf_reset`) fail as known issues,
+  because the loop buffer is not built and no block is replayed.
+- `make test-filter` finds two programs whose runs with `CTRL.FILTER` set and clear differ, as
+  known issues. On `interp_short` the committed predictions differ, and on `sort_short` the
+  conditional misses (879 with filtering off, 874 on). With `FILTER` clear the corrector and
+  indirect tables are read for every block, and their read flags decide which updates train them,
+  and a read that is not skipped can delay a training write, so the filter changes training.
+- The array-read target is not met: with only the corrector and indirect reads filtered, reads per
+  retired instruction fall by 22.2% on fir and 20.7% on qmac against the 30% target.
 - The equivalence proofs of m006 and m020 were made on an earlier revision and are not yet proved
   on this one. m006's proof, with the new units as black boxes, was started again and had not
   finished when this revision was committed. m020's line is unchanged, but `ol_ras` around it
