@@ -8,7 +8,7 @@ TOP ?= ol_bpu
 FILELIST ?= rtl/ol_bpu.f
 WAIVERS := rtl/lint/waivers.vlt
 BUILD_DIR ?= build
-JOBS ?= 2
+JOBS ?= $(shell nproc)
 
 # Lint settings
 # A slang warning is waived by a -Wno-<name> entry here, each with its reason on the line above.
