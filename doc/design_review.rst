@@ -39,7 +39,7 @@ Design review
    * - 8. The locked loop buffer predicts the other body branches not taken.
      - Medium
      - A loop is eligible only without other conditional or taken branches.
-     - *planned* (loop buffer)
+     - ``lpbuf_trip_exit``, conditional misses with the loop buffer and filters on and off in ``make perf`` (fails until the loop buffer is built)
    * - 9. The corrector sum and threshold do not fit in S4 at 2.5 ns.
      - Medium
      - The corrector read starts in S2 and its sum is registered in S3.
@@ -51,7 +51,7 @@ Design review
    * - 11. Way prediction misses on every block without a BTB entry.
      - Low
      - Per-set valid masks in flops, so empty sets are not read.
-     - *planned* (way prediction)
+     - BTB reads per block and throughput on ``straight`` and ``dense`` in ``make perf`` (fails until way prediction is built)
    * - R1. A fetch error past the end of a block, or in the second half of a straddling instruction, faults the wrong instruction, and the fault repeats forever.
      - High
      - The response names its first faulting parcel. Earlier instructions are delivered, and the fault goes to the instruction holding that parcel under its own address.
@@ -63,7 +63,7 @@ Design review
    * - R3. Capturing a second loop overwrites the loop buffer while replayed blocks of the first loop still wait for delivery.
      - High
      - Capture of a new loop waits until every older replayed block has been delivered.
-     - *planned* (loop buffer)
+     - ``lpbuf_back_to_back`` (fails until the loop buffer is built)
    * - R4. A partial-tag false hit on a 32-bit instruction at parcel 15 restarts two bytes too late and loses the second half.
      - Medium
      - A block whose last instruction is incomplete and whose successor does not follow it is cut before that instruction (predecode rule 4).

@@ -261,6 +261,7 @@ Test                          Purpose                                           
 ``lpbuf_back_to_back``        A second loop locked right after the first exits     Fail
 ``lpbuf_fencei``              ``fence.i`` redirects that remove replayed blocks    Fail
 ``lpbuf_reset``               Reset while locked, then locks again after the sweep Fail
+``lpbuf_off``                 No block replayed while ``CTRL.LPBUF`` is clear      Pass
 ``filter_equiv``              Every program with ``CTRL.FILTER`` set and clear,    Fail
                               the same committed predictions and misses
 ============================= ==================================================== ==========

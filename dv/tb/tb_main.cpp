@@ -295,6 +295,7 @@ bool apply_test(const std::string& test, Knobs& knobs) {
        {{"min_lpbuf_locks", 40}, {"min_lpbuf_trip_exits", 20}, {"min_lpbuf_back_to_back", 10}}},
       {"lpbuf_fencei",
        {{"serial_at_commit", 100}, {"min_lpbuf_locks", 10}, {"min_lpbuf_fencei", 3}}},
+      {"lpbuf_off", {{"irq_rate", 20}}},
       {"lpbuf_reset",
        {{"reset_in_replay", 200}, {"min_resets", 1}, {"min_lpbuf_locks_after_reset", 5}}},
       {"perf_ipc",
@@ -1536,6 +1537,9 @@ bool Harness::report() {
             "locks on a second loop right after an exit at the trip count");
     require("min_lpbuf_fencei", replay_.fencei, "fence.i redirects that remove replayed blocks");
     require("min_lpbuf_locks_after_reset", replay_.locks_after_reset, "loop-buffer locks after the last reset");
+  }
+  if (pass && !(knobs_["ctrl"] >> 7 & 1) && replay_.replayed_blocks > 0) {
+    problems.push_back(std::to_string(replay_.replayed_blocks) + " blocks replayed while CTRL.LPBUF was clear");
   }
   if (knobs_["model"] > 0 && !model_.available()) problems.push_back("reference model not built, its checks did not run");
   if (!problems.empty()) pass = false;

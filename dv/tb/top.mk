@@ -157,7 +157,8 @@ TOP_DIRECTED_CASES += \
   lpbuf_mid_redirect/qmac_short/2 \
   lpbuf_back_to_back/qmac_short/3 \
   lpbuf_fencei/lpfence_short/1 \
-  lpbuf_reset/qmac_short/4
+  lpbuf_reset/qmac_short/4 \
+  lpbuf_off/qmac_short/5/+ctrl=0x37f
 
 # Lookup filtering changes only the read counters: every program with CTRL.FILTER set and clear,
 # way prediction off in both so that way-miss holds do not change the timing
