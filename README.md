@@ -142,8 +142,10 @@ hold. Drops are updates lost at a full update queue.
 
 Verification (`make test`): the reference model matches every prediction, override, flush,
 update, training write, silent completion, loop count and corrector threshold bit for bit, and the
-delivered stream equals the recorded path, in 64 random runs (16 programs, 4 seeds) and 40
-directed runs, of which the 2 loop-trip runs fail as known issues. The unit tests of `ol_ftq`,
+delivered stream equals the recorded path, in 64 random runs (16 programs, 4 seeds) and 47
+directed runs, of which the 2 loop-trip runs and the 6 loop-buffer runs fail as known issues.
+`make test-filter` runs 19 programs with lookup filtering on and off, and 2 of them differ as
+known issues. The unit tests of `ol_ftq`,
 `ol_predec`, `ol_ras` with `ol_hist`, `ol_update`, `ol_tage`, `ol_sc_loop`, the boundary
 registers and the context reclaim pass. `make mutants` (part of CI): 32 of the 36 planted test bugs
 killed, 2 equivalent (m006, m020) and 2 waived with reasons (m017, m018).
