@@ -285,7 +285,9 @@ The harness follows the loop buffer through the trace. A block whose S1 reports 
 a replayed block, and the first replayed block after any other S1 or a flush starts a lock. When
 S1 then fires a block that is not replayed with no flush in between, the lock ended at the trip
 count. The harness fails a run that sends a fetch request for a replayed block, and it counts
-every instruction that decode takes from a replayed block, which ``LPBUF_INSNS`` must equal. Each
+every instruction that decode takes from a replayed block, which ``LPBUF_INSNS`` must equal. A run
+with ``CTRL.LPBUF`` clear must replay no block, and a run with ``CTRL.WAYPRED`` clear must report
+no way miss (``s2_way_hold``). Each
 ``lpbuf_*`` test needs a minimum number of locks and of its own event, so a run in which the loop
 buffer never locks fails.
 

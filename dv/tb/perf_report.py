@@ -127,8 +127,8 @@ def waypred_report(rows, problems, unmet):
             continue
         steady = float(on_row["steady_ipc"])
         met = on < off and (test != "perf_ipc" or steady >= IPC_TARGET)
-        print(f"{name:<10} {off:6.3f} off {on:6.3f} on, {steady:5.2f} instructions per cycle with WAYPRED  "
-              f"{'met' if met else 'NOT MET'}")
+        print(f"{name:<10} {off:6.3f} off {on:6.3f} on, {on_row.get('way_holds', 'none')} way misses, "
+              f"{steady:5.2f} instructions per cycle with WAYPRED  {'met' if met else 'NOT MET'}")
         if on >= off:
             unmet.append(f"{name}: {on:.3f} BTB reads per block with way prediction, {off:.3f} without")
         if test == "perf_ipc" and steady < IPC_TARGET:

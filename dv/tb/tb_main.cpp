@@ -553,6 +553,7 @@ class Harness {
   uint64_t exited_lock_pc_ = 0;
   bool exited_at_trip_ = false;
   uint64_t blocks_predicted_ = 0;
+  uint64_t way_holds_ = 0;
   uint64_t stream_hash_ = 1469598103934665603ull;
   uint64_t committed_hash_ = 1469598103934665603ull;
   uint64_t lane_hash_[64][16] = {};
@@ -902,6 +903,9 @@ void Harness::observe_trace(const ol::Trace& trace) {
 
   // Keep each block's final prediction
   if (trace.final_valid) finals_[trace.final_id & 63] = trace.final_pred;
+
+  // Count the way misses that hold a block in S2
+  way_holds_ += trace.s2_way_hold;
 
   // Allocate the block of S1
   if (trace.s1_valid) {
@@ -1538,6 +1542,9 @@ bool Harness::report() {
     require("min_lpbuf_fencei", replay_.fencei, "fence.i redirects that remove replayed blocks");
     require("min_lpbuf_locks_after_reset", replay_.locks_after_reset, "loop-buffer locks after the last reset");
   }
+  if (pass && !(knobs_["ctrl"] >> 9 & 1) && way_holds_ > 0) {
+    problems.push_back(std::to_string(way_holds_) + " way misses while CTRL.WAYPRED was clear");
+  }
   if (pass && !(knobs_["ctrl"] >> 7 & 1) && replay_.replayed_blocks > 0) {
     problems.push_back(std::to_string(replay_.replayed_blocks) + " blocks replayed while CTRL.LPBUF was clear");
   }
@@ -1633,7 +1640,7 @@ bool Harness::report() {
        std::to_string(since_.update_drops) + " update_drops=" + counter(0x1b8) + " ctrl=" +
        hex(uint64_t(knobs_["ctrl"])) + " reads=" + array_reads() + " commit_insns=" + counter(0x1c0) +
        " btb_reads=" + counter(0x110) + " lpbuf_insns=" + counter(0x178) + " blocks=" +
-       std::to_string(blocks_predicted_) + " replayed=" + std::to_string(replay_.replayed_blocks) +
+       std::to_string(blocks_predicted_) + " replayed=" + std::to_string(replay_.replayed_blocks) + " way_holds=" + std::to_string(way_holds_) +
        " cycles=" + counter(0x1c8) + " stream=" + hex(stream_hash_) +
        " committed_stream=" + hex(committed_hash_));
   for (const std::string& problem : problems) line("  problem: " + problem);
