@@ -266,17 +266,17 @@ Test                          Purpose                                           
                               the same committed predictions and misses
 ============================= ==================================================== ==========
 
-The results are those of ``make test-model test-top test-top-directed perf`` on the current
-sources. The ``lpbuf_*`` cases fail because the loop buffer is not built yet, so no block is
-replayed, and they are listed as known issues until it lands. ``filter_equiv`` fails on
-``interp_short`` (the indirect tables, read for every block with ``FILTER`` clear, train
-differently) and on ``sort_short`` (879 conditional misses with ``FILTER`` clear, 874 with it
-set), which are known issues too. Both ``loop_trip`` cases fail and are listed as known issues in the README, so
-``test-top-directed`` reports them without failing: ``loopexit_short`` runs one loop branch with
-two trip counts in turn, which the specified loop predictor cannot follow, and ``looptrip_short``
-(two loops with one trip count each) also misses its loop exits, because an entry allocated
-with the wrong loop direction becomes confident on exits after zero iterations. The
-``perf`` figures are in the README.
+The results are those of ``make test-model test-top test-top-directed perf`` on the current sources.
+The ``lpbuf_*`` cases fail because the loop buffer is not built yet, so no block is replayed, and
+they are listed as known issues until it lands. ``filter_equiv`` fails on ``interp_short`` (the
+indirect tables, read for every block with ``FILTER`` clear, train differently) and on
+``sort_short`` (879 conditional misses with ``FILTER`` clear, 874 with it set), which are known
+issues too. Both ``loop_trip`` cases fail and are listed as known issues in the README, so
+``test-top-directed`` reports them without failing: ``loopexit_short`` runs one loop branch with two
+trip counts in turn, which the specified loop predictor cannot follow, and ``looptrip_short`` (two
+loops with one trip count each) also misses its loop exits, because an entry allocated with the
+wrong loop direction becomes confident on exits after zero iterations. The ``perf`` figures are in
+the README.
 
 Loop buffer and lookup filtering
 --------------------------------
@@ -409,12 +409,12 @@ Flush command                      Each ``FLUSH`` bit under traffic
 Running
 -------
 
-You run every test with ``make test``. The reference model self-test alone is
-``make test-model``, which builds ``build/model/selftest`` and prints one line per planted fault.
-The top-level tests are ``make test-top``, ``make test-top-directed`` and ``make test-filter``,
-and ``make perf`` prints the throughput, accuracy and array-read figures. Each runs its cases
-``JOBS`` at a time (the number of cores by default), prints one report per case as it ends and a
-summary at the end, and keeps every log in ``build/harness/logs``. A failing run prints the program, the seed, the cycle,
-and the expected and seen values of the first mismatch. To follow the model cycle by cycle, you
-set the harness's verbose option, which prints every S1, flush, retire and training write that the
-model checks.
+You run every test with ``make test``. The reference model self-test alone is ``make test-model``,
+which builds ``build/model/selftest`` and prints one line per planted fault. The top-level tests are
+``make test-top``, ``make test-top-directed`` and ``make test-filter``, and ``make perf`` prints the
+throughput, accuracy and array-read figures. Each runs its cases ``JOBS`` at a time (the number of
+cores by default), prints one report per case as it ends and a summary at the end, and keeps every
+log in ``build/harness/logs``. A failing run prints the program, the seed, the cycle, and the
+expected and seen values of the first mismatch. To follow the model cycle by cycle, you set the
+harness's verbose option, which prints every S1, flush, retire and training write that the model
+checks.

@@ -4,6 +4,7 @@
 #   scripts/mutants.sh run              run every row that names a test target
 #   scripts/mutants.sh prove ID         prove row ID equivalent with eqy
 # MUTANT_JOBS rows run at a time (half the cores by default), each stopped after MUTANT_TIMEOUT s.
+# MUTANT_ROWS, a list of row IDs, limits run to those rows.
 set -euo pipefail
 
 root=$(cd "$(dirname "$0")/.." && pwd)
@@ -187,7 +188,8 @@ run_row() {
 
 run() {
   local rows
-  rows=$(awk -F'\t' '$1 ~ /^m[0-9]+$/ && $6 != "-" && $6 != ""' "$table")
+  rows=$(awk -F'\t' -v ids=" ${MUTANT_ROWS:-} " \
+    '$1 ~ /^m[0-9]+$/ && $6 != "-" && $6 != "" && (ids ~ /^ *$/ || index(ids, " " $1 " "))' "$table")
   [[ -n $rows ]] || { echo "mutants: no row names a test target" >&2; exit 1; }
 
   # Check that every module builds and every test passes without a mutant
