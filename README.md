@@ -132,12 +132,13 @@ hold. Drops are updates lost at a full update queue.
 | dense | 0.99 | 1.52 | 95.16% (633 misses) | 100% | 100% | 0 of 15,880 |
 | straddle | 2.20 | 2.23 | 99.90% (1 miss) | 100% | 100% | 0 of 2,417 |
 | callret | 0.84 | 0.84 | no conditionals | 100% | 100% | 0 of 1,032 |
+| qmac | 1.63 | 2.18 | 94.03% (1,296 misses) | 100% | 100% | 0 of 26,561 |
 
 | Target (requirements) | Measured | Make target | Status |
 | --- | --- | --- | --- |
 | 3.5 instructions per cycle on straight-line code | 3.93 | `make perf` | met |
 | 3.5 instructions per cycle on micro-BTB loops | 3.66 steady, 2.42 over the run, the loop buffer never locked | `make perf` | met only away from redirects, not measured with the loop buffer locked |
-| 96% conditional accuracy per workload | 4 of 11 workloads below: tree 82.61%, sort 82.55%, hash 91.96%, dense 95.16% | `make perf` | not met, see known issues |
+| 96% conditional accuracy per workload | 5 of 12 workloads below: tree 82.61%, sort 82.55%, hash 91.96%, dense 95.16%, qmac 94.03% | `make perf` | not met, see known issues |
 | 99% return targets within 32 levels | 100% | `make perf` | met |
 | 30% fewer array reads per retired instruction with the loop buffer and filters, at the same conditional misses | fir 22.2% (598 and 603 misses after the warmup), qmac 20.7% (1,296 and 1,296) | `make perf` | not met, see known issues |
 | BTB reads per block lower with way prediction | 3.995 with and without on straight, 4.002 on dense | `make perf` | not met, not built |
@@ -162,9 +163,10 @@ register-file macros as black boxes, went from 91,159 to 51,002 cells. `make pnr
 
 ## Known issues
 
-- Conditional accuracy is below the 96% target on tree (82.61%), sort (82.55%), hash (91.96%)
-  and dense (95.16%), measured by `make perf`. Tree, sort and hash branch on random data, which
-  no history predictor learns well.
+- Conditional accuracy is below the 96% target on tree (82.61%), sort (82.55%), hash (91.96%),
+  dense (95.16%) and qmac (94.03%), measured by `make perf`. Tree, sort and hash branch on random
+  data, which no history predictor learns well. The qmac loops have fixed trip counts, and their
+  exits are missed for the loop-predictor reason below.
 - The loop predictor does not remove the exit mispredictions of counted loops. `loop_trip` on
   `loopexit_short` (one loop branch run with trip counts 300 and 37 in turn, which the specified
   loop predictor cannot follow) sees 16 conditional misses after the warmup, and `loop_trip` on
