@@ -175,6 +175,7 @@ module ol_loop
       rsp_o.confident = s3_valid_entry && s3_confident;
       rsp_o.dir = s3_spec == s3_trip ? !s3_dir : s3_dir;
       rsp_o.iter = s3_spec;
+      rsp_o.trip = s3_trip;
     end
   end
 

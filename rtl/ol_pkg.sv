@@ -547,6 +547,7 @@ package ol_pkg;
     logic        confident;
     logic        dir;
     loop_count_t iter;
+    loop_count_t trip;
   } ol_loop_rsp_t;
 
   // Indirect-table read result at S3
