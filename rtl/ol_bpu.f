@@ -13,6 +13,7 @@ rtl/ol_ittage.sv
 rtl/ol_ras.sv
 rtl/ol_hist.sv
 rtl/ol_pred_s4.sv
+rtl/ol_pred_lpbuf.sv
 rtl/ol_pred.sv
 rtl/ol_backend_reg.sv
 rtl/ol_ftq_fetch.sv

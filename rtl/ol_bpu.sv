@@ -215,10 +215,13 @@ module ol_bpu
   logic view_final;
   ol_pred_t view_pred;
   ctx_id_t view_ctx;
+  ol_lpbuf_mark_t view_mark;
   logic view_next_valid;
   pc_t view_next_start;
   ftq_id_t ftq_head;
   logic commit_upd_valid;
+  logic commit_upd_replay;
+  logic commit_upd_queue;
   ol_update_t commit_upd;
   logic retire_valid;
   ftq_id_t retire_id;
@@ -233,6 +236,20 @@ module ol_bpu
   logic [PredecWidth-1:0] predec_valid;
   logic predec_ready;
   decode_t [PredecWidth-1:0] predec_out;
+  logic predec_replay;
+
+  // Loop buffer marks and storage
+  ol_lpbuf_mark_t ftq_alloc_mark;
+  ol_lpbuf_mark_t ftq_s3_mark;
+  logic lpbuf_cap_valid;
+  lpbuf_blk_t lpbuf_cap_index;
+  blk_len_t lpbuf_cap_len;
+  logic lpbuf_cap_ok;
+  logic [BlockParcels-1:0][15:0] lpbuf_cap_parcels;
+  lpbuf_blk_t lpbuf_rep_index;
+  blk_len_t lpbuf_rep_len;
+  logic lpbuf_rep_served;
+  logic [BlockParcels-1:0][15:0] lpbuf_rep_parcels;
   logic predec_rsp_ready;
 
   // Back-end transfers of the previous cycle
@@ -256,6 +273,7 @@ module ol_bpu
 
   // Trace pieces
   logic trace_s1_valid;
+  logic trace_s1_replay;
   ftq_id_t trace_s1_id;
   pc_t trace_s1_pc;
   logic trace_s1_ubtb_hit;
@@ -347,6 +365,7 @@ module ol_bpu
       .hold_i               (hold || update_hold),
       .reset_pc_i           (reset_pc_i),
       .ctx_i                (ctx),
+      .lpbuf_clear_i        (clear.lpbuf),
       .idle_o               (pred_idle),
       .flush_i              (flush),
       .ras_restore_pc_i     (ras_restore_pc),
@@ -406,14 +425,17 @@ module ol_bpu
       .ftq_alloc_id_i       (ftq_alloc_id),
       .ftq_alloc_valid_o    (ftq_alloc_valid),
       .ftq_alloc_pred_o     (ftq_alloc_pred),
+      .ftq_alloc_mark_o     (ftq_alloc_mark),
       .ftq_s3_valid_o       (ftq_s3_valid),
       .ftq_s3_id_o          (ftq_s3_id),
       .ftq_s3_pred_o        (ftq_s3_pred),
+      .ftq_s3_mark_o        (ftq_s3_mark),
       .ftq_final_valid_o    (ftq_final_valid),
       .ftq_final_id_o       (ftq_final_id),
       .ftq_final_pred_o     (ftq_final_pred),
       .ftq_final_meta_o     (ftq_final_meta),
       .trace_s1_valid_o     (trace_s1_valid),
+      .trace_s1_replay_o    (trace_s1_replay),
       .trace_s1_id_o        (trace_s1_id),
       .trace_s1_pc_o        (trace_s1_pc),
       .trace_s1_ubtb_hit_o  (trace_s1_ubtb_hit),
@@ -670,6 +692,8 @@ module ol_bpu
       .final_id_i        (ftq_final_id),
       .final_pred_i      (ftq_final_pred),
       .final_meta_i      (ftq_final_meta),
+      .alloc_mark_i      (ftq_alloc_mark),
+      .s3_mark_i         (ftq_s3_mark),
       .ovr_s3_i          (ovr_s3),
       .ovr_s4_i          (ovr_s4),
       .dec_redir_valid_i (dec_redir_valid),
@@ -697,10 +721,12 @@ module ol_bpu
       .view_final_o      (view_final),
       .view_pred_o       (view_pred),
       .view_ctx_o        (view_ctx),
+      .view_mark_o       (view_mark),
       .view_next_valid_o (view_next_valid),
       .view_next_start_o (view_next_start),
       .head_o            (ftq_head),
       .upd_valid_o       (commit_upd_valid),
+      .upd_replay_o      (commit_upd_replay),
       .upd_o             (commit_upd),
       .retire_valid_o    (retire_valid),
       .retire_id_o       (retire_id),
@@ -740,6 +766,7 @@ module ol_bpu
       .view_final_i     (view_final),
       .view_pred_i      (view_pred),
       .view_ctx_i       (view_ctx),
+      .view_mark_i      (view_mark),
       .view_next_valid_i(view_next_valid),
       .view_next_start_i(view_next_start),
       .dec_redir_valid_o(dec_redir_valid),
@@ -747,9 +774,19 @@ module ol_bpu
       .dec_redir_ras_o  (dec_redir_ras),
       .upd_valid_o      (decode_upd_valid),
       .upd_o            (decode_upd),
+      .cap_valid_o      (lpbuf_cap_valid),
+      .cap_index_o      (lpbuf_cap_index),
+      .cap_len_o        (lpbuf_cap_len),
+      .cap_ok_o         (lpbuf_cap_ok),
+      .cap_parcels_o    (lpbuf_cap_parcels),
+      .rep_index_o      (lpbuf_rep_index),
+      .rep_len_o        (lpbuf_rep_len),
+      .rep_served_i     (lpbuf_rep_served),
+      .rep_parcels_i    (lpbuf_rep_parcels),
       .out_valid_o      (predec_valid),
       .out_ready_i      (predec_ready),
-      .out_o            (predec_out)
+      .out_o            (predec_out),
+      .out_replay_o     (predec_replay)
   );
 
   // Instruction buffer and decode port
@@ -760,17 +797,30 @@ module ol_bpu
       .clk_i           (clk_i),
       .rst_ni          (rst_ni),
       .enable_i        (enable.lpbuf),
-      .clear_i         (clear.lpbuf),
+      .clear_i         (clear.lpbuf || flush.fencei),
       .flush_i         (flush),
       .head_i          (ftq_head),
+      .cap_valid_i     (lpbuf_cap_valid),
+      .cap_index_i     (lpbuf_cap_index),
+      .cap_len_i       (lpbuf_cap_len),
+      .cap_ok_i        (lpbuf_cap_ok),
+      .cap_parcels_i   (lpbuf_cap_parcels),
+      .rep_index_i     (lpbuf_rep_index),
+      .rep_len_i       (lpbuf_rep_len),
+      .rep_served_o    (lpbuf_rep_served),
+      .rep_parcels_o   (lpbuf_rep_parcels),
       .in_valid_i      (predec_valid),
       .in_ready_o      (predec_ready),
       .in_i            (predec_out),
+      .in_replay_i     (predec_replay),
       .dec_valid_o     (dec_valid_o),
       .dec_ready_i     (dec_ready_i),
       .dec_o           (dec_o),
       .ev_lpbuf_insns_o(events.lpbuf_insns)
   );
+
+  // A replayed block trains only the loop predictor, so its update never enters the queue
+  assign commit_upd_queue = commit_upd_valid && !commit_upd_replay;
 
   // Update engine
   ol_update #(
@@ -781,7 +831,7 @@ module ol_bpu
       .enable_i      (enable),
       .discard_i     (discard),
       .sweep_i       (sweep),
-      .commit_valid_i(commit_upd_valid),
+      .commit_valid_i(commit_upd_queue),
       .commit_i      (commit_upd),
       .decode_valid_i(decode_upd_valid),
       .decode_i      (decode_upd),
@@ -841,7 +891,7 @@ module ol_bpu
     trace.s1_hist_bits = trace_s1_hist_bits;
     trace.s1_ghist = ghist;
     trace.s1_path = hist_cur.path;
-    trace.s1_replay = 1'b0;
+    trace.s1_replay = trace_s1_replay;
     trace.s2_way_hold = 1'b0;
     trace.final_valid = ftq_final_valid;
     trace.final_id = ftq_final_id;
@@ -849,7 +899,7 @@ module ol_bpu
     trace.final_ras_ptr = trace_final_ras_ptr;
     trace.final_ras_top = trace_final_ras_top;
     trace.flush = flush;
-    trace.upd_commit_valid = commit_upd_valid;
+    trace.upd_commit_valid = commit_upd_queue;
     trace.upd_commit_drop = commit_drop;
     trace.upd_commit = commit_upd;
     trace.upd_decode_valid = decode_upd_valid;

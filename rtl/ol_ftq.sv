@@ -33,6 +33,10 @@ module ol_ftq
     /* verilator lint_on UNUSEDSIGNAL */
     input  ol_meta_t final_meta_i,
 
+    // Loop buffer marks, the replay mark at allocation and the capture mark at S3
+    input ol_lpbuf_mark_t alloc_mark_i,
+    input ol_lpbuf_mark_t s3_mark_i,
+
     // Redirect sources and the flush broadcast
     input  ol_flush_t ovr_s3_i,
     input  ol_flush_t ovr_s4_i,
@@ -62,17 +66,19 @@ module ol_ftq
     output ol_prefetch_req_t prefetch_o,
 
     // Entry view for predecode, with the block to view in the next cycle
-    input  ftq_id_t  view_id_i,
-    input  ftq_id_t  view_next_id_i,
-    output logic     view_final_o,
-    output ol_pred_t view_pred_o,
-    output ctx_id_t  view_ctx_o,
-    output logic     view_next_valid_o,
-    output pc_t      view_next_start_o,
-    output ftq_id_t  head_o,
+    input  ftq_id_t        view_id_i,
+    input  ftq_id_t        view_next_id_i,
+    output logic           view_final_o,
+    output ol_pred_t       view_pred_o,
+    output ol_lpbuf_mark_t view_mark_o,
+    output ctx_id_t        view_ctx_o,
+    output logic           view_next_valid_o,
+    output pc_t            view_next_start_o,
+    output ftq_id_t        head_o,
 
     // Training and retirement
     output logic                    upd_valid_o,
+    output logic                    upd_replay_o,
     output ol_update_t              upd_o,
     output logic                    retire_valid_o,
     output ftq_id_t                 retire_id_o,
@@ -111,6 +117,8 @@ module ol_ftq
   entry_pred_t pred_q[Entries];
   slot_info_t [1:0] slot_q[Entries];
   ctx_id_t ctx_q[Entries];
+  ol_lpbuf_mark_t mark_q[Entries];
+  logic [Entries-1:0] replay_mask;
   logic [Entries-1:0] final_q;
   logic [Entries-1:0] done_q;
   logic [Entries-1:0] cut_q;
@@ -411,6 +419,16 @@ module ol_ftq
       if (s3_valid_i && idx_of(s3_id_i) == ftq_idx_t'(e)) begin
         pred_q[e].len <= s3_pred_i.len;
       end
+      if (alloc_sel[e]) begin
+        mark_q[e] <= alloc_mark_i;
+      end
+      if (s3_valid_i && idx_of(s3_id_i) == ftq_idx_t'(e)) begin
+        mark_q[e].capture <= mark_q[e].capture || s3_mark_i.capture;
+        mark_q[e].replay  <= mark_q[e].replay || s3_mark_i.replay;
+        if (s3_mark_i.capture) begin
+          mark_q[e].index <= s3_mark_i.index;
+        end
+      end
       if (final_valid_i && idx_of(final_id_i) == ftq_idx_t'(e)) begin
         pred_q[e].len <= final_pred_i.len;
         slot_q[e] <= final_pred_i.slot;
@@ -457,6 +475,13 @@ module ol_ftq
     source_tail[SRC_S3] = ovr_s3_i.id + ftq_id_t'(!ovr_s3_i.whole);
   end
 
+  // Replayed blocks are served by the loop buffer and send no request
+  always_comb begin
+    for (int e = 0; e < Entries; e++) begin
+      replay_mask[e] = mark_q[e].replay;
+    end
+  end
+
   // Fetch requests, kill and prefetch hints
   ftq_id_t fetch_id;
   ftq_id_t prefetch_id;
@@ -468,6 +493,7 @@ module ol_ftq
       .ready_i         (ready_i),
       .head_i          (head_q),
       .tail_i          (tail_q),
+      .replay_i        (replay_mask),
       .flush_take_i    (source_take),
       .flush_tail_i    (source_tail),
       .req_valid_o     (fetch_req_valid_o),
@@ -536,6 +562,7 @@ module ol_ftq
       .upd_o           (upd_o)
   );
 
+  assign upd_replay_o = mark_q[head_idx].replay;
   assign retire_valid_o = retire;
   assign retire_id_o = head_q;
 
@@ -605,6 +632,7 @@ module ol_ftq
     end
   end
   assign view_ctx_o = ctx_q[view_idx];
+  assign view_mark_o = mark_q[view_idx];
   assign view_next_valid_o = age_of(view_next_id, head_q) < used;
   assign view_next_start_o = pred_q[idx_of(view_next_id)].start;
   assign head_o = head_q;
@@ -738,7 +766,11 @@ module ol_ftq
       redir_take |-> redir_age < used && final_q[redir_idx] && !done_q[redir_idx] &&
       blk_len_t'(redir.off) < redir_len);
   RedirectResponded_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) redir_take |-> redir_age < rsp_age);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      redir_take && !mark_q[redir_idx].replay |-> redir_age < rsp_age);
+  ReplayMarkAlone_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s3_valid_i && s3_mark_i.capture |-> !mark_q[s3_idx].replay);
   OverrideLive_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (s3_take || s4_take) |-> flush_age < used);
   RedirectRestartsFetch_A :

@@ -7,11 +7,12 @@ module ol_ftq_fetch
     input logic rst_ni,
 
     // Queue state and the flush taken from each source, one-hot
-    input logic          ready_i,
-    input ftq_id_t       head_i,
-    input ftq_id_t       tail_i,
-    input logic    [3:0] flush_take_i,
-    input ftq_id_t [3:0] flush_tail_i,
+    input logic                     ready_i,
+    input ftq_id_t                  head_i,
+    input ftq_id_t                  tail_i,
+    input logic    [FtqEntries-1:0] replay_i,
+    input logic    [           3:0] flush_take_i,
+    input ftq_id_t [           3:0] flush_tail_i,
 
     // Fetch requests, kill and responses
     output logic    req_valid_o,
@@ -83,12 +84,21 @@ module ol_ftq_fetch
   ftq_id_t fetch_next;
   ftq_id_t rsp_next;
 
-  assign req_valid_o = ready_i && fetch_q != tail_i && !fetch_removed;
+  // Step over a replayed block once every earlier request is answered, so that the response
+  // pointer never rests on a block that will get no response
+  logic fetch_replay;
+  logic fetch_skip;
+
+  assign fetch_replay = replay_i[fetch_q[FtqIdxBits-1:0]];
+  assign fetch_skip = ready_i && fetch_q != tail_i && !fetch_removed && fetch_replay &&
+      rsp_q == fetch_q;
+
+  assign req_valid_o = ready_i && fetch_q != tail_i && !fetch_removed && !fetch_replay;
   assign req_id_o = fetch_q;
   assign req_fire = req_valid_o && req_ready_i;
   assign rsp_id_o = rsp_q;
-  assign fetch_next = fetch_q + ftq_id_t'(req_fire);
-  assign rsp_next = rsp_q + ftq_id_t'(rsp_fire_i);
+  assign fetch_next = fetch_q + ftq_id_t'(req_fire || fetch_skip);
+  assign rsp_next = rsp_q + ftq_id_t'(rsp_fire_i || fetch_skip);
 
   // Rewind fetch to the oldest unanswered request after a kill
   always_comb begin
@@ -118,12 +128,16 @@ module ol_ftq_fetch
     end
   end
 
-  assign prefetch_valid_o = ready_i && prefetch_cand - head_i < used;
+  logic prefetch_skip;
+
+  assign prefetch_skip = ready_i && prefetch_cand - head_i < used &&
+      replay_i[prefetch_cand[FtqIdxBits-1:0]];
+  assign prefetch_valid_o = ready_i && prefetch_cand - head_i < used && !prefetch_skip;
   assign prefetch_id_o = prefetch_cand;
   assign prefetch_fire = prefetch_valid_o && prefetch_ready_i;
 
   always_comb begin
-    prefetch_d = prefetch_cand + ftq_id_t'(prefetch_fire);
+    prefetch_d = prefetch_cand + ftq_id_t'(prefetch_fire || prefetch_skip);
     if (flush_valid && prefetch_d - head_i > flush_tail_age) begin
       prefetch_d = flush_tail;
     end
@@ -155,6 +169,11 @@ module ol_ftq_fetch
   )));
   KillQuiet_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni) kill_o |-> !req_valid_o && !rsp_fire_i);
+  RequestNotReplayed_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) req_valid_o |-> !fetch_replay);
+  ResponseNotReplayed_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rsp_q != fetch_q |-> !replay_i[rsp_q[FtqIdxBits-1:0]]);
   ResponseOutstanding_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_fire_i |-> rsp_q != fetch_q);
   PointerOrder_A :

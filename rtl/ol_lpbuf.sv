@@ -10,22 +10,32 @@ module ol_lpbuf
     input logic rst_ni,
 
     // Controls
-    // The enable and the clear belong to the loop buffer, which is not built yet. A clear never
-    // empties the instruction buffer, whose instructions nothing would fetch again.
-    /* verilator lint_off UNUSEDSIGNAL */
+    // The enable and the clear act on the loop storage only. A clear never empties the
+    // instruction buffer, whose instructions nothing would fetch again.
     input logic      enable_i,
     input logic      clear_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     // Only the block, cut and whole fields of a flush matter to the buffer.
     /* verilator lint_off UNUSEDSIGNAL */
     input ol_flush_t flush_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input ftq_id_t   head_i,
 
+    // Loop storage, written by captured blocks and read by replayed ones
+    input  logic                                     cap_valid_i,
+    input  lpbuf_blk_t                               cap_index_i,
+    input  blk_len_t                                 cap_len_i,
+    input  logic                                     cap_ok_i,
+    input  logic       [Cfg.block_parcels-1:0][15:0] cap_parcels_i,
+    input  lpbuf_blk_t                               rep_index_i,
+    input  blk_len_t                                 rep_len_i,
+    output logic                                     rep_served_o,
+    output logic       [Cfg.block_parcels-1:0][15:0] rep_parcels_o,
+
     // From predecode
     input  logic    [PredecWidth-1:0] in_valid_i,
     output logic                      in_ready_o,
     input  decode_t [PredecWidth-1:0] in_i,
+    input  logic                      in_replay_i,
 
     // Decode port
     output logic    [DecodeWidth-1:0] dec_valid_o,
@@ -68,6 +78,7 @@ module ol_lpbuf
   endfunction
 
   decode_t entry_q[Entries];
+  logic [Entries-1:0] replay_q;
   idx_t head_q;
   count_t count_q;
   out_count_t shown_q;
@@ -184,12 +195,92 @@ module ol_lpbuf
   always_ff @(posedge clk_i) begin
     for (int unsigned e = 0; e < Entries; e++) begin
       if (in_fire && write_lane[e] < count_t'(in_count)) begin
-        entry_q[e] <= in_i[write_lane[e][$clog2(InLanes)-1:0]];
+        entry_q[e]  <= in_i[write_lane[e][$clog2(InLanes)-1:0]];
+        replay_q[e] <= in_replay_i;
       end
     end
   end
 
-  assign ev_lpbuf_insns_o = '0;
+  // Count the instructions that decode takes from replayed blocks
+  always_comb begin
+    ev_lpbuf_insns_o = '0;
+    for (int unsigned k = 0; k < OutLanes; k++) begin
+      if (dec_fire && dec_valid_o[k] && replay_q[ring_add(head_q, count_t'(k))]) begin
+        ev_lpbuf_insns_o = ev_lpbuf_insns_o + 3'd1;
+      end
+    end
+  end
+
+  // Loop storage
+
+  localparam int unsigned BodyParcels = Cfg.lpbuf_insns;
+  localparam int unsigned Blocks = Cfg.lpbuf_blocks;
+  localparam int unsigned Parcels = Cfg.block_parcels;
+  localparam int unsigned BodyBits = $clog2(Cfg.lpbuf_insns);
+  localparam int unsigned FillBits = BodyBits + 2;
+
+  typedef logic [BodyBits-1:0] body_idx_t;
+  typedef logic [FillBits-1:0] fill_t;
+
+  logic [15:0] body_q[BodyParcels];
+  body_idx_t block_off_q[Blocks];
+  blk_len_t block_len_q[Blocks];
+  logic kept_q;
+  logic [LpbufBlockBits:0] written_q;
+  fill_t fill_q;
+
+  fill_t cap_base;
+  fill_t cap_end;
+  logic cap_fits;
+  logic cap_in_order;
+
+  // Place a captured block after the ones before it
+  assign cap_base = cap_index_i == '0 ? '0 : fill_q;
+  assign cap_end = cap_base + fill_t'(cap_len_i);
+  assign cap_fits = cap_end <= fill_t'(BodyParcels);
+  assign cap_in_order = cap_index_i == '0 || {1'b0, cap_index_i} == written_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      kept_q    <= 1'b0;
+      written_q <= '0;
+      fill_q    <= '0;
+    end else begin
+      if (cap_valid_i) begin
+        kept_q    <= (cap_index_i == '0 || kept_q) && cap_ok_i && cap_fits && cap_in_order;
+        written_q <= {1'b0, cap_index_i} + 1'b1;
+        fill_q    <= cap_fits ? cap_end : fill_t'(BodyParcels);
+      end
+      if (clear_i || !enable_i) begin
+        kept_q <= 1'b0;
+      end
+    end
+  end
+
+  // Write the parcels of the block at its place in the body
+  always_ff @(posedge clk_i) begin
+    if (cap_valid_i && cap_fits) begin
+      block_off_q[cap_index_i] <= body_idx_t'(cap_base);
+      block_len_q[cap_index_i] <= cap_len_i;
+      for (int unsigned p = 0; p < BodyParcels; p++) begin
+        body_idx_t distance;
+        distance = body_idx_t'(p) - body_idx_t'(cap_base);
+        if ({1'b0, distance} < (BodyBits + 1)'(cap_len_i)) begin
+          body_q[p] <= cap_parcels_i[distance[ParcelBits-1:0]];
+        end
+      end
+    end
+  end
+
+  // Serve a replayed block only from a kept capture and with its recorded length
+  assign rep_served_o = kept_q && {1'b0, rep_index_i} < written_q &&
+      rep_len_i == block_len_q[rep_index_i];
+
+  always_comb begin
+    for (int unsigned k = 0; k < Parcels; k++) begin
+      rep_parcels_o[k] = body_q[block_off_q[rep_index_i]+body_idx_t'(k)];
+    end
+  end
 
   // Assertions
 `ifndef SYNTHESIS
@@ -207,6 +298,12 @@ module ol_lpbuf
   assert property (@(posedge clk_i) disable iff (!rst_ni) count_t'(head_q) < count_t'(Entries));
   DropIsSuffix_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni) flush_i.valid |-> drop_suffix);
+  ServedInBody_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rep_served_o |-> fill_t'(block_off_q[rep_index_i]) + fill_t'(rep_len_i) <= fill_q);
+  KeptFits_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      kept_q |-> fill_q <= fill_t'(BodyParcels));
 
   // Shown lanes hold until decode takes them
   for (genvar k = 0; k < OutLanes; k++) begin : gen_hold

@@ -13,6 +13,7 @@ module ol_pred
     input  logic       hold_i,
     input  pc_t        reset_pc_i,
     input  ctx_id_t    ctx_i,
+    input  logic       lpbuf_clear_i,
     output logic       idle_o,
 
     // Flush broadcast and override requests
@@ -100,8 +101,13 @@ module ol_pred
     output ol_pred_t ftq_final_pred_o,
     output ol_meta_t ftq_final_meta_o,
 
+    // Loop buffer marks of the S1 and S3 blocks
+    output ol_lpbuf_mark_t ftq_alloc_mark_o,
+    output ol_lpbuf_mark_t ftq_s3_mark_o,
+
     // Trace
     output logic           trace_s1_valid_o,
+    output logic           trace_s1_replay_o,
     output ftq_id_t        trace_s1_id_o,
     output pc_t            trace_s1_pc_o,
     output logic           trace_s1_ubtb_hit_o,
@@ -134,6 +140,8 @@ module ol_pred
     ubtb_idx_t   ubtb_idx;
     logic        btb_read;
     logic        dir_read;
+    logic        replay;
+    lpbuf_blk_t  replay_index;
     ol_ckpt_t    ckpt;
   } s2_stage_t;
 
@@ -157,6 +165,7 @@ module ol_pred
     logic          loop_read;
     logic          sc_read;
     logic          itt_read;
+    logic          replay;
     ol_ckpt_t      ckpt;
   } s3_stage_t;
 
@@ -181,6 +190,9 @@ module ol_pred
   ol_pred_t s1_hit_pred;
   ol_pred_t s1_miss_pred;
   ol_pred_t s1_pred;
+  logic s1_replay;
+  lpbuf_blk_t s1_replay_index;
+  ol_pred_t s1_replay_pred;
 
   assign ubtb_use = enable_i.ubtb && enable_i.btb;
 
@@ -198,7 +210,7 @@ module ol_pred
       ras_top_i
   );
   assign s1_miss_pred = predict_block(s1_pc_q, MissDesc, 2'b00, ras_top_i);
-  assign s1_pred = s1_hit ? s1_hit_pred : s1_miss_pred;
+  assign s1_pred = s1_replay ? s1_replay_pred : s1_hit ? s1_hit_pred : s1_miss_pred;
 
   // Track reset and the restart gap after a decode flush
   // A back-end flush needs no gap, because its checkpoint was read a cycle ahead of the broadcast.
@@ -234,14 +246,15 @@ module ol_pred
   end
 
   // Launch lookups and allocate the block
-  assign ubtb_lookup_valid_o = s1_fire && ubtb_use;
+  // A replayed block reads none of the arrays
+  assign ubtb_lookup_valid_o = s1_fire && ubtb_use && !s1_replay;
   assign ubtb_lookup_pc_o = s1_pc_q;
 
-  assign btb_rd_valid_o = s1_fire && enable_i.btb;
+  assign btb_rd_valid_o = s1_fire && enable_i.btb && !s1_replay;
   assign btb_rd_pc_o = s1_pc_q;
   assign btb_rd_ctx_o = ctx_i;
 
-  assign dir_rd_valid_o = s1_fire && enable_i.tage;
+  assign dir_rd_valid_o = s1_fire && enable_i.tage && !s1_replay;
   assign dir_rd_pc_o = s1_pc_q;
   assign dir_rd_ckpt_o = hist_cur_i;
 
@@ -254,11 +267,13 @@ module ol_pred
 
   assign ftq_alloc_valid_o = s1_fire;
   assign ftq_alloc_pred_o = s1_pred;
+  assign ftq_alloc_mark_o = '{capture: 1'b0, replay: s1_replay, index: s1_replay_index};
 
   assign trace_s1_valid_o = s1_fire;
   assign trace_s1_id_o = ftq_alloc_id_i;
   assign trace_s1_pc_o = s1_pc_q;
-  assign trace_s1_ubtb_hit_o = s1_hit;
+  assign trace_s1_ubtb_hit_o = s1_hit && !s1_replay;
+  assign trace_s1_replay_o = s1_fire && s1_replay;
   assign trace_s1_next_o = s1_pred.next;
   assign trace_s1_hist_cnt_o = s1_pred.hist_cnt;
   assign trace_s1_hist_bits_o = s1_pred.hist_bits;
@@ -279,10 +294,12 @@ module ol_pred
     s2_d.s1.hist_bits = s1_pred.hist_bits;
     s2_d.s1.path_push = s1_pred.path_push;
     s2_d.s1.path_bits = s1_pred.path_bits;
-    s2_d.ubtb_hit     = s1_hit;
-    s2_d.ubtb_idx     = ubtb_lookup_idx_i;
-    s2_d.btb_read     = enable_i.btb;
-    s2_d.dir_read     = enable_i.tage;
+    s2_d.ubtb_hit     = s1_hit && !s1_replay;
+    s2_d.ubtb_idx     = s1_replay ? '0 : ubtb_lookup_idx_i;
+    s2_d.btb_read     = enable_i.btb && !s1_replay;
+    s2_d.dir_read     = enable_i.tage && !s1_replay;
+    s2_d.replay       = s1_replay;
+    s2_d.replay_index = s1_replay_index;
     s2_d.ckpt         = hist_cur_i;
   end
 
@@ -300,7 +317,9 @@ module ol_pred
   logic [1:0] s2_low_conf;
 
   assign s2_btb_hit = s2_q.btb_read && btb_rsp_i.hit;
-  assign s2_desc = s2_btb_hit ? btb_rsp_i.desc : MissDesc;
+  blk_desc_t s2_replay_desc;
+
+  assign s2_desc = s2_q.replay ? s2_replay_desc : s2_btb_hit ? btb_rsp_i.desc : MissDesc;
 
   always_comb begin
     for (int s = 0; s < 2; s++) begin
@@ -319,7 +338,7 @@ module ol_pred
       (!enable_i.filter || (s2_cond & s2_low_conf) != 2'b00);
   assign sc_rd_pc_o = s2_q.start;
 
-  assign itt_rd_valid_o = s2_valid_q && enable_i.ittage &&
+  assign itt_rd_valid_o = s2_valid_q && enable_i.ittage && !s2_q.replay &&
       (!enable_i.filter || s2_indirect != 2'b00);
   assign itt_rd_pc_o = s2_q.start;
   assign itt_rd_ckpt_o = s2_q.ckpt;
@@ -330,6 +349,8 @@ module ol_pred
   logic s3_valid_q;
   logic s3_alive;
   logic s3_differs;
+  logic s3_lock;
+  ol_lpbuf_mark_t s3_mark;
   s3_stage_t s3_q;
   s3_stage_t s3_d;
   ol_pred_t s3_pred;
@@ -343,8 +364,8 @@ module ol_pred
     s3_d.ubtb_hit  = s2_q.ubtb_hit;
     s3_d.ubtb_idx  = s2_q.ubtb_idx;
     s3_d.btb_hit   = s2_btb_hit;
-    s3_d.btb_set   = btb_rsp_i.set;
-    s3_d.btb_way   = btb_rsp_i.way;
+    s3_d.btb_set   = s2_q.replay ? '0 : btb_rsp_i.set;
+    s3_d.btb_way   = s2_q.replay ? '0 : btb_rsp_i.way;
     s3_d.desc      = s2_desc;
     s3_d.dir_read  = s2_q.dir_read;
     s3_d.tage_dir  = s2_q.dir_read ? dir_rsp_i.dir & s2_cond : 2'b00;
@@ -355,6 +376,7 @@ module ol_pred
     s3_d.loop_read = loop_rd_valid_o;
     s3_d.sc_read   = sc_rd_valid_o;
     s3_d.itt_read  = itt_rd_valid_o;
+    s3_d.replay    = s2_q.replay;
     s3_d.ckpt      = s2_q.ckpt;
   end
 
@@ -422,7 +444,7 @@ module ol_pred
   // block itself stays (whole clear) and the flush carries its S3 return-stack operation.
   always_comb begin
     ovr_s3_o               = '0;
-    ovr_s3_o.valid         = s3_valid_q && s3_differs;
+    ovr_s3_o.valid         = s3_valid_q && (s3_differs || s3_lock);
     ovr_s3_o.src           = SRC_S3;
     ovr_s3_o.id            = s3_q.id;
     ovr_s3_o.cut           = s3_pred.len;
@@ -452,7 +474,7 @@ module ol_pred
   assign loop_s3_pred_o = s3_pred;
 
   // Fill or invalidate the micro-BTB
-  assign ubtb_s3_valid_o = s3_alive && ubtb_use;
+  assign ubtb_s3_valid_o = s3_alive && ubtb_use && !s3_q.replay;
   assign ubtb_s3_pc_o = s3_q.start;
   assign ubtb_s3_ctx_o = s3_q.ctx;
   assign ubtb_s3_btb_hit_o = s3_q.btb_hit;
@@ -465,6 +487,7 @@ module ol_pred
   assign ftq_s3_valid_o = s3_alive;
   assign ftq_s3_id_o = s3_q.id;
   assign ftq_s3_pred_o = s3_pred;
+  assign ftq_s3_mark_o = s3_mark;
 
   // Collect the metadata known at S3
   ol_meta_t s3_meta;
@@ -502,6 +525,31 @@ module ol_pred
     s3_meta.itt.hit  = itt_rsp.meta.hit;
     s3_meta.itt.u    = itt_rsp.meta.u;
   end
+
+  // Loop buffer sequencer
+  ol_pred_lpbuf #(
+      .Cfg(Cfg)
+  ) u_lpbuf (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .enable_i      (enable_i.lpbuf),
+      .clear_i       (lpbuf_clear_i),
+      .flush_i       (flush_i),
+      .s1_fire_i     (s1_fire),
+      .s1_replay_o   (s1_replay),
+      .s1_index_o    (s1_replay_index),
+      .s1_pred_o     (s1_replay_pred),
+      .s2_index_i    (s2_q.replay_index),
+      .s2_desc_o     (s2_replay_desc),
+      .s3_valid_i    (s3_valid_q),
+      .s3_alive_i    (s3_alive),
+      .s3_desc_len_i (s3_q.desc.len),
+      .s3_pred_i     (s3_pred),
+      .s3_loop_used_i(loop_used),
+      .s3_loop_i     (loop_rsp),
+      .s3_lock_o     (s3_lock),
+      .s3_mark_o     (s3_mark)
+  );
 
   // S4 stage
 
@@ -581,7 +629,6 @@ module ol_pred
       flush_i.fencei,
       flush_s3,
       enable_i.ras,
-      enable_i.lpbuf,
       enable_i.waypred
   };
 
@@ -706,6 +753,15 @@ module ol_pred
         idle_o
       }
   ));
+
+  // Replayed blocks come from the recording and read no array
+  ReplayKeepsStart_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ftq_alloc_valid_o && s1_replay |-> s1_replay_pred.start == s1_pc_q);
+
+  ReplayReadsNothing_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s2_valid_q && s2_q.replay |-> !sc_rd_valid_o && !itt_rd_valid_o);
 
   AllocPredKnown_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ftq_alloc_valid_o |-> !$isunknown(

@@ -25,16 +25,17 @@ module ol_predec
     input  ftq_id_t    rsp_id_i,
 
     // FTQ entry view
-    output ftq_id_t  view_id_o,
-    output ftq_id_t  view_next_id_o,
-    input  logic     view_final_i,
+    output ftq_id_t        view_id_o,
+    output ftq_id_t        view_next_id_o,
+    input  logic           view_final_i,
     // History, path and return-stack fields of the prediction are not needed here.
     /* verilator lint_off UNUSEDSIGNAL */
-    input  ol_pred_t view_pred_i,
+    input  ol_pred_t       view_pred_i,
     /* verilator lint_on UNUSEDSIGNAL */
-    input  ctx_id_t  view_ctx_i,
-    input  logic     view_next_valid_i,
-    input  pc_t      view_next_start_i,
+    input  ctx_id_t        view_ctx_i,
+    input  ol_lpbuf_mark_t view_mark_i,
+    input  logic           view_next_valid_i,
+    input  pc_t            view_next_start_i,
 
     // Decode redirect and decode-time training
     output logic       dec_redir_valid_o,
@@ -43,10 +44,22 @@ module ol_predec
     output logic       upd_valid_o,
     output ol_update_t upd_o,
 
+    // Loop storage, written by captured blocks and read by replayed ones
+    output logic                                     cap_valid_o,
+    output lpbuf_blk_t                               cap_index_o,
+    output blk_len_t                                 cap_len_o,
+    output logic                                     cap_ok_o,
+    output logic       [Cfg.block_parcels-1:0][15:0] cap_parcels_o,
+    output lpbuf_blk_t                               rep_index_o,
+    output blk_len_t                                 rep_len_o,
+    input  logic                                     rep_served_i,
+    input  logic       [Cfg.block_parcels-1:0][15:0] rep_parcels_i,
+
     // Instructions to the buffer
     output logic    [PredecWidth-1:0] out_valid_o,
     input  logic                      out_ready_i,
-    output decode_t [PredecWidth-1:0] out_o
+    output decode_t [PredecWidth-1:0] out_o,
+    output logic                      out_replay_o
 );
 
   localparam int unsigned Parcels = Cfg.block_parcels;
@@ -77,7 +90,8 @@ module ol_predec
     RULE_RET        = 3'd1,
     RULE_MISMATCH   = 3'd2,
     RULE_INCOMPLETE = 3'd3,
-    RULE_EMPTY      = 3'd4
+    RULE_EMPTY      = 3'd4,
+    RULE_UNKEPT     = 3'd5
   } rule_t;
 
   // How the last delivered instruction of a block ends it
@@ -186,6 +200,7 @@ module ol_predec
   logic b_valid_q;
   ftq_id_t b_id_q;
   block_t b_blk_q;
+  ol_lpbuf_mark_t b_mark_q;
   logic b_load;
   logic b_to_c;
   logic c_free;
@@ -241,6 +256,7 @@ module ol_predec
       b_blk_q.tslot <= view_pred_i.tslot;
       b_blk_q.next  <= view_pred_i.next;
       b_blk_q.ctx   <= view_ctx_i;
+      b_mark_q      <= view_mark_i;
     end
   end
 
@@ -275,16 +291,24 @@ module ol_predec
   logic carry_out;
 
   assign carry_out = c_strad_q && !c_named_q;
-  assign scan_skip = c_valid_q ? carry_out : carry_q && carry_id_q == b_id_q;
+  assign scan_skip = !b_mark_q.replay && (c_valid_q ? carry_out : carry_q && carry_id_q == b_id_q);
+
+  // Take a replayed block from the loop storage, unchecked
+  logic [Parcels-1:0][15:0] scan_parcels;
+  logic scan_err;
+
+  assign scan_parcels = b_mark_q.replay ? rep_parcels_i : rsp_head.parcels;
+  assign scan_err = !b_mark_q.replay && rsp_head.err;
 
   // Find the boundaries and apply the rules
   ol_predec_scan #(
       .Cfg(Cfg)
   ) u_scan (
-      .parcels_i   (rsp_head.parcels),
-      .err_i       (rsp_head.err),
+      .parcels_i   (scan_parcels),
+      .err_i       (scan_err),
       .err_parcel_i(rsp_head.err_parcel),
       .skip_i      (scan_skip),
+      .check_i     (!b_mark_q.replay),
       .start_i     (b_blk_q.start),
       .len_i       (b_blk_q.len),
       .slots_i     (b_blk_q.slot),
@@ -338,6 +362,7 @@ module ol_predec
   // Delivery stage
 
   ftq_id_t c_id_q;
+  logic c_replay_q;
   block_t c_blk_q;
   logic [Parcels-1:0][15:0] c_parcel_q;
   parcel_mask_t c_keep_q;
@@ -444,12 +469,27 @@ module ol_predec
   end
 
   assign out_fire = out_valid_o[0] && out_ready_i;
+  assign out_replay_o = c_replay_q;
   assign rem_next = out_fire ? c_rem_q & ~delivered : c_rem_q;
   assign c_finish = c_valid_q && rem_next == '0 &&
       (c_redir_q == REDIR_NONE || c_redir_q == REDIR_DONE);
   assign c_free = !c_valid_q || c_finish;
-  assign b_to_c = b_valid_q && rsp_head_valid && c_free && !flush_i.valid && !fault_hold_q;
-  assign rsp_pop = b_to_c;
+  assign b_to_c = b_valid_q && (rsp_head_valid || b_mark_q.replay) && c_free && !flush_i.valid &&
+      !fault_hold_q;
+  assign rsp_pop = b_to_c && !b_mark_q.replay;
+
+  // Write a captured block into the loop storage as it is taken for delivery
+  // A capture is not kept when a block of it is cut, faults or straddles into the next block.
+  logic replay_unkept;
+
+  assign cap_valid_o = b_to_c && b_mark_q.capture;
+  assign cap_index_o = b_mark_q.index;
+  assign cap_len_o = b_blk_q.len;
+  assign cap_ok_o = !scan_named && !scan_fault_kept && !scan_cross_kept && !scan_skip;
+  assign cap_parcels_o = rsp_head.parcels;
+  assign rep_index_o = b_mark_q.index;
+  assign rep_len_o = b_blk_q.len;
+  assign replay_unkept = b_mark_q.replay && !rep_served_i;
 
   // Flush outcome for the block in delivery
   assign c_kill = c_valid_q && (removed(
@@ -494,6 +534,7 @@ module ol_predec
     case (c_rule_q)
       RULE_JAL:        named_add = check_imm;
       RULE_INCOMPLETE: named_add = '0;
+      RULE_UNKEPT:     named_add = '0;
       RULE_EMPTY:      named_add = pc_t'(1);
       default:         named_add = insn_size(check_rvc);
     endcase
@@ -505,6 +546,7 @@ module ol_predec
     if (!rst_ni) begin
       c_valid_q      <= 1'b0;
       c_id_q         <= '0;
+      c_replay_q     <= 1'b0;
       c_rem_q        <= '0;
       c_keep_q       <= '0;
       c_strad_q      <= 1'b0;
@@ -532,9 +574,25 @@ module ol_predec
       if (c_kill) begin
         c_valid_q <= 1'b0;
         c_redir_q <= REDIR_NONE;
+      end else if (b_to_c && replay_unkept) begin
+        // Remove the block whole and fetch it again, because the storage cannot serve it
+        c_valid_q      <= 1'b1;
+        c_id_q         <= b_id_q;
+        c_replay_q     <= 1'b1;
+        c_keep_q       <= '0;
+        c_rem_q        <= '0;
+        c_strad_q      <= 1'b0;
+        c_strad_wait_q <= 1'b0;
+        c_named_q      <= 1'b1;
+        c_named_off_q  <= '0;
+        c_rule_q       <= RULE_UNKEPT;
+        c_last_q       <= LAST_NAMED;
+        c_fault_rvc_q  <= 1'b0;
+        c_redir_q      <= REDIR_LOAD;
       end else if (b_to_c) begin
         c_valid_q      <= 1'b1;
         c_id_q         <= b_id_q;
+        c_replay_q     <= b_mark_q.replay;
         c_keep_q       <= scan_keep;
         c_rem_q        <= scan_keep;
         c_strad_q      <= scan_cross_kept;
@@ -603,7 +661,7 @@ module ol_predec
   always_ff @(posedge clk_i) begin
     if (b_to_c) begin
       c_blk_q    <= b_blk_q;
-      c_parcel_q <= rsp_head.parcels;
+      c_parcel_q <= scan_parcels;
     end
     if (strad_check) begin
       c_strad_upper_q <= rsp_head.parcels[0];
@@ -616,10 +674,13 @@ module ol_predec
       redir_q <= '0;
       redir_q.id <= c_id_q;
       redir_q.off <= c_named_off_q;
-      redir_q.rvc <= c_rule_q == RULE_EMPTY || (c_rule_q != RULE_INCOMPLETE && check_rvc);
-      redir_q.kind <= c_rule_q == RULE_INCOMPLETE || c_rule_q == RULE_EMPTY ? BR_NONE : check_kind;
+      redir_q.rvc <= c_rule_q == RULE_EMPTY ||
+          (c_rule_q != RULE_INCOMPLETE && c_rule_q != RULE_UNKEPT && check_rvc);
+      redir_q.kind <= c_rule_q == RULE_INCOMPLETE || c_rule_q == RULE_EMPTY ||
+          c_rule_q == RULE_UNKEPT ? BR_NONE : check_kind;
       redir_q.taken <= c_rule_q == RULE_JAL || c_rule_q == RULE_RET;
-      redir_q.cut_before <= c_rule_q == RULE_INCOMPLETE || c_rule_q == RULE_EMPTY;
+      redir_q.cut_before <= c_rule_q == RULE_INCOMPLETE || c_rule_q == RULE_EMPTY ||
+          c_rule_q == RULE_UNKEPT;
       redir_q.target <= named_pc + named_add;
       redir_q.cause <= CAUSE_BRANCH;
     end else if (c_valid_q && c_redir_q == REDIR_RAS) begin
@@ -659,7 +720,15 @@ module ol_predec
   assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_pop |-> rsp_head_valid);
   RspInOrder_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      b_valid_q && rsp_head_valid |-> rsp_head_id == b_id_q);
+      b_valid_q && !b_mark_q.replay && rsp_head_valid |-> rsp_head_id == b_id_q);
+  ReplayNoResponse_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      b_valid_q && b_mark_q.replay && rsp_head_valid |-> younger(
+      rsp_head_id, b_id_q
+  ));
+  ReplayUnchecked_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      b_to_c && b_mark_q.replay |-> !scan_named && !scan_fault_kept);
   StradNextResponse_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       strad_check |-> rsp_head_id == c_id_q + ftq_id_t'(1));

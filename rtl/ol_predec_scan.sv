@@ -10,6 +10,7 @@ module ol_predec_scan
     input logic                                  err_i,
     input parcel_t                               err_parcel_i,
     input logic                                  skip_i,
+    input logic                                  check_i,
 
     // Final prediction of the block
     input pc_t              start_i,
@@ -133,8 +134,8 @@ module ol_predec_scan
       rule_jal_o[i] = jal[i] && !(at_slot && match_kind);
       rule_ret_o[i] = ret[i] && !(at_slot && match_kind);
       mismatch = slot_taken && contains[i] && !(at_slot && match);
-      fire[i] = full[i] && (rule_jal_o[i] || rule_ret_o[i] || mismatch);
-      cut[i] = crossing[i] && !seq;
+      fire[i] = check_i && full[i] && (rule_jal_o[i] || rule_ret_o[i] || mismatch);
+      cut[i] = check_i && crossing[i] && !seq;
       incomplete_o[i] = cut[i] && !fire[i];
     end
   end

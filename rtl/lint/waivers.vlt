@@ -19,8 +19,8 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/ol_pkg.sv" -match "*function variable*'m
 // free-running clock, so their clock enables have no load.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ol_bpu.sv" -match "*'clk_en'*"
 
-// The tagged tables and the indirect tables are cleared by their sweep, and the loop buffer is not
-// built, so their clear pulses have no load.
+// The tagged tables and the indirect tables are cleared by their sweep, so their clear pulses have
+// no load.
 lint_off -rule UNUSEDSIGNAL -file "*rtl/ol_bpu.sv" -match "*'clear'*"
 
 // The bimodal and tagged tables are never swept by context, so they ignore its fields.
