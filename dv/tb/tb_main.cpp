@@ -471,6 +471,7 @@ class Harness {
   uint64_t s1_cycles_[64] = {};
   uint64_t decode_with_s4_ = 0;
   uint64_t s4_with_backend_ = 0;
+  uint64_t replayed_blocks_ = 0;
   ol::Pred finals_[64];
   uint64_t cuts_before_cond_ = 0;
 
@@ -770,6 +771,7 @@ void Harness::observe_trace(const ol::Trace& trace) {
   if (trace.flush.valid && trace.flush.src == ol::kSrcS4 && previous_.valid && previous_.redirect_fired) {
     s4_with_backend_++;
   }
+  if (trace.s1_valid && trace.s1_replay) replayed_blocks_++;
 
   // Apply the flush
   if (trace.flush.valid) {
@@ -1381,6 +1383,7 @@ bool Harness::report() {
        " (with a back-end redirect " + std::to_string(s4_with_backend_) + "), decode redirects " +
        std::to_string(since_.decode_flushes) + " (with a block in S4 " + std::to_string(decode_with_s4_) + ")" +
        ", cuts before a conditional slot " + std::to_string(cuts_before_cond_) +
+       ", blocks replayed by the loop buffer " + std::to_string(replayed_blocks_) +
        ", flush commands " + std::to_string(since_.csr_flushes) + ", resets " + std::to_string(resets_));
   const ContextCheck::Stats& isolation = contexts_check_.stats();
   line("  contexts: " + std::to_string(contexts_.size()) + " seen, switches with older branches in flight " +

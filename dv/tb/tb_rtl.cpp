@@ -266,6 +266,7 @@ class RtlDut : public Dut {
   trace.s1_id = top.trace_s1_id_o;
   trace.s1_pc = top.trace_s1_pc_o;
   trace.s1_ubtb_hit = top.trace_s1_ubtb_hit_o != 0;
+  trace.s1_replay = top.trace_s1_replay_o != 0;
   trace.s1_next = top.trace_s1_next_o;
   trace.s1_hist_cnt = top.trace_s1_hist_cnt_o;
   trace.s1_hist_bits = top.trace_s1_hist_bits_o;

@@ -142,6 +142,7 @@ module tb_top
     output logic [5:0] trace_s1_id_o,
     output logic [37:0] trace_s1_pc_o,
     output logic trace_s1_ubtb_hit_o,
+    output logic trace_s1_replay_o,
     output logic [37:0] trace_s1_next_o,
     output logic [1:0] trace_s1_hist_cnt_o,
     output logic [1:0] trace_s1_hist_bits_o,
@@ -460,6 +461,7 @@ module tb_top
   assign trace_s1_id_o = trace.s1_id;
   assign trace_s1_pc_o = trace.s1_pc;
   assign trace_s1_ubtb_hit_o = trace.s1_ubtb_hit;
+  assign trace_s1_replay_o = trace.s1_replay;
   assign trace_s1_next_o = trace.s1_next;
   assign trace_s1_hist_cnt_o = trace.s1_hist_cnt;
   assign trace_s1_hist_bits_o = trace.s1_hist_bits;
