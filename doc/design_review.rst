@@ -38,8 +38,8 @@ Design review
      - ``throughput`` on ``shortloop`` and ``straight``, ``dense`` program
    * - 8. The locked loop buffer predicts the other body branches not taken.
      - Medium
-     - A loop is eligible only without other conditional or taken branches.
-     - *planned* (loop buffer)
+     - A loop is eligible only when every block of its body before the closing block pushes no history bit and has no taken slot, so a locked replay predicts exactly what the arrays would.
+     - ``fir``, ``loops`` and ``shortloop`` with ``CTRL.LPBUF`` set and clear (``s1_replay`` in the trace), the sequencer assertions
    * - 9. The corrector sum and threshold do not fit in S4 at 2.5 ns.
      - Medium
      - The corrector read starts in S2 and its sum is registered in S3.
@@ -62,8 +62,8 @@ Design review
      - ``interrupt_before_call``
    * - R3. Capturing a second loop overwrites the loop buffer while replayed blocks of the first loop still wait for delivery.
      - High
-     - Capture of a new loop waits until every older replayed block has been delivered.
-     - *planned* (loop buffer)
+     - The storage is written as predecode takes each captured block for delivery and read as it takes each replayed block, both in FTQ order, so a new capture lands only after every older replayed block has been read.
+     - ``loops`` (several loops captured in turn) with ``CTRL.LPBUF`` set, delivered stream against the recorded path
    * - R4. A partial-tag false hit on a 32-bit instruction at parcel 15 restarts two bytes too late and loses the second half.
      - Medium
      - A block whose last instruction is incomplete and whose successor does not follow it is cut before that instruction (predecode rule 4).

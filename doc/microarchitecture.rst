@@ -757,21 +757,23 @@ at most 64 parcels. The run of a block is the sequence of blocks at S3 since the
 before it. A run is clean when every block in it before the closing block has ``hist_cnt`` 0 and
 no taken slot, and the blocks are contiguous (each starts at the previous ``start + len``). A
 closing block is eligible when its run is clean, starts at its target and holds at most 8 blocks
-including itself.
+including itself. A flush other than an S3 override ends the run, so the next block at S3 starts a
+new one. Replayed blocks take part in runs like any other block.
 
 The sequencer in ``ol_pred`` has three states.
 
 * Idle. An eligible closing block X at S3 arms the sequencer with X's closing slot address, the
   target and X's loop entry.
 * Capture. Every following block at S3 is recorded with its start and S3 description, up to 8
-  blocks, and its FTQ entry is marked as captured with its index in the capture. When the block
+  blocks, and its FTQ entry is marked as captured with its index in the capture. A taken block that
+  ends the capture is recorded and marked too. When the block
   that comes back to the same closing slot address is eligible, the capture is complete and the
   sequencer locks. A taken block that is not that closing block, a ninth block, or a closing
   block that is not eligible returns the sequencer to idle.
 * Locked. The lock is taken in the S3 cycle of the closing block X' as an S3 override of X' with
   its own S3 prediction (S1 and S2 are flushed, ``src`` is ``SRC_S3``), and S1 fires for the
   first recorded block in the next cycle. The count ``c`` starts at X''s loop count after the
-  block.
+  block, and the sequencer keeps the entry's ``trip`` as X''s S3 read it.
 
 While locked, S1 takes each block from the recording in order, and after the closing block starts
 again at the first. Before the closing block fires, the sequencer compares ``c`` with the entry's
@@ -782,7 +784,9 @@ closing slot, and ``c`` increments. A replayed block makes no micro-BTB, BTB, bi
 tagged-table, corrector or indirect-table read, touches no pseudo-LRU state and does not fill the
 micro-BTB. It is searched in the loop predictor as usual, and S3 uses the recorded description
 in place of the BTB result, with TAGE directions 0. S3 and S4 then work as for any block, so any
-difference from the S1 prediction becomes an override.
+difference from the S1 prediction becomes an override. Its metadata is zero apart from the loop
+fields: no micro-BTB or BTB hit, index, set and way 0, and no tagged-table, corrector or indirect
+read.
 
 The lock ends, and the sequencer returns to idle, at the exit above, on any flush other than the
 one that takes the lock (an S3 override of a replayed block included), on a ``LPBUF`` flush, on
@@ -790,19 +794,28 @@ one that takes the lock (an S3 override of a replayed block included), on a ``LP
 S3 override leaves it alone, because it removes only blocks the sequencer has not seen.
 
 A replayed block's FTQ entry is marked as replayed with its index in the recording. It sends no
-fetch or prefetch request, and predecode makes no check of it. When it retires it trains the loop
-predictor as any block does, and its update is never queued, so it writes no other array.
+fetch or prefetch request, and predecode makes no check of it. The fetch pointer steps over a
+replayed block only in a cycle with no request outstanding, so that every response still names
+the oldest requested block. When a replayed block retires it trains the loop predictor as any
+block does, and its update is never queued, so it writes no other array and the trace shows no
+commit update for it.
 
-``ol_lpbuf`` keeps the instructions of the capture, up to 64, with their offsets and sizes. It
-writes them as the captured blocks are delivered to decode, which is after every older block,
-so a new capture never overwrites instructions that an older replayed block still needs. A
-replayed block is delivered in its FTQ order from these instructions, with its own block ID and
-the predicted taken bit and target of its closing branch. A capture is not kept when one of its
-blocks was cut, holds a faulted instruction, or ends in a 32-bit instruction that straddles into
-the next block. The first replayed block of a capture that was not kept is then not delivered.
-It raises a decode redirect with ``cut_before`` at offset 0, kind ``BR_NONE`` and target its own
-start, which removes it whole, ends the lock, and restarts prediction at that block as usual.
-``LPBUF_INSNS`` counts the instructions delivered from the loop buffer.
+``ol_lpbuf`` keeps the instructions of the capture, up to 64, as the 64 parcels of the body with
+the offset and length of every captured block. It writes each captured block as predecode takes
+it for delivery, which follows FTQ order and comes after every older block, so a new capture never
+overwrites instructions that an older replayed block still needs. A replayed block is delivered in
+its FTQ order from these instructions, with its own block ID and the predicted taken bit and
+target of its closing branch.
+
+A capture is not kept when one of its blocks was cut by a decode redirect, holds a faulted
+instruction, ends in a 32-bit instruction that crosses its length, or does not fit in the 64
+parcels. A ``LPBUF`` flush, ``fence.i`` and every cycle with ``CTRL.LPBUF`` clear also drop the
+capture. A replayed block is served only from a kept capture and when its final length equals the
+length of the captured block with its index (an S3 override that reverses its closing branch can
+lengthen it). A replayed block that is not served is not delivered. It raises a decode redirect
+with ``cut_before`` at offset 0, kind ``BR_NONE`` and target its own start, which removes it
+whole, ends the lock, and restarts prediction at that block as usual. ``LPBUF_INSNS`` counts the
+instructions that decode takes from replayed blocks.
 
 Clock gating
 ------------
