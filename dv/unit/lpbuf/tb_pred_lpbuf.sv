@@ -1,0 +1,328 @@
+// Loop buffer sequencer testbench
+
+module tb_pred_lpbuf;
+  import ol_pkg::*;
+
+  localparam pc_t Top = pc_t'(38'h800);
+  localparam loop_idx_t Entry = loop_idx_t'(3);
+
+  // Clock and reset
+  logic clk = 1'b0;
+  logic rst_n;
+
+  always #5 clk = ~clk;
+
+  // Stimulus
+  logic enable;
+  logic clear;
+  ol_flush_t other_flush;
+  logic s1_fire;
+  lpbuf_blk_t s2_index;
+  logic s3_valid;
+  blk_len_t s3_desc_len;
+  ol_pred_t s3_pred;
+  logic s3_loop_used;
+  ol_loop_rsp_t s3_loop;
+
+  // Responses
+  logic s1_replay;
+  lpbuf_blk_t s1_index;
+  ol_pred_t s1_pred;
+  blk_desc_t s2_desc;
+  logic s3_lock;
+  ol_lpbuf_mark_t s3_mark;
+
+  // Take the lock's own S3 override as the flush unless an older flush is driven
+  ol_flush_t flush;
+  logic s3_alive;
+
+  always_comb begin
+    flush = other_flush;
+    if (!other_flush.valid && s3_lock) begin
+      flush = '0;
+      flush.valid = 1'b1;
+      flush.src = SRC_S3;
+      flush.next = s3_pred.next;
+    end
+  end
+  assign s3_alive = s3_valid && !(other_flush.valid && other_flush.src != SRC_S3);
+
+  ol_pred_lpbuf u_dut (
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .enable_i      (enable),
+      .clear_i       (clear),
+      .flush_i       (flush),
+      .s1_fire_i     (s1_fire),
+      .s1_replay_o   (s1_replay),
+      .s1_index_o    (s1_index),
+      .s1_pred_o     (s1_pred),
+      .s2_index_i    (s2_index),
+      .s2_desc_o     (s2_desc),
+      .s3_valid_i    (s3_valid),
+      .s3_alive_i    (s3_alive),
+      .s3_desc_len_i (s3_desc_len),
+      .s3_pred_i     (s3_pred),
+      .s3_loop_used_i(s3_loop_used),
+      .s3_loop_i     (s3_loop),
+      .s3_lock_o     (s3_lock),
+      .s3_mark_o     (s3_mark)
+  );
+
+  int unsigned errors = 0;
+  int unsigned checks = 0;
+
+  function automatic void check(logic ok, string what);
+    checks++;
+    if (!ok) begin
+      errors++;
+      $display("FAIL %0t: %s", $time, what);
+    end
+  endfunction
+
+  // Blocks as S3 predicts them
+
+  // Fall-through block with no slot
+  function automatic ol_pred_t straight(pc_t start, blk_len_t len);
+    ol_pred_t pred;
+    pred = '0;
+    pred.start = start;
+    pred.len = len;
+    pred.next = start + pc_t'(len);
+    return pred;
+  endfunction
+
+  // Block with a conditional slot at pos, taken to target or not
+  function automatic ol_pred_t conditional(pc_t start, parcel_t pos, pc_t target, logic taken,
+                                           blk_len_t desc_len);
+    ol_pred_t pred;
+    pred = '0;
+    pred.start = start;
+    pred.slot[0] = '{valid: 1'b1, pos: pos, kind: BR_COND, rvc: 1'b0, target: target};
+    pred.dir = {1'b0, taken};
+    pred.hist_cnt = 2'd1;
+    pred.hist_bits = {1'b0, taken};
+    if (taken) begin
+      pred.taken = 1'b1;
+      pred.len = blk_len_t'(pos) + blk_len_t'(2);
+      pred.next = target;
+      pred.path_push = 1'b1;
+      pred.path_bits = 2'(start + pc_t'(pos));
+    end else begin
+      pred.len  = desc_len;
+      pred.next = start + pc_t'(desc_len);
+    end
+    return pred;
+  endfunction
+
+  // Loop result of a confident entry that continues on taken
+  function automatic ol_loop_rsp_t loop_entry(loop_count_t iter, loop_count_t trip);
+    ol_loop_rsp_t rsp;
+    rsp = '0;
+    rsp.hit = 1'b1;
+    rsp.idx = Entry;
+    rsp.slot = 1'b0;
+    rsp.confident = 1'b1;
+    rsp.dir = iter != trip;
+    rsp.iter = iter;
+    rsp.trip = trip;
+    return rsp;
+  endfunction
+
+  // Present one block at S3 for a cycle and check the lock request and the capture mark
+  task automatic at_s3(ol_pred_t pred, blk_len_t desc_len, logic used, ol_loop_rsp_t rsp,
+                       logic lock, logic capture, lpbuf_blk_t index, string what);
+    s3_valid = 1'b1;
+    s3_pred = pred;
+    s3_desc_len = desc_len;
+    s3_loop_used = used;
+    s3_loop = rsp;
+    #1;
+    check(s3_lock == lock, $sformatf("%s: lock %0d, expected %0d", what, s3_lock, lock));
+    check(s3_mark.capture == capture, $sformatf(
+          "%s: capture mark %0d, expected %0d", what, s3_mark.capture, capture));
+    if (capture) begin
+      check(s3_mark.index == index, $sformatf(
+            "%s: capture index %0d, expected %0d", what, s3_mark.index, index));
+    end
+    @(posedge clk);
+    #1;
+    s3_valid = 1'b0;
+  endtask
+
+  // Fire S1 once and check whether it replays and what
+  task automatic at_s1(logic replay, lpbuf_blk_t index, ol_pred_t pred, string what);
+    s1_fire = 1'b1;
+    #1;
+    check(s1_replay == replay, $sformatf("%s: replay %0d, expected %0d", what, s1_replay, replay));
+    if (replay) begin
+      check(s1_index == index, $sformatf("%s: index %0d, expected %0d", what, s1_index, index));
+      check(s1_pred == pred, $sformatf("%s: replayed prediction differs", what));
+    end
+    @(posedge clk);
+    #1;
+    s1_fire = 1'b0;
+  endtask
+
+  task automatic front_flush();
+    other_flush = '0;
+    other_flush.valid = 1'b1;
+    other_flush.src = SRC_BACKEND;
+    @(posedge clk);
+    #1;
+    other_flush = '0;
+  endtask
+
+  task automatic reset_dut();
+    rst_n = 1'b0;
+    repeat (2) @(posedge clk);
+    #1;
+    rst_n = 1'b1;
+  endtask
+
+  // Two-block loop: A at the top, B closing back to the top
+  localparam blk_len_t LenA = blk_len_t'(16);
+  localparam parcel_t PosB = parcel_t'(10);
+  localparam blk_len_t DescLenB = blk_len_t'(16);
+
+  ol_pred_t block_a;
+  ol_pred_t block_b;
+  ol_pred_t replay_a;
+  ol_pred_t replay_b;
+  ol_loop_rsp_t reversed_exit;
+
+  initial begin
+    block_a  = straight(Top, LenA);
+    block_b  = conditional(Top + pc_t'(LenA), PosB, Top, 1'b1, DescLenB);
+    replay_a = block_a;
+    replay_b = block_b;
+  end
+
+  // Capture and lock on the two-block loop, then replay to the trip count
+  task automatic lock_and_replay(loop_count_t iter, loop_count_t trip);
+    at_s3(block_a, LenA, 1'b0, '0, 1'b0, 1'b0, '0, "first A");
+    at_s3(block_b, DescLenB, 1'b1, loop_entry(iter - 2, trip), 1'b0, 1'b0, '0, "arming B");
+    at_s3(block_a, LenA, 1'b0, '0, 1'b0, 1'b1, lpbuf_blk_t'(0), "captured A");
+    at_s3(block_b, DescLenB, 1'b1, loop_entry(iter - 1, trip), 1'b1, 1'b1, lpbuf_blk_t'(1),
+          "locking B");
+
+    // The count after the locking block is iter, and B replays until it reaches the trip count
+    for (loop_count_t count = iter; count < trip; count++) begin
+      at_s1(1'b1, lpbuf_blk_t'(0), replay_a, $sformatf("replayed A at count %0d", count));
+      at_s1(1'b1, lpbuf_blk_t'(1), replay_b, $sformatf("replayed B at count %0d", count));
+    end
+    at_s1(1'b1, lpbuf_blk_t'(0), replay_a, "last replayed A");
+    at_s1(1'b0, '0, '0, "exit B from the arrays");
+    at_s1(1'b0, '0, '0, "after the exit");
+  endtask
+
+  initial begin
+    enable = 1'b1;
+    clear = 1'b0;
+    other_flush = '0;
+    s1_fire = 1'b0;
+    s2_index = '0;
+    s3_valid = 1'b0;
+    s3_pred = '0;
+    s3_desc_len = '0;
+    s3_loop_used = 1'b0;
+    s3_loop = '0;
+    reset_dut();
+
+    $display("tb_pred_lpbuf: lock on a two-block loop and replay to the trip count");
+    lock_and_replay(loop_count_t'(3), loop_count_t'(6));
+    s2_index = lpbuf_blk_t'(1);
+    #1;
+    check(s2_desc.len == DescLenB && s2_desc.slot == block_b.slot,
+          "recorded description of the closing block");
+
+    $display("tb_pred_lpbuf: lock with one iteration left replays no closing block");
+    reset_dut();
+    lock_and_replay(loop_count_t'(5), loop_count_t'(5));
+
+    $display("tb_pred_lpbuf: a not-taken conditional in the body keeps the loop ineligible");
+    reset_dut();
+    for (int round = 0; round < 3; round++) begin
+      at_s3(conditional(Top, parcel_t'(4), Top + pc_t'(40), 1'b0, LenA), LenA, 1'b0, '0, 1'b0, 1'b0,
+            '0, "A with a not-taken branch");
+      at_s3(block_b, DescLenB, 1'b1, loop_entry(loop_count_t'(round + 1), loop_count_t'(9)), 1'b0,
+            1'b0, '0, "B after a dirty run");
+    end
+
+    $display("tb_pred_lpbuf: a body over 64 parcels is ineligible");
+    reset_dut();
+    for (int round = 0; round < 2; round++) begin
+      for (int b = 0; b < 4; b++) begin
+        at_s3(straight(Top + pc_t'(16 * b), LenA), LenA, 1'b0, '0, 1'b0, 1'b0, '0, "long body");
+      end
+      at_s3(conditional(Top + pc_t'(64), PosB, Top, 1'b1, DescLenB), DescLenB, 1'b1, loop_entry(
+            loop_count_t'(round + 1), loop_count_t'(9)), 1'b0, 1'b0, '0,
+            "closing after 76 parcels");
+    end
+
+    $display("tb_pred_lpbuf: a ninth block ends the capture");
+    reset_dut();
+    for (int round = 0; round < 2; round++) begin
+      for (int b = 0; b < 8; b++) begin
+        at_s3(straight(Top + pc_t'(6 * b), blk_len_t'(6)), blk_len_t'(6), 1'b0, '0, 1'b0, 1'b0, '0,
+              "nine-block body");
+      end
+      at_s3(conditional(Top + pc_t'(48), parcel_t'(2), Top, 1'b1, DescLenB), DescLenB, 1'b1,
+            loop_entry(loop_count_t'(round + 1), loop_count_t'(9)), 1'b0, 1'b0, '0,
+            "closing ninth block");
+    end
+
+    $display("tb_pred_lpbuf: a back-end flush during capture returns to idle");
+    reset_dut();
+    at_s3(block_a, LenA, 1'b0, '0, 1'b0, 1'b0, '0, "first A");
+    at_s3(block_b, DescLenB, 1'b1, loop_entry(loop_count_t'(1), loop_count_t'(9)), 1'b0, 1'b0, '0,
+          "arming B");
+    at_s3(block_a, LenA, 1'b0, '0, 1'b0, 1'b1, lpbuf_blk_t'(0), "captured A");
+    front_flush();
+    at_s3(block_a, LenA, 1'b0, '0, 1'b0, 1'b0, '0, "A after the flush");
+    at_s3(block_b, DescLenB, 1'b1, loop_entry(loop_count_t'(1), loop_count_t'(9)), 1'b0, 1'b0, '0,
+          "B arms again");
+    at_s3(block_a, LenA, 1'b0, '0, 1'b0, 1'b1, lpbuf_blk_t'(0), "captured A");
+    at_s3(block_b, DescLenB, 1'b1, loop_entry(loop_count_t'(2), loop_count_t'(9)), 1'b1, 1'b1,
+          lpbuf_blk_t'(1), "locking B");
+
+    $display("tb_pred_lpbuf: an S3 override of a replayed block ends the lock");
+    at_s1(1'b1, lpbuf_blk_t'(0), replay_a, "replayed A");
+    other_flush = '0;
+    other_flush.valid = 1'b1;
+    other_flush.src = SRC_S3;
+    @(posedge clk);
+    #1;
+    other_flush = '0;
+    at_s1(1'b0, '0, '0, "after the override");
+
+    $display("tb_pred_lpbuf: a clear CTRL.LPBUF never arms");
+    reset_dut();
+    enable = 1'b0;
+    for (int round = 0; round < 3; round++) begin
+      at_s3(block_a, LenA, 1'b0, '0, 1'b0, 1'b0, '0, "A while disabled");
+      at_s3(block_b, DescLenB, 1'b1, loop_entry(loop_count_t'(round + 1), loop_count_t'(9)), 1'b0,
+            1'b0, '0, "B while disabled");
+    end
+    enable = 1'b1;
+
+    $display("tb_pred_lpbuf: an entry on its exit iteration is not a closing branch");
+    reset_dut();
+    reversed_exit = loop_entry(loop_count_t'(4), loop_count_t'(4));
+    reversed_exit.dir = 1'b1;
+    for (int round = 0; round < 3; round++) begin
+      at_s3(block_a, LenA, 1'b0, '0, 1'b0, 1'b0, '0, "A");
+      at_s3(block_b, DescLenB, 1'b1, reversed_exit, 1'b0, 1'b0, '0,
+            "B taken on the exit of a not-taken entry");
+    end
+
+    if (errors == 0) begin
+      $display("PASS tb_pred_lpbuf: %0d checks", checks);
+    end else begin
+      $display("FAIL tb_pred_lpbuf: %0d of %0d checks failed", errors, checks);
+      $fatal(1, "loop buffer sequencer test failed");
+    end
+    $finish;
+  end
+
+endmodule
