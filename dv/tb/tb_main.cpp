@@ -472,6 +472,8 @@ class Harness {
   uint64_t decode_with_s4_ = 0;
   uint64_t s4_with_backend_ = 0;
   uint64_t replayed_blocks_ = 0;
+  uint64_t replay_runs_ = 0;
+  bool last_s1_replay_ = false;
   ol::Pred finals_[64];
   uint64_t cuts_before_cond_ = 0;
 
@@ -771,7 +773,14 @@ void Harness::observe_trace(const ol::Trace& trace) {
   if (trace.flush.valid && trace.flush.src == ol::kSrcS4 && previous_.valid && previous_.redirect_fired) {
     s4_with_backend_++;
   }
-  if (trace.s1_valid && trace.s1_replay) replayed_blocks_++;
+  // Count replayed blocks, and the runs of them that each lock starts
+  if (trace.s1_valid) {
+    if (trace.s1_replay) {
+      replayed_blocks_++;
+      if (!last_s1_replay_) replay_runs_++;
+    }
+    last_s1_replay_ = trace.s1_replay;
+  }
 
   // Apply the flush
   if (trace.flush.valid) {
@@ -1383,7 +1392,8 @@ bool Harness::report() {
        " (with a back-end redirect " + std::to_string(s4_with_backend_) + "), decode redirects " +
        std::to_string(since_.decode_flushes) + " (with a block in S4 " + std::to_string(decode_with_s4_) + ")" +
        ", cuts before a conditional slot " + std::to_string(cuts_before_cond_) +
-       ", blocks replayed by the loop buffer " + std::to_string(replayed_blocks_) +
+       ", blocks replayed by the loop buffer " + std::to_string(replayed_blocks_) + " in " +
+       std::to_string(replay_runs_) + " runs" +
        ", flush commands " + std::to_string(since_.csr_flushes) + ", resets " + std::to_string(resets_));
   const ContextCheck::Stats& isolation = contexts_check_.stats();
   line("  contexts: " + std::to_string(contexts_.size()) + " seen, switches with older branches in flight " +
