@@ -29,9 +29,10 @@ Branch outcomes from the back end train the predictors at commit.
   |  ol_hist checkpoints               |             |
   +------------------------------------+             |
   fetch response --> ol_predec: boundaries, straddling, decode redirects
-                         |
-                         v
-                     ol_lpbuf: 24-instruction buffer --> decode, 4 per cycle
+                         |        ^ replayed blocks
+                         v        |
+                     ol_lpbuf: 24-instruction buffer --> decode, 4 per cycle,
+                               64-parcel loop storage
   ol_ctl: CSR registers, enables, flush and reset sweeps, contexts, counters, clock enables
 ```
 
@@ -73,6 +74,11 @@ These run in the top-level tests today.
   current row from any prediction read of it, writes in a free cycle or in the cycle prediction
   reads the same row, suppresses silent writes, and loses no neighbouring counter. A starvation
   hold bounds the wait of an update whose row is never read.
+- Loop buffer: a loop of up to 8 fall-through blocks and 64 parcels, closed by a confident
+  backward branch, is captured and locked at S3. While locked, S1 replays the recorded blocks
+  without micro-BTB, BTB, bimodal, tagged-table, corrector or indirect reads, the blocks send no
+  fetch request, and their instructions come from the loop storage. The lock ends at the loop
+  predictor's trip count or on any flush.
 - CSR port with per-structure enables, flush commands, 64-bit event counters and clock enables.
   The C header is `include/ol_bpu_regs.h`.
 - Context isolation: contexts keyed by privilege and ASID map to 16 context IDs stored in the
@@ -170,9 +176,17 @@ register-file macros as black boxes, went from 91,159 to 51,002 cells. `make pnr
   after every iteration. An exit after zero iterations should instead free the entry.
 - Micro-BTB loops reach 3.66 instructions per cycle only away from redirects, and 2.42 over the
   whole shortloop run, which includes its loop-exit mispredictions.
-- Not built yet: the loop buffer, lookup filtering of the micro-BTB, BTB, bimodal and tagged
-  reads, BTB way prediction, clock gating driven by the loop buffer, and the array-read reduction
-  measurement. The corrector and indirect reads are already filtered at S2.
+- Not built yet: lookup filtering of the micro-BTB, BTB, bimodal and tagged reads, BTB way
+  prediction, clock gating driven by the loop buffer, and the array-read reduction measurement.
+  The corrector and indirect reads are already filtered at S2.
+- The reference model does not yet follow the loop buffer. Once a loop locks, its predictions,
+  overrides and metadata differ from the model's, so runs with `CTRL.LPBUF` set and the model on
+  fail from the first lock. Loop buffer runs are checked with `+model=0` against the recorded
+  path only.
+- The loop buffer locks only on an entry whose direction is taken, and the loop predictor of this
+  revision allocates most backward branches with the direction not taken (see the loop-trip issue
+  above), so the loop buffer seldom or never locks until the specified loop-exit rule is built in
+  `ol_loop`.
 - A BTB write can land while a block that read the same set is in S2, and that block's S3 fill
   then copies the old entry into the micro-BTB. The next BTB update of the block invalidates the
   copy. This must be closed before lookup filtering lets a micro-BTB hit skip the BTB read.
