@@ -78,6 +78,18 @@ module tb_predec;
   ol_decode_t [DecodeWidth-1:0] dec;
   logic [2:0] ev_lpbuf;
 
+  // Loop storage, unused because no block here is captured or replayed
+  logic cap_valid;
+  lpbuf_blk_t cap_index;
+  blk_len_t cap_len;
+  logic cap_ok;
+  logic [BlockParcels-1:0][15:0] cap_parcels;
+  lpbuf_blk_t rep_index;
+  blk_len_t rep_len;
+  logic rep_served;
+  logic [BlockParcels-1:0][15:0] rep_parcels;
+  logic pd_replay;
+
   ol_predec u_predec (
       .clk_i            (clk),
       .rst_ni           (rst_n),
@@ -92,6 +104,7 @@ module tb_predec;
       .view_final_i     (view_final),
       .view_pred_i      (view_pred),
       .view_ctx_i       (view_ctx),
+      .view_mark_i      ('0),
       .view_next_valid_i(view_next_valid),
       .view_next_start_i(view_next_start),
       .dec_redir_valid_o(dec_redir_valid),
@@ -99,9 +112,19 @@ module tb_predec;
       .dec_redir_ras_o  (dec_redir_ras),
       .upd_valid_o      (upd_valid),
       .upd_o            (upd),
+      .cap_valid_o      (cap_valid),
+      .cap_index_o      (cap_index),
+      .cap_len_o        (cap_len),
+      .cap_ok_o         (cap_ok),
+      .cap_parcels_o    (cap_parcels),
+      .rep_index_o      (rep_index),
+      .rep_len_o        (rep_len),
+      .rep_served_i     (rep_served),
+      .rep_parcels_i    (rep_parcels),
       .out_valid_o      (pd_valid),
       .out_ready_i      (pd_ready),
-      .out_o            (pd_out)
+      .out_o            (pd_out),
+      .out_replay_o     (pd_replay)
   );
 
   ol_lpbuf u_lpbuf (
@@ -111,9 +134,19 @@ module tb_predec;
       .clear_i         (clear),
       .flush_i         (flush),
       .head_i          (head_id),
+      .cap_valid_i     (cap_valid),
+      .cap_index_i     (cap_index),
+      .cap_len_i       (cap_len),
+      .cap_ok_i        (cap_ok),
+      .cap_parcels_i   (cap_parcels),
+      .rep_index_i     (rep_index),
+      .rep_len_i       (rep_len),
+      .rep_served_o    (rep_served),
+      .rep_parcels_o   (rep_parcels),
       .in_valid_i      (pd_valid),
       .in_ready_o      (pd_ready),
       .in_i            (pd_out),
+      .in_replay_i     (pd_replay),
       .dec_valid_o     (dec_valid),
       .dec_ready_i     (dec_ready),
       .dec_o           (dec),
