@@ -423,6 +423,7 @@ module tb_sc_loop;
       want.confident = tbl[look_idx].valid && tbl[look_idx].conf == 2'd3;
       want.iter = model_spec(int'(look_idx));
       want.dir = want.iter == tbl[look_idx].trip ? !tbl[look_idx].dir : tbl[look_idx].dir;
+      want.trip = tbl[look_idx].trip;
     end
     return want;
   endfunction
