@@ -291,7 +291,7 @@ module ol_predec
   logic carry_out;
 
   assign carry_out = c_strad_q && !c_named_q;
-  assign scan_skip = !b_mark_q.replay && (c_valid_q ? carry_out : carry_q && carry_id_q == b_id_q);
+  assign scan_skip = c_valid_q ? carry_out : carry_q && carry_id_q == b_id_q;
 
   // Take a replayed block from the loop storage, unchecked
   logic [Parcels-1:0][15:0] scan_parcels;
@@ -726,9 +726,14 @@ module ol_predec
       b_valid_q && b_mark_q.replay && rsp_head_valid |-> younger(
       rsp_head_id, b_id_q
   ));
+  // A served replay follows its closing branch or another served replay, so it never starts with
+  // the second half of a straddling instruction
+  ReplayNoCarry_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      b_to_c && b_mark_q.replay && rep_served_i |-> !scan_skip);
   ReplayUnchecked_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      b_to_c && b_mark_q.replay |-> !scan_named && !scan_fault_kept);
+      b_to_c && b_mark_q.replay && rep_served_i |-> !scan_named && !scan_fault_kept);
   StradNextResponse_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       strad_check |-> rsp_head_id == c_id_q + ftq_id_t'(1));
