@@ -261,6 +261,34 @@ two trip counts in turn, which the specified loop predictor cannot follow, and `
 with the wrong loop direction becomes confident on exits after zero iterations. The
 ``perf`` figures are in the README.
 
+Loop buffer sequencer testbench
+-------------------------------
+
+The sequencer in ``ol_pred`` (``ol_pred_lpbuf``) has a directed testbench
+(``dv/unit/lpbuf/tb_pred_lpbuf.sv``, ``make test-unit-lpbuf``). It presents blocks at S3 as the
+pipeline would, answers a lock request with its own S3 override, fires S1 and compares the lock
+request, the capture marks and every replayed prediction with values worked out by hand from the
+Loop buffer section of the microarchitecture specification.
+
+=============================================== ===============================================
+Case                                            Expected
+=============================================== ===============================================
+Two-block loop, count 3 after the lock, trip 6  Lock on the second closing block, then A and B
+                                                replayed three times, A once more, and B
+                                                predicted by the arrays
+Lock with the count already at the trip count   A replayed once, no closing block replayed
+Not-taken conditional in the body               Never arms
+Body of 76 parcels, or of nine blocks           Never arms
+Back-end flush during a capture                 Idle, the next closing block arms again
+S3 override of a replayed block                 Lock ends
+``CTRL.LPBUF`` clear                            Never arms
+Taken on the exit of an entry that continues    Not a closing branch
+on not taken
+=============================================== ===============================================
+
+The top-level loop buffer runs use the harness with ``+model=0``, because the model does not yet
+follow the loop buffer. The harness summary gives the blocks replayed and the runs of them.
+
 Loop predictor and corrector testbench
 --------------------------------------
 
