@@ -249,7 +249,8 @@ module ol_bpu
   lpbuf_blk_t lpbuf_rep_index;
   blk_len_t lpbuf_rep_len;
   logic lpbuf_rep_served;
-  logic [BlockParcels-1:0][15:0] lpbuf_rep_parcels;
+  lpbuf_blk_t lpbuf_rep_load_idx;
+  logic [BlockParcels-1:0][15:0] lpbuf_rep_load_data;
   logic predec_rsp_ready;
 
   // Back-end transfers of the previous cycle
@@ -782,7 +783,8 @@ module ol_bpu
       .rep_index_o      (lpbuf_rep_index),
       .rep_len_o        (lpbuf_rep_len),
       .rep_served_i     (lpbuf_rep_served),
-      .rep_parcels_i    (lpbuf_rep_parcels),
+      .rep_load_idx_o   (lpbuf_rep_load_idx),
+      .rep_load_data_i  (lpbuf_rep_load_data),
       .out_valid_o      (predec_valid),
       .out_ready_i      (predec_ready),
       .out_o            (predec_out),
@@ -808,7 +810,8 @@ module ol_bpu
       .rep_index_i     (lpbuf_rep_index),
       .rep_len_i       (lpbuf_rep_len),
       .rep_served_o    (lpbuf_rep_served),
-      .rep_parcels_o   (lpbuf_rep_parcels),
+      .rep_load_idx_i  (lpbuf_rep_load_idx),
+      .rep_load_data_o (lpbuf_rep_load_data),
       .in_valid_i      (predec_valid),
       .in_ready_o      (predec_ready),
       .in_i            (predec_out),

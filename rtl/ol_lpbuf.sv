@@ -29,7 +29,8 @@ module ol_lpbuf
     input  lpbuf_blk_t                               rep_index_i,
     input  blk_len_t                                 rep_len_i,
     output logic                                     rep_served_o,
-    output logic       [Cfg.block_parcels-1:0][15:0] rep_parcels_o,
+    input  lpbuf_blk_t                               rep_load_idx_i,
+    output logic       [Cfg.block_parcels-1:0][15:0] rep_load_data_o,
 
     // From predecode
     input  logic    [PredecWidth-1:0] in_valid_i,
@@ -276,9 +277,16 @@ module ol_lpbuf
   assign rep_served_o = kept_q && {1'b0, rep_index_i} < written_q &&
       rep_len_i == block_len_q[rep_index_i];
 
+  // Read the parcels of the replayed block that predecode loads
+  // A one-block loop loads its first replay in the cycle its captured block is written, so the
+  // write data is forwarded.
   always_comb begin
     for (int unsigned k = 0; k < Parcels; k++) begin
-      rep_parcels_o[k] = body_q[block_off_q[rep_index_i]+body_idx_t'(k)];
+      if (cap_valid_i && cap_index_i == rep_load_idx_i) begin
+        rep_load_data_o[k] = cap_parcels_i[k];
+      end else begin
+        rep_load_data_o[k] = body_q[block_off_q[rep_load_idx_i]+body_idx_t'(k)];
+      end
     end
   end
 

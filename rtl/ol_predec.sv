@@ -53,7 +53,8 @@ module ol_predec
     output lpbuf_blk_t                               rep_index_o,
     output blk_len_t                                 rep_len_o,
     input  logic                                     rep_served_i,
-    input  logic       [Cfg.block_parcels-1:0][15:0] rep_parcels_i,
+    output lpbuf_blk_t                               rep_load_idx_o,
+    input  logic       [Cfg.block_parcels-1:0][15:0] rep_load_data_i,
 
     // Instructions to the buffer
     output logic    [PredecWidth-1:0] out_valid_o,
@@ -201,6 +202,7 @@ module ol_predec
   ftq_id_t b_id_q;
   block_t b_blk_q;
   ol_lpbuf_mark_t b_mark_q;
+  logic [Parcels-1:0][15:0] b_rep_parcels_q;
   logic b_load;
   logic b_to_c;
   logic c_free;
@@ -235,6 +237,7 @@ module ol_predec
     if (!rst_ni) begin
       b_valid_q <= 1'b0;
       b_id_q    <= '0;
+      b_mark_q  <= '0;
     end else if (flush_i.valid) begin
       if (removed(b_id_q, flush_i.valid, flush_i.id, flush_i.whole)) begin
         b_valid_q <= 1'b0;
@@ -242,6 +245,7 @@ module ol_predec
     end else if (b_load) begin
       b_valid_q <= 1'b1;
       b_id_q    <= load_id_q;
+      b_mark_q  <= view_mark_i;
     end else if (b_to_c) begin
       b_valid_q <= 1'b0;
     end
@@ -256,7 +260,9 @@ module ol_predec
       b_blk_q.tslot <= view_pred_i.tslot;
       b_blk_q.next  <= view_pred_i.next;
       b_blk_q.ctx   <= view_ctx_i;
-      b_mark_q      <= view_mark_i;
+      if (view_mark_i.replay) begin
+        b_rep_parcels_q <= rep_load_data_i;
+      end
     end
   end
 
@@ -297,7 +303,7 @@ module ol_predec
   logic [Parcels-1:0][15:0] scan_parcels;
   logic scan_err;
 
-  assign scan_parcels = b_mark_q.replay ? rep_parcels_i : rsp_head.parcels;
+  assign scan_parcels = b_mark_q.replay ? b_rep_parcels_q : rsp_head.parcels;
   assign scan_err = !b_mark_q.replay && rsp_head.err;
 
   // Find the boundaries and apply the rules
@@ -488,6 +494,10 @@ module ol_predec
   assign cap_ok_o = !scan_named && !scan_fault_kept && !scan_cross_kept && !scan_skip;
   assign cap_parcels_o = rsp_head.parcels;
   assign rep_index_o = b_mark_q.index;
+
+  // Read a replayed block from the loop storage as it loads, to keep the read off the scan
+  assign rep_load_idx_o = view_mark_i.index;
+
   assign rep_len_o = b_blk_q.len;
   assign replay_unkept = b_mark_q.replay && !rep_served_i;
 

@@ -87,7 +87,8 @@ module tb_predec;
   lpbuf_blk_t rep_index;
   blk_len_t rep_len;
   logic rep_served;
-  logic [BlockParcels-1:0][15:0] rep_parcels;
+  lpbuf_blk_t rep_load_idx;
+  logic [BlockParcels-1:0][15:0] rep_load_data;
   logic pd_replay;
 
   ol_predec u_predec (
@@ -120,7 +121,8 @@ module tb_predec;
       .rep_index_o      (rep_index),
       .rep_len_o        (rep_len),
       .rep_served_i     (rep_served),
-      .rep_parcels_i    (rep_parcels),
+      .rep_load_idx_o   (rep_load_idx),
+      .rep_load_data_i  (rep_load_data),
       .out_valid_o      (pd_valid),
       .out_ready_i      (pd_ready),
       .out_o            (pd_out),
@@ -142,7 +144,8 @@ module tb_predec;
       .rep_index_i     (rep_index),
       .rep_len_i       (rep_len),
       .rep_served_o    (rep_served),
-      .rep_parcels_o   (rep_parcels),
+      .rep_load_idx_i  (rep_load_idx),
+      .rep_load_data_o (rep_load_data),
       .in_valid_i      (pd_valid),
       .in_ready_o      (pd_ready),
       .in_i            (pd_out),
