@@ -62,7 +62,7 @@ Design review
      - ``interrupt_before_call``
    * - R3. Capturing a second loop overwrites the loop buffer while replayed blocks of the first loop still wait for delivery.
      - High
-     - The storage is written as predecode takes each captured block for delivery and read as it takes each replayed block, both in FTQ order, so a new capture lands only after every older replayed block has been read.
+     - The storage is written as predecode takes each captured block for delivery and read as predecode loads each replayed block, both in FTQ order, so a new capture lands only after every older replayed block has been read.
      - ``loops`` (several loops captured in turn) with ``CTRL.LPBUF`` set, delivered stream against the recorded path
    * - R4. A partial-tag false hit on a 32-bit instruction at parcel 15 restarts two bytes too late and loses the second half.
      - Medium
