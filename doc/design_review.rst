@@ -38,8 +38,8 @@ Design review
      - ``throughput`` on ``shortloop`` and ``straight``, ``dense`` program
    * - 8. The locked loop buffer predicts the other body branches not taken.
      - Medium
-     - A loop is eligible only without other conditional or taken branches.
-     - ``lpbuf_trip_exit``, conditional misses with the loop buffer and filters on and off in ``make perf`` (fails until the loop buffer is built)
+     - A loop is eligible only when every block of its body before the closing block pushes no history bit and has no taken slot, so a locked replay predicts exactly what the arrays would.
+     - ``lpbuf_trip_exit``, the conditional-body case of ``test-unit-lpbuf``, conditional misses with the loop buffer and filters on and off in ``make perf``, the sequencer assertions
    * - 9. The corrector sum and threshold do not fit in S4 at 2.5 ns.
      - Medium
      - The corrector read starts in S2 and its sum is registered in S3.
@@ -62,8 +62,8 @@ Design review
      - ``interrupt_before_call``
    * - R3. Capturing a second loop overwrites the loop buffer while replayed blocks of the first loop still wait for delivery.
      - High
-     - Capture of a new loop waits until every older replayed block has been delivered.
-     - ``lpbuf_back_to_back`` (fails until the loop buffer is built)
+     - The storage is written as predecode takes each captured block for delivery and read as predecode loads each replayed block, both in FTQ order, so a new capture lands only after every older replayed block has been read.
+     - ``lpbuf_back_to_back``, ``loops`` (several loops captured in turn) with ``CTRL.LPBUF`` set
    * - R4. A partial-tag false hit on a 32-bit instruction at parcel 15 restarts two bytes too late and loses the second half.
      - Medium
      - A block whose last instruction is incomplete and whose successor does not follow it is cut before that instruction (predecode rule 4).

@@ -547,6 +547,7 @@ package ol_pkg;
     logic        confident;
     logic        dir;
     loop_count_t iter;
+    loop_count_t trip;
   } ol_loop_rsp_t;
 
   // Indirect-table read result at S3
@@ -609,6 +610,17 @@ package ol_pkg;
     blk_desc_t desc;
   } ol_btb_rsp_t;
 
+  // Loop buffer marks of an FTQ entry
+  localparam int unsigned LpbufBlocks = OL_CFG.lpbuf_blocks;
+  localparam int unsigned LpbufBlockBits = $clog2(OL_CFG.lpbuf_blocks);
+  typedef logic [LpbufBlockBits-1:0] lpbuf_blk_t;
+
+  typedef struct packed {
+    logic       capture;
+    logic       replay;
+    lpbuf_blk_t index;
+  } ol_lpbuf_mark_t;
+
   // Fields of the S1 prediction that S3 compares against
   typedef struct packed {
     pc_t        next;
@@ -632,6 +644,8 @@ package ol_pkg;
     btb_set_t       ubtb_set;
     btb_way_t       ubtb_way;
     blk_desc_t      ubtb_desc;
+    logic           replay;
+    lpbuf_blk_t     replay_index;
     ol_ckpt_t       ckpt;
   } ol_s2_stage_t;
 
@@ -657,19 +671,9 @@ package ol_pkg;
     logic           loop_read;
     logic           sc_read;
     logic           itt_read;
+    logic           replay;
     ol_ckpt_t       ckpt;
   } ol_s3_stage_t;
-
-  // Loop buffer marks of an FTQ entry
-  localparam int unsigned LpbufBlocks = OL_CFG.lpbuf_blocks;
-  localparam int unsigned LpbufBlockBits = $clog2(OL_CFG.lpbuf_blocks);
-  typedef logic [LpbufBlockBits-1:0] lpbuf_blk_t;
-
-  typedef struct packed {
-    logic       capture;
-    logic       replay;
-    lpbuf_blk_t index;
-  } ol_lpbuf_mark_t;
 
   // CSR control view
   typedef struct packed {

@@ -13,6 +13,7 @@ module ol_pred
     input  logic       hold_i,
     input  pc_t        reset_pc_i,
     input  ctx_id_t    ctx_i,
+    input  logic       lpbuf_clear_i,
     output logic       idle_o,
 
     // Flush broadcast and override requests
@@ -108,8 +109,13 @@ module ol_pred
     output ol_pred_t ftq_final_pred_o,
     output ol_meta_t ftq_final_meta_o,
 
+    // Loop buffer marks of the S1 and S3 blocks
+    output ol_lpbuf_mark_t ftq_alloc_mark_o,
+    output ol_lpbuf_mark_t ftq_s3_mark_o,
+
     // Trace
     output logic           trace_s1_valid_o,
+    output logic           trace_s1_replay_o,
     output ftq_id_t        trace_s1_id_o,
     output pc_t            trace_s1_pc_o,
     output logic           trace_s1_ubtb_hit_o,
@@ -146,6 +152,9 @@ module ol_pred
   ol_pred_t s1_hit_pred;
   ol_pred_t s1_miss_pred;
   ol_pred_t s1_pred;
+  logic s1_replay;
+  lpbuf_blk_t s1_replay_index;
+  ol_pred_t s1_replay_pred;
 
   assign ubtb_use = enable_i.ubtb && enable_i.btb;
 
@@ -154,8 +163,9 @@ module ol_pred
   assign s1_fire = !boot_q && !hold_i && ftq_alloc_ready_i && !flush_i.valid && !restart_wait_q &&
       !btb_way_hold_i;
 
-  // Predict from the micro-BTB entry or sequentially
-  assign s1_hit = ubtb_use && ubtb_lookup_hit_i;
+  // Predict from the loop buffer recording, the micro-BTB entry or sequentially
+  // A replayed block makes no lookup, so the hit output is ignored for it.
+  assign s1_hit = ubtb_use && ubtb_lookup_hit_i && !s1_replay;
   assign s1_hit_pred = predict_block(
       s1_pc_q,
       ubtb_lookup_entry_i.desc,
@@ -165,7 +175,7 @@ module ol_pred
       ras_top_i
   );
   assign s1_miss_pred = predict_block(s1_pc_q, MissDesc, 2'b00, ras_top_i);
-  assign s1_pred = s1_hit ? s1_hit_pred : s1_miss_pred;
+  assign s1_pred = s1_replay ? s1_replay_pred : s1_hit ? s1_hit_pred : s1_miss_pred;
 
   // Skip the reads that a micro-BTB hit makes useless
   // The micro-BTB holds only copies of BTB ways, so a hit stands in for the BTB read, and a copy
@@ -220,14 +230,15 @@ module ol_pred
   end
 
   // Launch lookups and allocate the block
-  assign ubtb_lookup_valid_o = s1_fire && ubtb_use;
+  // A replayed block reads none of the arrays.
+  assign ubtb_lookup_valid_o = s1_fire && ubtb_use && !s1_replay;
   assign ubtb_lookup_pc_o = s1_pc_q;
 
-  assign btb_rd_valid_o = s1_fire && enable_i.btb && !s1_filtered;
+  assign btb_rd_valid_o = s1_fire && enable_i.btb && !s1_filtered && !s1_replay;
   assign btb_rd_pc_o = s1_pc_q;
   assign btb_rd_ctx_o = ctx_i;
 
-  assign dir_rd_valid_o = s1_fire && enable_i.tage && !s1_skip_dir;
+  assign dir_rd_valid_o = s1_fire && enable_i.tage && !s1_skip_dir && !s1_replay;
   assign dir_rd_pc_o = s1_pc_q;
   assign dir_rd_ckpt_o = hist_cur_i;
 
@@ -240,11 +251,13 @@ module ol_pred
 
   assign ftq_alloc_valid_o = s1_fire;
   assign ftq_alloc_pred_o = s1_pred;
+  assign ftq_alloc_mark_o = '{capture: 1'b0, replay: s1_replay, index: s1_replay_index};
 
   assign trace_s1_valid_o = s1_fire;
   assign trace_s1_id_o = ftq_alloc_id_i;
   assign trace_s1_pc_o = s1_pc_q;
   assign trace_s1_ubtb_hit_o = s1_hit;
+  assign trace_s1_replay_o = s1_fire && s1_replay;
   assign trace_s1_next_o = s1_pred.next;
   assign trace_s1_hist_cnt_o = s1_pred.hist_cnt;
   assign trace_s1_hist_bits_o = s1_pred.hist_bits;
@@ -266,18 +279,22 @@ module ol_pred
     s2_d.s1.path_push = s1_pred.path_push;
     s2_d.s1.path_bits = s1_pred.path_bits;
     s2_d.ubtb_hit     = s1_hit;
-    s2_d.ubtb_idx     = ubtb_lookup_idx_i;
-    s2_d.btb_read     = enable_i.btb && !s1_filtered;
-    s2_d.dir_read     = enable_i.tage && !s1_skip_dir;
+    s2_d.ubtb_idx     = s1_replay ? '0 : ubtb_lookup_idx_i;
+    s2_d.btb_read     = enable_i.btb && !s1_filtered && !s1_replay;
+    s2_d.dir_read     = enable_i.tage && !s1_skip_dir && !s1_replay;
     s2_d.filtered     = s1_filtered;
     s2_d.ubtb_set     = ubtb_lookup_entry_i.set;
     s2_d.ubtb_way     = ubtb_lookup_entry_i.way;
     s2_d.ubtb_desc    = ubtb_lookup_entry_i.desc;
+    s2_d.replay       = s1_replay;
+    s2_d.replay_index = s1_replay_index;
     s2_d.ckpt         = hist_cur_i;
   end
 
   logic s3_valid_q;
   ol_s3_stage_t s3_q;
+  lpbuf_blk_t s2_replay_index;
+  blk_desc_t s2_replay_desc;
 
   ol_pred_s2 #(
       .Cfg(Cfg)
@@ -291,6 +308,8 @@ module ol_pred
       .btb_rsp_i         (btb_rsp_i),
       .btb_way_hold_i    (btb_way_hold_i),
       .dir_rsp_i         (dir_rsp_i),
+      .replay_index_o    (s2_replay_index),
+      .replay_desc_i     (s2_replay_desc),
       .btb_wr_valid_i    (btb_wr_valid_i),
       .btb_wr_set_i      (btb_wr_set_i),
       .btb_region_write_i(btb_region_write_i),
@@ -316,6 +335,8 @@ module ol_pred
 
   logic s3_alive;
   logic s3_differs;
+  logic s3_lock;
+  ol_lpbuf_mark_t s3_mark;
   ol_pred_t s3_pred;
 
   // Use the loop match on a conditional slot of the description
@@ -376,7 +397,7 @@ module ol_pred
   // block itself stays (whole clear) and the flush carries its S3 return-stack operation.
   always_comb begin
     ovr_s3_o               = '0;
-    ovr_s3_o.valid         = s3_valid_q && s3_differs;
+    ovr_s3_o.valid         = s3_valid_q && (s3_differs || s3_lock);
     ovr_s3_o.src           = SRC_S3;
     ovr_s3_o.id            = s3_q.id;
     ovr_s3_o.cut           = s3_pred.len;
@@ -408,7 +429,7 @@ module ol_pred
   // Fill or invalidate the micro-BTB
   // A BTB write seen since S1 may have left the block's copy stale, so the block neither fills nor
   // invalidates.
-  assign ubtb_s3_valid_o = s3_alive && ubtb_use && !s3_q.btb_written;
+  assign ubtb_s3_valid_o = s3_alive && ubtb_use && !s3_q.btb_written && !s3_q.replay;
   assign ubtb_s3_pc_o = s3_q.start;
   assign ubtb_s3_ctx_o = s3_q.ctx;
   assign ubtb_s3_btb_hit_o = s3_q.btb_hit;
@@ -421,6 +442,7 @@ module ol_pred
   assign ftq_s3_valid_o = s3_alive;
   assign ftq_s3_id_o = s3_q.id;
   assign ftq_s3_pred_o = s3_pred;
+  assign ftq_s3_mark_o = s3_mark;
 
   // Collect the metadata known at S3
   ol_meta_t s3_meta;
@@ -458,6 +480,31 @@ module ol_pred
     s3_meta.itt.hit  = itt_rsp.meta.hit;
     s3_meta.itt.u    = itt_rsp.meta.u;
   end
+
+  // Loop buffer sequencer
+  ol_pred_lpbuf #(
+      .Cfg(Cfg)
+  ) u_lpbuf (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .enable_i      (enable_i.lpbuf),
+      .clear_i       (lpbuf_clear_i),
+      .flush_i       (flush_i),
+      .s1_fire_i     (s1_fire),
+      .s1_replay_o   (s1_replay),
+      .s1_index_o    (s1_replay_index),
+      .s1_pred_o     (s1_replay_pred),
+      .s2_index_i    (s2_replay_index),
+      .s2_desc_o     (s2_replay_desc),
+      .s3_valid_i    (s3_valid_q),
+      .s3_alive_i    (s3_alive),
+      .s3_desc_len_i (s3_q.desc.len),
+      .s3_pred_i     (s3_pred),
+      .s3_loop_used_i(loop_used),
+      .s3_loop_i     (loop_rsp),
+      .s3_lock_o     (s3_lock),
+      .s3_mark_o     (s3_mark)
+  );
 
   // S4 stage
 
@@ -523,7 +570,6 @@ module ol_pred
       flush_i.fencei,
       flush_s3,
       enable_i.ras,
-      enable_i.lpbuf,
       enable_i.waypred,
       enable_i.loop,
       enable_i.sc,
@@ -652,6 +698,19 @@ module ol_pred
         idle_o
       }
   ));
+
+  // Replayed blocks come from the recording and read no array
+  ReplayKeepsStart_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ftq_alloc_valid_o && s1_replay |-> s1_replay_pred.start == s1_pc_q);
+
+  ReplayReadsNothing_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s1_fire && s1_replay |-> !ubtb_lookup_valid_o && !btb_rd_valid_o && !dir_rd_valid_o);
+
+  ReplayFillsNothing_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s3_valid_q && s3_q.replay |-> !ubtb_s3_valid_o && !s3_q.btb_hit && s3_q.tage_dir == 2'b00);
 
   AllocPredKnown_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ftq_alloc_valid_o |-> !$isunknown(

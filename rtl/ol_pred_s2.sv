@@ -21,6 +21,10 @@ module ol_pred_s2
     input logic        btb_way_hold_i,
     input ol_dir_rsp_t dir_rsp_i,
 
+    // Recorded description of a replayed block
+    output lpbuf_blk_t replay_index_o,
+    input  blk_desc_t  replay_desc_i,
+
     // BTB writes seen by the blocks in S1 and S2
     input logic     btb_wr_valid_i,
     input btb_set_t btb_wr_set_i,
@@ -119,7 +123,7 @@ module ol_pred_s2
 
   assign dir_rsp = second_q ? dir_hold_q : dir_rsp_i;
 
-  // Take the description from the micro-BTB copy, the BTB hit or the miss description
+  // Take the description from the recording, the micro-BTB copy, the BTB hit or the miss description
   logic s2_btb_hit;
   btb_set_t s2_set;
   btb_way_t s2_way;
@@ -129,11 +133,14 @@ module ol_pred_s2
   logic [1:0] s2_low_conf;
 
   assign s2_btb_hit = s2_q.filtered || (s2_q.btb_read && btb_rsp_i.hit);
-  assign s2_set = s2_q.filtered ? s2_q.ubtb_set : btb_rsp_i.set;
-  assign s2_way = s2_q.filtered ? s2_q.ubtb_way : btb_rsp_i.way;
+  assign s2_set = s2_q.replay ? '0 : s2_q.filtered ? s2_q.ubtb_set : btb_rsp_i.set;
+  assign s2_way = s2_q.replay ? '0 : s2_q.filtered ? s2_q.ubtb_way : btb_rsp_i.way;
+  assign replay_index_o = s2_q.replay_index;
 
   always_comb begin
-    if (s2_q.filtered) begin
+    if (s2_q.replay) begin
+      s2_desc = replay_desc_i;
+    end else if (s2_q.filtered) begin
       s2_desc = s2_q.ubtb_desc;
     end else if (s2_btb_hit) begin
       s2_desc = btb_rsp_i.desc;
@@ -164,7 +171,8 @@ module ol_pred_s2
       (!enable_i.filter || (s2_cond & s2_low_conf) != 2'b00);
   assign sc_rd_pc_o = s2_q.start;
 
-  assign itt_rd_valid_o = last && enable_i.ittage && (!enable_i.filter || s2_indirect != 2'b00);
+  assign itt_rd_valid_o = last && enable_i.ittage && !s2_q.replay &&
+      (!enable_i.filter || s2_indirect != 2'b00);
   assign itt_rd_pc_o = s2_q.start;
   assign itt_rd_ckpt_o = s2_q.ckpt;
   assign itt_rd_ctx_o = s2_q.ctx;
@@ -191,6 +199,7 @@ module ol_pred_s2
     s3_d.loop_read   = loop_rd_valid_o;
     s3_d.sc_read     = sc_rd_valid_o;
     s3_d.itt_read    = itt_rd_valid_o;
+    s3_d.replay      = s2_q.replay;
     s3_d.ckpt        = s2_q.ckpt;
   end
 
@@ -239,6 +248,12 @@ module ol_pred_s2
   FilteredNoHold_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       valid_q && s2_q.filtered |-> !btb_way_hold_i);
+
+  // Replayed blocks
+  ReplayNoRead_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      valid_q && s2_q.replay |-> !s2_q.btb_read && !s2_q.dir_read && !s2_q.filtered &&
+      !s2_q.ubtb_hit && !sc_rd_valid_o && !itt_rd_valid_o && !btb_touch_valid_o);
 
   // S2 reads belong to a block in its last cycle and follow their enables
   S2ReadsNeedBlock_A :

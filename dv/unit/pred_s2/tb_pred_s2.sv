@@ -17,6 +17,8 @@ module tb_pred_s2;
   ol_btb_rsp_t btb_rsp;
   logic btb_way_hold;
   ol_dir_rsp_t dir_rsp;
+  lpbuf_blk_t replay_index;
+  blk_desc_t replay_desc;
   logic btb_wr_valid;
   btb_set_t btb_wr_set;
   logic btb_region_write;
@@ -51,6 +53,8 @@ module tb_pred_s2;
       .btb_rsp_i         (btb_rsp),
       .btb_way_hold_i    (btb_way_hold),
       .dir_rsp_i         (dir_rsp),
+      .replay_index_o    (replay_index),
+      .replay_desc_i     (replay_desc),
       .btb_wr_valid_i    (btb_wr_valid),
       .btb_wr_set_i      (btb_wr_set),
       .btb_region_write_i(btb_region_write),
@@ -124,6 +128,7 @@ module tb_pred_s2;
     btb_rsp = '0;
     btb_way_hold = 1'b0;
     dir_rsp = '0;
+    replay_desc = '0;
     btb_wr_valid = 1'b0;
     btb_wr_set = '0;
     btb_region_write = 1'b0;
@@ -300,6 +305,55 @@ module tb_pred_s2;
     written("write to the set at S3 after a way miss", 3, 1'b0, 1'b1, 1'b1, 1'b0);
   endtask
 
+  // A replayed block takes the recorded description and reads no table
+  task automatic replayed_block();
+    pc_t start;
+    $display("replay: the recorded description stands in for every read");
+    start = start_of(9'd120);
+    s1_fire = 1'b1;
+    s1_block = '0;
+    s1_block.id = ftq_id_t'(7);
+    s1_block.start = start;
+    s1_block.replay = 1'b1;
+    s1_block.replay_index = lpbuf_blk_t'(3);
+    step();
+    s1_fire = 1'b0;
+    replay_desc = desc_with(BR_IJMP);
+    btb_hit(start, desc_with(BR_JAL));
+    dir_rsp = dir_with(2'b01, tage_tag_t'(12'h333));
+    #1;
+    check(replay_index == lpbuf_blk_t'(3), "recording index offered");
+    check(!touch_valid, "no pseudo-LRU touch");
+    check(!sc_rd_valid && !itt_rd_valid, "no corrector or indirect read");
+    step();
+    btb_rsp = '0;
+    dir_rsp = '0;
+    replay_desc = '0;
+    #1;
+    check(s3_valid && s3.id == ftq_id_t'(7) && s3.replay, "replayed block in S3");
+    check(s3.desc == desc_with(BR_IJMP), "S3 description from the recording");
+    check(!s3.btb_hit && s3.btb_set == '0 && s3.btb_way == '0, "no BTB hit, set or way");
+    check(s3.tage_dir == 2'b00 && !s3.dir_read && s3.tage == '0, "TAGE directions 0");
+    check(!s3.sc_read && !s3.itt_read, "S3 records no corrector or indirect read");
+    step();
+
+    $display("replay: the loop search of a recorded conditional slot stays");
+    s1_fire = 1'b1;
+    s1_block = '0;
+    s1_block.id = ftq_id_t'(8);
+    s1_block.start = start;
+    s1_block.replay = 1'b1;
+    step();
+    s1_fire = 1'b0;
+    replay_desc = desc_with(BR_COND);
+    #1;
+    check(loop_rd_valid && loop_rd_pc == start, "loop search for the recorded conditional slot");
+    check(!sc_rd_valid && !itt_rd_valid, "no corrector or indirect read");
+    step();
+    replay_desc = '0;
+    step();
+  endtask
+
   initial begin
     $display("tb_pred_s2: start");
     idle_inputs();
@@ -312,6 +366,7 @@ module tb_pred_s2;
     way_miss_flushed();
     filtered_block();
     fill_rule();
+    replayed_block();
     if (errors == 0) begin
       $display("PASS: %0d checks", checks);
     end else begin

@@ -69,6 +69,8 @@ These run in the top-level tests today.
   instruction, two resolutions and a commit of four instructions per cycle. The back-end
   redirect, resolution and commit ports are registered, and the first fetch request of a new path
   still leaves within three cycles of a redirect.
+- Loop buffer that locks a loop of up to 8 fall-through blocks and 64 parcels closed by a
+  confident loop branch, and replays it to the trip count with no fetch, BTB or TAGE read.
 - Predecode with RVC boundary tracking, 32-bit instructions that straddle blocks, the first
   faulting parcel of a fetch error, and decode redirects for partial-tag false hits and for
   unpredicted jumps, calls and returns.
