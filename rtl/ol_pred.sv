@@ -659,7 +659,8 @@ module ol_pred
 
   FilterKeepsDirection_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      dir_rd_valid_o == (s1_fire && enable_i.tage && !(s1_filtered && !s1_copy_cond)));
+      dir_rd_valid_o == (s1_fire && enable_i.tage && !(s1_filtered && !s1_copy_cond) &&
+      !s1_replay));
 
   WayHoldStopsS1_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -287,7 +287,6 @@ struct Trace {
   uint8_t s1_id = 0;
   uint64_t s1_pc = 0;
   bool s1_ubtb_hit = false;
-  bool s1_replay = false;
   uint64_t s1_next = 0;
   uint8_t s1_hist_cnt = 0;
   uint8_t s1_hist_bits = 0;

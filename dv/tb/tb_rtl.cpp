@@ -275,7 +275,6 @@ class RtlDut : public Dut {
   trace.s1_ghist[2] = top.trace_s1_ghist2_o;
   trace.s1_ghist[3] = top.trace_s1_ghist3_o;
   trace.s1_path = top.trace_s1_path_o;
-  trace.s1_replay = top.trace_s1_replay_o != 0;
   trace.s2_way_hold = top.trace_s2_way_hold_o != 0;
   trace.final_valid = top.trace_final_valid_o != 0;
   trace.final_id = top.trace_final_id_o;

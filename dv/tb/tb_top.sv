@@ -151,7 +151,6 @@ module tb_top
     output logic [63:0] trace_s1_ghist2_o,
     output logic [63:0] trace_s1_ghist3_o,
     output logic [15:0] trace_s1_path_o,
-    output logic trace_s1_replay_o,
     output logic trace_s2_way_hold_o,
     output logic trace_final_valid_o,
     output logic [5:0] trace_final_id_o,
@@ -472,7 +471,6 @@ module tb_top
   assign trace_s1_ghist2_o = trace.s1_ghist[191:128];
   assign trace_s1_ghist3_o = trace.s1_ghist[255:192];
   assign trace_s1_path_o = trace.s1_path;
-  assign trace_s1_replay_o = trace.s1_replay;
   assign trace_s2_way_hold_o = trace.s2_way_hold;
   assign trace_final_valid_o = trace.final_valid;
   assign trace_final_id_o = trace.final_id;
