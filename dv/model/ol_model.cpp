@@ -2896,8 +2896,12 @@ bool OlModelImpl::step(uint64_t cycle, const Inputs& in, const Trace& trace) {
   }
 
   // Every flush ends a lock, except the one that takes it, and every flush but an S3 override
-  // ends a capture
-  if (source == kBackend || source == kDecode || source == kS4Override) end_sequencer("flush");
+  // ends a capture and the run, so the next block at S3 starts a new run
+  if (source == kBackend || source == kDecode || source == kS4Override) {
+    end_sequencer("flush");
+    run_.clear();
+    run_length_ = 0;
+  }
   if (source == kOverride && !lock && sequencer_ == Sequencer::kLocked) end_sequencer("override");
 
   // Apply the flush
