@@ -1339,9 +1339,10 @@ bool OlModelImpl::expected_decode_flush(const Trace& trace, Flush* flush, NamedI
     return fail("decode redirect names a block that is not final and in flight",
                 "a final block", "block " + std::to_string(trace.flush.id));
   }
-  // Only the first replayed block of a lock is redirected, when its capture was not kept
+  // A replayed block is redirected when it is the first of a lock whose capture was not kept, or
+  // when an S3 override changed its length from that of its captured block
   if (block->replay) {
-    if (!block->first_replay) {
+    if (!block->first_replay && block->s3.len == block->s1.len) {
       return fail("decode redirect of a replayed block after the first of its lock", "none",
                   to_string(trace.flush));
     }
@@ -1682,6 +1683,10 @@ bool OlModelImpl::check_retire(const Trace& trace) {
 
   if (block.first_replay && block.capture_dropped && !block.decode_flushed) {
     return fail("block " + std::to_string(block.id) + " replayed from a capture that was not kept",
+                "decode redirect of its own start", "retire");
+  }
+  if (block.replay && block.s3.len != block.s1.len && !block.decode_flushed) {
+    return fail("block " + std::to_string(block.id) + " replayed with a length other than its capture's",
                 "decode redirect of its own start", "retire");
   }
 
