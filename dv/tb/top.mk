@@ -93,13 +93,7 @@ $(HARNESS_BIN): $(HARNESS_RTL) $(HARNESS_CPP) $(HARNESS_HDRS) $(HARNESS_MODEL_SR
 # prints its verdict, and its failure is reported as known without failing the target.
 KNOWN_ISSUE_CASES := \
   loop_trip/loopexit_short/1 \
-  loop_trip/looptrip_short/1 \
-  lpbuf_older_exit/lpexit_short/1 \
-  lpbuf_trip_exit/qmac_short/1 \
-  lpbuf_mid_redirect/qmac_short/2 \
-  lpbuf_back_to_back/qmac_short/3 \
-  lpbuf_fencei/lpfence_short/1 \
-  lpbuf_reset/qmac_short/4
+  lpbuf_mid_redirect/qmac_short/2
 
 # Run cases given as test/program/seed[/+knob=value...], $(JOBS) at a time, and print the totals
 harness_run = CASE_JOBS=$(JOBS) KNOWN_ISSUE_CASES="$(strip $(KNOWN_ISSUE_CASES))" dv/tb/run_cases.sh $(2) \
