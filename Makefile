@@ -48,6 +48,7 @@ help:
 	@echo "  test     every unit and top-level test: $(or $(TEST_TARGETS),none defined yet)"
 	@echo "  mutants  apply each mutant of dv/mutants/mutants.tsv to a copy and run its test"
 	@echo "  synth    ASAP7 synthesis of $(TOP) and timing at the WC and BC corners"
+	@echo "  synth-units  ASAP7 synthesis and timing of each unit of SYNTH_UNITS alone, cells by unit"
 	@echo "  pnr      ASAP7 layout of each unit of PNR_UNITS, routed and timed (hours, outside CI)"
 	@echo "  clean    remove $(BUILD_DIR)/"
 
@@ -91,18 +92,28 @@ clean:
 
 # ASAP7 reference flow
 # Both targets call the OpenROAD flow in FLOW_HOME with syn/config.mk and syn/constraint.sdc.
-ORFS = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-  RTL_FILELIST=$(abspath $(FILELIST)) NUM_CORES=$(JOBS)
+# ABC hangs when TERM is unset or dumb, so the flow gets xterm in that case.
+FLOW_TERM := $(if $(filter-out dumb,$(TERM)),$(TERM),xterm)
+ORFS = TERM=$(FLOW_TERM) TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+  DESIGN_CONFIG=$(CURDIR)/syn/config.mk RTL_FILELIST=$(abspath $(FILELIST)) NUM_CORES=$(JOBS)
 ORFS_TIMING = run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl RUN_LOG_NAME_STEM=timing
 SYNTH_DIR := $(BUILD_DIR)/synth
 PNR_DIR := $(SYNTH_DIR)/pnr
+UNITS_DIR := $(SYNTH_DIR)/units
+# Sections that every timing report must hold
+REPORT_SECTIONS := "Corner WC" "Corner BC" "worst setup slack" "worst hold slack" \
+  "between registers and macros" "Standard cells" "Result:"
+check_report = for section in $(REPORT_SECTIONS); do \
+  grep -q "$$section" $(1) || { echo "error: $(1) has no \"$$section\" section" >&2; exit 1; }; done
 # ol_ftq and ol_btb synthesize to over 40,000 cells each, more than one layout of this flow can
 # take on an ordinary machine, and have no reduced size yet, so they are left out of the default.
 PNR_UNITS ?= ol_ubtb ol_tage ol_ras ol_hist ol_pred ol_predec ol_lpbuf ol_update ol_ctl
 PNR_SKIPPED := $(filter-out $(PNR_UNITS),ol_ubtb ol_btb ol_tage ol_ras ol_hist ol_pred ol_ftq \
   ol_predec ol_lpbuf ol_update ol_ctl)
+SYNTH_UNITS ?= ol_ctl ol_pred ol_ubtb ol_btb ol_tage ol_sc_loop ol_ittage ol_ras ol_hist \
+  ol_backend_reg ol_ftq ol_predec ol_lpbuf ol_update
 
-.PHONY: synth pnr flow-home
+.PHONY: synth synth-units pnr flow-home
 
 flow-home:
 	@test -f "$(FLOW_HOME)/Makefile" || \
@@ -113,7 +124,7 @@ synth: $(FILELIST) flow-home
 	@rm -rf $(SYNTH_DIR)/flow && mkdir -p $(SYNTH_DIR)/flow
 	@start=$$(date +%s); log=$(SYNTH_DIR)/flow.log; \
 	echo "synth: Yosys on $(TOP) through the flow, log in $$log"; \
-	TMPDIR=/tmp $(ORFS) WORK_HOME=$(abspath $(SYNTH_DIR)/flow) DESIGN_NAME=$(TOP) synth > $$log 2>&1 || \
+	$(ORFS) WORK_HOME=$(abspath $(SYNTH_DIR)/flow) DESIGN_NAME=$(TOP) synth > $$log 2>&1 || \
 	  { tail -n 30 $$log >&2; echo "synth: synthesis failed" >&2; exit 1; }; \
 	echo "synth: timing at the WC and BC corners"; \
 	$(ORFS) WORK_HOME=$(abspath $(SYNTH_DIR)/flow) DESIGN_NAME=$(TOP) $(ORFS_TIMING) \
@@ -121,7 +132,38 @@ synth: $(FILELIST) flow-home
 	  { tail -n 30 $$log >&2; echo "synth: timing failed" >&2; exit 1; }; \
 	echo "Run time $$(( $$(date +%s) - start )) s" >> $(SYNTH_DIR)/report.txt; \
 	cat $(SYNTH_DIR)/report.txt; \
+	$(call check_report,$(SYNTH_DIR)/report.txt); \
 	echo "synth: report in $(SYNTH_DIR)/report.txt, worst paths in $(SYNTH_DIR)/report_paths.rpt"
+
+# Synthesize and time every unit alone, then list cells and slack by unit
+synth-units: $(FILELIST) flow-home
+	@mkdir -p $(UNITS_DIR); failed=""; summary=$(UNITS_DIR)/summary.txt; \
+	printf "%-15s %8s %7s %10s %10s %10s %7s\n" Unit Cells Macros "WC setup" "WC regs" \
+	  "BC hold" "Time/s" > $$summary; \
+	for unit in $(SYNTH_UNITS); do \
+	  log=$(UNITS_DIR)/$$unit.log; report=$(UNITS_DIR)/$$unit.txt; start=$$(date +%s); \
+	  rm -rf $(UNITS_DIR)/*/asap7/$$unit $$report; \
+	  echo "synth-units: $$unit through synthesis and timing, log in $$log"; \
+	  if $(ORFS) WORK_HOME=$(abspath $(UNITS_DIR)) DESIGN_NAME=$$unit synth > $$log 2>&1 && \
+	    $(ORFS) WORK_HOME=$(abspath $(UNITS_DIR)) DESIGN_NAME=$$unit $(ORFS_TIMING) \
+	      TIMING_STAGE=synth TIMING_REPORT=$(abspath $$report) >> $$log 2>&1 && \
+	    ( $(call check_report,$$report) ); then \
+	    awk -v unit=$$unit -v time=$$(( $$(date +%s) - start )) \
+	      '/^Corner/ { corner = $$2 } \
+	       /worst setup slack/ && corner == "WC" { setup = $$4 } \
+	       /worst internal slack/ && corner == "WC" { internal = $$4 } \
+	       /worst hold slack/ && corner == "BC" { hold = $$4 } \
+	       /^Standard cells/ { cells = $$3; macros = $$8 } \
+	       END { printf "%-15s %8d %7d %10.1f %10.1f %10.1f %7d\n", unit, cells, macros, setup, \
+	         internal, hold, time }' $$report >> $$summary; \
+	    echo "synth-units: $$unit done"; \
+	  else \
+	    failed="$$failed $$unit"; echo "synth-units: $$unit FAILED"; tail -n 5 $$log; \
+	  fi; \
+	done; \
+	cat $$summary; \
+	if [ -n "$$failed" ]; then echo "synth-units: failed:$$failed" >&2; exit 1; fi; \
+	echo "synth-units: summary in $$summary, reports in $(UNITS_DIR)/<unit>.txt"
 
 # Route every unit alone, keep going past a failure and fail if any unit fails
 pnr: $(FILELIST) flow-home
@@ -129,7 +171,7 @@ pnr: $(FILELIST) flow-home
 	for unit in $(PNR_UNITS); do \
 	  log=$(PNR_DIR)/$$unit.log; rm -f $(PNR_DIR)/$$unit.txt; \
 	  echo "pnr: $$unit through the flow to a routed layout, log in $$log"; \
-	  if TMPDIR=/tmp $(ORFS) WORK_HOME=$(abspath $(PNR_DIR)) DESIGN_NAME=$$unit > $$log 2>&1 && \
+	  if $(ORFS) WORK_HOME=$(abspath $(PNR_DIR)) DESIGN_NAME=$$unit > $$log 2>&1 && \
 	    $(ORFS) WORK_HOME=$(abspath $(PNR_DIR)) DESIGN_NAME=$$unit $(ORFS_TIMING) \
 	      TIMING_STAGE=final TIMING_REPORT=$(abspath $(PNR_DIR))/$$unit.txt >> $$log 2>&1; then \
 	    echo "pnr: $$unit passed"; \

@@ -101,6 +101,7 @@ foreach corner $corners {
   puts $out "Corner $corner"
   puts $out [format "  worst setup slack  %10.1f ps" $worst_setup]
   puts $out [format "  setup TNS          %10.1f ps over %d failing endpoints" $tns [llength $failing]]
+  puts $out [format "  worst internal slack %8.1f ps" [lindex $internal 0 0]]
   puts $out [format "  worst hold slack   %10.1f ps" $worst_hold]
   print_paths $out "Worst setup paths, one per endpoint" $setup
   print_paths $out "Worst setup paths between registers and macros" $internal
