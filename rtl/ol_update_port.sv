@@ -214,7 +214,10 @@ module ol_update_port
         end
       end else if (member_valid[k] && (k < Window || done_o)) begin
         if (complete && member_row[k] == head_row) begin
-          copy_q[member_slot[k]] <= merged_i;
+          // Leave a dropped copy as it is, to avoid a wide merge mux in front of every copy.
+          if (PatchOnWrite) begin
+            copy_q[member_slot[k]] <= merged_i;
+          end
         end else if ((k == Window || !copy_valid_q[member_slot[k]]) && rdata_valid_i &&
                      rdata_row_i == member_row[k]) begin
           copy_q[member_slot[k]] <= rdata_i;
