@@ -812,3 +812,25 @@ runs in a cycle only when the structure is read, written, swept, cleared or has 
 in that cycle. A disabled structure, a structure not read because of a filter or the loop buffer,
 and the loop buffer storage outside a capture are therefore not clocked. Gating never changes
 what a structure holds or returns.
+
+Synthesis and timing
+--------------------
+
+The design is synthesized with the OpenROAD flow on ASAP7, from ``syn/config.mk`` and
+``syn/constraint.sdc``. The clock ``clk_i`` has a period of 2,500 ps. Every input and output has
+a maximum delay of 750 ps and a minimum delay of 125 ps against ``clk_i``. Setup is checked at
+the slow corner (WC) and hold at the fast corner (BC), before placement with ideal clocks, and
+recovery and removal of the reset are left to the placed design.
+
+``make synth`` synthesizes the whole design flat and writes ``report.txt`` with the worst paths
+per corner, the failing endpoints by unit, and registers and macros by unit. Technology mapping
+keeps unit names only on registers and macros, so for cells by unit you run ``make synth-units``.
+It synthesizes each unit of ``SYNTH_UNITS`` alone with the same configuration and constraints and
+writes a summary of standard cells, macros and worst slack by unit. Note that in a unit run the
+port delays apply to the unit's own ports, so a path from a unit input to a unit output is timed
+against 1,000 ps.
+
+On this revision the units hold 439,546 standard cells and 54 macros. Within every unit, the
+worst setup slack between registers and macros at WC is 823.3 ps (``ol_update``), and the worst
+hold slack at BC over all paths is 11.4 ps (``ol_hist``). The worst unit port-to-port path has -422.3 ps at WC
+(``ol_sc_loop``). The whole design was not timed on this revision.

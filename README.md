@@ -87,6 +87,7 @@ These run in the top-level tests today.
 | `make perf` | Throughput and accuracy of the full programs, printed against the targets |
 | `make coverage` | Line, branch and cover-point coverage of the tests |
 | `make synth` | ASAP7 synthesis of the whole design and timing at the WC and BC corners |
+| `make synth-units` | The same synthesis and timing for each unit alone, with standard cells by unit |
 | `make pnr` | Stock OpenROAD flow unit by unit to a routed layout (hours, outside CI) |
 | `make programs` | Builds the test programs and records their committed paths |
 
@@ -146,12 +147,44 @@ directed runs, of which the 2 loop-trip runs fail as known issues. The unit test
 registers and the context reclaim pass. `make mutants` (part of CI): 32 of the 36 planted test bugs
 killed, 2 equivalent (m006, m020) and 2 waived with reasons (m017, m018).
 
-`make synth` and `make coverage` were not run on this revision. The last `make synth`, on an
-earlier revision without the tagged tables, loop predictor, corrector, indirect tables and the
-registered back-end ports, gave 322,254 cells and 23 macros and a worst setup slack of -862 ps at
-the WC corner, all on paths from ports. A run on this revision's predecessor was stopped after 80
-minutes in technology mapping. `ol_ftq` alone, measured with a Yosys `synth -flatten` run with the
-register-file macros as black boxes, went from 91,159 to 51,002 cells. `make pnr` last routed
+Synthesis figures come from `make synth-units` on this revision: ASAP7, 2,500 ps clock, setup at
+the slow corner (WC) and hold at the fast corner (BC), before placement with ideal clocks. Each
+unit is synthesized alone with the configuration and constraints of the whole design, so the SDC's
+750 ps input and output delays apply to the unit's own ports. "All paths" therefore includes
+paths from a unit input to a unit output, which in the whole design run through the neighbouring
+units, and "registers and macros" covers the paths that start and end inside the unit. The cells
+are standard cells, without the macros.
+
+| Unit | Cells | Macros | WC setup slack, all paths | WC setup slack, registers and macros | BC hold slack |
+| --- | ---: | ---: | ---: | ---: | ---: |
+| `ol_backend_reg` | 801 | 0 | 943.6 ps | 2,341.2 ps | 55.5 ps |
+| `ol_btb` | 57,115 | 16 | -80.4 ps | 1,086.5 ps | 48.8 ps |
+| `ol_ctl` | 12,988 | 0 | 859.5 ps | 1,493.1 ps | 35.9 ps |
+| `ol_ftq` | 65,290 | 14 | -376.0 ps | 1,035.3 ps | 35.6 ps |
+| `ol_hist` | 18,076 | 6 | 143.2 ps | 1,421.2 ps | 11.4 ps |
+| `ol_ittage` | 2,558 | 3 | 542.4 ps | 1,906.7 ps | 41.5 ps |
+| `ol_lpbuf` | 40,261 | 0 | 440.8 ps | 1,099.5 ps | 51.1 ps |
+| `ol_pred` | 12,042 | 0 | 218.5 ps | 1,674.4 ps | 50.2 ps |
+| `ol_predec` | 26,303 | 0 | 99.3 ps | 867.3 ps | 38.4 ps |
+| `ol_ras` | 38,203 | 0 | 183.8 ps | 920.4 ps | 39.3 ps |
+| `ol_sc_loop` | 43,240 | 1 | -422.3 ps | 1,079.4 ps | 36.9 ps |
+| `ol_tage` | 7,683 | 14 | 266.3 ps | 2,062.0 ps | 38.2 ps |
+| `ol_ubtb` | 25,639 | 0 | 407.8 ps | 1,419.4 ps | 50.8 ps |
+| `ol_update` | 89,347 | 0 | 157.5 ps | 823.3 ps | 39.0 ps |
+| Sum of the units | 439,546 | 54 | | | |
+
+Every path between registers and macros meets setup and hold in every unit. The three failing
+paths are port-to-port paths, listed under known issues. `ol_update` went from 102,431 to 89,347
+cells on this revision, with unchanged behaviour, because the BTB engine no longer rewrites a row
+copy that it drops and the indirect tables share one copy of each update's context and target.
+A unit run takes between 1 and 20 minutes on two cores, and all units take about 105 minutes.
+
+`make synth` of the whole design did not finish on this revision: its technology mapping was still
+running after 90 minutes. Its report lists registers and macros by unit but not the other cells,
+because mapping keeps unit names only on registers and macros, which is why cells by unit come
+from `make synth-units`. The last complete `make synth`, on an earlier revision without the
+tagged tables, loop predictor, corrector, indirect tables and the registered back-end ports, gave
+322,254 cells and 23 macros. `make coverage` was not run on this revision. `make pnr` last routed
 `ol_tage` (bimodal only), `ol_pred` and `ol_ctl` with positive slack, on that earlier revision.
 
 ## Known issues
@@ -179,8 +212,18 @@ register-file macros as black boxes, went from 91,159 to 51,002 cells. `make pnr
 - Two back-end rule violations pass the port assertions unflagged: a commit lane of a block that
   a redirect of the same cycle removes, and a redirect that names an instruction already
   committed. The harness never makes either.
-- Timing and size of this revision are not measured: `make synth` was not run on it, see
-  Measured results. `make pnr` has not laid out `ol_ubtb`, `ol_ras`, `ol_hist`, `ol_predec`,
+- Timing of the whole design is not measured on this revision, because `make synth` did not
+  finish, see Measured results. Unit by unit (`make synth-units`), three port-to-port paths fail
+  setup at the WC corner under the unit's own port delays. In `ol_sc_loop` (-422.3 ps), the
+  commit update (`commit_upd_i`) reaches the loop table's written-entry count
+  (`loop_write_count_o`) through the next-state logic of all 32 loop entries, a compare with the
+  current entries and a 32-input count. In `ol_ftq` (-376.0 ps), a back-end redirect
+  (`redir_valid_i`) selects the named block, reads its start and adds the instruction end to form
+  the pushed return address of the flush (`flush_o.ras_push`). In `ol_btb` (-80.4 ps), the
+  training request (`upd_req_i`) reaches the written way (`wr_way_o`). Each must be checked again
+  in the whole design, where the logic of the neighbouring unit is added and the port delays are
+  not.
+- `make pnr` has not laid out `ol_ubtb`, `ol_ras`, `ol_hist`, `ol_predec`,
   `ol_lpbuf`, `ol_update`, `ol_sc_loop` and `ol_ittage`, and leaves out `ol_ftq` and `ol_btb`,
   which have no reduced size.
 - The formal proofs are not in the repository. Proofs of an earlier FTQ and update queue passed,
