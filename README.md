@@ -173,8 +173,9 @@ are standard cells, without the macros.
 | `ol_update` | 89,347 | 0 | 157.5 ps | 823.3 ps | 39.0 ps |
 | Sum of the units | 439,546 | 54 | | | |
 
-Every path between registers and macros meets setup and hold in every unit. The three failing
-paths are port-to-port paths, listed under known issues. `ol_update` went from 102,431 to 89,347
+Every path between registers and macros meets setup and hold inside every unit. The three failing
+unit paths are port-to-port paths, and the paths that cross units fail, as listed under known
+issues. `ol_update` went from 102,431 to 89,347
 cells on this revision, with unchanged behaviour, because the BTB engine no longer rewrites a row
 copy that it drops and the indirect tables share one copy of each update's context and target.
 A unit run takes between 1 and 20 minutes on two cores, and all units take about 105 minutes.
@@ -212,17 +213,31 @@ tagged tables, loop predictor, corrector, indirect tables and the registered bac
 - Two back-end rule violations pass the port assertions unflagged: a commit lane of a block that
   a redirect of the same cycle removes, and a redirect that names an instruction already
   committed. The harness never makes either.
-- Timing of the whole design is not measured on this revision, because `make synth` did not
-  finish, see Measured results. Unit by unit (`make synth-units`), three port-to-port paths fail
-  setup at the WC corner under the unit's own port delays. In `ol_sc_loop` (-422.3 ps), the
-  commit update (`commit_upd_i`) reaches the loop table's written-entry count
-  (`loop_write_count_o`) through the next-state logic of all 32 loop entries, a compare with the
-  current entries and a 32-input count. In `ol_ftq` (-376.0 ps), a back-end redirect
-  (`redir_valid_i`) selects the named block, reads its start and adds the instruction end to form
-  the pushed return address of the flush (`flush_o.ras_push`). In `ol_btb` (-80.4 ps), the
-  training request (`upd_req_i`) reaches the written way (`wr_way_o`). Each must be checked again
-  in the whole design, where the logic of the neighbouring unit is added and the port delays are
-  not.
+- The whole design misses timing at the WC corner. `make synth` did not finish on this revision,
+  so the figure comes from the netlists of `make synth-units` linked under the top level, which
+  was synthesized with every unit as a black box, and timed together with `syn/timing.tcl`. This
+  estimate has no optimization across unit boundaries. It gives a worst setup slack of
+  -1,093.9 ps at WC over 26,142 failing endpoints, a worst setup slack of 787.6 ps at BC and a
+  worst hold slack of 4.2 ps at BC. Nearly every failing endpoint lies behind one path. The loop
+  predictor's S3 lookup (`ol_loop` in `ol_sc_loop`, from `s3_idx_q`) decides the S3 override in
+  `ol_pred`, which `ol_ftq` turns into the flush of the cycle, and the flush then reaches the
+  S1 fire and array enables of `ol_pred` and every unit that restores state. Its worst slack by
+  end unit: `ol_ctl` counters -1,093.9 ps (through the `ol_tage` read count), `ol_sc_loop`
+  -1,071.5 ps, `ol_update` -898.5 ps, `ol_ras` -857.4 ps, `ol_lpbuf` -632.9 ps, `ol_btb`
+  -600.9 ps, `ol_hist` -522.7 ps, `ol_ftq` -493.8 ps, trace registers -429.6 ps, `ol_ubtb`
+  -372.3 ps, `ol_predec` -368.1 ps, `fetch_rsp_ready_o` -282.2 ps and an `ol_tage` macro
+  address -190.8 ps. Two smaller groups fail on their own: the retiring FTQ entry (`head_q` in
+  `ol_ftq`) reaches the `ol_ctl` counters through the loop table's commit training and
+  written-entry count (-687.4 ps), and the BTB's S2 set (`s2_set_q`) reaches the `ol_ctl`
+  counters (-30.2 ps).
+- Unit by unit (`make synth-units`), three port-to-port paths fail setup at the WC corner under
+  the unit's own port delays. In `ol_sc_loop` (-422.3 ps), the commit update (`commit_upd_i`)
+  reaches the loop table's written-entry count (`loop_write_count_o`) through the next-state
+  logic of all 32 loop entries, a compare with the current entries and a 32-input count. In
+  `ol_ftq` (-376.0 ps), a back-end redirect (`redir_valid_i`) selects the named block, reads its
+  start and adds the instruction end to form the pushed return address of the flush
+  (`flush_o.ras_push`). In `ol_btb` (-80.4 ps), the training request (`upd_req_i`) reaches the
+  written way (`wr_way_o`).
 - `make pnr` has not laid out `ol_ubtb`, `ol_ras`, `ol_hist`, `ol_predec`,
   `ol_lpbuf`, `ol_update`, `ol_sc_loop` and `ol_ittage`, and leaves out `ol_ftq` and `ol_btb`,
   which have no reduced size.
