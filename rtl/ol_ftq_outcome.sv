@@ -280,10 +280,56 @@ module ol_ftq_outcome
     end
   end
 
+  // Follow the head with a one-hot pointer
+  // The retiring entry is read through this pointer, because the binary head index fans out to
+  // every entry of these arrays and its buffering took about 900 ps of the cycle.
+  typedef logic [Entries-1:0] entry_mask_t;
+  entry_mask_t head_onehot_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_onehot_q <= entry_mask_t'(1);
+    end else if (retire_i) begin
+      head_onehot_q <= {head_onehot_q[Entries-2:0], head_onehot_q[Entries-1]};
+    end
+  end
+
+  // Read the retiring entry
+  logic [1:0] head_cond_valid;
+  logic [1:0] head_cond_taken;
+  logic head_target_valid;
+  logic head_target_slot;
+  logic head_target_rvc;
+  pc_t head_target;
+  logic head_new_valid;
+  new_branch_t head_new;
+
+  always_comb begin
+    head_cond_valid = '0;
+    head_cond_taken = '0;
+    head_target_valid = 1'b0;
+    head_target_slot = 1'b0;
+    head_target_rvc = 1'b0;
+    head_target = '0;
+    head_new_valid = 1'b0;
+    head_new = '0;
+    for (int e = 0; e < Entries; e++) begin
+      if (head_onehot_q[e]) begin
+        head_cond_valid |= cond_valid_q[e];
+        head_cond_taken |= cond_taken_q[e];
+        head_target_valid |= target_valid_q[e];
+        head_target_slot |= target_slot_q[e];
+        head_target_rvc |= target_rvc_q[e];
+        head_target |= target_q[e];
+        head_new_valid |= new_valid_q[e];
+        head_new |= new_q[e];
+      end
+    end
+  end
+
   // Form the commit update of the retiring entry
   pc_t head_start;
   slot_info_t [1:0] head_slots;
-  logic head_target_slot;
   logic [1:0] head_below;
   parcel_t target_pos;
   br_kind_t target_kind;
@@ -293,7 +339,6 @@ module ol_ftq_outcome
 
   assign head_start = retire_row.start;
   assign head_slots = retire_row.slot;
-  assign head_target_slot = target_slot_q[head_idx];
   assign target_pos = head_slots[head_target_slot].pos;
   assign target_kind = head_slots[head_target_slot].kind;
   assign predicted_target = head_slots[head_target_slot].target;
@@ -308,10 +353,10 @@ module ol_ftq_outcome
   logic indirect_resolved;
   logic indirect_cut;
 
-  assign indirect_resolved = target_valid_q[head_idx] && head_below[head_target_slot];
-  assign indirect_new = indirect_resolved && target_q[head_idx] != predicted_target;
-  assign recorded_new = new_valid_q[head_idx] && blk_len_t'(new_q[head_idx].pos) < head_len_i;
-  assign indirect_cut = recorded_new && is_indirect(new_q[head_idx].kind);
+  assign indirect_resolved = head_target_valid && head_below[head_target_slot];
+  assign indirect_new = indirect_resolved && head_target != predicted_target;
+  assign recorded_new = head_new_valid && blk_len_t'(head_new.pos) < head_len_i;
+  assign indirect_cut = recorded_new && is_indirect(head_new.kind);
 
   always_comb begin
     upd_o = '0;
@@ -320,35 +365,34 @@ module ol_ftq_outcome
     upd_o.ctx = retire_row.ctx;
     upd_o.slot = head_slots;
     for (int s = 0; s < 2; s++) begin
-      upd_o.cond_valid[s] = head_below[s] && head_slots[s].kind == BR_COND &&
-          cond_valid_q[head_idx][s];
-      upd_o.cond_taken[s] = upd_o.cond_valid[s] && cond_taken_q[head_idx][s];
+      upd_o.cond_valid[s] = head_below[s] && head_slots[s].kind == BR_COND && head_cond_valid[s];
+      upd_o.cond_taken[s] = upd_o.cond_valid[s] && head_cond_taken[s];
     end
     if (recorded_new) begin
       upd_o.new_valid = 1'b1;
-      upd_o.new_pos = new_q[head_idx].pos;
-      upd_o.new_kind = new_q[head_idx].kind;
-      upd_o.new_rvc = new_q[head_idx].rvc;
-      upd_o.new_target = new_q[head_idx].target;
+      upd_o.new_pos = head_new.pos;
+      upd_o.new_kind = head_new.kind;
+      upd_o.new_rvc = head_new.rvc;
+      upd_o.new_target = head_new.target;
       upd_o.new_taken = 1'b1;
     end else if (indirect_new) begin
       upd_o.new_valid = 1'b1;
       upd_o.new_pos = target_pos;
       upd_o.new_kind = target_kind;
-      upd_o.new_rvc = target_rvc_q[head_idx];
-      upd_o.new_target = target_q[head_idx];
+      upd_o.new_rvc = head_target_rvc;
+      upd_o.new_target = head_target;
       upd_o.new_taken = 1'b1;
     end
 
     // Give the indirect tables the actual target
     if (indirect_cut) begin
       upd_o.ind_valid  = 1'b1;
-      upd_o.ind_pos    = new_q[head_idx].pos;
-      upd_o.ind_target = new_q[head_idx].target;
+      upd_o.ind_pos    = head_new.pos;
+      upd_o.ind_target = head_new.target;
     end else if (indirect_resolved) begin
       upd_o.ind_valid  = 1'b1;
       upd_o.ind_pos    = target_pos;
-      upd_o.ind_target = target_q[head_idx];
+      upd_o.ind_target = head_target;
     end
     upd_o.meta = retire_row.meta;
   end
@@ -363,6 +407,8 @@ module ol_ftq_outcome
       retire_i |-> !meta_reread_q && !(meta_we && idx_of(
       final_id_i
   ) == head_idx));
+  HeadOneHot_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) head_onehot_q == entry_mask_t'(1) << head_idx);
   UpdateOnRetire_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni) upd_valid_o |-> retire_i);
 `endif
