@@ -160,7 +160,7 @@ are standard cells, without the macros.
 | `ol_backend_reg` | 801 | 0 | 943.6 ps | 2,341.2 ps | 55.5 ps |
 | `ol_btb` | 57,115 | 16 | -80.4 ps | 1,086.5 ps | 48.8 ps |
 | `ol_ctl` | 12,988 | 0 | 859.5 ps | 1,493.1 ps | 35.9 ps |
-| `ol_ftq` | 65,290 | 14 | -376.0 ps | 1,035.3 ps | 35.6 ps |
+| `ol_ftq` | 62,102 | 14 | -293.6 ps | 1,047.5 ps | 36.0 ps |
 | `ol_hist` | 18,076 | 6 | 143.2 ps | 1,421.2 ps | 11.4 ps |
 | `ol_ittage` | 2,558 | 3 | 542.4 ps | 1,906.7 ps | 41.5 ps |
 | `ol_lpbuf` | 40,261 | 0 | 440.8 ps | 1,099.5 ps | 51.1 ps |
@@ -171,17 +171,19 @@ are standard cells, without the macros.
 | `ol_tage` | 7,683 | 14 | 266.3 ps | 2,062.0 ps | 38.2 ps |
 | `ol_ubtb` | 25,639 | 0 | 407.8 ps | 1,419.4 ps | 50.8 ps |
 | `ol_update` | 89,347 | 0 | 157.5 ps | 823.3 ps | 39.0 ps |
-| Sum of the units | 439,546 | 54 | | | |
+| Sum of the units | 436,358 | 54 | | | |
 
 Every path between registers and macros meets setup and hold inside every unit. The three failing
 unit paths are port-to-port paths, and the paths that cross units fail, as listed under known
 issues. `ol_update` went from 102,431 to 89,347
 cells on this revision, with unchanged behaviour, because the BTB engine no longer rewrites a row
 copy that it drops and the indirect tables share one copy of each update's context and target.
+`ol_ftq` went from 65,290 to 62,102 cells, because it reads the retiring entry through a one-hot
+head pointer.
 A unit run takes between 1 and 20 minutes on two cores, and all units take about 105 minutes.
 
-`make synth` of the whole design did not finish on this revision: its technology mapping was still
-running after 90 minutes. Its report lists registers and macros by unit but not the other cells,
+`make synth` of the whole design, started on the revision before the `ol_update` and `ol_ftq`
+changes above, did not finish: its technology mapping was still running after 105 minutes. Its report lists registers and macros by unit but not the other cells,
 because mapping keeps unit names only on registers and macros, which is why cells by unit come
 from `make synth-units`. The last complete `make synth`, on an earlier revision without the
 tagged tables, loop predictor, corrector, indirect tables and the registered back-end ports, gave
@@ -217,24 +219,25 @@ tagged tables, loop predictor, corrector, indirect tables and the registered bac
   so the figure comes from the netlists of `make synth-units` linked under the top level, which
   was synthesized with every unit as a black box, and timed together with `syn/timing.tcl`. This
   estimate has no optimization across unit boundaries. It gives a worst setup slack of
-  -1,093.9 ps at WC over 26,142 failing endpoints, a worst setup slack of 787.6 ps at BC and a
+  -1,063.8 ps at WC over 25,125 failing endpoints, a worst setup slack of 797.1 ps at BC and a
   worst hold slack of 4.2 ps at BC. Nearly every failing endpoint lies behind one path. The loop
   predictor's S3 lookup (`ol_loop` in `ol_sc_loop`, from `s3_idx_q`) decides the S3 override in
   `ol_pred`, which `ol_ftq` turns into the flush of the cycle, and the flush then reaches the
   S1 fire and array enables of `ol_pred` and every unit that restores state. Its worst slack by
-  end unit: `ol_ctl` counters -1,093.9 ps (through the `ol_tage` read count), `ol_sc_loop`
-  -1,071.5 ps, `ol_update` -898.5 ps, `ol_ras` -857.4 ps, `ol_lpbuf` -632.9 ps, `ol_btb`
-  -600.9 ps, `ol_hist` -522.7 ps, `ol_ftq` -493.8 ps, trace registers -429.6 ps, `ol_ubtb`
-  -372.3 ps, `ol_predec` -368.1 ps, `fetch_rsp_ready_o` -282.2 ps and an `ol_tage` macro
-  address -190.8 ps. Two smaller groups fail on their own: the retiring FTQ entry (`head_q` in
+  end unit: `ol_ctl` counters -1,063.8 ps (through the `ol_tage` read count), `ol_sc_loop`
+  -1,039.3 ps, `ol_update` -868.4 ps, `ol_ras` -827.6 ps, `ol_lpbuf` -605.9 ps, `ol_btb`
+  -570.8 ps, `ol_hist` -495.4 ps, `ol_ftq` -465.3 ps, trace registers -397.3 ps, `ol_ubtb`
+  -342.2 ps, `ol_predec` -338.2 ps, `fetch_rsp_ready_o` -278.7 ps and an `ol_tage` macro
+  address -160.7 ps. Two smaller groups fail on their own: the retiring FTQ entry (`head_q` in
   `ol_ftq`) reaches the `ol_ctl` counters through the loop table's commit training and
-  written-entry count (-687.4 ps), and the BTB's S2 set (`s2_set_q`) reaches the `ol_ctl`
+  written-entry count (-523.3 ps, -687.4 ps before the one-hot head pointer), the remainder of
+  which in `ol_ftq` is the binary-indexed read of the head's block length, and the BTB's S2 set (`s2_set_q`) reaches the `ol_ctl`
   counters (-30.2 ps).
 - Unit by unit (`make synth-units`), three port-to-port paths fail setup at the WC corner under
   the unit's own port delays. In `ol_sc_loop` (-422.3 ps), the commit update (`commit_upd_i`)
   reaches the loop table's written-entry count (`loop_write_count_o`) through the next-state
   logic of all 32 loop entries, a compare with the current entries and a 32-input count. In
-  `ol_ftq` (-376.0 ps), a back-end redirect (`redir_valid_i`) selects the named block, reads its
+  `ol_ftq` (-293.6 ps), a back-end redirect (`redir_valid_i`) selects the named block, reads its
   start and adds the instruction end to form the pushed return address of the flush
   (`flush_o.ras_push`). In `ol_btb` (-80.4 ps), the training request (`upd_req_i`) reaches the
   written way (`wr_way_o`).
