@@ -830,10 +830,10 @@ writes a summary of standard cells, macros and worst slack by unit. Note that in
 port delays apply to the unit's own ports, so a path from a unit input to a unit output is timed
 against 1,000 ps.
 
-On this revision the units hold 436,358 standard cells and 54 macros. Within every unit, the
-worst setup slack between registers and macros at WC is 823.3 ps (``ol_update``), and the worst
-hold slack at BC over all paths is 11.4 ps (``ol_hist``). The worst unit port-to-port path has -422.3 ps at WC
-(``ol_sc_loop``). The whole design was not timed by ``make synth`` on this revision. Linking the
-unit netlists under the separately synthesized top level gives a worst setup slack of
--1,063.8 ps at WC, on the path from the loop predictor's S3 lookup through the S3 override and
-the flush, and a worst hold slack of 4.2 ps at BC.
+On this revision the units hold 436,358 standard cells and 54 macros. Within every unit, the worst
+setup slack between registers and macros at WC is 823.3 ps (``ol_update``), and the worst hold slack
+at BC over all paths is 11.4 ps (``ol_hist``). The worst unit port-to-port path has -422.3 ps at WC
+(``ol_sc_loop``). ``make synth`` of the whole design, on the revision before the last update engine
+and FTQ changes, gives 442,036 standard cells and 54 macros. Its worst setup slack is -200.3 ps at
+WC, on the path from the loop predictor's S3 lookup through the S3 override and the flush, and its
+worst hold slack is -1.6 ps at BC, from the S4 metadata register into the FTQ metadata macro.

@@ -182,10 +182,12 @@ copy that it drops and the indirect tables share one copy of each update's conte
 head pointer.
 A unit run takes between 1 and 20 minutes on two cores, and all units take about 105 minutes.
 
-`make synth` of the whole design, started on the revision before the `ol_update` and `ol_ftq`
-changes above, did not finish: its technology mapping was still running after 105 minutes. Its report lists registers and macros by unit but not the other cells,
-because mapping keeps unit names only on registers and macros, which is why cells by unit come
-from `make synth-units`. The last complete `make synth`, on an earlier revision without the
+`make synth` of the whole design, run on the revision before the `ol_update` and `ol_ftq`
+changes above, took 114 minutes. It gave 442,036 standard cells and 54 macros, a worst setup
+slack of -200.3 ps over 1,412 failing endpoints and a worst hold slack of 48.4 ps at WC, and a
+worst setup slack of 891.6 ps and a worst hold slack of -1.6 ps at BC. Its report lists registers
+and macros by unit but not the other cells, because mapping keeps unit names only on registers
+and macros, which is why cells by unit come from `make synth-units`. The last complete `make synth`, on an earlier revision without the
 tagged tables, loop predictor, corrector, indirect tables and the registered back-end ports, gave
 322,254 cells and 23 macros. `make coverage` was not run on this revision. `make pnr` last routed
 `ol_tage` (bimodal only), `ol_pred` and `ol_ctl` with positive slack, on that earlier revision.
@@ -215,24 +217,22 @@ tagged tables, loop predictor, corrector, indirect tables and the registered bac
 - Two back-end rule violations pass the port assertions unflagged: a commit lane of a block that
   a redirect of the same cycle removes, and a redirect that names an instruction already
   committed. The harness never makes either.
-- The whole design misses timing at the WC corner. `make synth` did not finish on this revision,
-  so the figure comes from the netlists of `make synth-units` linked under the top level, which
-  was synthesized with every unit as a black box, and timed together with `syn/timing.tcl`. This
-  estimate has no optimization across unit boundaries. It gives a worst setup slack of
-  -1,063.8 ps at WC over 25,125 failing endpoints, a worst setup slack of 797.1 ps at BC and a
-  worst hold slack of 4.2 ps at BC. Nearly every failing endpoint lies behind one path. The loop
-  predictor's S3 lookup (`ol_loop` in `ol_sc_loop`, from `s3_idx_q`) decides the S3 override in
-  `ol_pred`, which `ol_ftq` turns into the flush of the cycle, and the flush then reaches the
-  S1 fire and array enables of `ol_pred` and every unit that restores state. Its worst slack by
-  end unit: `ol_ctl` counters -1,063.8 ps (through the `ol_tage` read count), `ol_sc_loop`
-  -1,039.3 ps, `ol_update` -868.4 ps, `ol_ras` -827.6 ps, `ol_lpbuf` -605.9 ps, `ol_btb`
-  -570.8 ps, `ol_hist` -495.4 ps, `ol_ftq` -465.3 ps, trace registers -397.3 ps, `ol_ubtb`
-  -342.2 ps, `ol_predec` -338.2 ps, `fetch_rsp_ready_o` -278.7 ps and an `ol_tage` macro
-  address -160.7 ps. Two smaller groups fail on their own: the retiring FTQ entry (`head_q` in
-  `ol_ftq`) reaches the `ol_ctl` counters through the loop table's commit training and
-  written-entry count (-523.3 ps, -687.4 ps before the one-hot head pointer), the remainder of
-  which in `ol_ftq` is the binary-indexed read of the head's block length, and the BTB's S2 set (`s2_set_q`) reaches the `ol_ctl`
-  counters (-30.2 ps).
+- The whole design misses timing (`make synth`, on the revision before the `ol_update` and
+  `ol_ftq` changes). At WC, 1,412 endpoints fail setup. The worst paths start at the loop
+  predictor's S3 lookup (`s3_idx_q` of `ol_loop` in `ol_sc_loop`), which decides the S3 override
+  in `ol_pred`. `ol_ftq` turns the override into the flush of the cycle, and the flush reaches
+  the restore logic of the other units. Failing endpoints and worst slack by end unit: `ol_ras`
+  115 (-200.3 ps), `ol_sc_loop` 312 (-180.5 ps), `ol_ctl` 21 (-146.0 ps), `ol_update` 2
+  (-87.8 ps), `ol_lpbuf` 4 (-68.9 ps), output ports 38 (-55.7 ps) and `ol_predec` 920
+  (-45.9 ps). At BC, one hold path fails by 1.6 ps: the S4 metadata register of `ol_pred`
+  (`final_meta_o`) drives the write data of the FTQ metadata register-file macro directly,
+  against the macro's 50 ps hold time.
+- Timing the netlists of `make synth-units` linked under the separately synthesized top level,
+  which allows no optimization across units, gives -1,063.8 ps at WC over 25,125 endpoints, on
+  the same S3 override path. It also shows a path from the retiring FTQ entry (`head_q`) through
+  the loop table's commit training and written-entry count to the `ol_ctl` counters, which the
+  one-hot head pointer of `ol_ftq` improved from -687.4 ps to -523.3 ps. The rest of it in
+  `ol_ftq` is the binary-indexed read of the head's block length.
 - Unit by unit (`make synth-units`), three port-to-port paths fail setup at the WC corner under
   the unit's own port delays. In `ol_sc_loop` (-422.3 ps), the commit update (`commit_upd_i`)
   reaches the loop table's written-entry count (`loop_write_count_o`) through the next-state
