@@ -895,3 +895,27 @@ follow the flushes and retires whatever ``CTRL`` holds. The BTB settles for two 
 pseudo-LRU touch lands one cycle after the read, and the return stack because a restore or
 deferred retire one cycle after a flush changes the view that an S4 override reads in the cycle
 after that. The loop-buffer storage has no clock gate yet.
+Synthesis and timing
+--------------------
+
+The design is synthesized with the OpenROAD flow on ASAP7, from ``syn/config.mk`` and
+``syn/constraint.sdc``. The clock ``clk_i`` has a period of 2,500 ps. Every input and output has
+a maximum delay of 750 ps and a minimum delay of 125 ps against ``clk_i``. Setup is checked at
+the slow corner (WC) and hold at the fast corner (BC), before placement with ideal clocks, and
+recovery and removal of the reset are left to the placed design.
+
+``make synth`` synthesizes the whole design flat and writes ``report.txt`` with the worst paths
+per corner, the failing endpoints by unit, and registers and macros by unit. Technology mapping
+keeps unit names only on registers and macros, so for cells by unit you run ``make synth-units``.
+It synthesizes each unit of ``SYNTH_UNITS`` alone with the same configuration and constraints and
+writes a summary of standard cells, macros and worst slack by unit. Note that in a unit run the
+port delays apply to the unit's own ports, so a path from a unit input to a unit output is timed
+against 1,000 ps.
+
+On this revision the units hold 436,358 standard cells and 54 macros. Within every unit, the worst
+setup slack between registers and macros at WC is 823.3 ps (``ol_update``), and the worst hold slack
+at BC over all paths is 11.4 ps (``ol_hist``). The worst unit port-to-port path has -422.3 ps at WC
+(``ol_sc_loop``). ``make synth`` of the whole design, on the revision before the last update engine
+and FTQ changes, gives 442,036 standard cells and 54 macros. Its worst setup slack is -200.3 ps at
+WC, on the path from the loop predictor's S3 lookup through the S3 override and the flush, and its
+worst hold slack is -1.6 ps at BC, from the S4 metadata register into the FTQ metadata macro.
