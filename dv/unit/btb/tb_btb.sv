@@ -71,6 +71,7 @@ module tb_btb;
   logic ubtb_inval_valid;
   btb_set_t ubtb_inval_set;
   btb_way_t ubtb_inval_way;
+  logic region_write;
   logic wr_valid;
   btb_set_t wr_set;
   btb_way_t wr_way;
@@ -91,6 +92,9 @@ module tb_btb;
       .rd_pc_i           (rd_pc),
       .rd_ctx_i          (rd_ctx),
       .rsp_o             (rsp),
+      .touch_valid_i     (1'b0),
+      .touch_set_i       ('0),
+      .touch_way_i       ('0),
       .way_hold_o        (way_hold),
       .hold_cancel_i     (hold_cancel),
       .upd_req_i         (upd_req),
@@ -102,6 +106,7 @@ module tb_btb;
       .ubtb_inval_valid_o(ubtb_inval_valid),
       .ubtb_inval_set_o  (ubtb_inval_set),
       .ubtb_inval_way_o  (ubtb_inval_way),
+      .region_write_o    (region_write),
       .wr_valid_o        (wr_valid),
       .wr_set_o          (wr_set),
       .wr_way_o          (wr_way),
