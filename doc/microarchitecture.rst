@@ -312,6 +312,8 @@ Field                               Meaning
 ``flush``                           The flush of this cycle (``ol_flush_t``)
 ``upd_commit_*``, ``upd_decode_*``  An update reached the queue, queued or dropped
 ``btb_wr_*``                        A BTB write with set, way and entry
+``btb_offer_*``                     A write offered to the BTB training port (``valid`` and
+                                    ``write``), granted or not, with its set and region flag
 ``bim_wr_*``                        A bimodal write with row and data
 ``retire_valid``, ``retire_id``     A block retired
 ``final_meta``                      Metadata of the block in ``final_*``

@@ -950,6 +950,9 @@ module ol_bpu
     trace.btb_wr_set = btb_wr_set;
     trace.btb_wr_way = btb_wr_way;
     trace.btb_wr_entry = btb_wr_entry;
+    trace.btb_offer_valid = btb_upd_req.valid && btb_upd_req.write;
+    trace.btb_offer_set = btb_upd_req.set;
+    trace.btb_offer_region = btb_upd_req.region_write;
     trace.bim_wr_valid = bim_wr_valid;
     trace.bim_wr_row = bim_wr_row;
     trace.bim_wr_pred = bim_wr_pred;

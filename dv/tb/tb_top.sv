@@ -249,6 +249,9 @@ module tb_top
     output logic trace_btb_wr_valid_o,
     output logic [8:0] trace_btb_wr_set_o,
     output logic [1:0] trace_btb_wr_way_o,
+    output logic trace_btb_offer_valid_o,
+    output logic [8:0] trace_btb_offer_set_o,
+    output logic trace_btb_offer_region_o,
     output logic [11:0] trace_btb_wr_entry_tag_o,
     output logic [3:0] trace_btb_wr_entry_ctx_o,
     output logic [4:0] trace_btb_wr_entry_len_o,
@@ -569,6 +572,9 @@ module tb_top
   assign trace_btb_wr_valid_o = trace.btb_wr_valid;
   assign trace_btb_wr_set_o = trace.btb_wr_set;
   assign trace_btb_wr_way_o = trace.btb_wr_way;
+  assign trace_btb_offer_valid_o = trace.btb_offer_valid;
+  assign trace_btb_offer_set_o = trace.btb_offer_set;
+  assign trace_btb_offer_region_o = trace.btb_offer_region;
   assign trace_btb_wr_entry_tag_o = trace.btb_wr_entry.tag;
   assign trace_btb_wr_entry_ctx_o = trace.btb_wr_entry.ctx;
   assign trace_btb_wr_entry_len_o = trace.btb_wr_entry.len;
