@@ -146,14 +146,14 @@ hold. Drops are updates lost at a full update queue.
 | 3.5 instructions per cycle on micro-BTB loops | 3.66 steady, 2.42 over the run, the loop buffer never locked | `make perf` | met only away from redirects, not measured with the loop buffer locked |
 | 96% conditional accuracy per workload | 5 of 12 workloads below: tree 82.61%, sort 82.55%, hash 91.96%, dense 95.16%, qmac 94.03% | `make perf` | not met, see known issues |
 | 99% return targets within 32 levels | 100% | `make perf` | met |
-| 30% fewer array reads per retired instruction with the loop buffer and filters, at the same conditional misses | fir 22.2% (598 and 603 misses after the warmup), qmac 20.7% (1,296 and 1,296) | `make perf` | not met, see known issues |
+| 30% fewer array reads per retired instruction with the loop buffer and filters, at the same conditional misses | fir 58.7% (136 and 138 misses after the warmup), qmac 27.2% (1 and 1) | `make perf` | not met, see known issues |
 | BTB reads per block lower with way prediction | 3.995 with and without on straight, 4.002 on dense | `make perf` | not met, not built |
 
 Verification (`make test`): the reference model matches every prediction, override, flush,
 update, training write, silent completion, loop count and corrector threshold bit for bit, and the
 delivered stream equals the recorded path, in 64 random runs (16 programs, 4 seeds) and 40
-directed runs, of which the 2 loop-trip runs fail as known issues. The unit tests of `ol_ftq`,
-`ol_predec`, `ol_ras` with `ol_hist`, `ol_update`, `ol_tage`, `ol_sc_loop`, `ol_pred_s2`, the
+directed runs, of which `loop_trip` on `loopexit_short` and `lpbuf_mid_redirect` fail as known
+issues. The unit tests of `ol_ftq`, `ol_pred_lpbuf`, `ol_predec`, `ol_ras` with `ol_hist`, `ol_update`, `ol_tage`, `ol_sc_loop`, `ol_pred_s2`, the
 boundary registers and the context reclaim pass. `make mutants` (part of CI): 32 of the 36 planted test bugs
 killed, 2 equivalent (m006, m020) and 2 waived with reasons (m017, m018).
 
@@ -210,17 +210,18 @@ tagged tables, loop predictor, corrector, indirect tables and the registered bac
   exits are missed for the loop-predictor reason below.
 - The loop predictor does not remove the exit mispredictions of counted loops. `loop_trip` on
   `loopexit_short` (one loop branch run with trip counts 300 and 37 in turn, which the specified
-  loop predictor cannot follow) sees 16 conditional misses after the warmup, and `loop_trip` on
-  `looptrip_short` (two loops with one trip count each) sees 15, against 2 allowed. Both run in
-  `make test` as known issues. The cause of the second lies in the specified training rule: a
-  cold loop branch is first mispredicted not taken, so its entry is allocated with the loop
-  direction not taken, every taken outcome then counts as an exit after zero iterations, which
-  matches the zero trip count and raises the confidence, and the confident entry predicts taken
-  after every iteration. An exit after zero iterations should instead free the entry.
+  loop predictor cannot follow) sees 6 conditional misses after the warmup, against 2 allowed,
+  and runs in `make test` as a known issue.
 - Micro-BTB loops reach 3.66 instructions per cycle only away from redirects, and 2.42 over the
   whole shortloop run, which includes its loop-exit mispredictions.
-- Not built yet: the loop buffer, BTB way prediction, clock gating driven by the loop buffer, and the array-read reduction
-  measurement. The corrector and indirect reads are already filtered at S2.
+- The loop buffer does not help qmac. Its main loop body ends in a 32-bit instruction that
+  crosses the first block's length, so no capture is kept, and every lock ends in the decode
+  redirect of its first replayed block (729 in the first 30,000 cycles). Instructions per cycle
+  fall from 2.22 to 1.62 with the loop buffer on. `lpbuf_mid_redirect` on `qmac_short` sees no
+  back-end redirect of a replayed block while the lock holds, against 5 needed, and runs as a
+  known issue.
+- On fir, the loop buffer and filters change the conditional misses after the warmup from 136 to
+  138, so the array-read target is not met at unchanged accuracy.
 - The reference model does not yet follow lookup filtering and the micro-BTB inclusion rules,
   so with the micro-BTB enabled the top-level model comparison fails. Runs with `+model=0` still
   check the delivered stream against the recorded path.
