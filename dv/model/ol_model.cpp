@@ -744,6 +744,7 @@ class OlModelImpl {
   Sequencer sequencer_ = Sequencer::kIdle;
   uint64_t closing_pc_ = 0;
   uint8_t loop_index_ = 0;
+  uint16_t lock_trip_ = 0;
   std::vector<Recorded> recording_;
   size_t replay_next_ = 0;
   uint16_t replay_count_ = 0;
@@ -1017,13 +1018,13 @@ bool OlModelImpl::check_s1(const Trace& trace) {
   }
 
   // While locked, every block comes from the recording, except a closing block whose count has
-  // reached the trip count, which the arrays predict
+  // reached the trip count kept at the lock, which the arrays predict
   bool replay = false;
   const Recorded* recorded = nullptr;
   if (sequencer_ == Sequencer::kLocked) {
     recorded = &recording_[replay_next_];
     const bool closing = replay_next_ + 1 == recording_.size();
-    if (closing && replay_count_ == loop_.entry[loop_index_].trip) {
+    if (closing && replay_count_ == lock_trip_) {
       end_sequencer("exit at the trip count");
     } else {
       replay = true;
@@ -2796,6 +2797,9 @@ bool OlModelImpl::step(uint64_t cycle, const Inputs& in, const Trace& trace) {
   if (s3_id >= 0 && !older_flush) {
     lock = sequencer_locks(*find_block(uint8_t(s3_id)), s3_pred, s3_meta);
     override |= lock;
+
+    // Keep the trip count that the closing block's S3 read, which later training does not change
+    if (lock) lock_trip_ = loop_.entry[s3_meta.loop.idx].trip;
   }
 
   // Expected flush by priority
