@@ -99,6 +99,23 @@ module ol_loop
     return bits & ~(above >> 1);
   endfunction
 
+  // Find the count after the youngest of the named surviving records
+  // Every surviving record is older than the flushed block, so the youngest one is the first found
+  // going down from the flushed index and wrapping once.
+  function automatic loop_count_t youngest_count(logic [Records-1:0] candidates,
+                                                 logic [Records-1:0] below, record_array_t records);
+    logic [Records-1:0] older;
+    logic [Records-1:0] pick;
+    loop_count_t count;
+    older = candidates & below;
+    pick  = highest_bit(older != '0 ? older : candidates);
+    count = '0;
+    for (int i = 0; i < Records; i++) begin
+      count = count | (pick[i] ? records[i].count_after : '0);
+    end
+    return count;
+  endfunction
+
   // Encode a one-hot entry vector
   function automatic loop_idx_t encode(logic [Entries-1:0] onehot);
     loop_idx_t idx;
@@ -135,36 +152,44 @@ module ol_loop
   end
 
   // Carry the match to S3
+  // The matched entry's fields are taken from the next table and counts, so that S3 starts from
+  // flops with the values that the entry holds at the start of the S3 cycle.
+  loop_idx_t rd_idx;
+  logic rd_confident;
+  logic rd_dir;
+  loop_count_t rd_trip;
+  loop_count_t rd_spec;
   logic s3_hit_q;
   loop_idx_t s3_idx_q;
   logic s3_slot_q;
+  logic s3_confident_q;
+  logic s3_dir_q;
+  logic s3_at_trip_q;
+  loop_count_t s3_spec_q;
+
+  assign rd_idx = encode(rd_pick);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      s3_hit_q  <= 1'b0;
-      s3_idx_q  <= '0;
-      s3_slot_q <= 1'b0;
+      s3_hit_q       <= 1'b0;
+      s3_idx_q       <= '0;
+      s3_slot_q      <= 1'b0;
+      s3_confident_q <= 1'b0;
+      s3_dir_q       <= 1'b0;
+      s3_at_trip_q   <= 1'b0;
+      s3_spec_q      <= '0;
     end else begin
       s3_hit_q <= rd_fire && rd_pick != '0 && !clear_i;
       if (rd_fire) begin
-        s3_idx_q  <= encode(rd_pick);
-        s3_slot_q <= rd_match[0] == '0;
+        s3_idx_q       <= rd_idx;
+        s3_slot_q      <= rd_match[0] == '0;
+        s3_confident_q <= rd_confident;
+        s3_dir_q       <= rd_dir;
+        s3_at_trip_q   <= rd_spec == rd_trip;
+        s3_spec_q      <= rd_spec;
       end
     end
   end
-
-  // Read the matched entry and its speculative count at the start of S3
-  logic s3_valid_entry;
-  logic s3_confident;
-  logic s3_dir;
-  loop_count_t s3_trip;
-  loop_count_t s3_spec;
-
-  assign s3_valid_entry = table_q[s3_idx_q].valid;
-  assign s3_confident = table_q[s3_idx_q].conf == ConfMax;
-  assign s3_dir = table_q[s3_idx_q].dir;
-  assign s3_trip = table_q[s3_idx_q].trip;
-  assign s3_spec = spec_q[s3_idx_q];
 
   always_comb begin
     rsp_o = '0;
@@ -172,9 +197,9 @@ module ol_loop
       rsp_o.hit = 1'b1;
       rsp_o.idx = s3_idx_q;
       rsp_o.slot = s3_slot_q;
-      rsp_o.confident = s3_valid_entry && s3_confident;
-      rsp_o.dir = s3_spec == s3_trip ? !s3_dir : s3_dir;
-      rsp_o.iter = s3_spec;
+      rsp_o.confident = s3_confident_q;
+      rsp_o.dir = s3_at_trip_q ? !s3_dir_q : s3_dir_q;
+      rsp_o.iter = s3_spec_q;
     end
   end
 
@@ -217,11 +242,12 @@ module ol_loop
     s3_record.pos = s3_slot_pos;
     s3_record.conds_before = s3_slot_q && s3_pred_i.slot[0].valid &&
         s3_pred_i.slot[0].kind == BR_COND;
-    s3_record.count_before = s3_spec;
+    s3_record.count_before = s3_spec_q;
     if (s3_takes_flush) begin
-      s3_record = settle(s3_record, flush_i.cut, flush_i.hist_cnt, flush_i.hist_bits, s3_dir);
+      s3_record = settle(s3_record, flush_i.cut, flush_i.hist_cnt, flush_i.hist_bits, s3_dir_q);
     end else begin
-      s3_record = settle(s3_record, s3_pred_i.len, s3_pred_i.hist_cnt, s3_pred_i.hist_bits, s3_dir);
+      s3_record =
+          settle(s3_record, s3_pred_i.len, s3_pred_i.hist_cnt, s3_pred_i.hist_bits, s3_dir_q);
     end
   end
 
@@ -394,8 +420,6 @@ module ol_loop
   end
 
   // Search the surviving records of each entry
-  // Every surviving record is older than the flushed block, so the youngest one naming an entry
-  // is the first found going down from the flushed index and wrapping once.
   logic [Records-1:0] survives;
   logic [Records-1:0] below_flush;
   logic [Entries-1:0][Records-1:0] names;
@@ -409,18 +433,11 @@ module ol_loop
       below_flush[i] = ftq_idx_t'(i) < flush_idx;
     end
     for (int e = 0; e < Entries; e++) begin
-      logic [Records-1:0] older;
-      logic [Records-1:0] pick;
       for (int i = 0; i < Records; i++) begin
         names[e][i] = survives[i] && record_q[i].idx == loop_idx_t'(e);
       end
       named[e] = names[e] != '0;
-      older = names[e] & below_flush;
-      pick = highest_bit(older != '0 ? older : names[e]);
-      youngest_after[e] = '0;
-      for (int i = 0; i < Records; i++) begin
-        youngest_after[e] = youngest_after[e] | (pick[i] ? record_q[i].count_after : '0);
-      end
+      youngest_after[e] = youngest_count(names[e], below_flush, record_q);
     end
   end
 
@@ -442,6 +459,47 @@ module ol_loop
       end else begin
         spec_d[e] = spec_q[e];
       end
+    end
+  end
+
+  // Read the S2 match from the next table
+  loop_count_t rd_iter;
+
+  always_comb begin
+    rd_confident = 1'b0;
+    rd_dir = 1'b0;
+    rd_trip = '0;
+    rd_iter = '0;
+    for (int e = 0; e < Entries; e++) begin
+      rd_confident = rd_confident | (rd_pick[e] && table_d[e].valid && table_d[e].conf == ConfMax);
+      rd_dir = rd_dir | (rd_pick[e] && table_d[e].dir);
+      rd_trip = rd_trip | (rd_pick[e] ? table_d[e].trip : '0);
+      rd_iter = rd_iter | (rd_pick[e] ? table_d[e].iter : '0);
+    end
+  end
+
+  // Form the S2 match's next count
+  // The record search runs again for the matched entry alone, to avoid a wide selection after the
+  // flush logic, which arrives late.
+  logic [Records-1:0] rd_names;
+  loop_count_t rd_spec_kept;
+
+  always_comb begin
+    rd_spec_kept = '0;
+    for (int e = 0; e < Entries; e++) begin
+      rd_spec_kept = rd_spec_kept | (rd_pick[e] ? spec_q[e] : '0);
+    end
+    for (int i = 0; i < Records; i++) begin
+      rd_names[i] = survives[i] && record_q[i].idx == rd_idx;
+    end
+    if (write_counts && write_record.idx == rd_idx) begin
+      rd_spec = write_record.count_after;
+    end else if (rd_names == '0) begin
+      rd_spec = rd_iter;
+    end else if (flush_i.valid) begin
+      rd_spec = youngest_count(rd_names, below_flush, record_q);
+    end else begin
+      rd_spec = rd_spec_kept;
     end
   end
 
@@ -545,6 +603,12 @@ module ol_loop
                    record_q[retire_idx].wrap == retire_id_i[FtqIdxBits]);
   UpdateWithRetire_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni) upd_valid_i |-> retire_valid_i);
+  S3FieldsCurrent_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   s3_hit_q |-> s3_spec_q == spec_q[s3_idx_q] &&
+                   s3_dir_q == table_q[s3_idx_q].dir &&
+                   s3_at_trip_q == (spec_q[s3_idx_q] == table_q[s3_idx_q].trip) &&
+                   s3_confident_q == (table_q[s3_idx_q].valid && table_q[s3_idx_q].conf == ConfMax));
   CountsMatchSearch_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni) spec_q == search_counts(
       record_q, table_q
