@@ -918,4 +918,5 @@ at BC over all paths is 11.4 ps (``ol_hist``). The worst unit port-to-port path 
 (``ol_sc_loop``). ``make synth`` of the whole design, on the revision before the last update engine
 and FTQ changes, gives 442,036 standard cells and 54 macros. Its worst setup slack is -200.3 ps at
 WC, on the path from the loop predictor's S3 lookup through the S3 override and the flush, and its
-worst hold slack is -1.6 ps at BC, from the S4 metadata register into the FTQ metadata macro.
+worst hold slack is -1.6 ps at BC, from the S4 metadata register into the FTQ metadata macro. That
+run came before the loop predictor took the matched entry's fields from flops at S3.

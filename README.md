@@ -228,7 +228,12 @@ tagged tables, loop predictor, corrector, indirect tables and the registered bac
 - The whole design misses timing (`make synth`, on the revision before the `ol_update` and
   `ol_ftq` changes). At WC, 1,412 endpoints fail setup. The worst paths start at the loop
   predictor's S3 lookup (`s3_idx_q` of `ol_loop` in `ol_sc_loop`), which decides the S3 override
-  in `ol_pred`. `ol_ftq` turns the override into the flush of the cycle, and the flush reaches
+  in `ol_pred`. The loop predictor now registers the matched entry's fields at the end of S2, so
+  its S3 result starts from flops, and `make synth` has not been run again since. In `ol_sc_loop`
+  alone the result output gained 847 ps of slack at WC (from 653.0 ps to 1,500.5 ps).
+- `make synth-units` stops at the timing step of `ol_sc_loop` with no constrained path, because
+  the unit is clocked by `loop_clk_i` and `sc_clk_i` and the constraints define `clk_i` only. The
+  `ol_sc_loop` slack figures above were measured with `clk_i` defined on those two ports by hand. `ol_ftq` turns the override into the flush of the cycle, and the flush reaches
   the restore logic of the other units. Failing endpoints and worst slack by end unit: `ol_ras`
   115 (-200.3 ps), `ol_sc_loop` 312 (-180.5 ps), `ol_ctl` 21 (-146.0 ps), `ol_update` 2
   (-87.8 ps), `ol_lpbuf` 4 (-68.9 ps), output ports 38 (-55.7 ps) and `ol_predec` 920
