@@ -1137,6 +1137,12 @@ int loop_cases() {
   table.train(update);
   failures += check_case("exit after no iteration invalidates", !entry.valid);
 
+  // A block of the next run still in flight retires against the invalid entry
+  update.cond_taken = 1;
+  table.train(update);
+  failures += check_case("invalid entry of the same key and slot untrained",
+                         !entry.valid && entry.iter == 0 && entry.tag == 0x091A);
+
   // A cold branch first mispredicted taken allocates with dir not taken, then taken kills it
   ol::LoopTable cold;
   ol::Update first;
