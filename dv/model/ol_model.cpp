@@ -652,6 +652,7 @@ class OlModelImpl {
   struct SetWrite {
     uint64_t cycle;
     uint16_t set;
+    bool region;
   };
   std::deque<SetWrite> btb_set_writes_;
   uint8_t s1_valid_start_ = 0;
@@ -1147,12 +1148,14 @@ void OlModelImpl::do_s3(Block& block) {
   if (verbose) note("S3 block " + std::to_string(block.id) + " " + to_string(block.meta));
 }
 
-// A BTB write to the block's set from its S1 cycle up to the cycle before its S3 may have
-// changed what the block read, so its S3 neither fills nor invalidates a micro-BTB entry
+// A BTB write to the block's set, or any region write, from its S1 cycle up to the cycle before
+// its S3 may have changed what the block read, so its S3 neither fills nor invalidates a
+// micro-BTB entry
 bool OlModelImpl::set_written_in_flight(const Block& block) const {
   uint16_t set = btb_set_of(block.start);
   for (const SetWrite& write : btb_set_writes_) {
-    if (write.set == set && write.cycle >= block.s1_cycle && write.cycle < cycle_) return true;
+    const bool relevant = write.set == set || write.region;
+    if (relevant && write.cycle >= block.s1_cycle && write.cycle < cycle_) return true;
   }
   return false;
 }
@@ -1905,7 +1908,7 @@ bool OlModelImpl::check_btb_write(const Trace& trace) {
   ubtb_stale_ = true;
   ubtb_stale_all_ = write.region_write;
   ubtb_stale_set_ = write.set;
-  btb_set_writes_.push_back(SetWrite{cycle_, write.set});
+  btb_set_writes_.push_back(SetWrite{cycle_, write.set, write.region_write});
   while (btb_set_writes_.front().cycle + kSetWriteWindow < cycle_) btb_set_writes_.pop_front();
   note("BTB write set " + std::to_string(write.set) + " way " + std::to_string(write.way) + " " +
        to_string(write.entry));

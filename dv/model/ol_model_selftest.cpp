@@ -1484,6 +1484,8 @@ int inclusion_cases() {
       {"micro-BTB copy kept until a later set write", kSameSet, 12, true},
       {"micro-BTB copy of another set kept by a near write", kOtherSet, 8, true},
       {"micro-BTB copy of another set invalidated by a region write", kFarSet, 8, false},
+      {"micro-BTB fill blocked by a region write in S2", kFarSet, 6, false},
+      {"micro-BTB fill invalidated by a region write of its cycle", kFarSet, 7, false},
   };
   for (const Case& c : cases) {
     const bool hit = c.hit_again;
