@@ -911,8 +911,11 @@ void OlModelImpl::btb_read_s1(Block& block) {
   block.hold = block.second_ways != 0;
 }
 
-// The second read of a way miss, in the first S2 cycle, decides the hit in the second
+// The second read of a way miss, in the first S2 cycle, decides the hit in the second. The
+// predicted way keeps its first-read miss, and CTRL.BTB clear in that cycle leaves the block a
+// miss with no second read.
 void OlModelImpl::btb_read_second(Block& block) {
+  if (!(ctrl_ & kCtrlBtb)) return;
   uint8_t way = 0;
   if (btb_lookup(block.start, block.ctx, &way, &block.btb_entry, block.second_ways)) {
     btb_hit(block, way);

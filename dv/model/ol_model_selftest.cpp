@@ -1470,6 +1470,20 @@ Script filtered_touch_scenario() {
   return script;
 }
 
+// The way scenario with CTRL.BTB clear in the first S2 cycle of the block at kSameSet, which
+// then makes no second read and misses. Nothing touches way 1, so the block at kSameSet in cycle
+// 14 misses the micro-BTB, reads way 0 first and needs a second read again.
+Script way_btb_off_scenario() {
+  Script script = way_scenario();
+  write_ctrl(script, 7, 0x2FD);
+  write_ctrl(script, 8, 0x2FF);
+  script[14].trace.s1_ubtb_hit = false;
+  script[15].trace.s2_way_hold = true;
+  script[17].trace.final_valid = false;
+  final_pred(script, 18, 2, kSameSet);
+  return script;
+}
+
 int inclusion_cases() {
   int failures = 0;
   struct Case {
@@ -1544,6 +1558,13 @@ int inclusion_cases() {
   failures += run_mutants("scenario with the BTB touch of a filtered micro-BTB hit",
                           filtered_touch_scenario, nullptr, touch_mutants, kStart, kBlockChecks,
                           preload_empty(kSameSet, 1));
+
+  const std::vector<Mutant> btb_off_mutants = {
+      {"second read with CTRL.BTB clear hit", 14,
+       [](Cycle& cycle) { cycle.trace.s1_ubtb_hit = true; }},
+  };
+  failures += run_mutants("way miss that finds CTRL.BTB clear", way_btb_off_scenario, nullptr,
+                          btb_off_mutants, kStart, kBlockChecks, preload_empty(kSameSet, 1));
 
   const std::vector<Mutant> full_read_mutants = {
       {"way miss without way prediction", 12,
