@@ -1077,9 +1077,18 @@ bool OlModelImpl::check_s1(const Trace& trace) {
   }
 
   // A filtered micro-BTB hit takes the entry's copy of the BTB way in place of a BTB read, and
-  // reads no direction table when the copy holds no conditional branch
+  // reads no direction table when the copy holds no conditional branch. A write offered to the
+  // BTB port for the entry's set, or one that writes a region entry, turns the filter off for
+  // the block. A granted write was offered in its cycle too.
   block.desc = replay ? recorded->desc : miss;
-  const bool filter = (ctrl_ & kCtrlFilter) != 0;
+  bool filter = (ctrl_ & kCtrlFilter) != 0;
+  if (filter && hit >= 0) {
+    const uint16_t set = ubtb_[hit].set;
+    const bool offered =
+        trace.btb_offer_valid && (trace.btb_offer_set == set || trace.btb_offer_region);
+    const bool granted = ubtb_stale_ && (ubtb_stale_all_ || ubtb_stale_set_ == set);
+    if (offered || granted) filter = false;
+  }
   block.btb_read = (ctrl_ & kCtrlBtb) && !(filter && hit >= 0) && !replay;
   block.direction_read =
       (ctrl_ & kCtrlTage) && !(filter && hit >= 0 && !has_cond(ubtb_[hit].desc)) && !replay;

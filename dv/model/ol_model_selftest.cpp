@@ -1484,6 +1484,27 @@ Script way_btb_off_scenario() {
   return script;
 }
 
+// The filtered hit of kSameSet in cycle 25 finds a write offered to its set, so it reads the BTB
+// as a micro-BTB miss would. Way 0 is the most recently used, so the read misses it and holds S2
+// in cycle 26 for the second read of way 1.
+Script offered_write_scenario(uint16_t set, bool region) {
+  Script script = filtered_touch_scenario();
+  Trace& trace = script[25].trace;
+  trace.btb_offer_valid = true;
+  trace.btb_offer_set = set;
+  trace.btb_offer_region = region;
+  script[26].trace.s2_way_hold = true;
+  script[28].trace.final_valid = false;
+
+  // Everything from the restart on comes one cycle later
+  Script shifted;
+  for (auto& entry : script) {
+    shifted[entry.first >= 29 ? entry.first + 1 : entry.first] = entry.second;
+  }
+  final_pred(shifted, 29, 2, kSameSet);
+  return shifted;
+}
+
 int inclusion_cases() {
   int failures = 0;
   struct Case {
@@ -1565,6 +1586,19 @@ int inclusion_cases() {
   };
   failures += run_mutants("way miss that finds CTRL.BTB clear", way_btb_off_scenario, nullptr,
                           btb_off_mutants, kStart, kBlockChecks, preload_empty(kSameSet, 1));
+
+  const std::vector<Mutant> offer_mutants = {
+      {"filtered hit read the BTB for another set", 25,
+       [](Cycle& cycle) { cycle.trace.btb_offer_set = 0x11F; }, 26},
+      {"filtered hit skipped the read for an offer", 26,
+       [](Cycle& cycle) { cycle.trace.s2_way_hold = false; }},
+  };
+  failures += run_mutants(
+      "filtered hit with a write offered to its set",
+      [] { return offered_write_scenario(0x11E, false); }, nullptr, offer_mutants, kStart, kBlockChecks, preload_empty(kSameSet, 1));
+  failures += run_mutants(
+      "filtered hit with a region write offered",
+      [] { return offered_write_scenario(0x01F, true); }, nullptr, {}, kStart, kBlockChecks, preload_empty(kSameSet, 1));
 
   const std::vector<Mutant> full_read_mutants = {
       {"way miss without way prediction", 12,
