@@ -38,6 +38,7 @@ class ContextCheck {
     pending_.clear();
     context_ = kMachine;
     uses_ = 0;
+    last_s1_cycle_ = 0;
     last_use_[context_] = uses_;
   }
 
@@ -56,6 +57,10 @@ class ContextCheck {
     last_use_[context] = ++uses_;
   }
 
+  // Way prediction reads only the ways valid at the start of the S1 cycle, and only one of them
+  // in that cycle
+  void set_way_prediction(bool enabled) { way_prediction_ = enabled; }
+
   // Take the trace of one cycle, before the harness applies its flush
   void observe(uint64_t cycle, const ol::Trace& trace, Failure& failure) {
     // Mirror the BTB write, which the prediction reads of the same cycle see
@@ -69,6 +74,16 @@ class ContextCheck {
       for (int s = 0; s < 2; s++) {
         const ol::BtbSlot& slot = trace.btb_wr_entry.slot[s];
         way.visible |= slot.valid && !slot.far_target;
+      }
+
+      // A second read in the cycle after S1 may find the written way
+      auto last = blocks_.find(last_s1_id_);
+      if (last_s1_cycle_ + 1 == cycle && last != blocks_.end() && last->second.matches < 4 &&
+          way.tag == ol::btb_tag_of(last->second.start) &&
+          trace.btb_wr_set % ol::kBtbSets == ol::btb_set_of(last->second.start)) {
+        Way late = way;
+        late.visible = false;
+        last->second.ways[last->second.matches++] = late;
       }
     }
 
@@ -95,12 +110,25 @@ class ContextCheck {
       record.context = context_;
       record.fresh = fresh(context_);
       record.uncertain = uncertain_.count(context_) != 0;
+
+      // A replayed block reads no BTB and predicts from its recorded description
+      record.replay = trace.s1_replay;
+      record.s1_cycle = cycle;
       const uint16_t set = ol::btb_set_of(record.start);
       const uint16_t tag = ol::btb_tag_of(record.start);
       for (const Way& way : ways_[set]) {
-        if (way.valid && way.tag == tag && record.matches < 4) record.ways[record.matches++] = way;
+        if (way.valid && way.tag == tag && record.matches < 4) {
+          Way seen = way;
+
+          // Under way prediction a way written in the S1 cycle is read only when it was valid
+          // before and predicted, which the mirror does not know
+          seen.visible &= !(way_prediction_ && way.written == cycle);
+          record.ways[record.matches++] = seen;
+        }
       }
       blocks_[trace.s1_id] = record;
+      last_s1_id_ = trace.s1_id;
+      last_s1_cycle_ = cycle;
     }
   }
 
@@ -158,6 +186,8 @@ class ContextCheck {
     bool fresh = false;
     bool uncertain = false;
     bool hit = false;
+    bool replay = false;
+    uint64_t s1_cycle = 0;
     int matches = 0;
     Way ways[4];
   };
@@ -177,12 +207,15 @@ class ContextCheck {
   void check(uint64_t cycle, const Record& record, uint8_t id, uint64_t from, Failure& failure) {
     bool present = false;
     bool visible = false;
+    uint64_t written = 0;
     for (int i = 0; i < record.matches; i++) {
       const Way& way = record.ways[i];
       if (way.ctx != id || way.written < from) continue;
       present = true;
       visible |= way.visible;
+      if (way.visible) written = way.written;
     }
+    if (record.replay) return;
     const std::string where = "block " + std::to_string(record.final_id) + " at " +
                               hex(record.start << 1) + " under context " +
                               context_name(record.context) + " (ID " + std::to_string(id) + ")";
@@ -190,7 +223,9 @@ class ContextCheck {
     if (record.hit && !present) {
       failure.fail(cycle, "context", where + " received a BTB entry that its own ID did not train");
     } else if (!record.hit && visible) {
-      failure.fail(cycle, "context", where + " missed a BTB entry that its own ID trained and still holds");
+      failure.fail(cycle, "context",
+                   where + " missed a BTB entry that its own ID trained and still holds (written in cycle " +
+                       std::to_string(written) + ", S1 in cycle " + std::to_string(record.s1_cycle) + ")");
     } else if (record.hit) {
       stats_.trained_hits++;
     }
@@ -219,6 +254,9 @@ class ContextCheck {
   std::vector<Record> pending_;
   uint32_t context_ = kMachine;
   uint64_t uses_ = 0;
+  bool way_prediction_ = true;
+  uint8_t last_s1_id_ = 0;
+  uint64_t last_s1_cycle_ = 0;
   Stats stats_;
 };
 

@@ -523,6 +523,7 @@ void Harness::start_reset(uint64_t cycle) {
   restarts_.clear();
   contexts_.clear();
   contexts_check_.reset();
+  contexts_check_.set_way_prediction((knobs_["ctrl"] >> 9 & 1) != 0);
   context_ = 3u << 16;
   contexts_.insert(context_);
   hold_suspected_ = false;
