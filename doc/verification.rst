@@ -35,7 +35,9 @@ Restart check  Fails the run when the first fetch request of a redirect's new pa
 Context check  Mirrors the BTB tags and context IDs from the trace's BTB writes and reads
                ``STATUS`` after every context switch for the current context ID. A block may
                receive a BTB or micro-BTB entry only when its own ID trained it, must use one that
-               its ID trained and still holds, and two recent contexts never hold one ID
+               its ID trained and still holds, and two recent contexts never hold one ID. A
+               replayed block is not checked, and under way prediction a block need not find a
+               way written in its S1 cycle
 Model check    Calls ``OlModel::step`` every cycle and fails the run at the first mismatch
 ============== ==============================================================================
 
@@ -53,8 +55,11 @@ the loop-buffer sequencer with its recording, and a mirror of the FTQ. The direc
 ``dv/model/ol_predictors.cpp``) add the six tagged tables, the loop table with the per-block loop
 records, the corrector array and threshold, and the three indirect tables. The model takes from the
 trace only the facts that depend on fetch and decode timing: the cycle and ID of each S1, the
-decode redirects, the cycle of each training write, and which updates were dropped at a full
-queue. Everything else it computes and compares. The model cannot see fetch faults, so it accepts
+decode redirects, the cycle of each training write, the BTB write offered to the training port in
+each cycle, and which updates were dropped at a full queue. Everything else it computes and
+compares. The RTL trace does not carry the offered write yet (``btb_offer_*`` in the model's
+``Trace``), so the harness leaves it clear and the lookup filter sees only granted writes. The
+model cannot see fetch faults, so it accepts
 the decode redirect of the first replayed block of a lock whenever it comes, and requires it only
 when a captured block ended in a straddling instruction.
 
