@@ -652,6 +652,7 @@ class OlModelImpl {
   struct SetWrite {
     uint64_t cycle;
     uint16_t set;
+    bool region;
   };
   std::deque<SetWrite> btb_set_writes_;
   uint8_t s1_valid_start_ = 0;
@@ -911,8 +912,11 @@ void OlModelImpl::btb_read_s1(Block& block) {
   block.hold = block.second_ways != 0;
 }
 
-// The second read of a way miss, in the first S2 cycle, decides the hit in the second
+// The second read of a way miss, in the first S2 cycle, decides the hit in the second. The
+// predicted way keeps its first-read miss, and CTRL.BTB clear in that cycle leaves the block a
+// miss with no second read.
 void OlModelImpl::btb_read_second(Block& block) {
+  if (!(ctrl_ & kCtrlBtb)) return;
   uint8_t way = 0;
   if (btb_lookup(block.start, block.ctx, &way, &block.btb_entry, block.second_ways)) {
     btb_hit(block, way);
@@ -1074,9 +1078,18 @@ bool OlModelImpl::check_s1(const Trace& trace) {
   }
 
   // A filtered micro-BTB hit takes the entry's copy of the BTB way in place of a BTB read, and
-  // reads no direction table when the copy holds no conditional branch
+  // reads no direction table when the copy holds no conditional branch. A write offered to the
+  // BTB port for the entry's set, or one that writes a region entry, turns the filter off for
+  // the block. A granted write was offered in its cycle too.
   block.desc = replay ? recorded->desc : miss;
-  const bool filter = (ctrl_ & kCtrlFilter) != 0;
+  bool filter = (ctrl_ & kCtrlFilter) != 0;
+  if (filter && hit >= 0) {
+    const uint16_t set = ubtb_[hit].set;
+    const bool offered =
+        trace.btb_offer_valid && (trace.btb_offer_set == set || trace.btb_offer_region);
+    const bool granted = ubtb_stale_ && (ubtb_stale_all_ || ubtb_stale_set_ == set);
+    if (offered || granted) filter = false;
+  }
   block.btb_read = (ctrl_ & kCtrlBtb) && !(filter && hit >= 0) && !replay;
   block.direction_read =
       (ctrl_ & kCtrlTage) && !(filter && hit >= 0 && !has_cond(ubtb_[hit].desc)) && !replay;
@@ -1148,12 +1161,14 @@ void OlModelImpl::do_s3(Block& block) {
   if (verbose) note("S3 block " + std::to_string(block.id) + " " + to_string(block.meta));
 }
 
-// A BTB write to the block's set from its S1 cycle up to the cycle before its S3 may have
-// changed what the block read, so its S3 neither fills nor invalidates a micro-BTB entry
+// A BTB write to the block's set, or any region write, from its S1 cycle up to the cycle before
+// its S3 may have changed what the block read, so its S3 neither fills nor invalidates a
+// micro-BTB entry
 bool OlModelImpl::set_written_in_flight(const Block& block) const {
   uint16_t set = btb_set_of(block.start);
   for (const SetWrite& write : btb_set_writes_) {
-    if (write.set == set && write.cycle >= block.s1_cycle && write.cycle < cycle_) return true;
+    const bool relevant = write.set == set || write.region;
+    if (relevant && write.cycle >= block.s1_cycle && write.cycle < cycle_) return true;
   }
   return false;
 }
@@ -1911,7 +1926,7 @@ bool OlModelImpl::check_btb_write(const Trace& trace) {
   ubtb_stale_ = true;
   ubtb_stale_all_ = write.region_write;
   ubtb_stale_set_ = write.set;
-  btb_set_writes_.push_back(SetWrite{cycle_, write.set});
+  btb_set_writes_.push_back(SetWrite{cycle_, write.set, write.region_write});
   while (btb_set_writes_.front().cycle + kSetWriteWindow < cycle_) btb_set_writes_.pop_front();
   note("BTB write set " + std::to_string(write.set) + " way " + std::to_string(write.way) + " " +
        to_string(write.entry));

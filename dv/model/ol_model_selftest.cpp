@@ -1137,6 +1137,12 @@ int loop_cases() {
   table.train(update);
   failures += check_case("exit after no iteration invalidates", !entry.valid);
 
+  // A block of the next run still in flight retires against the invalid entry
+  update.cond_taken = 1;
+  table.train(update);
+  failures += check_case("invalid entry of the same key and slot untrained",
+                         !entry.valid && entry.iter == 0 && entry.tag == 0x091A);
+
   // A cold branch first mispredicted taken allocates with dir not taken, then taken kills it
   ol::LoopTable cold;
   ol::Update first;
@@ -1464,6 +1470,41 @@ Script filtered_touch_scenario() {
   return script;
 }
 
+// The way scenario with CTRL.BTB clear in the first S2 cycle of the block at kSameSet, which
+// then makes no second read and misses. Nothing touches way 1, so the block at kSameSet in cycle
+// 14 misses the micro-BTB, reads way 0 first and needs a second read again.
+Script way_btb_off_scenario() {
+  Script script = way_scenario();
+  write_ctrl(script, 7, 0x2FD);
+  write_ctrl(script, 8, 0x2FF);
+  script[14].trace.s1_ubtb_hit = false;
+  script[15].trace.s2_way_hold = true;
+  script[17].trace.final_valid = false;
+  final_pred(script, 18, 2, kSameSet);
+  return script;
+}
+
+// The filtered hit of kSameSet in cycle 25 finds a write offered to its set, so it reads the BTB
+// as a micro-BTB miss would. Way 0 is the most recently used, so the read misses it and holds S2
+// in cycle 26 for the second read of way 1.
+Script offered_write_scenario(uint16_t set, bool region) {
+  Script script = filtered_touch_scenario();
+  Trace& trace = script[25].trace;
+  trace.btb_offer_valid = true;
+  trace.btb_offer_set = set;
+  trace.btb_offer_region = region;
+  script[26].trace.s2_way_hold = true;
+  script[28].trace.final_valid = false;
+
+  // Everything from the restart on comes one cycle later
+  Script shifted;
+  for (auto& entry : script) {
+    shifted[entry.first >= 29 ? entry.first + 1 : entry.first] = entry.second;
+  }
+  final_pred(shifted, 29, 2, kSameSet);
+  return shifted;
+}
+
 int inclusion_cases() {
   int failures = 0;
   struct Case {
@@ -1478,6 +1519,8 @@ int inclusion_cases() {
       {"micro-BTB copy kept until a later set write", kSameSet, 12, true},
       {"micro-BTB copy of another set kept by a near write", kOtherSet, 8, true},
       {"micro-BTB copy of another set invalidated by a region write", kFarSet, 8, false},
+      {"micro-BTB fill blocked by a region write in S2", kFarSet, 6, false},
+      {"micro-BTB fill invalidated by a region write of its cycle", kFarSet, 7, false},
   };
   for (const Case& c : cases) {
     const bool hit = c.hit_again;
@@ -1536,6 +1579,26 @@ int inclusion_cases() {
   failures += run_mutants("scenario with the BTB touch of a filtered micro-BTB hit",
                           filtered_touch_scenario, nullptr, touch_mutants, kStart, kBlockChecks,
                           preload_empty(kSameSet, 1));
+
+  const std::vector<Mutant> btb_off_mutants = {
+      {"second read with CTRL.BTB clear hit", 14,
+       [](Cycle& cycle) { cycle.trace.s1_ubtb_hit = true; }},
+  };
+  failures += run_mutants("way miss that finds CTRL.BTB clear", way_btb_off_scenario, nullptr,
+                          btb_off_mutants, kStart, kBlockChecks, preload_empty(kSameSet, 1));
+
+  const std::vector<Mutant> offer_mutants = {
+      {"filtered hit read the BTB for another set", 25,
+       [](Cycle& cycle) { cycle.trace.btb_offer_set = 0x11F; }, 26},
+      {"filtered hit skipped the read for an offer", 26,
+       [](Cycle& cycle) { cycle.trace.s2_way_hold = false; }},
+  };
+  failures += run_mutants(
+      "filtered hit with a write offered to its set",
+      [] { return offered_write_scenario(0x11E, false); }, nullptr, offer_mutants, kStart, kBlockChecks, preload_empty(kSameSet, 1));
+  failures += run_mutants(
+      "filtered hit with a region write offered",
+      [] { return offered_write_scenario(0x01F, true); }, nullptr, {}, kStart, kBlockChecks, preload_empty(kSameSet, 1));
 
   const std::vector<Mutant> full_read_mutants = {
       {"way miss without way prediction", 12,
