@@ -315,8 +315,7 @@ struct Trace {
   uint8_t btb_wr_way = 0;
   BtbEntry btb_wr_entry;
 
-  // Write offered to the BTB training port (valid and write), granted or not. Not in the RTL
-  // trace yet, so the harness leaves it clear and the model sees only granted writes.
+  // Write offered to the BTB training port (valid and write), granted or not
   bool btb_offer_valid = false;
   uint16_t btb_offer_set = 0;
   bool btb_offer_region = false;

@@ -371,6 +371,9 @@ class RtlDut : public Dut {
   trace.upd_decode.ind_target = top.trace_upd_decode_ind_target_o;
   read_meta(FieldReader(top.trace_upd_decode_meta_o, kMetaBits), trace.upd_decode.meta);
   trace.btb_wr_valid = top.trace_btb_wr_valid_o != 0;
+  trace.btb_offer_valid = top.trace_btb_offer_valid_o != 0;
+  trace.btb_offer_set = top.trace_btb_offer_set_o;
+  trace.btb_offer_region = top.trace_btb_offer_region_o != 0;
   trace.btb_wr_set = top.trace_btb_wr_set_o;
   trace.btb_wr_way = top.trace_btb_wr_way_o;
   trace.btb_wr_entry.tag = top.trace_btb_wr_entry_tag_o;
