@@ -147,49 +147,49 @@ these.
      - Covered by
    * - L1. Block B fires in cycle t and misses its predicted way, which is found in cycle t + 1. Nothing stops S1 in t + 1, so block C fires, launches its bimodal and tagged-table reads, and is in S2 with B in t + 2. If S1 is stopped in t + 1 instead, those macros are free and the oldest update may read or write them, and a BTB write to B's predicted way is granted because it names the set that prediction reads. Either way the outputs that B still uses in t + 2 hold another row, so its hit, corrector launch and S3 directions come from data that no rule names.
      - High
-     - S1 does not fire in the cycle a way miss is found and fires again in the second S2 cycle. The bimodal and tagged-table macros that the held block read take no training access in its first S2 cycle, so their outputs still hold its rows, and BTB writes to its half wait in both cycles.
-     - *planned* ``waypred_hold``, consecutive way misses with the update queue loaded, model compare
+     - The way miss is decided from the predicted way's tag compare in the first S2 cycle, and S1 does not fire in that cycle. The bimodal and tagged-table results of the S1 read are registered in ``ol_pred`` at the end of the first S2 cycle, so a training access to those macros in that cycle changes nothing the block uses.
+     - ``test-unit-pred-s2`` (way miss, way miss flushed), ``test-unit-btb``, and every top-level run with ``WAYPRED`` set against the model
    * - L2. With way prediction a prediction read enables one way macro, yet it is still returned to ``ol_update`` as the four ways of its set. The three unread outputs hold rows of other sets. An update whose entry sits in an unread way takes that set, finds no tag match, and allocates a second entry or overwrites a way, while the model works from the real set.
      - High
-     - A prediction read returns its set only when every valid way of it was read, which with way prediction is after a way-miss second read together with the held way. Other prediction reads leave ``rdata_valid`` low, and the update takes the set with a read of its own.
-     - *planned* ``test-unit-update`` and ``random`` with ``WAYPRED`` set, the model comparing every BTB write
+     - The BTB returns a row to the training port only when every valid way of the set was read, so a predicted-way read is returned only when it was the set's only valid way, and a second read is returned joined with the kept first read.
+     - ``test-unit-btb`` (returned rows), and every top-level run with ``WAYPRED`` set, the model comparing every BTB write
    * - L3. Two runs of one inner loop, the first shorter than the trip count. Its mispredicted exit retires while the second run is locked, which sets ``trip`` with confidence 0, or invalidates the entry under the new rule when the short run had zero iterations. The next replayed closing block finds the entry not confident at S3, takes TAGE direction 0 and is overridden to not taken. It keeps its replayed mark and sent no fetch request, but its new length runs past the closing branch, where the loop buffer holds no instruction, and its direction is not the one the arrays would give. Clearing ``CTRL.LOOP`` or a ``LOOP`` flush while locked leads to the same override.
      - High
-     - A replayed block whose S3 prediction differs from its S1 prediction is removed whole, as by a ``cut_before`` redirect at offset 0. The sequencer returns to idle, and S1 fires for the block's start in the next cycle as a normal block with array reads and a fetch request.
-     - *planned* ``lpbuf_trip_change``, an inner loop with one short run per outer iteration, and the same loop with ``CTRL.LOOP`` cleared and a ``LOOP`` flush while locked
+     - A replayed block is served only when its final length equals that of its captured block. When an S3 override reverses its closing branch, the block is not served and raises the decode redirect that removes it whole, so S1 predicts it again from the arrays and it is fetched.
+     - ``random`` on fir_short, seeds 1, 2 and 4, the model requiring that decode redirect
    * - L4. Decode holds ``dec_ready_i`` low while 20 replayed blocks wait in the FTQ. A ``FLUSH`` write naming ``LPBUF`` drains only S2 to S4 and clears the loop buffer in cycle d + 1. The waiting blocks sent no fetch request, so their instructions are gone and the delivered stream stops.
      - High
-     - An ``LPBUF`` flush returns the sequencer to idle and clears the recording. The instruction storage is kept until every replayed block in flight has been delivered or removed.
-     - *planned* ``lpbuf_flush``, a flush command while locked under decode backpressure
+     - A ``LPBUF`` flush drops the capture. Every replayed block still in flight is then not served and raises the decode redirect that removes it whole and refetches it, so no instruction is lost.
+     - ``flush_btb`` runs with ``LPBUF`` in the flush mask, with the model off only, so the case is covered for the stream but not bit for bit
    * - L5. A two-block loop whose first block ends in a 32-bit instruction at parcel 15. The loop arms, captures and locks, and the capture is found not kept when its blocks are delivered. The first replayed block raises a decode redirect in cycle d, S1 restarts in d + 2, the next two iterations arm and capture again, and the lock is taken in d + 7. The next decode redirect cannot come before d + 9, so the loop runs at most four blocks in nine cycles instead of four, less than half its rate with the buffer off, for as long as it runs.
      - Medium
-     - A straddling instruction is kept whole with the captured block where it starts, and predecode treats a replayed block as fetched, so the closing block after it starts at parcel 1. The rule that a capture is not kept is removed, because a cut or faulted captured block is always followed by a redirect that removes every replayed block.
-     - *planned* ``throughput`` on a short loop with a 32-bit instruction at parcel 15, loop buffer on and off
+     - Not fixed. A capture whose block ends in a 32-bit instruction that crosses its length is not kept, so such a loop locks and then redirects its first replayed block, again and again. The qmac kernel has such a loop and loses throughput with the loop buffer on. Listed in the README known issues.
+     - ``make perf`` on qmac, figures in the README
    * - L6. Block B reads the BTB in cycle t, and its entry has a far slot naming region entry k. In t + 1 a training write to another set reallocates k, which invalidates every micro-BTB entry. B reads the region table in t + 1, before that write lands, and its S3 in t + 2 fills the micro-BTB with the old upper bits. No BTB write touched B's set, so the no-fill rule does not apply. With filtering on, every later hit of B skips the BTB read and predicts a target the BTB no longer gives. The order of a region write and an S3 write of the same cycle is not stated either.
      - Medium
      - A block also does not fill the micro-BTB when a region-table write was made from its S1 cycle up to the cycle before its S3 cycle, and a region-table write invalidates after any S3 write of its cycle.
-     - *planned* ``far`` with more than 16 far upper addresses and filtering on, model compare
+     - ``test-unit-pred-s2`` (fill), ``test-unit-ctx``, and ``random`` on far_short against the model
    * - L7. A ``FLUSH`` write naming the BTB while the loop buffer is locked holds S1, drains S2 to S4 and sweeps the BTB and micro-BTB. It removes no FTQ block, so the lock survives, and when S1 is released the replayed blocks predict again from recorded descriptions that copy the cleared entries. Clearing ``CTRL.BTB`` while locked likewise leaves the replay predicting from BTB data.
      - Medium
-     - Every ``FLUSH`` write and every ``CTRL`` write ends the lock and the capture and clears the recording, with the instruction storage kept as in L4.
-     - *planned* ``flush_btb`` and a ``CTRL`` write, each issued while locked
+     - Not adopted. A ``FLUSH`` command of other structures leaves the lock in place, and the replay keeps the recorded descriptions, which S3 still checks against the loop predictor. The outcome is defined and the model follows it.
+     - not covered by a directed case
    * - L8. Block B hits micro-BTB entry E (set s, way w) in cycle t with filtering on, so no BTB read is made and a training write to set s is granted in t. The write invalidates E after the hit, and B keeps E's old description, while a BTB read in t would have returned the written row. If the write replaced way w, B's touch marks the new entry most recently used. With way prediction, a way allocated in B's S1 cycle is left out of the second read, and a write in the first S2 cycle is seen by the second read though a full read would not see it. The outcome is defined, but filtering and way prediction then change the prediction.
      - Low
-     - A BTB read skipped by the filter counts as a prediction read of its half for the training port, so no BTB write lands in the S1 cycle of a filtered hit. Both cycles of a way miss already keep writes off the block's half, and the second-read ways come from the valid bits at the start of the S1 cycle.
-     - *planned* ``test-unit-update`` grant checks, and ``random`` with ``FILTER`` and ``WAYPRED`` on and off
+     - Neither filtered read is skipped when, in the S1 cycle, the BTB training port is offered a write to the hit entry's set or a region-table write. The block then reads as on a micro-BTB miss, and the trace carries the offered write for the model.
+     - ``random`` and the smoke cases on interp_short against the model, which failed before the rule
    * - L9. An inner loop holds a forward conditional branch that was never taken, so it is not in the BTB and the loop is eligible. It is first taken in a replayed block, and the back-end redirect sets ``new_*``, but a replayed block's update is never queued. The branch is never allocated, while with the loop buffer off it is, and the loop then stops being eligible. Replayed closing branches also leave the bimodal, tagged tables and BTB pseudo-LRU untrained. The outcome is defined, but training differs from the run with the buffer off.
      - Low
-     - A replayed block's update is queued when ``new_valid`` is set, with its conditional fields cleared, so that only the BTB learns the branch. The untrained direction state is stated in the specification.
-     - *planned* ``loop_break`` with the first break inside a locked run, accuracy with the buffer on and off
+     - Not adopted. A replayed block's update is never queued, so a branch first taken in a replayed block is learnt only after the lock ends. Listed in the README known issues.
+     - not covered
    * - L10. A loop entry is invalidated at the retire of a zero-iteration exit while blocks of the next run that matched it are in flight. They retire with an outcome equal to ``dir``. Training applies while the entry still holds the same key and slot, which an invalid entry still does, so one reading increments ``iter`` of an invalid entry and another does not, and ``LOOP_WRITES`` differs between them.
      - Low
      - Training applies only to a valid entry that holds the same key and slot.
-     - *planned* ``test-unit-sc-loop`` with a zero-iteration exit and the next run in flight
+     - ``test-model`` self-test of a zero-iteration exit
    * - L11. The closing block X' is eligible at S3 in cycle t, and a decode redirect of an older block is taken in the same cycle and removes X'. The lock is taken as an S3 override and ends on any other flush, but the order is not stated, so a model may lock on a removed block and fire the first recorded block in t + 1 while the redirect restarts S1 in t + 2.
      - Low
-     - The lock is taken only when its S3 override is the flush of that cycle.
-     - *planned* ``random`` with the loop buffer on, model compare of ``s1_replay``
+     - The lock is taken only when its S3 override is the flush of that cycle. An older redirect that wins the cycle returns the sequencer to idle.
+     - ``lpbuf`` directed cases and ``random`` with the loop buffer on, model compare of ``s1_replay``
    * - L12. Captured blocks are written into the loop buffer as they are delivered, which is usually after the lock is taken, but the clock-gating section says the storage is not clocked outside a capture. Read that way, the writes are lost and replayed blocks deliver stale instructions.
      - Low
-     - The storage is clocked in every cycle in which a captured block is delivered.
-     - *planned* loop-buffer test with fetch misses on the captured blocks, so that they are delivered after the lock
+     - The loop storage has its own gated clock, opened in every cycle in which a captured block is written.
+     - ``lpbuf`` directed cases with fetch misses
