@@ -76,9 +76,11 @@ class ContextCheck {
         way.visible |= slot.valid && !slot.far_target;
       }
 
-      // A second read in the cycle after S1 may find the written way
+      // A second read in the cycle after S1 may find the written way, even when every way of the
+      // set already matched the tag at S1
       auto last = blocks_.find(last_s1_id_);
-      if (last_s1_cycle_ + 1 == cycle && last != blocks_.end() && last->second.matches < 4 &&
+      if (last_s1_cycle_ + 1 == cycle && last != blocks_.end() &&
+          last->second.matches < kRecordWays &&
           way.tag == ol::btb_tag_of(last->second.start) &&
           trace.btb_wr_set % ol::kBtbSets == ol::btb_set_of(last->second.start)) {
         Way late = way;
@@ -117,7 +119,7 @@ class ContextCheck {
       const uint16_t set = ol::btb_set_of(record.start);
       const uint16_t tag = ol::btb_tag_of(record.start);
       for (const Way& way : ways_[set]) {
-        if (way.valid && way.tag == tag && record.matches < 4) {
+        if (way.valid && way.tag == tag && record.matches < ol::kBtbWays) {
           Way seen = way;
 
           // Under way prediction a way written in the S1 cycle is read only when it was valid
@@ -171,6 +173,9 @@ class ContextCheck {
  private:
   static constexpr uint32_t kMachine = 3u << 16;
 
+  // Every way of the set at S1, and one write that a second read sees
+  static constexpr int kRecordWays = ol::kBtbWays + 1;
+
   struct Way {
     bool valid = false;
     uint16_t tag = 0;
@@ -189,7 +194,7 @@ class ContextCheck {
     bool replay = false;
     uint64_t s1_cycle = 0;
     int matches = 0;
-    Way ways[4];
+    Way ways[kRecordWays];
   };
 
   // A context used among the last eight can never be the least recently used one, so it keeps
