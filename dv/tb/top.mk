@@ -161,8 +161,10 @@ FILTER_CASES := $(foreach name,$(FILTER_PROGRAMS),filter_equiv/$(name)_short/1/+
   filter_equiv/$(name)_short/1/+ctrl=0x0ff)
 
 # Programs whose runs differ as a known issue in the README: with FILTER clear the corrector and
-# indirect tables are read, and so trained, for more blocks
-FILTER_KNOWN_ISSUES := interp_short sort_short
+# indirect tables are read, and so trained, for more blocks, and training writes wait for other
+# free port cycles, so later predictions can differ
+FILTER_KNOWN_ISSUES := interp_short sort_short dense_short fir_short hash_short lpexit_short \
+  straddle_short tree_short
 
 TEST_TARGETS += test-filter
 .PHONY: test-filter
