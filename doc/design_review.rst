@@ -51,7 +51,7 @@ Design review
    * - 11. Way prediction misses on every block without a BTB entry.
      - Low
      - Per-set valid masks in flops, so empty sets are not read.
-     - BTB reads per block and throughput on ``straight`` and ``dense`` in ``make perf`` (fails until way prediction is built)
+     - BTB reads per block and throughput on ``straight`` and ``dense`` in ``make perf``
    * - R1. A fetch error past the end of a block, or in the second half of a straddling instruction, faults the wrong instruction, and the fault repeats forever.
      - High
      - The response names its first faulting parcel. Earlier instructions are delivered, and the fault goes to the instruction holding that parcel under its own address.

@@ -234,7 +234,7 @@ Test                          Purpose                                           
 ``fetch_fault_page``          Fetch error at a page boundary inside a block and in Pass
                               a straddling instruction
 ``interrupt_before_call``     Interrupt before a call, return stack compared after Pass
-``context_reclaim``           More contexts than context IDs, so IDs are reclaimed Fail
+``context_reclaim``           More contexts than context IDs, so IDs are reclaimed Pass
 ``reset_mid_traffic``         Reset in mid-traffic, then the program again         Pass
 ``reset_first_access``        Transfers offered in the first cycle after the sweep Pass
 ``isolation_user``            The same code trained under one user ASID and run    Pass
@@ -247,7 +247,7 @@ Test                          Purpose                                           
                               are reclaimed while the home context stays trained
 ``machine_context``           Machine mode under changing ASIDs keeps one context  Pass
                               and its training
-``loop_trip``                 A 300-iteration loop whose exit only the loop        Fail
+``loop_trip``                 A 300-iteration loop whose exit only the loop        Known
                               predictor predicts, at most 2 misses after the
                               warmup
 ``loop_break``                A break taken from inside the block that holds the   Pass
@@ -265,31 +265,29 @@ Test                          Purpose                                           
 ``perf``, ``perf_ipc``        Accuracy, return targets, update drops and           Pass
                               throughput figures, array reads per retired
                               instruction and BTB reads per block
-``lpbuf_older_exit``          A loop-buffer exit while a random branch before the  Fail
+``lpbuf_older_exit``          A loop-buffer exit while a random branch before the  Pass
                               loop is unresolved, whose redirect removes the
                               replay and the exit
-``lpbuf_trip_exit``           Exits at the trip count of two fixed-point loops,    Fail
+``lpbuf_trip_exit``           Exits at the trip count of two fixed-point loops,    Pass
                               at most 2 conditional misses after the warmup
-``lpbuf_mid_redirect``        Interrupts that name a replayed block while locked   Fail
-``lpbuf_back_to_back``        A second loop locked right after the first exits     Fail
-``lpbuf_fencei``              ``fence.i`` redirects that remove replayed blocks    Fail
-``lpbuf_reset``               Reset while locked, then locks again after the sweep Fail
+``lpbuf_mid_redirect``        Interrupts that name a replayed block while locked   Known
+``lpbuf_back_to_back``        A second loop locked right after the first exits     Pass
+``lpbuf_fencei``              ``fence.i`` redirects that remove replayed blocks    Pass
+``lpbuf_reset``               Reset while locked, then locks again after the sweep Pass
 ``lpbuf_off``                 No block replayed while ``CTRL.LPBUF`` is clear      Pass
-``filter_equiv``              Every program with ``CTRL.FILTER`` set and clear,    Fail
+``filter_equiv``              Every program with ``CTRL.FILTER`` set and clear,    Known
                               the same committed predictions and misses
 ============================= ==================================================== ==========
 
-The results are those of ``make test-model test-top test-top-directed perf`` on the current sources.
-The ``lpbuf_*`` cases fail because the loop buffer is not built yet, so no block is replayed, and
-they are listed as known issues until it lands. ``filter_equiv`` fails on ``interp_short`` (the
-indirect tables, read for every block with ``FILTER`` clear, train differently) and on
-``sort_short`` (879 conditional misses with ``FILTER`` clear, 874 with it set), which are known
-issues too. Both ``loop_trip`` cases fail and are listed as known issues in the README, so
-``test-top-directed`` reports them without failing: ``loopexit_short`` runs one loop branch with two
-trip counts in turn, which the specified loop predictor cannot follow, and ``looptrip_short`` (two
-loops with one trip count each) also misses its loop exits, because an entry allocated with the
-wrong loop direction becomes confident on exits after zero iterations. The ``perf`` figures are in
-the README.
+The results are those of ``make test`` on the current sources. ``lpbuf_mid_redirect`` fails
+because the qmac capture is never kept, so no replayed block meets a back-end redirect while the
+lock holds, and ``loop_trip`` on ``loopexit_short`` fails because it runs one loop branch with two
+trip counts in turn, which the specified loop predictor cannot follow. Both are listed as known
+issues, so ``test-top-directed`` reports them without failing. ``filter_equiv`` differs on 8 of
+19 programs (interp, sort, dense, fir, hash, lpexit, straddle and tree), because with ``FILTER``
+clear the corrector and indirect tables are read, and so trained, for more blocks, and training
+writes land in other free port cycles. These are known issues too. The ``perf`` figures are in the
+README.
 
 Loop buffer and lookup filtering
 --------------------------------
@@ -372,8 +370,8 @@ Taken on the exit of an entry that continues    Not a closing branch
 on not taken
 =============================================== ===============================================
 
-The top-level loop buffer runs use the harness with ``+model=0``, because the model does not yet
-follow the loop buffer. The harness summary gives the blocks replayed and the runs of them.
+The top-level loop buffer runs compare every replay with the model. The harness summary gives the
+blocks replayed and the runs of them.
 
 Loop predictor and corrector testbench
 --------------------------------------
@@ -425,8 +423,8 @@ and the first mismatches with the expected and seen values.
 Prediction stage S2 testbench
 -----------------------------
 
-``dv/unit/pred_s2`` drives ``ol_pred_s2`` alone with directed blocks, because a way miss cannot
-happen at the top level until way prediction is built. Its expected values come from Lookup
+``dv/unit/pred_s2`` drives ``ol_pred_s2`` alone with directed blocks, because way misses with
+flushes in the same cycle are rare at the top level. Its expected values come from Lookup
 filtering and way prediction in the microarchitecture specification.
 
 ===================== ==========================================================================

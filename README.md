@@ -18,10 +18,11 @@ Branch outcomes from the back end train the predictors at commit.
      S3, S4 write |  overrides  |                  v
   +---------------+-------------+-----+   +-------------------+
   | ol_pred   S1 -> S2 -> S3 -> S4     |   | ol_update         |
-  |  S1  ol_ubtb (zero bubbles)        |<--| 16-entry queue,   |
-  |  S1  ol_btb, ol_tage reads         |   | one port engine   |
-  |  S2  tag compares, loop lookup,    |   | per array, rows   |
-  |      corrector and ol_ittage reads |   | taken from        |
+  |  S1  ol_ubtb (zero bubbles), or    |<--| 16-entry queue,   |
+  |      loop replay (ol_pred_lpbuf)   |   | one port engine   |
+  |  S1  filtered ol_btb, ol_tage reads|   | per array, rows   |
+  |  S2  tag compares, way miss, loop  |   | taken from        |
+  |      lookup, SC and ITTAGE reads   |   |                   |
   |  S3  main prediction, override     |   | prediction reads  |
   |  S4  corrector, indirect target,   |   +---------^---------+
   |      override (ol_pred_s4)         |             | decode fixes
@@ -31,7 +32,7 @@ Branch outcomes from the back end train the predictors at commit.
   fetch response --> ol_predec: boundaries, straddling, decode redirects
                          |
                          v
-                     ol_lpbuf: 24-instruction buffer --> decode, 4 per cycle
+                     ol_lpbuf: 24-instruction buffer and 64-parcel loop buffer --> decode
   ol_ctl: CSR registers, enables, flush and reset sweeps, contexts, counters, clock enables
 ```
 
@@ -47,7 +48,9 @@ These run in the top-level tests today.
   skips the bimodal and tagged reads, and the loop predictor is searched only for blocks with a
   conditional branch.
 - 512-set, 4-way BTB with 12-bit partial tags, seven branch kinds, 20-bit target offsets, a
-  16-entry region table for far targets and pseudo-LRU replacement.
+  16-entry region table for far targets and pseudo-LRU replacement. Way prediction reads only the
+  most recently used valid way, reads no way of an empty set, and on a way miss reads the other
+  valid ways in a second S2 cycle.
 - TAGE direction prediction: an 8,192-entry bimodal base with shared hysteresis and six
   1,024-entry tagged tables with histories of 8 to 256 bits, 9- to 12-bit tags, 3-bit counters,
   2-bit useful bits, allocation on a misprediction and periodic aging.
@@ -78,8 +81,11 @@ These run in the top-level tests today.
   current row from any prediction read of it, writes in a free cycle or in the cycle prediction
   reads the same row, suppresses silent writes, and loses no neighbouring counter. A starvation
   hold bounds the wait of an update whose row is never read.
-- CSR port with per-structure enables, flush commands, 64-bit event counters and clock enables.
-  The C header is `include/ol_bpu_regs.h`.
+- CSR port with per-structure enables, flush commands and 64-bit event counters. The C header is
+  `include/ol_bpu_regs.h`.
+- Clock gating: `ol_ctl` opens the clock of each structure (micro-BTB, BTB, direction tables,
+  corrector, loop predictor, indirect tables, return stack, loop storage) only in cycles with an
+  access, a sweep or a clear, and for the cycles its registers take to settle after one.
 - Context isolation: contexts keyed by privilege and ASID map to 16 context IDs stored in the
   micro-BTB, BTB, region table, return stack and indirect tables. Reclaiming an ID invalidates only
   the entries that carry it, by a sweep, so every other context stays trained.
@@ -128,36 +134,41 @@ hold. Drops are updates lost at a full update queue.
 | --- | --- | --- | --- | --- | --- | --- |
 | straight | 3.93 | 3.94 | no conditionals | 100% | 100% | 0 of 6 |
 | shortloop | 2.42 | 3.66 | 95.36% (152 misses) | 100% | 100% | 3 of 12,296 |
-| interp | 0.75 | 0.98 | 97.24% (416 misses) | 100% | 100% | 0 of 32,629 |
-| tree | 0.64 | 1.23 | 82.61% (6,544 misses) | 100% | 100% | 0 of 33,888 |
-| sort | 0.53 | 1.09 | 82.55% (9,180 misses) | 100% | 100% | 0 of 48,376 |
-| fir | 1.83 | 2.17 | 97.50% (603 misses) | 100% | 100% | 0 of 30,377 |
-| hash | 1.00 | 1.50 | 91.96% (3,081 misses) | 100% | 100% | 0 of 32,543 |
-| loops | 1.62 | 2.12 | 97.59% (683 misses) | 100% | 100% | 0 of 26,516 |
-| recurse | 1.73 | 1.89 | 99.98% (1 miss) | 98.45% | 100% (9,600 returns) | 0 of 9,988 |
-| dense | 0.99 | 1.52 | 95.16% (633 misses) | 100% | 100% | 0 of 15,880 |
-| straddle | 2.20 | 2.23 | 99.90% (1 miss) | 100% | 100% | 0 of 2,417 |
+| interp | 0.77 | 0.98 | 98.51% (225 misses) | 100% | 100% | 0 of 32,622 |
+| tree | 0.67 | 1.25 | 83.70% (6,134 misses) | 100% | 100% | 0 of 33,914 |
+| sort | 0.54 | 1.12 | 83.28% (8,796 misses) | 100% | 100% | 5 of 48,325 |
+| fir | 2.10 | 2.21 | 99.43% (138 misses) | 100% | 100% | 0 of 13,790 |
+| hash | 1.00 | 1.49 | 92.01% (3,062 misses) | 100% | 100% | 0 of 32,558 |
+| loops | 2.04 | 2.19 | 99.83% (48 misses) | 100% | 100% | 0 of 25,647 |
+| recurse | 1.76 | 1.92 | 99.98% (1 miss) | 98.45% | 100% (9,600 returns) | 0 of 9,986 |
+| dense | 1.09 | 1.71 | 97.45% (333 misses) | 100% | 100% | 0 of 15,856 |
+| straddle | 2.19 | 2.22 | 99.90% (1 miss) | 100% | 100% | 0 of 2,418 |
 | callret | 0.84 | 0.84 | no conditionals | 100% | 100% | 0 of 1,032 |
-| qmac | 1.63 | 2.18 | 94.03% (1,296 misses) | 100% | 100% | 0 of 26,561 |
+| qmac | 1.62 | 1.64 | 100.00% (1 miss) | 100% | 100% | 0 of 12,405 |
 
 | Target (requirements) | Measured | Make target | Status |
 | --- | --- | --- | --- |
-| 3.5 instructions per cycle on straight-line code | 3.93 | `make perf` | met |
-| 3.5 instructions per cycle on micro-BTB loops | 3.66 steady, 2.42 over the run, the loop buffer never locked | `make perf` | met only away from redirects, not measured with the loop buffer locked |
-| 96% conditional accuracy per workload | 5 of 12 workloads below: tree 82.61%, sort 82.55%, hash 91.96%, dense 95.16%, qmac 94.03% | `make perf` | not met, see known issues |
+| 3.5 instructions per cycle on straight-line code | 3.93 (3.94 away from redirects), also with way prediction | `make perf` | met |
+| 3.5 instructions per cycle on micro-BTB loops | 3.66 away from redirects, 2.42 over the run | `make perf` | met only away from redirects |
+| 3.5 instructions per cycle with the loop buffer locked | shortloop never locks (each of its loops runs once) | `make perf` | not measured |
+| 96% conditional accuracy per workload | 3 of 13 workloads below: tree 83.70%, sort 83.28%, hash 92.01% | `make perf` | not met, see known issues |
 | 99% return targets within 32 levels | 100% | `make perf` | met |
-| 30% fewer array reads per retired instruction with the loop buffer and filters, at the same conditional misses | fir 58.7% (136 and 138 misses after the warmup), qmac 27.2% (1 and 1) | `make perf` | not met, see known issues |
-| BTB reads per block lower with way prediction | 3.995 with and without on straight, 4.002 on dense | `make perf` | not met, not built |
+| 30% fewer array reads per retired instruction on the fixed-point loop kernels with the loop buffer and filters, at unchanged accuracy | fir 2.404 to 0.994 reads (58.7% fewer) with 136 and 138 misses after the warmup, qmac 2.374 to 1.727 (27.2% fewer) with 1 and 1 | `make perf` | not met, see known issues |
+| BTB reads per block lower with way prediction | straight 3.963 to 0.008, dense 1.353 to 0.011, no way miss | `make perf` | met |
 
 Verification (`make test`): the reference model matches every prediction, override, flush,
-update, training write, silent completion, loop count and corrector threshold bit for bit, and the
-delivered stream equals the recorded path, in 64 random runs (16 programs, 4 seeds) and 40
-directed runs, of which `loop_trip` on `loopexit_short` and `lpbuf_mid_redirect` fail as known
-issues. The unit tests of `ol_ftq`, `ol_pred_lpbuf`, `ol_predec`, `ol_ras` with `ol_hist`, `ol_update`, `ol_tage`, `ol_sc_loop`, `ol_pred_s2`, the
-boundary registers and the context reclaim pass. `make mutants` (part of CI): 32 of the 36 planted test bugs
-killed, 2 equivalent (m006, m020) and 2 waived with reasons (m017, m018).
+update, training write, silent completion, loop count, corrector threshold, loop-buffer replay
+and way-miss hold bit for bit, and the delivered stream equals the recorded path, in 64 random
+runs (16 programs, 4 seeds) and 47 directed runs, of which `loop_trip` on `loopexit_short` and
+`lpbuf_mid_redirect` fail as known issues. `make test-filter` runs 19 programs with lookup
+filtering on and off, and 8 of them differ as a known issue. The unit tests of `ol_btb`, `ol_ftq`,
+`ol_pred_lpbuf`, `ol_pred_s2`, `ol_predec`, `ol_ras` with `ol_hist`, `ol_update`, `ol_tage`,
+`ol_sc_loop`, the boundary registers and the context reclaim pass. `make mutants` (part of CI):
+31 of the 34 planted test bugs of the earlier units killed, 1 equivalent (m020) and 2 waived with
+reasons (m017, m018).
 
-Synthesis figures come from `make synth-units` on this revision: ASAP7, 2,500 ps clock, setup at
+Synthesis figures come from `make synth-units` on the revision before this one's filtering, way
+prediction, loop buffer, clock gating and registered S3 loop result: ASAP7, 2,500 ps clock, setup at
 the slow corner (WC) and hold at the fast corner (BC), before placement with ideal clocks. Each
 unit is synthesized alone with the configuration and constraints of the whole design, so the SDC's
 750 ps input and output delays apply to the unit's own ports. "All paths" therefore includes
@@ -191,87 +202,82 @@ copy that it drops and the indirect tables share one copy of each update's conte
 `ol_ftq` went from 65,290 to 62,102 cells, because it reads the retiring entry through a one-hot
 head pointer.
 A unit run takes between 1 and 20 minutes on two cores, and all units take about 105 minutes.
+Most cells sit in the flop-based queues and records: the update engine's 16 queued updates with
+their row copies (`ol_update`), the FTQ entries and their read ports (`ol_ftq`), the BTB's valid,
+pseudo-LRU and way-read registers (`ol_btb`), the loop entries and per-block loop records
+(`ol_sc_loop`), the instruction buffer (`ol_lpbuf`) and the per-block return-stack records
+(`ol_ras`).
 
 `make synth` of the whole design, run on the revision before the `ol_update` and `ol_ftq`
-changes above, took 114 minutes. It gave 442,036 standard cells and 54 macros, a worst setup
+changes above and before this one's features, took 114 minutes. It gave 442,036 standard cells and 54 macros, a worst setup
 slack of -200.3 ps over 1,412 failing endpoints and a worst hold slack of 48.4 ps at WC, and a
 worst setup slack of 891.6 ps and a worst hold slack of -1.6 ps at BC. Its report lists registers
 and macros by unit but not the other cells, because mapping keeps unit names only on registers
 and macros, which is why cells by unit come from `make synth-units`. The last complete `make synth`, on an earlier revision without the
 tagged tables, loop predictor, corrector, indirect tables and the registered back-end ports, gave
-322,254 cells and 23 macros. `make coverage` was not run on this revision. `make pnr` last routed
-`ol_tage` (bimodal only), `ol_pred` and `ol_ctl` with positive slack, on that earlier revision.
+322,254 cells and 23 macros.
 
 ## Known issues
 
-- Conditional accuracy is below the 96% target on tree (82.61%), sort (82.55%), hash (91.96%),
-  dense (95.16%) and qmac (94.03%), measured by `make perf`. Tree, sort and hash branch on random
-  data, which no history predictor learns well. The qmac loops have fixed trip counts, and their
-  exits are missed for the loop-predictor reason below.
-- The loop predictor does not remove the exit mispredictions of counted loops. `loop_trip` on
-  `loopexit_short` (one loop branch run with trip counts 300 and 37 in turn, which the specified
-  loop predictor cannot follow) sees 6 conditional misses after the warmup, against 2 allowed,
-  and runs in `make test` as a known issue.
-- Micro-BTB loops reach 3.66 instructions per cycle only away from redirects, and 2.42 over the
-  whole shortloop run, which includes its loop-exit mispredictions.
-- The loop buffer does not help qmac. Its main loop body ends in a 32-bit instruction that
-  crosses the first block's length, so no capture is kept, and every lock ends in the decode
-  redirect of its first replayed block (729 in the first 30,000 cycles). Instructions per cycle
-  fall from 2.22 to 1.62 with the loop buffer on. `lpbuf_mid_redirect` on `qmac_short` sees no
-  back-end redirect of a replayed block while the lock holds, against 5 needed, and runs as a
-  known issue.
-- On fir, the loop buffer and filters change the conditional misses after the warmup from 136 to
-  138, so the array-read target is not met at unchanged accuracy.
-- The reference model does not yet follow lookup filtering and the micro-BTB inclusion rules,
-  so with the micro-BTB enabled the top-level model comparison fails. Runs with `+model=0` still
-  check the delivered stream against the recorded path.
-- Two back-end rule violations pass the port assertions unflagged: a commit lane of a block that
-  a redirect of the same cycle removes, and a redirect that names an instruction already
-  committed. The harness never makes either.
-- The whole design misses timing (`make synth`, on the revision before the `ol_update` and
-  `ol_ftq` changes). At WC, 1,412 endpoints fail setup. The worst paths start at the loop
-  predictor's S3 lookup (`s3_idx_q` of `ol_loop` in `ol_sc_loop`), which decides the S3 override
-  in `ol_pred`. The loop predictor now registers the matched entry's fields at the end of S2, so
-  its S3 result starts from flops, and `make synth` has not been run again since. In `ol_sc_loop`
-  alone the result output gained 847 ps of slack at WC (from 653.0 ps to 1,500.5 ps).
-- `make synth-units` stops at the timing step of `ol_sc_loop` with no constrained path, because
-  the unit is clocked by `loop_clk_i` and `sc_clk_i` and the constraints define `clk_i` only. The
-  `ol_sc_loop` slack figures above were measured with `clk_i` defined on those two ports by hand. `ol_ftq` turns the override into the flush of the cycle, and the flush reaches
-  the restore logic of the other units. Failing endpoints and worst slack by end unit: `ol_ras`
-  115 (-200.3 ps), `ol_sc_loop` 312 (-180.5 ps), `ol_ctl` 21 (-146.0 ps), `ol_update` 2
-  (-87.8 ps), `ol_lpbuf` 4 (-68.9 ps), output ports 38 (-55.7 ps) and `ol_predec` 920
-  (-45.9 ps). At BC, one hold path fails by 1.6 ps: the S4 metadata register of `ol_pred`
-  (`final_meta_o`) drives the write data of the FTQ metadata register-file macro directly,
-  against the macro's 50 ps hold time.
-- Timing the netlists of `make synth-units` linked under the separately synthesized top level,
-  which allows no optimization across units, gives -1,063.8 ps at WC over 25,125 endpoints, on
-  the same S3 override path. It also shows a path from the retiring FTQ entry (`head_q`) through
-  the loop table's commit training and written-entry count to the `ol_ctl` counters, which the
-  one-hot head pointer of `ol_ftq` improved from -687.4 ps to -523.3 ps. The rest of it in
-  `ol_ftq` is the binary-indexed read of the head's block length.
-- Unit by unit (`make synth-units`), three port-to-port paths fail setup at the WC corner under
-  the unit's own port delays. In `ol_sc_loop` (-422.3 ps), the commit update (`commit_upd_i`)
-  reaches the loop table's written-entry count (`loop_write_count_o`) through the next-state
-  logic of all 32 loop entries, a compare with the current entries and a 32-input count. In
-  `ol_ftq` (-293.6 ps), a back-end redirect (`redir_valid_i`) selects the named block, reads its
-  start and adds the instruction end to form the pushed return address of the flush
-  (`flush_o.ras_push`). In `ol_btb` (-80.4 ps), the training request (`upd_req_i`) reaches the
-  written way (`wr_way_o`).
-- `make pnr` has not laid out `ol_ubtb`, `ol_ras`, `ol_hist`, `ol_predec`,
-  `ol_lpbuf`, `ol_update`, `ol_sc_loop` and `ol_ittage`, and leaves out `ol_ftq` and `ol_btb`,
-  which have no reduced size.
+- Conditional accuracy is below the 96% target on tree (83.70%), sort (83.28%) and hash
+  (92.01%), measured by `make perf`. These programs branch on random data, which no history
+  predictor learns well.
+- `loop_trip` on `loopexit_short` (one loop branch run with trip counts 300 and 37 in turn, which
+  the specified loop predictor cannot follow) sees 6 conditional misses after the warmup against
+  2 allowed, and runs in `make test` as a known issue.
+- `lpbuf_mid_redirect` on `qmac_short` never sees a back-end redirect of a replayed block while
+  the lock holds (0 against 5 needed), because the qmac capture is never kept (below). It runs as
+  a known issue.
+- The array-read target is not met. On fir the loop buffer and filters cut reads per retired
+  instruction by 58.7%, but the conditional misses after the warmup go from 136 to 138, because a
+  replayed block trains only the loop predictor. On qmac the cut is 27.2%: its main loop body ends
+  in a 32-bit instruction that crosses a block's length, so its capture is never kept, every lock
+  ends in the decode redirect of its first replayed block, and qmac runs at 1.62 instead of 2.22
+  instructions per cycle with the loop buffer on. Keeping such instructions whole (review finding
+  L5) is not built.
+- Throughput with the loop buffer locked is not measured, because the loops of shortloop run once
+  each and never lock. Micro-BTB loops reach 3.66 instructions per cycle away from redirects and
+  2.42 over the whole shortloop run.
+- Lookup filtering changes training, so later predictions can differ. With `CTRL.FILTER` clear
+  the corrector and indirect tables are read, and so trained, for more blocks, and a skipped read
+  frees a port cycle in which a training write lands earlier. `make test-filter` finds 8 of 19
+  programs that differ in their committed predictions or misses (interp, sort, dense, fir, hash,
+  lpexit, straddle, tree, by up to 5 misses) and lists them as known issues.
+- Review findings L7 and L9 are not adopted: a `FLUSH` command of other structures leaves a lock
+  in place, and a replayed block's update is never queued, so a branch first taken inside a
+  replayed block reaches the BTB only after the lock ends.
+- After a `LOOP` flush, the RTL gives a block no loop record again when a later redirect keeps its
+  slot, and the reference model does. The specification supports the RTL, and the model is not
+  yet changed. The difference appears only in counts of invalid entries, which the model does not
+  compare, and no test in `make test` shows it.
+- The whole design misses timing. `make synth`, run on the revision before this one's filtering,
+  way prediction and loop buffer, took 114 minutes and gave 442,036 standard cells and 54 macros,
+  a worst setup slack of -200.3 ps over 1,412 failing endpoints at WC, and a worst hold slack of
+  -1.6 ps at BC. The worst setup paths started at the loop predictor's S3 lookup (`s3_idx_q` in
+  `ol_loop`) and ran through the S3 override and the flush into the restore logic of the return
+  stack, loop records and predecode. The loop predictor now registers the matched entry's fields
+  at the end of S2, which gave the unit's S3 result 847 ps more slack, but `make synth` has not
+  been run again. The hold path is the S4 metadata register of `ol_pred` driving the write data of
+  the FTQ metadata macro directly, against the macro's 50 ps hold time. The new paths of this
+  revision are not timed either, among them the way-miss tag compare into the S1 fire and the
+  micro-BTB compare into the filtered read enables and training grants.
+- Unit by unit (`make synth-units`, on the revision before this one's features), three
+  port-to-port paths fail setup at WC under the unit's own port delays: `ol_sc_loop` (-422.3 ps,
+  commit update to the loop table's written-entry count), `ol_ftq` (-293.6 ps, back-end redirect
+  to the pushed return address of the flush) and `ol_btb` (-80.4 ps, training request to the
+  written way). `make synth-units` also stops at the timing of `ol_sc_loop` with no constrained
+  path, because that unit is clocked by `loop_clk_i` and `sc_clk_i` and the constraints define
+  `clk_i` only.
+- Clock gating is coarser than one gate per array: the bimodal and tagged tables share one gate,
+  and so do the BTB arrays and flops.
+- `make pnr` has not been run on this revision. It last routed `ol_tage` (bimodal only),
+  `ol_pred` and `ol_ctl` with positive slack on an earlier revision, and leaves out `ol_ftq` and
+  `ol_btb`, which have no reduced size.
 - The formal proofs are not in the repository. Proofs of an earlier FTQ and update queue passed,
   but they bind to internals that have since changed, and the instruction-buffer proofs timed out.
-- `make coverage` last failed on 6 cover points that no test reached: predecode rules 4 and 5 at
-  the top level (a partial-tag alias needs addresses more than 1 GiB apart), the micro-BTB
-  invalidation at S3, region-table match and allocation, and a BTB merge past the block length.
-  Coverage and formal are not yet part of CI.
-- The waived mutants m017 and m018 change reset values that no legal input can observe.
+  Coverage and formal are not part of CI, and `make coverage` was not run on this revision.
+- The waived mutants m017 and m018 change reset values that no legal input can observe. The
+  equivalence proof of m020 was made on an earlier revision, and its re-run on the current
+  `ol_ras` did not finish within 25 minutes.
 - Verilator does not measure line coverage inside package functions, so `predict_block` and
   the hashes in `ol_pkg` have no coverage figure.
-- CI takes longer than its ten-minute aim, because the top-level runs and the mutant rows run one
-  after another: `make lint test elab` took about 40 minutes here and `make mutants` about 40 more.
-- The equivalence proof of m020 was made on an earlier revision and is not yet proved on this
-  one. m020's line is unchanged, but `ol_ras` around it
-  changed with the registered back-end ports, and its proof run on this revision did not finish
-  within 25 minutes.
