@@ -279,5 +279,8 @@ tagged tables, loop predictor, corrector, indirect tables and the registered bac
 - The waived mutants m017 and m018 change reset values that no legal input can observe. The
   equivalence proof of m020 was made on an earlier revision, and its re-run on the current
   `ol_ras` did not finish within 25 minutes.
+- `ol_ftq` (691 lines without comments and blank lines), `ol_predec` (655) and `ol_btb` (617),
+  counting their port lists and declarations, are at or past the limit of about 600 lines of
+  logic per file. They were not split again after the loop buffer and way prediction grew them.
 - Verilator does not measure line coverage inside package functions, so `predict_block` and
   the hashes in `ol_pkg` have no coverage figure.
