@@ -1,0 +1,140 @@
+// Loop storage testbench
+
+module tb_lpbuf_store;
+  import ol_pkg::*;
+
+  typedef logic [BlockParcels-1:0][15:0] parcels_t;
+
+  localparam blk_len_t Len = blk_len_t'(8);
+
+  // Clock and reset
+  logic clk = 1'b0;
+  logic rst_n;
+
+  always #5 clk = ~clk;
+
+  // Stimulus
+  logic cap_valid;
+  lpbuf_blk_t cap_index;
+  parcels_t cap_parcels;
+  lpbuf_blk_t rep_load_idx;
+
+  // Responses
+  parcels_t rep_load_data;
+  logic in_ready;
+  logic [DecodeWidth-1:0] dec_valid;
+  ol_decode_t [DecodeWidth-1:0] dec;
+  logic [2:0] ev_insns;
+
+  ol_lpbuf u_dut (
+      .clk_i           (clk),
+      .clk_store_i     (clk),
+      .rst_ni          (rst_n),
+      .enable_i        (1'b1),
+      .clear_i         (1'b0),
+      .flush_i         ('0),
+      .head_i          ('0),
+      .cap_valid_i     (cap_valid),
+      .cap_index_i     (cap_index),
+      .cap_len_i       (Len),
+      .cap_ok_i        (1'b1),
+      .cap_parcels_i   (cap_parcels),
+      .rep_index_i     ('0),
+      .rep_len_i       (Len),
+      .rep_served_o    (),
+      .rep_load_idx_i  (rep_load_idx),
+      .rep_load_data_o (rep_load_data),
+      .in_valid_i      ('0),
+      .in_ready_o      (in_ready),
+      .in_i            ('0),
+      .in_replay_i     (1'b0),
+      .dec_valid_o     (dec_valid),
+      .dec_ready_i     (1'b1),
+      .dec_o           (dec),
+      .ev_lpbuf_insns_o(ev_insns)
+  );
+
+  int unsigned errors = 0;
+  int unsigned checks = 0;
+
+  function automatic void check(logic ok, string what);
+    checks++;
+    if (!ok) begin
+      errors++;
+      $display("FAIL %0t: %s", $time, what);
+    end
+  endfunction
+
+  // Make distinct parcels for one block
+  function automatic parcels_t block_parcels(int unsigned seed);
+    parcels_t parcels;
+    for (int unsigned k = 0; k < BlockParcels; k++) begin
+      parcels[k] = 16'(seed * 256 + k);
+    end
+    return parcels;
+  endfunction
+
+  // Compare the loaded parcels of the block length
+  function automatic void check_load(parcels_t expected, string what);
+    logic same;
+    same = 1'b1;
+    for (int unsigned k = 0; k < int'(Len); k++) begin
+      same &= rep_load_data[k] == expected[k];
+    end
+    check(same, what);
+  endfunction
+
+  initial begin
+    rst_n = 1'b0;
+    cap_valid = 1'b0;
+    cap_index = '0;
+    cap_parcels = '0;
+    rep_load_idx = '0;
+    repeat (3) @(posedge clk);
+    #1 rst_n = 1'b1;
+    @(posedge clk);
+
+    // Load the first block of a two-block loop while its second block is captured
+    $display("store: two-block loop, first replay loaded beside the last capture");
+    #1;
+    cap_valid = 1'b1;
+    cap_index = lpbuf_blk_t'(0);
+    cap_parcels = block_parcels(1);
+    @(posedge clk);
+    #1;
+    cap_index = lpbuf_blk_t'(1);
+    cap_parcels = block_parcels(2);
+    rep_load_idx = lpbuf_blk_t'(0);
+    #1;
+    check_load(block_parcels(1), "block 0 loads its own captured parcels during the capture of block 1");
+    @(posedge clk);
+    #1;
+    cap_valid = 1'b0;
+    rep_load_idx = lpbuf_blk_t'(1);
+    #1;
+    check_load(block_parcels(2), "block 1 loads its captured parcels");
+
+    // Load a one-block loop in the cycle its block is captured
+    $display("store: one-block loop, first replay loaded beside its capture");
+    cap_valid = 1'b1;
+    cap_index = lpbuf_blk_t'(0);
+    cap_parcels = block_parcels(3);
+    rep_load_idx = lpbuf_blk_t'(0);
+    #1;
+    check_load(block_parcels(3), "block 0 loads the parcels captured in the same cycle");
+    @(posedge clk);
+    #1;
+    cap_valid = 1'b0;
+    #1;
+    check_load(block_parcels(3), "block 0 loads its stored parcels after the capture");
+
+    if (errors == 0) begin
+      $display("PASS tb_lpbuf_store: %0d checks", checks);
+    end else begin
+      $display("FAIL tb_lpbuf_store: %0d of %0d checks failed", errors, checks);
+      $fatal(1, "loop storage test failed");
+    end
+    $finish;
+  end
+
+endmodule
