@@ -2,7 +2,7 @@
 # Mutant draw and run
 #   scripts/mutants.sh draw N UNIT...   append N rows drawn from rtl/ol_<unit>.sv
 #   scripts/mutants.sh run              run every row that names a test target
-#   scripts/mutants.sh prove ID         prove row ID equivalent with eqy
+#   scripts/mutants.sh prove ID         prove row ID equivalent with eqy or SymbiYosys
 # MUTANT_JOBS rows run at a time (half the cores by default), each stopped after MUTANT_TIMEOUT s.
 # MUTANT_ROWS, a list of row IDs, limits run to those rows.
 set -euo pipefail
@@ -132,21 +132,26 @@ draw() {
   echo "mutants: drew $count rows from $available candidate lines"
 }
 
-# Prove one row equivalent with its configuration dv/mutants/eqy/ID.eqy, which reads the file
-# lists gold.f of the work tree and gate.f of the mutated copy
+# Prove one row equivalent with its configuration dv/mutants/eqy/ID.eqy, or ID.sby for a proof
+# from reset with SymbiYosys, which reads the file lists gold.f of the work tree and gate.f of the
+# mutated copy
 prove() {
-  local id=$1 dir=$work/$1-eqy config=$root/dv/mutants/eqy/$1.eqy row file line old new
+  local id=$1 dir=$work/$1-eqy tool=eqy config=$root/dv/mutants/eqy/$1.eqy row file line old new
+  if [[ -f $root/dv/mutants/eqy/$1.sby ]]; then
+    tool=sby
+    config=$root/dv/mutants/eqy/$1.sby
+  fi
   row=$(awk -F'\t' -v id="$id" '$1 == id' "$table")
   [[ -n $row ]] || { echo "mutants: no row $id" >&2; exit 1; }
   [[ -f $config ]] || { echo "mutants: $config is missing" >&2; exit 1; }
   IFS=$'\t' read -r _ file line old new _ <<< "$row"
-  echo "mutants: proving $id equivalent with eqy, work folder $dir"
+  echo "mutants: proving $id equivalent with $tool, work folder $dir"
   copy_tree "$root" "$dir/gold"
   copy_tree "$root" "$dir/gate"
   apply "$line" "$old" "$new" "$dir/gate/$file"
   sed 's|^|gold/|' "$dir/gold/$filelist" > "$dir/gold.f"
   sed 's|^|gate/|' "$dir/gate/$filelist" > "$dir/gate.f"
-  (cd "$dir" && TMPDIR=/tmp eqy -f -j2 -d proof "$config")
+  (cd "$dir" && TMPDIR=/tmp TERM=xterm "$tool" -f -j2 -d proof "$config")
 }
 
 # Apply one row to its own copy of the baseline, run its test and record the result in the table
