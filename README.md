@@ -164,10 +164,12 @@ runs (16 programs, 4 seeds) and 47 directed runs, of which `loop_trip` on `loope
 filtering on and off, and 8 of them differ as a known issue. The unit tests of `ol_btb`, `ol_ftq`,
 `ol_pred_lpbuf`, `ol_pred_s2`, `ol_predec`, `ol_ras` with `ol_hist`, `ol_update`, `ol_tage`,
 `ol_sc_loop`, the boundary registers and the context reclaim pass. `make mutants` (part of CI):
-of the 41 planted test bugs, 37 are killed, 2 are equivalent (m020 by eqy on an earlier revision,
+of the 40 planted test bugs, 36 are killed, 2 are equivalent (m020 by eqy on an earlier revision,
 m043 by a SymbiYosys proof from reset) and 2 are waived with reasons (m017, m018). Seven of them
-were drawn this time from `ol_btb`, `ol_ubtb`, `ol_lpbuf`, `ol_ctl` and `ol_pred_s2`, and one more
-drawn row left the table because its mutant does not build.
+were drawn this time from `ol_btb`, `ol_ubtb`, `ol_lpbuf`, `ol_ctl` and `ol_pred_s2`. One more
+drawn row left the table because its mutant does not build, and m006, m011 and m012 left it
+because their lines are gone. The local `.ci/run` took 45 minutes, 16 of them for lint, test and
+elab and the rest for the mutant rows, far from the ten-minute aim.
 
 Synthesis figures come from `make synth-units` on the revision before this one's filtering, way
 prediction, loop buffer, clock gating and registered S3 loop result: ASAP7, 2,500 ps clock, setup at
