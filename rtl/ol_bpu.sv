@@ -95,9 +95,6 @@ module ol_bpu
   btb_way_t ubtb_s3_way;
   blk_desc_t ubtb_s3_desc;
   logic [1:0] ubtb_s3_dir;
-  logic ubtb_inval_valid;
-  btb_set_t ubtb_inval_set;
-  btb_way_t ubtb_inval_way;
   logic region_write;
   logic ubtb_lookup_stale;
   logic ubtb_read;
@@ -309,7 +306,7 @@ module ol_bpu
 
   always_comb begin
     access = '0;
-    access.ubtb = ubtb_read || ubtb_s3_valid || ubtb_inval_valid || region_write || clear.ubtb ||
+    access.ubtb = ubtb_read || ubtb_s3_valid || btb_wr_valid || region_write || clear.ubtb ||
         clear.btb || flush.fencei || reclaim;
     access.btb = (btb_rd_valid && enable.btb) || btb_touch_valid ||
         (btb_upd_req.valid && btb_upd_rsp.gnt) || reclaim;
@@ -556,8 +553,8 @@ module ol_bpu
       .s3_way_i        (ubtb_s3_way),
       .s3_desc_i       (ubtb_s3_desc),
       .s3_dir_i        (ubtb_s3_dir),
-      .inval_valid_i   (ubtb_inval_valid),
-      .inval_set_i     (ubtb_inval_set),
+      .inval_valid_i   (btb_wr_valid),
+      .inval_set_i     (btb_wr_set),
       .region_write_i  (region_write),
       .reclaim_i       (reclaim),
       .reclaim_ctx_i   (reclaim_ctx),
@@ -565,49 +562,41 @@ module ol_bpu
       .write_o         (ubtb_write)
   );
 
-  // The micro-BTB drops every entry of a written set, so the written way has no load
-  logic unused_inval_way;
-  assign unused_inval_way = ^ubtb_inval_way;
-
   // BTB
-  // Way prediction stays off until ol_pred holds S2 on a way miss, because a block would
-  // otherwise leave S2 before its second read returns.
+  // Way prediction follows CTRL.WAYPRED, and ol_pred holds S2 for the second read of a way miss
   ol_btb #(
       .Cfg(Cfg)
   ) u_btb (
-      .clk_i             (clk_btb),
-      .rst_ni            (rst_ni),
-      .enable_i          (enable.btb),
-      .waypred_i         (enable.waypred),
-      .clear_i           (clear.btb),
-      .sweep_i           (sweep),
-      .reclaim_i         (reclaim),
-      .reclaim_ctx_i     (reclaim_ctx),
-      .rd_valid_i        (btb_rd_valid),
-      .rd_pc_i           (btb_rd_pc),
-      .rd_ctx_i          (btb_rd_ctx),
-      .rsp_o             (btb_rsp),
-      .touch_valid_i     (btb_touch_valid),
-      .touch_set_i       (btb_touch_set),
-      .touch_way_i       (btb_touch_way),
-      .way_hold_o        (btb_way_hold),
-      .hold_cancel_i     (btb_way_hold && flush.valid),
-      .upd_req_i         (btb_upd_req),
-      .upd_rsp_o         (btb_upd_rsp),
-      .region_upper_i    (region_upper),
-      .region_ctx_i      (region_ctx),
-      .region_hit_o      (region_hit),
-      .region_idx_o      (region_idx),
-      .ubtb_inval_valid_o(ubtb_inval_valid),
-      .ubtb_inval_set_o  (ubtb_inval_set),
-      .ubtb_inval_way_o  (ubtb_inval_way),
-      .region_write_o    (region_write),
-      .wr_valid_o        (btb_wr_valid),
-      .wr_set_o          (btb_wr_set),
-      .wr_way_o          (btb_wr_way),
-      .wr_entry_o        (btb_wr_entry),
-      .read_count_o      (btb_read_count),
-      .write_o           (btb_write)
+      .clk_i         (clk_btb),
+      .rst_ni        (rst_ni),
+      .enable_i      (enable.btb),
+      .waypred_i     (enable.waypred),
+      .clear_i       (clear.btb),
+      .sweep_i       (sweep),
+      .reclaim_i     (reclaim),
+      .reclaim_ctx_i (reclaim_ctx),
+      .rd_valid_i    (btb_rd_valid),
+      .rd_pc_i       (btb_rd_pc),
+      .rd_ctx_i      (btb_rd_ctx),
+      .rsp_o         (btb_rsp),
+      .touch_valid_i (btb_touch_valid),
+      .touch_set_i   (btb_touch_set),
+      .touch_way_i   (btb_touch_way),
+      .way_hold_o    (btb_way_hold),
+      .hold_cancel_i (btb_way_hold && flush.valid),
+      .upd_req_i     (btb_upd_req),
+      .upd_rsp_o     (btb_upd_rsp),
+      .region_upper_i(region_upper),
+      .region_ctx_i  (region_ctx),
+      .region_hit_o  (region_hit),
+      .region_idx_o  (region_idx),
+      .region_write_o(region_write),
+      .wr_valid_o    (btb_wr_valid),
+      .wr_set_o      (btb_wr_set),
+      .wr_way_o      (btb_wr_way),
+      .wr_entry_o    (btb_wr_entry),
+      .read_count_o  (btb_read_count),
+      .write_o       (btb_write)
   );
 
   // Direction predictor

@@ -45,10 +45,7 @@ module ol_btb
     output region_idx_t region_idx_o,
 
     // Micro-BTB coherence
-    output logic     ubtb_inval_valid_o,
-    output btb_set_t ubtb_inval_set_o,
-    output btb_way_t ubtb_inval_way_o,
-    output logic     region_write_o,
+    output logic region_write_o,
 
     // Trace and counted events
     output logic             wr_valid_o,
@@ -630,9 +627,6 @@ module ol_btb
   assign upd_rsp_o.rvalid = valid_q[report_set_q];
 
   // Report the write
-  assign ubtb_inval_valid_o = train_write;
-  assign ubtb_inval_set_o = upd_req_i.set;
-  assign ubtb_inval_way_o = write_way;
   assign region_write_o = train_write && upd_req_i.region_write;
   assign wr_valid_o = train_write;
   assign wr_set_o = upd_req_i.set;

@@ -68,9 +68,6 @@ module tb_btb;
   ol_btb_upd_rsp_t upd_rsp;
   logic region_hit;
   region_idx_t region_idx;
-  logic ubtb_inval_valid;
-  btb_set_t ubtb_inval_set;
-  btb_way_t ubtb_inval_way;
   logic region_write;
   logic wr_valid;
   btb_set_t wr_set;
@@ -80,39 +77,36 @@ module tb_btb;
   logic write;
 
   ol_btb dut (
-      .clk_i             (clk),
-      .rst_ni            (rst_n),
-      .enable_i          (enable),
-      .waypred_i         (waypred),
-      .clear_i           (clear),
-      .sweep_i           (sweep),
-      .reclaim_i         (1'b0),
-      .reclaim_ctx_i     ('0),
-      .rd_valid_i        (rd_valid),
-      .rd_pc_i           (rd_pc),
-      .rd_ctx_i          (rd_ctx),
-      .rsp_o             (rsp),
-      .touch_valid_i     (1'b0),
-      .touch_set_i       ('0),
-      .touch_way_i       ('0),
-      .way_hold_o        (way_hold),
-      .hold_cancel_i     (hold_cancel),
-      .upd_req_i         (upd_req),
-      .upd_rsp_o         (upd_rsp),
-      .region_upper_i    ('0),
-      .region_ctx_i      ('0),
-      .region_hit_o      (region_hit),
-      .region_idx_o      (region_idx),
-      .ubtb_inval_valid_o(ubtb_inval_valid),
-      .ubtb_inval_set_o  (ubtb_inval_set),
-      .ubtb_inval_way_o  (ubtb_inval_way),
-      .region_write_o    (region_write),
-      .wr_valid_o        (wr_valid),
-      .wr_set_o          (wr_set),
-      .wr_way_o          (wr_way),
-      .wr_entry_o        (wr_entry),
-      .read_count_o      (read_count),
-      .write_o           (write)
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .enable_i      (enable),
+      .waypred_i     (waypred),
+      .clear_i       (clear),
+      .sweep_i       (sweep),
+      .reclaim_i     (1'b0),
+      .reclaim_ctx_i ('0),
+      .rd_valid_i    (rd_valid),
+      .rd_pc_i       (rd_pc),
+      .rd_ctx_i      (rd_ctx),
+      .rsp_o         (rsp),
+      .touch_valid_i (1'b0),
+      .touch_set_i   ('0),
+      .touch_way_i   ('0),
+      .way_hold_o    (way_hold),
+      .hold_cancel_i (hold_cancel),
+      .upd_req_i     (upd_req),
+      .upd_rsp_o     (upd_rsp),
+      .region_upper_i('0),
+      .region_ctx_i  ('0),
+      .region_hit_o  (region_hit),
+      .region_idx_o  (region_idx),
+      .region_write_o(region_write),
+      .wr_valid_o    (wr_valid),
+      .wr_set_o      (wr_set),
+      .wr_way_o      (wr_way),
+      .wr_entry_o    (wr_entry),
+      .read_count_o  (read_count),
+      .write_o       (write)
   );
 
   // ---------------------------------------------------------------------------------------------
@@ -506,12 +500,10 @@ module tb_btb;
     check("way macros read", 128'(8'(dut.sram_req & ~dut.sram_we)), 128'(read_macros));
     check("write", 128'(write), 128'(train_write));
     check("wr_valid", 128'(wr_valid), 128'(train_write));
-    check("ubtb_inval_valid", 128'(ubtb_inval_valid), 128'(train_write));
     if (train_write) begin
       check("wr_set", 128'(wr_set), 128'(upd_req.set));
       check("wr_way", 128'(wr_way), 128'(write_way));
       check("wr_entry", 128'(wr_entry), 128'(upd_req.entry));
-      check("ubtb_inval_way", 128'(ubtb_inval_way), 128'(write_way));
     end
 
     // Count the cases seen

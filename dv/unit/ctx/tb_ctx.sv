@@ -52,7 +52,6 @@ module tb_ctx;
   region_idx_t region_idx;
   logic inval_valid;
   btb_set_t inval_set;
-  btb_way_t inval_way;
   logic region_write;
   logic btb_touch_valid;
   btb_set_t btb_touch_set;
@@ -112,39 +111,36 @@ module tb_ctx;
   );
 
   ol_btb u_btb (
-      .clk_i             (clk),
-      .rst_ni            (rst_n),
-      .enable_i          (enable.btb),
-      .waypred_i         (enable.waypred),
-      .clear_i           (clear.btb),
-      .sweep_i           (sweep),
-      .reclaim_i         (reclaim),
-      .reclaim_ctx_i     (reclaim_ctx),
-      .rd_valid_i        (btb_rd_valid),
-      .rd_pc_i           (btb_rd_pc),
-      .rd_ctx_i          (btb_rd_ctx),
-      .rsp_o             (btb_rsp),
-      .touch_valid_i     (btb_touch_valid),
-      .touch_set_i       (btb_touch_set),
-      .touch_way_i       (btb_touch_way),
-      .way_hold_o        (),
-      .hold_cancel_i     (1'b0),
-      .upd_req_i         (upd_req),
-      .upd_rsp_o         (upd_rsp),
-      .region_upper_i    (region_upper),
-      .region_ctx_i      (region_ctx),
-      .region_hit_o      (region_hit),
-      .region_idx_o      (region_idx),
-      .ubtb_inval_valid_o(inval_valid),
-      .ubtb_inval_set_o  (inval_set),
-      .ubtb_inval_way_o  (inval_way),
-      .region_write_o    (region_write),
-      .wr_valid_o        (),
-      .wr_set_o          (),
-      .wr_way_o          (),
-      .wr_entry_o        (),
-      .read_count_o      (),
-      .write_o           ()
+      .clk_i         (clk),
+      .rst_ni        (rst_n),
+      .enable_i      (enable.btb),
+      .waypred_i     (enable.waypred),
+      .clear_i       (clear.btb),
+      .sweep_i       (sweep),
+      .reclaim_i     (reclaim),
+      .reclaim_ctx_i (reclaim_ctx),
+      .rd_valid_i    (btb_rd_valid),
+      .rd_pc_i       (btb_rd_pc),
+      .rd_ctx_i      (btb_rd_ctx),
+      .rsp_o         (btb_rsp),
+      .touch_valid_i (btb_touch_valid),
+      .touch_set_i   (btb_touch_set),
+      .touch_way_i   (btb_touch_way),
+      .way_hold_o    (),
+      .hold_cancel_i (1'b0),
+      .upd_req_i     (upd_req),
+      .upd_rsp_o     (upd_rsp),
+      .region_upper_i(region_upper),
+      .region_ctx_i  (region_ctx),
+      .region_hit_o  (region_hit),
+      .region_idx_o  (region_idx),
+      .region_write_o(region_write),
+      .wr_valid_o    (inval_valid),
+      .wr_set_o      (inval_set),
+      .wr_way_o      (),
+      .wr_entry_o    (),
+      .read_count_o  (),
+      .write_o       ()
   );
 
   ol_ubtb u_ubtb (
