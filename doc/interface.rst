@@ -401,7 +401,9 @@ Bit Name         Effect of ``CTRL`` bit cleared (``FLUSH`` bit written 1: clear 
 5   ``ITTAGE``   Indirect tables neither read nor written, indirect targets from the BTB
 6   ``RAS``      Return stack neither pushed nor popped, returns predict its current top
 7   ``LPBUF``    Loop buffer never locks (``FLUSH``: loop buffer cleared)
-8   ``FILTER``   Lookup filtering off, every enabled structure is read for every block
+8   ``FILTER``   Lookup filtering off, every enabled structure is read for every block. Predictions,
+                 training and the delivered stream are the same either way, and only the read
+                 counters differ
 9   ``WAYPRED``  Way prediction off, every BTB way of the set is read
 === ============ =================================================================================
 

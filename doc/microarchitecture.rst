@@ -413,7 +413,9 @@ The S2 description is the one S3 uses: the BTB hit entry, or the miss descriptio
 by the filter is one whose result would not be used, so the filter never changes a prediction.
 The ``CTRL`` bits are sampled when the read is launched, and a result is used only by the block
 that launched the read. A structure that was not read for a block counts as missing (no loop
-match, no corrector use, no indirect hit).
+match, no corrector use, no indirect hit). A read that the filter skips, or would skip, counts as
+not read for the metadata and the training port whatever ``CTRL.FILTER`` holds (Filtering and
+training).
 
 A training write to a macro in cycle t is seen by every prediction read of that macro launched in
 cycle t or later. A loop-table change made at a retire in cycle t is seen from cycle t + 1. The
@@ -738,6 +740,34 @@ bits are sampled when the read would be launched, and a skipped read counts as n
   slot.
 * The corrector and indirect-table filters are those of Reads and what they see.
 
+Filtering and training
+^^^^^^^^^^^^^^^^^^^^^^
+
+Filtering changes neither a prediction nor training. A run with ``CTRL.FILTER`` set gives the
+same predictions, the same training writes in the same cycles and the same delivered stream as a
+run with it clear, and only the read counters and the clock enables differ. A read that the
+rules above skip while ``CTRL.FILTER`` is set is a filtered read, whatever ``CTRL.FILTER`` holds.
+It is the same set of reads in both settings because every rule is decided from the micro-BTB
+hit, the S2 description and the TAGE confidence, never from the bit itself. Three rules follow.
+
+* A filtered read claims its macro for the training port exactly as a prediction read of the
+  same row would. Training waits for it, a training write of that same row is granted in its
+  cycle, and the BTB half reservation of way prediction and the tagged-table turn of a training
+  read apply to it. While ``CTRL.FILTER`` is set the macro is not enabled. While it is clear the
+  read is made, and a training write of the same row in its cycle lands as for any prediction
+  read.
+* A filtered read returns no row to ``ol_update``, whether it was made or not.
+* The metadata records a filtered read as not made. With ``CTRL.FILTER`` clear, a block that hits
+  the micro-BTB with no valid ``BR_COND`` slot has ``tage_read`` clear and zero bimodal,
+  tagged-table and corrector fields, a block with no low-confidence ``BR_COND`` slot in its S2
+  description has zero corrector fields, and a block with no ``BR_IJMP`` or ``BR_ICALL`` slot in
+  its S2 description has zero indirect fields. Its prediction still comes from the reads as
+  before. The BTB fields of a micro-BTB hit are the entry's, which the inclusion rules make equal
+  to what the read returns.
+
+Way prediction below also picks the way of a micro-BTB hit from the entry in both settings, so a
+filtered BTB read never makes a second read, and S1 holds in the same cycles.
+
 The micro-BTB is inclusive of the BTB under these rules, whatever ``CTRL.FILTER`` holds:
 
 * Every BTB write invalidates, in its cycle and after any S3 write, every micro-BTB entry copied
@@ -753,8 +783,10 @@ While ``CTRL.WAYPRED`` is set, a BTB prediction read enables only the predicted 
 The valid bits and pseudo-LRU state at the start of the S1 cycle decide it. The most recently used
 way is the way on the tree path opposite every bit (side ``!lru[0]``, then ``!lru[1]`` within ways
 0 and 1 or ``!lru[2]`` within ways 2 and 3). The predicted way is that way when it is valid, else
-the lowest valid way. A set with no valid way is not read, and the block misses the BTB with no
-further read.
+the lowest valid way. A block that hits the micro-BTB, and is not made to read by a training
+write offered to its set, predicts the entry's way instead, which the inclusion rules keep valid
+and holding the block's tag. A set with no valid way is not read, and the block misses the BTB
+with no further read.
 
 When the predicted way does not hit and the set held other valid ways at the start of the S1
 cycle, the block makes a second read in its S2 cycle, of those other valid ways, and stays in S2
@@ -837,9 +869,12 @@ fields: no micro-BTB or BTB hit, index, set and way 0, and no tagged-table, corr
 read.
 
 The lock ends, and the sequencer returns to idle, at the exit above, on any flush other than the
-one that takes the lock (an S3 override of a replayed block included), on a ``LPBUF`` flush, on
-``fence.i`` and when ``CTRL.LPBUF`` is cleared. Capture ends on the same events, except that an
-S3 override leaves it alone, because it removes only blocks the sequencer has not seen.
+one that takes the lock (an S3 override of a replayed block included), on every ``FLUSH``
+command whatever structures it names, on a context reclaim, on ``fence.i`` and on every ``CTRL``
+write that clears a bit. A flush or a cleared enable of another structure could otherwise leave
+the replay predicting from recorded descriptions that the arrays no longer give. Capture ends on
+the same events, except that an S3 override leaves it alone, because it removes only blocks the
+sequencer has not seen.
 
 A replayed block's FTQ entry is marked as replayed with its index in the recording. It sends no
 fetch or prefetch request, and predecode makes no check of it. The fetch pointer steps over a
@@ -855,8 +890,12 @@ overwrites instructions that an older replayed block still needs. A replayed blo
 its FTQ order from these instructions, with its own block ID and the predicted taken bit and
 target of its closing branch.
 
-A capture is not kept when one of its blocks was cut by a decode redirect, holds a faulted
-instruction, ends in a 32-bit instruction that crosses its length, or does not fit in the 64
+A block of the capture may end in a 32-bit instruction that crosses its length. Its second
+parcel is the first parcel of the next captured block, which is contiguous and always present,
+because the closing block ends at its taken branch. A replayed block delivers such an instruction
+whole from the storage, exactly as predecode delivers it from a fetched block, and the next block,
+replayed or fetched, starts its instructions at parcel 1. A capture is not kept when one of its
+blocks was cut by a decode redirect, holds a faulted instruction, or does not fit in the 64
 parcels. A ``LPBUF`` flush, ``fence.i`` and every cycle with ``CTRL.LPBUF`` clear also drop the
 capture. A replayed block is served only from a kept capture and when its final length equals the
 length of the captured block with its index (an S3 override that reverses its closing branch can
