@@ -400,7 +400,8 @@ Bit Name         Effect of ``CTRL`` bit cleared (``FLUSH`` bit written 1: clear 
 4   ``LOOP``     Loop predictor neither read nor written
 5   ``ITTAGE``   Indirect tables neither read nor written, indirect targets from the BTB
 6   ``RAS``      Return stack neither pushed nor popped, returns predict its current top
-7   ``LPBUF``    Loop buffer never locks (``FLUSH``: loop buffer cleared)
+7   ``LPBUF``    Loop buffer never locks (``FLUSH``: loop buffer cleared). Every ``FLUSH`` write and
+                 every ``CTRL`` write that clears one of bits 0 to 7 ends a lock
 8   ``FILTER``   Lookup filtering off, every enabled structure is read for every block. Predictions,
                  training and the delivered stream are the same either way, and only the read
                  counters differ

@@ -750,23 +750,24 @@ rules above skip while ``CTRL.FILTER`` is set is a filtered read, whatever ``CTR
 It is the same set of reads in both settings because every rule is decided from the micro-BTB
 hit, the S2 description and the TAGE confidence, never from the bit itself. Three rules follow.
 
-* A filtered read claims its macro for the training port exactly as a prediction read of the
-  same row would. Training waits for it, a training write of that same row is granted in its
-  cycle, and the BTB half reservation of way prediction and the tagged-table turn of a training
-  read apply to it. While ``CTRL.FILTER`` is set the macro is not enabled. While it is clear the
-  read is made, and a training write of the same row in its cycle lands as for any prediction
-  read.
+* A filtered read claims its macro for the training port and the aging pass exactly as a
+  prediction read of the same row would. Training waits for it, a training write of that same row
+  is granted in its cycle, and the BTB half reservation of way prediction and the tagged-table
+  turn of a training read apply to it. While ``CTRL.FILTER`` is set the macro is not read (a
+  granted write still lands). While it is clear the read is made, and a training write of the same
+  row in its cycle lands as for any prediction read.
 * A filtered read returns no row to ``ol_update``, whether it was made or not.
 * The metadata records a filtered read as not made. With ``CTRL.FILTER`` clear, a block that hits
-  the micro-BTB with no valid ``BR_COND`` slot has ``tage_read`` clear and zero bimodal,
-  tagged-table and corrector fields, a block with no low-confidence ``BR_COND`` slot in its S2
+  the micro-BTB with no valid ``BR_COND`` slot has ``tage_read`` clear and zero ``bim_pred``,
+  ``bim_hyst``, ``tage``, ``tage_dir`` and ``sc`` fields, a block with no low-confidence ``BR_COND`` slot in its S2
   description has zero corrector fields, and a block with no ``BR_IJMP`` or ``BR_ICALL`` slot in
   its S2 description has zero indirect fields. Its prediction still comes from the reads as
   before. The BTB fields of a micro-BTB hit are the entry's, which the inclusion rules make equal
   to what the read returns.
 
 Way prediction below also picks the way of a micro-BTB hit from the entry in both settings, so a
-filtered BTB read never makes a second read, and S1 holds in the same cycles.
+filtered BTB read never makes a second read, and S1 holds in the same cycles. The pseudo-LRU
+touch of a filtered hit runs the BTB clock like a read (Clock gating).
 
 The micro-BTB is inclusive of the BTB under these rules, whatever ``CTRL.FILTER`` holds:
 
@@ -783,9 +784,12 @@ While ``CTRL.WAYPRED`` is set, a BTB prediction read enables only the predicted 
 The valid bits and pseudo-LRU state at the start of the S1 cycle decide it. The most recently used
 way is the way on the tree path opposite every bit (side ``!lru[0]``, then ``!lru[1]`` within ways
 0 and 1 or ``!lru[2]`` within ways 2 and 3). The predicted way is that way when it is valid, else
-the lowest valid way. A block that hits the micro-BTB, and is not made to read by a training
-write offered to its set, predicts the entry's way instead, which the inclusion rules keep valid
-and holding the block's tag. A set with no valid way is not read, and the block misses the BTB
+the lowest valid way. A block that hits the micro-BTB predicts the entry's way instead, which the
+inclusion rules keep valid and holding the block's tag, unless the exception above (a BTB write
+to its set or a region-table write offered in its S1 cycle) makes it read. That is decided the
+same way whatever ``CTRL.FILTER`` holds, and a block the exception makes read predicts its way as
+a micro-BTB miss does. A block that predicts the entry's way cannot make a second read, so its
+half is not reserved in its S2 cycle. A set with no valid way is not read, and the block misses the BTB
 with no further read.
 
 When the predicted way does not hit and the set held other valid ways at the start of the S1
@@ -871,10 +875,13 @@ read.
 The lock ends, and the sequencer returns to idle, at the exit above, on any flush other than the
 one that takes the lock (an S3 override of a replayed block included), on every ``FLUSH``
 command whatever structures it names, on a context reclaim, on ``fence.i`` and on every ``CTRL``
-write that clears a bit. A flush or a cleared enable of another structure could otherwise leave
-the replay predicting from recorded descriptions that the arrays no longer give. Capture ends on
-the same events, except that an S3 override leaves it alone, because it removes only blocks the
-sequencer has not seen.
+write that changes one of bits 0 to 7 from 1 to 0. A flush or a cleared enable of another
+structure could otherwise leave the replay predicting from recorded descriptions that the arrays
+no longer give. ``FILTER`` and ``WAYPRED`` change no prediction, so they leave the lock alone.
+For a ``FLUSH`` or ``CTRL`` write, the lock and the capture end at the end of the cycle in which
+the write is accepted, whose S1 still follows the lock, and a lock taken in that cycle ends with
+it. Capture ends on the same events, except that an S3 override leaves it alone, because it
+removes only blocks the sequencer has not seen.
 
 A replayed block's FTQ entry is marked as replayed with its index in the recording. It sends no
 fetch or prefetch request, and predecode makes no check of it. The fetch pointer steps over a
@@ -893,11 +900,15 @@ target of its closing branch.
 A block of the capture may end in a 32-bit instruction that crosses its length. Its second
 parcel is the first parcel of the next captured block, which is contiguous and always present,
 because the closing block ends at its taken branch. A replayed block delivers such an instruction
-whole from the storage, exactly as predecode delivers it from a fetched block, and the next block,
-replayed or fetched, starts its instructions at parcel 1. A capture is not kept when one of its
+whole from the storage, exactly as predecode delivers it from a fetched block. As for fetched
+blocks, the next block on the path, replayed or fetched, starts its instructions at parcel 1
+exactly when the final length of the block before it ends inside that instruction. A redirect
+that cuts the block before the instruction leaves the next block starting at parcel 0. A capture is not kept when one of its
 blocks was cut by a decode redirect, holds a faulted instruction, or does not fit in the 64
 parcels. A ``LPBUF`` flush, ``fence.i`` and every cycle with ``CTRL.LPBUF`` clear also drop the
-capture. A replayed block is served only from a kept capture and when its final length equals the
+capture. Whether a replayed block is served is decided once, when its first instruction would be
+delivered, and a served block is delivered whole even if the capture is dropped meanwhile. A
+replayed block is served only from a kept capture and when its final length equals the
 length of the captured block with its index (an S3 override that reverses its closing branch can
 lengthen it). A replayed block that is not served is not delivered. It raises a decode redirect
 with ``cut_before`` at offset 0, kind ``BR_NONE`` and target its own start, which removes it
@@ -925,7 +936,8 @@ Structure       Accesses                                                        
 Micro-BTB       Lookup while enabled, S3 write or invalidation, BTB-write           none
                 invalidation, clear, ``fence.i``, reclaim, and the first cycle
                 after ``UBTB`` or ``BTB`` is cleared
-BTB             Prediction read while enabled, granted training request, reclaim   2 cycles
+BTB             Prediction read while enabled, pseudo-LRU touch of a filtered      2 cycles
+                micro-BTB hit, granted training request, reclaim
 Bimodal, tagged Prediction read while enabled, granted training request of any     1 cycle
 tables          table
 Corrector       Prediction read while enabled, granted training request, retire     1 cycle
