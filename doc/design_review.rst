@@ -193,3 +193,53 @@ these.
      - Low
      - The loop storage has its own gated clock, opened in every cycle in which a captured block is written.
      - ``lpbuf`` directed cases with fetch misses
+
+Filtering and training, straddling captures and the end of a lock
+------------------------------------------------------------------
+
+Three later changes were reviewed the same way: filtering that changes neither a prediction nor
+training, a loop capture that keeps a block ending in a straddling 32-bit instruction, and the end
+of a lock on every ``FLUSH`` command and cleared enable. The loop storage stays at 64 parcels of
+16 bits (1,024 bits) and the recording at 8 blocks of 138 bits (1,104 bits), one bit more per
+block for a start at parcel 1, both below the flow's 4,096-bit limit for a flop array. The way
+choice in S1 now follows the micro-BTB compare in series: a 42-bit key compare, a 32-to-1 select of
+set and way, a 9-bit compare with the offered set and a 2-to-1 select of the way. The filtered BTB
+enable already had this depth, so only the last select is new. Filtered reads now claim their
+macros, so with ``CTRL.FILTER`` set the starvation holds rise to the rate they have with it clear.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 8 36 16
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - F1. With ``CTRL`` 0x3FF, block A hits micro-BTB entry (set s, way 2) in cycle t and its BTB read is filtered. The clock-gating table opens the BTB clock only for a read, a granted training request or a reclaim, so the pseudo-LRU touch of (s, 2) at the end of t + 1 is lost. With ``FILTER`` clear the read runs the clock and the touch lands, so a later miss in set s predicts another way, takes a way miss, and an allocation there picks another victim.
+     - Medium
+     - The pseudo-LRU touch of a filtered micro-BTB hit is a BTB access in the clock-gating table.
+     - ``test-filter`` with way prediction on
+   * - F2. With ``WAYPRED`` set, block A hits the entry (set s, way 2) while a region-table write to another set is offered in its S1 cycle. The filter exception makes A read as a micro-BTB miss (most recently used way 1, a way miss and an S1 hold), while the new way rule exempted only a write to set s (way 2, no hold). With ``FILTER`` clear the two readings also split.
+     - Medium
+     - A micro-BTB hit predicts the entry's way unless the filter exception, decided the same way in both settings, makes it read. It then predicts its way as a micro-BTB miss does. A hit that predicts the entry's way cannot make a second read and reserves no half.
+     - ``test-unit-btb``, ``test-unit-pred-s2``, ``test-filter`` with way prediction on
+   * - F3. A run with ``FILTER`` clear writes ``CTRL`` 0x2F7 and then 0x2FF while locked. Read as "any bit written 0", the second write ends the lock, which a run at 0x3FF does not, and the runs then train differently. Clearing ``FILTER`` or ``WAYPRED`` would also end a lock under either reading.
+     - Medium
+     - The lock ends on a ``CTRL`` write that changes one of bits 0 to 7 from 1 to 0, at the end of the cycle in which the write is accepted. ``FILTER`` and ``WAYPRED`` leave it alone.
+     - ``lpbuf`` directed cases of the lock end
+   * - F4. A ``FLUSH`` write accepted in cycle c holds S1 only from c + 1, and the text did not say whether the block that fires in c is replayed, nor the order against a lock taken in c.
+     - Low
+     - The lock and the capture end at the end of the acceptance cycle, whose S1 still follows the lock, and a lock taken in that cycle ends with it.
+     - ``lpbuf`` directed cases of the lock end, model compare of ``s1_replay``
+   * - F5. Replayed block k - 1 ends in a 32-bit instruction at parcel 15, and an interrupt redirect cuts before it. A straddle mark kept from the recording would start the restarted block at parcel 1 and lose the first half of the instruction.
+     - Low
+     - The next block starts at parcel 1 exactly when the final length of the block before it ends inside the instruction, as for fetched blocks.
+     - ``random`` on qmac with interrupts, against the model
+   * - F6. The capture is dropped by a ``LPBUF`` flush while a replayed block is partly delivered. Its offset-0 decode redirect would refetch instructions that decode already took.
+     - Low
+     - Whether a replayed block is served is decided once, when its first instruction would be delivered, and a served block is delivered whole.
+     - ``flush_btb`` with ``LPBUF`` in the mask, stream against the recorded path
+   * - F7. The metadata rule named "bimodal, tagged-table and corrector fields" without ``tage_dir``, and the aging pass was not named among the users of the training port, so the two settings could write different metadata or age in different cycles.
+     - Low
+     - The zero fields are listed by name, ``tage_dir`` included, and a filtered read claims its macro for the aging pass as for training.
+     - ``test-filter``, model compare of the final metadata
