@@ -878,9 +878,11 @@ command whatever structures it names, on a context reclaim, on ``fence.i`` and o
 write that changes one of bits 0 to 7 from 1 to 0. A flush or a cleared enable of another
 structure could otherwise leave the replay predicting from recorded descriptions that the arrays
 no longer give. ``FILTER`` and ``WAYPRED`` change no prediction, so they leave the lock alone.
-For a ``FLUSH`` or ``CTRL`` write, the lock and the capture end at the end of the cycle in which
-the write is accepted, whose S1 still follows the lock, and a lock taken in that cycle ends with
-it. Capture ends on the same events, except that an S3 override leaves it alone, because it
+Every ``FLUSH`` write, whatever it names, and every reclaim end the lock and the capture at the
+end of cycle d + 1 of Flush commands and contexts, while S1 is still held, so no block drained
+to S3 meanwhile can arm a capture that outlives the clear. A ``CTRL`` write ends them at the end
+of the cycle in which it is accepted, whose S1 still follows the lock, and a lock taken in that
+cycle ends with it. Capture ends on the same events, except that an S3 override leaves it alone, because it
 removes only blocks the sequencer has not seen.
 
 A replayed block's FTQ entry is marked as replayed with its index in the recording. It sends no
