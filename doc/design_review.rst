@@ -229,7 +229,7 @@ macros, so with ``CTRL.FILTER`` set the starvation holds rise to the rate they h
      - ``lpbuf`` directed cases of the lock end
    * - F4. A ``FLUSH`` write accepted in cycle c holds S1 only from c + 1, and the text did not say whether the block that fires in c is replayed, nor the order against a lock taken in c.
      - Low
-     - The lock and the capture end at the end of the acceptance cycle, whose S1 still follows the lock, and a lock taken in that cycle ends with it.
+     - A ``FLUSH`` write or a reclaim ends the lock and the capture at the end of its clear cycle d + 1, while S1 is still held, so a block drained to S3 during the drain cannot arm a capture that outlives the clear. A ``CTRL`` write ends them at the end of its acceptance cycle, whose S1 still follows the lock, and a lock taken in that cycle ends with it.
      - ``lpbuf`` directed cases of the lock end, model compare of ``s1_replay``
    * - F5. Replayed block k - 1 ends in a 32-bit instruction at parcel 15, and an interrupt redirect cuts before it. A straddle mark kept from the recording would start the restarted block at parcel 1 and lose the first half of the instruction.
      - Low
