@@ -204,8 +204,10 @@ of a lock on every ``FLUSH`` command and cleared enable. The loop storage stays 
 block for a start at parcel 1, both below the flow's 4,096-bit limit for a flop array. The way
 choice in S1 now follows the micro-BTB compare in series: a 42-bit key compare, a 32-to-1 select of
 set and way, a 9-bit compare with the offered set and a 2-to-1 select of the way. The filtered BTB
-enable already had this depth, so only the last select is new. Filtered reads now claim their
-macros, so with ``CTRL.FILTER`` set the starvation holds rise to the rate they have with it clear.
+enable already had this depth, so only the last select is new. A first version let filtered reads claim
+their macros like prediction reads. That kept the two settings equal but slowed training with
+``CTRL.FILTER`` set (dense went from 333 to 387 conditional misses after the warmup in
+``make perf``), so filtered reads now take no part in arbitration and yield to training instead.
 
 .. list-table::
    :header-rows: 1

@@ -750,20 +750,23 @@ rules above skip while ``CTRL.FILTER`` is set is a filtered read, whatever ``CTR
 It is the same set of reads in both settings because every rule is decided from the micro-BTB
 hit, the S2 description and the TAGE confidence, never from the bit itself. Three rules follow.
 
-* A filtered read claims its macro for the training port and the aging pass exactly as a
-  prediction read of the same row would. Training waits for it, a training write of that same row
-  is granted in its cycle, and the BTB half reservation of way prediction and the tagged-table
-  turn of a training read apply to it. While ``CTRL.FILTER`` is set the macro is not read (a
-  granted write still lands). While it is clear the read is made, and a training write of the same
-  row in its cycle lands as for any prediction read.
+* A filtered read takes no part in the arbitration of its macro. The training port and the aging
+  pass see the macro as free in its cycle, so training runs exactly as fast as while
+  ``CTRL.FILTER`` is set. While the bit is set the read is not made. While it is clear the read is
+  made only in a cycle in which its array (the BTB, the bimodal table, one tagged table, the
+  corrector or one indirect table) grants no training or aging access, and skipped otherwise.
 * A filtered read returns no row to ``ol_update``, whether it was made or not.
-* The metadata records a filtered read as not made. With ``CTRL.FILTER`` clear, a block that hits
-  the micro-BTB with no valid ``BR_COND`` slot has ``tage_read`` clear and zero ``bim_pred``,
-  ``bim_hyst``, ``tage``, ``tage_dir`` and ``sc`` fields, a block with no low-confidence ``BR_COND`` slot in its S2
-  description has zero corrector fields, and a block with no ``BR_IJMP`` or ``BR_ICALL`` slot in
-  its S2 description has zero indirect fields. Its prediction still comes from the reads as
-  before. The BTB fields of a micro-BTB hit are the entry's, which the inclusion rules make equal
-  to what the read returns.
+* The prediction never uses a filtered read's result, and the metadata records it as not made, in
+  both settings. A block that hits the micro-BTB takes its S2 description and its BTB fields from
+  the entry, which the inclusion rules make equal to what a read returns. A block that hits the
+  micro-BTB with no valid ``BR_COND`` slot has ``tage_read`` clear and zero ``bim_pred``,
+  ``bim_hyst``, ``tage``, ``tage_dir`` and ``sc`` fields, a block with no low-confidence
+  ``BR_COND`` slot in its S2 description has zero corrector fields, and a block with no
+  ``BR_IJMP`` or ``BR_ICALL`` slot in its S2 description has zero indirect fields.
+
+With ``CTRL.FILTER`` clear, every enabled structure is therefore read for every block except in a
+cycle where training takes the macro. That run is the baseline against which the read counters
+measure filtering.
 
 Way prediction below also picks the way of a micro-BTB hit from the entry in both settings, so a
 filtered BTB read never makes a second read, and S1 holds in the same cycles. The pseudo-LRU
