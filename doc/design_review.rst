@@ -243,5 +243,5 @@ their macros like prediction reads. That kept the two settings equal but slowed 
      - ``flush_btb`` with ``LPBUF`` in the mask, stream against the recorded path
    * - F7. The metadata rule named "bimodal, tagged-table and corrector fields" without ``tage_dir``, and the aging pass was not named among the users of the training port, so the two settings could write different metadata or age in different cycles.
      - Low
-     - The zero fields are listed by name, ``tage_dir`` included, and a filtered read claims its macro for the aging pass as for training.
+     - The zero fields are listed by name, ``tage_dir`` included, and a filtered read takes no part in the arbitration of training or the aging pass.
      - ``test-filter``, model compare of the final metadata
