@@ -4,6 +4,7 @@
 #include <cstring>
 #include <deque>
 #include <functional>
+#include <initializer_list>
 #include <iostream>
 #include <map>
 #include <set>
@@ -152,6 +153,11 @@ void default_knobs(Knobs& knobs) {
   knobs.set_default("min_lpbuf_back_to_back", 0);
   knobs.set_default("min_lpbuf_fencei", 0);
   knobs.set_default("min_lpbuf_locks_after_reset", 0);
+  knobs.set_default("min_lpbuf_flush_ends", 0);
+  knobs.set_default("min_lpbuf_ctrl_ends", 0);
+  knobs.set_default("lpbuf_csr_end", 0);
+  knobs.set_default("lock_end_slack", 2);
+  knobs.set_default("ctrl_always", 0);
 }
 
 // Apply a test's own knob values
@@ -275,13 +281,15 @@ bool apply_test(const std::string& test, Knobs& knobs) {
         {"commit_stall", 0},
         {"commit_min", 4},
         {"jal_resolve", 0},
-        {"csr_rsp_ready", 100}}},
+        {"csr_rsp_ready", 100},
+        {"ctrl_always", 1}}},
       {"lpbuf_older_exit",
        {{"resolve_min", 24},
         {"resolve_max", 40},
         {"wrong_resolve_min", 24},
         {"wrong_resolve_max", 40},
         {"min_lpbuf_locks", 20},
+        {"min_lpbuf_insns", 1000},
         {"min_lpbuf_exit_rollbacks", 3}}},
       {"lpbuf_trip_exit",
        {{"warmup", 10000},
@@ -290,14 +298,36 @@ bool apply_test(const std::string& test, Knobs& knobs) {
         {"min_lpbuf_trip_exits", 40},
         {"min_lpbuf_insns", 4000}}},
       {"lpbuf_mid_redirect",
-       {{"irq_rate", 40}, {"min_lpbuf_locks", 10}, {"min_lpbuf_mid_redirects", 5}}},
+       {{"irq_rate", 40},
+        {"min_lpbuf_locks", 10},
+        {"min_lpbuf_insns", 1000},
+        {"min_lpbuf_mid_redirects", 5}}},
       {"lpbuf_back_to_back",
-       {{"min_lpbuf_locks", 40}, {"min_lpbuf_trip_exits", 20}, {"min_lpbuf_back_to_back", 10}}},
+       {{"min_lpbuf_locks", 40},
+        {"min_lpbuf_insns", 1000},
+        {"min_lpbuf_trip_exits", 20},
+        {"min_lpbuf_back_to_back", 10}}},
       {"lpbuf_fencei",
-       {{"serial_at_commit", 100}, {"min_lpbuf_locks", 10}, {"min_lpbuf_fencei", 3}}},
+       {{"serial_at_commit", 100},
+        {"min_lpbuf_locks", 10},
+        {"min_lpbuf_insns", 1000},
+        {"min_lpbuf_fencei", 3}}},
       {"lpbuf_off", {{"irq_rate", 20}}},
       {"lpbuf_reset",
-       {{"reset_in_replay", 200}, {"min_resets", 1}, {"min_lpbuf_locks_after_reset", 5}}},
+       {{"reset_in_replay", 200},
+        {"min_resets", 1},
+        {"min_lpbuf_insns", 200},
+        {"min_lpbuf_locks_after_reset", 5}}},
+      {"lpbuf_flush_end",
+       {{"lpbuf_csr_end", 1},
+        {"min_lpbuf_locks", 6},
+        {"min_lpbuf_insns", 1000},
+        {"min_lpbuf_flush_ends", 5}}},
+      {"lpbuf_ctrl_end",
+       {{"lpbuf_csr_end", 2},
+        {"min_lpbuf_locks", 6},
+        {"min_lpbuf_insns", 1000},
+        {"min_lpbuf_ctrl_ends", 5}}},
       {"perf_ipc",
        {{"miss_rate", 0},
         {"req_ready", 100},
@@ -429,6 +459,21 @@ struct ReplayStats {
   uint64_t back_to_back = 0;
   uint64_t fencei = 0;
   uint64_t delivered = 0;
+  uint64_t refused = 0;
+  uint64_t locked_cycles = 0;
+  uint64_t locked_insns = 0;
+  uint64_t flush_ends = 0;
+  uint64_t ctrl_ends = 0;
+  uint64_t unsettled_ends = 0;
+};
+
+// A CSR write that must end the lock in place when it is accepted
+struct LockEnd {
+  bool pending = false;
+  bool flush = false;
+  uint64_t wdata = 0;
+  uint64_t cycle = 0;
+  uint64_t lock = 0;
 };
 
 // Port transfers of one cycle, kept until the trace reports the cycle in which they take effect
@@ -505,6 +550,10 @@ class Harness {
   void queue_final_reads();
   void queue_disabled_reads(uint64_t ctrl);
   void maybe_flush_command(const DutOutputs& out);
+  void maybe_end_lock();
+  void note_lock_end(const ol::CsrReq& request);
+  bool served(uint64_t lock) const { return lock < lock_served_.size() && lock_served_[lock]; }
+  uint64_t served_count(const std::vector<uint64_t>& locks) const;
   void debug_cycle(const DutInputs& in, const DutOutputs& out);
   void check_fault(const DecodeLane& lane, const Block& block);
   std::map<uint16_t, uint64_t> expected_counters() const;
@@ -556,8 +605,32 @@ class Harness {
   uint64_t exited_lock_pc_ = 0;
   bool exited_at_trip_ = false;
   uint64_t blocks_predicted_ = 0;
+
+  // Each lock has a serial number from 1, and counts as served once decode takes an instruction
+  // of one of its replayed blocks, which only a kept capture gives
+  uint64_t lock_serial_ = 0;
+  uint64_t lock_of_[64] = {};
+  std::vector<bool> lock_served_ = {false};
+  uint64_t exited_lock_ = 0;
+  uint64_t first_lock_after_reset_ = 1;
+  uint64_t replayed_in_lock_ = 0;
+  std::vector<uint64_t> trip_exit_locks_;
+  std::vector<uint64_t> rollback_locks_;
+  std::vector<uint64_t> mid_redirect_locks_;
+  std::vector<uint64_t> fencei_locks_;
+  std::vector<std::pair<uint64_t, uint64_t>> back_to_back_locks_;
+  uint64_t window_lock_ = 0;
+  uint64_t window_last_ = 0;
+
+  // Lock endings by CSR writes
+  LockEnd lock_end_;
+  uint64_t ctrl_now_ = 0x3ff;
+  uint64_t lock_end_events_ = 0;
+  uint64_t ctrl_restore_at_ = 0;
   uint64_t way_holds_ = 0;
   uint64_t stream_hash_ = 1469598103934665603ull;
+  uint64_t s1_hash_ = 1469598103934665603ull;
+  uint64_t train_hash_ = 1469598103934665603ull;
   uint64_t committed_hash_ = 1469598103934665603ull;
   uint64_t lane_hash_[64][16] = {};
 
@@ -620,6 +693,10 @@ void Harness::start_reset(uint64_t cycle) {
   exited_at_trip_ = false;
   replayed_since_reset_ = 0;
   replay_.locks_after_reset = 0;
+  first_lock_after_reset_ = lock_serial_ + 1;
+  lock_end_ = LockEnd();
+  ctrl_now_ = 0x3ff;
+  ctrl_restore_at_ = 0;
   for (int id = 0; id < 64; id++) replayed_[id] = exit_block_[id] = false;
   resets_++;
 }
@@ -919,6 +996,27 @@ void Harness::observe_trace(const ol::Trace& trace) {
   // Count the way misses that hold a block in S2
   way_holds_ += trace.s2_way_hold;
 
+  // Hash the S1 cycles and the training writes with their cycles, which filtering must not change
+  auto mix = [](uint64_t& hash, std::initializer_list<uint64_t> words) {
+    for (uint64_t word : words) hash = (hash ^ word) * 1099511628211ull;
+  };
+  if (trace.s1_valid) mix(s1_hash_, {now, trace.s1_id});
+  if (trace.btb_wr_valid) {
+    mix(train_hash_, {now, 1, trace.btb_wr_set, trace.btb_wr_way, trace.btb_wr_entry.tag, trace.btb_wr_entry.len});
+  }
+  if (trace.bim_wr_valid) mix(train_hash_, {now, 2, trace.bim_wr_row, trace.bim_wr_pred, trace.bim_wr_hyst});
+  for (int table = 0; table < ol::kTageTables; table++) {
+    if (trace.tage_wr_valid[table]) {
+      mix(train_hash_, {now, 3 + uint64_t(table), trace.tage_wr_row[table], uint64_t(trace.tage_wr_aging[table])});
+    }
+  }
+  if (trace.sc_wr_valid) mix(train_hash_, {now, 10, trace.sc_wr_row, trace.sc_wr_data});
+  for (int table = 0; table < ol::kIttTables; table++) {
+    if (trace.itt_wr_valid[table]) {
+      mix(train_hash_, {now, 11 + uint64_t(table), trace.itt_wr_row[table], trace.itt_wr_data[table].target});
+    }
+  }
+
   // Allocate the block of S1
   if (trace.s1_valid) {
     blocks_.allocate(now, trace.s1_id, from_port(trace.s1_pc), failure_);
@@ -941,22 +1039,42 @@ void Harness::observe_trace(const ol::Trace& trace) {
 
 // Classify a flush against the replay in progress: a back-end redirect that names a replayed
 // block while the lock holds, an older redirect that removes replayed blocks (and the exit block
-// that followed them), and a fence.i that removes replayed blocks
+// that followed them), and a fence.i that removes replayed blocks. Each event keeps its lock, so
+// that only events of served locks are counted.
 void Harness::observe_replay_flush(const ol::Trace& trace, const std::vector<Block>& removed) {
-  bool removes_replay = false;
+  uint64_t removed_lock = 0;
   bool removes_exit_after_replay = false;
   for (const Block& block : removed) {
-    if (replayed_[block.id & 63]) removes_replay = true;
-    if (removes_replay && exit_block_[block.id & 63]) removes_exit_after_replay = true;
+    const uint8_t id = block.id & 63;
+    if (replayed_[id] && removed_lock == 0) removed_lock = lock_of_[id];
+    if (removed_lock != 0 && exit_block_[id]) removes_exit_after_replay = true;
   }
   const uint8_t named = trace.flush.id & 63;
   if (trace.flush.src == ol::kSrcBackend) {
-    if (replayed_[named] && replaying_) replay_.mid_redirects++;
-    if (!replayed_[named] && removes_replay) replay_.older_redirects++;
-    if (!replayed_[named] && removes_exit_after_replay) replay_.exit_rollbacks++;
+    if (replayed_[named] && replaying_) {
+      replay_.mid_redirects++;
+      mid_redirect_locks_.push_back(lock_of_[named]);
+    }
+    if (!replayed_[named] && removed_lock != 0) replay_.older_redirects++;
+    if (!replayed_[named] && removes_exit_after_replay) {
+      replay_.exit_rollbacks++;
+      rollback_locks_.push_back(removed_lock);
+    }
     exited_at_trip_ = false;
   }
-  if (trace.flush.fencei && (replaying_ || removes_replay)) replay_.fencei++;
+
+  // A replayed block that decode redirects was not served from a kept capture
+  if (trace.flush.src == ol::kSrcDecode && replayed_[named]) replay_.refused++;
+  if (trace.flush.fencei && (replaying_ || removed_lock != 0)) {
+    replay_.fencei++;
+    fencei_locks_.push_back(replaying_ ? lock_serial_ : removed_lock);
+  }
+
+  // Leave a CSR lock ending undecided when another flush ends the lock first
+  if (lock_end_.pending && cycle_ - 1 >= lock_end_.cycle) {
+    replay_.unsettled_ends++;
+    lock_end_.pending = false;
+  }
   for (const Block& block : removed) replayed_[block.id & 63] = exit_block_[block.id & 63] = false;
   replaying_ = false;
 }
@@ -964,8 +1082,25 @@ void Harness::observe_replay_flush(const ol::Trace& trace, const std::vector<Blo
 // Count locks, replayed blocks and exits at the trip count, where S1 leaves the replay with no
 // flush in between
 void Harness::observe_replay_s1(const ol::Trace& trace) {
+  const uint64_t now = cycle_ - 1;
   const uint8_t id = trace.s1_id & 63;
   blocks_predicted_++;
+
+  // Check that a CSR write ended the lock: S1 fires no replayed block of it from the second
+  // cycle after the write
+  if (lock_end_.pending && now >= lock_end_.cycle + uint64_t(knobs_["lock_end_slack"])) {
+    if (trace.s1_replay && replaying_ && lock_serial_ == lock_end_.lock) {
+      failure_.fail(now, "lpbuf",
+                    "block " + std::to_string(trace.s1_id) + " at " + hex(from_port(trace.s1_pc)) +
+                        " replayed at S1, but the " + (lock_end_.flush ? "FLUSH" : "CTRL") + " write of " +
+                        hex(lock_end_.wdata) + " accepted in cycle " + std::to_string(lock_end_.cycle) +
+                        " must end the lock");
+    } else if (!trace.s1_replay) {
+      if (served(lock_end_.lock)) (lock_end_.flush ? replay_.flush_ends : replay_.ctrl_ends)++;
+      lock_end_.pending = false;
+    }
+  }
+
   replayed_[id] = trace.s1_replay;
   exit_block_[id] = false;
   if (trace.s1_replay) {
@@ -974,18 +1109,85 @@ void Harness::observe_replay_s1(const ol::Trace& trace) {
     if (!replaying_) {
       replay_.locks++;
       replay_.locks_after_reset++;
+      lock_serial_++;
+      lock_served_.push_back(false);
+      replayed_in_lock_ = 0;
       lock_pc_ = from_port(trace.s1_pc);
-      if (exited_at_trip_ && lock_pc_ != exited_lock_pc_) replay_.back_to_back++;
+      if (exited_at_trip_ && lock_pc_ != exited_lock_pc_) {
+        replay_.back_to_back++;
+        back_to_back_locks_.emplace_back(exited_lock_, lock_serial_);
+      }
       exited_at_trip_ = false;
     }
+    lock_of_[id] = lock_serial_;
+    replayed_in_lock_++;
     replaying_ = true;
   } else if (replaying_) {
     replay_.trip_exits++;
+    trip_exit_locks_.push_back(lock_serial_);
     exit_block_[id] = true;
     exited_at_trip_ = true;
     exited_lock_pc_ = lock_pc_;
+    exited_lock_ = lock_serial_;
     replaying_ = false;
   }
+}
+
+// Count the events whose lock was served
+uint64_t Harness::served_count(const std::vector<uint64_t>& locks) const {
+  uint64_t count = 0;
+  for (uint64_t lock : locks) count += served(lock);
+  return count;
+}
+
+// Take a CSR write that ends the lock when one is in place
+void Harness::note_lock_end(const ol::CsrReq& request) {
+  const bool flush = request.addr == kFlush;
+  const bool clears = request.addr == kCtrl && (ctrl_now_ & ~request.wdata & 0x3ff) != 0;
+  if (request.addr == kCtrl) ctrl_now_ = request.wdata & 0x3ff;
+  if (!(flush || clears) || !replaying_ || lock_end_.pending) return;
+  lock_end_.pending = true;
+  lock_end_.flush = flush;
+  lock_end_.wdata = request.wdata;
+  lock_end_.cycle = cycle_;
+  lock_end_.lock = lock_serial_;
+}
+
+// While a served lock replays, write FLUSH for another structure (lpbuf_csr_end 1), clear a CTRL
+// bit (2) or do both in turn (3), and set the bit again 64 cycles later
+void Harness::maybe_end_lock() {
+  if (knobs_["lpbuf_csr_end"] <= 0 || !csr_.idle() || flush_busy_) return;
+  if (ctrl_restore_at_ != 0) {
+    if (cycle_ < ctrl_restore_at_) return;
+    CsrDriver::Op restore;
+    restore.write = true;
+    restore.addr = kCtrl;
+    restore.wdata = uint64_t(knobs_["ctrl"]);
+    csr_.push(restore);
+    ctrl_restore_at_ = 0;
+    return;
+  }
+  if (lock_end_.pending || !replaying_ || !served(lock_serial_) || replayed_in_lock_ < 8) return;
+
+  // Leave out the loop-buffer and loop-predictor bits, so that only other structures end the lock
+  static const uint64_t flush_masks[] = {0x008, 0x040, 0x001, 0x020, 0x004, 0x002};
+  static const int ctrl_bits[] = {3, 6, 8, 9, 5, 0};
+  const int64_t mode = knobs_["lpbuf_csr_end"];
+  const uint64_t turn = mode == 3 ? lock_end_events_++ : 2 * lock_end_events_++ + (mode == 2);
+  CsrDriver::Op op;
+  op.write = true;
+  if (turn % 2 == 0) {
+    op.addr = kFlush;
+    op.wdata = flush_masks[(turn / 2) % 6];
+  } else {
+    op.addr = kCtrl;
+    op.wdata = uint64_t(knobs_["ctrl"]) & ~(uint64_t(1) << ctrl_bits[(turn / 2) % 6]);
+    ctrl_restore_at_ = cycle_ + 64;
+  }
+  op.done = [this](uint64_t cycle, uint64_t, bool err) {
+    if (err) failure_.fail(cycle, "ctl", "CSR write to end the lock returned err");
+  };
+  csr_.push(op);
 }
 
 // Check that a prefetch hint taken last cycle named a block in flight that was not hinted before
@@ -1259,6 +1461,8 @@ bool Harness::run() {
       DecodeLane lanes[4];
       uint64_t lane_blocks[4] = {0, 0, 0, 0};
       int lane_count = 0;
+      uint64_t replayed_lanes = 0;
+      uint64_t replayed_lock = 0;
       if (in.dec_ready) {
         for (int i = 0; i < 4; i++) {
           if (!out.dec_valid[i]) {
@@ -1289,6 +1493,9 @@ bool Harness::run() {
           if (replayed_[lane.id & 63]) {
             since_.lpbuf_insns++;
             replay_.delivered++;
+            lock_served_[lock_of_[lane.id & 63]] = true;
+            replayed_lanes++;
+            replayed_lock = lock_of_[lane.id & 63];
           }
           uint64_t lane_hash = 1469598103934665603ull;
           for (uint64_t word : {lane.pc, uint64_t(lane.insn), lane.pred_target, uint64_t(lane.pred_taken)}) {
@@ -1297,6 +1504,14 @@ bool Harness::run() {
           }
           lane_hash_[lane.id & 63][lane.off & 15] = lane_hash;
         }
+      }
+
+      // Time the delivery of each served lock from its first to its last replayed instruction
+      if (replayed_lanes > 0) {
+        replay_.locked_cycles += replayed_lock == window_lock_ ? cycle_ - window_last_ : 1;
+        replay_.locked_insns += replayed_lanes;
+        window_lock_ = replayed_lock;
+        window_last_ = cycle_;
       }
 
       // Check that a redirect names a live block, and expect its new path within three cycles
@@ -1332,6 +1547,7 @@ bool Harness::run() {
       if (redirect_fired && in.redir.cause == ol::kCauseBranch) since_.branch_redirects[in.redir.kind & 7]++;
       backend_.observe(cycle_, drive, lanes, lane_count, lane_blocks);
       const bool csr_fired = csr_.observe(cycle_, in, out);
+      if (csr_fired && in.csr_req.write) note_lock_end(in.csr_req);
 
       // Measure the busy time of a flush command
       if (csr_fired && in.csr_req.write && in.csr_req.addr == kFlush) {
@@ -1380,7 +1596,7 @@ bool Harness::run() {
     // Write CTRL at the start of a run when a test asks for other enables
     if (phase_ == Phase::kRun && !ctrl_written_) {
       ctrl_written_ = true;
-      if (knobs_["ctrl"] != 0x3ff) {
+      if (knobs_["ctrl"] != 0x3ff || knobs_["ctrl_always"] > 0) {
         CsrDriver::Op op;
         op.write = true;
         op.addr = kCtrl;
@@ -1390,10 +1606,11 @@ bool Harness::run() {
       }
     }
     if (phase_ == Phase::kRun) maybe_flush_command(out);
+    if (phase_ == Phase::kRun) maybe_end_lock();
 
     // Reset once while the loop buffer replays, after enough replayed blocks
     if (phase_ == Phase::kRun && knobs_["reset_in_replay"] > 0 && resets_ == 0 && mid_reset_at_ == 0 &&
-        replaying_ && replayed_since_reset_ >= uint64_t(knobs_["reset_in_replay"])) {
+        replaying_ && served(lock_serial_) && replayed_since_reset_ >= uint64_t(knobs_["reset_in_replay"])) {
       line("harness: resetting while the loop buffer replays, after " + std::to_string(replayed_since_reset_) +
            " replayed blocks");
       mid_reset_at_ = cycle_ + 1;
@@ -1513,6 +1730,18 @@ bool Harness::report() {
   const double ipc = double(stats.delivered_correct) / double(span);
   const double steady_ipc =
       stats.steady_cycles > 0 ? double(stats.steady_delivered) / double(stats.steady_cycles) : 0.0;
+  const double locked_ipc =
+      replay_.locked_cycles > 0 ? double(replay_.locked_insns) / double(replay_.locked_cycles) : 0.0;
+
+  // Count the served locks, in all and since the last reset, and the served back-to-back pairs
+  uint64_t served_locks = 0;
+  uint64_t served_after_reset = 0;
+  for (uint64_t lock = 1; lock <= lock_serial_; lock++) {
+    served_locks += served(lock);
+    served_after_reset += lock >= first_lock_after_reset_ && served(lock);
+  }
+  uint64_t served_back_to_back = 0;
+  for (const auto& pair : back_to_back_locks_) served_back_to_back += served(pair.first) && served(pair.second);
   if (pass) {
     require("min_older_after_younger", stats.older_after_younger, "older redirects after younger ones");
     require("min_younger_resolutions_dropped", stats.younger_resolutions_dropped, "younger resolutions in a redirect cycle");
@@ -1542,17 +1771,20 @@ bool Harness::report() {
     }
     require("min_ipc_x100", uint64_t(steady_ipc * 100.0),
             "instructions per cycle to decode away from redirects (x100)");
-    require("min_lpbuf_locks", replay_.locks, "loop-buffer locks");
+    require("min_lpbuf_locks", served_locks, "loop-buffer locks served from a kept capture");
     require("min_lpbuf_insns", counters_.count(0x178) ? counters_[0x178] : 0,
             "instructions delivered from the loop buffer (LPBUF_INSNS)");
-    require("min_lpbuf_trip_exits", replay_.trip_exits, "loop-buffer exits at the trip count");
-    require("min_lpbuf_exit_rollbacks", replay_.exit_rollbacks,
-            "older redirects that remove a loop-buffer exit and the replay before it");
-    require("min_lpbuf_mid_redirects", replay_.mid_redirects, "back-end redirects of a replayed block while locked");
-    require("min_lpbuf_back_to_back", replay_.back_to_back,
-            "locks on a second loop right after an exit at the trip count");
-    require("min_lpbuf_fencei", replay_.fencei, "fence.i redirects that remove replayed blocks");
-    require("min_lpbuf_locks_after_reset", replay_.locks_after_reset, "loop-buffer locks after the last reset");
+    require("min_lpbuf_trip_exits", served_count(trip_exit_locks_), "exits at the trip count of served locks");
+    require("min_lpbuf_exit_rollbacks", served_count(rollback_locks_),
+            "older redirects that remove the exit and the replay of a served lock");
+    require("min_lpbuf_mid_redirects", served_count(mid_redirect_locks_),
+            "back-end redirects of a replayed block while a served lock holds");
+    require("min_lpbuf_back_to_back", served_back_to_back,
+            "served locks on a second loop right after a served lock exits at the trip count");
+    require("min_lpbuf_fencei", served_count(fencei_locks_), "fence.i redirects that remove a served replay");
+    require("min_lpbuf_locks_after_reset", served_after_reset, "served loop-buffer locks after the last reset");
+    require("min_lpbuf_flush_ends", replay_.flush_ends, "served locks ended by a FLUSH command of another structure");
+    require("min_lpbuf_ctrl_ends", replay_.ctrl_ends, "served locks ended by a CTRL write that clears a bit");
   }
   if (pass && !(knobs_["ctrl"] >> 9 & 1) && way_holds_ > 0) {
     problems.push_back(std::to_string(way_holds_) + " way misses while CTRL.WAYPRED was clear");
@@ -1625,6 +1857,16 @@ bool Harness::report() {
        std::to_string(replay_.mid_redirects) + ", older redirects over a replay " +
        std::to_string(replay_.older_redirects) + " (" + std::to_string(replay_.exit_rollbacks) +
        " over an exit), fence.i over a replay " + std::to_string(replay_.fencei));
+  line("  served locks: " + std::to_string(served_locks) + " of " + std::to_string(lock_serial_) + " (" +
+       std::to_string(served_after_reset) + " since the last reset), replayed blocks decode-redirected " +
+       std::to_string(replay_.refused) + ", exits at the trip count " + std::to_string(served_count(trip_exit_locks_)) +
+       " (" + std::to_string(served_back_to_back) + " followed by a lock on another loop), redirects of a replayed block " +
+       std::to_string(served_count(mid_redirect_locks_)) + ", older redirects over an exit " +
+       std::to_string(served_count(rollback_locks_)) + ", fence.i " + std::to_string(served_count(fencei_locks_)) +
+       ", ended by FLUSH " + std::to_string(replay_.flush_ends) + ", by CTRL " + std::to_string(replay_.ctrl_ends) +
+       " (" + std::to_string(replay_.unsettled_ends) + " ended by a flush first), " +
+       std::to_string(replay_.locked_insns) + " instructions in " + std::to_string(replay_.locked_cycles) +
+       " cycles of replay delivery");
   if (model_.available()) line("  model checks: " + model_.summary());
   auto counter = [&](uint16_t addr) {
     return counters_.count(addr) ? std::to_string(counters_[addr]) : std::string("none");
@@ -1653,8 +1895,11 @@ bool Harness::report() {
        " override_s4=" + counter(0x188) + " updates=" + std::to_string(since_.updates) + " drops=" +
        std::to_string(since_.update_drops) + " update_drops=" + counter(0x1b8) + " ctrl=" +
        hex(uint64_t(knobs_["ctrl"])) + " reads=" + array_reads() + " commit_insns=" + counter(0x1c0) +
-       " btb_reads=" + counter(0x110) + " lpbuf_insns=" + counter(0x178) + " blocks=" +
+       " btb_reads=" + counter(0x110) + " lpbuf_insns=" + counter(0x178) +
+       " served_locks=" + std::to_string(served_locks) + " locked_ipc=" + std::to_string(locked_ipc) +
+       " locked_cycles=" + std::to_string(replay_.locked_cycles) + " blocks=" +
        std::to_string(blocks_predicted_) + " replayed=" + std::to_string(replay_.replayed_blocks) + " way_holds=" + std::to_string(way_holds_) +
+       " s1_hash=" + hex(s1_hash_) + " train_hash=" + hex(train_hash_) +
        " cycles=" + counter(0x1c8) + " stream=" + hex(stream_hash_) +
        " committed_stream=" + hex(committed_hash_));
   for (const std::string& problem : problems) line("  problem: " + problem);
