@@ -12,9 +12,9 @@ SAME_FIELDS = ["committed_stream", "commit_insns", "cond", "cond_miss", "cond_wa
                "misp_cond", "misp_indirect", "misp_return", "misp_other", "misp_decode", "lpbuf_insns",
                "replayed"]
 
-# Counters that may differ: the array accesses, and what depends on when a training write wins its
-# port, because prediction reads win every port conflict and a skipped read frees the port
-FREE_COUNTERS = {"FETCH_REQS", "CYCLES", "UPDATE_DROPS", "OVERRIDE_S3", "OVERRIDE_S4"}
+# Fields compared when both logs report them: the delivered stream with its wrong paths, the way-miss
+# holds, the cycles in which S1 fired, and every training write with its cycle
+TIMING_FIELDS = ["stream", "way_holds", "s1_hash", "train_hash"]
 
 
 def parse(path):
@@ -32,11 +32,10 @@ def parse(path):
 
 
 def main():
-    print("test-filter: compares each program with CTRL.FILTER set and clear, on the same seed with fixed timing.")
-    print("test-filter: must be equal: the committed instructions with the predicted taken bit and target")
-    print("test-filter: each was delivered with, the conditional and return misses, and the COMMIT_INSNS,")
-    print("test-filter: LPBUF_INSNS and MISP_* counters. May differ: the *_READS and *_WRITES counters,")
-    print("test-filter: FETCH_REQS, UPDATE_DROPS, the overrides and CYCLES, and the wrong-path lanes.")
+    print("test-filter: compares each program with CTRL.FILTER set and clear, on the same seed with fixed timing,")
+    print("test-filter: once with way prediction off and once with it on. Must be equal: the committed instructions")
+    print("test-filter: with the predicted taken bit and target each was delivered with, the misses, the way-miss")
+    print("test-filter: holds, the S1 cycles, the training writes and their cycles, and every counter but *_READS.")
     known = set(os.environ.get("FILTER_KNOWN_ISSUES", "").split())
     runs = {}
     problems = []
@@ -48,42 +47,46 @@ def main():
             continue
         if not verdict.startswith("PASS"):
             problems.append(f"{path}: {verdict}")
-        filtered = bool(int(fields["ctrl"], 16) & FILTER_BIT)
-        runs.setdefault((fields["program"], fields["seed"]), {})[filtered] = (fields, counters)
+        ctrl = int(fields["ctrl"], 16)
+        runs.setdefault((fields["program"], fields["seed"], ctrl | FILTER_BIT), {})[bool(ctrl & FILTER_BIT)] = \
+            (fields, counters)
 
     compared = 0
-    for (program, seed), pair in sorted(runs.items()):
+    for (program, seed, ctrl), pair in sorted(runs.items()):
+        label = f"{program} seed {seed} CTRL {ctrl:#x}"
         if set(pair) != {True, False}:
-            problems.append(f"{program} seed {seed}: no run with FILTER {'clear' if True in pair else 'set'}")
+            problems.append(f"{label}: no run with FILTER {'clear' if True in pair else 'set'}")
             continue
         (on, on_counters), (off, off_counters) = pair[True], pair[False]
         differ = [f"{key} {off.get(key)} -> {on.get(key)}" for key in SAME_FIELDS if on.get(key) != off.get(key)]
+        differ += [f"{key} {off[key]} -> {on[key]}" for key in TIMING_FIELDS
+                   if key in on and key in off and on[key] != off[key]]
         for name in sorted(set(on_counters) | set(off_counters)):
-            if name.endswith("_READS") or name.endswith("_WRITES") or name in FREE_COUNTERS:
+            if name.endswith("_READS"):
                 continue
             if on_counters.get(name) != off_counters.get(name):
                 differ.append(f"{name} {off_counters.get(name)} -> {on_counters.get(name)}")
         reads_off, reads_on = off.get("reads", "none"), on.get("reads", "none")
         if reads_off == "none" or reads_on == "none":
-            problems.append(f"{program} seed {seed}: array read counters missing")
+            problems.append(f"{label}: array read counters missing")
             continue
         change = 100.0 * (int(reads_on) - int(reads_off)) / int(reads_off) if int(reads_off) else 0.0
         compared += 1
         wrong_path = "same" if on.get("stream") == off.get("stream") else "different"
-        summary = (f"{program:<16} {on['cond_miss']} conditional misses, {wrong_path} wrong-path lanes, "
-                   f"array reads {reads_off} off, {reads_on} on ({change:+.1f}%)")
+        summary = (f"{program:<16} {ctrl:#x}/{ctrl & ~FILTER_BIT:#05x} {on['cond_miss']} conditional misses, "
+                   f"{wrong_path} wrong-path lanes, array reads {reads_off} off, {reads_on} on ({change:+.1f}%)")
         if differ and program in known:
             known_count += 1
             print(f"test-filter: DIFFERS {summary}, a known issue: " + ", ".join(differ))
         elif differ:
-            problems.append(f"{program} seed {seed}: differs in " + ", ".join(differ))
+            problems.append(f"{label}: differs in " + ", ".join(differ))
             print(f"test-filter: DIFFERS {summary}")
         else:
             print(f"test-filter: same    {summary}")
 
     for problem in problems:
         print(f"test-filter: FAILED: {problem}")
-    print(f"test-filter: {compared} programs compared, {len(problems)} failures, {known_count} known issues")
+    print(f"test-filter: {compared} pairs compared, {len(problems)} failures, {known_count} known issues")
     return 1 if problems or compared == 0 else 0
 
 

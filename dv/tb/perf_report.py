@@ -9,7 +9,7 @@ IPC_TARGET = 3.5
 COND_TARGET = 96.0
 RETURN_TARGET = 99.0
 DROP_LIMIT = 1.0
-IPC_PROGRAMS = {"straight", "shortloop"}
+IPC_PROGRAMS = {"straight", "shortloop", "lockloop"}
 RETURN_PROGRAMS = {"recurse"}
 READS_TARGET = 30.0
 ACCESS_PROGRAMS = ["fir", "qmac"]
@@ -69,7 +69,7 @@ def access_report(rows, problems, unmet):
           f"{FULL_CTRL:#x}, target at least {READS_TARGET:.0f}% lower at the same conditional misses after "
           f"the warmup")
     print(f"{'program':<10} {'reads/insn off':>14} {'reads/insn on':>13} {'reduction':>9} "
-          f"{'warm misses off':>15} {'warm misses on':>14} {'lpbuf insns':>11}  result")
+          f"{'warm misses off':>18} {'warm misses on':>18} {'lpbuf insns':>11}  result")
     for name in ACCESS_PROGRAMS:
         plain, full = find(rows, "perf", name, PLAIN_CTRL), find(rows, "perf", name, FULL_CTRL)
         if plain is None or full is None:
@@ -79,11 +79,19 @@ def access_report(rows, problems, unmet):
         if off is None or on is None:
             problems.append(f"{name}: the array read or COMMIT_INSNS counters are missing")
             continue
+        if int(plain["cond_warm"]) == 0 or int(full["cond_warm"]) == 0:
+            problems.append(f"{name}: no conditional branch after the warmup, so the accuracy is not compared")
+            continue
+        if plain.get("lpbuf_insns", "none") != "0":
+            problems.append(f"{name}: the run at CTRL {PLAIN_CTRL:#x} reports {plain.get('lpbuf_insns', 'none')} "
+                            f"instructions from the loop buffer, expected 0")
         reduction = 100.0 * (off - on) / off if off else 0.0
         same = plain["cond_warm_miss"] == full["cond_warm_miss"]
         met = reduction >= READS_TARGET and same
-        print(f"{name:<10} {off:14.3f} {on:13.3f} {reduction:8.1f}% {plain['cond_warm_miss']:>15} "
-              f"{full['cond_warm_miss']:>14} {full.get('lpbuf_insns', 'none'):>11}  {'met' if met else 'NOT MET'}")
+        misses_off = f"{plain['cond_warm_miss']} of {plain['cond_warm']}"
+        misses_on = f"{full['cond_warm_miss']} of {full['cond_warm']}"
+        print(f"{name:<10} {off:14.3f} {on:13.3f} {reduction:8.1f}% {misses_off:>18} {misses_on:>18} "
+              f"{full.get('lpbuf_insns', 'none'):>11}  {'met' if met else 'NOT MET'}")
         if reduction < READS_TARGET:
             unmet.append(f"{name}: array reads per retired instruction {reduction:.1f}% lower with the loop "
                           f"buffer and filtering, target {READS_TARGET:.0f}%")
@@ -93,22 +101,38 @@ def access_report(rows, problems, unmet):
 
 
 def ipc_report(rows, problems, unmet):
-    """Print the throughput targets, with the loop buffer locked on the micro-BTB loops."""
+    """Print the throughput targets: straight-line code, micro-BTB loops, and a loop the loop buffer locks."""
     print()
-    print(f"Instructions per cycle to decode away from redirects, CTRL {FULL_CTRL:#x}, target {IPC_TARGET}")
-    for name, needs_lock in (("straight", False), ("shortloop", True)):
+    print(f"Instructions per cycle to decode, CTRL {FULL_CTRL:#x}, target {IPC_TARGET} away from redirects "
+          f"(steady) and while the loop buffer delivers (locked)")
+    print(f"{'program':<10} {'overall':>7} {'steady':>6} {'locked':>6} {'lpbuf insns':>11} {'of committed':>12}  result")
+    for name, needs_lock in (("straight", False), ("shortloop", False), ("lockloop", True)):
         row = find(rows, "perf_ipc", name, FULL_CTRL)
         if row is None:
-            problems.append(f"{name}: no perf_ipc run at CTRL {FULL_CTRL:#x}")
+            problems.append(f"{name}: no perf_ipc run at CTRL {FULL_CTRL:#x}, so its throughput is not measured")
             continue
-        steady = float(row["steady_ipc"])
-        lpbuf = row.get("lpbuf_insns", "none")
-        locked = lpbuf not in ("none", "0")
-        met = steady >= IPC_TARGET and (locked or not needs_lock)
-        note = f", {lpbuf} instructions from the loop buffer" if needs_lock else ""
-        print(f"{name:<10} {steady:5.2f}{note}  {'met' if met else 'NOT MET'}")
-        if needs_lock and not locked:
-            unmet.append(f"{name}: the loop buffer never locked, so the locked-loop throughput is not measured")
+        fields = ("ipc", "steady_ipc", "lpbuf_insns", "commit_insns") + (("locked_ipc",) if needs_lock else ())
+        missing = [field for field in fields if row.get(field, "none") == "none"]
+        if missing:
+            problems.append(f"{name}: the perf line has no {', '.join(missing)}, so its throughput is not measured")
+            continue
+        overall, steady = float(row["ipc"]), float(row["steady_ipc"])
+        lpbuf, committed = int(row["lpbuf_insns"]), int(row["commit_insns"])
+        locked = float(row["locked_ipc"]) if needs_lock else None
+        met = steady >= IPC_TARGET and (not needs_lock or (lpbuf > 0 and locked >= IPC_TARGET))
+        result = "NOT MET" if not met else "met" if overall >= IPC_TARGET else "met away from redirects"
+        locked_text = f"{locked:6.2f}" if locked is not None else f"{'n/a':>6}"
+        print(f"{name:<10} {overall:7.2f} {steady:6.2f} {locked_text} {lpbuf:>11} "
+              f"{100.0 * lpbuf / committed if committed else 0.0:11.1f}%  {result}")
+        if needs_lock and lpbuf == 0:
+            problems.append(f"{name}: the loop buffer delivered no instruction, so the locked-loop throughput "
+                            f"is not measured")
+        elif needs_lock and locked < IPC_TARGET:
+            problems.append(f"{name}: {locked:.2f} instructions per cycle while the loop buffer delivers, "
+                            f"target {IPC_TARGET}")
+        if overall < IPC_TARGET:
+            unmet.append(f"{name}: {overall:.2f} instructions per cycle over the whole run, {steady:.2f} away "
+                         f"from redirects, target {IPC_TARGET}")
 
 
 def waypred_report(rows, problems, unmet):
