@@ -23,6 +23,7 @@ rtl/ol_ftq_outcome.sv
 rtl/ol_ftq.sv
 rtl/ol_predec_insn.sv
 rtl/ol_predec_scan.sv
+rtl/ol_predec_lanes.sv
 rtl/ol_predec.sv
 rtl/ol_lpbuf.sv
 rtl/ol_update_port.sv

@@ -254,7 +254,7 @@ module ol_bpu
   blk_len_t lpbuf_rep_len;
   logic lpbuf_rep_served;
   lpbuf_blk_t lpbuf_rep_load_idx;
-  logic [BlockParcels-1:0][15:0] lpbuf_rep_load_data;
+  logic [BlockParcels:0][15:0] lpbuf_rep_load_data;
   logic predec_rsp_ready;
 
   // Back-end transfers of the previous cycle

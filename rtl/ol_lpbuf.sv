@@ -31,7 +31,7 @@ module ol_lpbuf
     input  blk_len_t                                 rep_len_i,
     output logic                                     rep_served_o,
     input  lpbuf_blk_t                               rep_load_idx_i,
-    output logic       [Cfg.block_parcels-1:0][15:0] rep_load_data_o,
+    output logic       [  Cfg.block_parcels:0][15:0] rep_load_data_o,
 
     // From predecode
     input  logic    [PredecWidth-1:0] in_valid_i,
@@ -279,15 +279,29 @@ module ol_lpbuf
   assign rep_served_o = kept_q && {1'b0, rep_index_i} < written_q &&
       rep_len_i == block_len_q[rep_index_i];
 
-  // Read the parcels of the replayed block that predecode loads
-  // A one-block loop loads its first replay in the cycle its captured block is written, so the
-  // write data is forwarded.
+  // Read the parcels of the replayed block that predecode loads, and the parcel after them
+  // The first replay of a loop loads in the cycle its last captured block is written. That block
+  // is the replayed one in a one-block loop and holds the second half of a straddling
+  // instruction in a two-block loop, so the write data is forwarded by body position.
+  body_idx_t load_off;
+
   always_comb begin
-    for (int unsigned k = 0; k < Parcels; k++) begin
-      if (cap_valid_i && cap_index_i == rep_load_idx_i) begin
-        rep_load_data_o[k] = cap_parcels_i[k];
+    load_off = block_off_q[rep_load_idx_i];
+    if (cap_valid_i && cap_index_i == rep_load_idx_i) begin
+      load_off = body_idx_t'(cap_base);
+    end
+  end
+
+  always_comb begin
+    for (int unsigned k = 0; k <= Parcels; k++) begin
+      body_idx_t position;
+      body_idx_t distance;
+      position = load_off + body_idx_t'(k);
+      distance = position - body_idx_t'(cap_base);
+      if (cap_valid_i && {1'b0, distance} < (BodyBits + 1)'(cap_len_i)) begin
+        rep_load_data_o[k] = cap_parcels_i[distance[ParcelBits-1:0]];
       end else begin
-        rep_load_data_o[k] = body_q[block_off_q[rep_load_idx_i]+body_idx_t'(k)];
+        rep_load_data_o[k] = body_q[position];
       end
     end
   end
@@ -314,6 +328,13 @@ module ol_lpbuf
   KeptFits_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       kept_q |-> fill_q <= fill_t'(BodyParcels));
+
+  // A straddling instruction finds its second half at the start of the next captured block
+  NextBlockFollows_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      kept_q && {1'b0, rep_load_idx_i} + 1'b1 < written_q |->
+      block_off_q[rep_load_idx_i] + body_idx_t'(block_len_q[rep_load_idx_i]) ==
+      block_off_q[rep_load_idx_i + 1'b1]);
 
   // Shown lanes hold until decode takes them
   for (genvar k = 0; k < OutLanes; k++) begin : gen_hold

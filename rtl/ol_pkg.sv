@@ -439,6 +439,24 @@ package ol_pkg;
     logic        fault;
   } ol_decode_t;
 
+  // Predecode rule that names an instruction
+  typedef enum logic [2:0] {
+    RULE_JAL        = 3'd0,
+    RULE_RET        = 3'd1,
+    RULE_MISMATCH   = 3'd2,
+    RULE_INCOMPLETE = 3'd3,
+    RULE_EMPTY      = 3'd4,
+    RULE_UNKEPT     = 3'd5
+  } predec_rule_t;
+
+  // How the last delivered instruction of a block ends it
+  typedef enum logic [1:0] {
+    LAST_NATURAL = 2'd0,
+    LAST_NAMED   = 2'd1,
+    LAST_FALL    = 2'd2,
+    LAST_FAULT   = 2'd3
+  } predec_last_t;
+
   typedef struct packed {
     logic        write;
     logic [11:0] addr;

@@ -54,7 +54,7 @@ module ol_predec
     output blk_len_t                                 rep_len_o,
     input  logic                                     rep_served_i,
     output lpbuf_blk_t                               rep_load_idx_o,
-    input  logic       [Cfg.block_parcels-1:0][15:0] rep_load_data_i,
+    input  logic       [  Cfg.block_parcels:0][15:0] rep_load_data_i,
 
     // Instructions to the buffer
     output logic    [PredecWidth-1:0] out_valid_o,
@@ -64,15 +64,12 @@ module ol_predec
 );
 
   localparam int unsigned Parcels = Cfg.block_parcels;
-  localparam int unsigned Lanes = Cfg.predec_width;
   localparam int unsigned RspEntries = 4;
   localparam int unsigned RspIdxBits = $clog2(RspEntries);
-  localparam int unsigned LaneCountBits = $clog2(Parcels + 1);
 
   typedef logic [Parcels-1:0] parcel_mask_t;
   typedef logic [RspIdxBits-1:0] rsp_idx_t;
   typedef logic [RspIdxBits:0] rsp_count_t;
-  typedef logic [LaneCountBits-1:0] lane_count_t;
 
   // Final prediction fields used here
   typedef struct packed {
@@ -84,24 +81,6 @@ module ol_predec
     pc_t              next;
     ctx_id_t          ctx;
   } block_t;
-
-  // Rule that names an instruction
-  typedef enum logic [2:0] {
-    RULE_JAL        = 3'd0,
-    RULE_RET        = 3'd1,
-    RULE_MISMATCH   = 3'd2,
-    RULE_INCOMPLETE = 3'd3,
-    RULE_EMPTY      = 3'd4,
-    RULE_UNKEPT     = 3'd5
-  } rule_t;
-
-  // How the last delivered instruction of a block ends it
-  typedef enum logic [1:0] {
-    LAST_NATURAL = 2'd0,
-    LAST_NAMED   = 2'd1,
-    LAST_FALL    = 2'd2,
-    LAST_FAULT   = 2'd3
-  } last_t;
 
   // Decode redirect progress
   typedef enum logic [2:0] {
@@ -202,7 +181,7 @@ module ol_predec
   ftq_id_t b_id_q;
   block_t b_blk_q;
   ol_lpbuf_mark_t b_mark_q;
-  logic [Parcels-1:0][15:0] b_rep_parcels_q;
+  logic [Parcels:0][15:0] b_rep_parcels_q;
   logic b_load;
   logic b_to_c;
   logic c_free;
@@ -269,20 +248,15 @@ module ol_predec
   // Block scan: boundaries, faults and the rules, one block per cycle
 
   parcel_mask_t scan_keep;
-  parcel_mask_t scan_first;
-  parcel_mask_t scan_incomplete;
-  parcel_mask_t scan_rule_jal;
-  parcel_mask_t scan_rule_ret;
   logic scan_skip;
-  logic scan_empty;
   logic scan_named;
   parcel_t scan_named_off;
-  rule_t scan_rule;
+  predec_rule_t scan_rule;
   logic scan_fault_kept;
   logic scan_fault_rvc;
   logic scan_cross_kept;
   logic scan_strad_kept;
-  last_t scan_last;
+  predec_last_t scan_last;
 
   // Hold after a delivered fault
   logic fault_hold_q;
@@ -303,7 +277,7 @@ module ol_predec
   logic [Parcels-1:0][15:0] scan_parcels;
   logic scan_err;
 
-  assign scan_parcels = b_mark_q.replay ? b_rep_parcels_q : rsp_head.parcels;
+  assign scan_parcels = b_mark_q.replay ? b_rep_parcels_q[Parcels-1:0] : rsp_head.parcels;
   assign scan_err = !b_mark_q.replay && rsp_head.err;
 
   // Find the boundaries and apply the rules
@@ -322,48 +296,15 @@ module ol_predec
       .tslot_i     (b_blk_q.tslot),
       .next_i      (b_blk_q.next),
       .keep_o      (scan_keep),
-      .first_o     (scan_first),
-      .incomplete_o(scan_incomplete),
-      .rule_jal_o  (scan_rule_jal),
-      .rule_ret_o  (scan_rule_ret),
-      .empty_o     (scan_empty),
       .named_o     (scan_named),
+      .named_off_o (scan_named_off),
+      .rule_o      (scan_rule),
+      .last_o      (scan_last),
       .fault_kept_o(scan_fault_kept),
       .fault_rvc_o (scan_fault_rvc),
       .cross_kept_o(scan_cross_kept),
       .strad_kept_o(scan_strad_kept)
   );
-
-  // Name the instruction that ends the block and the rule that applies
-  always_comb begin
-    scan_named_off = '0;
-    for (int unsigned i = 0; i < Parcels; i++) begin
-      if (!scan_empty && scan_first[i]) scan_named_off |= parcel_t'(i);
-    end
-    if (scan_empty) begin
-      scan_rule = RULE_EMPTY;
-    end else if ((scan_first & scan_incomplete) != '0) begin
-      scan_rule = RULE_INCOMPLETE;
-    end else if ((scan_first & scan_rule_jal) != '0) begin
-      scan_rule = RULE_JAL;
-    end else if ((scan_first & scan_rule_ret) != '0) begin
-      scan_rule = RULE_RET;
-    end else begin
-      scan_rule = RULE_MISMATCH;
-    end
-  end
-
-  always_comb begin
-    if (scan_named) begin
-      scan_last = scan_rule == RULE_INCOMPLETE ? LAST_FALL : LAST_NAMED;
-    end else if (scan_fault_kept) begin
-      scan_last = LAST_FAULT;
-    end else if (scan_cross_kept) begin
-      scan_last = LAST_FALL;
-    end else begin
-      scan_last = LAST_NATURAL;
-    end
-  end
 
   // Delivery stage
 
@@ -375,10 +316,10 @@ module ol_predec
   parcel_mask_t c_rem_q;
   logic c_strad_wait_q;
   logic [15:0] c_strad_upper_q;
-  last_t c_last_q;
+  predec_last_t c_last_q;
   logic c_fault_rvc_q;
   parcel_t c_named_off_q;
-  rule_t c_rule_q;
+  predec_rule_t c_rule_q;
   redir_state_t c_redir_q;
   redirect_t redir_q;
   logic upd_valid_q;
@@ -386,12 +327,9 @@ module ol_predec
   parcel_mask_t c_rvc;
   parcel_t strad_off;
   logic [Parcels-1:0][31:0] c_word;
-  parcel_mask_t last_mask;
   parcel_t last_off;
   logic hold_last;
-  parcel_mask_t allowed;
   parcel_mask_t delivered;
-  parcel_t [Lanes-1:0] lane_off;
   logic out_fire;
   parcel_mask_t rem_next;
   logic c_finish;
@@ -400,7 +338,7 @@ module ol_predec
 
   assign strad_off = parcel_t'(c_blk_q.len - blk_len_t'(1));
 
-  // Instruction words, one at parcel 15 completed from the next response
+  // Instruction words, one at parcel 15 completed from the next response or the loop storage
   for (genvar i = 0; i < Parcels; i++) begin : gen_word
     logic [15:0] upper;
     if (i + 1 < Parcels) begin : gen_upper
@@ -412,67 +350,33 @@ module ol_predec
     assign c_rvc[i]  = c_parcel_q[i][1:0] != 2'b11;
   end
 
-  // Find the last instruction to deliver
-  always_comb begin
-    last_off = '0;
-    for (int unsigned i = 0; i < Parcels; i++) begin
-      last_mask[i] = c_keep_q[i] && (c_keep_q >> (i + 1)) == '0;
-      if (last_mask[i]) last_off |= parcel_t'(i);
-    end
-  end
-
   // Hold the last instruction until its redirect is taken or its second half is known
   assign hold_last = (c_named_q && c_redir_q != REDIR_DONE) || c_strad_wait_q;
-  assign allowed   = c_valid_q ? c_rem_q & ~(hold_last ? last_mask : '0) : '0;
 
-  // Pack up to eight instructions into the lanes, by the count of instructions below each one
-  always_comb begin
-    delivered = '0;
-    out_valid_o = '0;
-    lane_off = '0;
-    for (int unsigned i = 0; i < Parcels; i++) begin
-      lane_count_t below;
-      below = lane_count_t'($countones(allowed & ((parcel_mask_t'(1) << i) - parcel_mask_t'(1))));
-      if (allowed[i] && below < lane_count_t'(Lanes)) begin
-        delivered[i] = 1'b1;
-        out_valid_o[below[$clog2(Lanes)-1:0]] = 1'b1;
-        lane_off[below[$clog2(Lanes)-1:0]] |= parcel_t'(i);
-      end
-    end
-  end
-
-  // Fill the lanes, forming pc and pc plus size with two parallel adds
-  always_comb begin
-    for (int unsigned k = 0; k < Lanes; k++) begin
-      logic last;
-      logic fault;
-      logic rvc;
-      blk_len_t end_off;
-      last = lane_off[k] == last_off;
-      fault = last && c_last_q == LAST_FAULT;
-      rvc = fault ? c_fault_rvc_q : c_rvc[lane_off[k]];
-      end_off = blk_len_t'(lane_off[k]) + (rvc ? blk_len_t'(1) : blk_len_t'(2));
-      out_o[k] = '0;
-      out_o[k].pc = c_blk_q.start + pc_t'(lane_off[k]);
-      out_o[k].id = c_id_q;
-      out_o[k].off = lane_off[k];
-      out_o[k].rvc = rvc;
-      out_o[k].last = last;
-      out_o[k].fault = fault;
-      out_o[k].pred_target = c_blk_q.start + pc_t'(end_off);
-      if (!fault) begin
-        out_o[k].insn = rvc ? {16'h0000, c_word[lane_off[k]][15:0]} : c_word[lane_off[k]];
-      end
-      if (last && c_last_q == LAST_NATURAL) begin
-        out_o[k].pred_taken  = c_blk_q.taken;
-        out_o[k].pred_target = c_blk_q.next;
-      end
-      if (last && c_last_q == LAST_NAMED) begin
-        out_o[k].pred_taken  = redir_q.taken;
-        out_o[k].pred_target = redir_q.target;
-      end
-    end
-  end
+  // Pack the deliverable instructions into the lanes
+  ol_predec_lanes #(
+      .Cfg     (Cfg),
+      .decode_t(decode_t)
+  ) u_lanes (
+      .valid_i       (c_valid_q),
+      .id_i          (c_id_q),
+      .start_i       (c_blk_q.start),
+      .taken_i       (c_blk_q.taken),
+      .next_i        (c_blk_q.next),
+      .keep_i        (c_keep_q),
+      .rem_i         (c_rem_q),
+      .word_i        (c_word),
+      .rvc_i         (c_rvc),
+      .hold_last_i   (hold_last),
+      .last_i        (c_last_q),
+      .fault_rvc_i   (c_fault_rvc_q),
+      .named_taken_i (redir_q.taken),
+      .named_target_i(redir_q.target),
+      .valid_o       (out_valid_o),
+      .lane_o        (out_o),
+      .delivered_o   (delivered),
+      .last_off_o    (last_off)
+  );
 
   assign out_fire = out_valid_o[0] && out_ready_i;
   assign out_replay_o = c_replay_q;
@@ -485,13 +389,13 @@ module ol_predec
   assign rsp_pop = b_to_c && !b_mark_q.replay;
 
   // Write a captured block into the loop storage as it is taken for delivery
-  // A capture is not kept when a block of it is cut, faults or straddles into the next block.
+  // A capture is not kept when a block of it is cut or faults.
   logic replay_unkept;
 
   assign cap_valid_o = b_to_c && b_mark_q.capture;
   assign cap_index_o = b_mark_q.index;
   assign cap_len_o = b_blk_q.len;
-  assign cap_ok_o = !scan_named && !scan_fault_kept && !scan_cross_kept && !scan_skip;
+  assign cap_ok_o = !scan_named && !scan_fault_kept;
   assign cap_parcels_o = rsp_head.parcels;
   assign rep_index_o = b_mark_q.index;
 
@@ -506,6 +410,13 @@ module ol_predec
       c_id_q, flush_i.valid, flush_i.id, flush_i.whole
   ) || (flush_i.valid && c_id_q == flush_i.id && !flush_decode));
   assign c_ack = flush_decode && c_valid_q && c_redir_q == REDIR_RAISE && !c_kill;
+
+  // Keep the carry over the removal of an unserved replay, which restarts at its own start, so
+  // the block fetched in its place also starts at parcel 1
+  logic carry_stays;
+  logic carry_drop;
+  assign carry_stays = flush_decode && c_valid_q && c_rule_q == RULE_UNKEPT;
+  assign carry_drop = removed(carry_id_q, flush_i.valid, flush_i.id, flush_i.whole) && !carry_stays;
 
   // Second half of a straddling instruction, and the redirect payload
 
@@ -577,7 +488,7 @@ module ol_predec
       if (c_finish && !flush_i.valid) begin
         carry_q    <= carry_out;
         carry_id_q <= c_id_q + ftq_id_t'(1);
-      end else if (removed(carry_id_q, flush_i.valid, flush_i.id, flush_i.whole)) begin
+      end else if (carry_drop) begin
         carry_q <= 1'b0;
       end
 
@@ -606,7 +517,7 @@ module ol_predec
         c_keep_q       <= scan_keep;
         c_rem_q        <= scan_keep;
         c_strad_q      <= scan_cross_kept;
-        c_strad_wait_q <= scan_strad_kept;
+        c_strad_wait_q <= scan_strad_kept && !b_mark_q.replay;
         c_named_q      <= scan_named;
         c_named_off_q  <= scan_named_off;
         c_rule_q       <= scan_rule;
@@ -673,7 +584,9 @@ module ol_predec
       c_blk_q    <= b_blk_q;
       c_parcel_q <= scan_parcels;
     end
-    if (strad_check) begin
+    if (b_to_c && b_mark_q.replay) begin
+      c_strad_upper_q <= b_rep_parcels_q[Parcels];
+    end else if (strad_check) begin
       c_strad_upper_q <= rsp_head.parcels[0];
     end
   end
@@ -736,11 +649,14 @@ module ol_predec
       b_valid_q && b_mark_q.replay && rsp_head_valid |-> younger(
       rsp_head_id, b_id_q
   ));
-  // A served replay follows its closing branch or another served replay, so it never starts with
-  // the second half of a straddling instruction
-  ReplayNoCarry_A :
+  // The first recorded block follows the closing branch, so only a later one starts with the
+  // second half of a straddling instruction
+  ReplayCarryInside_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      b_to_c && b_mark_q.replay && rep_served_i |-> !scan_skip);
+      b_to_c && b_mark_q.replay && rep_served_i && scan_skip |-> b_mark_q.index != '0);
+  // A replayed block takes the second half of its straddling instruction from the loop storage
+  ReplayNoWait_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) c_valid_q && c_replay_q |-> !c_strad_wait_q);
   ReplayUnchecked_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       b_to_c && b_mark_q.replay && rep_served_i |-> !scan_named && !scan_fault_kept);

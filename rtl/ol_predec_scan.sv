@@ -21,17 +21,15 @@ module ol_predec_scan
     input pc_t              next_i,
 
     // Instructions kept and the one that ends the block
-    output logic [Cfg.block_parcels-1:0] keep_o,
-    output logic [Cfg.block_parcels-1:0] first_o,
-    output logic [Cfg.block_parcels-1:0] incomplete_o,
-    output logic [Cfg.block_parcels-1:0] rule_jal_o,
-    output logic [Cfg.block_parcels-1:0] rule_ret_o,
-    output logic                         empty_o,
-    output logic                         named_o,
-    output logic                         fault_kept_o,
-    output logic                         fault_rvc_o,
-    output logic                         cross_kept_o,
-    output logic                         strad_kept_o
+    output logic         [Cfg.block_parcels-1:0] keep_o,
+    output logic                                 named_o,
+    output parcel_t                              named_off_o,
+    output predec_rule_t                         rule_o,
+    output predec_last_t                         last_o,
+    output logic                                 fault_kept_o,
+    output logic                                 fault_rvc_o,
+    output logic                                 cross_kept_o,
+    output logic                                 strad_kept_o
 );
 
   localparam int unsigned Parcels = Cfg.block_parcels;
@@ -53,6 +51,11 @@ module ol_predec_scan
   parcel_mask_t ge_err;
   parcel_mask_t stop;
   parcel_mask_t upto;
+  parcel_mask_t first;
+  parcel_mask_t incomplete;
+  parcel_mask_t rule_jal;
+  parcel_mask_t rule_ret;
+  logic empty;
   br_kind_t [Parcels-1:0] kind;
   pc_t [Parcels-1:0] imm;
   slot_info_t taken_slot;
@@ -131,30 +134,62 @@ module ol_predec_scan
       logic at_slot;
       logic mismatch;
       at_slot = slot_taken && taken_slot.pos == parcel_t'(i);
-      rule_jal_o[i] = jal[i] && !(at_slot && match_kind);
-      rule_ret_o[i] = ret[i] && !(at_slot && match_kind);
+      rule_jal[i] = jal[i] && !(at_slot && match_kind);
+      rule_ret[i] = ret[i] && !(at_slot && match_kind);
       mismatch = slot_taken && contains[i] && !(at_slot && match);
-      fire[i] = check_i && full[i] && (rule_jal_o[i] || rule_ret_o[i] || mismatch);
+      fire[i] = check_i && full[i] && (rule_jal[i] || rule_ret[i] || mismatch);
       cut[i] = check_i && crossing[i] && !seq;
-      incomplete_o[i] = cut[i] && !fire[i];
+      incomplete[i] = cut[i] && !fire[i];
     end
   end
 
   // Name parcel 0 of a block that holds only the tail of the previous instruction, or whose
   // taken slot sits on that tail. The cut to length zero lets the FTQ retire a block of which no
   // instruction would ever commit.
-  assign empty_o = skip_i && (len_i <= blk_len_t'(1) || (slot_taken && taken_slot.pos == '0));
+  assign empty = skip_i && (len_i <= blk_len_t'(1) || (slot_taken && taken_slot.pos == '0));
 
   // Pick the first instruction that ends the block
   // A rule 4 candidate stops the walk whether or not a lower rule also applies to it
   assign stop = in_block & (fire | fault | cut);
-  assign first_o = stop & (~stop + parcel_mask_t'(1));
-  assign upto = first_o | (first_o - parcel_mask_t'(1));
-  assign keep_o = empty_o ? '0 : in_block & upto & ~(first_o & incomplete_o);
-  assign named_o = empty_o || (first_o & (fire | incomplete_o)) != '0;
-  assign fault_kept_o = !empty_o && (first_o & fault) != '0;
-  assign fault_rvc_o = (first_o & fault & ge_err) != '0;
+  assign first = stop & (~stop + parcel_mask_t'(1));
+  assign upto = first | (first - parcel_mask_t'(1));
+  assign keep_o = empty ? '0 : in_block & upto & ~(first & incomplete);
+  assign named_o = empty || (first & (fire | incomplete)) != '0;
+  assign fault_kept_o = !empty && (first & fault) != '0;
+  assign fault_rvc_o = (first & fault & ge_err) != '0;
   assign cross_kept_o = (keep_o & crossing) != '0;
   assign strad_kept_o = (keep_o & strad) != '0;
+
+  // Name the instruction and the rule with the lowest number
+  always_comb begin
+    named_off_o = '0;
+    for (int unsigned i = 0; i < Parcels; i++) begin
+      if (!empty && first[i]) named_off_o |= parcel_t'(i);
+    end
+    if (empty) begin
+      rule_o = RULE_EMPTY;
+    end else if ((first & incomplete) != '0) begin
+      rule_o = RULE_INCOMPLETE;
+    end else if ((first & rule_jal) != '0) begin
+      rule_o = RULE_JAL;
+    end else if ((first & rule_ret) != '0) begin
+      rule_o = RULE_RET;
+    end else begin
+      rule_o = RULE_MISMATCH;
+    end
+  end
+
+  // Say how the last kept instruction ends the block
+  always_comb begin
+    if (named_o) begin
+      last_o = rule_o == RULE_INCOMPLETE ? LAST_FALL : LAST_NAMED;
+    end else if (fault_kept_o) begin
+      last_o = LAST_FAULT;
+    end else if (cross_kept_o) begin
+      last_o = LAST_FALL;
+    end else begin
+      last_o = LAST_NATURAL;
+    end
+  end
 
 endmodule

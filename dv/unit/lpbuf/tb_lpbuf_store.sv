@@ -4,6 +4,7 @@ module tb_lpbuf_store;
   import ol_pkg::*;
 
   typedef logic [BlockParcels-1:0][15:0] parcels_t;
+  typedef logic [BlockParcels:0][15:0] load_t;
 
   localparam blk_len_t Len = blk_len_t'(8);
 
@@ -20,7 +21,7 @@ module tb_lpbuf_store;
   lpbuf_blk_t rep_load_idx;
 
   // Responses
-  parcels_t rep_load_data;
+  load_t rep_load_data;
   logic in_ready;
   logic [DecodeWidth-1:0] dec_valid;
   ol_decode_t [DecodeWidth-1:0] dec;
@@ -84,6 +85,12 @@ module tb_lpbuf_store;
     check(same, what);
   endfunction
 
+  // Compare the parcel after the block length, the second half of a straddling instruction
+  function automatic void check_upper(logic [15:0] expected, string what);
+    check(rep_load_data[Len] == expected, $sformatf(
+          "%s: got %h, expected %h", what, rep_load_data[Len], expected));
+  endfunction
+
   initial begin
     rst_n = 1'b0;
     cap_valid = 1'b0;
@@ -97,8 +104,8 @@ module tb_lpbuf_store;
     // Load the first block of a two-block loop while its second block is captured
     $display("store: two-block loop, first replay loaded beside the last capture");
     #1;
-    cap_valid = 1'b1;
-    cap_index = lpbuf_blk_t'(0);
+    cap_valid   = 1'b1;
+    cap_index   = lpbuf_blk_t'(0);
     cap_parcels = block_parcels(1);
     @(posedge clk);
     #1;
@@ -106,13 +113,18 @@ module tb_lpbuf_store;
     cap_parcels = block_parcels(2);
     rep_load_idx = lpbuf_blk_t'(0);
     #1;
-    check_load(block_parcels(1), "block 0 loads its own captured parcels during the capture of block 1");
+    check_load(block_parcels(1),
+               "block 0 loads its own captured parcels during the capture of block 1");
+    check_upper(block_parcels(2) [0], "block 0 loads parcel 0 of block 1 during its capture");
     @(posedge clk);
     #1;
     cap_valid = 1'b0;
     rep_load_idx = lpbuf_blk_t'(1);
     #1;
     check_load(block_parcels(2), "block 1 loads its captured parcels");
+    rep_load_idx = lpbuf_blk_t'(0);
+    #1;
+    check_upper(block_parcels(2) [0], "block 0 loads parcel 0 of block 1 from the storage");
 
     // Load a one-block loop in the cycle its block is captured
     $display("store: one-block loop, first replay loaded beside its capture");

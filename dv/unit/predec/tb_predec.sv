@@ -78,7 +78,8 @@ module tb_predec;
   ol_decode_t [DecodeWidth-1:0] dec;
   logic [2:0] ev_lpbuf;
 
-  // Loop storage, unused because no block here is captured or replayed
+  // Loop storage, written and read by the blocks of the replay cases
+  ol_lpbuf_mark_t view_mark;
   logic cap_valid;
   lpbuf_blk_t cap_index;
   blk_len_t cap_len;
@@ -88,7 +89,7 @@ module tb_predec;
   blk_len_t rep_len;
   logic rep_served;
   lpbuf_blk_t rep_load_idx;
-  logic [BlockParcels-1:0][15:0] rep_load_data;
+  logic [BlockParcels:0][15:0] rep_load_data;
   logic pd_replay;
 
   ol_predec u_predec (
@@ -105,7 +106,7 @@ module tb_predec;
       .view_final_i     (view_final),
       .view_pred_i      (view_pred),
       .view_ctx_i       (view_ctx),
-      .view_mark_i      ('0),
+      .view_mark_i      (view_mark),
       .view_next_valid_i(view_next_valid),
       .view_next_start_i(view_next_start),
       .dec_redir_valid_o(dec_redir_valid),
@@ -192,6 +193,9 @@ module tb_predec;
   // Blocks of a directed case, allocated before any random one
   ol_pred_t forced_pred[$];
   int forced_err[$];
+  ol_lpbuf_mark_t forced_mark[$];
+  bit forced_unserved[$];
+  bit replay_mode;
 
   // Block 0 of a directed case as delivered
   bit dir_seen;
@@ -382,6 +386,8 @@ module tb_predec;
   bit b_err[Ids];
   int b_err_parcel[Ids];
   bit b_first[Ids];
+  ol_lpbuf_mark_t b_mark[Ids];
+  bit b_unserved[Ids];
 
   // Expectations
   bit x_valid[Ids];
@@ -480,6 +486,8 @@ module tb_predec;
   int st_updates;
   int st_clears;
   int st_traps;
+  int st_lpbuf;
+  int exp_lpbuf;
 
   function automatic int live_count();
     return int'(ftq_id_t'(tail - head));
@@ -592,6 +600,8 @@ module tb_predec;
     b_pred[id] = pred;
     b_ctx[id] = ctx_id_t'(rnd(CtxIds));
     b_first[id] = next_first;
+    b_mark[id] = '0;
+    b_unserved[id] = 1'b0;
     x_valid[id] = 1'b0;
     x_count[id] = 0;
     x_checked[id] = 0;
@@ -613,6 +623,10 @@ module tb_predec;
     id = tail;
     err_parcel = forced_err.pop_front();
     allocate(forced_pred.pop_front(), 2);
+    if (forced_mark.size() > 0) begin
+      b_mark[id] = forced_mark.pop_front();
+      b_unserved[id] = forced_unserved.pop_front();
+    end
     if (err_parcel < int'(BlockParcels)) begin
       b_err[id] = 1'b1;
       b_err_parcel[id] = err_parcel;
@@ -675,6 +689,12 @@ module tb_predec;
     x_redir_lane[id] = -1;
     x_carry[id] = 1'b0;
     if (skip == 1) st_straddles++;
+
+    // A replayed block that the loop storage cannot serve is removed whole and fetched again
+    if (b_unserved[id]) begin
+      name_insn(id, 0, 1'b0, BR_NONE, 1'b0, 1'b1, start, 1'b0, 1'b0);
+      return;
+    end
 
     // Nothing of the block left but the tail of the previous instruction
     if (err && err_parcel >= len) coverage[CASE_LATE_ERR]++;
@@ -884,6 +904,7 @@ module tb_predec;
     end
     x_checked[got.id]++;
     st_lanes++;
+    if (b_mark[got.id].replay) exp_lpbuf++;
 
     // A fault is trapped later, other instructions may resolve as branches
     if (got.fault) begin
@@ -1060,7 +1081,7 @@ module tb_predec;
     end
 
     // A clear of the loop buffer never drops instructions
-    clear = !stream && chance(2);
+    clear = !stream && !replay_mode && chance(2);
 
     // Return-stack value in the cycle after a decode redirect of a return
     ras_pc = ras_due ? ras_value : region_pc();
@@ -1073,10 +1094,16 @@ module tb_predec;
     view_final = id_live(view_id) && b_final[view_id];
     view_pred = b_pred[view_id];
     view_ctx = b_ctx[view_id];
+    view_mark = b_mark[view_id];
     view_next_valid = id_live(view_id + ftq_id_t'(1));
     view_next_start = b_start[view_id+ftq_id_t'(1)];
 
-    // Fetch responses in block order
+    // Fetch responses in block order, none for a replayed block
+    while (!rsp_offer && id_live(
+        fetch_ptr
+    ) && b_mark[fetch_ptr].replay) begin
+      fetch_ptr = fetch_ptr + ftq_id_t'(1);
+    end
     if (!rsp_offer && id_live(fetch_ptr) && (stream || chance(60))) begin
       rsp_offer = 1'b1;
       rsp_offer_id = fetch_ptr;
@@ -1103,6 +1130,7 @@ module tb_predec;
         if (dec_valid[k]) check_lane(dec[k]);
       end
     end
+    st_lpbuf += int'(ev_lpbuf);
 
     // Apply the flush at the end of the cycle
     if (rsp_fire) begin
@@ -1139,12 +1167,13 @@ module tb_predec;
       next_start = flush.next;
       next_first = 1'b1;
     end else if (decode_ack && flush.whole) begin
-      // A decode cut at parcel 0 removes the block, and its ID is used again
+      // A decode cut at parcel 0 removes the block, and its ID is used again. A restart at the
+      // block's own start reads from parcel 1 again after a straddling instruction.
       st_dec_redirects++;
       remove_from(flush.id);
       if (ftq_id_t'(check_id - head) > ftq_id_t'(flush.id - head)) check_id = flush.id;
       next_start = flush.next;
-      next_first = 1'b1;
+      next_first = flush.next != b_start[flush.id];
     end else if (decode_ack) begin
       ftq_id_t id;
       id = flush.id;
@@ -1225,8 +1254,8 @@ module tb_predec;
       if (forced_pred.size() > 0) begin
         allocate_forced();
       end else begin
-        allocate(stream ? stream_pred(next_start, stream_len) : make_pred(next_start),
-                 stream ? 3 : 2 + int'(rnd(6)));
+        allocate(stream ? stream_pred(next_start, stream_len) : replay_mode ? stream_pred(
+                 next_start, BlockParcels) : make_pred(next_start), stream ? 3 : 2 + int'(rnd(6)));
       end
     end
   endtask
@@ -1251,6 +1280,8 @@ module tb_predec;
     trap_valid = 1'b0;
     forced_pred.delete();
     forced_err.delete();
+    forced_mark.delete();
+    forced_unserved.delete();
     held_valid = '0;
     next_first = 1'b1;
   endtask
@@ -1506,6 +1537,112 @@ module tb_predec;
     else failed++;
   endtask
 
+  // Replay cases: a two-block loop whose first block ends in a 32-bit instruction that crosses its
+  // length, captured, replayed and left by a fetched closing block
+
+  task automatic push_block(ol_pred_t pred, logic capture, logic replay, int index, bit unserved);
+    forced_pred.push_back(pred);
+    forced_err.push_back(BlockParcels);
+    forced_mark.push_back('{capture: capture, replay: replay, index: lpbuf_blk_t'(index)});
+    forced_unserved.push_back(unserved);
+  endtask
+
+  task automatic run_replay(string name, int len_a, int pos_b, bit unserved, output bit ok);
+    localparam logic [31:0] Addi = 32'h0015_0513;
+    pc_t top;
+    pc_t start_b;
+    ol_pred_t pred_a;
+    ol_pred_t pred_b;
+    int blocks;
+    int c;
+    directed = 1'b1;
+    replay_mode = 1'b1;
+    stream_mode = 1'b0;
+    fault_rate = 0;
+    rng = 64'h0FED_CBA9_8765_4321;
+    salt = 64'd13;
+    base = DirectedBase;
+    errors = 0;
+    apply_reset();
+    st_lpbuf = 0;
+    exp_lpbuf = 0;
+    st_dec_redirects = 0;
+
+    // Build the loop: the addi straddles into B, whose bne closes the loop
+    top = DirectedBase + pc_t'(32'h300);
+    start_b = top + pc_t'(len_a);
+    for (int i = 0; i < 64; i++) region[int'(top-DirectedBase)+i] = CNop;
+    put32(start_b - pc_t'(1), Addi);
+    put32(start_b + pc_t'(pos_b), enc_branch(3'b001, -2 * (len_a + pos_b)));
+    pred_a = predict_block(top, no_slot(len_a), 2'b00, '0);
+    pred_b = predict_block(start_b, one_slot(pos_b, BR_COND, 1'b0, top), 2'b01, '0);
+
+    // Capture both blocks, then replay them and leave through a fetched B, or replay a B whose
+    // length differs from the captured one
+    push_block(pred_a, 1'b1, 1'b0, 0, 1'b0);
+    push_block(pred_b, 1'b1, 1'b0, 1, 1'b0);
+    push_block(pred_a, 1'b0, 1'b1, 0, 1'b0);
+    if (unserved) begin
+      push_block(predict_block(start_b, one_slot(pos_b, BR_COND, 1'b0, top), 2'b00, '0), 1'b0, 1'b1,
+                 1, 1'b1);
+      blocks = 4;
+    end else begin
+      push_block(pred_b, 1'b0, 1'b1, 1, 1'b0);
+      push_block(pred_a, 1'b0, 1'b1, 0, 1'b0);
+      push_block(pred_b, 1'b0, 1'b0, 0, 1'b0);
+      blocks = 6;
+    end
+
+    c = 0;
+    while (c < 600 && ftq_id_t'(head) < ftq_id_t'(blocks)) begin
+      step(1'b0, 0);
+      c++;
+    end
+    if (c >= 600) fail($sformatf("%s: the loop blocks did not retire", name));
+
+    // Every B, replayed or fetched, starts at parcel 1 after the whole addi
+    for (int id = 0; id < blocks; id++) begin
+      bit is_b;
+      is_b = b_start[id] == start_b;
+      if (x_count[id] == 0) begin
+        fail($sformatf("%s: block %0d delivered nothing", name, id));
+      end else if (is_b && x_lane[id][0].off != parcel_t'(1)) begin
+        fail($sformatf("%s: block %0d starts at parcel %0d", name, id, x_lane[id][0].off));
+      end else if (!is_b && (x_lane[id][x_count[id]-1].insn != Addi ||
+                             x_lane[id][x_count[id]-1].off != parcel_t'(len_a - 1))) begin
+        fail($sformatf("%s: block %0d does not end in the whole addi", name, id));
+      end
+    end
+    if (unserved && (st_dec_redirects != 1 || b_mark[3].replay)) begin
+      fail(
+          $sformatf(
+          "%s: %0d decode redirects, block 3 replayed %0d", name, st_dec_redirects, b_mark[3].replay
+          ));
+    end
+    if (st_lpbuf != exp_lpbuf || exp_lpbuf == 0) begin
+      fail($sformatf(
+           "%s: %0d replayed instructions counted, %0d delivered", name, st_lpbuf, exp_lpbuf));
+    end
+    directed = 1'b0;
+    replay_mode = 1'b0;
+    ok = errors == 0;
+    $display("replay %s: %0d replayed instructions: %s", name, exp_lpbuf, ok ? "passed" : "FAILED");
+  endtask
+
+  task automatic run_replay_cases(inout int passed, inout int failed);
+    bit ok;
+    $display("replay cases: a captured block ending in a straddling addi");
+    run_replay("addi crossing the length at parcel 4", 5, 6, 1'b0, ok);
+    if (ok) passed++;
+    else failed++;
+    run_replay("addi at parcel 15", 16, 4, 1'b0, ok);
+    if (ok) passed++;
+    else failed++;
+    run_replay("replay of another length fetched again", 5, 6, 1'b1, ok);
+    if (ok) passed++;
+    else failed++;
+  endtask
+
   // Measure delivered instructions per cycle on sequential blocks
   task automatic run_stream(int len, output real insn_rate, output real block_rate);
     int insns;
@@ -1547,6 +1684,8 @@ module tb_predec;
     failed = 0;
     cycle = 0;
     directed = 1'b0;
+    replay_mode = 1'b0;
+    view_mark = '0;
     rst_n = 1'b0;
     flush = '0;
     ras_pc = '0;
@@ -1583,6 +1722,9 @@ module tb_predec;
 
     // Directed cases of the crossing and last-parcel rules
     run_directed_cases(passed, failed);
+
+    // Replayed blocks with straddling instructions
+    run_replay_cases(passed, failed);
 
     // Throughput on straight-line code, 32-byte blocks
     errors = 0;
