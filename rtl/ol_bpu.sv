@@ -71,6 +71,7 @@ module ol_bpu
   ctx_id_t ctx;
   logic reclaim;
   ctx_id_t reclaim_ctx;
+  logic lpbuf_stop;
   ol_struct_mask_t clk_en;
   ol_events_t events;
 
@@ -423,6 +424,7 @@ module ol_bpu
       .ctx_o              (ctx),
       .reclaim_o          (reclaim),
       .reclaim_ctx_o      (reclaim_ctx),
+      .lpbuf_stop_o       (lpbuf_stop),
       .clk_en_o           (clk_en),
       .events_i           (events)
   );
@@ -437,7 +439,7 @@ module ol_bpu
       .hold_i               (hold || update_hold),
       .reset_pc_i           (reset_pc_i),
       .ctx_i                (ctx),
-      .lpbuf_clear_i        (clear.lpbuf),
+      .lpbuf_clear_i        (lpbuf_stop),
       .idle_o               (pred_idle),
       .flush_i              (flush),
       .ras_restore_pc_i     (ras_restore_pc),

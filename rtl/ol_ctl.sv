@@ -41,6 +41,7 @@ module ol_ctl
     output ctx_id_t         ctx_o,
     output logic            reclaim_o,
     output ctx_id_t         reclaim_ctx_o,
+    output logic            lpbuf_stop_o,
     output ol_struct_mask_t clk_en_o,
 
     // Counted events
@@ -165,6 +166,7 @@ module ol_ctl
   logic [63:0] csr_rdata;
   logic [63:0] counter_value;
   logic ctrl_write;
+  logic ctrl_clears;
   logic flush_write;
   logic count_clear;
   ol_struct_mask_t flush_mask;
@@ -264,6 +266,8 @@ module ol_ctl
     end
   end
 
+  assign ctrl_clears = ctrl_write && (ctrl_q & ~csr_req_i.wdata[CtrlBits-1:0]) != '0;
+
   assign enable_o = enable_of_bits(ctrl_q);
 
   // ---------------------------------------------------------------------------------------------
@@ -358,6 +362,10 @@ module ol_ctl
   assign clear_o = seq_q == SeqClear ? mask_q : '0;
   assign reclaim_o = seq_q == SeqClear && reclaim_q;
   assign reclaim_ctx_o = victim_q;
+
+  // End the loop-buffer lock on every flush command, every reclaim and every cleared CTRL bit
+  // A CTRL write ends it in its own cycle, so that no block is replayed under the new value.
+  assign lpbuf_stop_o = seq_q == SeqClear || ctrl_clears;
 
   always_comb begin
     sweep_o.valid = seq_q == SeqReset || seq_q == SeqSweep;
@@ -587,6 +595,13 @@ module ol_ctl
       end
     end
   end
+
+  LockEndsOnClear_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) seq_q == SeqClear |-> lpbuf_stop_o);
+
+  LockEndsOnCtrlClear_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   ctrl_write && (ctrl_q & ~csr_req_i.wdata[CtrlBits-1:0]) != '0 |-> lpbuf_stop_o);
 
   MapKeysUnique_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !map_duplicate);

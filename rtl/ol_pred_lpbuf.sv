@@ -276,6 +276,10 @@ module ol_pred_lpbuf
   LockedAfterFlushEnds_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       state_q == LP_LOCKED && flush_i.valid |=> state_q == LP_IDLE);
+  // A flush command, a reclaim or a cleared CTRL bit leaves no replay behind
+  StopEndsLock_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      clear_i |=> state_q == LP_IDLE && !replay_q);
   StateKnown_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
       {state_q, replay_q, s3_lock_o}

@@ -5,6 +5,8 @@ module tb_pred_lpbuf;
 
   localparam pc_t Top = pc_t'(38'h800);
   localparam loop_idx_t Entry = loop_idx_t'(3);
+  localparam logic [11:0] AddrCtrl = 12'h000;
+  localparam logic [11:0] AddrFlush = 12'h008;
 
   // Clock and reset
   logic clk = 1'b0;
@@ -32,6 +34,47 @@ module tb_pred_lpbuf;
   logic s3_lock;
   ol_lpbuf_mark_t s3_mark;
 
+  // Control unit, whose lock-end event and CTRL.LPBUF join the driven ones
+  logic csr_valid;
+  logic csr_ready;
+  ol_csr_req_t csr_req;
+  logic csr_rsp_valid;
+  ol_csr_rsp_t csr_rsp;
+  ol_enable_t ctl_enable;
+  logic ctl_ready;
+  logic ctl_hold;
+  logic ctl_stop;
+
+  ol_ctl u_ctl (
+      .clk_i              (clk),
+      .rst_ni             (rst_n),
+      .csr_req_valid_i    (csr_valid),
+      .csr_req_ready_o    (csr_ready),
+      .csr_req_i          (csr_req),
+      .csr_rsp_valid_o    (csr_rsp_valid),
+      .csr_rsp_ready_i    (1'b1),
+      .csr_rsp_o          (csr_rsp),
+      .redir_fire_i       (1'b0),
+      .redir_i            ('0),
+      .pred_idle_i        (1'b1),
+      .update_empty_i     (1'b1),
+      .ftq_ctx_in_use_i   ('0),
+      .update_ctx_in_use_i('0),
+      .access_i           ('0),
+      .enable_o           (ctl_enable),
+      .ready_o            (ctl_ready),
+      .hold_o             (ctl_hold),
+      .sweep_o            (),
+      .clear_o            (),
+      .discard_o          (),
+      .ctx_o              (),
+      .reclaim_o          (),
+      .reclaim_ctx_o      (),
+      .lpbuf_stop_o       (ctl_stop),
+      .clk_en_o           (),
+      .events_i           ('0)
+  );
+
   // Take the lock's own S3 override as the flush unless an older flush is driven
   ol_flush_t flush;
   logic s3_alive;
@@ -50,8 +93,8 @@ module tb_pred_lpbuf;
   ol_pred_lpbuf u_dut (
       .clk_i         (clk),
       .rst_ni        (rst_n),
-      .enable_i      (enable),
-      .clear_i       (clear),
+      .enable_i      (enable && ctl_enable.lpbuf),
+      .clear_i       (clear || ctl_stop),
       .flush_i       (flush),
       .s1_fire_i     (s1_fire),
       .s1_replay_o   (s1_replay),
@@ -173,6 +216,19 @@ module tb_pred_lpbuf;
     other_flush = '0;
   endtask
 
+  // Write a CSR and wait until the control unit runs again
+  task automatic csr_write(logic [11:0] addr, logic [63:0] data);
+    csr_valid = 1'b1;
+    csr_req   = '{write: 1'b1, addr: addr, wdata: data};
+    do @(posedge clk); while (!csr_ready);
+    #1;
+    csr_valid = 1'b0;
+    while (ctl_hold) begin
+      @(posedge clk);
+      #1;
+    end
+  endtask
+
   task automatic reset_dut();
     rst_n = 1'b0;
     repeat (2) @(posedge clk);
@@ -198,6 +254,17 @@ module tb_pred_lpbuf;
     replay_b = block_b;
   end
 
+  // Capture and lock on the two-block loop far from its trip count, and replay its first block
+  task automatic lock_and_keep(string what);
+    at_s3(block_a, LenA, 1'b0, '0, 1'b0, 1'b0, '0, {what, ": first A"});
+    at_s3(block_b, DescLenB, 1'b1, loop_entry(loop_count_t'(1), loop_count_t'(60)), 1'b0, 1'b0, '0,
+          {what, ": arming B"});
+    at_s3(block_a, LenA, 1'b0, '0, 1'b0, 1'b1, lpbuf_blk_t'(0), {what, ": captured A"});
+    at_s3(block_b, DescLenB, 1'b1, loop_entry(loop_count_t'(2), loop_count_t'(60)), 1'b1, 1'b1,
+          lpbuf_blk_t'(1), {what, ": locking B"});
+    at_s1(1'b1, lpbuf_blk_t'(0), replay_a, {what, ": replayed A"});
+  endtask
+
   // Capture and lock on the two-block loop, then replay to the trip count
   task automatic lock_and_replay(loop_count_t iter, loop_count_t trip);
     at_s3(block_a, LenA, 1'b0, '0, 1'b0, 1'b0, '0, "first A");
@@ -219,6 +286,8 @@ module tb_pred_lpbuf;
   initial begin
     enable = 1'b1;
     clear = 1'b0;
+    csr_valid = 1'b0;
+    csr_req = '0;
     other_flush = '0;
     s1_fire = 1'b0;
     s2_index = '0;
@@ -315,6 +384,26 @@ module tb_pred_lpbuf;
       at_s3(block_b, DescLenB, 1'b1, reversed_exit, 1'b0, 1'b0, '0,
             "B taken on the exit of a not-taken entry");
     end
+
+    $display("tb_pred_lpbuf: a flush command of another structure ends the lock");
+    reset_dut();
+    while (!ctl_ready) begin
+      @(posedge clk);
+      #1;
+    end
+    lock_and_keep("before the BTB flush");
+    csr_write(AddrFlush, 64'h2);
+    at_s1(1'b0, '0, '0, "after the BTB flush");
+
+    $display("tb_pred_lpbuf: a CTRL write that sets no bit keeps the lock");
+    lock_and_keep("before the CTRL rewrite");
+    csr_write(AddrCtrl, 64'h3ff);
+    at_s1(1'b1, lpbuf_blk_t'(1), replay_b, "replayed B after the CTRL rewrite");
+
+    $display("tb_pred_lpbuf: a CTRL write that clears the TAGE bit ends the lock");
+    csr_write(AddrCtrl, 64'h3fb);
+    at_s1(1'b0, '0, '0, "after CTRL.TAGE cleared");
+    csr_write(AddrCtrl, 64'h3ff);
 
     if (errors == 0) begin
       $display("PASS tb_pred_lpbuf: %0d checks", checks);
