@@ -106,6 +106,7 @@ module tb_ctx;
       .ctx_o              (ctx),
       .reclaim_o          (reclaim),
       .reclaim_ctx_o      (reclaim_ctx),
+      .lpbuf_stop_o       (),
       .clk_en_o           (clk_en),
       .events_i           ('0)
   );
