@@ -64,6 +64,9 @@ module ol_ctl
 
   localparam logic [CtrlBits-1:0] CtrlReset = 10'h3FF;
 
+  // Enables whose clearing ends a loop-buffer lock, all but FILTER and WAYPRED
+  localparam logic [CtrlBits-1:0] CtrlLockEnd = 10'h0FF;
+
   // Arrays swept for a reclaimed context ID
   localparam ol_struct_mask_t ReclaimMask = '{btb: 1'b1, ittage: 1'b1, default: 1'b0};
 
@@ -266,7 +269,7 @@ module ol_ctl
     end
   end
 
-  assign ctrl_clears = ctrl_write && (ctrl_q & ~csr_req_i.wdata[CtrlBits-1:0]) != '0;
+  assign ctrl_clears = ctrl_write && (ctrl_q & ~csr_req_i.wdata[CtrlBits-1:0] & CtrlLockEnd) != '0;
 
   assign enable_o = enable_of_bits(ctrl_q);
 
@@ -363,8 +366,9 @@ module ol_ctl
   assign reclaim_o = seq_q == SeqClear && reclaim_q;
   assign reclaim_ctx_o = victim_q;
 
-  // End the loop-buffer lock on every flush command, every reclaim and every cleared CTRL bit
+  // End the loop-buffer lock on every flush command, every reclaim and every cleared enable
   // A CTRL write ends it in its own cycle, so that no block is replayed under the new value.
+  // FILTER and WAYPRED change no prediction and leave the lock alone.
   assign lpbuf_stop_o = seq_q == SeqClear || ctrl_clears;
 
   always_comb begin
@@ -596,12 +600,20 @@ module ol_ctl
     end
   end
 
+  // Enables 0 to 7 that a CTRL write clears
+  logic enables_cleared;
+  assign enables_cleared = (ctrl_q[FlushBits-1:0] & ~csr_req_i.wdata[FlushBits-1:0]) != '0;
+
   LockEndsOnClear_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni) seq_q == SeqClear |-> lpbuf_stop_o);
 
   LockEndsOnCtrlClear_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   ctrl_write && (ctrl_q & ~csr_req_i.wdata[CtrlBits-1:0]) != '0 |-> lpbuf_stop_o);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ctrl_write && enables_cleared |->
+                   lpbuf_stop_o);
+
+  LockKeptOnFilterBits_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ctrl_write && !enables_cleared |->
+                   !lpbuf_stop_o);
 
   MapKeysUnique_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !map_duplicate);

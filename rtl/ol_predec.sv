@@ -656,7 +656,8 @@ module ol_predec
       b_to_c && b_mark_q.replay && rep_served_i && scan_skip |-> b_mark_q.index != '0);
   // A replayed block takes the second half of its straddling instruction from the loop storage
   ReplayNoWait_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) c_valid_q && c_replay_q |-> !c_strad_wait_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      c_valid_q && c_replay_q |-> !c_strad_wait_q);
   ReplayUnchecked_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       b_to_c && b_mark_q.replay && rep_served_i |-> !scan_named && !scan_fault_kept);

@@ -395,10 +395,14 @@ module tb_pred_lpbuf;
     csr_write(AddrFlush, 64'h2);
     at_s1(1'b0, '0, '0, "after the BTB flush");
 
-    $display("tb_pred_lpbuf: a CTRL write that sets no bit keeps the lock");
+    $display("tb_pred_lpbuf: a CTRL write that clears no enable keeps the lock");
     lock_and_keep("before the CTRL rewrite");
     csr_write(AddrCtrl, 64'h3ff);
     at_s1(1'b1, lpbuf_blk_t'(1), replay_b, "replayed B after the CTRL rewrite");
+    csr_write(AddrCtrl, 64'h0ff);
+    at_s1(1'b1, lpbuf_blk_t'(0), replay_a, "replayed A after FILTER and WAYPRED cleared");
+    csr_write(AddrCtrl, 64'h3ff);
+    at_s1(1'b1, lpbuf_blk_t'(1), replay_b, "replayed B after FILTER and WAYPRED set");
 
     $display("tb_pred_lpbuf: a CTRL write that clears the TAGE bit ends the lock");
     csr_write(AddrCtrl, 64'h3fb);
