@@ -41,6 +41,7 @@ module ol_ctl
     output ctx_id_t         ctx_o,
     output logic            reclaim_o,
     output ctx_id_t         reclaim_ctx_o,
+    output logic            lpbuf_stop_o,
     output ol_struct_mask_t clk_en_o,
 
     // Counted events
@@ -62,6 +63,9 @@ module ol_ctl
   localparam logic [11:0] AddrCounterBase = 12'h100;
 
   localparam logic [CtrlBits-1:0] CtrlReset = 10'h3FF;
+
+  // Enables whose clearing ends a loop-buffer lock, all but FILTER and WAYPRED
+  localparam logic [CtrlBits-1:0] CtrlLockEnd = 10'h0FF;
 
   // Arrays swept for a reclaimed context ID
   localparam ol_struct_mask_t ReclaimMask = '{btb: 1'b1, ittage: 1'b1, default: 1'b0};
@@ -165,6 +169,7 @@ module ol_ctl
   logic [63:0] csr_rdata;
   logic [63:0] counter_value;
   logic ctrl_write;
+  logic ctrl_clears;
   logic flush_write;
   logic count_clear;
   ol_struct_mask_t flush_mask;
@@ -264,6 +269,8 @@ module ol_ctl
     end
   end
 
+  assign ctrl_clears = ctrl_write && (ctrl_q & ~csr_req_i.wdata[CtrlBits-1:0] & CtrlLockEnd) != '0;
+
   assign enable_o = enable_of_bits(ctrl_q);
 
   // ---------------------------------------------------------------------------------------------
@@ -358,6 +365,11 @@ module ol_ctl
   assign clear_o = seq_q == SeqClear ? mask_q : '0;
   assign reclaim_o = seq_q == SeqClear && reclaim_q;
   assign reclaim_ctx_o = victim_q;
+
+  // End the loop-buffer lock on every flush command, every reclaim and every cleared enable
+  // A CTRL write ends it in its own cycle, so that no block is replayed under the new value.
+  // FILTER and WAYPRED change no prediction and leave the lock alone.
+  assign lpbuf_stop_o = seq_q == SeqClear || ctrl_clears;
 
   always_comb begin
     sweep_o.valid = seq_q == SeqReset || seq_q == SeqSweep;
@@ -587,6 +599,21 @@ module ol_ctl
       end
     end
   end
+
+  // Enables 0 to 7 that a CTRL write clears
+  logic enables_cleared;
+  assign enables_cleared = (ctrl_q[FlushBits-1:0] & ~csr_req_i.wdata[FlushBits-1:0]) != '0;
+
+  LockEndsOnClear_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) seq_q == SeqClear |-> lpbuf_stop_o);
+
+  LockEndsOnCtrlClear_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ctrl_write && enables_cleared |->
+                   lpbuf_stop_o);
+
+  LockKeptOnFilterBits_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ctrl_write && !enables_cleared |->
+                   !lpbuf_stop_o);
 
   MapKeysUnique_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !map_duplicate);
