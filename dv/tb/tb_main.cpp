@@ -1143,8 +1143,10 @@ uint64_t Harness::served_count(const std::vector<uint64_t>& locks) const {
 
 // Take a CSR write that ends the lock when one is in place
 void Harness::note_lock_end(const ol::CsrReq& request) {
-  const bool flush = request.addr == kFlush;
-  const bool clears = request.addr == kCtrl && (ctrl_now_ & ~request.wdata & 0x3ff) != 0;
+  // Count a FLUSH write that names a structure and a CTRL write that clears one of enables 0 to 7
+  // only, because FILTER and WAYPRED change no prediction
+  const bool flush = request.addr == kFlush && (request.wdata & 0x3ff) != 0;
+  const bool clears = request.addr == kCtrl && (ctrl_now_ & ~request.wdata & 0xff) != 0;
   if (request.addr == kCtrl) ctrl_now_ = request.wdata & 0x3ff;
   if (!(flush || clears) || !replaying_ || lock_end_.pending) return;
   lock_end_.pending = true;
