@@ -3,6 +3,7 @@ rtl/ol_sram_sp.sv
 rtl/ol_regfile.sv
 rtl/ol_clock_gate.sv
 rtl/ol_ubtb.sv
+rtl/ol_btb_region.sv
 rtl/ol_btb.sv
 rtl/ol_tage_table.sv
 rtl/ol_tage.sv

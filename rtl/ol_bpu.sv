@@ -102,6 +102,8 @@ module ol_bpu
 
   // BTB
   logic btb_rd_valid;
+  logic btb_rd_filtered;
+  btb_way_t btb_rd_way;
   pc_t btb_rd_pc;
   ctx_id_t btb_rd_ctx;
   ol_btb_rsp_t btb_rsp;
@@ -125,6 +127,7 @@ module ol_bpu
 
   // Direction predictor
   logic dir_rd_valid;
+  logic dir_rd_filtered;
   pc_t dir_rd_pc;
   ol_ckpt_t dir_rd_ckpt;
   ol_dir_rsp_t dir_rsp;
@@ -156,6 +159,7 @@ module ol_bpu
   logic loop_read;
   logic [LoopIdxBits:0] loop_write_count;
   logic sc_rd_valid;
+  logic sc_rd_filtered;
   pc_t sc_rd_pc;
   sc_line_t sc_rdata;
   sc_thr_t sc_thr;
@@ -169,6 +173,7 @@ module ol_bpu
 
   // Indirect tables
   logic itt_rd_valid;
+  logic itt_rd_filtered;
   pc_t itt_rd_pc;
   ol_ckpt_t itt_rd_ckpt;
   ctx_id_t itt_rd_ctx;
@@ -308,13 +313,15 @@ module ol_bpu
     access = '0;
     access.ubtb = ubtb_read || ubtb_s3_valid || btb_wr_valid || region_write || clear.ubtb ||
         clear.btb || flush.fencei || reclaim;
-    access.btb = (btb_rd_valid && enable.btb) || btb_touch_valid ||
-        (btb_upd_req.valid && btb_upd_rsp.gnt) || reclaim;
-    access.tage = (dir_rd_valid && enable.tage) || tage_train;
-    access.sc = (sc_rd_valid && enable.sc) || (sc_upd_req.valid && sc_upd_rsp.gnt) ||
-        (retire_valid && commit_upd_valid && enable.sc);
+    access.btb = (btb_rd_valid && enable.btb && !(btb_rd_filtered && enable.filter)) ||
+        btb_touch_valid || (btb_upd_req.valid && btb_upd_rsp.gnt) || reclaim;
+    access.tage = (dir_rd_valid && enable.tage && !(dir_rd_filtered && enable.filter)) ||
+        tage_train;
+    access.sc = (sc_rd_valid && enable.sc && !(sc_rd_filtered && enable.filter)) ||
+        (sc_upd_req.valid && sc_upd_rsp.gnt) || (retire_valid && commit_upd_valid && enable.sc);
     access.loop = (loop_rd_valid && enable.loop) || loop_s3_valid || flush.valid || retire_valid;
-    access.ittage = (itt_rd_valid && enable.ittage) || itt_train;
+    access.ittage = (itt_rd_valid && enable.ittage && !(itt_rd_filtered && enable.filter)) ||
+        itt_train;
     access.ras = ras_s3_valid || flush.valid || retire_valid || reclaim;
     access.lpbuf = lpbuf_cap_valid;
   end
@@ -458,6 +465,8 @@ module ol_bpu
       .ubtb_s3_desc_o       (ubtb_s3_desc),
       .ubtb_s3_dir_o        (ubtb_s3_dir),
       .btb_rd_valid_o       (btb_rd_valid),
+      .btb_rd_filtered_o    (btb_rd_filtered),
+      .btb_rd_way_o         (btb_rd_way),
       .btb_rd_pc_o          (btb_rd_pc),
       .btb_rd_ctx_o         (btb_rd_ctx),
       .btb_rsp_i            (btb_rsp),
@@ -469,6 +478,7 @@ module ol_bpu
       .btb_touch_set_o      (btb_touch_set),
       .btb_touch_way_o      (btb_touch_way),
       .dir_rd_valid_o       (dir_rd_valid),
+      .dir_rd_filtered_o    (dir_rd_filtered),
       .dir_rd_pc_o          (dir_rd_pc),
       .dir_rd_ckpt_o        (dir_rd_ckpt),
       .dir_rsp_i            (dir_rsp),
@@ -479,10 +489,12 @@ module ol_bpu
       .loop_s3_id_o         (loop_s3_id),
       .loop_s3_pred_o       (loop_s3_pred),
       .sc_rd_valid_o        (sc_rd_valid),
+      .sc_rd_filtered_o     (sc_rd_filtered),
       .sc_rd_pc_o           (sc_rd_pc),
       .sc_rdata_i           (sc_rdata),
       .sc_thr_i             (sc_thr),
       .itt_rd_valid_o       (itt_rd_valid),
+      .itt_rd_filtered_o    (itt_rd_filtered),
       .itt_rd_pc_o          (itt_rd_pc),
       .itt_rd_ckpt_o        (itt_rd_ckpt),
       .itt_rd_ctx_o         (itt_rd_ctx),
@@ -568,14 +580,18 @@ module ol_bpu
       .Cfg(Cfg)
   ) u_btb (
       .clk_i         (clk_btb),
+      .free_clk_i    (clk_i),
       .rst_ni        (rst_ni),
       .enable_i      (enable.btb),
       .waypred_i     (enable.waypred),
+      .filter_i      (enable.filter),
       .clear_i       (clear.btb),
       .sweep_i       (sweep),
       .reclaim_i     (reclaim),
       .reclaim_ctx_i (reclaim_ctx),
       .rd_valid_i    (btb_rd_valid),
+      .rd_filtered_i (btb_rd_filtered),
+      .rd_way_i      (btb_rd_way),
       .rd_pc_i       (btb_rd_pc),
       .rd_ctx_i      (btb_rd_ctx),
       .rsp_o         (btb_rsp),
@@ -606,8 +622,10 @@ module ol_bpu
       .clk_i             (clk_tage),
       .rst_ni            (rst_ni),
       .enable_i          (enable.tage),
+      .filter_i          (enable.filter),
       .sweep_i           (sweep),
       .rd_valid_i        (dir_rd_valid),
+      .rd_filtered_i     (dir_rd_filtered),
       .rd_pc_i           (dir_rd_pc),
       .rd_ckpt_i         (dir_rd_ckpt),
       .rsp_o             (dir_rsp),
@@ -638,6 +656,7 @@ module ol_bpu
       .rst_ni(rst_ni),
       .loop_enable_i(enable.loop),
       .sc_enable_i(enable.sc),
+      .sc_filter_i(enable.filter),
       .sweep_i(sweep),
       .loop_clear_i(clear.loop),
       .sc_clear_i(clear.sc),
@@ -653,6 +672,7 @@ module ol_bpu
       .commit_upd_valid_i(commit_upd_valid),
       .commit_upd_i(commit_upd),
       .sc_rd_valid_i(sc_rd_valid),
+      .sc_rd_filtered_i(sc_rd_filtered),
       .sc_rd_pc_i(sc_rd_pc),
       .sc_rdata_o(sc_rdata),
       .sc_thr_o(sc_thr),
@@ -675,8 +695,10 @@ module ol_bpu
       .clk_i(clk_ittage),
       .rst_ni(rst_ni),
       .enable_i(enable.ittage),
+      .filter_i(enable.filter),
       .sweep_i(sweep),
       .rd_valid_i(itt_rd_valid),
+      .rd_filtered_i(itt_rd_filtered),
       .rd_pc_i(itt_rd_pc),
       .rd_ckpt_i(itt_rd_ckpt),
       .rd_ctx_i(itt_rd_ctx),

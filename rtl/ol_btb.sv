@@ -8,11 +8,13 @@ module ol_btb
     parameter type upd_rsp_t = ol_btb_upd_rsp_t
 ) (
     input logic clk_i,
+    input logic free_clk_i,
     input logic rst_ni,
 
     // Controls
     input logic      enable_i,
     input logic      waypred_i,
+    input logic      filter_i,
     input logic      clear_i,
     input ol_sweep_t sweep_i,
 
@@ -22,6 +24,8 @@ module ol_btb
 
     // S1 read, S2 result
     input  logic        rd_valid_i,
+    input  logic        rd_filtered_i,
+    input  btb_way_t    rd_way_i,
     input  pc_t         rd_pc_i,
     input  ctx_id_t     rd_ctx_i,
     output ol_btb_rsp_t rsp_o,
@@ -59,7 +63,6 @@ module ol_btb
   localparam int unsigned Sets = Cfg.btb_sets;
   localparam int unsigned Ways = Cfg.btb_ways;
   localparam int unsigned Rows = Cfg.sram_rows;
-  localparam int unsigned Regions = Cfg.region_entries;
   localparam int unsigned Halves = Sets / Rows;
   localparam int unsigned WayBits = $clog2(Ways);
   localparam int unsigned TreeBits = Ways - 1;
@@ -71,8 +74,7 @@ module ol_btb
   typedef logic [Ways-1:0] way_mask_t;
 
   // Check the build
-  if (Sets != BtbSets || Ways != BtbWays || Rows != SramRows || Halves != 2 ||
-      Regions != RegionEntries) begin : gen_size_check
+  if (Sets != BtbSets || Ways != BtbWays || Rows != SramRows || Halves != 2) begin : gen_size_check
     $error("ol_btb is built for two halves of SramRows sets and the package sizes");
   end
 
@@ -110,49 +112,15 @@ module ol_btb
     return way;
   endfunction
 
-  // Expand a slot target, dropping far slots of an invalid region or of another context
-  function automatic slot_info_t slot_expand(btb_slot_t slot, ctx_id_t ctx, upper_t near_upper,
-                                             region_entry_t [Regions-1:0] regions,
-                                             logic [Regions-1:0] region_live);
-    slot_info_t info;
-    region_entry_t region;
-    region = regions[slot.region];
-    info.valid  = slot.valid &&
-        (!slot.far_target || (region_live[slot.region] && region.ctx == ctx));
-    info.pos = slot.pos;
-    info.kind = slot.kind;
-    info.rvc = slot.rvc;
-    info.target = {slot.far_target ? region.upper : near_upper, slot.offset};
-    return info;
-  endfunction
-
-  // Keep slot 1 valid only behind a valid slot 0
-  function automatic blk_desc_t desc_pack(blk_len_t len, slot_info_t [1:0] slot);
-    blk_desc_t desc;
-    desc.len  = len;
-    desc.slot = '0;
-    if (slot[0].valid) begin
-      desc.slot[0] = slot[0];
-      if (slot[1].valid) begin
-        desc.slot[1] = slot[1];
-      end
-    end else if (slot[1].valid) begin
-      desc.slot[0] = slot[1];
-    end
-    return desc;
-  endfunction
-
   // Flop state
   logic [Sets-1:0][Ways-1:0] valid_q;
   logic [Sets-1:0][Ways-1:0] valid_d;
   logic [Sets-1:0][TreeBits-1:0] plru_q;
   logic [Sets-1:0][TreeBits-1:0] plru_d;
-  region_entry_t [Regions-1:0] region_q;
-  logic [Regions-1:0] region_live_q;
-  region_idx_t region_ptr_q;
 
   // S2 stage
   logic s2_valid_q;
+  logic s2_filtered_q;
   btb_tag_t s2_tag_q;
   upper_t s2_upper_q;
   ctx_id_t s2_ctx_q;
@@ -187,6 +155,7 @@ module ol_btb
   logic sweep_check;
   btb_set_t rd_set;
   logic rd_fire;
+  logic rd_skip;
   way_mask_t rd_valid_ways;
   logic rd_any_valid;
   btb_way_t rd_mru_way;
@@ -218,7 +187,6 @@ module ol_btb
   logic s2_cmp_valid;
   btb_entry_t [Ways-1:0] report_row;
   way_mask_t report_fresh;
-  slot_info_t [Ways-1:0][1:0] s2_slot;
   way_mask_t s2_valid_ways;
   way_mask_t s2_way_hit;
   way_mask_t s2_way_sel;
@@ -236,8 +204,6 @@ module ol_btb
   btb_way_t free_way;
   btb_way_t write_way;
 
-  logic [Regions-1:0] region_match;
-
   // Hold prediction and training during a sweep
   // A context sweep reads a row of both halves in phase 0 and clears the matching valid bits in
   // phase 1, while a reset or flush sweep writes zeros.
@@ -249,6 +215,7 @@ module ol_btb
   // Launch the S1 read
   assign rd_set = btb_set_of(rd_pc_i);
   assign rd_fire = rd_valid_i && enable_i && !sweep_active;
+  assign rd_skip = rd_filtered_i && filter_i;
 
   // Predict the way from the valid bits and tree at the start of the S1 cycle
   // The choice needs only flops and the set hash, so it settles in parallel with rd_valid_i and
@@ -266,7 +233,17 @@ module ol_btb
     end
   end
 
-  assign rd_pred_way = rd_valid_ways[rd_mru_way] ? rd_mru_way : rd_low_way;
+  // A micro-BTB hit predicts the way it was copied from, which inclusion keeps valid and holding
+  // the block's tag, so a filtered read never makes a second read.
+  always_comb begin
+    if (rd_filtered_i) begin
+      rd_pred_way = rd_way_i;
+    end else if (rd_valid_ways[rd_mru_way]) begin
+      rd_pred_way = rd_mru_way;
+    end else begin
+      rd_pred_way = rd_low_way;
+    end
+  end
 
   always_comb begin
     if (!waypred_i) begin
@@ -282,13 +259,15 @@ module ol_btb
   end
 
   // Skip the read of an empty set and report only a read that covers every valid way
+  // A filtered read claims the port like any other, and leaves its macros off while CTRL.FILTER is
+  // set.
   assign rd_launch = rd_fire && rd_read_ways != '0;
   assign rd_complete = rd_other_ways == '0;
 
   // Make the second read of a way miss
   // The half is reserved for it from the flops alone, so the tag compare stays off the grant.
   assign second_may = s2_valid_q && s2_other_ways_q != '0;
-  assign way_miss = second_may && !s2_hit && enable_i && !sweep_active;
+  assign way_miss = second_may && !s2_hit && !s2_filtered_q && enable_i && !sweep_active;
   assign way_hold_o = way_miss;
 
   // Grant training outside the halves read by prediction, or a write to the set they read
@@ -324,7 +303,7 @@ module ol_btb
         sram_we[h][w] = sweep_whole ||
             (train_half_en[h] && upd_req_i.write && write_way == btb_way_t'(w));
         sram_req[h][w] = sram_we[h][w] || sweep_read ||
-            (pred_half_en[h] && rd_read_ways[w]) ||
+            (pred_half_en[h] && rd_read_ways[w] && !rd_skip) ||
             (second_half_en[h] && s2_other_ways_q[w]) ||
             (train_half_en[h] && !upd_req_i.write);
       end
@@ -350,26 +329,37 @@ module ol_btb
     end
   end
 
-  // Register the S1 read
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  // Register the S1 read and its half reservation
+  // These flops run on the free clock. A filtered read is no access while CTRL.FILTER is set, so
+  // the gated clock may stop in its S1 cycle, yet the read still reserves its half in S2.
+  always_ff @(posedge free_clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s2_valid_q <= 1'b0;
-      s2_tag_q <= '0;
-      s2_upper_q <= '0;
-      s2_ctx_q <= '0;
+      s2_filtered_q <= 1'b0;
       s2_set_q <= '0;
       s2_read_ways_q <= '0;
       s2_other_ways_q <= '0;
     end else begin
       s2_valid_q <= rd_fire;
       if (rd_fire) begin
-        s2_tag_q <= btb_tag_of(rd_pc_i);
-        s2_upper_q <= rd_pc_i[VaddrBits-1:OffsetBits+1];
-        s2_ctx_q <= rd_ctx_i;
+        s2_filtered_q <= rd_filtered_i;
         s2_set_q <= rd_set;
         s2_read_ways_q <= rd_read_ways;
         s2_other_ways_q <= rd_other_ways;
       end
+    end
+  end
+
+  // Register the key of a read that is compared
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s2_tag_q   <= '0;
+      s2_upper_q <= '0;
+      s2_ctx_q   <= '0;
+    end else if (rd_fire && !rd_filtered_i) begin
+      s2_tag_q   <= btb_tag_of(rd_pc_i);
+      s2_upper_q <= rd_pc_i[VaddrBits-1:OffsetBits+1];
+      s2_ctx_q   <= rd_ctx_i;
     end
   end
 
@@ -402,7 +392,7 @@ module ol_btb
   // Join the second read to the kept first read
   // Each way takes the data of the read that covered it, so the predicted way keeps its first
   // read even when a training write lands on it during the second read.
-  assign s2_cmp_valid = s2_valid_q || s2_again_q;
+  assign s2_cmp_valid = (s2_valid_q && !s2_filtered_q) || s2_again_q;
   assign s2_cmp_ways  = s2_again_q ? (s2_read_ways_q | s2_other_ways_q) : s2_read_ways_q;
 
   always_comb begin
@@ -435,18 +425,29 @@ module ol_btb
 
   assign s2_hit   = |s2_way_hit;
 
-  // Expand every way in parallel with the compare
+  // Take the read half
   assign s2_entry = read_entry[s2_set_q[BtbSetBits-1]];
 
-  always_comb begin
-    for (int w = 0; w < Ways; w++) begin
-      for (int s = 0; s < 2; s++) begin
-        s2_slot[w][s] = slot_expand(s2_cmp_entry[w].slot[s], s2_cmp_entry[w].ctx, s2_upper_q,
-                                    region_q, region_live_q);
-      end
-      s2_way_desc[w] = desc_pack(s2_cmp_entry[w].len, s2_slot[w]);
-    end
-  end
+  // Expand every way in parallel with the compare, and keep the region table
+  ol_btb_region #(
+      .Cfg(Cfg)
+  ) u_region (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .clear_i       (clear_i),
+      .reclaim_i     (reclaim_i),
+      .reclaim_ctx_i (reclaim_ctx_i),
+      .write_i       (train_write && upd_req_i.region_write),
+      .write_idx_i   (upd_req_i.region_idx),
+      .write_entry_i (upd_req_i.region_entry),
+      .lookup_upper_i(region_upper_i),
+      .lookup_ctx_i  (region_ctx_i),
+      .lookup_hit_o  (region_hit_o),
+      .lookup_idx_o  (region_idx_o),
+      .entry_i       (s2_cmp_entry),
+      .near_upper_i  (s2_upper_q),
+      .desc_o        (s2_way_desc)
+  );
 
   always_comb begin
     s2_desc = '0;
@@ -532,55 +533,6 @@ module ol_btb
     end
   end
 
-  // Write the region table
-  // Reset and a flush leave every entry live with zero upper bits and ID 0. Only a reclaim marks
-  // entries dead, and a dead entry stays unused until a training write takes it again.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      region_q      <= '0;
-      region_live_q <= '1;
-      region_ptr_q  <= '0;
-    end else if (clear_i) begin
-      region_q      <= '0;
-      region_live_q <= '1;
-      region_ptr_q  <= '0;
-    end else begin
-      if (reclaim_i) begin
-        for (int r = 0; r < Regions; r++) begin
-          if (region_q[r].ctx == reclaim_ctx_i) begin
-            region_live_q[r] <= 1'b0;
-          end
-        end
-      end
-      if (train_write && upd_req_i.region_write) begin
-        region_q[upd_req_i.region_idx] <= upd_req_i.region_entry;
-        region_live_q[upd_req_i.region_idx] <= 1'b1;
-        if (upd_req_i.region_idx == region_ptr_q) begin
-          region_ptr_q <= region_ptr_q + region_idx_t'(1);
-        end
-      end
-    end
-  end
-
-  // Look up the region of a training write
-  always_comb begin
-    for (int r = 0; r < Regions; r++) begin
-      region_match[r] = region_live_q[r] && region_q[r].upper == region_upper_i &&
-          region_q[r].ctx == region_ctx_i;
-    end
-  end
-
-  always_comb begin
-    region_idx_o = region_ptr_q;
-    for (int r = Regions - 1; r >= 0; r--) begin
-      if (region_match[r]) begin
-        region_idx_o = region_idx_t'(r);
-      end
-    end
-  end
-
-  assign region_hit_o = |region_match;
-
   // Report training reads and prediction reads of whole rows, a training read ahead of a
   // prediction read of the other half
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -592,7 +544,7 @@ module ol_btb
       bypass_way_q   <= '0;
       bypass_entry_q <= '0;
     end else begin
-      report_q <= train_read || (rd_launch && rd_complete) || way_miss;
+      report_q <= train_read || (rd_launch && rd_complete && !rd_filtered_i) || way_miss;
       report_join_q <= !train_read && way_miss;
       if (train_read) begin
         report_set_q <= upd_req_i.set;
@@ -682,7 +634,7 @@ module ol_btb
 
   PredReadReported_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rd_launch && rd_complete && !train_read |=>
+      rd_launch && rd_complete && !rd_filtered_i && !train_read |=>
       upd_rsp_o.rdata_valid && upd_rsp_o.rdata_set == s2_set_q);
 
   SecondReadReported_A :
@@ -712,7 +664,8 @@ module ol_btb
   )) == '0);
 
   TouchWithoutRead_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) touch_valid_i |-> !s2_valid_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      touch_valid_i |-> !s2_valid_q || s2_filtered_q);
 
   OneHitWayUsed_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(s2_way_sel));
@@ -757,6 +710,28 @@ module ol_btb
 
   OneReadPerHalf_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (pred_half_en & second_half_en) == '0);
+
+  // Filtered reads
+  FilteredWayPredicted_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rd_launch && rd_filtered_i && waypred_i |-> rd_read_ways == way_mask_t'(1) << rd_way_i);
+
+  FilteredWayValid_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rd_fire && rd_filtered_i |-> rd_valid_ways[rd_way_i]);
+
+  FilteredMacrosOff_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rd_launch && rd_skip |-> (sram_req[rd_set[BtbSetBits-1]] & ~sram_we[rd_set[BtbSetBits-1]]) ==
+      '0);
+
+  FilteredNotReported_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rd_launch && rd_filtered_i && !train_read |=> !upd_rsp_o.rdata_valid);
+
+  FilteredNoSecondRead_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s2_valid_q && s2_filtered_q |-> !way_miss && !rsp_o.hit);
 
   MissIsEmpty_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -12,10 +12,12 @@ module ol_ittage
 
     // Controls
     input logic      enable_i,
+    input logic      filter_i,
     input ol_sweep_t sweep_i,
 
     // S2 read, S3 result
     input  logic        rd_valid_i,
+    input  logic        rd_filtered_i,
     input  pc_t         rd_pc_i,
     input  ol_ckpt_t    rd_ckpt_i,
     input  ctx_id_t     rd_ctx_i,
@@ -52,11 +54,17 @@ module ol_ittage
   assign ctx_write = sweep_on && sweep_i.ctx_only && sweep_i.phase;
 
   // Prediction read rows and tags
+  // A filtered read claims the macros as any prediction read does, enables them only while
+  // CTRL.FILTER is clear, and never returns its rows or a hit.
   logic pred_read;
+  logic pred_made;
+  logic pred_used;
   itt_row_t [Tables-1:0] rd_row;
   itt_tag_t [Tables-1:0] rd_tag;
 
   assign pred_read = rd_valid_i && enable_i && !sweep_on;
+  assign pred_made = pred_read && !(rd_filtered_i && filter_i);
+  assign pred_used = pred_read && !rd_filtered_i;
 
   always_comb begin
     for (int unsigned j = 0; j < Tables; j++) begin
@@ -92,7 +100,7 @@ module ol_ittage
     assign upd_rsp_o[j].gnt = free || (same_row && upd_req_i[j].write);
     assign train_read[j] = upd_req_i[j].valid && !upd_req_i[j].write && upd_rsp_o[j].gnt;
     assign train_write[j] = upd_req_i[j].valid && upd_req_i[j].write && upd_rsp_o[j].gnt;
-    assign merge_write[j] = train_write[j] && pred_read;
+    assign merge_write[j] = train_write[j] && pred_made;
 
     // Clear the valid bit of an entry that carries the reclaimed ID
     // The phase 1 cycle sees the row read in phase 0, so no write is issued when nothing matches.
@@ -104,7 +112,7 @@ module ol_ittage
     end
 
     // Drive the macro
-    assign macro_req = sweep_clear || ctx_read || ctx_clear[j] || pred_read || train_read[j] ||
+    assign macro_req = sweep_clear || ctx_read || ctx_clear[j] || pred_made || train_read[j] ||
         train_write[j];
     assign macro_we = sweep_clear || ctx_clear[j] || train_write[j];
 
@@ -156,8 +164,8 @@ module ol_ittage
         rdata_valid_q <= 1'b0;
         rdata_row_q   <= '0;
       end else begin
-        rdata_valid_q <= pred_read || train_read[j];
-        if (pred_read || train_read[j]) begin
+        rdata_valid_q <= pred_used || train_read[j];
+        if (pred_used || train_read[j]) begin
           rdata_row_q <= macro_row;
         end
       end
@@ -184,12 +192,12 @@ module ol_ittage
     if (!rst_ni) begin
       s3_valid_q <= 1'b0;
     end else begin
-      s3_valid_q <= pred_read;
+      s3_valid_q <= pred_used;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    if (pred_read) begin
+    if (pred_used) begin
       s3_upper_q <= rd_pc_i[VaddrBits-1:UpperLsb];
       s3_ctx_q   <= rd_ctx_i;
       s3_row_q   <= rd_row;
@@ -218,7 +226,7 @@ module ol_ittage
 
   // Count macro accesses
   always_comb begin
-    read_count_o  = pred_read ? 2'(Tables) : '0;
+    read_count_o  = pred_made ? 2'(Tables) : '0;
     write_count_o = '0;
     for (int unsigned j = 0; j < Tables; j++) begin
       read_count_o  = read_count_o + 2'(train_read[j]);
@@ -267,7 +275,15 @@ module ol_ittage
 
   // Read data returns
   ReadReturns_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) pred_read |=> rdata_valid == '1);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pred_used |=> rdata_valid == '1);
+
+  FilteredNotReturned_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pred_read && rd_filtered_i |=> rdata_valid == '0 && !rsp_o.meta.read && !rsp_o.hit);
+
+  FilteredMacrosOff_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pred_read && rd_filtered_i && filter_i |-> read_count_o == '0);
 
   TrainingReadReturns_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni) train_read != '0 |=> (rdata_valid & $past(

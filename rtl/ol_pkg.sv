@@ -640,6 +640,7 @@ package ol_pkg;
     ubtb_idx_t      ubtb_idx;
     logic           btb_read;
     logic           dir_read;
+    logic           dir_filtered;
     logic           filtered;
     btb_set_t       ubtb_set;
     btb_way_t       ubtb_way;

@@ -40,6 +40,8 @@ module ol_pred
 
     // BTB
     output logic        btb_rd_valid_o,
+    output logic        btb_rd_filtered_o,
+    output btb_way_t    btb_rd_way_o,
     output pc_t         btb_rd_pc_o,
     output ctx_id_t     btb_rd_ctx_o,
     input  ol_btb_rsp_t btb_rsp_i,
@@ -53,6 +55,7 @@ module ol_pred
 
     // Direction predictor
     output logic        dir_rd_valid_o,
+    output logic        dir_rd_filtered_o,
     output pc_t         dir_rd_pc_o,
     output ol_ckpt_t    dir_rd_ckpt_o,
     input  ol_dir_rsp_t dir_rsp_i,
@@ -67,12 +70,14 @@ module ol_pred
 
     // Corrector
     output logic     sc_rd_valid_o,
+    output logic     sc_rd_filtered_o,
     output pc_t      sc_rd_pc_o,
     input  sc_line_t sc_rdata_i,
     input  sc_thr_t  sc_thr_i,
 
     // Indirect tables
     output logic        itt_rd_valid_o,
+    output logic        itt_rd_filtered_o,
     output pc_t         itt_rd_pc_o,
     output ol_ckpt_t    itt_rd_ckpt_o,
     output ctx_id_t     itt_rd_ctx_o,
@@ -177,10 +182,12 @@ module ol_pred
   assign s1_miss_pred = predict_block(s1_pc_q, MissDesc, 2'b00, ras_top_i);
   assign s1_pred = s1_replay ? s1_replay_pred : s1_hit ? s1_hit_pred : s1_miss_pred;
 
-  // Skip the reads that a micro-BTB hit makes useless
+  // Mark the reads that a micro-BTB hit makes useless
   // The micro-BTB holds only copies of BTB ways, so a hit stands in for the BTB read, and a copy
   // with no conditional slot needs no direction. A hit that a training write of this cycle may
-  // change reads the arrays as a miss would, because the read sees that write.
+  // change reads the arrays as a miss would, because the read sees that write. CTRL.FILTER takes
+  // no part here. A filtered read claims its ports in both settings, and the bit only decides in
+  // each array whether the macros are enabled, so that training sees the same ports either way.
   logic s1_filtered;
   logic s1_skip_dir;
   logic s1_copy_cond;
@@ -193,7 +200,7 @@ module ol_pred
     end
   end
 
-  assign s1_filtered = enable_i.filter && s1_hit && !ubtb_lookup_stale_i;
+  assign s1_filtered = s1_hit && !ubtb_lookup_stale_i;
   assign s1_skip_dir = s1_filtered && !s1_copy_cond;
 
   // Track reset and the restart gap after a decode flush
@@ -234,11 +241,14 @@ module ol_pred
   assign ubtb_lookup_valid_o = s1_fire && ubtb_use && !s1_replay;
   assign ubtb_lookup_pc_o = s1_pc_q;
 
-  assign btb_rd_valid_o = s1_fire && enable_i.btb && !s1_filtered && !s1_replay;
+  assign btb_rd_valid_o = s1_fire && enable_i.btb && !s1_replay;
+  assign btb_rd_filtered_o = s1_filtered;
+  assign btb_rd_way_o = ubtb_lookup_entry_i.way;
   assign btb_rd_pc_o = s1_pc_q;
   assign btb_rd_ctx_o = ctx_i;
 
-  assign dir_rd_valid_o = s1_fire && enable_i.tage && !s1_skip_dir && !s1_replay;
+  assign dir_rd_valid_o = s1_fire && enable_i.tage && !s1_replay;
+  assign dir_rd_filtered_o = s1_skip_dir;
   assign dir_rd_pc_o = s1_pc_q;
   assign dir_rd_ckpt_o = hist_cur_i;
 
@@ -282,6 +292,7 @@ module ol_pred
     s2_d.ubtb_idx     = s1_replay ? '0 : ubtb_lookup_idx_i;
     s2_d.btb_read     = enable_i.btb && !s1_filtered && !s1_replay;
     s2_d.dir_read     = enable_i.tage && !s1_skip_dir && !s1_replay;
+    s2_d.dir_filtered = enable_i.tage && s1_skip_dir;
     s2_d.filtered     = s1_filtered;
     s2_d.ubtb_set     = ubtb_lookup_entry_i.set;
     s2_d.ubtb_way     = ubtb_lookup_entry_i.way;
@@ -319,8 +330,10 @@ module ol_pred
       .loop_rd_valid_o   (loop_rd_valid_o),
       .loop_rd_pc_o      (loop_rd_pc_o),
       .sc_rd_valid_o     (sc_rd_valid_o),
+      .sc_rd_filtered_o  (sc_rd_filtered_o),
       .sc_rd_pc_o        (sc_rd_pc_o),
       .itt_rd_valid_o    (itt_rd_valid_o),
+      .itt_rd_filtered_o (itt_rd_filtered_o),
       .itt_rd_pc_o       (itt_rd_pc_o),
       .itt_rd_ckpt_o     (itt_rd_ckpt_o),
       .itt_rd_ctx_o      (itt_rd_ctx_o),
@@ -571,6 +584,7 @@ module ol_pred
       flush_s3,
       enable_i.ras,
       enable_i.waypred,
+      enable_i.filter,
       enable_i.loop,
       enable_i.sc,
       enable_i.ittage
@@ -652,15 +666,32 @@ module ol_pred
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       flush_i.valid && flush_i.next_from_ras |-> flush_front);
 
-  // S1 reads follow the filter
-  FilterSkipsBtb_A :
+  // S1 reads claim their ports whatever the filter decides
+  FilteredBtbClaims_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      s1_fire && enable_i.filter && s1_hit && !ubtb_lookup_stale_i |-> !btb_rd_valid_o);
+      btb_rd_valid_o == (s1_fire && enable_i.btb && !s1_replay));
 
-  FilterKeepsDirection_A :
+  FilteredDirectionClaims_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      dir_rd_valid_o == (s1_fire && enable_i.tage && !(s1_filtered && !s1_copy_cond) &&
-      !s1_replay));
+      dir_rd_valid_o == (s1_fire && enable_i.tage && !s1_replay));
+
+  FilteredBtbIsHit_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      btb_rd_valid_o && btb_rd_filtered_o |-> ubtb_lookup_hit_i && !ubtb_lookup_stale_i);
+
+  FilteredDirectionNoCondition_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      dir_rd_valid_o && dir_rd_filtered_o |-> btb_rd_filtered_o && !s1_copy_cond);
+
+  // Filtered reads leave no trace in the metadata
+  FilteredDirectionNoMeta_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s3_valid_q && !s3_q.dir_read |-> !s3_meta.tage_read && s3_meta.tage == '0 &&
+      s3_meta.bim_pred == '0 && s3_meta.bim_hyst == '0 && s3_meta.sc == '0);
+
+  FilteredIndirectNoMeta_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s3_valid_q && !s3_q.itt_read |-> s3_meta.itt == '0);
 
   WayHoldStopsS1_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

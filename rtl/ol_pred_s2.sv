@@ -39,8 +39,10 @@ module ol_pred_s2
     output logic     loop_rd_valid_o,
     output pc_t      loop_rd_pc_o,
     output logic     sc_rd_valid_o,
+    output logic     sc_rd_filtered_o,
     output pc_t      sc_rd_pc_o,
     output logic     itt_rd_valid_o,
+    output logic     itt_rd_filtered_o,
     output pc_t      itt_rd_pc_o,
     output ol_ckpt_t itt_rd_ckpt_o,
     output ctx_id_t  itt_rd_ctx_o,
@@ -157,22 +159,29 @@ module ol_pred_s2
     end
   end
 
-  // Touch the copied way as the skipped read would have
+  // Touch the copied way as the BTB read would have
   assign btb_touch_valid_o = valid_q && s2_q.filtered;
-  assign btb_touch_set_o = s2_q.ubtb_set;
-  assign btb_touch_way_o = s2_q.ubtb_way;
+  assign btb_touch_set_o   = s2_q.ubtb_set;
+  assign btb_touch_way_o   = s2_q.ubtb_way;
 
   // Launch the loop, corrector and indirect reads in the last S2 cycle
-  // With CTRL.FILTER set, a read is made only when its result can be used for this block.
-  assign loop_rd_valid_o = last && enable_i.loop && (!enable_i.filter || s2_cond != 2'b00);
+  // A read whose result this block cannot use is filtered. The corrector and indirect reads claim
+  // their ports all the same, and CTRL.FILTER only decides whether the loop search is made.
+  logic dir_claim;
+  logic loop_useful;
+
+  assign dir_claim = s2_q.dir_read || s2_q.dir_filtered;
+  assign loop_useful = s2_cond != 2'b00;
+
+  assign loop_rd_valid_o = last && enable_i.loop && (!enable_i.filter || loop_useful);
   assign loop_rd_pc_o = s2_q.start;
 
-  assign sc_rd_valid_o = last && enable_i.sc && s2_q.dir_read &&
-      (!enable_i.filter || (s2_cond & s2_low_conf) != 2'b00);
+  assign sc_rd_valid_o = last && enable_i.sc && dir_claim;
+  assign sc_rd_filtered_o = (s2_cond & s2_low_conf) == 2'b00;
   assign sc_rd_pc_o = s2_q.start;
 
-  assign itt_rd_valid_o = last && enable_i.ittage && !s2_q.replay &&
-      (!enable_i.filter || s2_indirect != 2'b00);
+  assign itt_rd_valid_o = last && enable_i.ittage && !s2_q.replay;
+  assign itt_rd_filtered_o = s2_indirect == 2'b00;
   assign itt_rd_pc_o = s2_q.start;
   assign itt_rd_ckpt_o = s2_q.ckpt;
   assign itt_rd_ctx_o = s2_q.ctx;
@@ -196,9 +205,9 @@ module ol_pred_s2
     s3_d.tage        = s2_q.dir_read ? dir_rsp.meta : '0;
     s3_d.bim_pred    = s2_q.dir_read ? dir_rsp.bim_pred : 2'b00;
     s3_d.bim_hyst    = s2_q.dir_read ? dir_rsp.bim_hyst : 2'b00;
-    s3_d.loop_read   = loop_rd_valid_o;
-    s3_d.sc_read     = sc_rd_valid_o;
-    s3_d.itt_read    = itt_rd_valid_o;
+    s3_d.loop_read   = loop_rd_valid_o && loop_useful;
+    s3_d.sc_read     = sc_rd_valid_o && !sc_rd_filtered_o;
+    s3_d.itt_read    = itt_rd_valid_o && !itt_rd_filtered_o;
     s3_d.replay      = s2_q.replay;
     s3_d.ckpt        = s2_q.ckpt;
   end
@@ -261,19 +270,32 @@ module ol_pred_s2
       loop_rd_valid_o || sc_rd_valid_o || itt_rd_valid_o |-> last);
 
   CorrectorAfterTagged_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) sc_rd_valid_o |-> s2_q.dir_read);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) sc_rd_valid_o |-> dir_claim);
 
   FilterLoop_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      loop_rd_valid_o && enable_i.filter |-> s2_cond != 2'b00);
+      loop_rd_valid_o && enable_i.filter |-> loop_useful);
 
-  FilterCorrector_A :
+  // Filtered reads are decided without CTRL.FILTER and leave the metadata empty
+  FilteredCorrectorAfterFilteredDirection_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      sc_rd_valid_o && enable_i.filter |-> (s2_cond & s2_low_conf) != 2'b00);
+      sc_rd_valid_o && s2_q.dir_filtered |-> sc_rd_filtered_o);
 
-  FilterIndirect_A :
+  FilteredDirectionHasNoCondition_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      itt_rd_valid_o && enable_i.filter |-> s2_indirect != 2'b00);
+      valid_q && s2_q.dir_filtered |-> s2_q.filtered && !s2_q.dir_read && s2_cond == 2'b00);
+
+  FilteredCorrectorNotRecorded_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      last && s3_d.sc_read |-> (s2_cond & s2_low_conf) != 2'b00);
+
+  FilteredIndirectNotRecorded_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      last && s3_d.itt_read |-> s2_indirect != 2'b00);
+
+  FilteredTouchOnly_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      valid_q && s2_q.filtered |-> !s2_q.btb_read && btb_touch_valid_o);
 
   ControlKnown_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(

@@ -12,6 +12,7 @@ module ol_sc
 
     // Controls
     input logic      enable_i,
+    input logic      filter_i,
     // Only the corrector bit of the sweep mask is used here
     /* verilator lint_off UNUSEDSIGNAL */
     input ol_sweep_t sweep_i,
@@ -19,6 +20,7 @@ module ol_sc
 
     // S2 read, S3 data
     input  logic     rd_valid_i,
+    input  logic     rd_filtered_i,
     input  pc_t      rd_pc_i,
     output sc_line_t rdata_o,
 
@@ -48,9 +50,12 @@ module ol_sc
 
   // Port arbitration: sweep, then prediction read, then training
   // A training write to the row that prediction reads is granted, and the read returns the
-  // written row, because the one-port macro cannot do both.
+  // written row, because the one-port macro cannot do both. A filtered read claims the port in the
+  // same way, enables the macro only while CTRL.FILTER is clear, and returns nothing.
   logic sweep_write;
   logic pred_read;
+  logic pred_made;
+  logic pred_used;
   sram_row_t pred_row;
   logic same_row;
   logic train_read;
@@ -58,6 +63,8 @@ module ol_sc
 
   assign sweep_write = sweep_i.valid && sweep_i.mask.sc;
   assign pred_read = rd_valid_i && enable_i && !sweep_write;
+  assign pred_made = pred_read && !(rd_filtered_i && filter_i);
+  assign pred_used = pred_read && !rd_filtered_i;
   assign pred_row = sc_row_of(rd_pc_i);
   assign same_row = upd_req_i.valid && upd_req_i.write && upd_req_i.row == pred_row;
   assign upd_rsp_o.gnt = enable_i && !sweep_write && (!pred_read || same_row);
@@ -71,7 +78,7 @@ module ol_sc
   sc_line_t macro_wdata;
   sc_line_t macro_rdata;
 
-  assign macro_req = sweep_write || pred_read || train_read || train_write;
+  assign macro_req = sweep_write || pred_made || train_read || train_write;
   assign macro_we = sweep_write || train_write;
   assign macro_wdata = sweep_write ? '0 : upd_req_i.wdata;
 
@@ -112,13 +119,13 @@ module ol_sc
       read_row_q     <= '0;
       forward_data_q <= '0;
     end else begin
-      pred_read_q <= pred_read;
-      read_q      <= pred_read || train_read;
-      forward_q   <= pred_read && train_write;
-      if (pred_read || train_read) begin
+      pred_read_q <= pred_used;
+      read_q      <= pred_used || train_read;
+      forward_q   <= pred_used && train_write;
+      if (pred_used || train_read) begin
         read_row_q <= macro_row;
       end
-      if (pred_read && train_write) begin
+      if (pred_used && train_write) begin
         forward_data_q <= upd_req_i.wdata;
       end
     end
@@ -193,15 +200,21 @@ module ol_sc
   assert property (@(posedge clk_i) disable iff (!rst_ni) !enable_i |-> !upd_rsp_o.gnt);
   ReadData_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   pred_read || train_read |=> upd_rsp_o.rdata_valid);
+                   pred_used || train_read |=> upd_rsp_o.rdata_valid);
   ReadDataOnlyAfterRead_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni) upd_rsp_o.rdata_valid |-> $past(
-      pred_read || train_read
+      pred_used || train_read
   ));
   OneMacroAccess_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
-      {sweep_write, pred_read && !train_write, train_read, train_write}
+      {sweep_write, pred_made && !train_write, train_read, train_write}
   ));
+  FilteredMacroOff_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   pred_read && rd_filtered_i && filter_i |-> !macro_req || macro_we);
+  FilteredNoData_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   pred_read && rd_filtered_i |=> rdata_o == '0 && !upd_rsp_o.rdata_valid);
   ThresholdInRange_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni) thr_q >= ThrMin);
   UpdateWithRetire_A :

@@ -14,6 +14,7 @@ module ol_sc_loop
     // Controls
     input logic      loop_enable_i,
     input logic      sc_enable_i,
+    input logic      sc_filter_i,
     input ol_sweep_t sweep_i,
     input logic      loop_clear_i,
     input logic      sc_clear_i,
@@ -39,6 +40,7 @@ module ol_sc_loop
 
     // Corrector read in S2, data in S3
     input  logic     sc_rd_valid_i,
+    input  logic     sc_rd_filtered_i,
     input  pc_t      sc_rd_pc_i,
     output sc_line_t sc_rdata_o,
     output sc_thr_t  sc_thr_o,
@@ -89,9 +91,11 @@ module ol_sc_loop
       .clk_i         (sc_clk_i),
       .rst_ni        (rst_ni),
       .enable_i      (sc_enable_i),
+      .filter_i      (sc_filter_i),
       .sweep_i       (sweep_i),
       .clear_i       (sc_clear_i),
       .rd_valid_i    (sc_rd_valid_i),
+      .rd_filtered_i (sc_rd_filtered_i),
       .rd_pc_i       (sc_rd_pc_i),
       .rdata_o       (sc_rdata_o),
       .retire_valid_i(retire_valid_i),

@@ -14,10 +14,12 @@ module ol_tage
 
     // Controls
     input logic      enable_i,
+    input logic      filter_i,
     input ol_sweep_t sweep_i,
 
     // S1 read, S2 result
     input  logic        rd_valid_i,
+    input  logic        rd_filtered_i,
     input  pc_t         rd_pc_i,
     input  ol_ckpt_t    rd_ckpt_i,
     output ol_dir_rsp_t rsp_o,
@@ -57,12 +59,18 @@ module ol_tage
   typedef logic [HystBits-1:0] hyst_row_t;
 
   // Decode sweep and read
+  // A filtered read claims the macros as any prediction read does, enables them only while
+  // CTRL.FILTER is clear, and never returns its row or a result.
   logic sweep_write;
   logic pred_read;
+  logic pred_made;
+  logic pred_used;
 
   // The context sweep of a reclaim leaves the direction predictors alone, as they are not tagged.
   assign sweep_write = sweep_i.valid && sweep_i.mask.tage && !sweep_i.ctx_only;
   assign pred_read   = rd_valid_i && enable_i && !sweep_write;
+  assign pred_made   = pred_read && !(rd_filtered_i && filter_i);
+  assign pred_used   = pred_read && !rd_filtered_i;
 
   // ---------------------------------------------------------------------------------------------
   // Bimodal
@@ -85,7 +93,7 @@ module ol_tage
       (!pred_read || (upd_req_i.write && bim_same_row));
   assign bim_train_read = upd_req_i.valid && !upd_req_i.write && upd_rsp_o.gnt;
   assign bim_train_write = upd_req_i.valid && upd_req_i.write && upd_rsp_o.gnt;
-  assign bim_bypass = pred_read && bim_train_write;
+  assign bim_bypass = pred_made && bim_train_write;
 
   // Drive the bimodal macros
   logic bim_req;
@@ -96,7 +104,7 @@ module ol_tage
   pred_row_t pred_rdata;
   hyst_row_t hyst_rdata;
 
-  assign bim_req = sweep_write || pred_read || bim_train_read || bim_train_write;
+  assign bim_req = sweep_write || pred_made || bim_train_read || bim_train_write;
   assign bim_we  = sweep_write || bim_train_write;
 
   // Place the prediction row on the address for a bypass too, as both rows are equal.
@@ -155,17 +163,17 @@ module ol_tage
       bim_rsp_valid_q <= 1'b0;
       bim_rsp_row_q <= '0;
     end else begin
-      s2_valid_q <= pred_read;
+      s2_valid_q <= pred_used;
       bim_bypass_q <= bim_bypass;
-      bim_rsp_valid_q <= pred_read || bim_train_read;
-      if (pred_read) begin
+      bim_rsp_valid_q <= pred_used || bim_train_read;
+      if (pred_used) begin
         s2_sel_q <= rd_idx[PredSelBits-1:0];
       end
       if (bim_bypass) begin
         bim_bypass_pred_q <= upd_req_i.pred;
         bim_bypass_hyst_q <= upd_req_i.hyst;
       end
-      if (pred_read || bim_train_read) begin
+      if (pred_used || bim_train_read) begin
         bim_rsp_row_q <= bim_row;
       end
     end
@@ -221,25 +229,27 @@ module ol_tage
         .tage_req_t(tage_req_t),
         .tage_rsp_t(tage_rsp_t)
     ) u_table (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .enable_i    (enable_i),
-        .sweep_i     (sweep_write),
-        .sweep_row_i (sweep_i.row),
-        .rd_valid_i  (pred_read),
-        .rd_row_i    (rd_row[t]),
-        .rd_tag_i    (rd_tag[t]),
-        .s2_row_o    (table_s2_row[t]),
-        .s2_tag_o    (table_s2_tag[t]),
-        .s2_hit_o    (table_s2_hit[t]),
-        .s2_line_o   (table_s2_line[t]),
-        .upd_req_i   (tage_upd_req_i[t]),
-        .upd_rsp_o   (tage_upd_rsp_o[t]),
-        .wr_valid_o  (tage_wr_valid_o[t]),
-        .wr_aging_o  (tage_wr_aging_o[t]),
-        .wr_row_o    (tage_wr_row_o[t]),
-        .wr_data_o   (tage_wr_data_o[t]),
-        .read_count_o(table_read_count[t])
+        .clk_i        (clk_i),
+        .rst_ni       (rst_ni),
+        .enable_i     (enable_i),
+        .filter_i     (filter_i),
+        .sweep_i      (sweep_write),
+        .sweep_row_i  (sweep_i.row),
+        .rd_valid_i   (pred_read),
+        .rd_filtered_i(rd_filtered_i),
+        .rd_row_i     (rd_row[t]),
+        .rd_tag_i     (rd_tag[t]),
+        .s2_row_o     (table_s2_row[t]),
+        .s2_tag_o     (table_s2_tag[t]),
+        .s2_hit_o     (table_s2_hit[t]),
+        .s2_line_o    (table_s2_line[t]),
+        .upd_req_i    (tage_upd_req_i[t]),
+        .upd_rsp_o    (tage_upd_rsp_o[t]),
+        .wr_valid_o   (tage_wr_valid_o[t]),
+        .wr_aging_o   (tage_wr_aging_o[t]),
+        .wr_row_o     (tage_wr_row_o[t]),
+        .wr_data_o    (tage_wr_data_o[t]),
+        .read_count_o (table_read_count[t])
     );
   end
 
@@ -285,7 +295,7 @@ module ol_tage
   assign wr_hyst_o = upd_req_i.hyst;
 
   // Count a bypass as a write alone, because the macro performs no read in that cycle.
-  assign read_count_o = (pred_read && !bim_bypass) || bim_train_read ? 3'(BimMacros) : '0;
+  assign read_count_o = (pred_made && !bim_bypass) || bim_train_read ? 3'(BimMacros) : '0;
   assign write_count_o = bim_train_write ? 2'(BimMacros) : '0;
 
   // Add up the tagged-table accesses
@@ -317,18 +327,24 @@ module ol_tage
   assert property (@(posedge clk_i) disable iff (!rst_ni) sweep_write |-> !upd_rsp_o.gnt);
   BimOneAccess_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
-      {sweep_write, pred_read && !bim_train_write, bim_train_read, bim_train_write}
+      {sweep_write, pred_made && !bim_train_write, bim_train_read, bim_train_write}
   ));
   BimNoReadBesideTraining_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    pred_read && upd_req_i.valid && upd_rsp_o.gnt |->
                    upd_req_i.write && bim_same_row);
   BimReadData_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) pred_read || bim_train_read |=>
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pred_used || bim_train_read |=>
                    upd_rsp_o.rdata_valid);
   BimReadDataOnlyAfterRead_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(pred_read || bim_train_read) |=>
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(pred_used || bim_train_read) |=>
                    !upd_rsp_o.rdata_valid);
+  FilteredBimMacrosOff_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   pred_read && rd_filtered_i && filter_i |-> !bim_req || bim_we);
+  FilteredBimNoResult_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   pred_read && rd_filtered_i |=> rsp_o == '0);
 `endif
 
 endmodule

@@ -12,11 +12,13 @@ module ol_tage_table
 
     // Controls
     input logic      enable_i,
+    input logic      filter_i,
     input logic      sweep_i,
     input sram_row_t sweep_row_i,
 
     // S1 read
     input logic      rd_valid_i,
+    input logic      rd_filtered_i,
     input tage_row_t rd_row_i,
     input tage_tag_t rd_tag_i,
 
@@ -47,14 +49,20 @@ module ol_tage_table
   logic rd_half;
   logic upd_half;
   logic rd_fire;
+  logic rd_made;
+  logic rd_used;
   logic same_row;
   logic bypass;
   logic train_read;
   logic train_write;
+  logic [Halves-1:0] pred_half;
   logic [Halves-1:0] pred_en;
   logic [Halves-1:0] train_en;
 
+  // A filtered read claims its half but enables the macro only while CTRL.FILTER is clear
   assign rd_fire = rd_valid_i && !sweep_i;
+  assign rd_made = rd_fire && !(rd_filtered_i && filter_i);
+  assign rd_used = rd_fire && !rd_filtered_i;
   assign rd_half = rd_row_i[TageIdxBits-1];
   assign upd_half = upd_req_i.row[TageIdxBits-1];
   assign same_row = rd_row_i == upd_req_i.row;
@@ -64,7 +72,7 @@ module ol_tage_table
       (!rd_fire || rd_half != upd_half || (upd_req_i.write && same_row));
   assign train_read = upd_req_i.valid && !upd_req_i.write && upd_rsp_o.gnt;
   assign train_write = upd_req_i.valid && upd_req_i.write && upd_rsp_o.gnt;
-  assign bypass = rd_fire && train_write && same_row;
+  assign bypass = rd_made && train_write && same_row;
 
   // Drive the two macros
   logic [Halves-1:0] sram_req;
@@ -81,13 +89,14 @@ module ol_tage_table
   // the row compare off the macro address path.
   always_comb begin
     for (int h = 0; h < Halves; h++) begin
-      pred_en[h]  = rd_fire && rd_half == 1'(h);
-      train_en[h] = upd_req_i.valid && upd_rsp_o.gnt && upd_half == 1'(h);
-      sram_req[h] = sweep_i || pred_en[h] || train_en[h];
-      sram_we[h]  = sweep_i || (train_en[h] && upd_req_i.write);
+      pred_half[h] = rd_fire && rd_half == 1'(h);
+      pred_en[h]   = rd_made && rd_half == 1'(h);
+      train_en[h]  = upd_req_i.valid && upd_rsp_o.gnt && upd_half == 1'(h);
+      sram_req[h]  = sweep_i || pred_en[h] || train_en[h];
+      sram_we[h]   = sweep_i || (train_en[h] && upd_req_i.write);
       if (sweep_i) begin
         sram_addr[h] = sweep_row_i;
-      end else if (pred_en[h]) begin
+      end else if (pred_half[h]) begin
         sram_addr[h] = rd_row_i[SramRowBits-1:0];
       end else begin
         sram_addr[h] = upd_req_i.row[SramRowBits-1:0];
@@ -130,20 +139,20 @@ module ol_tage_table
       rsp_train_q <= 1'b0;
       rsp_row_q <= '0;
     end else begin
-      s2_valid_q  <= rd_fire;
+      s2_valid_q  <= rd_used;
       s2_bypass_q <= bypass;
-      if (rd_fire) begin
+      if (rd_used) begin
         s2_row_q <= rd_row_i;
         s2_tag_q <= rd_tag_i;
       end
       if (bypass) begin
         s2_bypass_line_q <= upd_req_i.wdata;
       end
-      rsp_valid_q <= rd_fire || train_read;
+      rsp_valid_q <= rd_used || train_read;
       rsp_train_q <= train_read;
       if (train_read) begin
         rsp_row_q <= upd_req_i.row;
-      end else if (rd_fire) begin
+      end else if (rd_used) begin
         rsp_row_q <= rd_row_i;
       end
     end
@@ -181,7 +190,7 @@ module ol_tage_table
   assign wr_aging_o = train_write && upd_req_i.aging;
   assign wr_row_o = upd_req_i.row;
   assign wr_data_o = upd_req_i.wdata;
-  assign read_count_o = 2'(rd_fire && !bypass) + 2'(train_read);
+  assign read_count_o = 2'(rd_made && !bypass) + 2'(train_read);
 
   // Check parameters
   if (HalfRows != SramRows || LineBits != 2 * (TageTagMax + TageCtrBits + TageUsefulBits))
@@ -200,16 +209,21 @@ module ol_tage_table
     ));
     NoReadBesideTraining_A :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-                     pred_en[h] && train_en[h] |-> upd_req_i.write && same_row);
+                     pred_half[h] && train_en[h] |-> upd_req_i.write && same_row);
   end
   S2OnlyAfterRead_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) s2_valid_q |-> $past(rd_fire && rst_ni));
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s2_valid_q |-> $past(rd_used && rst_ni));
   ReadData_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_fire || train_read |=>
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_used || train_read |=>
                    upd_rsp_o.rdata_valid);
   ReadDataOnlyAfterRead_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(rd_fire || train_read) |=>
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(rd_used || train_read) |=>
                    !upd_rsp_o.rdata_valid);
+  FilteredMacroOff_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   rd_fire && rd_filtered_i && filter_i |-> (sram_req & ~sram_we & pred_half) == '0);
+  FilteredNoHit_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_fire && rd_filtered_i |=> s2_hit_o == '0);
   TrainingRowFirst_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni) train_read |=>
                    upd_rsp_o.rdata_row == $past(
