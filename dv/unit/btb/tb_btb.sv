@@ -32,19 +32,49 @@ module tb_btb;
     int unsigned clear;
     int unsigned reset;
     int unsigned sweep;
+    int unsigned filtered;
   } profile_t;
 
-  localparam int unsigned Profiles = 7;
+  localparam int unsigned Profiles = 8;
   profile_t profiles[Profiles];
 
   initial begin
-    profiles[0] = '{"way prediction off", WAYPRED_OFF, 80, 90, 40, 60, 20, 50, 0, 0, 0, 0};
-    profiles[1] = '{"way prediction on", WAYPRED_ON, 80, 90, 40, 60, 20, 50, 20, 0, 0, 0};
-    profiles[2] = '{"way prediction toggled", WAYPRED_MIXED, 80, 85, 40, 60, 20, 50, 20, 0, 0, 0};
-    profiles[3] = '{"writes to the read set", WAYPRED_ON, 90, 95, 80, 80, 60, 30, 20, 0, 0, 0};
-    profiles[4] = '{"sparse sets", WAYPRED_ON, 70, 50, 20, 70, 10, 80, 10, 1, 0, 0};
-    profiles[5] = '{"clears and resets", WAYPRED_MIXED, 80, 90, 40, 60, 20, 50, 20, 1, 1, 0};
-    profiles[6] = '{"context sweeps", WAYPRED_ON, 80, 90, 30, 60, 20, 50, 20, 0, 0, 4};
+    profiles[0] = '{"way prediction off", WAYPRED_OFF, 80, 90, 40, 60, 20, 50, 0, 0, 0, 0, 20};
+    profiles[1] = '{"way prediction on", WAYPRED_ON, 80, 90, 40, 60, 20, 50, 20, 0, 0, 0, 20};
+    profiles[2] = '{
+        "way prediction toggled",
+        WAYPRED_MIXED,
+        80,
+        85,
+        40,
+        60,
+        20,
+        50,
+        20,
+        0,
+        0,
+        0,
+        20
+    };
+    profiles[3] = '{"writes to the read set", WAYPRED_ON, 90, 95, 80, 80, 60, 30, 20, 0, 0, 0, 20};
+    profiles[4] = '{"sparse sets", WAYPRED_ON, 70, 50, 20, 70, 10, 80, 10, 1, 0, 0, 20};
+    profiles[5] = '{"clears and resets", WAYPRED_MIXED, 80, 90, 40, 60, 20, 50, 20, 1, 1, 0, 20};
+    profiles[6] = '{"context sweeps", WAYPRED_ON, 80, 90, 30, 60, 20, 50, 20, 0, 0, 4, 20};
+    profiles[7] = '{
+        "filtered micro-BTB hits",
+        WAYPRED_MIXED,
+        90,
+        95,
+        70,
+        50,
+        30,
+        50,
+        10,
+        0,
+        0,
+        0,
+        80
+    };
   end
 
   // Clock and reset
@@ -56,12 +86,18 @@ module tb_btb;
   // Design ports
   logic enable;
   logic waypred;
+  logic filter;
   logic clear;
   ol_sweep_t sweep;
   logic rd_valid;
+  logic rd_filtered;
+  btb_way_t rd_way;
   pc_t rd_pc;
   ctx_id_t rd_ctx;
   ol_btb_rsp_t rsp;
+  logic touch_valid_in;
+  btb_set_t touch_set_in;
+  btb_way_t touch_way_in;
   logic way_hold;
   logic hold_cancel;
   ol_btb_upd_req_t upd_req;
@@ -78,20 +114,24 @@ module tb_btb;
 
   ol_btb dut (
       .clk_i         (clk),
+      .free_clk_i    (clk),
       .rst_ni        (rst_n),
       .enable_i      (enable),
       .waypred_i     (waypred),
+      .filter_i      (filter),
       .clear_i       (clear),
       .sweep_i       (sweep),
       .reclaim_i     (1'b0),
       .reclaim_ctx_i ('0),
       .rd_valid_i    (rd_valid),
+      .rd_filtered_i (rd_filtered),
+      .rd_way_i      (rd_way),
       .rd_pc_i       (rd_pc),
       .rd_ctx_i      (rd_ctx),
       .rsp_o         (rsp),
-      .touch_valid_i (1'b0),
-      .touch_set_i   ('0),
-      .touch_way_i   ('0),
+      .touch_valid_i (touch_valid_in),
+      .touch_set_i   (touch_set_in),
+      .touch_way_i   (touch_way_in),
       .way_hold_o    (way_hold),
       .hold_cancel_i (hold_cancel),
       .upd_req_i     (upd_req),
@@ -117,9 +157,13 @@ module tb_btb;
   tree_t model_tree[BtbSets];
 
   // Block in S2, with the ways its reads returned
+  // A filtered block stands in for a micro-BTB hit on way, which the read neither compares nor
+  // returns.
   typedef struct {
     logic valid;
     logic again;
+    logic filtered;
+    btb_way_t way;
     pc_t pc;
     ctx_id_t ctx;
     btb_set_t set;
@@ -161,6 +205,12 @@ module tb_btb;
   int unsigned count_resets;
   int unsigned count_clears;
   int unsigned count_sweeps;
+  int unsigned count_filtered_skipped;
+  int unsigned count_filtered_made;
+  int unsigned count_filtered_reserved;
+  int unsigned count_filtered_refused;
+  int unsigned count_filtered_other_way;
+  int unsigned count_filtered_stale;
 
   // Random numbers
   longint unsigned rng_state;
@@ -309,9 +359,15 @@ module tb_btb;
   task automatic idle_inputs();
     enable = 1'b1;
     waypred = 1'b0;
+    filter = 1'b0;
     clear = 1'b0;
     sweep = '0;
     rd_valid = 1'b0;
+    rd_filtered = 1'b0;
+    rd_way = '0;
+    touch_valid_in = 1'b0;
+    touch_set_in = '0;
+    touch_way_in = '0;
     rd_pc = '0;
     rd_ctx = '0;
     hold_cancel = 1'b0;
@@ -355,6 +411,8 @@ module tb_btb;
     btb_way_t touch_way;
     block_t next;
     int unsigned pick;
+    int copy_way;
+    logic refused;
 
     idle_inputs();
 
@@ -375,7 +433,7 @@ module tb_btb;
     first_cycle = s2.valid && !s2.again;
     hit_way = -1;
     hold = 1'b0;
-    if (s2.valid) begin
+    if (s2.valid && !s2.filtered) begin
       hit_way = lowest_hit(s2, s2.again ? (s2.read_ways | s2.other_ways) : s2.read_ways);
       hold = first_cycle && hit_way < 0 && s2.other_ways != '0;
     end
@@ -408,12 +466,48 @@ module tb_btb;
       upd_req.entry = random_entry(pool_pc[pick]);
     end
 
+    // Stand in for a micro-BTB hit on a valid way that holds the block
+    // A write offered to the set makes the hit read the BTB as a miss would.
+    copy_way = -1;
+    if (rd_valid && chance(prof.filtered)) begin
+      for (int w = BtbWays - 1; w >= 0; w--) begin
+        if (model_valid[btb_set_of(
+                rd_pc
+            )][w] && mem[btb_set_of(
+                rd_pc
+            )][w].tag == btb_tag_of(
+                rd_pc
+            ) && mem[btb_set_of(
+                rd_pc
+            )][w].ctx == rd_ctx) begin
+          copy_way = w;
+        end
+      end
+    end
+    if (copy_way >= 0 && upd_req.valid && upd_req.write && upd_req.set == btb_set_of(rd_pc)) begin
+      copy_way = -1;
+      count_filtered_stale++;
+    end
+    if (copy_way >= 0) begin
+      rd_filtered = 1'b1;
+      rd_way = btb_way_t'(copy_way);
+    end
+    filter = chance(50);
+
+    // Touch the copied way in the S2 cycle of a filtered block
+    touch_valid_in = s2.valid && s2.filtered;
+    touch_set_in = s2.set;
+    touch_way_in = s2.way;
+
     // Predict the S1 way from the state at the start of the cycle
     fire = rd_valid && enable;
     rd_set = btb_set_of(rd_pc);
     valid_ways = model_valid[rd_set];
     pred_way = valid_ways[most_recent(model_tree[rd_set])] ? most_recent(model_tree[rd_set]) :
         lowest(valid_ways);
+    if (rd_filtered) begin
+      pred_way = rd_way;
+    end
     if (!waypred) begin
       read_ways  = '1;
       other_ways = '0;
@@ -436,13 +530,16 @@ module tb_btb;
         !(upd_req.write && upd_req.set == s2.set)) begin
       gnt = 1'b0;
     end
-    train_read  = upd_req.valid && !upd_req.write && gnt;
+    train_read = upd_req.valid && !upd_req.write && gnt;
     train_write = upd_req.valid && upd_req.write && gnt;
+    refused = upd_req.valid && !gnt &&
+        ((launch && rd_filtered && upd_req.set[BtbSetBits-1] == rd_set[BtbSetBits-1]) ||
+         (second_may && s2.filtered && upd_req.set[BtbSetBits-1] == s2.set[BtbSetBits-1]));
 
-    // Touch the hit way of a final S2 cycle, then pick the written way
-    touch_valid = final_stage && hit_way >= 0;
-    touch_way   = btb_way_t'(hit_way);
-    write_tree  = model_tree[upd_req.set];
+    // Touch the hit way of a final S2 cycle, or the copied way, then pick the written way
+    touch_valid = (final_stage && hit_way >= 0) || (s2.valid && s2.filtered);
+    touch_way = s2.filtered ? s2.way : btb_way_t'(hit_way);
+    write_tree = model_tree[upd_req.set];
     if (touch_valid && s2.set == upd_req.set) begin
       write_tree = touch(write_tree, touch_way);
     end
@@ -457,7 +554,7 @@ module tb_btb;
 
     // Find the macros read, a way written in its read cycle counts as a write
     read_macros = '0;
-    if (launch) begin
+    if (launch && !(rd_filtered && filter)) begin
       read_macros[rd_set[BtbSetBits-1]] = read_ways;
       if (train_write && upd_req.set == rd_set && read_ways[write_way]) begin
         read_macros[rd_set[BtbSetBits-1]][write_way] = 1'b0;
@@ -507,6 +604,17 @@ module tb_btb;
     end
 
     // Count the cases seen
+    if (fire && rd_filtered) begin
+      count_filtered_skipped += int'(filter);
+      count_filtered_made += int'(!filter);
+      count_filtered_other_way += int'(waypred && valid_ways[most_recent(
+          model_tree[rd_set]
+      )] && most_recent(
+          model_tree[rd_set]
+      ) != rd_way);
+    end
+    count_filtered_reserved += int'(second_may && s2.filtered);
+    count_filtered_refused += int'(refused);
     if (fire) begin
       if (!waypred) begin
         count_full_reads++;
@@ -540,11 +648,11 @@ module tb_btb;
       model_tree[upd_req.set] = touch(write_tree, write_way);
     end
 
-    // Return a training read, a read of every valid way or a second read
-    expect_report = train_read || (launch && other_ways == '0) || hold;
+    // Return a training read, a read of every valid way or a second read, never a filtered read
+    expect_report = train_read || (launch && other_ways == '0 && !rd_filtered) || hold;
     if (train_read) begin
       expect_report_set = upd_req.set;
-    end else if (launch && other_ways == '0) begin
+    end else if (launch && other_ways == '0 && !rd_filtered) begin
       expect_report_set = rd_set;
       count_complete_reports++;
     end else if (hold) begin
@@ -563,6 +671,8 @@ module tb_btb;
       end
     end else if (fire) begin
       next.valid = 1'b1;
+      next.filtered = rd_filtered;
+      next.way = rd_way;
       next.pc = rd_pc;
       next.ctx = rd_ctx;
       next.set = rd_set;
@@ -746,6 +856,12 @@ module tb_btb;
     require("clears", count_clears);
     require("resets in traffic", count_resets);
     require("context sweeps", count_sweeps);
+    require("filtered reads skipped", count_filtered_skipped);
+    require("filtered reads made", count_filtered_made);
+    require("filtered reads off the MRU way", count_filtered_other_way);
+    require("filtered reads reserving a half", count_filtered_reserved);
+    require("training refused by a filtered read", count_filtered_refused);
+    require("micro-BTB hits read as misses", count_filtered_stale);
 
     if (errors == 0) begin
       $display("tb_btb: PASSED, %0d checks", checks);

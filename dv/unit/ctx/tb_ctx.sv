@@ -112,14 +112,18 @@ module tb_ctx;
 
   ol_btb u_btb (
       .clk_i         (clk),
+      .free_clk_i    (clk),
       .rst_ni        (rst_n),
       .enable_i      (enable.btb),
       .waypred_i     (enable.waypred),
+      .filter_i      (enable.filter),
       .clear_i       (clear.btb),
       .sweep_i       (sweep),
       .reclaim_i     (reclaim),
       .reclaim_ctx_i (reclaim_ctx),
       .rd_valid_i    (btb_rd_valid),
+      .rd_filtered_i (1'b0),
+      .rd_way_i      ('0),
       .rd_pc_i       (btb_rd_pc),
       .rd_ctx_i      (btb_rd_ctx),
       .rsp_o         (btb_rsp),

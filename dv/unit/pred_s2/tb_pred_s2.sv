@@ -28,8 +28,10 @@ module tb_pred_s2;
   logic loop_rd_valid;
   pc_t loop_rd_pc;
   logic sc_rd_valid;
+  logic sc_rd_filtered;
   pc_t sc_rd_pc;
   logic itt_rd_valid;
+  logic itt_rd_filtered;
   pc_t itt_rd_pc;
   ol_ckpt_t itt_rd_ckpt;
   ctx_id_t itt_rd_ctx;
@@ -64,8 +66,10 @@ module tb_pred_s2;
       .loop_rd_valid_o   (loop_rd_valid),
       .loop_rd_pc_o      (loop_rd_pc),
       .sc_rd_valid_o     (sc_rd_valid),
+      .sc_rd_filtered_o  (sc_rd_filtered),
       .sc_rd_pc_o        (sc_rd_pc),
       .itt_rd_valid_o    (itt_rd_valid),
+      .itt_rd_filtered_o (itt_rd_filtered),
       .itt_rd_pc_o       (itt_rd_pc),
       .itt_rd_ckpt_o     (itt_rd_ckpt),
       .itt_rd_ctx_o      (itt_rd_ctx),
@@ -134,16 +138,19 @@ module tb_pred_s2;
     btb_region_write = 1'b0;
   endtask
 
-  // Offer a block at S1 for one cycle
+  // Offer a block at S1 for one cycle, marking its reads as ol_pred does
   task automatic fire(input ftq_id_t id, input pc_t start, input logic filtered,
                       input blk_desc_t copy);
+    logic copy_cond;
+    copy_cond = copy.slot[0].valid && copy.slot[0].kind == BR_COND;
     s1_fire = 1'b1;
     s1_block = '0;
     s1_block.id = id;
     s1_block.start = start;
     s1_block.ubtb_hit = filtered;
     s1_block.btb_read = !filtered;
-    s1_block.dir_read = 1'b1;
+    s1_block.dir_read = !filtered || copy_cond;
+    s1_block.dir_filtered = filtered && !copy_cond;
     s1_block.filtered = filtered;
     s1_block.ubtb_set = btb_set_of(start);
     s1_block.ubtb_way = btb_way_t'(2);
@@ -173,8 +180,8 @@ module tb_pred_s2;
     check(s2_valid && s2_id == ftq_id_t'(1), "block in S2");
     check(!way_hold && !touch_valid, "no hold and no touch");
     check(loop_rd_valid && loop_rd_pc == start, "loop search for a conditional slot");
-    check(sc_rd_valid, "corrector read for a low-confidence conditional slot");
-    check(!itt_rd_valid, "no indirect read without an indirect slot");
+    check(sc_rd_valid && !sc_rd_filtered, "corrector read for a low-confidence conditional slot");
+    check(itt_rd_valid && itt_rd_filtered, "indirect read filtered without an indirect slot");
     step();
     btb_rsp = '0;
     dir_rsp = '0;
@@ -210,7 +217,7 @@ module tb_pred_s2;
     check(!s3_valid, "no block entered S3");
     check(!way_hold, "hold reported once");
     check(loop_rd_valid, "loop search in the second cycle");
-    check(sc_rd_valid, "corrector launch uses the first cycle's direction");
+    check(sc_rd_valid && !sc_rd_filtered, "corrector launch uses the first cycle's direction");
     step();
     btb_rsp = '0;
     dir_rsp = '0;
@@ -240,28 +247,104 @@ module tb_pred_s2;
     check(!s3_valid, "nothing reaches S3");
   endtask
 
-  // A filtered block takes the micro-BTB copy
+  // A filtered block takes the micro-BTB copy in both CTRL.FILTER settings
   task automatic filtered_block();
     pc_t start;
-    $display("filtered: the micro-BTB copy stands in for the BTB read");
     start = start_of(9'd77);
-    fire(ftq_id_t'(4), start, 1'b1, desc_with(BR_JAL));
-    #1;
-    check(touch_valid && touch_set == btb_set_of(start) && touch_way == btb_way_t'(2),
-          "copied way touched");
-    check(!loop_rd_valid, "no loop search without a conditional slot");
-    check(!itt_rd_valid && !sc_rd_valid, "no indirect or corrector read");
-    step();
-    check(s3_valid && s3.btb_hit && s3.btb_set == btb_set_of(start) && s3.btb_way == btb_way_t'(2),
-          "S3 hit, set and way from the copy");
-    check(s3.desc == desc_with(BR_JAL), "S3 description from the copy");
-    step();
+    for (int setting = 1; setting >= 0; setting--) begin
+      $display("filtered: the micro-BTB copy stands in for the BTB read, FILTER %0d", setting);
+      enable.filter = 1'(setting);
+      fire(ftq_id_t'(4 + setting), start, 1'b1, desc_with(BR_JAL));
+      btb_hit(start, desc_with(BR_CALL));
+      dir_rsp = dir_with(2'b01, tage_tag_t'(12'h0CD));
+      #1;
+      check(touch_valid && touch_set == btb_set_of(start) && touch_way == btb_way_t'(2),
+            "copied way touched");
+      check(loop_rd_valid == (setting == 0), "loop search only without the filter");
+      check(itt_rd_valid && itt_rd_filtered, "indirect read claimed and filtered");
+      check(sc_rd_valid && sc_rd_filtered, "corrector read claimed and filtered");
+      step();
+      btb_rsp = '0;
+      dir_rsp = '0;
+      #1;
+      check(s3_valid && s3.btb_hit && s3.btb_set == btb_set_of(start
+            ) && s3.btb_way == btb_way_t'(2), "S3 hit, set and way from the copy");
+      check(s3.desc == desc_with(BR_JAL), "S3 description from the copy");
+      check(
+          !s3.dir_read && s3.tage == '0 && s3.tage_dir == 2'b00 && s3.low_conf == 2'b00 &&
+            s3.bim_pred == 2'b00 && s3.bim_hyst == 2'b00,
+          "S3 records no direction read");
+      check(!s3.loop_read && !s3.sc_read && !s3.itt_read, "S3 records no S2 read");
+      step();
+    end
+    enable.filter = 1'b1;
+  endtask
 
-    $display("filtered: filtering off reads the loop and indirect tables");
-    enable.filter = 1'b0;
-    fire(ftq_id_t'(5), start, 1'b1, desc_with(BR_JAL));
+  // Reads whose result a block cannot use are filtered in both settings
+  task automatic filtered_reads();
+    pc_t start;
+    start = start_of(9'd99);
+    for (int setting = 1; setting >= 0; setting--) begin
+      enable.filter = 1'(setting);
+
+      $display("filtered reads: a confident conditional slot, FILTER %0d", setting);
+      fire(ftq_id_t'(10), start, 1'b0, '0);
+      btb_hit(start, desc_with(BR_COND));
+      dir_rsp = dir_with(2'b01, tage_tag_t'(12'h0EF));
+      dir_rsp.pick[0].low_conf = 1'b0;
+      #1;
+      check(loop_rd_valid, "loop search for a conditional slot");
+      check(sc_rd_valid && sc_rd_filtered, "corrector read filtered without low confidence");
+      check(itt_rd_valid && itt_rd_filtered, "indirect read filtered without an indirect slot");
+      step();
+      btb_rsp = '0;
+      dir_rsp = '0;
+      #1;
+      check(s3_valid && s3.dir_read && s3.loop_read && !s3.sc_read && !s3.itt_read,
+            "S3 records the direction and loop reads only");
+      step();
+
+      $display("filtered reads: an indirect slot, FILTER %0d", setting);
+      fire(ftq_id_t'(11), start, 1'b0, '0);
+      btb_hit(start, desc_with(BR_IJMP));
+      dir_rsp = dir_with(2'b00, tage_tag_t'(12'h0EF));
+      #1;
+      check(loop_rd_valid == (setting == 0), "loop search only without the filter");
+      check(sc_rd_valid && sc_rd_filtered, "corrector read filtered without a conditional slot");
+      check(itt_rd_valid && !itt_rd_filtered, "indirect read for an indirect slot");
+      step();
+      btb_rsp = '0;
+      dir_rsp = '0;
+      #1;
+      check(s3_valid && !s3.loop_read && !s3.sc_read && s3.itt_read,
+            "S3 records the indirect read only");
+      step();
+
+      $display("filtered reads: a micro-BTB copy with a conditional slot, FILTER %0d", setting);
+      fire(ftq_id_t'(12), start, 1'b1, desc_with(BR_COND));
+      dir_rsp = dir_with(2'b01, tage_tag_t'(12'h0EF));
+      #1;
+      check(sc_rd_valid && !sc_rd_filtered, "corrector read for a low-confidence copy");
+      step();
+      dir_rsp = '0;
+      #1;
+      check(s3_valid && s3.dir_read && s3.sc_read && s3.tage_dir == 2'b01,
+            "S3 records the direction and corrector reads");
+      step();
+    end
+
+    $display("filtered reads: no corrector claim while the direction tables are off");
+    s1_fire = 1'b1;
+    s1_block = '0;
+    s1_block.id = ftq_id_t'(13);
+    s1_block.start = start;
+    s1_block.btb_read = 1'b1;
+    step();
+    s1_fire = 1'b0;
+    btb_hit(start, desc_with(BR_COND));
     #1;
-    check(loop_rd_valid && itt_rd_valid, "loop and indirect reads without the filter");
+    check(!sc_rd_valid, "no corrector claim without a direction claim");
+    btb_rsp = '0;
     step(2);
     enable.filter = 1'b1;
   endtask
@@ -324,7 +407,7 @@ module tb_pred_s2;
     #1;
     check(replay_index == lpbuf_blk_t'(3), "recording index offered");
     check(!touch_valid, "no pseudo-LRU touch");
-    check(!sc_rd_valid && !itt_rd_valid, "no corrector or indirect read");
+    check(!sc_rd_valid && !itt_rd_valid, "no corrector or indirect claim");
     step();
     btb_rsp = '0;
     dir_rsp = '0;
@@ -365,6 +448,7 @@ module tb_pred_s2;
     way_miss();
     way_miss_flushed();
     filtered_block();
+    filtered_reads();
     fill_rule();
     replayed_block();
     if (errors == 0) begin

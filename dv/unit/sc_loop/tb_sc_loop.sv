@@ -65,7 +65,9 @@ module tb_sc_loop;
   ftq_id_t retire_id;
   logic commit_upd_valid;
   ol_update_t commit_upd;
+  logic sc_filter;
   logic sc_rd_valid;
+  logic sc_rd_filtered;
   pc_t sc_rd_pc;
   ol_sc_upd_req_t sc_req;
 
@@ -89,6 +91,7 @@ module tb_sc_loop;
       .rst_ni            (rst_n),
       .loop_enable_i     (loop_enable),
       .sc_enable_i       (sc_enable),
+      .sc_filter_i       (sc_filter),
       .sweep_i           (sweep),
       .loop_clear_i      (loop_clear),
       .sc_clear_i        (1'b0),
@@ -104,6 +107,7 @@ module tb_sc_loop;
       .commit_upd_valid_i(commit_upd_valid),
       .commit_upd_i      (commit_upd),
       .sc_rd_valid_i     (sc_rd_valid),
+      .sc_rd_filtered_i  (sc_rd_filtered),
       .sc_rd_pc_i        (sc_rd_pc),
       .sc_rdata_o        (sc_rdata),
       .sc_thr_o          (sc_thr),
@@ -226,6 +230,9 @@ module tb_sc_loop;
   int unsigned count_clear;
   int unsigned count_forward;
   int unsigned count_train_read;
+  int unsigned count_filtered_made;
+  int unsigned count_filtered_skipped;
+  int unsigned count_filtered_writes;
   int unsigned count_thr_moves;
   int unsigned count_sweeps;
   int unsigned count_full;
@@ -386,7 +393,9 @@ module tb_sc_loop;
     retire_id = '0;
     commit_upd_valid = 1'b0;
     commit_upd = '0;
+    sc_filter = 1'b0;
     sc_rd_valid = 1'b0;
+    sc_rd_filtered = 1'b0;
     sc_rd_pc = '0;
   endtask
 
@@ -621,6 +630,8 @@ module tb_sc_loop;
     logic train_read;
     logic train_write;
     logic pred_read;
+    logic pred_made;
+    logic pred_used;
     logic want_gnt;
     logic sc_sweep;
     sram_row_t pred_row;
@@ -651,6 +662,9 @@ module tb_sc_loop;
     count_clear = 0;
     count_forward = 0;
     count_train_read = 0;
+    count_filtered_made = 0;
+    count_filtered_skipped = 0;
+    count_filtered_writes = 0;
     count_thr_moves = 0;
     count_sweeps = 0;
     count_full = 0;
@@ -882,8 +896,10 @@ module tb_sc_loop;
       // Corrector read and training request
       if (!sc_sweep && chance(prof.sc_read)) begin
         sc_rd_valid = 1'b1;
+        sc_rd_filtered = chance(30);
         sc_rd_pc = read_pcs[rand_below(ReadPcs)];
       end
+      sc_filter = chance(50);
       if (!req_pending && chance(prof.sc_train)) begin
         req_pending = 1'b1;
         sc_req.valid = 1'b1;
@@ -906,14 +922,19 @@ module tb_sc_loop;
         check("sc_wr_row", 128'(sc_wr_row), 128'(sc_req.row));
         check("sc_wr_data", 128'(sc_wr_data), 128'(sc_req.wdata));
       end
-      check("sc_read", 128'(sc_read), 128'((pred_read && !train_write) || train_read));
+      pred_made = pred_read && !(sc_rd_filtered && sc_filter);
+      pred_used = pred_read && !sc_rd_filtered;
+      check("sc_read", 128'(sc_read), 128'((pred_made && !train_write) || train_read));
+      count_filtered_made += int'(pred_read && sc_rd_filtered && pred_made);
+      count_filtered_skipped += int'(pred_read && sc_rd_filtered && !pred_made);
+      count_filtered_writes += int'(pred_read && sc_rd_filtered && train_write);
       check("sc_write", 128'(sc_write), 128'(train_write));
       check("loop_read", 128'(loop_read), 128'(loop_rd_valid && loop_enable));
 
-      // Corrector model
-      last_pred_read = pred_read;
-      last_read = pred_read || train_read;
-      if (pred_read) begin
+      // Corrector model, where a filtered read returns nothing
+      last_pred_read = pred_used;
+      last_read = pred_used || train_read;
+      if (pred_used) begin
         last_row   = pred_row;
         last_known = sc_known[pred_row];
         last_data  = sc_mem[pred_row];
@@ -1081,6 +1102,11 @@ module tb_sc_loop;
     $display(
         "  corrector: %0d forwarded reads, %0d training reads, %0d threshold moves, %0d sweeps",
         count_forward, count_train_read, count_thr_moves, count_sweeps);
+    $display("  corrector: filtered reads %0d made, %0d skipped, %0d beside a same-row write",
+             count_filtered_made, count_filtered_skipped, count_filtered_writes);
+    check("filtered corrector reads made", 128'(count_filtered_made != 0), 128'(1));
+    check("filtered corrector reads skipped", 128'(count_filtered_skipped != 0), 128'(1));
+    check("same-row writes beside a filtered read", 128'(count_filtered_writes != 0), 128'(1));
   endtask
 
   // Cold loop branch allocated with the wrong dir

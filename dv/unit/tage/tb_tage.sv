@@ -23,17 +23,19 @@ module tb_tage;
     int unsigned sweep;
     int unsigned other_sweep;
     int unsigned reset;
+    int unsigned filtered;
   } profile_t;
 
-  localparam int unsigned Profiles = 5;
+  localparam int unsigned Profiles = 6;
   profile_t profiles[Profiles];
 
   initial begin
-    profiles[0] = '{"mixed", 70, 40, 40, 50, 20, 20, 60, 1, 0, 1, 0};
-    profiles[1] = '{"bypass", 90, 80, 80, 80, 60, 20, 60, 0, 0, 0, 0};
-    profiles[2] = '{"training reads", 50, 90, 90, 20, 20, 30, 70, 0, 0, 1, 0};
-    profiles[3] = '{"sweeps and enables", 70, 50, 50, 50, 20, 20, 60, 4, 1, 2, 0};
-    profiles[4] = '{"resets", 70, 50, 50, 50, 25, 20, 60, 1, 1, 1, 1};
+    profiles[0] = '{"mixed", 70, 40, 40, 50, 20, 20, 60, 1, 0, 1, 0, 20};
+    profiles[1] = '{"bypass", 90, 80, 80, 80, 60, 20, 60, 0, 0, 0, 0, 20};
+    profiles[2] = '{"training reads", 50, 90, 90, 20, 20, 30, 70, 0, 0, 1, 0, 20};
+    profiles[3] = '{"sweeps and enables", 70, 50, 50, 50, 20, 20, 60, 4, 1, 2, 0, 20};
+    profiles[4] = '{"resets", 70, 50, 50, 50, 25, 20, 60, 1, 1, 1, 1, 20};
+    profiles[5] = '{"filtered reads", 90, 70, 70, 60, 40, 30, 60, 0, 0, 1, 0, 70};
   end
 
   // Clock and reset
@@ -44,8 +46,10 @@ module tb_tage;
 
   // Design ports
   logic enable;
+  logic filter;
   ol_sweep_t sweep;
   logic rd_valid;
+  logic rd_filtered;
   pc_t rd_pc;
   ol_ckpt_t rd_ckpt;
   ol_dir_rsp_t rsp;
@@ -70,8 +74,10 @@ module tb_tage;
       .clk_i             (clk),
       .rst_ni            (rst_n),
       .enable_i          (enable),
+      .filter_i          (filter),
       .sweep_i           (sweep),
       .rd_valid_i        (rd_valid),
+      .rd_filtered_i     (rd_filtered),
       .rd_pc_i           (rd_pc),
       .rd_ckpt_i         (rd_ckpt),
       .rsp_o             (rsp),
@@ -131,6 +137,10 @@ module tb_tage;
   int unsigned count_sweeps;
   int unsigned count_other_sweeps;
   int unsigned count_resets;
+  int unsigned count_filtered_made;
+  int unsigned count_filtered_skipped;
+  int unsigned count_filtered_writes;
+  int unsigned count_filtered_refused;
   int unsigned count_provider[TageTables+1];
 
   // Random numbers
@@ -241,8 +251,10 @@ module tb_tage;
   // Drive nothing
   task automatic idle_inputs();
     enable = 1'b1;
+    filter = 1'b0;
     sweep = '0;
     rd_valid = 1'b0;
+    rd_filtered = 1'b0;
     rd_pc = '0;
     rd_ckpt = '0;
     bim_req = '0;
@@ -328,8 +340,12 @@ module tb_tage;
   endtask
 
   // Check the grants and events of this cycle, apply its writes and predict the next outputs
+  // A filtered read claims the ports like any read, is made only while filter is clear and
+  // returns nothing.
   task automatic step_model(logic own_sweep);
     logic reading;
+    logic made;
+    logic used;
     sram_row_t bim_rd_row;
     logic bim_gnt;
     logic bim_read;
@@ -343,6 +359,8 @@ module tb_tage;
     tage_entry_t swept;
 
     reading = rd_valid && enable && !own_sweep;
+    made = reading && !(rd_filtered && filter);
+    used = reading && !rd_filtered;
     bim_rd_row = sram_row_t'(bim_block_of(rd_pc) >> 4);
 
     // Grants from the port rules
@@ -366,13 +384,18 @@ module tb_tage;
         check($sformatf("table %0d gnt", t), 128'(tage_rsp[t].gnt), 128'(tage_gnt[t]));
         count_refused += int'(!tage_gnt[t]);
       end
-      reads += int'(reading && !(tage_write[t] && tage_req[t].row == rd_row)) + int'(tage_read[t]);
+      reads += int'(made && !(tage_write[t] && tage_req[t].row == rd_row)) + int'(tage_read[t]);
       writes += int'(tage_write[t]);
       count_tage_bypass += int'(reading && tage_write[t] && tage_req[t].row == rd_row);
       count_tage_train_reads += int'(tage_read[t]);
       count_both_halves += int'(reading && tage_req[t].valid && tage_gnt[t] &&
                                 tage_req[t].row[TageIdxBits-1] != rd_row[TageIdxBits-1]);
+      count_filtered_writes += int'(reading && rd_filtered && tage_write[t] &&
+                                    tage_req[t].row == rd_row);
+      count_filtered_refused += int'(reading && rd_filtered && tage_req[t].valid && !tage_gnt[t]);
     end
+    count_filtered_made += int'(reading && rd_filtered && made);
+    count_filtered_skipped += int'(reading && rd_filtered && !made);
     count_bim_bypass += int'(reading && bim_write);
     count_bim_train_reads += int'(bim_read);
     count_reads += int'(reading);
@@ -384,8 +407,7 @@ module tb_tage;
       check("bimodal wr_pred", 128'(wr_pred), 128'(bim_req.pred));
       check("bimodal wr_hyst", 128'(wr_hyst), 128'(bim_req.hyst));
     end
-    check("bimodal read_count", 128'(read_count),
-          128'((reading && !bim_write) || bim_read ? 2 : 0));
+    check("bimodal read_count", 128'(read_count), 128'((made && !bim_write) || bim_read ? 2 : 0));
     check("bimodal write_count", 128'(write_count), 128'(bim_write ? 2 : 0));
     check("tage_wr_valid", 128'(tage_wr_valid), 128'(tage_write));
     for (int t = 0; t < TageTables; t++) begin
@@ -420,19 +442,19 @@ module tb_tage;
     end
 
     // Reads of the cycle, which see its writes
-    expect_rsp = reading ? model_read(rd_pc, rd_ckpt) : '0;
-    expect_bim_valid = reading || bim_read;
+    expect_rsp = used ? model_read(rd_pc, rd_ckpt) : '0;
+    expect_bim_valid = used || bim_read;
     expect_bim_row = bim_read ? bim_req.row : bim_rd_row;
     expect_bim_pred = bim_pred_mem[expect_bim_row];
     expect_bim_hyst = bim_hyst_mem[expect_bim_row];
     for (int t = 0; t < TageTables; t++) begin
-      expect_tage_valid[t] = reading || tage_read[t];
+      expect_tage_valid[t] = used || tage_read[t];
       expect_tage_row[t]   = tage_read[t] ? tage_req[t].row : tage_row_of(rd_pc, rd_ckpt, t);
       expect_tage_line[t]  = tage_mem[t][expect_tage_row[t]];
     end
 
     // Provider statistics
-    if (reading) begin
+    if (used) begin
       for (int s = 0; s < 2; s++) begin
         count_provider[expect_rsp.pick[s].provider]++;
         count_use_alt += int'(expect_rsp.pick[s].use_alt);
@@ -486,7 +508,9 @@ module tb_tage;
       rd_valid = forced || chance(prof.read);
       rd_pc = chance(85) ? pool_pc[pick] : pc_t'(rand64());
       rd_ckpt = chance(85) ? pool_ckpt[pick] : random_ckpt();
+      rd_filtered = chance(prof.filtered);
     end
+    filter = chance(50);
     bim_req = random_bim_req(prof, rd_valid && enable && !own_sweep,
                              sram_row_t'(bim_block_of(rd_pc) >> 4));
     for (int t = 0; t < TageTables; t++) begin
@@ -561,6 +585,10 @@ module tb_tage;
     count_sweeps = 0;
     count_other_sweeps = 0;
     count_resets = 0;
+    count_filtered_made = 0;
+    count_filtered_skipped = 0;
+    count_filtered_writes = 0;
+    count_filtered_refused = 0;
     count_provider = '{default: 0};
     for (int p = 0; p < int'(PoolSize); p++) begin
       pool_pc[p]   = pc_t'(rand64());
@@ -606,6 +634,15 @@ module tb_tage;
              count_provider[4], count_provider[5], count_provider[6]);
     $display("  %0d slots with a hit, %0d with a table alternate, %0d using the alternate",
              count_hits, count_alt_table, count_use_alt);
+    $display("  filtered reads: %0d made, %0d skipped, %0d same-row writes, %0d refusals",
+             count_filtered_made, count_filtered_skipped, count_filtered_writes,
+             count_filtered_refused);
+
+    // Require every filtered-read case
+    check("filtered reads made", 128'(count_filtered_made != 0), 128'(1));
+    check("filtered reads skipped", 128'(count_filtered_skipped != 0), 128'(1));
+    check("same-row writes beside a filtered read", 128'(count_filtered_writes != 0), 128'(1));
+    check("refusals by a filtered read", 128'(count_filtered_refused != 0), 128'(1));
   endtask
 
   // Fixed seeds, two per profile
