@@ -112,8 +112,30 @@ module tb_btb;
   logic [3:0] read_count;
   logic write;
 
+  // Gate the BTB clock as the top level does, open in a cycle with an access and the two after it
+  // A skipped filtered read is no access, so this checks that gating never changes a result.
+  logic access;
+  logic access_q;
+  logic access_prev_q;
+  logic gated_clk;
+
+  assign access = clear || sweep.valid || (rd_valid && enable && !(rd_filtered && filter)) ||
+      touch_valid_in || (upd_req.valid && upd_rsp.gnt);
+
+  always_ff @(posedge clk) begin
+    access_q <= access;
+    access_prev_q <= access_q;
+  end
+
+  ol_clock_gate u_gate (
+      .clk_i    (clk),
+      .en_i     (access || access_q || access_prev_q || !rst_n),
+      .test_en_i(1'b0),
+      .clk_o    (gated_clk)
+  );
+
   ol_btb dut (
-      .clk_i         (clk),
+      .clk_i         (gated_clk),
       .free_clk_i    (clk),
       .rst_ni        (rst_n),
       .enable_i      (enable),
@@ -211,6 +233,7 @@ module tb_btb;
   int unsigned count_filtered_refused;
   int unsigned count_filtered_other_way;
   int unsigned count_filtered_stale;
+  int unsigned count_filtered_unclocked;
 
   // Random numbers
   longint unsigned rng_state;
@@ -607,6 +630,7 @@ module tb_btb;
     if (fire && rd_filtered) begin
       count_filtered_skipped += int'(filter);
       count_filtered_made += int'(!filter);
+      count_filtered_unclocked += int'(!(access || access_q || access_prev_q));
       count_filtered_other_way += int'(waypred && valid_ways[most_recent(
           model_tree[rd_set]
       )] && most_recent(
@@ -862,6 +886,7 @@ module tb_btb;
     require("filtered reads reserving a half", count_filtered_reserved);
     require("training refused by a filtered read", count_filtered_refused);
     require("micro-BTB hits read as misses", count_filtered_stale);
+    require("filtered reads with the clock stopped", count_filtered_unclocked);
 
     if (errors == 0) begin
       $display("tb_btb: PASSED, %0d checks", checks);

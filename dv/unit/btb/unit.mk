@@ -1,6 +1,6 @@
 # BTB unit test
 BTB_UNIT_DIR := $(BUILD_DIR)/unit/btb
-BTB_UNIT_SOURCES := rtl/ol_pkg.sv rtl/ol_sram_sp.sv rtl/ol_btb_region.sv rtl/ol_btb.sv dv/unit/btb/tb_btb.sv
+BTB_UNIT_SOURCES := rtl/ol_pkg.sv rtl/ol_sram_sp.sv rtl/ol_clock_gate.sv rtl/ol_btb_region.sv rtl/ol_btb.sv dv/unit/btb/tb_btb.sv
 
 TEST_TARGETS += test-unit-btb
 .PHONY: test-unit-btb
