@@ -580,7 +580,6 @@ module ol_bpu
       .Cfg(Cfg)
   ) u_btb (
       .clk_i         (clk_btb),
-      .free_clk_i    (clk_i),
       .rst_ni        (rst_ni),
       .enable_i      (enable.btb),
       .waypred_i     (enable.waypred),

@@ -8,7 +8,6 @@ module ol_btb
     parameter type upd_rsp_t = ol_btb_upd_rsp_t
 ) (
     input logic clk_i,
-    input logic free_clk_i,
     input logic rst_ni,
 
     // Controls
@@ -120,7 +119,6 @@ module ol_btb
 
   // S2 stage
   logic s2_valid_q;
-  logic s2_filtered_q;
   btb_tag_t s2_tag_q;
   upper_t s2_upper_q;
   ctx_id_t s2_ctx_q;
@@ -156,6 +154,7 @@ module ol_btb
   btb_set_t rd_set;
   logic rd_fire;
   logic rd_skip;
+  logic rd_compare;
   way_mask_t rd_valid_ways;
   logic rd_any_valid;
   btb_way_t rd_mru_way;
@@ -216,6 +215,7 @@ module ol_btb
   assign rd_set = btb_set_of(rd_pc_i);
   assign rd_fire = rd_valid_i && enable_i && !sweep_active;
   assign rd_skip = rd_filtered_i && filter_i;
+  assign rd_compare = rd_fire && !rd_filtered_i;
 
   // Predict the way from the valid bits and tree at the start of the S1 cycle
   // The choice needs only flops and the set hash, so it settles in parallel with rd_valid_i and
@@ -267,7 +267,7 @@ module ol_btb
   // Make the second read of a way miss
   // The half is reserved for it from the flops alone, so the tag compare stays off the grant.
   assign second_may = s2_valid_q && s2_other_ways_q != '0;
-  assign way_miss = second_may && !s2_hit && !s2_filtered_q && enable_i && !sweep_active;
+  assign way_miss = second_may && !s2_hit && enable_i && !sweep_active;
   assign way_hold_o = way_miss;
 
   // Grant training outside the halves read by prediction, or a write to the set they read
@@ -329,37 +329,28 @@ module ol_btb
     end
   end
 
-  // Register the S1 read and its half reservation
-  // These flops run on the free clock. A filtered read is no access while CTRL.FILTER is set, so
-  // the gated clock may stop in its S1 cycle, yet the read still reserves its half in S2.
-  always_ff @(posedge free_clk_i or negedge rst_ni) begin
+  // Register the S1 read that S2 compares
+  // A filtered read is neither compared nor able to make a second read, so it leaves the stage
+  // empty and reserves no half.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s2_valid_q <= 1'b0;
-      s2_filtered_q <= 1'b0;
+      s2_tag_q <= '0;
+      s2_upper_q <= '0;
+      s2_ctx_q <= '0;
       s2_set_q <= '0;
       s2_read_ways_q <= '0;
       s2_other_ways_q <= '0;
     end else begin
-      s2_valid_q <= rd_fire;
-      if (rd_fire) begin
-        s2_filtered_q <= rd_filtered_i;
+      s2_valid_q <= rd_compare;
+      if (rd_compare) begin
+        s2_tag_q <= btb_tag_of(rd_pc_i);
+        s2_upper_q <= rd_pc_i[VaddrBits-1:OffsetBits+1];
+        s2_ctx_q <= rd_ctx_i;
         s2_set_q <= rd_set;
         s2_read_ways_q <= rd_read_ways;
         s2_other_ways_q <= rd_other_ways;
       end
-    end
-  end
-
-  // Register the key of a read that is compared
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      s2_tag_q   <= '0;
-      s2_upper_q <= '0;
-      s2_ctx_q   <= '0;
-    end else if (rd_fire && !rd_filtered_i) begin
-      s2_tag_q   <= btb_tag_of(rd_pc_i);
-      s2_upper_q <= rd_pc_i[VaddrBits-1:OffsetBits+1];
-      s2_ctx_q   <= rd_ctx_i;
     end
   end
 
@@ -392,7 +383,7 @@ module ol_btb
   // Join the second read to the kept first read
   // Each way takes the data of the read that covered it, so the predicted way keeps its first
   // read even when a training write lands on it during the second read.
-  assign s2_cmp_valid = (s2_valid_q && !s2_filtered_q) || s2_again_q;
+  assign s2_cmp_valid = s2_valid_q || s2_again_q;
   assign s2_cmp_ways  = s2_again_q ? (s2_read_ways_q | s2_other_ways_q) : s2_read_ways_q;
 
   always_comb begin
@@ -664,8 +655,7 @@ module ol_btb
   )) == '0);
 
   TouchWithoutRead_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      touch_valid_i |-> !s2_valid_q || s2_filtered_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) touch_valid_i |-> !s2_valid_q);
 
   OneHitWayUsed_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(s2_way_sel));
@@ -731,7 +721,7 @@ module ol_btb
 
   FilteredNoSecondRead_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      s2_valid_q && s2_filtered_q |-> !way_miss && !rsp_o.hit);
+      rd_fire && rd_filtered_i |=> !second_may && !way_miss && !rsp_o.hit);
 
   MissIsEmpty_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -136,7 +136,6 @@ module tb_btb;
 
   ol_btb dut (
       .clk_i         (gated_clk),
-      .free_clk_i    (clk),
       .rst_ni        (rst_n),
       .enable_i      (enable),
       .waypred_i     (waypred),
@@ -229,7 +228,7 @@ module tb_btb;
   int unsigned count_sweeps;
   int unsigned count_filtered_skipped;
   int unsigned count_filtered_made;
-  int unsigned count_filtered_reserved;
+  int unsigned count_filtered_unreserved;
   int unsigned count_filtered_refused;
   int unsigned count_filtered_other_way;
   int unsigned count_filtered_stale;
@@ -461,7 +460,7 @@ module tb_btb;
       hold = first_cycle && hit_way < 0 && s2.other_ways != '0;
     end
     final_stage = s2.valid && !hold;
-    second_may = first_cycle && s2.other_ways != '0;
+    second_may = first_cycle && !s2.filtered && s2.other_ways != '0;
 
     // Drive S1, never during a hold
     waypred = prof.waypred == WAYPRED_ON || (prof.waypred == WAYPRED_MIXED && chance(50));
@@ -602,7 +601,9 @@ module tb_btb;
     check("way_hold", 128'(way_hold), 128'(hold));
     if (s2.valid) begin
       check("rsp hit", 128'(rsp.hit), 128'(final_stage && hit_way >= 0));
-      check("rsp set", 128'(rsp.set), 128'(s2.set));
+      if (!s2.filtered) begin
+        check("rsp set", 128'(rsp.set), 128'(s2.set));
+      end
       if (final_stage && hit_way >= 0) begin
         check("rsp way", 128'(rsp.way), 128'(hit_way));
         check("rsp desc", 128'(rsp.desc), 128'(describe(block_entry(s2, hit_way), s2.pc)));
@@ -637,7 +638,9 @@ module tb_btb;
           model_tree[rd_set]
       ) != rd_way);
     end
-    count_filtered_reserved += int'(second_may && s2.filtered);
+    count_filtered_unreserved += int'(s2.valid && s2.filtered && s2.other_ways != '0 &&
+                                      upd_req.valid && gnt && !launch &&
+                                      upd_req.set[BtbSetBits-1] == s2.set[BtbSetBits-1]);
     count_filtered_refused += int'(refused);
     if (fire) begin
       if (!waypred) begin
@@ -883,7 +886,7 @@ module tb_btb;
     require("filtered reads skipped", count_filtered_skipped);
     require("filtered reads made", count_filtered_made);
     require("filtered reads off the MRU way", count_filtered_other_way);
-    require("filtered reads reserving a half", count_filtered_reserved);
+    require("training beside a filtered block in S2", count_filtered_unreserved);
     require("training refused by a filtered read", count_filtered_refused);
     require("micro-BTB hits read as misses", count_filtered_stale);
     require("filtered reads with the clock stopped", count_filtered_unclocked);

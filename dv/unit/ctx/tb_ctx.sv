@@ -112,7 +112,6 @@ module tb_ctx;
 
   ol_btb u_btb (
       .clk_i         (clk),
-      .free_clk_i    (clk),
       .rst_ni        (rst_n),
       .enable_i      (enable.btb),
       .waypred_i     (enable.waypred),
