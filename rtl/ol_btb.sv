@@ -153,8 +153,10 @@ module ol_btb
   logic sweep_check;
   btb_set_t rd_set;
   logic rd_fire;
-  logic rd_skip;
   logic rd_compare;
+  logic rd_claim;
+  logic rd_filtered_made;
+  logic train_any;
   way_mask_t rd_valid_ways;
   logic rd_any_valid;
   btb_way_t rd_mru_way;
@@ -214,7 +216,6 @@ module ol_btb
   // Launch the S1 read
   assign rd_set = btb_set_of(rd_pc_i);
   assign rd_fire = rd_valid_i && enable_i && !sweep_active;
-  assign rd_skip = rd_filtered_i && filter_i;
   assign rd_compare = rd_fire && !rd_filtered_i;
 
   // Predict the way from the valid bits and tree at the start of the S1 cycle
@@ -259,10 +260,12 @@ module ol_btb
   end
 
   // Skip the read of an empty set and report only a read that covers every valid way
-  // A filtered read claims the port like any other, and leaves its macros off while CTRL.FILTER is
-  // set.
+  // A filtered read takes no part in arbitration. While CTRL.FILTER is clear it is made only in a
+  // cycle in which the BTB grants no training access, so it never meets a training write.
   assign rd_launch = rd_fire && rd_read_ways != '0;
   assign rd_complete = rd_other_ways == '0;
+  assign rd_claim = rd_launch && !rd_filtered_i;
+  assign rd_filtered_made = rd_launch && rd_filtered_i && !filter_i && !train_any;
 
   // Make the second read of a way miss
   // The half is reserved for it from the flops alone, so the tag compare stays off the grant.
@@ -274,20 +277,20 @@ module ol_btb
   assign upd_half = upd_req_i.set[BtbSetBits-1];
   assign upd_same_set = upd_req_i.write && upd_req_i.set == rd_set;
   assign upd_second_set = upd_req_i.write && upd_req_i.set == s2_set_q;
-  assign pred_refuse = rd_launch && upd_half == rd_set[BtbSetBits-1] && !upd_same_set;
+  assign pred_refuse = rd_claim && upd_half == rd_set[BtbSetBits-1] && !upd_same_set;
   assign second_refuse = second_may && upd_half == s2_set_q[BtbSetBits-1] && !upd_second_set;
   assign upd_rsp_o.gnt = !sweep_active && !pred_refuse && !second_refuse;
   assign train_read = upd_req_i.valid && !upd_req_i.write && upd_rsp_o.gnt;
   assign train_write = upd_req_i.valid && upd_req_i.write && upd_rsp_o.gnt;
-  assign train_bypass = train_write &&
-      ((rd_launch && upd_same_set) || (way_miss && upd_second_set));
+  assign train_any = train_read || train_write;
+  assign train_bypass = train_write && ((rd_claim && upd_same_set) || (way_miss && upd_second_set));
 
   // Drive the macro ports
   // A write to the set that prediction reads takes its way macro, and the other enabled ways
   // still read.
   always_comb begin
     for (int h = 0; h < Halves; h++) begin
-      pred_half_en[h]   = rd_launch && rd_set[BtbSetBits-1] == 1'(h);
+      pred_half_en[h]   = (rd_claim || rd_filtered_made) && rd_set[BtbSetBits-1] == 1'(h);
       second_half_en[h] = way_miss && s2_set_q[BtbSetBits-1] == 1'(h);
       train_half_en[h]  = upd_req_i.valid && upd_rsp_o.gnt && upd_half == 1'(h);
       if (sweep_active) begin
@@ -303,7 +306,7 @@ module ol_btb
         sram_we[h][w] = sweep_whole ||
             (train_half_en[h] && upd_req_i.write && write_way == btb_way_t'(w));
         sram_req[h][w] = sram_we[h][w] || sweep_read ||
-            (pred_half_en[h] && rd_read_ways[w] && !rd_skip) ||
+            (pred_half_en[h] && rd_read_ways[w]) ||
             (second_half_en[h] && s2_other_ways_q[w]) ||
             (train_half_en[h] && !upd_req_i.write);
       end
@@ -535,11 +538,11 @@ module ol_btb
       bypass_way_q   <= '0;
       bypass_entry_q <= '0;
     end else begin
-      report_q <= train_read || (rd_launch && rd_complete && !rd_filtered_i) || way_miss;
+      report_q <= train_read || (rd_claim && rd_complete) || way_miss;
       report_join_q <= !train_read && way_miss;
       if (train_read) begin
         report_set_q <= upd_req_i.set;
-      end else if (rd_launch) begin
+      end else if (rd_claim) begin
         report_set_q <= rd_set;
       end else if (way_miss) begin
         report_set_q <= s2_set_q;
@@ -593,7 +596,7 @@ module ol_btb
   // Assertions
   NoGrantOnPredHalf_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rd_launch && upd_req_i.valid && upd_rsp_o.gnt && !upd_same_set |->
+      rd_claim && upd_req_i.valid && upd_rsp_o.gnt && !upd_same_set |->
       upd_half != rd_set[BtbSetBits-1]);
 
   NoGrantOnSecondHalf_A :
@@ -625,7 +628,7 @@ module ol_btb
 
   PredReadReported_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rd_launch && rd_complete && !rd_filtered_i && !train_read |=>
+      rd_claim && rd_complete && !train_read |=>
       upd_rsp_o.rdata_valid && upd_rsp_o.rdata_set == s2_set_q);
 
   SecondReadReported_A :
@@ -635,7 +638,7 @@ module ol_btb
 
   ReadDataOnlyAfterRead_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni) upd_rsp_o.rdata_valid |-> $past(
-      train_read || rd_launch || way_miss
+      train_read || rd_claim || way_miss
   ));
 
   SweepNoWrite_A :
@@ -710,14 +713,21 @@ module ol_btb
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       rd_fire && rd_filtered_i |-> rd_valid_ways[rd_way_i]);
 
-  FilteredMacrosOff_A :
+  FilteredYields_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rd_launch && rd_skip |-> (sram_req[rd_set[BtbSetBits-1]] & ~sram_we[rd_set[BtbSetBits-1]]) ==
-      '0);
+      rd_fire && rd_filtered_i && !second_may |-> upd_rsp_o.gnt);
+
+  FilteredSkipped_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rd_fire && rd_filtered_i && (filter_i || train_any) |-> pred_half_en == '0);
+
+  FilteredMadeWhenFree_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rd_launch && rd_filtered_i && !filter_i && !train_any |-> pred_half_en != '0);
 
   FilteredNotReported_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      rd_launch && rd_filtered_i && !train_read |=> !upd_rsp_o.rdata_valid);
+      rd_fire && rd_filtered_i && !train_read |=> !upd_rsp_o.rdata_valid);
 
   FilteredNoSecondRead_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

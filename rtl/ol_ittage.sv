@@ -54,17 +54,17 @@ module ol_ittage
   assign ctx_write = sweep_on && sweep_i.ctx_only && sweep_i.phase;
 
   // Prediction read rows and tags
-  // A filtered read claims the macros as any prediction read does, enables them only while
-  // CTRL.FILTER is clear, and never returns its rows or a hit.
+  // A filtered read takes no part in arbitration and never returns its rows or a hit. While
+  // CTRL.FILTER is clear it is made in each table that grants no training access in its cycle.
   logic pred_read;
-  logic pred_made;
   logic pred_used;
+  logic pred_open;
   itt_row_t [Tables-1:0] rd_row;
   itt_tag_t [Tables-1:0] rd_tag;
 
   assign pred_read = rd_valid_i && enable_i && !sweep_on;
-  assign pred_made = pred_read && !(rd_filtered_i && filter_i);
   assign pred_used = pred_read && !rd_filtered_i;
+  assign pred_open = pred_read && rd_filtered_i && !filter_i;
 
   always_comb begin
     for (int unsigned j = 0; j < Tables; j++) begin
@@ -78,6 +78,7 @@ module ol_ittage
   logic [Tables-1:0] train_read;
   logic [Tables-1:0] train_write;
   logic [Tables-1:0] merge_write;
+  logic [Tables-1:0] pred_made;
   logic [Tables-1:0] ctx_clear;
 
   for (genvar j = 0; j < Tables; j++) begin : gen_table
@@ -95,12 +96,13 @@ module ol_ittage
     itt_row_t rdata_row_q;
 
     // Grant training when the macro is free, or a write to the row prediction reads
-    assign free = enable_i && !sweep_on && !pred_read;
-    assign same_row = pred_read && upd_req_i[j].row == rd_row[j];
+    assign free = enable_i && !sweep_on && !pred_used;
+    assign same_row = pred_used && upd_req_i[j].row == rd_row[j];
     assign upd_rsp_o[j].gnt = free || (same_row && upd_req_i[j].write);
     assign train_read[j] = upd_req_i[j].valid && !upd_req_i[j].write && upd_rsp_o[j].gnt;
     assign train_write[j] = upd_req_i[j].valid && upd_req_i[j].write && upd_rsp_o[j].gnt;
-    assign merge_write[j] = train_write[j] && pred_made;
+    assign merge_write[j] = train_write[j] && pred_used;
+    assign pred_made[j] = pred_used || (pred_open && !train_read[j] && !train_write[j]);
 
     // Clear the valid bit of an entry that carries the reclaimed ID
     // The phase 1 cycle sees the row read in phase 0, so no write is issued when nothing matches.
@@ -112,7 +114,7 @@ module ol_ittage
     end
 
     // Drive the macro
-    assign macro_req = sweep_clear || ctx_read || ctx_clear[j] || pred_made || train_read[j] ||
+    assign macro_req = sweep_clear || ctx_read || ctx_clear[j] || pred_made[j] || train_read[j] ||
         train_write[j];
     assign macro_we = sweep_clear || ctx_clear[j] || train_write[j];
 
@@ -120,7 +122,7 @@ module ol_ittage
       if (sweep_on) begin
         macro_row   = sweep_i.row;
         macro_wdata = sweep_clear ? '0 : cleared;
-      end else if (pred_read) begin
+      end else if (pred_used || !(train_read[j] || train_write[j])) begin
         macro_row   = rd_row[j];
         macro_wdata = upd_req_i[j].wdata;
       end else begin
@@ -226,10 +228,10 @@ module ol_ittage
 
   // Count macro accesses
   always_comb begin
-    read_count_o  = pred_made ? 2'(Tables) : '0;
+    read_count_o  = '0;
     write_count_o = '0;
     for (int unsigned j = 0; j < Tables; j++) begin
-      read_count_o  = read_count_o + 2'(train_read[j]);
+      read_count_o  = read_count_o + 2'(pred_made[j]) + 2'(train_read[j]);
       write_count_o = write_count_o + 2'(train_write[j]);
     end
   end
@@ -260,7 +262,7 @@ module ol_ittage
   assert property (@(posedge clk_i) disable iff (!rst_ni) sweep_on |-> gnt == '0);
 
   NoTrainingReadUnderPrediction_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) pred_read |-> train_read == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pred_used |-> train_read == '0);
 
   MergeSameRow_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (merge_write & ~row_match) == '0);
@@ -279,11 +281,21 @@ module ol_ittage
 
   FilteredNotReturned_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      pred_read && rd_filtered_i |=> rdata_valid == '0 && !rsp_o.meta.read && !rsp_o.hit);
+      pred_read && rd_filtered_i |=> (rdata_valid & ~$past(
+      train_read
+  )) == '0 && !rsp_o.meta.read && !rsp_o.hit);
 
-  FilteredMacrosOff_A :
+  FilteredYields_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pred_read && rd_filtered_i |-> gnt == '1);
+
+  FilteredSkipped_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      pred_read && rd_filtered_i && filter_i |-> read_count_o == '0);
+      pred_read && rd_filtered_i |-> (pred_made & (train_read | train_write)) == '0 &&
+      (filter_i -> pred_made == '0));
+
+  FilteredMadeWhenFree_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      pred_open |-> (pred_made | train_read | train_write) == '1);
 
   TrainingReadReturns_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni) train_read != '0 |=> (rdata_valid & $past(

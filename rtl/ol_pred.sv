@@ -186,8 +186,8 @@ module ol_pred
   // The micro-BTB holds only copies of BTB ways, so a hit stands in for the BTB read, and a copy
   // with no conditional slot needs no direction. A hit that a training write of this cycle may
   // change reads the arrays as a miss would, because the read sees that write. CTRL.FILTER takes
-  // no part here. A filtered read claims its ports in both settings, and the bit only decides in
-  // each array whether the macros are enabled, so that training sees the same ports either way.
+  // no part here. Each array lets training go ahead of a filtered read, so that both settings
+  // train alike, and makes the read only while the bit is clear and its macros are free.
   logic s1_filtered;
   logic s1_skip_dir;
   logic s1_copy_cond;
@@ -666,12 +666,12 @@ module ol_pred
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       flush_i.valid && flush_i.next_from_ras |-> flush_front);
 
-  // S1 reads claim their ports whatever the filter decides
-  FilteredBtbClaims_A :
+  // S1 reads are offered whatever the filter decides
+  FilteredBtbOffered_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       btb_rd_valid_o == (s1_fire && enable_i.btb && !s1_replay));
 
-  FilteredDirectionClaims_A :
+  FilteredDirectionOffered_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       dir_rd_valid_o == (s1_fire && enable_i.tage && !s1_replay));
 

@@ -165,8 +165,8 @@ module ol_pred_s2
   assign btb_touch_way_o   = s2_q.ubtb_way;
 
   // Launch the loop, corrector and indirect reads in the last S2 cycle
-  // A read whose result this block cannot use is filtered. The corrector and indirect reads claim
-  // their ports all the same, and CTRL.FILTER only decides whether the loop search is made.
+  // A read whose result this block cannot use is filtered. The corrector and indirect reads are
+  // offered all the same, and CTRL.FILTER only decides here whether the loop search is made.
   logic dir_claim;
   logic loop_useful;
 

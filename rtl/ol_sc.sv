@@ -50,8 +50,8 @@ module ol_sc
 
   // Port arbitration: sweep, then prediction read, then training
   // A training write to the row that prediction reads is granted, and the read returns the
-  // written row, because the one-port macro cannot do both. A filtered read claims the port in the
-  // same way, enables the macro only while CTRL.FILTER is clear, and returns nothing.
+  // written row, because the one-port macro cannot do both. A filtered read takes no part and
+  // returns nothing. While CTRL.FILTER is clear it is made only in a cycle without training.
   logic sweep_write;
   logic pred_read;
   logic pred_made;
@@ -63,11 +63,11 @@ module ol_sc
 
   assign sweep_write = sweep_i.valid && sweep_i.mask.sc;
   assign pred_read = rd_valid_i && enable_i && !sweep_write;
-  assign pred_made = pred_read && !(rd_filtered_i && filter_i);
   assign pred_used = pred_read && !rd_filtered_i;
+  assign pred_made = pred_used || (pred_read && !filter_i && !train_read && !train_write);
   assign pred_row = sc_row_of(rd_pc_i);
   assign same_row = upd_req_i.valid && upd_req_i.write && upd_req_i.row == pred_row;
-  assign upd_rsp_o.gnt = enable_i && !sweep_write && (!pred_read || same_row);
+  assign upd_rsp_o.gnt = enable_i && !sweep_write && (!pred_used || same_row);
   assign train_read = upd_req_i.valid && !upd_req_i.write && upd_rsp_o.gnt;
   assign train_write = upd_req_i.valid && upd_req_i.write && upd_rsp_o.gnt;
 
@@ -85,7 +85,7 @@ module ol_sc
   always_comb begin
     if (sweep_write) begin
       macro_row = sweep_i.row;
-    end else if (pred_read) begin
+    end else if (pred_used || !(train_read || train_write)) begin
       macro_row = pred_row;
     end else begin
       macro_row = upd_req_i.row;
@@ -192,10 +192,10 @@ module ol_sc
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    sweep_write |-> !(rd_valid_i && enable_i));
   ReadGrantedFree_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) train_read |-> !pred_read && !sweep_write);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) train_read |-> !pred_used && !sweep_write);
   WriteGrantedFreeOrSame_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   train_write |-> !sweep_write && (!pred_read || upd_req_i.row == pred_row));
+                   train_write |-> !sweep_write && (!pred_used || upd_req_i.row == pred_row));
   NoGrantWhenOff_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !enable_i |-> !upd_rsp_o.gnt);
   ReadData_A :
@@ -209,12 +209,19 @@ module ol_sc
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
       {sweep_write, pred_made && !train_write, train_read, train_write}
   ));
+  FilteredYields_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   pred_read && rd_filtered_i |-> upd_rsp_o.gnt);
   FilteredMacroOff_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   pred_read && rd_filtered_i && filter_i |-> !macro_req || macro_we);
+                   pred_read && rd_filtered_i && (filter_i || upd_req_i.valid) |-> !pred_made);
+  FilteredMadeWhenFree_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   pred_read && rd_filtered_i && !filter_i && !upd_req_i.valid |-> macro_req);
   FilteredNoData_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   pred_read && rd_filtered_i |=> rdata_o == '0 && !upd_rsp_o.rdata_valid);
+                   pred_read && rd_filtered_i && !train_read |=> rdata_o == '0 &&
+                   !upd_rsp_o.rdata_valid);
   ThresholdInRange_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni) thr_q >= ThrMin);
   UpdateWithRetire_A :

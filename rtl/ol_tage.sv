@@ -59,18 +59,18 @@ module ol_tage
   typedef logic [HystBits-1:0] hyst_row_t;
 
   // Decode sweep and read
-  // A filtered read claims the macros as any prediction read does, enables them only while
-  // CTRL.FILTER is clear, and never returns its row or a result.
+  // A filtered read takes no part in arbitration and never returns its row or a result. While
+  // CTRL.FILTER is clear it is made in each array that grants no training access in its cycle.
   logic sweep_write;
   logic pred_read;
-  logic pred_made;
   logic pred_used;
+  logic pred_open;
 
   // The context sweep of a reclaim leaves the direction predictors alone, as they are not tagged.
   assign sweep_write = sweep_i.valid && sweep_i.mask.tage && !sweep_i.ctx_only;
   assign pred_read   = rd_valid_i && enable_i && !sweep_write;
-  assign pred_made   = pred_read && !(rd_filtered_i && filter_i);
   assign pred_used   = pred_read && !rd_filtered_i;
+  assign pred_open   = pred_read && rd_filtered_i && !filter_i;
 
   // ---------------------------------------------------------------------------------------------
   // Bimodal
@@ -87,13 +87,15 @@ module ol_tage
   logic bim_train_read;
   logic bim_train_write;
   logic bim_bypass;
+  logic bim_pred_made;
 
   assign bim_same_row = bim_rd_row == upd_req_i.row;
   assign upd_rsp_o.gnt = enable_i && !sweep_write &&
-      (!pred_read || (upd_req_i.write && bim_same_row));
+      (!pred_used || (upd_req_i.write && bim_same_row));
   assign bim_train_read = upd_req_i.valid && !upd_req_i.write && upd_rsp_o.gnt;
   assign bim_train_write = upd_req_i.valid && upd_req_i.write && upd_rsp_o.gnt;
-  assign bim_bypass = pred_made && bim_train_write;
+  assign bim_pred_made = pred_used || (pred_open && !bim_train_read && !bim_train_write);
+  assign bim_bypass = pred_used && bim_train_write;
 
   // Drive the bimodal macros
   logic bim_req;
@@ -104,7 +106,7 @@ module ol_tage
   pred_row_t pred_rdata;
   hyst_row_t hyst_rdata;
 
-  assign bim_req = sweep_write || pred_made || bim_train_read || bim_train_write;
+  assign bim_req = sweep_write || bim_pred_made || bim_train_read || bim_train_write;
   assign bim_we  = sweep_write || bim_train_write;
 
   // Place the prediction row on the address for a bypass too, as both rows are equal.
@@ -114,7 +116,7 @@ module ol_tage
       pred_wdata = '0;
       hyst_wdata = '1;
     end else begin
-      bim_row = pred_read ? bim_rd_row : upd_req_i.row;
+      bim_row = pred_used || !(bim_train_read || bim_train_write) ? bim_rd_row : upd_req_i.row;
       pred_wdata = upd_req_i.pred;
       hyst_wdata = upd_req_i.hyst;
     end
@@ -295,7 +297,7 @@ module ol_tage
   assign wr_hyst_o = upd_req_i.hyst;
 
   // Count a bypass as a write alone, because the macro performs no read in that cycle.
-  assign read_count_o = (pred_made && !bim_bypass) || bim_train_read ? 3'(BimMacros) : '0;
+  assign read_count_o = (bim_pred_made && !bim_bypass) || bim_train_read ? 3'(BimMacros) : '0;
   assign write_count_o = bim_train_write ? 2'(BimMacros) : '0;
 
   // Add up the tagged-table accesses
@@ -327,11 +329,11 @@ module ol_tage
   assert property (@(posedge clk_i) disable iff (!rst_ni) sweep_write |-> !upd_rsp_o.gnt);
   BimOneAccess_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
-      {sweep_write, pred_made && !bim_train_write, bim_train_read, bim_train_write}
+      {sweep_write, bim_pred_made && !bim_train_write, bim_train_read, bim_train_write}
   ));
   BimNoReadBesideTraining_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   pred_read && upd_req_i.valid && upd_rsp_o.gnt |->
+                   pred_used && upd_req_i.valid && upd_rsp_o.gnt |->
                    upd_req_i.write && bim_same_row);
   BimReadData_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pred_used || bim_train_read |=>
@@ -339,9 +341,16 @@ module ol_tage
   BimReadDataOnlyAfterRead_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(pred_used || bim_train_read) |=>
                    !upd_rsp_o.rdata_valid);
+  FilteredBimYields_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   pred_read && rd_filtered_i |-> upd_rsp_o.gnt);
   FilteredBimMacrosOff_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   pred_read && rd_filtered_i && filter_i |-> !bim_req || bim_we);
+                   pred_read && rd_filtered_i && (filter_i || upd_req_i.valid) |->
+                   !bim_req || bim_we || bim_train_read);
+  FilteredBimMadeWhenFree_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   pred_open && !upd_req_i.valid |-> bim_req);
   FilteredBimNoResult_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    pred_read && rd_filtered_i |=> rsp_o == '0);

@@ -59,20 +59,21 @@ module ol_tage_table
   logic [Halves-1:0] pred_en;
   logic [Halves-1:0] train_en;
 
-  // A filtered read claims its half but enables the macro only while CTRL.FILTER is clear
+  // A filtered read claims no half. While CTRL.FILTER is clear it is made only in a cycle in which
+  // the table grants no training or aging access.
   assign rd_fire = rd_valid_i && !sweep_i;
-  assign rd_made = rd_fire && !(rd_filtered_i && filter_i);
   assign rd_used = rd_fire && !rd_filtered_i;
+  assign rd_made = rd_used || (rd_fire && rd_filtered_i && !filter_i && !train_read && !train_write);
   assign rd_half = rd_row_i[TageIdxBits-1];
   assign upd_half = upd_req_i.row[TageIdxBits-1];
   assign same_row = rd_row_i == upd_req_i.row;
 
   // Grant free halves and same-row writes
   assign upd_rsp_o.gnt = enable_i && !sweep_i &&
-      (!rd_fire || rd_half != upd_half || (upd_req_i.write && same_row));
+      (!rd_used || rd_half != upd_half || (upd_req_i.write && same_row));
   assign train_read = upd_req_i.valid && !upd_req_i.write && upd_rsp_o.gnt;
   assign train_write = upd_req_i.valid && upd_req_i.write && upd_rsp_o.gnt;
-  assign bypass = rd_made && train_write && same_row;
+  assign bypass = rd_used && train_write && same_row;
 
   // Drive the two macros
   logic [Halves-1:0] sram_req;
@@ -89,14 +90,14 @@ module ol_tage_table
   // the row compare off the macro address path.
   always_comb begin
     for (int h = 0; h < Halves; h++) begin
-      pred_half[h] = rd_fire && rd_half == 1'(h);
+      pred_half[h] = rd_used && rd_half == 1'(h);
       pred_en[h]   = rd_made && rd_half == 1'(h);
       train_en[h]  = upd_req_i.valid && upd_rsp_o.gnt && upd_half == 1'(h);
       sram_req[h]  = sweep_i || pred_en[h] || train_en[h];
       sram_we[h]   = sweep_i || (train_en[h] && upd_req_i.write);
       if (sweep_i) begin
         sram_addr[h] = sweep_row_i;
-      end else if (pred_half[h]) begin
+      end else if (pred_half[h] || !train_en[h]) begin
         sram_addr[h] = rd_row_i[SramRowBits-1:0];
       end else begin
         sram_addr[h] = upd_req_i.row[SramRowBits-1:0];
@@ -219,9 +220,16 @@ module ol_tage_table
   ReadDataOnlyAfterRead_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(rd_used || train_read) |=>
                    !upd_rsp_o.rdata_valid);
-  FilteredMacroOff_A :
+  FilteredYields_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   rd_fire && rd_filtered_i && filter_i |-> (sram_req & ~sram_we & pred_half) == '0);
+                   rd_fire && rd_filtered_i && enable_i |-> upd_rsp_o.gnt);
+  FilteredSkipped_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   rd_fire && rd_filtered_i && (filter_i || train_read || train_write) |->
+                   pred_en == '0);
+  FilteredMadeWhenFree_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   rd_fire && rd_filtered_i && !filter_i && !upd_req_i.valid |-> pred_en != '0);
   FilteredNoHit_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni) rd_fire && rd_filtered_i |=> s2_hit_o == '0);
   TrainingRowFirst_A :

@@ -229,7 +229,8 @@ module tb_btb;
   int unsigned count_filtered_skipped;
   int unsigned count_filtered_made;
   int unsigned count_filtered_unreserved;
-  int unsigned count_filtered_refused;
+  int unsigned count_filtered_yielded;
+  int unsigned count_filtered_bumped;
   int unsigned count_filtered_other_way;
   int unsigned count_filtered_stale;
   int unsigned count_filtered_unclocked;
@@ -434,7 +435,8 @@ module tb_btb;
     block_t next;
     int unsigned pick;
     int copy_way;
-    logic refused;
+    logic yielded;
+    logic filtered_made;
 
     idle_inputs();
 
@@ -543,8 +545,9 @@ module tb_btb;
     launch = fire && read_ways != '0;
 
     // Grant training outside the halves that prediction reads or may read
+    // A filtered read takes no part, so training is granted as if S1 were idle.
     gnt = 1'b1;
-    if (launch && upd_req.set[BtbSetBits-1] == rd_set[BtbSetBits-1] &&
+    if (launch && !rd_filtered && upd_req.set[BtbSetBits-1] == rd_set[BtbSetBits-1] &&
         !(upd_req.write && upd_req.set == rd_set)) begin
       gnt = 1'b0;
     end
@@ -554,9 +557,12 @@ module tb_btb;
     end
     train_read = upd_req.valid && !upd_req.write && gnt;
     train_write = upd_req.valid && upd_req.write && gnt;
-    refused = upd_req.valid && !gnt &&
-        ((launch && rd_filtered && upd_req.set[BtbSetBits-1] == rd_set[BtbSetBits-1]) ||
-         (second_may && s2.filtered && upd_req.set[BtbSetBits-1] == s2.set[BtbSetBits-1]));
+    yielded = launch && rd_filtered && upd_req.valid && gnt &&
+        upd_req.set[BtbSetBits-1] == rd_set[BtbSetBits-1] &&
+        !(upd_req.write && upd_req.set == rd_set);
+
+    // Make a filtered read only with CTRL.FILTER clear and no training access in its cycle
+    filtered_made = launch && rd_filtered && !filter && !train_read && !train_write;
 
     // Touch the hit way of a final S2 cycle, or the copied way, then pick the written way
     touch_valid = (final_stage && hit_way >= 0) || (s2.valid && s2.filtered);
@@ -576,9 +582,9 @@ module tb_btb;
 
     // Find the macros read, a way written in its read cycle counts as a write
     read_macros = '0;
-    if (launch && !(rd_filtered && filter)) begin
+    if ((launch && !rd_filtered) || filtered_made) begin
       read_macros[rd_set[BtbSetBits-1]] = read_ways;
-      if (train_write && upd_req.set == rd_set && read_ways[write_way]) begin
+      if (!rd_filtered && train_write && upd_req.set == rd_set && read_ways[write_way]) begin
         read_macros[rd_set[BtbSetBits-1]][write_way] = 1'b0;
         count_first_bypass++;
       end
@@ -630,7 +636,8 @@ module tb_btb;
     // Count the cases seen
     if (fire && rd_filtered) begin
       count_filtered_skipped += int'(filter);
-      count_filtered_made += int'(!filter);
+      count_filtered_made += int'(filtered_made);
+      count_filtered_bumped += int'(launch && !filter && (train_read || train_write));
       count_filtered_unclocked += int'(!(access || access_q || access_prev_q));
       count_filtered_other_way += int'(waypred && valid_ways[most_recent(
           model_tree[rd_set]
@@ -641,7 +648,7 @@ module tb_btb;
     count_filtered_unreserved += int'(s2.valid && s2.filtered && s2.other_ways != '0 &&
                                       upd_req.valid && gnt && !launch &&
                                       upd_req.set[BtbSetBits-1] == s2.set[BtbSetBits-1]);
-    count_filtered_refused += int'(refused);
+    count_filtered_yielded += int'(yielded);
     if (fire) begin
       if (!waypred) begin
         count_full_reads++;
@@ -887,7 +894,8 @@ module tb_btb;
     require("filtered reads made", count_filtered_made);
     require("filtered reads off the MRU way", count_filtered_other_way);
     require("training beside a filtered block in S2", count_filtered_unreserved);
-    require("training refused by a filtered read", count_filtered_refused);
+    require("training granted in a filtered read's half", count_filtered_yielded);
+    require("filtered reads skipped for training", count_filtered_bumped);
     require("micro-BTB hits read as misses", count_filtered_stale);
     require("filtered reads with the clock stopped", count_filtered_unclocked);
 

@@ -233,6 +233,8 @@ module tb_sc_loop;
   int unsigned count_filtered_made;
   int unsigned count_filtered_skipped;
   int unsigned count_filtered_writes;
+  int unsigned count_filtered_bumped;
+  int unsigned count_filtered_yielded;
   int unsigned count_thr_moves;
   int unsigned count_sweeps;
   int unsigned count_full;
@@ -665,6 +667,8 @@ module tb_sc_loop;
     count_filtered_made = 0;
     count_filtered_skipped = 0;
     count_filtered_writes = 0;
+    count_filtered_bumped = 0;
+    count_filtered_yielded = 0;
     count_thr_moves = 0;
     count_sweeps = 0;
     count_full = 0;
@@ -900,6 +904,10 @@ module tb_sc_loop;
         sc_rd_pc = read_pcs[rand_below(ReadPcs)];
       end
       sc_filter = chance(50);
+      // Drop a granted request, so that some cycles offer no training
+      if (!req_pending) begin
+        sc_req.valid = 1'b0;
+      end
       if (!req_pending && chance(prof.sc_train)) begin
         req_pending = 1'b1;
         sc_req.valid = 1'b1;
@@ -910,10 +918,12 @@ module tb_sc_loop;
 
       // Check the combinational outputs
       #1;
+      // Grant training beside a filtered read as if no read were offered
       pred_read = sc_rd_valid && sc_enable && !sc_sweep;
+      pred_used = pred_read && !sc_rd_filtered;
       pred_row = sc_row_of(sc_rd_pc);
       want_gnt = sc_enable && !sc_sweep &&
-          (!pred_read || (sc_req.valid && sc_req.write && sc_req.row == pred_row));
+          (!pred_used || (sc_req.valid && sc_req.write && sc_req.row == pred_row));
       check("sc gnt", 128'(sc_rsp.gnt), 128'(want_gnt));
       train_read  = sc_req.valid && !sc_req.write && want_gnt;
       train_write = sc_req.valid && sc_req.write && want_gnt;
@@ -922,12 +932,17 @@ module tb_sc_loop;
         check("sc_wr_row", 128'(sc_wr_row), 128'(sc_req.row));
         check("sc_wr_data", 128'(sc_wr_data), 128'(sc_req.wdata));
       end
-      pred_made = pred_read && !(sc_rd_filtered && sc_filter);
-      pred_used = pred_read && !sc_rd_filtered;
+
+      // Make a filtered read only with the filter clear and no training access
+      pred_made = pred_used ||
+          (pred_read && sc_rd_filtered && !sc_filter && !train_read && !train_write);
       check("sc_read", 128'(sc_read), 128'((pred_made && !train_write) || train_read));
       count_filtered_made += int'(pred_read && sc_rd_filtered && pred_made);
-      count_filtered_skipped += int'(pred_read && sc_rd_filtered && !pred_made);
+      count_filtered_skipped += int'(pred_read && sc_rd_filtered && sc_filter);
+      count_filtered_bumped += int'(pred_read && sc_rd_filtered && !sc_filter && !pred_made);
       count_filtered_writes += int'(pred_read && sc_rd_filtered && train_write);
+      count_filtered_yielded += int'(pred_read && sc_rd_filtered && sc_req.valid &&
+                                     !(sc_req.write && sc_req.row == pred_row));
       check("sc_write", 128'(sc_write), 128'(train_write));
       check("loop_read", 128'(loop_read), 128'(loop_rd_valid && loop_enable));
 
@@ -1102,11 +1117,15 @@ module tb_sc_loop;
     $display(
         "  corrector: %0d forwarded reads, %0d training reads, %0d threshold moves, %0d sweeps",
         count_forward, count_train_read, count_thr_moves, count_sweeps);
-    $display("  corrector: filtered reads %0d made, %0d skipped, %0d beside a same-row write",
-             count_filtered_made, count_filtered_skipped, count_filtered_writes);
+    $display("  corrector: filtered reads %0d made, %0d skipped, %0d skipped for training",
+             count_filtered_made, count_filtered_skipped, count_filtered_bumped);
+    $display("  corrector: %0d same-row writes and %0d other grants beside a filtered read",
+             count_filtered_writes, count_filtered_yielded);
     check("filtered corrector reads made", 128'(count_filtered_made != 0), 128'(1));
     check("filtered corrector reads skipped", 128'(count_filtered_skipped != 0), 128'(1));
     check("same-row writes beside a filtered read", 128'(count_filtered_writes != 0), 128'(1));
+    check("filtered reads skipped for training", 128'(count_filtered_bumped != 0), 128'(1));
+    check("other grants beside a filtered read", 128'(count_filtered_yielded != 0), 128'(1));
   endtask
 
   // Cold loop branch allocated with the wrong dir

@@ -140,7 +140,8 @@ module tb_tage;
   int unsigned count_filtered_made;
   int unsigned count_filtered_skipped;
   int unsigned count_filtered_writes;
-  int unsigned count_filtered_refused;
+  int unsigned count_filtered_yielded;
+  int unsigned count_filtered_bumped;
   int unsigned count_provider[TageTables+1];
 
   // Random numbers
@@ -340,12 +341,14 @@ module tb_tage;
   endtask
 
   // Check the grants and events of this cycle, apply its writes and predict the next outputs
-  // A filtered read claims the ports like any read, is made only while filter is clear and
-  // returns nothing.
+  // A filtered read takes no part in the grants and returns nothing. It is made only while filter
+  // is clear, in each array that grants no training access in the cycle.
   task automatic step_model(logic own_sweep);
     logic reading;
-    logic made;
+    logic open;
     logic used;
+    logic bim_made;
+    logic [TageTables-1:0] tage_made;
     sram_row_t bim_rd_row;
     logic bim_gnt;
     logic bim_read;
@@ -359,14 +362,15 @@ module tb_tage;
     tage_entry_t swept;
 
     reading = rd_valid && enable && !own_sweep;
-    made = reading && !(rd_filtered && filter);
+    open = reading && rd_filtered && !filter;
     used = reading && !rd_filtered;
     bim_rd_row = sram_row_t'(bim_block_of(rd_pc) >> 4);
 
     // Grants from the port rules
-    bim_gnt = enable && !own_sweep && (!reading || (bim_req.write && bim_req.row == bim_rd_row));
+    bim_gnt = enable && !own_sweep && (!used || (bim_req.write && bim_req.row == bim_rd_row));
     bim_read = bim_req.valid && !bim_req.write && bim_gnt;
     bim_write = bim_req.valid && bim_req.write && bim_gnt;
+    bim_made = used || (open && !bim_read && !bim_write);
     if (bim_req.valid) begin
       check("bimodal gnt", 128'(bim_rsp.gnt), 128'(bim_gnt));
       count_refused += int'(!bim_gnt);
@@ -376,27 +380,33 @@ module tb_tage;
     for (int t = 0; t < TageTables; t++) begin
       rd_row = tage_row_of(rd_pc, rd_ckpt, t);
       tage_gnt[t] = enable && !own_sweep &&
-          (!reading || rd_row[TageIdxBits-1] != tage_req[t].row[TageIdxBits-1] ||
+          (!used || rd_row[TageIdxBits-1] != tage_req[t].row[TageIdxBits-1] ||
            (tage_req[t].write && tage_req[t].row == rd_row));
       tage_read[t] = tage_req[t].valid && !tage_req[t].write && tage_gnt[t];
       tage_write[t] = tage_req[t].valid && tage_req[t].write && tage_gnt[t];
+      tage_made[t] = used || (open && !tage_read[t] && !tage_write[t]);
       if (tage_req[t].valid) begin
         check($sformatf("table %0d gnt", t), 128'(tage_rsp[t].gnt), 128'(tage_gnt[t]));
         count_refused += int'(!tage_gnt[t]);
       end
-      reads += int'(made && !(tage_write[t] && tage_req[t].row == rd_row)) + int'(tage_read[t]);
+      reads += int'(tage_made[t] && !(tage_write[t] && tage_req[t].row == rd_row)) +
+          int'(tage_read[t]);
       writes += int'(tage_write[t]);
-      count_tage_bypass += int'(reading && tage_write[t] && tage_req[t].row == rd_row);
+      count_tage_bypass += int'(used && tage_write[t] && tage_req[t].row == rd_row);
       count_tage_train_reads += int'(tage_read[t]);
       count_both_halves += int'(reading && tage_req[t].valid && tage_gnt[t] &&
                                 tage_req[t].row[TageIdxBits-1] != rd_row[TageIdxBits-1]);
       count_filtered_writes += int'(reading && rd_filtered && tage_write[t] &&
                                     tage_req[t].row == rd_row);
-      count_filtered_refused += int'(reading && rd_filtered && tage_req[t].valid && !tage_gnt[t]);
+      count_filtered_yielded += int'(reading && rd_filtered && tage_req[t].valid &&
+                                     rd_row[TageIdxBits-1] == tage_req[t].row[TageIdxBits-1] &&
+                                     !(tage_req[t].write && tage_req[t].row == rd_row));
+      count_filtered_bumped += int'(open && !tage_made[t]);
     end
-    count_filtered_made += int'(reading && rd_filtered && made);
-    count_filtered_skipped += int'(reading && rd_filtered && !made);
-    count_bim_bypass += int'(reading && bim_write);
+    count_filtered_made += int'(open && bim_made);
+    count_filtered_skipped += int'(reading && rd_filtered && filter);
+    count_filtered_bumped += int'(open && !bim_made);
+    count_bim_bypass += int'(used && bim_write);
     count_bim_train_reads += int'(bim_read);
     count_reads += int'(reading);
 
@@ -407,7 +417,8 @@ module tb_tage;
       check("bimodal wr_pred", 128'(wr_pred), 128'(bim_req.pred));
       check("bimodal wr_hyst", 128'(wr_hyst), 128'(bim_req.hyst));
     end
-    check("bimodal read_count", 128'(read_count), 128'((made && !bim_write) || bim_read ? 2 : 0));
+    check("bimodal read_count", 128'(read_count),
+          128'((bim_made && !bim_write) || bim_read ? 2 : 0));
     check("bimodal write_count", 128'(write_count), 128'(bim_write ? 2 : 0));
     check("tage_wr_valid", 128'(tage_wr_valid), 128'(tage_write));
     for (int t = 0; t < TageTables; t++) begin
@@ -588,7 +599,8 @@ module tb_tage;
     count_filtered_made = 0;
     count_filtered_skipped = 0;
     count_filtered_writes = 0;
-    count_filtered_refused = 0;
+    count_filtered_yielded = 0;
+    count_filtered_bumped = 0;
     count_provider = '{default: 0};
     for (int p = 0; p < int'(PoolSize); p++) begin
       pool_pc[p]   = pc_t'(rand64());
@@ -634,15 +646,17 @@ module tb_tage;
              count_provider[4], count_provider[5], count_provider[6]);
     $display("  %0d slots with a hit, %0d with a table alternate, %0d using the alternate",
              count_hits, count_alt_table, count_use_alt);
-    $display("  filtered reads: %0d made, %0d skipped, %0d same-row writes, %0d refusals",
-             count_filtered_made, count_filtered_skipped, count_filtered_writes,
-             count_filtered_refused);
+    $display("  filtered reads: %0d made, %0d skipped, %0d arrays skipped for training,",
+             count_filtered_made, count_filtered_skipped, count_filtered_bumped);
+    $display("  %0d same-row writes and %0d grants in the read half beside a filtered read",
+             count_filtered_writes, count_filtered_yielded);
 
     // Require every filtered-read case
     check("filtered reads made", 128'(count_filtered_made != 0), 128'(1));
     check("filtered reads skipped", 128'(count_filtered_skipped != 0), 128'(1));
     check("same-row writes beside a filtered read", 128'(count_filtered_writes != 0), 128'(1));
-    check("refusals by a filtered read", 128'(count_filtered_refused != 0), 128'(1));
+    check("grants in the half of a filtered read", 128'(count_filtered_yielded != 0), 128'(1));
+    check("arrays skipped for training", 128'(count_filtered_bumped != 0), 128'(1));
   endtask
 
   // Fixed seeds, two per profile
