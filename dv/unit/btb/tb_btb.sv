@@ -32,19 +32,49 @@ module tb_btb;
     int unsigned clear;
     int unsigned reset;
     int unsigned sweep;
+    int unsigned filtered;
   } profile_t;
 
-  localparam int unsigned Profiles = 7;
+  localparam int unsigned Profiles = 8;
   profile_t profiles[Profiles];
 
   initial begin
-    profiles[0] = '{"way prediction off", WAYPRED_OFF, 80, 90, 40, 60, 20, 50, 0, 0, 0, 0};
-    profiles[1] = '{"way prediction on", WAYPRED_ON, 80, 90, 40, 60, 20, 50, 20, 0, 0, 0};
-    profiles[2] = '{"way prediction toggled", WAYPRED_MIXED, 80, 85, 40, 60, 20, 50, 20, 0, 0, 0};
-    profiles[3] = '{"writes to the read set", WAYPRED_ON, 90, 95, 80, 80, 60, 30, 20, 0, 0, 0};
-    profiles[4] = '{"sparse sets", WAYPRED_ON, 70, 50, 20, 70, 10, 80, 10, 1, 0, 0};
-    profiles[5] = '{"clears and resets", WAYPRED_MIXED, 80, 90, 40, 60, 20, 50, 20, 1, 1, 0};
-    profiles[6] = '{"context sweeps", WAYPRED_ON, 80, 90, 30, 60, 20, 50, 20, 0, 0, 4};
+    profiles[0] = '{"way prediction off", WAYPRED_OFF, 80, 90, 40, 60, 20, 50, 0, 0, 0, 0, 20};
+    profiles[1] = '{"way prediction on", WAYPRED_ON, 80, 90, 40, 60, 20, 50, 20, 0, 0, 0, 20};
+    profiles[2] = '{
+        "way prediction toggled",
+        WAYPRED_MIXED,
+        80,
+        85,
+        40,
+        60,
+        20,
+        50,
+        20,
+        0,
+        0,
+        0,
+        20
+    };
+    profiles[3] = '{"writes to the read set", WAYPRED_ON, 90, 95, 80, 80, 60, 30, 20, 0, 0, 0, 20};
+    profiles[4] = '{"sparse sets", WAYPRED_ON, 70, 50, 20, 70, 10, 80, 10, 1, 0, 0, 20};
+    profiles[5] = '{"clears and resets", WAYPRED_MIXED, 80, 90, 40, 60, 20, 50, 20, 1, 1, 0, 20};
+    profiles[6] = '{"context sweeps", WAYPRED_ON, 80, 90, 30, 60, 20, 50, 20, 0, 0, 4, 20};
+    profiles[7] = '{
+        "filtered micro-BTB hits",
+        WAYPRED_MIXED,
+        90,
+        95,
+        70,
+        50,
+        30,
+        50,
+        10,
+        0,
+        0,
+        0,
+        80
+    };
   end
 
   // Clock and reset
@@ -56,12 +86,18 @@ module tb_btb;
   // Design ports
   logic enable;
   logic waypred;
+  logic filter;
   logic clear;
   ol_sweep_t sweep;
   logic rd_valid;
+  logic rd_filtered;
+  btb_way_t rd_way;
   pc_t rd_pc;
   ctx_id_t rd_ctx;
   ol_btb_rsp_t rsp;
+  logic touch_valid_in;
+  btb_set_t touch_set_in;
+  btb_way_t touch_way_in;
   logic way_hold;
   logic hold_cancel;
   ol_btb_upd_req_t upd_req;
@@ -76,22 +112,47 @@ module tb_btb;
   logic [3:0] read_count;
   logic write;
 
+  // Gate the BTB clock as the top level does, open in a cycle with an access and the two after it
+  // A skipped filtered read is no access, so this checks that gating never changes a result.
+  logic access;
+  logic access_q;
+  logic access_prev_q;
+  logic gated_clk;
+
+  assign access = clear || sweep.valid || (rd_valid && enable && !(rd_filtered && filter)) ||
+      touch_valid_in || (upd_req.valid && upd_rsp.gnt);
+
+  always_ff @(posedge clk) begin
+    access_q <= access;
+    access_prev_q <= access_q;
+  end
+
+  ol_clock_gate u_gate (
+      .clk_i    (clk),
+      .en_i     (access || access_q || access_prev_q || !rst_n),
+      .test_en_i(1'b0),
+      .clk_o    (gated_clk)
+  );
+
   ol_btb dut (
-      .clk_i         (clk),
+      .clk_i         (gated_clk),
       .rst_ni        (rst_n),
       .enable_i      (enable),
       .waypred_i     (waypred),
+      .filter_i      (filter),
       .clear_i       (clear),
       .sweep_i       (sweep),
       .reclaim_i     (1'b0),
       .reclaim_ctx_i ('0),
       .rd_valid_i    (rd_valid),
+      .rd_filtered_i (rd_filtered),
+      .rd_way_i      (rd_way),
       .rd_pc_i       (rd_pc),
       .rd_ctx_i      (rd_ctx),
       .rsp_o         (rsp),
-      .touch_valid_i (1'b0),
-      .touch_set_i   ('0),
-      .touch_way_i   ('0),
+      .touch_valid_i (touch_valid_in),
+      .touch_set_i   (touch_set_in),
+      .touch_way_i   (touch_way_in),
       .way_hold_o    (way_hold),
       .hold_cancel_i (hold_cancel),
       .upd_req_i     (upd_req),
@@ -117,9 +178,13 @@ module tb_btb;
   tree_t model_tree[BtbSets];
 
   // Block in S2, with the ways its reads returned
+  // A filtered block stands in for a micro-BTB hit on way, which the read neither compares nor
+  // returns.
   typedef struct {
     logic valid;
     logic again;
+    logic filtered;
+    btb_way_t way;
     pc_t pc;
     ctx_id_t ctx;
     btb_set_t set;
@@ -161,6 +226,14 @@ module tb_btb;
   int unsigned count_resets;
   int unsigned count_clears;
   int unsigned count_sweeps;
+  int unsigned count_filtered_skipped;
+  int unsigned count_filtered_made;
+  int unsigned count_filtered_unreserved;
+  int unsigned count_filtered_yielded;
+  int unsigned count_filtered_bumped;
+  int unsigned count_filtered_other_way;
+  int unsigned count_filtered_stale;
+  int unsigned count_filtered_unclocked;
 
   // Random numbers
   longint unsigned rng_state;
@@ -309,9 +382,15 @@ module tb_btb;
   task automatic idle_inputs();
     enable = 1'b1;
     waypred = 1'b0;
+    filter = 1'b0;
     clear = 1'b0;
     sweep = '0;
     rd_valid = 1'b0;
+    rd_filtered = 1'b0;
+    rd_way = '0;
+    touch_valid_in = 1'b0;
+    touch_set_in = '0;
+    touch_way_in = '0;
     rd_pc = '0;
     rd_ctx = '0;
     hold_cancel = 1'b0;
@@ -355,6 +434,9 @@ module tb_btb;
     btb_way_t touch_way;
     block_t next;
     int unsigned pick;
+    int copy_way;
+    logic yielded;
+    logic filtered_made;
 
     idle_inputs();
 
@@ -375,12 +457,12 @@ module tb_btb;
     first_cycle = s2.valid && !s2.again;
     hit_way = -1;
     hold = 1'b0;
-    if (s2.valid) begin
+    if (s2.valid && !s2.filtered) begin
       hit_way = lowest_hit(s2, s2.again ? (s2.read_ways | s2.other_ways) : s2.read_ways);
       hold = first_cycle && hit_way < 0 && s2.other_ways != '0;
     end
     final_stage = s2.valid && !hold;
-    second_may = first_cycle && s2.other_ways != '0;
+    second_may = first_cycle && !s2.filtered && s2.other_ways != '0;
 
     // Drive S1, never during a hold
     waypred = prof.waypred == WAYPRED_ON || (prof.waypred == WAYPRED_MIXED && chance(50));
@@ -408,12 +490,48 @@ module tb_btb;
       upd_req.entry = random_entry(pool_pc[pick]);
     end
 
+    // Stand in for a micro-BTB hit on a valid way that holds the block
+    // A write offered to the set makes the hit read the BTB as a miss would.
+    copy_way = -1;
+    if (rd_valid && chance(prof.filtered)) begin
+      for (int w = BtbWays - 1; w >= 0; w--) begin
+        if (model_valid[btb_set_of(
+                rd_pc
+            )][w] && mem[btb_set_of(
+                rd_pc
+            )][w].tag == btb_tag_of(
+                rd_pc
+            ) && mem[btb_set_of(
+                rd_pc
+            )][w].ctx == rd_ctx) begin
+          copy_way = w;
+        end
+      end
+    end
+    if (copy_way >= 0 && upd_req.valid && upd_req.write && upd_req.set == btb_set_of(rd_pc)) begin
+      copy_way = -1;
+      count_filtered_stale++;
+    end
+    if (copy_way >= 0) begin
+      rd_filtered = 1'b1;
+      rd_way = btb_way_t'(copy_way);
+    end
+    filter = chance(50);
+
+    // Touch the copied way in the S2 cycle of a filtered block
+    touch_valid_in = s2.valid && s2.filtered;
+    touch_set_in = s2.set;
+    touch_way_in = s2.way;
+
     // Predict the S1 way from the state at the start of the cycle
     fire = rd_valid && enable;
     rd_set = btb_set_of(rd_pc);
     valid_ways = model_valid[rd_set];
     pred_way = valid_ways[most_recent(model_tree[rd_set])] ? most_recent(model_tree[rd_set]) :
         lowest(valid_ways);
+    if (rd_filtered) begin
+      pred_way = rd_way;
+    end
     if (!waypred) begin
       read_ways  = '1;
       other_ways = '0;
@@ -427,8 +545,9 @@ module tb_btb;
     launch = fire && read_ways != '0;
 
     // Grant training outside the halves that prediction reads or may read
+    // A filtered read takes no part, so training is granted as if S1 were idle.
     gnt = 1'b1;
-    if (launch && upd_req.set[BtbSetBits-1] == rd_set[BtbSetBits-1] &&
+    if (launch && !rd_filtered && upd_req.set[BtbSetBits-1] == rd_set[BtbSetBits-1] &&
         !(upd_req.write && upd_req.set == rd_set)) begin
       gnt = 1'b0;
     end
@@ -436,13 +555,19 @@ module tb_btb;
         !(upd_req.write && upd_req.set == s2.set)) begin
       gnt = 1'b0;
     end
-    train_read  = upd_req.valid && !upd_req.write && gnt;
+    train_read = upd_req.valid && !upd_req.write && gnt;
     train_write = upd_req.valid && upd_req.write && gnt;
+    yielded = launch && rd_filtered && upd_req.valid && gnt &&
+        upd_req.set[BtbSetBits-1] == rd_set[BtbSetBits-1] &&
+        !(upd_req.write && upd_req.set == rd_set);
 
-    // Touch the hit way of a final S2 cycle, then pick the written way
-    touch_valid = final_stage && hit_way >= 0;
-    touch_way   = btb_way_t'(hit_way);
-    write_tree  = model_tree[upd_req.set];
+    // Make a filtered read only with CTRL.FILTER clear and no training access in its cycle
+    filtered_made = launch && rd_filtered && !filter && !train_read && !train_write;
+
+    // Touch the hit way of a final S2 cycle, or the copied way, then pick the written way
+    touch_valid = (final_stage && hit_way >= 0) || (s2.valid && s2.filtered);
+    touch_way = s2.filtered ? s2.way : btb_way_t'(hit_way);
+    write_tree = model_tree[upd_req.set];
     if (touch_valid && s2.set == upd_req.set) begin
       write_tree = touch(write_tree, touch_way);
     end
@@ -457,9 +582,9 @@ module tb_btb;
 
     // Find the macros read, a way written in its read cycle counts as a write
     read_macros = '0;
-    if (launch) begin
+    if ((launch && !rd_filtered) || filtered_made) begin
       read_macros[rd_set[BtbSetBits-1]] = read_ways;
-      if (train_write && upd_req.set == rd_set && read_ways[write_way]) begin
+      if (!rd_filtered && train_write && upd_req.set == rd_set && read_ways[write_way]) begin
         read_macros[rd_set[BtbSetBits-1]][write_way] = 1'b0;
         count_first_bypass++;
       end
@@ -482,7 +607,9 @@ module tb_btb;
     check("way_hold", 128'(way_hold), 128'(hold));
     if (s2.valid) begin
       check("rsp hit", 128'(rsp.hit), 128'(final_stage && hit_way >= 0));
-      check("rsp set", 128'(rsp.set), 128'(s2.set));
+      if (!s2.filtered) begin
+        check("rsp set", 128'(rsp.set), 128'(s2.set));
+      end
       if (final_stage && hit_way >= 0) begin
         check("rsp way", 128'(rsp.way), 128'(hit_way));
         check("rsp desc", 128'(rsp.desc), 128'(describe(block_entry(s2, hit_way), s2.pc)));
@@ -507,6 +634,21 @@ module tb_btb;
     end
 
     // Count the cases seen
+    if (fire && rd_filtered) begin
+      count_filtered_skipped += int'(filter);
+      count_filtered_made += int'(filtered_made);
+      count_filtered_bumped += int'(launch && !filter && (train_read || train_write));
+      count_filtered_unclocked += int'(!(access || access_q || access_prev_q));
+      count_filtered_other_way += int'(waypred && valid_ways[most_recent(
+          model_tree[rd_set]
+      )] && most_recent(
+          model_tree[rd_set]
+      ) != rd_way);
+    end
+    count_filtered_unreserved += int'(s2.valid && s2.filtered && s2.other_ways != '0 &&
+                                      upd_req.valid && gnt && !launch &&
+                                      upd_req.set[BtbSetBits-1] == s2.set[BtbSetBits-1]);
+    count_filtered_yielded += int'(yielded);
     if (fire) begin
       if (!waypred) begin
         count_full_reads++;
@@ -540,11 +682,11 @@ module tb_btb;
       model_tree[upd_req.set] = touch(write_tree, write_way);
     end
 
-    // Return a training read, a read of every valid way or a second read
-    expect_report = train_read || (launch && other_ways == '0) || hold;
+    // Return a training read, a read of every valid way or a second read, never a filtered read
+    expect_report = train_read || (launch && other_ways == '0 && !rd_filtered) || hold;
     if (train_read) begin
       expect_report_set = upd_req.set;
-    end else if (launch && other_ways == '0) begin
+    end else if (launch && other_ways == '0 && !rd_filtered) begin
       expect_report_set = rd_set;
       count_complete_reports++;
     end else if (hold) begin
@@ -563,6 +705,8 @@ module tb_btb;
       end
     end else if (fire) begin
       next.valid = 1'b1;
+      next.filtered = rd_filtered;
+      next.way = rd_way;
       next.pc = rd_pc;
       next.ctx = rd_ctx;
       next.set = rd_set;
@@ -746,6 +890,14 @@ module tb_btb;
     require("clears", count_clears);
     require("resets in traffic", count_resets);
     require("context sweeps", count_sweeps);
+    require("filtered reads skipped", count_filtered_skipped);
+    require("filtered reads made", count_filtered_made);
+    require("filtered reads off the MRU way", count_filtered_other_way);
+    require("training beside a filtered block in S2", count_filtered_unreserved);
+    require("training granted in a filtered read's half", count_filtered_yielded);
+    require("filtered reads skipped for training", count_filtered_bumped);
+    require("micro-BTB hits read as misses", count_filtered_stale);
+    require("filtered reads with the clock stopped", count_filtered_unclocked);
 
     if (errors == 0) begin
       $display("tb_btb: PASSED, %0d checks", checks);
