@@ -92,18 +92,10 @@ $(HARNESS_BIN): $(HARNESS_RTL) $(HARNESS_CPP) $(HARNESS_HDRS) $(HARNESS_MODEL_SR
 	  -CFLAGS -I$(abspath dv/tb) -CFLAGS -I$(abspath dv/model))
 
 # Cases that fail for a reason listed in the README's known issues. Such a case still runs and
-# prints its verdict, and its failure is reported as known without failing the target. The qmac
-# loop-buffer cases count only locks whose replay decode took, and the capture of qmac's longer
-# loop, whose body ends in a straddling instruction, is not kept yet. The lock ending cases fail
-# because a FLUSH command of another structure and a CTRL write that clears a bit leave the lock
-# in place.
+# prints its verdict, and its failure is reported as known without failing the target.
 KNOWN_ISSUE_CASES := \
   loop_trip/loopexit_short/1 \
-  lpbuf_trip_exit/qmac_short/1 \
-  lpbuf_mid_redirect/qmac_short/2 \
-  lpbuf_back_to_back/qmac_short/3 \
-  lpbuf_flush_end/lockloop_short/1 \
-  lpbuf_ctrl_end/lockloop_short/2
+  lpbuf_mid_redirect/qmac_short/2
 
 # Run cases given as test/program/seed[/+knob=value...], $(JOBS) at a time, and print the totals
 harness_run = CASE_JOBS=$(JOBS) KNOWN_ISSUE_CASES="$(strip $(KNOWN_ISSUE_CASES))" dv/tb/run_cases.sh $(2) \
@@ -173,24 +165,14 @@ FILTER_PROGRAMS := $(PROGRAMS) pagecross qmac lpexit lpfence lockloop
 FILTER_CASES := $(foreach name,$(FILTER_PROGRAMS),$(foreach ctrl,0x1ff 0x0ff 0x3ff 0x2ff, \
   filter_equiv/$(name)_short/1/+ctrl=$(ctrl)))
 
-# Programs whose runs differ as a known issue in the README: with FILTER clear the corrector and
-# indirect tables are read, and so trained, for more blocks, and training writes wait for other
-# free port cycles, so later predictions can differ
-FILTER_KNOWN_ISSUES := interp_short sort_short dense_short fir_short hash_short lpexit_short \
-  straddle_short tree_short
-
-# Programs whose runs differ as a known issue in the README only in what the comparison added with
-# the pair of way prediction on: the S1 cycles, the training writes and their cycles, the counters
-# other than the reads, and for far the predictions with way prediction on. Filtered reads do not
-# yet claim their macros for the training port, and a micro-BTB hit does not yet predict its way.
-FILTER_TRAINING_KNOWN_ISSUES := callret_short ecall_short far_short fencei_short lockloop_short \
-  loops_short lpfence_short pagecross_short qmac_short recurse_short shortloop_short
+# Programs whose runs differ as a known issue in the README (none today)
+FILTER_KNOWN_ISSUES :=
 
 TEST_TARGETS += test-filter
 .PHONY: test-filter
 test-filter: $(HARNESS_BIN) $(call PROG_OUTPUTS,$(addsuffix _short,$(FILTER_PROGRAMS)))
 	@status=0; $(call harness_run,$(FILTER_CASES),test-filter) || status=1; \
-	FILTER_KNOWN_ISSUES="$(FILTER_KNOWN_ISSUES) $(FILTER_TRAINING_KNOWN_ISSUES)" python3 dv/tb/compare_filter.py $(HARNESS_LOGS)/test-filter-*.log || status=1; \
+	FILTER_KNOWN_ISSUES="$(FILTER_KNOWN_ISSUES)" python3 dv/tb/compare_filter.py $(HARNESS_LOGS)/test-filter-*.log || status=1; \
 	exit $$status
 
 # Structures that CTRL turns off must be neither read nor written
