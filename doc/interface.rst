@@ -400,8 +400,9 @@ Bit Name         Effect of ``CTRL`` bit cleared (``FLUSH`` bit written 1: clear 
 4   ``LOOP``     Loop predictor neither read nor written
 5   ``ITTAGE``   Indirect tables neither read nor written, indirect targets from the BTB
 6   ``RAS``      Return stack neither pushed nor popped, returns predict its current top
-7   ``LPBUF``    Loop buffer never locks (``FLUSH``: loop buffer cleared). Every ``FLUSH`` write and
-                 every ``CTRL`` write that clears one of bits 0 to 7 ends a lock
+7   ``LPBUF``    Loop buffer never locks (``FLUSH``: loop buffer cleared). Every ``FLUSH`` write that
+                 names a structure and every ``CTRL`` write that clears one of bits 0 to 7 end a
+                 lock
 8   ``FILTER``   Lookup filtering off, every enabled structure is read for every block. Predictions,
                  training and the delivered stream are the same either way, and only the read
                  counters differ
@@ -411,7 +412,7 @@ Bit Name         Effect of ``CTRL`` bit cleared (``FLUSH`` bit written 1: clear 
 Clearing a ``CTRL`` bit keeps the contents of the structure and stops its clock (the per-block
 records of the loop predictor and return stack still follow flushes and retires), except that
 clearing ``UBTB`` or ``BTB`` invalidates every micro-BTB entry, so the micro-BTB never holds an
-entry that the BTB lost meanwhile. A write to ``FLUSH`` first stops prediction at S1 and lets
+entry that the BTB lost meanwhile. A write to ``FLUSH`` with a bit set first stops prediction at S1 and lets
 the blocks in S2 to S4 complete, discards the queued updates and pending allocations of the named
 structures, and then clears them. The flop structures clear in one cycle, the arrays in a sweep of
 256 cycles. A BTB flush also clears the micro-BTB and the region table. ``STATUS.BUSY`` reads 1

@@ -329,7 +329,8 @@ Field                               Meaning
 Flush commands and contexts
 ---------------------------
 
-A ``FLUSH`` write accepted in cycle c holds S1 from cycle c + 1. In the first cycle d after c in
+A ``FLUSH`` write accepted in cycle c holds S1 from cycle c + 1, unless it has no bit set, in
+which case it has no effect. In the first cycle d after c in
 which S2 to S4 are empty, the queued updates of the named structures are discarded, together with
 those that reach the queue up to and including cycle d. The structures are cleared in cycle d + 1,
 and the arrays among them are swept over the following 256 cycles before S1 is released.
@@ -881,7 +882,7 @@ command whatever structures it names, on a context reclaim, on ``fence.i`` and o
 write that changes one of bits 0 to 7 from 1 to 0. A flush or a cleared enable of another
 structure could otherwise leave the replay predicting from recorded descriptions that the arrays
 no longer give. ``FILTER`` and ``WAYPRED`` change no prediction, so they leave the lock alone.
-Every ``FLUSH`` write, whatever it names, and every reclaim end the lock and the capture at the
+Every ``FLUSH`` write with a bit set, whatever it names, and every reclaim end the lock and the capture at the
 end of cycle d + 1 of Flush commands and contexts, while S1 is still held, so no block drained
 to S3 meanwhile can arm a capture that outlives the clear. A ``CTRL`` write ends them at the end
 of the cycle in which it is accepted, whose S1 still follows the lock, and a lock taken in that
