@@ -287,8 +287,10 @@ its position, or is added. With three slots, the two lowest positions are kept a
 becomes the position of the third. With N past the entry's length, the length becomes 16.
 
 While ``CTRL.BTB`` or ``CTRL.TAGE`` is clear, the writes of that array are skipped, including
-those already queued. The same holds for ``CTRL.SC`` and ``CTRL.ITTAGE``. The queue decides a drop on its occupancy at the start of the cycle, and an
-entry's place is free from the cycle after its last write.
+those already queued. The same holds for ``CTRL.SC`` and ``CTRL.ITTAGE``. The queue decides a drop on its occupancy at the start of the cycle. Places are freed in queue
+order: an entry's place is free from the cycle after its last write when every older entry's place
+is free by then, and otherwise together with the last of them. An entry that has finished can
+therefore still hold its place behind an older entry that waits for a port.
 
 A bimodal write trains, in slot order, the counter of every slot with ``cond_valid`` set.
 
@@ -592,7 +594,8 @@ or the indirect jump or call that a back-end redirect cut the block at.
 An update is queued when ``new_valid`` is set (it needs the BTB), when any ``cond_valid`` is set (it
 needs the bimodal, and the tagged tables and corrector that Training writes names), or when
 ``ind_valid`` and ``meta.itt.read`` are set (it needs the indirect tables that Training writes
-names). A queued update that needs no array holds no place from the next cycle on.
+names). A queued update that needs no array has finished from the next cycle on, and its place is freed
+in queue order as for any other.
 
 Training writes
 ^^^^^^^^^^^^^^^
