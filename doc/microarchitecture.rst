@@ -287,8 +287,10 @@ its position, or is added. With three slots, the two lowest positions are kept a
 becomes the position of the third. With N past the entry's length, the length becomes 16.
 
 While ``CTRL.BTB`` or ``CTRL.TAGE`` is clear, the writes of that array are skipped, including
-those already queued. The same holds for ``CTRL.SC`` and ``CTRL.ITTAGE``. The queue decides a drop on its occupancy at the start of the cycle, and an
-entry's place is free from the cycle after its last write.
+those already queued. The same holds for ``CTRL.SC`` and ``CTRL.ITTAGE``. The queue decides a drop on its occupancy at the start of the cycle. Places are freed in queue
+order: an entry's place is free from the cycle after its last write when every older entry's place
+is free by then, and otherwise together with the last of them. An entry that has finished can
+therefore still hold its place behind an older entry that waits for a port.
 
 A bimodal write trains, in slot order, the counter of every slot with ``cond_valid`` set.
 
@@ -329,7 +331,8 @@ Field                               Meaning
 Flush commands and contexts
 ---------------------------
 
-A ``FLUSH`` write accepted in cycle c holds S1 from cycle c + 1. In the first cycle d after c in
+A ``FLUSH`` write accepted in cycle c holds S1 from cycle c + 1, unless it has no bit set, in
+which case it has no effect. In the first cycle d after c in
 which S2 to S4 are empty, the queued updates of the named structures are discarded, together with
 those that reach the queue up to and including cycle d. The structures are cleared in cycle d + 1,
 and the arrays among them are swept over the following 256 cycles before S1 is released.
@@ -591,7 +594,8 @@ or the indirect jump or call that a back-end redirect cut the block at.
 An update is queued when ``new_valid`` is set (it needs the BTB), when any ``cond_valid`` is set (it
 needs the bimodal, and the tagged tables and corrector that Training writes names), or when
 ``ind_valid`` and ``meta.itt.read`` are set (it needs the indirect tables that Training writes
-names). A queued update that needs no array holds no place from the next cycle on.
+names). A queued update that needs no array has finished from the next cycle on, and its place is freed
+in queue order as for any other.
 
 Training writes
 ^^^^^^^^^^^^^^^
@@ -881,7 +885,7 @@ command whatever structures it names, on a context reclaim, on ``fence.i`` and o
 write that changes one of bits 0 to 7 from 1 to 0. A flush or a cleared enable of another
 structure could otherwise leave the replay predicting from recorded descriptions that the arrays
 no longer give. ``FILTER`` and ``WAYPRED`` change no prediction, so they leave the lock alone.
-Every ``FLUSH`` write, whatever it names, and every reclaim end the lock and the capture at the
+Every ``FLUSH`` write with a bit set, whatever it names, and every reclaim end the lock and the capture at the
 end of cycle d + 1 of Flush commands and contexts, while S1 is still held, so no block drained
 to S3 meanwhile can arm a capture that outlives the clear. A ``CTRL`` write ends them at the end
 of the cycle in which it is accepted, whose S1 still follows the lock, and a lock taken in that
