@@ -26,6 +26,7 @@ constexpr uint32_t kCtrlLpbuf = 1u << 7;
 constexpr uint32_t kCtrlFilter = 1u << 8;
 constexpr uint32_t kCtrlWaypred = 1u << 9;
 constexpr uint32_t kCtrlReset = 0x3FF;
+constexpr uint32_t kCtrlStructures = 0xFF;
 
 // CSR addresses
 constexpr uint16_t kCsrCtrl = 0x000;
@@ -424,6 +425,7 @@ struct Block {
   BtbEntry btb_entry;
   bool btb_read = false;
   bool direction_read = false;
+  int ubtb_way = -1;  // way of a micro-BTB hit that stands in for the BTB read
 
   // A way miss keeps the block in S2 for a second cycle, which reads the other valid ways
   uint8_t hold = 0;
@@ -434,7 +436,7 @@ struct Block {
   uint32_t capture_epoch = 0;
   bool replay = false;
   bool first_replay = false;
-  bool capture_dropped = false;
+  bool capture_dropped = false;  // the capture was dropped before the block's delivery may start
   bool bim_read = false;
   uint16_t ckpt_head = 0;
   uint16_t ckpt_path = 0;
@@ -445,9 +447,10 @@ struct Block {
   IttEntry itt_entry[kIttTables];
   uint8_t s3_dir = 0;
 
-  // Loop record
+  // Loop record, and whether a loop-table clear took the block's match with it
   bool loop_rec = false;
   uint16_t loop_after = 0;
+  bool loop_cleared = false;
 
   bool s3_done = false;
   Pred s3;
@@ -558,7 +561,7 @@ class OlModelImpl {
   void do_s3(Block& block);
   void do_s3_ubtb(const Block& block, uint8_t dir);
   bool set_written_in_flight(const Block& block) const;
-  void walk_block(Block& block);
+  void walk_block(Block& block, bool rules);
   bool form_commit_update(Block& block, Update* update);
   bool check_retire(const Trace& trace);
   bool check_updates(const Trace& trace);
@@ -611,6 +614,7 @@ class OlModelImpl {
   bool sequencer_locks(const Block& block, const Pred& pred, const Meta& meta) const;
   void sequencer_s3(Block& block, bool lock, Sequencer at_start);
   void end_sequencer(const char* why);
+  void drop_capture();
 
   // History
   void push_hist(unsigned bit);
@@ -751,7 +755,6 @@ class OlModelImpl {
   uint16_t replay_count_ = 0;
   bool replay_first_ = false;
   uint32_t capture_epoch_ = 0;
-  bool capture_dropped_ = false;
   std::vector<RunBlock> run_;
   size_t run_length_ = 0;
 };
@@ -888,11 +891,19 @@ void OlModelImpl::btb_hit(Block& block, uint8_t way) {
 }
 
 // With way prediction the valid bits and tree at the start of the cycle choose the one way to
-// read: the most recently used way when it is valid, else the lowest valid way
+// read: the most recently used way when it is valid, else the lowest valid way. A micro-BTB hit
+// reads its entry's way instead.
 void OlModelImpl::btb_read_s1(Block& block) {
   uint8_t way = 0;
   if (!(ctrl_ & kCtrlWaypred)) {
     if (btb_lookup(block.start, block.ctx, &way, &block.btb_entry)) btb_hit(block, way);
+    return;
+  }
+
+  // Read only the entry's way for a micro-BTB hit, which never makes a second read
+  if (block.ubtb_way >= 0) {
+    const uint8_t ways = uint8_t(1u << block.ubtb_way);
+    if (btb_lookup(block.start, block.ctx, &way, &block.btb_entry, ways)) btb_hit(block, way);
     return;
   }
   const uint8_t valid = s1_valid_start_;
@@ -1035,7 +1046,6 @@ bool OlModelImpl::check_s1(const Trace& trace) {
       block.replay = true;
       block.first_replay = replay_first_;
       replay_first_ = false;
-      block.capture_dropped = capture_dropped_;
       replay_next_ = closing ? 0 : replay_next_ + 1;
       if (closing) replay_count_++;
     }
@@ -1077,27 +1087,34 @@ bool OlModelImpl::check_s1(const Trace& trace) {
                 seen.str());
   }
 
-  // A filtered micro-BTB hit takes the entry's copy of the BTB way in place of a BTB read, and
-  // reads no direction table when the copy holds no conditional branch. A write offered to the
-  // BTB port for the entry's set, or one that writes a region entry, turns the filter off for
-  // the block. A granted write was offered in its cycle too.
+  // A micro-BTB hit stands in for the BTB read and, without a conditional branch, for the
+  // direction reads, whatever CTRL.FILTER holds. A write offered to the BTB port for the entry's
+  // set, or one that writes a region entry, makes the block read as a micro-BTB miss would. A
+  // granted write was offered in its cycle too.
   block.desc = replay ? recorded->desc : miss;
-  bool filter = (ctrl_ & kCtrlFilter) != 0;
-  if (filter && hit >= 0) {
+  bool filtered = hit >= 0;
+  if (filtered) {
     const uint16_t set = ubtb_[hit].set;
     const bool offered =
         trace.btb_offer_valid && (trace.btb_offer_set == set || trace.btb_offer_region);
     const bool granted = ubtb_stale_ && (ubtb_stale_all_ || ubtb_stale_set_ == set);
-    if (offered || granted) filter = false;
+    if (offered || granted) filtered = false;
   }
-  block.btb_read = (ctrl_ & kCtrlBtb) && !(filter && hit >= 0) && !replay;
+  const bool skip = filtered && (ctrl_ & kCtrlFilter);
+  block.ubtb_way = filtered ? int(ubtb_[hit].way) : -1;
+  block.btb_read = (ctrl_ & kCtrlBtb) && !skip && !replay;
   block.direction_read =
-      (ctrl_ & kCtrlTage) && !(filter && hit >= 0 && !has_cond(ubtb_[hit].desc)) && !replay;
-  if (filter && hit >= 0) {
+      (ctrl_ & kCtrlTage) && !(filtered && !has_cond(ubtb_[hit].desc)) && !replay;
+
+  // Take the BTB fields from the entry, and with filtering on its description and touch too
+  if (filtered) {
     const UbtbEntry& entry = ubtb_[hit];
-    block.desc = entry.desc;
     block.meta.btb_hit = true;
     block.meta.btb_way = entry.way;
+  }
+  if (skip) {
+    const UbtbEntry& entry = ubtb_[hit];
+    block.desc = entry.desc;
     add_touch(Touch{cycle_ + 1, entry.set, entry.way});
   }
 
@@ -1247,6 +1264,11 @@ bool OlModelImpl::sequencer_locks(const Block& block, const Pred& pred, const Me
   return slot_pc == closing_pc_ && eligible(block, pred, meta);
 }
 
+// A replayed block in flight may find the capture gone when its delivery starts
+void OlModelImpl::drop_capture() {
+  for (Block& block : blocks_) block.capture_dropped |= block.replay;
+}
+
 void OlModelImpl::end_sequencer(const char* why) {
   if (sequencer_ == Sequencer::kIdle) return;
   sequencer_ = Sequencer::kIdle;
@@ -1284,7 +1306,6 @@ void OlModelImpl::sequencer_s3(Block& block, bool lock, Sequencer at_start) {
     loop_index_ = block.meta.loop.idx;
     recording_.clear();
     capture_epoch_++;
-    capture_dropped_ = false;
     note("loop buffer armed at " + hex(closing_pc_));
   }
 
@@ -1355,10 +1376,11 @@ bool OlModelImpl::expected_decode_flush(const Trace& trace, Flush* flush, NamedI
     return fail("decode redirect names a block that is not final and in flight",
                 "a final block", "block " + std::to_string(trace.flush.id));
   }
-  // A replayed block is redirected when it is the first of a lock whose capture was not kept, or
-  // when an S3 override changed its length from that of its captured block
+  // A replayed block is redirected when it is the first of a lock whose capture was not kept, when
+  // the capture was dropped while it waited, or when an S3 override changed its length from that
+  // of its captured block
   if (block->replay) {
-    if (!block->first_replay && block->s3.len == block->s1.len) {
+    if (!block->first_replay && !block->capture_dropped && block->s3.len == block->s1.len) {
       return fail("decode redirect of a replayed block after the first of its lock", "none",
                   to_string(trace.flush));
     }
@@ -1498,7 +1520,8 @@ void OlModelImpl::apply_cut_flush(Block& block, const Flush& flush, const NamedI
 // Predecode walk of a final block, finding the first instruction that a decode redirect names.
 // The walk reads through fetch faults. A fault can only hide a redirect at or after the faulting
 // instruction, and the back end then traps that instruction, which the retire check allows for.
-void OlModelImpl::walk_block(Block& block) {
+// Without rules the walk only finds where the block's last instruction ends.
+void OlModelImpl::walk_block(Block& block, bool rules) {
   block.walked = true;
   block.first_off = (prev_straddle_out_ && prev_end_ == block.start) ? 1 : 0;
   block.straddle_out = false;
@@ -1507,7 +1530,8 @@ void OlModelImpl::walk_block(Block& block) {
   const SlotInfo* taken_slot = block.s3.taken ? &block.s3.slot[block.s3.tslot] : nullptr;
 
   // Rule 5, the prediction ends inside the carried half
-  if (block.first_off == 1 && (length <= 1 || (taken_slot != nullptr && taken_slot->pos == 0))) {
+  if (rules && block.first_off == 1 &&
+      (length <= 1 || (taken_slot != nullptr && taken_slot->pos == 0))) {
     block.walk_found = true;
     block.walk_named = NamedInsn{0, false, kBrNone, false, true, pc_add(block.start, 1)};
     return;
@@ -1574,7 +1598,7 @@ void OlModelImpl::walk_block(Block& block) {
     // Rule 4, incomplete last instruction without its successor. A complete instruction that
     // crosses the length stays whole, and the next block reads past its first half only when
     // it starts right after this block.
-    if (!found && off + size > length) {
+    if ((!found || !rules) && off + size > length) {
       if (incomplete) {
         named.taken = false;
         named.cut_before = true;
@@ -1585,7 +1609,7 @@ void OlModelImpl::walk_block(Block& block) {
       }
     }
 
-    if (found) {
+    if (found && rules) {
       block.walk_found = true;
       block.walk_named = named;
       block.straddle_out = false;
@@ -1697,10 +1721,6 @@ bool OlModelImpl::check_retire(const Trace& trace) {
     note("committed return stack " + std::to_string(pos) + " " + hex(block.ras_value));
   }
 
-  if (block.first_replay && block.capture_dropped && !block.decode_flushed) {
-    return fail("block " + std::to_string(block.id) + " replayed from a capture that was not kept",
-                "decode redirect of its own start", "retire");
-  }
   if (block.replay && block.s3.len != block.s1.len && !block.decode_flushed) {
     return fail("block " + std::to_string(block.id) + " replayed with a length other than its capture's",
                 "decode redirect of its own start", "retire");
@@ -2081,11 +2101,10 @@ void OlModelImpl::predictor_reads_s2(Block& block) {
     }
     indirect |= is_indirect(slot.kind);
   }
-  const bool filter = (ctrl_ & kCtrlFilter) != 0;
 
   // Use the match only when its slot is a valid conditional slot of the S2 description. The
   // filter skips the search for a description with no such slot.
-  if ((ctrl_ & kCtrlLoop) && (!filter || cond_slots != 0)) {
+  if ((ctrl_ & kCtrlLoop) && cond_slots != 0) {
     int match = loop_.search(loop_tag_of(block.start));
     if (match >= 0 && ((cond_slots >> loop_.entry[match].slot) & 1)) {
       meta.loop.hit = true;
@@ -2094,13 +2113,14 @@ void OlModelImpl::predictor_reads_s2(Block& block) {
     }
   }
 
-  if ((ctrl_ & kCtrlSc) && meta.tage_read && (!filter || low_conf)) {
+  // A read that the filter skips, or would skip, is recorded as not made in both settings
+  if ((ctrl_ & kCtrlSc) && meta.tage_read && low_conf) {
     meta.sc.read = true;
     meta.sc.row = sc_row_of(block.start);
     block.sc_line = sc_[meta.sc.row];
   }
 
-  if ((ctrl_ & kCtrlIttage) && (!filter || indirect) && !block.replay) {
+  if ((ctrl_ & kCtrlIttage) && indirect && !block.replay) {
     meta.itt.read = true;
     for (int j = 0; j < kIttTables; j++) {
       meta.itt.row[j] = block.index.itt_row[j];
@@ -2189,11 +2209,12 @@ Pred OlModelImpl::s4_predict(const Block& block, Meta* meta) const {
   return pred;
 }
 
-// A block keeps its record while its loop slot lies inside its length and pushed a history bit
+// A block keeps its record while its loop slot lies inside its length and pushed a history bit,
+// and has none after a loop-table clear
 void OlModelImpl::write_loop_record(Block& block, uint8_t len, uint8_t hist_cnt,
                                     uint8_t hist_bits) {
   block.loop_rec = false;
-  if (!block.meta.loop.hit) return;
+  if (!block.meta.loop.hit || block.loop_cleared) return;
   int slot = block.meta.loop.slot;
   int before = 0;
   for (int s = 0; s < slot; s++) {
@@ -2532,7 +2553,12 @@ void OlModelImpl::clear_predictor_flops() {
     loop_clear_seen_ = true;
     loop_clear_cycle_ = cycle_;
     loop_.clear();
-    for (Block& block : blocks_) block.loop_rec = false;
+
+    // Clear every record with its match, so no later flush gives a block a record again
+    for (Block& block : blocks_) {
+      block.loop_rec = false;
+      block.loop_cleared = true;
+    }
   }
   predictor_clear_mask_ = 0;
   note("loop table and corrector threshold cleared");
@@ -2548,15 +2574,23 @@ void OlModelImpl::clear_ubtb() {
 void OlModelImpl::apply_csr(const CsrReq& req) {
   if (!req.write || (req.addr & 7) != 0) return;
   if (req.addr == kCsrCtrl) {
+    const uint32_t cleared = ctrl_ & ~uint32_t(req.wdata);
     ctrl_ = uint32_t(req.wdata & kCtrlReset);
-    if (!(ctrl_ & kCtrlLpbuf)) end_sequencer("CTRL.LPBUF cleared");
+
+    // End the lock or capture, because a disabled structure may no longer give the recording.
+    // FILTER and WAYPRED change no prediction and leave it alone.
+    if ((cleared & kCtrlStructures) != 0) end_sequencer("CTRL enable cleared");
+    if (!(ctrl_ & kCtrlLpbuf)) drop_capture();
     if (!(ctrl_ & kCtrlUbtb) || !(ctrl_ & kCtrlBtb)) clear_ubtb();
     if (!(ctrl_ & kCtrlBtb)) btb_queue_.clear();
     if (!(ctrl_ & kCtrlTage)) bim_queue_.clear();
     clear_predictor_queues();
     note("CTRL " + hex(ctrl_));
-  } else if (req.addr == kCsrFlush && (req.wdata & 0xFF) != 0) {
-    start_flush_command(uint32_t(req.wdata & 0xFF), cycle_);
+  } else if (req.addr == kCsrFlush) {
+    end_sequencer("FLUSH write");
+    if ((req.wdata & kCtrlStructures) != 0) {
+      start_flush_command(uint32_t(req.wdata & kCtrlStructures), cycle_);
+    }
   }
 }
 
@@ -2582,13 +2616,14 @@ void OlModelImpl::apply_flush_command() {
     reclaim_apply_ = true;
     reclaim_sweep_ = true;
     reclaim_drain_cycle_ = cycle_;
+    end_sequencer("context reclaim");
   }
   uint32_t mask = flush_cmd_mask_;
   flush_cmd_ = false;
   flush_cmd_discard_ = false;
   flush_cmd_mask_ = 0;
   if (mask & (kCtrlUbtb | kCtrlBtb)) clear_ubtb();
-  if (mask & kCtrlLpbuf) end_sequencer("loop buffer flush");
+  if (mask & kCtrlLpbuf) drop_capture();
   if (mask & kCtrlBtb) {
     for (auto& set : btb_) {
       for (auto& entry : set) entry = BtbEntry{};
@@ -3058,17 +3093,11 @@ bool OlModelImpl::step(uint64_t cycle, const Inputs& in, const Trace& trace) {
     final_block->is_final = true;
     note("final " + name + " return stack " + std::to_string(final_block->s3_ras_ptr) + " " +
          hex(final_block->s3_ras_top));
-    if (read_parcel && !final_block->replay) {
-      walk_block(*final_block);
+    // Predecode checks no replayed block, but one that ends in a straddling instruction
+    // delivers it whole, so the next block starts at parcel 1 too
+    if (read_parcel) {
+      walk_block(*final_block, !final_block->replay);
       prev_straddle_out_ = final_block->straddle_out;
-
-      // A captured block that ends in a straddling instruction keeps the capture from use
-      if (final_block->captured && final_block->capture_epoch == capture_epoch_ &&
-          final_block->straddle_out) {
-        capture_dropped_ = true;
-      }
-    } else if (read_parcel) {
-      prev_straddle_out_ = false;
     }
     prev_end_ = pc_add(final_block->start, final_block->s3.len);
   }

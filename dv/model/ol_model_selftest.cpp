@@ -1440,8 +1440,9 @@ void write_ctrl(Script& script, uint64_t cycle, uint64_t value) {
 }
 
 // After the way scenario, kStart misses way 1 and hits way 0 in a second read, which makes way 0
-// the most recently used. A filtered micro-BTB hit of kSameSet then touches way 1, so the next
-// BTB read of kStart, with filtering off, misses way 1 again.
+// the most recently used. A filtered micro-BTB hit of kSameSet then touches way 1. CTRL.UBTB is
+// cleared so that kStart misses the micro-BTB, whose hit would read its entry's way, and its BTB
+// read, with filtering off, misses way 1 again.
 Script filtered_touch_scenario() {
   Script script = way_scenario();
   restart(script, 18, kStart);
@@ -1460,10 +1461,12 @@ Script filtered_touch_scenario() {
   write_ctrl(script, 26, 0x2FF);
   final_pred(script, 28, 2, kSameSet);
 
-  // kStart from the micro-BTB, with its BTB read of way 1
+  // kStart from the BTB alone, with its read of way 1
+  write_ctrl(script, 28, 0x2FE);
   restart(script, 29, kStart);
-  s1(script, 30, 2, kStart, add(kStart, 16), 1, 2, true, 1, 0);
+  s1(script, 30, 2, kStart, add(kStart, 16), 1, 2);
   script[31].trace.s2_way_hold = true;
+  flush(script, 33, ol::kSrcS3, 2, 16, add(kStart, 16)).hist_cnt = 1;
   ol::Pred& p34 = final_pred(script, 34, 2, kStart);
   p34.slot[0] = p23.slot[0];
   p34.hist_cnt = 1;
@@ -1674,7 +1677,18 @@ ol::Update& loop_update(Script& script, uint64_t cycle, bool ubtb_hit) {
   return value;
 }
 
-enum class LoopVariant { kBase, kTrain, kDropped, kDisabled, kLoopOff, kUnlocked };
+enum class LoopVariant {
+  kBase,
+  kTrain,
+  kDropped,
+  kDisabled,
+  kLoopOff,
+  kUnlocked,
+  kRasOff,
+  kTageOn,
+  kFilterOff,
+  kFlushed
+};
 
 // Block 0 misses the micro-BTB, its S3 overrides with the loop entry and arms the sequencer.
 // Block 1 comes back to the same branch from the micro-BTB, and its S3 locks with an override
@@ -1719,17 +1733,20 @@ Script loop_buffer_scenario(LoopVariant variant) {
   script[7].trace.s1_replay = true;
   loop_final(script, 7, 1, true);
 
-  // With trip count 4, block 3 is replayed too. CTRL.LOOP is cleared in cycle 7, so block 2 finds
-  // no loop entry in S2, and its S3 predicts not taken, which overrides and ends the lock.
-  if (variant == LoopVariant::kUnlocked) {
-    // With trip count 4, clearing CTRL.LPBUF in cycle 7 ends the lock, so the arrays predict block
-    // 3 on, and block 4 exits
+  // With trip count 4, clearing CTRL.LPBUF in cycle 7 ends the lock, so the arrays predict block
+  // 3 on, and block 4 exits. Setting CTRL.TAGE, or clearing CTRL.FILTER and CTRL.WAYPRED, keeps
+  // the lock instead, and block 3 is replayed.
+  if (variant == LoopVariant::kUnlocked || variant == LoopVariant::kTageOn ||
+      variant == LoopVariant::kFilterOff) {
+    const bool unlocked = variant == LoopVariant::kUnlocked;
     Inputs& in7 = script[7].in;
     in7.csr_fire = true;
     in7.csr.write = true;
     in7.csr.addr = 0x000;
-    in7.csr.wdata = kLoopCtrl & ~uint64_t(0x80);
-    s1(script, 8, 3, kLoop, kLoop, 7, 0x2A, true, 1, 1);
+    in7.csr.wdata = unlocked ? kLoopCtrl & ~uint64_t(0x80) : kLoopCtrl | 0x4;
+    if (variant == LoopVariant::kFilterOff) in7.csr.wdata = kLoopCtrl & ~uint64_t(0x300);
+    s1(script, 8, 3, kLoop, kLoop, 7, 0x2A, unlocked, 1, 1);
+    script[8].trace.s1_replay = !unlocked;
     s1(script, 9, 4, kLoop, kLoop, 0xF, 0xAA, true, 1, 1);
     s1(script, 10, 5, kLoop, kLoop, 0x1F, 0x2AA, true, 1, 1);
     loop_final(script, 10, 2, true);
@@ -1743,20 +1760,76 @@ Script loop_buffer_scenario(LoopVariant variant) {
     }
     return script;
   }
+
+  // With trip count 4, block 3 would be replayed too. Clearing CTRL.LOOP in cycle 7 ends the
+  // lock, so the micro-BTB predicts block 3. Block 2 finds no loop entry in S2, and its S3
+  // predicts not taken, which overrides.
   if (variant == LoopVariant::kLoopOff) {
     Inputs& in7 = script[7].in;
     in7.csr_fire = true;
     in7.csr.write = true;
     in7.csr.addr = 0x000;
     in7.csr.wdata = kLoopCtrl & ~uint64_t(0x10);
-    s1(script, 8, 3, kLoop, kLoop, 7, 0x2A, false, 1, 1);
-    script[8].trace.s1_replay = true;
+    s1(script, 8, 3, kLoop, kLoop, 7, 0x2A, true, 1, 1);
     loop_override(script, 9, 2, false);
     s1(script, 10, 3, add(kLoop, 8), add(kLoop, 24), 6, 0xA);
     loop_final(script, 10, 2, false);
     final_pred(script, 13, 3, add(kLoop, 8));
     for (uint64_t cycle = 4; cycle <= kLastCycle; cycle++) {
       script[cycle].trace.loop_spec[0] = cycle < 7 ? 1 : 2;
+    }
+    return script;
+  }
+  // With trip count 4, a flush command of the corrector accepted in cycle 7 ends the lock at the
+  // end of that cycle. Block 2, replayed, arms the sequencer again at its S3 in cycle 9, because
+  // the blocks in flight still reach S3. Prediction resumes after the sweep, and block 3 locks at
+  // count 4, the trip count, so block 4 comes from the arrays.
+  if (variant == LoopVariant::kFlushed) {
+    Inputs& in7 = script[7].in;
+    in7.csr_fire = true;
+    in7.csr.write = true;
+    in7.csr.addr = 0x008;
+    in7.csr.wdata = 0x8;
+    loop_final(script, 10, 2, true);
+    s1(script, 270, 3, kLoop, kLoop, 7, 0x2A, true, 1, 1);
+    s1(script, 271, 4, kLoop, kLoop, 0xF, 0xAA, true, 1, 1);
+    loop_override(script, 272, 3, true);
+    s1(script, 273, 4, kLoop, kLoop, 0xF, 0xAA, true, 1, 1);
+    loop_final(script, 273, 3, true);
+    s1(script, 274, 5, kLoop, kLoop, 0x1F, 0x2AA, true, 1, 1);
+    loop_override(script, 275, 4, false);
+    s1(script, 276, 5, add(kLoop, 8), add(kLoop, 24), 0x1E, 0xAA);
+    loop_final(script, 276, 4, false);
+    final_pred(script, 279, 5, add(kLoop, 8));
+    for (uint64_t cycle = 4; cycle <= 275; cycle++) {
+      const int count = cycle < 7 ? 1 : cycle < 10 ? 2 : cycle < 273 ? 3 : 4;
+      script[cycle].trace.loop_spec[0] = uint16_t(count);
+    }
+    return script;
+  }
+
+  // Clearing CTRL.RAS in cycle 7 ends the lock too. Block 2, replayed, arms the sequencer again,
+  // and block 3 locks at count 4, which is the trip count, so block 4 comes from the arrays.
+  if (variant == LoopVariant::kRasOff) {
+    Inputs& in7 = script[7].in;
+    in7.csr_fire = true;
+    in7.csr.write = true;
+    in7.csr.addr = 0x000;
+    in7.csr.wdata = kLoopCtrl & ~uint64_t(0x40);
+    s1(script, 8, 3, kLoop, kLoop, 7, 0x2A, true, 1, 1);
+    s1(script, 9, 4, kLoop, kLoop, 0xF, 0xAA, true, 1, 1);
+    loop_override(script, 10, 3, true);
+    loop_final(script, 10, 2, true);
+    s1(script, 11, 4, kLoop, kLoop, 0xF, 0xAA, true, 1, 1);
+    loop_final(script, 11, 3, true);
+    s1(script, 12, 5, kLoop, kLoop, 0x1F, 0x2AA, true, 1, 1);
+    loop_override(script, 13, 4, false);
+    s1(script, 14, 5, add(kLoop, 8), add(kLoop, 24), 0x1E, 0xAA);
+    loop_final(script, 14, 4, false);
+    final_pred(script, 17, 5, add(kLoop, 8));
+    for (uint64_t cycle = 4; cycle <= 13; cycle++) {
+      const int count = cycle < 7 ? 1 : cycle < 10 ? 2 : cycle < 11 ? 3 : 4;
+      script[cycle].trace.loop_spec[0] = uint16_t(count);
     }
     return script;
   }
@@ -2060,21 +2133,23 @@ Script unclean_scenario() {
   return script;
 }
 
-// Program image of the two-block loop with a 32-bit nop at the last parcel of the body block, so
-// the body block straddles into the closing block, whose BEQ at parcel 6 goes back 44 bytes
+// Program image of the two-block loop with a 32-bit ADDI at the last parcel of the body block, so
+// the body block straddles into the closing block, whose BEQ at parcel 6 goes back 44 bytes. The
+// ADDI's second half reads as a C.J to itself, which a walk of the closing block from parcel 0
+// would take for an unpredicted jump.
 Image straddling_loop_image() {
   Image image;
   for (int k = 0; k < 15; k++) image[add(kBody, k)] = 0x0001;
   image[add(kBody, 15)] = 0x0013;
-  image[kClose] = 0x0000;
+  image[kClose] = 0xA001;
   for (int k = 1; k < 6; k++) image[add(kClose, k)] = 0x0001;
   image[add(kClose, 6)] = 0x0AE3;
   image[add(kClose, 7)] = 0xFC00;
   return image;
 }
 
-// The capture holds a block that straddles into the next, so it is not kept. In the correct
-// sequence decode removes block 4, the first replayed one, and S1 restarts at its start.
+// A fault that the model cannot see may leave the capture not kept, so decode may remove block 4,
+// the first replayed one, and S1 restarts at its start
 Script straddling_capture_scenario() {
   Script script = two_block_scenario(false);
   for (uint64_t cycle = 13; cycle <= kLastCycle; cycle++) script.erase(cycle);
@@ -2086,9 +2161,10 @@ Script straddling_capture_scenario() {
   return script;
 }
 
-// Commit every instruction of the blocks up to block 4 instead, which must fail at the retire of
-// block 4 in cycle 29
-Script straddling_retire_scenario() {
+// The capture is kept, so every instruction of the blocks up to block 4 commits, and block 4
+// retires with no decode redirect. Block 5, replayed, and block 7, predicted by the arrays, both
+// start at parcel 1 after a replayed body block.
+Script straddling_replay_scenario() {
   Script script = two_block_scenario(false);
   uint64_t cycle = 13;
   for (uint8_t id = 0; id < 5; id++) {
@@ -2109,6 +2185,76 @@ Script straddling_retire_scenario() {
     script[cycle].trace.retire_valid = true;
     script[cycle].trace.retire_id = id;
   }
+  return script;
+}
+
+// Loop-table clear with a block in flight. The block at kStart holds a conditional branch at
+// parcel 4 to kLoop, which the back end finds taken. Block 1 at kLoop matches loop entry 0, and a
+// flush command of the loop predictor in cycle 8 clears the table and every record at the end of
+// cycle 11. Block 0 then retires, and its exit mispredicted by TAGE allocates entry 0 again. The
+// back end finds block 1's branch not taken in cycle 15, which keeps its slot but gives it no
+// record, so entry 0 keeps its committed count 0.
+Preload preload_loop_flush() {
+  return [](ol::OlModel& model) {
+    preload_loop()(model);
+    ol::BtbEntry entry;
+    entry.tag = ol::btb_tag_of(kStart);
+    entry.len = 16;
+    entry.slot[0] = ol::BtbSlot{true, 4, ol::kBrCond, false, uint32_t(kLoop & 0xFFFFF), false, 0};
+    model.load_btb(ol::btb_set_of(kStart), 0, entry);
+  };
+}
+
+Script loop_flush_scenario() {
+  Script script;
+  write_ctrl(script, 0, kLoopCtrl & ~uint64_t(0x80));
+  const ol::SlotInfo branch{true, 4, ol::kBrCond, false, kLoop};
+
+  // Block 0 predicts its branch not taken
+  s1(script, 1, 0, kStart, add(kStart, 16), 0, 0);
+  s1(script, 2, 1, add(kStart, 16), add(kStart, 32), 0, 0);
+  flush(script, 3, ol::kSrcS3, 0, 16, add(kStart, 16)).hist_cnt = 1;
+  s1(script, 4, 1, add(kStart, 16), add(kStart, 32), 0, 0);
+  ol::Pred& p4 = final_pred(script, 4, 0, kStart);
+  p4.slot[0] = branch;
+  p4.hist_cnt = 1;
+  ol::Redirect& r5 = redirect(script, 5, 0, 4, false, ol::kBrCond, kLoop);
+  r5.ctx = ol::Context{3, 0};
+  ol::Flush& f5 = flush(script, 5, ol::kSrcBackend, 0, 6, kLoop);
+  f5.hist_cnt = 1;
+  f5.hist_bits = 1;
+  f5.path_push = true;
+  f5.path_bits = 2;
+
+  // Block 1 takes a record with count 1, and the flush command follows
+  s1(script, 6, 1, kLoop, add(kLoop, 16), 1, 2);
+  s1(script, 7, 2, add(kLoop, 16), add(kLoop, 32), 1, 2);
+  loop_override(script, 8, 1, true);
+  script[8].in.csr_fire = true;
+  script[8].in.csr.write = true;
+  script[8].in.csr.addr = 0x008;
+  script[8].in.csr.wdata = 0x10;
+  loop_final(script, 9, 1, true);
+  for (uint64_t cycle = 9; cycle <= 11; cycle++) script[cycle].trace.loop_spec[0] = 1;
+
+  // Block 0 retires after the clear
+  commit(script, 12, 0, 0, 0, false, false, false);
+  commit(script, 12, 1, 0, 2, false, false, false);
+  commit(script, 12, 2, 0, 4, false, true, false);
+  script[13].trace.retire_valid = true;
+  script[13].trace.retire_id = 0;
+  ol::Update& u13 = update(script, 13, kStart);
+  u13.slot[0] = branch;
+  u13.cond_valid = 1;
+  u13.cond_taken = 1;
+  u13.meta.btb_hit = true;
+  u13.meta.bim_hyst = 0;
+
+  // Block 1's branch is not taken
+  ol::Redirect& r15 = redirect(script, 15, 1, kLoopBranch, false, ol::kBrCond, add(kLoop, 8));
+  r15.taken = false;
+  r15.ctx = ol::Context{3, 0};
+  flush(script, 15, ol::kSrcBackend, 1, 8, add(kLoop, 8)).hist_cnt = 1;
   return script;
 }
 
@@ -2175,12 +2321,17 @@ int loop_buffer_cases() {
                           kBody, kBlockChecks, preload_two_blocks());
 
   const std::vector<Mutant> loop_off_mutants = {
+      {"replay after CTRL.LOOP was cleared", 8,
+       [](Cycle& c) {
+         c.trace.s1_replay = true;
+         c.trace.s1_ubtb_hit = false;
+       }},
       {"override of a replayed block missing", 9, [](Cycle& c) { c.trace.flush = ol::Flush{}; }},
       {"replay after an override of a replayed block", 10,
        [](Cycle& c) { c.trace.s1_replay = true; }},
   };
   failures += run_mutants(
-      "scenario with a replayed block overridden at S3",
+      "scenario with CTRL.LOOP cleared while locked",
       [] { return loop_buffer_scenario(LoopVariant::kLoopOff); }, nullptr, loop_off_mutants, kLoop,
       kBlockChecks, preload_loop(4));
 
@@ -2195,6 +2346,60 @@ int loop_buffer_cases() {
       "scenario with CTRL.LPBUF cleared while locked",
       [] { return loop_buffer_scenario(LoopVariant::kUnlocked); }, nullptr, unlocked_mutants,
       kLoop, kBlockChecks, preload_loop(4));
+  const std::vector<Mutant> ras_off_mutants = {
+      {"replay after CTRL.RAS was cleared", 8,
+       [](Cycle& c) {
+         c.trace.s1_replay = true;
+         c.trace.s1_ubtb_hit = false;
+       }},
+      {"lock again missing", 10, [](Cycle& c) { c.trace.flush = ol::Flush{}; }},
+  };
+  failures += run_mutants(
+      "scenario with CTRL.RAS cleared while locked",
+      [] { return loop_buffer_scenario(LoopVariant::kRasOff); }, nullptr, ras_off_mutants,
+      kLoop, kBlockChecks, preload_loop(4));
+  const std::vector<Mutant> tage_on_mutants = {
+      {"lock ended by a CTRL write that clears no bit", 8,
+       [](Cycle& c) {
+         c.trace.s1_replay = false;
+         c.trace.s1_ubtb_hit = true;
+       }},
+  };
+  failures += run_mutants(
+      "scenario with CTRL.TAGE set while locked",
+      [] { return loop_buffer_scenario(LoopVariant::kTageOn); }, nullptr, tage_on_mutants,
+      kLoop, kBlockChecks, preload_loop(4));
+  const std::vector<Mutant> filter_off_mutants = {
+      {"lock ended by clearing CTRL.FILTER", 8,
+       [](Cycle& c) {
+         c.trace.s1_replay = false;
+         c.trace.s1_ubtb_hit = true;
+       }},
+  };
+  failures += run_mutants(
+      "scenario with CTRL.FILTER and CTRL.WAYPRED cleared while locked",
+      [] { return loop_buffer_scenario(LoopVariant::kFilterOff); }, nullptr, filter_off_mutants,
+      kLoop, kBlockChecks, preload_loop(4));
+  const std::vector<Mutant> flushed_mutants = {
+      {"replay after a corrector flush command", 270,
+       [](Cycle& c) {
+         c.trace.s1_replay = true;
+         c.trace.s1_ubtb_hit = false;
+       }},
+      {"capture armed in the flush drain lost", 272, [](Cycle& c) { c.trace.flush = ol::Flush{}; }},
+  };
+  failures += run_mutants(
+      "scenario with a corrector flush command while locked",
+      [] { return loop_buffer_scenario(LoopVariant::kFlushed); }, nullptr, flushed_mutants,
+      kLoop, kBlockChecks, preload_loop(4));
+
+  const std::vector<Mutant> loop_flush_mutants = {
+      {"count kept over the loop-table clear", 12, [](Cycle& c) { c.trace.loop_spec[0] = 1; }},
+      {"record given again after the clear", 16, [](Cycle& c) { c.trace.loop_spec[0] = 1; }},
+  };
+  failures += run_mutants("scenario with a loop flush command and a later redirect",
+                          loop_flush_scenario, nullptr, loop_flush_mutants, kStart, kBlockChecks,
+                          preload_loop_flush());
 
   const std::vector<Mutant> long_mutants = {
       {"lock on a body of 72 parcels", 14,
@@ -2241,14 +2446,25 @@ int loop_buffer_cases() {
       {"decode redirect of the first replayed block to the next block", 13,
        [](Cycle& c) { c.trace.flush.next = kClose; }},
   };
-  failures += run_mutants("scenario with a capture that straddles", straddling_capture_scenario,
+  failures += run_mutants("scenario with a capture removed by decode", straddling_capture_scenario,
                           &straddling, straddling_mutants, kBody, kBlockChecks,
                           preload_two_blocks());
-  std::string error;
-  const long stop = run(straddling_retire_scenario(), &error, &straddling, kBody, kBlockChecks,
-                        preload_two_blocks());
-  failures += check_case("replay of a straddling capture retired", stop == 29);
-  if (stop != 29) std::printf("%s\n", error.c_str());
+  const std::vector<Mutant> replay_mutants = {
+      {"block after a replayed straddle walked from parcel 0", 16,
+       [](Cycle& c) {
+         ol::Flush& value = c.trace.flush;
+         value = ol::Flush{};
+         value.valid = true;
+         value.src = ol::kSrcDecode;
+         value.id = 7;
+         value.cut = 1;
+         value.next = kClose;
+         value.path_push = true;
+       }},
+  };
+  failures += run_mutants("scenario with a capture that ends in a straddling instruction",
+                          straddling_replay_scenario, &straddling, replay_mutants, kBody,
+                          kBlockChecks, preload_two_blocks());
 
   const std::vector<Mutant> disabled_mutants = {
       {"lock with CTRL.LPBUF clear", 6,
@@ -2291,6 +2507,70 @@ int loop_buffer_cases() {
       "scenario with a capture that was not kept",
       [] { return loop_buffer_scenario(LoopVariant::kDropped); }, nullptr, dropped_mutants, kLoop,
       kBlockChecks, preload_loop());
+  return failures;
+}
+
+// Clear CTRL.FILTER in every CTRL write of a script, and from cycle 1 on when it writes none in
+// cycle 0. Nothing in cycle 0 depends on the bit, because the micro-BTB is still empty.
+Script without_filter(Script script) {
+  bool written = false;
+  for (auto& entry : script) {
+    Inputs& in = entry.second.in;
+    if (in.csr_fire && in.csr.write && in.csr.addr == 0x000) {
+      in.csr.wdata &= ~uint64_t(0x100);
+      written |= entry.first == 0;
+    }
+  }
+  if (!written) write_ctrl(script, 0, 0x2FF);
+  return script;
+}
+
+// Lookup filtering changes no prediction, metadata or training, so every scenario below must
+// give the same trace with CTRL.FILTER clear
+int filter_cases() {
+  int failures = 0;
+  const std::vector<Mutant> predictor_mutants = {
+      {"corrector read without a low-confidence branch", 3,
+       [](Cycle& c) { c.trace.final_meta.sc.read = true; }},
+      {"indirect read without an indirect slot", 3,
+       [](Cycle& c) { c.trace.final_meta.itt.read = true; }},
+  };
+  failures += run_mutants("predictor scenario with filtering off",
+                          [] { return without_filter(predictor_scenario()); }, nullptr,
+                          predictor_mutants, kStart, ol::kCheckAll);
+
+  const std::vector<Mutant> indirect_mutants = {
+      {"bimodal read on a micro-BTB hit without a conditional", 30,
+       [](Cycle& c) { c.trace.upd_commit.meta.bim_hyst = 3; }},
+  };
+  failures += run_mutants("indirect-table scenario with filtering off",
+                          [] { return without_filter(indirect_scenario()); }, nullptr,
+                          indirect_mutants);
+
+  const std::vector<Mutant> touch_mutants = {
+      {"micro-BTB hit read the most recently used way", 26,
+       [](Cycle& c) { c.trace.s2_way_hold = true; }},
+      {"micro-BTB hit with filtering off left the tree alone", 31,
+       [](Cycle& c) { c.trace.s2_way_hold = false; }},
+  };
+  failures += run_mutants("micro-BTB hit of another way with filtering off",
+                          [] { return without_filter(filtered_touch_scenario()); }, nullptr,
+                          touch_mutants, kStart, kBlockChecks, preload_empty(kSameSet, 1));
+  failures += run_mutants(
+      "micro-BTB hit with a write offered to its set, with filtering off",
+      [] { return without_filter(offered_write_scenario(0x11E, false)); }, nullptr, {}, kStart,
+      kBlockChecks, preload_empty(kSameSet, 1));
+  failures += run_mutants(
+      "micro-BTB copy kept until a later set write, with filtering off",
+      [] { return without_filter(inclusion_scenario(kSameSet, 12, true)); }, nullptr, {}, kStart,
+      kBlockChecks, preload_empty(kSameSet, 1));
+  failures += run_mutants(
+      "loop-buffer lock with filtering off",
+      [] { return without_filter(loop_buffer_scenario(LoopVariant::kTrain)); }, nullptr, {},
+      kLoop, kBlockChecks, preload_loop());
+  failures += run_mutants("two-block loop with filtering off",
+                          [] { return without_filter(two_block_scenario(false)); }, nullptr, {},
+                          kBody, kBlockChecks, preload_two_blocks());
   return failures;
 }
 
@@ -2453,6 +2733,9 @@ int main() {
 
   // Loop buffer sequencing
   failures += loop_buffer_cases();
+
+  // Lookup filtering off
+  failures += filter_cases();
 
   // Predictor structures, case by case
   std::printf("selftest: hand-worked predictor cases\n");
