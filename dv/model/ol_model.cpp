@@ -432,8 +432,6 @@ struct Block {
   uint8_t second_ways = 0;
 
   // Loop buffer marks
-  bool captured = false;
-  uint32_t capture_epoch = 0;
   bool replay = false;
   bool first_replay = false;
   bool capture_dropped = false;  // the capture was dropped before the block's delivery may start
@@ -754,7 +752,6 @@ class OlModelImpl {
   size_t replay_next_ = 0;
   uint16_t replay_count_ = 0;
   bool replay_first_ = false;
-  uint32_t capture_epoch_ = 0;
   std::vector<RunBlock> run_;
   size_t run_length_ = 0;
 };
@@ -1281,8 +1278,6 @@ void OlModelImpl::end_sequencer(const char* why) {
 void OlModelImpl::sequencer_s3(Block& block, bool lock, Sequencer at_start) {
   const Pred& pred = block.s3;
   if (lock) {
-    block.captured = true;
-    block.capture_epoch = capture_epoch_;
     recording_.push_back(Recorded{block.start, block.desc, uint8_t(1u << pred.tslot)});
     sequencer_ = Sequencer::kLocked;
     replay_next_ = 0;
@@ -1294,8 +1289,6 @@ void OlModelImpl::sequencer_s3(Block& block, bool lock, Sequencer at_start) {
     if (recording_.size() >= kLpbufBlocks) {
       end_sequencer("ninth block");
     } else {
-      block.captured = true;
-      block.capture_epoch = capture_epoch_;
       recording_.push_back(Recorded{block.start, block.desc, 0});
       if (pred.taken) end_sequencer("taken block that does not lock");
     }
@@ -1305,7 +1298,6 @@ void OlModelImpl::sequencer_s3(Block& block, bool lock, Sequencer at_start) {
     closing_pc_ = pc_add(block.start, pred.slot[pred.tslot].pos);
     loop_index_ = block.meta.loop.idx;
     recording_.clear();
-    capture_epoch_++;
     note("loop buffer armed at " + hex(closing_pc_));
   }
 
