@@ -721,6 +721,8 @@ class OlModelImpl {
   bool flush_cmd_discard_ = false;
   bool ras_clear_ = false;
   uint64_t ras_clear_cycle_ = 0;
+  bool lock_end_ = false;
+  uint64_t lock_end_cycle_ = 0;
 
   // Context ID reclaim in progress, from its lookup to the end of its sweep in cycle d + 513
   bool reclaim_ = false;
@@ -994,7 +996,7 @@ bool OlModelImpl::check_s1(const Trace& trace) {
   if (blocks_.size() >= size_t(kFtqEntries)) {
     return fail("S1 fired with every FTQ entry in use", "no S1", id_text);
   }
-  if (flush_cmd_ && cycle_ > flush_cmd_cycle_) {
+  if ((flush_cmd_ && cycle_ > flush_cmd_cycle_) || lock_end_) {
     return fail("S1 fired during a flush command", "no S1", id_text);
   }
   if (have_next_id_ && trace.s1_id != next_id_) {
@@ -2579,10 +2581,7 @@ void OlModelImpl::apply_csr(const CsrReq& req) {
     clear_predictor_queues();
     note("CTRL " + hex(ctrl_));
   } else if (req.addr == kCsrFlush) {
-    end_sequencer("FLUSH write");
-    if ((req.wdata & kCtrlStructures) != 0) {
-      start_flush_command(uint32_t(req.wdata & kCtrlStructures), cycle_);
-    }
+    start_flush_command(uint32_t(req.wdata & kCtrlStructures), cycle_);
   }
 }
 
@@ -2608,8 +2607,12 @@ void OlModelImpl::apply_flush_command() {
     reclaim_apply_ = true;
     reclaim_sweep_ = true;
     reclaim_drain_cycle_ = cycle_;
-    end_sequencer("context reclaim");
   }
+
+  // End the lock and the capture with the clear in cycle d + 1, while S1 is still held
+  lock_end_ = true;
+  lock_end_cycle_ = cycle_ + 1;
+
   uint32_t mask = flush_cmd_mask_;
   flush_cmd_ = false;
   flush_cmd_discard_ = false;
@@ -3140,6 +3143,10 @@ bool OlModelImpl::step(uint64_t cycle, const Inputs& in, const Trace& trace) {
   }
   if (ras_clear_ && cycle_ >= ras_clear_cycle_) clear_ras();
   if (reclaim_apply_ && cycle_ > reclaim_drain_cycle_) apply_reclaim(reclaim_id_);
+  if (lock_end_ && cycle_ >= lock_end_cycle_) {
+    lock_end_ = false;
+    end_sequencer("clear of a flush command or reclaim");
+  }
   if (predictor_clear_mask_ != 0 && cycle_ >= predictor_clear_cycle_) clear_predictor_flops();
   if (flush_cmd_ && flush_cmd_discard_) apply_flush_command();
   if (in.csr_fire) apply_csr(in.csr);

@@ -388,10 +388,11 @@ Script csr_scenario(bool flush_command) {
   in5.csr.addr = flush_command ? 0x008 : 0x000;
   in5.csr.wdata = flush_command ? 0x2 : 0x3FD;
 
-  // Both keep the history
+  // Both keep the history. The flush command drains in cycle 6, clears in cycle 7 and resumes
+  // after the sweep.
   if (flush_command) {
-    s1(script, 7, 1, kTarget, add(kTarget, 16), 1, 2);
-    final_pred(script, 10, 1, kTarget);
+    s1(script, 270, 1, kTarget, add(kTarget, 16), 1, 2);
+    final_pred(script, 273, 1, kTarget);
   } else {
     s1(script, 6, 1, kTarget, add(kTarget, 16), 1, 2);
     final_pred(script, 9, 1, kTarget);
@@ -1780,10 +1781,10 @@ Script loop_buffer_scenario(LoopVariant variant) {
     }
     return script;
   }
-  // With trip count 4, a flush command of the corrector accepted in cycle 7 ends the lock at the
-  // end of that cycle. Block 2, replayed, arms the sequencer again at its S3 in cycle 9, because
-  // the blocks in flight still reach S3. Prediction resumes after the sweep, and block 3 locks at
-  // count 4, the trip count, so block 4 comes from the arrays.
+  // With trip count 4, a flush command of the corrector accepted in cycle 7 holds S1 from cycle
+  // 8. Block 2, replayed, reaches S3 in cycle 9 while the lock still stands, so it arms nothing.
+  // The drain ends in cycle 11 and the lock ends with the clear in cycle 12. After the sweep,
+  // block 3 arms the sequencer at its S3 without an override, and block 4 predicts the exit.
   if (variant == LoopVariant::kFlushed) {
     Inputs& in7 = script[7].in;
     in7.csr_fire = true;
@@ -1793,15 +1794,13 @@ Script loop_buffer_scenario(LoopVariant variant) {
     loop_final(script, 10, 2, true);
     s1(script, 270, 3, kLoop, kLoop, 7, 0x2A, true, 1, 1);
     s1(script, 271, 4, kLoop, kLoop, 0xF, 0xAA, true, 1, 1);
-    loop_override(script, 272, 3, true);
-    s1(script, 273, 4, kLoop, kLoop, 0xF, 0xAA, true, 1, 1);
+    s1(script, 272, 5, kLoop, kLoop, 0x1F, 0x2AA, true, 1, 1);
+    loop_override(script, 273, 4, false);
     loop_final(script, 273, 3, true);
-    s1(script, 274, 5, kLoop, kLoop, 0x1F, 0x2AA, true, 1, 1);
-    loop_override(script, 275, 4, false);
-    s1(script, 276, 5, add(kLoop, 8), add(kLoop, 24), 0x1E, 0xAA);
-    loop_final(script, 276, 4, false);
-    final_pred(script, 279, 5, add(kLoop, 8));
-    for (uint64_t cycle = 4; cycle <= 275; cycle++) {
+    s1(script, 274, 5, add(kLoop, 8), add(kLoop, 24), 0x1E, 0xAA);
+    loop_final(script, 274, 4, false);
+    final_pred(script, 277, 5, add(kLoop, 8));
+    for (uint64_t cycle = 4; cycle <= 273; cycle++) {
       const int count = cycle < 7 ? 1 : cycle < 10 ? 2 : cycle < 273 ? 3 : 4;
       script[cycle].trace.loop_spec[0] = uint16_t(count);
     }
@@ -2386,7 +2385,18 @@ int loop_buffer_cases() {
          c.trace.s1_replay = true;
          c.trace.s1_ubtb_hit = false;
        }},
-      {"capture armed in the flush drain lost", 272, [](Cycle& c) { c.trace.flush = ol::Flush{}; }},
+      {"S1 in the clear cycle", 12,
+       [](Cycle& c) {
+         c.trace.s1_valid = true;
+         c.trace.s1_id = 3;
+         c.trace.s1_pc = kLoop;
+       }},
+      {"lock from a capture armed in the drain", 272,
+       [](Cycle& c) {
+         Script lock;
+         loop_override(lock, 0, 3, true);
+         c.trace.flush = lock[0].trace.flush;
+       }},
   };
   failures += run_mutants(
       "scenario with a corrector flush command while locked",
@@ -2714,7 +2724,13 @@ int main() {
          c.trace.btb_wr_valid = true;
          c.trace.btb_wr_set = 0x11E;
        }},
-      {"history cleared by an array flush", 7, [](Cycle& c) { c.trace.s1_ghist[0] = 0; }},
+      {"S1 in the clear cycle", 7,
+       [](Cycle& c) {
+         c.trace.s1_valid = true;
+         c.trace.s1_id = 1;
+         c.trace.s1_pc = kTarget;
+       }},
+      {"history cleared by an array flush", 270, [](Cycle& c) { c.trace.s1_ghist[0] = 0; }},
   };
   failures += run_mutants("scenario with a BTB flush command after a learned branch",
                           [] { return csr_scenario(true); }, nullptr, flush_mutants);
