@@ -59,10 +59,12 @@ decode redirects, the cycle of each training write, the BTB write offered to the
 each cycle, and which updates were dropped at a full queue. Everything else it computes and
 compares. The RTL trace does not carry the offered write yet (``btb_offer_*`` in the model's
 ``Trace``), so the harness leaves it clear and the lookup filter sees only granted writes. The
-model cannot see fetch faults, so it accepts
-the decode redirect of the first replayed block of a lock whenever it comes, and that of a replayed
-block that was in flight when the capture was dropped. It requires one only for a replayed block
-whose final length differs from that of its captured block.
+model cannot see fetch faults, so it accepts the decode redirect of the first replayed block of a
+lock whenever it comes. When a run has ``fault_rate`` 0 and no unmapped page, the harness tells the
+model that no fault can occur, and the model then refuses that redirect, because every capture is
+kept. It always accepts the redirect of a replayed block that was in flight when the capture was
+dropped, and requires one for a replayed block whose final length differs from that of its
+captured block.
 
 Each training write is applied in the cycle the trace reports it, before the prediction reads of
 that cycle. The model keeps one queue per array (the BTB, the bimodal, each tagged table, the

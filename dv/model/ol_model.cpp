@@ -520,6 +520,7 @@ class OlModelImpl {
   Stats stats;
   bool verbose = false;
   uint32_t check_groups = kCheckAll;
+  bool fault_free = false;
   std::function<bool(uint64_t, uint16_t*)> read_parcel;
 
  private:
@@ -762,11 +763,13 @@ void OlModelImpl::reset(uint64_t reset_pc) {
   Stats kept_stats = stats;
   bool kept_verbose = verbose;
   uint32_t kept_checks = check_groups;
+  bool kept_fault_free = fault_free;
   std::function<bool(uint64_t, uint16_t*)> kept_reader = read_parcel;
   *this = OlModelImpl();
   stats = kept_stats;
   verbose = kept_verbose;
   check_groups = kept_checks;
+  fault_free = kept_fault_free;
   read_parcel = kept_reader;
   ctx_valid_[0] = true;
   ctx_key_[0] = Context{3, 0};
@@ -1372,9 +1375,11 @@ bool OlModelImpl::expected_decode_flush(const Trace& trace, Flush* flush, NamedI
   }
   // A replayed block is redirected when it is the first of a lock whose capture was not kept, when
   // the capture was dropped while it waited, or when an S3 override changed its length from that
-  // of its captured block
+  // of its captured block. Only a fetch fault leaves a capture not kept, because a decode
+  // redirect of a captured block removes every replayed block of its lock.
   if (block->replay) {
-    if (!block->first_replay && !block->capture_dropped && block->s3.len == block->s1.len) {
+    const bool maybe_not_kept = block->first_replay && !fault_free;
+    if (!maybe_not_kept && !block->capture_dropped && block->s3.len == block->s1.len) {
       return fail("decode redirect of a replayed block after the first of its lock", "none",
                   to_string(trace.flush));
     }
@@ -3170,6 +3175,8 @@ const std::string& OlModel::error() const { return impl_->error; }
 void OlModel::set_memory(std::function<bool(uint64_t pc, uint16_t* parcel)> read_parcel) {
   impl_->read_parcel = std::move(read_parcel);
 }
+
+void OlModel::set_fault_free(bool fault_free) { impl_->fault_free = fault_free; }
 
 void OlModel::set_verbose(bool verbose) { impl_->verbose = verbose; }
 

@@ -416,6 +416,10 @@ class OlModel {
   // parcel at pc[38:1]. Its result is not used, because the check reads through fetch faults.
   void set_memory(std::function<bool(uint64_t pc, uint16_t* parcel)> read_parcel);
 
+  // Declare that no fetch fault can occur in the run. Every capture is then kept, so the model
+  // also requires the first replayed block of a lock to be served.
+  void set_fault_free(bool fault_free);
+
   // Print one line per checked event on stderr
   void set_verbose(bool verbose);
 

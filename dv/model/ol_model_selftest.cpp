@@ -2517,6 +2517,23 @@ int loop_buffer_cases() {
       "scenario with a capture that was not kept",
       [] { return loop_buffer_scenario(LoopVariant::kDropped); }, nullptr, dropped_mutants, kLoop,
       kBlockChecks, preload_loop());
+
+  // Refuse the same decode redirect when no fetch fault can occur, because the capture is kept
+  std::string error;
+  const Preload fault_free = [](ol::OlModel& model) {
+    preload_loop()(model);
+    model.set_fault_free(true);
+  };
+  const long refused = run(loop_buffer_scenario(LoopVariant::kDropped), &error, nullptr, kLoop,
+                           kBlockChecks, fault_free);
+  std::printf("selftest: %-40s %s", "first replayed block not served",
+              refused == 11 ? "caught" : "MISSED");
+  if (refused >= 0) std::printf(" at cycle %ld", refused);
+  std::printf("\n");
+  if (refused != 11) {
+    if (refused >= 0) std::printf("%s\n", error.c_str());
+    failures++;
+  }
   return failures;
 }
 

@@ -483,6 +483,7 @@ class Harness {
     });
     model_.set_verbose(knobs_["verbose"] > 1);
     model_.set_checks(uint32_t(knobs_["model_checks"]));
+    model_.set_fault_free(knobs_["fault_rate"] <= 0 && knobs_["unmap"] == 0);
   }
 
   bool run();

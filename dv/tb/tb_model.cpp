@@ -23,6 +23,8 @@ void ModelCheck::set_memory(std::function<bool(uint64_t pc, uint16_t* parcel)> r
   model_->set_memory(std::move(read_parcel));
 }
 
+void ModelCheck::set_fault_free(bool fault_free) { model_->set_fault_free(fault_free); }
+
 void ModelCheck::set_verbose(bool verbose) { model_->set_verbose(verbose); }
 
 void ModelCheck::set_checks(uint32_t groups) { model_->set_checks(groups); }
@@ -55,6 +57,7 @@ void ModelCheck::reset(uint64_t) {}
 bool ModelCheck::step(uint64_t, const ol::Inputs&, const ol::Trace&) { return true; }
 std::string ModelCheck::error() const { return "reference model not built"; }
 void ModelCheck::set_memory(std::function<bool(uint64_t pc, uint16_t* parcel)>) {}
+void ModelCheck::set_fault_free(bool) {}
 void ModelCheck::set_verbose(bool) {}
 void ModelCheck::set_checks(uint32_t) {}
 std::string ModelCheck::summary() const { return "reference model not built"; }

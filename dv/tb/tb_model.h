@@ -23,6 +23,7 @@ class ModelCheck {
   bool step(uint64_t cycle, const ol::Inputs& inputs, const ol::Trace& trace);
   std::string error() const;
   void set_memory(std::function<bool(uint64_t pc, uint16_t* parcel)> read_parcel);
+  void set_fault_free(bool fault_free);
   void set_verbose(bool verbose);
   void set_checks(uint32_t groups);
   std::string summary() const;
