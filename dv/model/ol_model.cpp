@@ -1380,8 +1380,11 @@ bool OlModelImpl::expected_decode_flush(const Trace& trace, Flush* flush, NamedI
   if (block->replay) {
     const bool maybe_not_kept = block->first_replay && !fault_free;
     if (!maybe_not_kept && !block->capture_dropped && block->s3.len == block->s1.len) {
-      return fail("decode redirect of a replayed block after the first of its lock", "none",
-                  to_string(trace.flush));
+      const char* what = block->first_replay
+                             ? "decode redirect of the first replayed block of a lock in a run "
+                               "without fetch faults"
+                             : "decode redirect of a replayed block after the first of its lock";
+      return fail(what, "none", to_string(trace.flush));
     }
     *checked = true;
     *named = NamedInsn{0, false, kBrNone, false, true, block->start};
