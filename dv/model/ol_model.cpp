@@ -23,7 +23,6 @@ constexpr uint32_t kCtrlLoop = 1u << 4;
 constexpr uint32_t kCtrlIttage = 1u << 5;
 constexpr uint32_t kCtrlRas = 1u << 6;
 constexpr uint32_t kCtrlLpbuf = 1u << 7;
-constexpr uint32_t kCtrlFilter = 1u << 8;
 constexpr uint32_t kCtrlWaypred = 1u << 9;
 constexpr uint32_t kCtrlReset = 0x3FF;
 constexpr uint32_t kCtrlStructures = 0xFF;
@@ -425,7 +424,6 @@ struct Block {
   BtbEntry btb_entry;
   bool btb_read = false;
   bool direction_read = false;
-  int ubtb_way = -1;  // way of a micro-BTB hit that stands in for the BTB read
 
   // A way miss keeps the block in S2 for a second cycle, which reads the other valid ways
   uint8_t hold = 0;
@@ -893,8 +891,7 @@ void OlModelImpl::btb_hit(Block& block, uint8_t way) {
 }
 
 // With way prediction the valid bits and tree at the start of the cycle choose the one way to
-// read: the most recently used way when it is valid, else the lowest valid way. A micro-BTB hit
-// reads its entry's way instead.
+// read: the most recently used way when it is valid, else the lowest valid way
 void OlModelImpl::btb_read_s1(Block& block) {
   uint8_t way = 0;
   if (!(ctrl_ & kCtrlWaypred)) {
@@ -902,12 +899,6 @@ void OlModelImpl::btb_read_s1(Block& block) {
     return;
   }
 
-  // Read only the entry's way for a micro-BTB hit, which never makes a second read
-  if (block.ubtb_way >= 0) {
-    const uint8_t ways = uint8_t(1u << block.ubtb_way);
-    if (btb_lookup(block.start, block.ctx, &way, &block.btb_entry, ways)) btb_hit(block, way);
-    return;
-  }
   const uint8_t valid = s1_valid_start_;
   if (valid == 0) return;
   const uint8_t tree = s1_plru_start_;
@@ -1102,21 +1093,17 @@ bool OlModelImpl::check_s1(const Trace& trace) {
     const bool granted = ubtb_stale_ && (ubtb_stale_all_ || ubtb_stale_set_ == set);
     if (offered || granted) filtered = false;
   }
-  const bool skip = filtered && (ctrl_ & kCtrlFilter);
-  block.ubtb_way = filtered ? int(ubtb_[hit].way) : -1;
-  block.btb_read = (ctrl_ & kCtrlBtb) && !skip && !replay;
+  block.btb_read = (ctrl_ & kCtrlBtb) && !filtered && !replay;
   block.direction_read =
       (ctrl_ & kCtrlTage) && !(filtered && !has_cond(ubtb_[hit].desc)) && !replay;
 
-  // Take the BTB fields from the entry, and with filtering on its description and touch too
+  // Take the description, BTB fields and pseudo-LRU touch of a filtered hit from the entry. With
+  // CTRL.FILTER clear the BTB read may still be made, but its result is never used.
   if (filtered) {
     const UbtbEntry& entry = ubtb_[hit];
+    block.desc = entry.desc;
     block.meta.btb_hit = true;
     block.meta.btb_way = entry.way;
-  }
-  if (skip) {
-    const UbtbEntry& entry = ubtb_[hit];
-    block.desc = entry.desc;
     add_touch(Touch{cycle_ + 1, entry.set, entry.way});
   }
 

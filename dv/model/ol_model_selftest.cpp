@@ -18,6 +18,9 @@ using ol::Trace;
 struct Cycle {
   Inputs in;
   Trace trace;
+
+  // Backdoor load applied just before the cycle's step
+  std::function<void(ol::OlModel&)> backdoor;
 };
 
 using Script = std::map<uint64_t, Cycle>;
@@ -1260,6 +1263,7 @@ long run(const Script& script, std::string* error, const Image* image, uint64_t 
     auto found = script.find(cycle);
     Cycle empty;
     const Cycle& now = found == script.end() ? empty : found->second;
+    if (now.backdoor) now.backdoor(model);
     if (!model.step(cycle, now.in, now.trace)) {
       *error = model.error();
       return long(cycle);
@@ -2552,6 +2556,23 @@ Script without_filter(Script script) {
   return script;
 }
 
+// The filtered touch scenario with the BTB copy of kSameSet turned, by backdoor, into a jump that
+// the micro-BTB entry does not hold. The filtered hit of cycle 25 must still predict from the
+// entry, in both settings, because the prediction never uses a filtered read. The jump keeps
+// the tag of kSameSet, so kStart still misses way 1 later.
+Script unused_read_scenario(bool filter) {
+  Script script = filter ? filtered_touch_scenario() : without_filter(filtered_touch_scenario());
+  script[24].backdoor = [](ol::OlModel& model) {
+    ol::BtbEntry jump = empty_entry(kSameSet);
+    jump.slot[0].valid = true;
+    jump.slot[0].pos = 4;
+    jump.slot[0].kind = ol::kBrJal;
+    jump.slot[0].offset = uint32_t(kOtherSet & 0xFFFFF);
+    model.load_btb(ol::btb_set_of(kSameSet), 1, jump);
+  };
+  return script;
+}
+
 // Lookup filtering changes no prediction, metadata or training, so every scenario below must
 // give the same trace with CTRL.FILTER clear
 int filter_cases() {
@@ -2595,6 +2616,25 @@ int filter_cases() {
       "loop-buffer lock with filtering off",
       [] { return without_filter(loop_buffer_scenario(LoopVariant::kTrain)); }, nullptr, {},
       kLoop, kBlockChecks, preload_loop());
+  // Check that neither setting predicts from the read of a filtered hit
+  const std::vector<Mutant> unused_mutants = {
+      {"filtered hit predicted from its BTB read", 28,
+       [](Cycle& c) {
+         ol::Pred& pred = c.trace.final_pred;
+         pred.len = 6;
+         pred.taken = true;
+         pred.tslot = 0;
+         pred.slot[0] = ol::SlotInfo{true, 4, ol::kBrJal, false, kOtherSet};
+         pred.next = kOtherSet;
+       }},
+  };
+  for (const bool filter : {true, false}) {
+    const std::string title = std::string("micro-BTB hit whose BTB read differs, filtering ") +
+                              (filter ? "on" : "off");
+    failures += run_mutants(
+        title.c_str(), [filter] { return unused_read_scenario(filter); }, nullptr,
+        unused_mutants, kStart, kBlockChecks, preload_empty(kSameSet, 1));
+  }
   failures += run_mutants("two-block loop with filtering off",
                           [] { return without_filter(two_block_scenario(false)); }, nullptr, {},
                           kBody, kBlockChecks, preload_two_blocks());
