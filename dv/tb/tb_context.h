@@ -79,13 +79,28 @@ class ContextCheck {
       // A second read in the cycle after S1 may find the written way, even when every way of the
       // set already matched the tag at S1
       auto last = blocks_.find(last_s1_id_);
-      if (last_s1_cycle_ + 1 == cycle && last != blocks_.end() &&
-          last->second.matches < kRecordWays &&
-          way.tag == ol::btb_tag_of(last->second.start) &&
-          trace.btb_wr_set % ol::kBtbSets == ol::btb_set_of(last->second.start)) {
+      const bool second_read = last_s1_cycle_ + 1 == cycle && last != blocks_.end() &&
+                               trace.btb_wr_set % ol::kBtbSets == ol::btb_set_of(last->second.start);
+      if (second_read && last->second.matches < kRecordWays &&
+          way.tag == ol::btb_tag_of(last->second.start)) {
         Way late = way;
         late.visible = false;
+        late.index = trace.btb_wr_way % ol::kBtbWays;
         last->second.ways[last->second.matches++] = late;
+      }
+
+      // A way miss reads every valid way but the predicted one in its first S2 cycle, and that
+      // read sees a write of the cycle. A way of the block's own ID is never the predicted way
+      // of a miss, so the block must still hit that way only when the write keeps the entry.
+      if (second_read && trace.s2_way_hold) {
+        Record& record = last->second;
+        const bool kept = way.tag == ol::btb_tag_of(record.start) && way.visible;
+        for (int i = 0; i < record.matches; i++) {
+          Way& seen = record.ways[i];
+          if (seen.index == trace.btb_wr_way % ol::kBtbWays && seen.written < cycle) {
+            seen.visible &= kept && seen.ctx == way.ctx;
+          }
+        }
       }
     }
 
@@ -118,9 +133,11 @@ class ContextCheck {
       record.s1_cycle = cycle;
       const uint16_t set = ol::btb_set_of(record.start);
       const uint16_t tag = ol::btb_tag_of(record.start);
-      for (const Way& way : ways_[set]) {
+      for (int index = 0; index < ol::kBtbWays; index++) {
+        const Way& way = ways_[set][index];
         if (way.valid && way.tag == tag && record.matches < ol::kBtbWays) {
           Way seen = way;
+          seen.index = uint8_t(index);
 
           // Under way prediction a way written in the S1 cycle is read only when it was valid
           // before and predicted, which the mirror does not know
@@ -182,6 +199,7 @@ class ContextCheck {
     uint8_t ctx = 0;
     bool visible = false;
     uint64_t written = 0;
+    uint8_t index = 0;
   };
 
   struct Record {
