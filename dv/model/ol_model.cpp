@@ -2575,7 +2575,7 @@ void OlModelImpl::apply_csr(const CsrReq& req) {
     if (!(ctrl_ & kCtrlTage)) bim_queue_.clear();
     clear_predictor_queues();
     note("CTRL " + hex(ctrl_));
-  } else if (req.addr == kCsrFlush) {
+  } else if (req.addr == kCsrFlush && (req.wdata & kCtrlStructures) != 0) {
     start_flush_command(uint32_t(req.wdata & kCtrlStructures), cycle_);
   }
 }
@@ -2641,8 +2641,8 @@ void OlModelImpl::apply_flush_command() {
 
 // Context ID reclaim
 
-// A reclaim holds S1 as a flush command that names no structure does, and discards no update,
-// because none carries the ID
+// A reclaim holds S1 and drains as a flush command does, but names no structure and discards no
+// update, because none carries the ID
 void OlModelImpl::start_reclaim(uint8_t id) {
   start_flush_command(0, cycle_);
   reclaim_ = true;

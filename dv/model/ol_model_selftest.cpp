@@ -1692,7 +1692,8 @@ enum class LoopVariant {
   kRasOff,
   kTageOn,
   kFilterOff,
-  kFlushed
+  kFlushed,
+  kEmptyFlush
 };
 
 // Block 0 misses the micro-BTB, its S3 overrides with the loop entry and arms the sequencer.
@@ -1739,10 +1740,10 @@ Script loop_buffer_scenario(LoopVariant variant) {
   loop_final(script, 7, 1, true);
 
   // With trip count 4, clearing CTRL.LPBUF in cycle 7 ends the lock, so the arrays predict block
-  // 3 on, and block 4 exits. Setting CTRL.TAGE, or clearing CTRL.FILTER and CTRL.WAYPRED, keeps
-  // the lock instead, and block 3 is replayed.
+  // 3 on, and block 4 exits. Setting CTRL.TAGE, clearing CTRL.FILTER and CTRL.WAYPRED, or a
+  // FLUSH write with no bit set keeps the lock instead, and block 3 is replayed.
   if (variant == LoopVariant::kUnlocked || variant == LoopVariant::kTageOn ||
-      variant == LoopVariant::kFilterOff) {
+      variant == LoopVariant::kFilterOff || variant == LoopVariant::kEmptyFlush) {
     const bool unlocked = variant == LoopVariant::kUnlocked;
     Inputs& in7 = script[7].in;
     in7.csr_fire = true;
@@ -1750,6 +1751,10 @@ Script loop_buffer_scenario(LoopVariant variant) {
     in7.csr.addr = 0x000;
     in7.csr.wdata = unlocked ? kLoopCtrl & ~uint64_t(0x80) : kLoopCtrl | 0x4;
     if (variant == LoopVariant::kFilterOff) in7.csr.wdata = kLoopCtrl & ~uint64_t(0x300);
+    if (variant == LoopVariant::kEmptyFlush) {
+      in7.csr.addr = 0x008;
+      in7.csr.wdata = 0;
+    }
     s1(script, 8, 3, kLoop, kLoop, 7, 0x2A, unlocked, 1, 1);
     script[8].trace.s1_replay = !unlocked;
     s1(script, 9, 4, kLoop, kLoop, 0xF, 0xAA, true, 1, 1);
@@ -2382,6 +2387,17 @@ int loop_buffer_cases() {
   failures += run_mutants(
       "scenario with CTRL.FILTER and CTRL.WAYPRED cleared while locked",
       [] { return loop_buffer_scenario(LoopVariant::kFilterOff); }, nullptr, filter_off_mutants,
+      kLoop, kBlockChecks, preload_loop(4));
+  const std::vector<Mutant> empty_flush_mutants = {
+      {"lock ended by a FLUSH write with no bit", 8,
+       [](Cycle& c) {
+         c.trace.s1_replay = false;
+         c.trace.s1_ubtb_hit = true;
+       }},
+  };
+  failures += run_mutants(
+      "scenario with a FLUSH write of no bit while locked",
+      [] { return loop_buffer_scenario(LoopVariant::kEmptyFlush); }, nullptr, empty_flush_mutants,
       kLoop, kBlockChecks, preload_loop(4));
   const std::vector<Mutant> flushed_mutants = {
       {"replay after a corrector flush command", 270,
