@@ -47,6 +47,7 @@ help:
 	@echo "  elab     Yosys elaboration, fails on latches, loops, undriven or multiply driven nets"
 	@echo "  test     every unit and top-level test: $(or $(TEST_TARGETS),none defined yet)"
 	@echo "  mutants  apply each mutant of dv/mutants/mutants.tsv to a copy and run its test"
+	@echo "  formal   SymbiYosys proofs of the update queue at a depth of 4, tasks of dv/formal/ol_update.sby"
 	@echo "  synth    ASAP7 synthesis of $(TOP) and timing at the WC and BC corners"
 	@echo "  synth-units  ASAP7 synthesis and timing of each unit of SYNTH_UNITS alone, cells by unit"
 	@echo "  pnr      ASAP7 layout of each unit of PNR_UNITS, routed and timed (hours, outside CI)"
@@ -186,3 +187,6 @@ pnr: $(FILELIST) flow-home
 
 # Line, branch and cover-point coverage
 include dv/coverage/coverage.mk
+
+# SymbiYosys proofs
+include dv/formal/formal.mk

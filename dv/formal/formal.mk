@@ -1,0 +1,37 @@
+# Formal proofs
+
+FORMAL_DIR ?= $(BUILD_DIR)/formal
+FORMAL_SBY := dv/formal/ol_update.sby
+FORMAL_TASKS := rules queue btb bim sc tage itt
+# Properties that fail on the current RTL, run and reported without failing the target
+FORMAL_KNOWN_FAILING := known
+
+.PHONY: formal
+
+# Run every task, keep going past a failure, then list each task's result and time
+formal:
+	@mkdir -p $(FORMAL_DIR); failed=""; summary=$(FORMAL_DIR)/summary.txt; \
+	printf "%-8s %-14s %-8s %6s\n" Task Mode Result Time/s > $$summary; \
+	for task in $(FORMAL_TASKS) $(FORMAL_KNOWN_FAILING); do \
+	  log=$(FORMAL_DIR)/$$task.log; start=$$(date +%s); \
+	  echo "formal: ol_update task $$task, log in $$log"; \
+	  ( cd $(dir $(FORMAL_SBY)) && TMPDIR=/tmp sby -f -d $(abspath $(FORMAL_DIR))/$$task \
+	    $(notdir $(FORMAL_SBY)) $$task ) > $$log 2>&1 || true; \
+	  result=$$(sed -n 's/.*DONE (\([A-Z]*\).*/\1/p' $$log | tail -n 1); \
+	  mode=$$(sed -n "s/^\($$task: \)\?mode \(.*\)/\2/p" $(FORMAL_SBY) | tail -n 1); \
+	  depth=$$(sed -n "s/^$$task: depth \(.*\)/\1/p" $(FORMAL_SBY)); \
+	  printf "%-8s %-14s %-8s %6d\n" $$task "$$mode $$depth" "$${result:-ERROR}" \
+	    $$(( $$(date +%s) - start )) >> $$summary; \
+	  case " $(FORMAL_KNOWN_FAILING) " in \
+	    *" $$task "*) \
+	      if [ "$$result" = FAIL ]; then echo "formal: $$task fails as a known issue"; \
+	      elif [ "$$result" = PASS ]; then echo "formal: $$task now passes, take it off the known list"; \
+	      else failed="$$failed $$task"; echo "formal: $$task did not run to a result"; fi ;; \
+	    *) \
+	      if [ "$$result" = PASS ]; then echo "formal: $$task passed"; \
+	      else failed="$$failed $$task"; echo "formal: $$task $${result:-ERROR}"; tail -n 5 $$log; fi ;; \
+	  esac; \
+	done; \
+	cat $$summary; \
+	if [ -n "$$failed" ]; then echo "formal: failed:$$failed" >&2; exit 1; fi; \
+	echo "formal: every proof passed, summary in $$summary"
