@@ -480,6 +480,78 @@ context sweeps          Ways of context IDs 1 and 0 swept out in turn, so the   
 You run it with ``make test-unit-btb``. It prints each run, its errors and the count of every
 case it reached.
 
+Formal proofs
+-------------
+
+``make formal`` runs SymbiYosys on ``ol_update`` with a queue of 4 updates (``update_queue`` of
+the configuration, the one size that the unit reads from it), the other sizes as built. A checker
+(``dv/formal/ol_update_checker.sv``), bound into ``ol_update``, follows the queue at its ports.
+It keeps one list per array of the queued updates that have work on it, in queue order, and one
+entry per queued update for the occupancy that the drop rule counts. Every other input of the
+proof is free except for the port rules below, which are assumed:
+
+* a reset in the first cycle, and any reset later;
+* every granted training read returns its row in the next cycle;
+* a decode update carries ``new_valid``.
+
+The macros are otherwise free: grants, returned prediction reads and their rows, data, sweeps,
+enables and discards can come in any cycle. Each silent decision is left free, so that a proof
+covers both outcomes of every merge.
+
+============ ============================================================================
+Property     Rule
+============ ============================================================================
+Need         A commit update has work on exactly the arrays that Training writes names
+Owner        A write or silent completion of an array belongs to a queued update that
+             still has work on it
+Order        Every write carries the row of the oldest update that has work on the array
+Once         An array takes at most one completion per cycle, and none from the cycle
+             its work is discarded
+Aging        An aging write is made only while no queued update needs that table
+Hold         When the oldest update of an array has had 8 requests refused, ``hold_o``
+             is high in the next cycle
+Full drops   An update that finds the queue full is dropped, and an arrival always
+             finds a place
+Contexts     The context of every queued update is reported in ``ctx_in_use_o``
+Drop rule    An update is dropped only when the queue is full
+Progress     The oldest update of an array completes within 22 cycles, counted while
+             every free macro grants its request
+============ ============================================================================
+
+The tasks of ``dv/formal/ol_update.sby`` are listed below with the times of one run on two
+cores. A task fails when it finds a counterexample, times out after 300 seconds or ends
+undecided, and ``make formal`` then fails. A task proved by induction is complete. The per-array
+tasks prove, as lemmas, that the checker's lists equal the port engine's queue, head, rows and
+starvation count, and they leave the outputs of the other engines free, which only adds
+behaviour.
+
+============ ============================== ===================================== ======= ======
+Task         Properties                     Method                                Result  Time
+============ ============================== ===================================== ======= ======
+``rules``    Need                           Induction, complete                   Pass    3 s
+``queue``    Full drops, Contexts           Bounded, 8 cycles from reset          Pass    42 s
+``btb``      Owner, Order, Once, Hold       Induction of depth 4, complete        Pass    4 s
+``bim``      Owner, Order, Once, Hold       Induction of depth 4, complete        Pass    3 s
+``sc``       Owner, Order, Once, Hold       Induction of depth 4, complete        Pass    3 s
+``tage``     Owner, Order, Once, Aging,     Induction of depth 4, complete        Pass    6 s
+             Hold, for the six tables
+``itt``      Owner, Order, Once, Hold, for  Induction of depth 4, complete        Pass    4 s
+             the three tables
+``known``    Drop rule                      Bounded, 8 cycles from reset          Fail    9 s
+============ ============================== ===================================== ======= ======
+
+The drop rule fails, and ``known`` runs as a known issue that does not fail the target. The queue
+frees places only from its head, so an update whose work is done holds its place until every
+older update is done, and an update that needs no array holds one as well. In the shortest case,
+with ``CTRL.BTB`` clear, a commit update that needs indirect table 0 and a decode update arrive
+in cycle 1, a commit and a decode update that need no enabled array arrive in cycle 2, and in
+cycle 3 a commit update is dropped although only one queued update still has work.
+
+Progress is not proved, because it needs more than 22 cycles from reset. It runs as a concurrent
+assertion together with every other property in ``make test-unit-update``, where the checker is
+bound into the full-size queue. That test also counts the drops that break the drop rule and
+prints them as a known issue instead of failing (19,811 of its 19,918 drops).
+
 Cover points
 ------------
 

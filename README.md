@@ -98,6 +98,7 @@ These run in the top-level tests today.
 | `make perf` | Throughput, accuracy and array reads of the full programs, printed against the targets |
 | `make test-filter` | Every program with lookup filtering on and off, which must differ only in the read counters |
 | `make coverage` | Line, branch and cover-point coverage of the tests |
+| `make formal` | SymbiYosys proofs of the update queue at a depth of 4, with a summary of results and times |
 | `make synth` | ASAP7 synthesis of the whole design and timing at the WC and BC corners |
 | `make synth-units` | The same synthesis and timing for each unit alone, with standard cells by unit |
 | `make pnr` | Stock OpenROAD flow unit by unit to a routed layout (hours, outside CI) |
@@ -277,9 +278,13 @@ tagged tables, loop predictor, corrector, indirect tables and the registered bac
 - `make pnr` has not been run on this revision. It last routed `ol_tage` (bimodal only),
   `ol_pred` and `ol_ctl` with positive slack on an earlier revision, and leaves out `ol_ftq` and
   `ol_btb`, which have no reduced size.
-- The formal proofs are not in the repository. Proofs of an earlier FTQ and update queue passed,
-  but they bind to internals that have since changed, and the instruction-buffer proofs timed out.
-  Coverage and formal are not part of CI, and `make coverage` was not run on this revision.
+- `make formal` proves only the update queue. Its drop rule fails (task `known`): the queue
+  frees places from its head only, so an update whose work is done, or that needs no array, keeps
+  its place behind an older one still waiting, and an update is dropped while fewer than 16
+  queued updates have work. `make test-unit-update` counts 19,811 such drops of its 19,918. The
+  progress bound of 22 cycles is checked in that test only, and the queue-full rules are proved
+  to a depth of 8 cycles. The FTQ has no proof yet.
+- Coverage and formal are not part of CI, and `make coverage` was not run on this revision.
 - The waived mutants m017 and m018 change reset values that no legal input can observe. The
   equivalence proof of m020 was made on an earlier revision, and its re-run on the current
   `ol_ras` did not finish within 25 minutes.
