@@ -508,6 +508,11 @@ Order        Every write carries the row of the oldest update that has work on t
 Once         An array takes at most one completion per cycle, and none from the cycle
              its work is discarded
 Aging        An aging write is made only while no queued update needs that table
+Requests     While the oldest update of an array has work, no own read in flight and no
+             returning row, the array requests its port, and every request names the
+             oldest update's row
+Capture      When the oldest update's granted read returns, the next cycle brings its
+             write request or its completion
 Hold         When the oldest update of an array has had 8 requests refused, ``hold_o``
              is high in the next cycle
 Full drops   An update that finds the queue full is dropped, and an arrival always
@@ -518,8 +523,8 @@ Progress     The oldest update of an array completes within 22 cycles, counted w
              every free macro grants its request
 ============ ============================================================================
 
-The tasks of ``dv/formal/ol_update.sby`` are listed below with the times of one run on two
-cores. A task fails when it finds a counterexample, times out after 300 seconds or ends
+The per-array properties are Owner, Order, Once, Requests, Capture and Hold. The tasks of
+``dv/formal/ol_update.sby`` are listed below with the times of one ``make formal`` run. A task fails when it finds a counterexample, times out after 300 seconds or ends
 undecided, and ``make formal`` then fails. A task proved by induction is complete. The per-array
 tasks prove, as lemmas, that the checker's lists equal the port engine's queue, head, rows and
 starvation count, and they leave the outputs of the other engines free, which only adds
@@ -528,15 +533,15 @@ behaviour.
 ============ ============================== ===================================== ======= ======
 Task         Properties                     Method                                Result  Time
 ============ ============================== ===================================== ======= ======
-``rules``    Need                           Induction, complete                   Pass    3 s
-``queue``    Full drops, Contexts           Bounded, 8 cycles from reset          Pass    42 s
-``btb``      Owner, Order, Once, Hold       Induction of depth 4, complete        Pass    4 s
-``bim``      Owner, Order, Once, Hold       Induction of depth 4, complete        Pass    3 s
-``sc``       Owner, Order, Once, Hold       Induction of depth 4, complete        Pass    3 s
-``tage``     Owner, Order, Once, Aging,     Induction of depth 4, complete        Pass    6 s
-             Hold, for the six tables
-``itt``      Owner, Order, Once, Hold, for  Induction of depth 4, complete        Pass    4 s
-             the three tables
+``rules``    Need                           Induction, complete                   Pass    4 s
+``queue``    Full drops, Contexts           Bounded, 8 cycles from reset          Pass    65 s
+``btb``      Per-array properties           Induction of depth 4, complete        Pass    4 s
+``bim``      Per-array properties           Induction of depth 4, complete        Pass    4 s
+``sc``       Per-array properties           Induction of depth 4, complete        Pass    3 s
+``tage``     Per-array properties and       Induction of depth 4, complete        Pass    6 s
+             Aging, for the six tables
+``itt``      Per-array properties, for the  Induction of depth 4, complete        Pass    6 s
+             three tables
 ``known``    Drop rule                      Bounded, 8 cycles from reset          Fail    9 s
 ============ ============================== ===================================== ======= ======
 
@@ -547,9 +552,12 @@ with ``CTRL.BTB`` clear, a commit update that needs indirect table 0 and a decod
 in cycle 1, a commit and a decode update that need no enabled array arrive in cycle 2, and in
 cycle 3 a commit update is dropped although only one queued update still has work.
 
-Progress is not proved, because it needs more than 22 cycles from reset. It runs as a concurrent
-assertion together with every other property in ``make test-unit-update``, where the checker is
-bound into the full-size queue. That test also counts the drops that break the drop rule and
+Progress is not proved as one property, because it needs more than 22 cycles from reset. It
+follows from Requests, Capture and Hold together with the rule that a macro left free by the
+hold grants a waiting request: the oldest update's read and its write each wait at most 8
+refused requests, the hold cycle and the free cycle, and the read's row is taken in the cycle
+it returns. Progress runs as a concurrent assertion, with every other property, in
+``make test-unit-update``, where the checker is bound into the full-size queue. That test also counts the drops that break the drop rule and
 prints them as a known issue instead of failing (19,811 of its 19,918 drops).
 
 Cover points

@@ -414,6 +414,31 @@ module ol_update_checker
 
   always_ff @(posedge clk_i) read_row_q <= req_row;
 
+  // Follow the oldest update from its returned read to its write
+  array_mask_t oldest_waiting;
+  array_mask_t oldest_arriving;
+  array_mask_t oldest_idle;
+  array_mask_t request_ok;
+  array_mask_t write_due_q;
+
+  always_comb begin
+    for (int a = 0; a < Arrays; a++) begin
+      oldest_waiting[a] = fifo_count_q[a] != '0;
+      oldest_arriving[a] = rdata_valid[a] && rdata_row[a] == fifo_row_q[a][fifo_head_q[a]];
+      oldest_idle[a] = oldest_waiting[a] && !kill[a] && !sweeping[a] && !req_valid[a] &&
+          !complete[a] && !read_owed_q[a] && !oldest_arriving[a];
+      request_ok[a] = !req_valid[a] || fifo_count_q[a] == '0 || fifo_row_ok[a];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      write_due_q <= '0;
+    end else begin
+      write_due_q <= read_owed_q & oldest_arriving & oldest_waiting & ~kill & ~sweeping;
+    end
+  end
+
   // Requests of each array's oldest update without a grant, and the hold they call for
   typedef logic [$clog2(HoldWaits):0] starve_t;
 
@@ -521,6 +546,16 @@ module ol_update_checker
       HoldOnStarve_A :
       assert property (@(posedge clk_i) !rst_ni || !hold_due_q[a] || hold_o);
 
+      RequestInOrder_A :
+      assert property (@(posedge clk_i) !rst_ni || request_ok[a]);
+
+      OldestRequests_A :
+      assert property (@(posedge clk_i) !rst_ni || !oldest_idle[a]);
+
+      ReadLeadsToWrite_A :
+      assert property (@(posedge clk_i) !rst_ni || !write_due_q[a] || kill[a] || sweeping[a] ||
+                       complete[a] || (req_valid[a] && req_write[a]));
+
 `ifndef OL_FORMAL_SHALLOW
       OldestProgress_A :
       assert property (@(posedge clk_i) !rst_ni || wait_q[a] <= wait_t'(WaitBound));
@@ -589,6 +624,17 @@ module ol_update_checker
 
     HoldOnStarve_A :
     assert property (@(posedge clk_i) disable iff (!rst_ni) hold_due_q[a] |-> hold_o);
+
+    RequestInOrder_A :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) request_ok[a]);
+
+    OldestRequests_A :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) !oldest_idle[a]);
+
+    ReadLeadsToWrite_A :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     write_due_q[a] && !kill[a] && !sweeping[a] |->
+                     complete[a] || (req_valid[a] && req_write[a]));
 
     OldestProgress_A :
     assert property (@(posedge clk_i) disable iff (!rst_ni) wait_q[a] <= wait_t'(WaitBound));
