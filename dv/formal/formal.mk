@@ -11,7 +11,7 @@ FORMAL_KNOWN_FAILING := known
 # Run every task, keep going past a failure, then list each task's result and time
 formal:
 	@mkdir -p $(FORMAL_DIR); failed=""; summary=$(FORMAL_DIR)/summary.txt; \
-	printf "%-8s %-14s %-8s %6s\n" Task Mode Result Time/s > $$summary; \
+	printf "%-8s %-24s %-8s %6s\n" Task Method Result Time/s > $$summary; \
 	for task in $(FORMAL_TASKS) $(FORMAL_KNOWN_FAILING); do \
 	  log=$(FORMAL_DIR)/$$task.log; start=$$(date +%s); \
 	  echo "formal: ol_update task $$task, log in $$log"; \
@@ -20,7 +20,9 @@ formal:
 	  result=$$(sed -n 's/.*DONE (\([A-Z]*\).*/\1/p' $$log | tail -n 1); \
 	  mode=$$(sed -n "s/^\($$task: \)\?mode \(.*\)/\2/p" $(FORMAL_SBY) | tail -n 1); \
 	  depth=$$(sed -n "s/^$$task: depth \(.*\)/\1/p" $(FORMAL_SBY)); \
-	  printf "%-8s %-14s %-8s %6d\n" $$task "$$mode $$depth" "$${result:-ERROR}" \
+	  if [ "$$mode" = prove ]; then method="complete, induction $$depth"; \
+	  else method="bounded, $$depth cycles"; fi; \
+	  printf "%-8s %-24s %-8s %6d\n" $$task "$$method" "$${result:-ERROR}" \
 	    $$(( $$(date +%s) - start )) >> $$summary; \
 	  case " $(FORMAL_KNOWN_FAILING) " in \
 	    *" $$task "*) \
