@@ -63,7 +63,7 @@ module ol_update_checker
   typedef logic [SlotBits-1:0] slot_t;
   typedef logic [WaitBits-1:0] wait_t;
 
-  // Arrays an arriving commit update has work on
+  // Name the arrays an arriving commit update has work on
   function automatic array_mask_t commit_needs(ol_update_t upd);
     array_mask_t need;
     tage_pick_t pick;
@@ -124,7 +124,7 @@ module ol_update_checker
     return need;
   endfunction
 
-  // Rows an update's work names, per array
+  // Name the row of each array that an update works on
   function automatic row_t [Arrays-1:0] rows_of(ol_update_t upd);
     row_t [Arrays-1:0] rows;
     rows = '0;
@@ -136,7 +136,7 @@ module ol_update_checker
     return rows;
   endfunction
 
-  // Port view per array
+  // Gather the port view per array
   array_mask_t kill;
   array_mask_t sweeping;
   array_mask_t req_valid;
@@ -222,8 +222,7 @@ module ol_update_checker
     free_port[ArrayItt+:IttageTables] = {IttageTables{hold_q}};
   end
 
-  // Updates in the queue by the specification, in slots that free from the cycle after
-  // their last write
+  // Keep the queued updates in slots, each free from the cycle after its last write
   array_mask_t pend_q[Depth];
   count_t ahead_q[Depth][Arrays];
   ctx_id_t ctx_q[Depth];
@@ -336,7 +335,7 @@ module ol_update_checker
     end
   end
 
-  // Updates waiting on each array, in queue order
+  // Keep the updates waiting on each array in queue order
   row_t fifo_row_q[Arrays][Depth];
   row_t [Arrays-1:0] commit_rows;
   row_t [Arrays-1:0] decode_rows;
@@ -384,13 +383,13 @@ module ol_update_checker
     end
   end
 
-  // Expected drops
+  // Decide the expected drops
   logic commit_full;
   logic decode_full;
   assign commit_full = occupancy == count_t'(Depth);
   assign decode_full = occupancy + count_t'(commit_in) >= count_t'(Depth);
 
-  // Contexts of queued updates
+  // Check the contexts of queued updates
   logic ctx_held;
   always_comb begin
     ctx_held = 1'b1;
@@ -399,7 +398,7 @@ module ol_update_checker
     end
   end
 
-  // Training reads owed a return, and the wait of each array's oldest update
+  // Time the wait of each array's oldest update
   array_mask_t read_owed_q;
   row_t [Arrays-1:0] read_row_q;
   array_mask_t unfair;
@@ -439,7 +438,7 @@ module ol_update_checker
     end
   end
 
-  // Requests of each array's oldest update without a grant, and the hold they call for
+  // Count the refused requests of each array's oldest update
   typedef logic [$clog2(HoldWaits):0] starve_t;
 
   starve_t starve_q[Arrays];
