@@ -490,7 +490,7 @@ It keeps one list per array of the queued updates that have work on it, in queue
 entry per queued update for the occupancy that the drop rule counts. Every other input of the
 proof is free except for the port rules below, which are assumed:
 
-* a reset in the first cycle, and any reset later;
+* a reset in the first cycle (later resets are free);
 * every granted training read returns its row in the next cycle;
 * a decode update carries ``new_valid``.
 
@@ -505,8 +505,8 @@ Need         A commit update has work on exactly the arrays that Training writes
 Owner        A write or silent completion of an array belongs to a queued update that
              still has work on it
 Order        Every write carries the row of the oldest update that has work on the array
-Once         An array takes at most one completion per cycle, and none from the cycle
-             its work is discarded
+Once         An array takes at most one completion per cycle, and none in a cycle that
+             discards its work
 Aging        An aging write is made only while no queued update needs that table
 Requests     While the oldest update of an array has work, no own read in flight and no
              returning row, the array requests its port, and every request names the
@@ -524,16 +524,16 @@ Progress     The oldest update of an array completes within 22 cycles, counted w
 ============ ============================================================================
 
 The per-array properties are Owner, Order, Once, Requests, Capture and Hold. The tasks of
-``dv/formal/ol_update.sby`` are listed below with the times of one ``make formal`` run. A task fails when it finds a counterexample, times out after 300 seconds or ends
-undecided, and ``make formal`` then fails. A task proved by induction is complete. The per-array
-tasks prove, as lemmas, that the checker's lists equal the port engine's queue, head, rows and
-starvation count, and they leave the outputs of the other engines free, which only adds
-behaviour.
+``dv/formal/ol_update.sby`` are listed below with the times of one ``make formal`` run. A task
+fails when it finds a counterexample, times out after 300 seconds or ends undecided, and
+``make formal`` then fails. A task proved by induction is complete. The per-array tasks prove, as
+lemmas, that the checker's lists equal the port engine's queue, head, rows and starvation count,
+and they leave the outputs of the other engines free, which only adds behaviour.
 
 ============ ============================== ===================================== ======= ======
 Task         Properties                     Method                                Result  Time
 ============ ============================== ===================================== ======= ======
-``rules``    Need                           Induction, complete                   Pass    4 s
+``rules``    Need                           Induction of depth 1, complete        Pass    4 s
 ``queue``    Full drops, Contexts           Bounded, 8 cycles from reset          Pass    65 s
 ``btb``      Per-array properties           Induction of depth 4, complete        Pass    4 s
 ``bim``      Per-array properties           Induction of depth 4, complete        Pass    4 s
@@ -557,8 +557,9 @@ follows from Requests, Capture and Hold together with the rule that a macro left
 hold grants a waiting request: the oldest update's read and its write each wait at most 8
 refused requests, the hold cycle and the free cycle, and the read's row is taken in the cycle
 it returns. Progress runs as a concurrent assertion, with every other property, in
-``make test-unit-update``, where the checker is bound into the full-size queue. That test also counts the drops that break the drop rule and
-prints them as a known issue instead of failing (19,811 of its 19,918 drops).
+``make test-unit-update``, where the checker is bound into the full-size queue. That test also
+counts the drops that break the drop rule and prints them as a known issue instead of failing
+(19,811 of its 19,918 drops).
 
 Cover points
 ------------
