@@ -515,8 +515,8 @@ Capture      When the oldest update's granted read returns, the next cycle bring
              write request or its completion
 Hold         When the oldest update of an array has had 8 requests refused, ``hold_o``
              is high in the next cycle
-Full drops   An update that finds the queue full is dropped, and an arrival always
-             finds a place
+Full drops   An update that finds the queue full is dropped, and an arrival is placed
+             where no queued update has work left
 Contexts     The context of every queued update is reported in ``ctx_in_use_o``
 Drop rule    An update is dropped only when the queue is full
 Progress     The oldest update of an array completes within 22 cycles, counted while
@@ -528,21 +528,25 @@ The per-array properties are Owner, Order, Once, Requests, Capture and Hold. The
 fails when it finds a counterexample, times out after 300 seconds or ends undecided, and
 ``make formal`` then fails. A task proved by induction is complete. The per-array tasks prove, as
 lemmas, that the checker's lists equal the port engine's queue, head, rows and starvation count,
-and they leave the outputs of the other engines free, which only adds behaviour.
+and they leave the outputs of the other engines free, which only adds behaviour. They also prove
+that the completion each engine reports to the queue is the one seen at its port and names the
+oldest queue entry with work on the array. The ``queue`` task takes these two facts as
+assumptions, leaves every engine's outputs free, and proves that the checker's entries match the
+queue positions, so that a place the queue uses is always one the checker holds free.
 
 ============ ============================== ===================================== ======= ======
 Task         Properties                     Method                                Result  Time
 ============ ============================== ===================================== ======= ======
-``rules``    Need                           Induction of depth 1, complete        Pass    4 s
-``queue``    Full drops, Contexts           Bounded, 8 cycles from reset          Pass    65 s
-``btb``      Per-array properties           Induction of depth 4, complete        Pass    4 s
-``bim``      Per-array properties           Induction of depth 4, complete        Pass    4 s
-``sc``       Per-array properties           Induction of depth 4, complete        Pass    3 s
-``tage``     Per-array properties and       Induction of depth 4, complete        Pass    6 s
+``rules``    Need                           Induction of depth 1, complete        Pass    6 s
+``queue``    Full drops, Contexts           Induction of depth 4, complete        Pass    10 s
+``btb``      Per-array properties           Induction of depth 4, complete        Pass    7 s
+``bim``      Per-array properties           Induction of depth 4, complete        Pass    6 s
+``sc``       Per-array properties           Induction of depth 4, complete        Pass    6 s
+``tage``     Per-array properties and       Induction of depth 4, complete        Pass    14 s
              Aging, for the six tables
-``itt``      Per-array properties, for the  Induction of depth 4, complete        Pass    6 s
+``itt``      Per-array properties, for the  Induction of depth 4, complete        Pass    7 s
              three tables
-``known``    Drop rule                      Bounded, 8 cycles from reset          Fail    9 s
+``known``    Drop rule                      Bounded, 8 cycles from reset          Fail    12 s
 ============ ============================== ===================================== ======= ======
 
 The drop rule fails, and ``known`` runs as a known issue that does not fail the target. The queue

@@ -14,7 +14,8 @@ known
 mode bmc
 rules: mode prove
 rules: depth 1
-queue: depth 8
+queue: mode prove
+queue: depth 4
 known: depth 8
 btb: mode prove
 btb: depth 4
@@ -30,7 +31,7 @@ timeout 300
 
 [engines]
 rules: smtbmc yices
-queue: abc bmc3
+queue: smtbmc yices
 known: abc bmc3
 btb: smtbmc yices
 bim: smtbmc yices
@@ -58,6 +59,7 @@ bim: cutpoint w:dut.u_btb.req_o w:dut.u_btb.done_o w:dut.u_btb.done_idx_o w:dut.
 sc: cutpoint w:dut.u_btb.req_o w:dut.u_btb.done_o w:dut.u_btb.done_idx_o w:dut.u_btb.hold_o w:dut.u_btb.empty_o w:dut.u_btb.region_upper_o w:dut.u_btb.region_ctx_o w:dut.u_bim.need_o w:dut.u_bim.req_o w:dut.u_bim.done_o w:dut.u_bim.done_idx_o w:dut.u_bim.silent_o w:dut.u_bim.hold_o w:dut.u_bim.empty_o w:dut.u_tage.need_o w:dut.u_tage.req_o w:dut.u_tage.done_o w:dut.u_tage.done_idx_o w:dut.u_tage.silent_o w:dut.u_tage.hold_o w:dut.u_itt.need_o w:dut.u_itt.req_o w:dut.u_itt.done_o w:dut.u_itt.done_idx_o w:dut.u_itt.silent_o w:dut.u_itt.hold_o w:dut.u_itt.empty_o
 tage: cutpoint w:dut.u_btb.req_o w:dut.u_btb.done_o w:dut.u_btb.done_idx_o w:dut.u_btb.hold_o w:dut.u_btb.empty_o w:dut.u_btb.region_upper_o w:dut.u_btb.region_ctx_o w:dut.u_bim.need_o w:dut.u_bim.req_o w:dut.u_bim.done_o w:dut.u_bim.done_idx_o w:dut.u_bim.silent_o w:dut.u_bim.hold_o w:dut.u_bim.empty_o w:dut.u_sc.need_o w:dut.u_sc.req_o w:dut.u_sc.done_o w:dut.u_sc.done_idx_o w:dut.u_sc.silent_o w:dut.u_sc.hold_o w:dut.u_sc.empty_o w:dut.u_itt.need_o w:dut.u_itt.req_o w:dut.u_itt.done_o w:dut.u_itt.done_idx_o w:dut.u_itt.silent_o w:dut.u_itt.hold_o w:dut.u_itt.empty_o
 itt: cutpoint w:dut.u_btb.req_o w:dut.u_btb.done_o w:dut.u_btb.done_idx_o w:dut.u_btb.hold_o w:dut.u_btb.empty_o w:dut.u_btb.region_upper_o w:dut.u_btb.region_ctx_o w:dut.u_bim.need_o w:dut.u_bim.req_o w:dut.u_bim.done_o w:dut.u_bim.done_idx_o w:dut.u_bim.silent_o w:dut.u_bim.hold_o w:dut.u_bim.empty_o w:dut.u_sc.need_o w:dut.u_sc.req_o w:dut.u_sc.done_o w:dut.u_sc.done_idx_o w:dut.u_sc.silent_o w:dut.u_sc.hold_o w:dut.u_sc.empty_o w:dut.u_tage.need_o w:dut.u_tage.req_o w:dut.u_tage.done_o w:dut.u_tage.done_idx_o w:dut.u_tage.silent_o w:dut.u_tage.hold_o
+queue: cutpoint w:dut.u_bim.done_idx_o w:dut.u_bim.done_o w:dut.u_bim.empty_o w:dut.u_bim.hold_o w:dut.u_bim.need_o w:dut.u_bim.req_o w:dut.u_bim.silent_o w:dut.u_btb.done_idx_o w:dut.u_btb.done_o w:dut.u_btb.empty_o w:dut.u_btb.hold_o w:dut.u_btb.region_ctx_o w:dut.u_btb.region_upper_o w:dut.u_btb.req_o w:dut.u_itt.done_idx_o w:dut.u_itt.done_o w:dut.u_itt.empty_o w:dut.u_itt.hold_o w:dut.u_itt.need_o w:dut.u_itt.req_o w:dut.u_itt.silent_o w:dut.u_sc.done_idx_o w:dut.u_sc.done_o w:dut.u_sc.empty_o w:dut.u_sc.hold_o w:dut.u_sc.need_o w:dut.u_sc.req_o w:dut.u_sc.silent_o w:dut.u_tage.done_idx_o w:dut.u_tage.done_o w:dut.u_tage.hold_o w:dut.u_tage.need_o w:dut.u_tage.req_o w:dut.u_tage.silent_o
 opt_clean
 
 [files]

@@ -30,5 +30,7 @@ bind ol_update ol_update_checker #(
     .sc_silent_o   (sc_silent_o),
     .itt_silent_o  (itt_silent_o),
     .ctx_in_use_o  (ctx_in_use_o),
-    .commit_need   (commit_need)
+    .commit_need   (commit_need),
+    .commit_slot   (commit_slot),
+    .decode_slot   (decode_slot)
 );

@@ -45,7 +45,9 @@ module ol_update_checker
     input logic [IttageTables-1:0] itt_silent_o,
     input logic [      CtxIds-1:0] ctx_in_use_o,
 
-    input logic [ArrayTage+TageTables+IttageTables-1:0] commit_need
+    input logic [ArrayTage+TageTables+IttageTables-1:0] commit_need,
+    input logic [                    $clog2(Depth)-1:0] commit_slot,
+    input logic [                    $clog2(Depth)-1:0] decode_slot
 );
 
   localparam int unsigned ArrayItt = ArrayTage + TageTables;
@@ -238,8 +240,6 @@ module ol_update_checker
   array_mask_t owner_found;
   logic commit_slot_found;
   logic decode_slot_found;
-  slot_t commit_slot;
-  slot_t decode_slot;
   array_mask_t pend_next[Depth];
   count_t ahead_next[Depth][Arrays];
 
@@ -267,25 +267,10 @@ module ol_update_checker
     end
   end
 
-  // Pick free slots for this cycle's arrivals
-  always_comb begin
-    commit_slot_found = 1'b0;
-    decode_slot_found = 1'b0;
-    commit_slot = '0;
-    decode_slot = '0;
-    for (int i = Depth - 1; i >= 0; i--) begin
-      if (pend_q[i] == '0) begin
-        commit_slot_found = 1'b1;
-        commit_slot = slot_t'(i);
-      end
-    end
-    for (int i = Depth - 1; i >= 0; i--) begin
-      if (pend_q[i] == '0 && !(commit_work != '0 && commit_slot == slot_t'(i))) begin
-        decode_slot_found = 1'b1;
-        decode_slot = slot_t'(i);
-      end
-    end
-  end
+  // Place the arrivals where the queue does, which changes no count
+  assign commit_slot_found = pend_q[commit_slot] == '0;
+  assign decode_slot_found = pend_q[decode_slot] == '0 &&
+      !(commit_work != '0 && decode_slot == commit_slot);
 
   // Retire completed work, clear killed work, then place the arrivals behind the rest
   always_comb begin

@@ -113,7 +113,12 @@ module ol_update_formal
         .port_rows (dut.u_btb.u_port.row_q),
         .port_wait (dut.u_btb.u_port.wait_q),
         .port_hold (dut.u_btb.u_port.hold_q),
-        .pending   ((IdxBits + 1)'($countones(dut.pend_q[0]))),
+        .port_idx  (dut.u_btb.u_port.idx_q),
+        .pending   (dut.pend_q[0]),
+        .queue_head(dut.head_q),
+        .done      (dut.done[0]),
+        .done_idx  (dut.done_idx[0]),
+        .complete  (dut.u_checker.complete[0]),
         .fifo_count(dut.u_checker.fifo_count_q[0]),
         .fifo_head (dut.u_checker.fifo_head_q[0]),
         .fifo_rows (dut.u_checker.fifo_row_q[0]),
@@ -134,7 +139,12 @@ module ol_update_formal
         .port_rows (dut.u_bim.u_port.row_q),
         .port_wait (dut.u_bim.u_port.wait_q),
         .port_hold (dut.u_bim.u_port.hold_q),
-        .pending   ((IdxBits + 1)'($countones(dut.pend_q[1]))),
+        .port_idx  (dut.u_bim.u_port.idx_q),
+        .pending   (dut.pend_q[1]),
+        .queue_head(dut.head_q),
+        .done      (dut.done[1]),
+        .done_idx  (dut.done_idx[1]),
+        .complete  (dut.u_checker.complete[1]),
         .fifo_count(dut.u_checker.fifo_count_q[1]),
         .fifo_head (dut.u_checker.fifo_head_q[1]),
         .fifo_rows (dut.u_checker.fifo_row_q[1]),
@@ -155,7 +165,12 @@ module ol_update_formal
         .port_rows (dut.u_sc.u_port.row_q),
         .port_wait (dut.u_sc.u_port.wait_q),
         .port_hold (dut.u_sc.u_port.hold_q),
-        .pending   ((IdxBits + 1)'($countones(dut.pend_q[2]))),
+        .port_idx  (dut.u_sc.u_port.idx_q),
+        .pending   (dut.pend_q[2]),
+        .queue_head(dut.head_q),
+        .done      (dut.done[2]),
+        .done_idx  (dut.done_idx[2]),
+        .complete  (dut.u_checker.complete[2]),
         .fifo_count(dut.u_checker.fifo_count_q[2]),
         .fifo_head (dut.u_checker.fifo_head_q[2]),
         .fifo_rows (dut.u_checker.fifo_row_q[2]),
@@ -176,7 +191,12 @@ module ol_update_formal
         .port_rows (dut.u_tage.g_table[0].u_port.row_q),
         .port_wait (dut.u_tage.g_table[0].u_port.wait_q),
         .port_hold (dut.u_tage.g_table[0].u_port.hold_q),
-        .pending   ((IdxBits + 1)'($countones(dut.pend_q[3]))),
+        .port_idx  (dut.u_tage.g_table[0].u_port.idx_q),
+        .pending   (dut.pend_q[3]),
+        .queue_head(dut.head_q),
+        .done      (dut.done[3]),
+        .done_idx  (dut.done_idx[3]),
+        .complete  (dut.u_checker.complete[3]),
         .fifo_count(dut.u_checker.fifo_count_q[3]),
         .fifo_head (dut.u_checker.fifo_head_q[3]),
         .fifo_rows (dut.u_checker.fifo_row_q[3]),
@@ -197,7 +217,12 @@ module ol_update_formal
         .port_rows (dut.u_tage.g_table[1].u_port.row_q),
         .port_wait (dut.u_tage.g_table[1].u_port.wait_q),
         .port_hold (dut.u_tage.g_table[1].u_port.hold_q),
-        .pending   ((IdxBits + 1)'($countones(dut.pend_q[4]))),
+        .port_idx  (dut.u_tage.g_table[1].u_port.idx_q),
+        .pending   (dut.pend_q[4]),
+        .queue_head(dut.head_q),
+        .done      (dut.done[4]),
+        .done_idx  (dut.done_idx[4]),
+        .complete  (dut.u_checker.complete[4]),
         .fifo_count(dut.u_checker.fifo_count_q[4]),
         .fifo_head (dut.u_checker.fifo_head_q[4]),
         .fifo_rows (dut.u_checker.fifo_row_q[4]),
@@ -218,7 +243,12 @@ module ol_update_formal
         .port_rows (dut.u_tage.g_table[2].u_port.row_q),
         .port_wait (dut.u_tage.g_table[2].u_port.wait_q),
         .port_hold (dut.u_tage.g_table[2].u_port.hold_q),
-        .pending   ((IdxBits + 1)'($countones(dut.pend_q[5]))),
+        .port_idx  (dut.u_tage.g_table[2].u_port.idx_q),
+        .pending   (dut.pend_q[5]),
+        .queue_head(dut.head_q),
+        .done      (dut.done[5]),
+        .done_idx  (dut.done_idx[5]),
+        .complete  (dut.u_checker.complete[5]),
         .fifo_count(dut.u_checker.fifo_count_q[5]),
         .fifo_head (dut.u_checker.fifo_head_q[5]),
         .fifo_rows (dut.u_checker.fifo_row_q[5]),
@@ -239,7 +269,12 @@ module ol_update_formal
         .port_rows (dut.u_tage.g_table[3].u_port.row_q),
         .port_wait (dut.u_tage.g_table[3].u_port.wait_q),
         .port_hold (dut.u_tage.g_table[3].u_port.hold_q),
-        .pending   ((IdxBits + 1)'($countones(dut.pend_q[6]))),
+        .port_idx  (dut.u_tage.g_table[3].u_port.idx_q),
+        .pending   (dut.pend_q[6]),
+        .queue_head(dut.head_q),
+        .done      (dut.done[6]),
+        .done_idx  (dut.done_idx[6]),
+        .complete  (dut.u_checker.complete[6]),
         .fifo_count(dut.u_checker.fifo_count_q[6]),
         .fifo_head (dut.u_checker.fifo_head_q[6]),
         .fifo_rows (dut.u_checker.fifo_row_q[6]),
@@ -260,7 +295,12 @@ module ol_update_formal
         .port_rows (dut.u_tage.g_table[4].u_port.row_q),
         .port_wait (dut.u_tage.g_table[4].u_port.wait_q),
         .port_hold (dut.u_tage.g_table[4].u_port.hold_q),
-        .pending   ((IdxBits + 1)'($countones(dut.pend_q[7]))),
+        .port_idx  (dut.u_tage.g_table[4].u_port.idx_q),
+        .pending   (dut.pend_q[7]),
+        .queue_head(dut.head_q),
+        .done      (dut.done[7]),
+        .done_idx  (dut.done_idx[7]),
+        .complete  (dut.u_checker.complete[7]),
         .fifo_count(dut.u_checker.fifo_count_q[7]),
         .fifo_head (dut.u_checker.fifo_head_q[7]),
         .fifo_rows (dut.u_checker.fifo_row_q[7]),
@@ -281,7 +321,12 @@ module ol_update_formal
         .port_rows (dut.u_tage.g_table[5].u_port.row_q),
         .port_wait (dut.u_tage.g_table[5].u_port.wait_q),
         .port_hold (dut.u_tage.g_table[5].u_port.hold_q),
-        .pending   ((IdxBits + 1)'($countones(dut.pend_q[8]))),
+        .port_idx  (dut.u_tage.g_table[5].u_port.idx_q),
+        .pending   (dut.pend_q[8]),
+        .queue_head(dut.head_q),
+        .done      (dut.done[8]),
+        .done_idx  (dut.done_idx[8]),
+        .complete  (dut.u_checker.complete[8]),
         .fifo_count(dut.u_checker.fifo_count_q[8]),
         .fifo_head (dut.u_checker.fifo_head_q[8]),
         .fifo_rows (dut.u_checker.fifo_row_q[8]),
@@ -302,7 +347,12 @@ module ol_update_formal
         .port_rows (dut.u_itt.g_table[0].u_port.row_q),
         .port_wait (dut.u_itt.g_table[0].u_port.wait_q),
         .port_hold (dut.u_itt.g_table[0].u_port.hold_q),
-        .pending   ((IdxBits + 1)'($countones(dut.pend_q[9]))),
+        .port_idx  (dut.u_itt.g_table[0].u_port.idx_q),
+        .pending   (dut.pend_q[9]),
+        .queue_head(dut.head_q),
+        .done      (dut.done[9]),
+        .done_idx  (dut.done_idx[9]),
+        .complete  (dut.u_checker.complete[9]),
         .fifo_count(dut.u_checker.fifo_count_q[9]),
         .fifo_head (dut.u_checker.fifo_head_q[9]),
         .fifo_rows (dut.u_checker.fifo_row_q[9]),
@@ -323,7 +373,12 @@ module ol_update_formal
         .port_rows (dut.u_itt.g_table[1].u_port.row_q),
         .port_wait (dut.u_itt.g_table[1].u_port.wait_q),
         .port_hold (dut.u_itt.g_table[1].u_port.hold_q),
-        .pending   ((IdxBits + 1)'($countones(dut.pend_q[10]))),
+        .port_idx  (dut.u_itt.g_table[1].u_port.idx_q),
+        .pending   (dut.pend_q[10]),
+        .queue_head(dut.head_q),
+        .done      (dut.done[10]),
+        .done_idx  (dut.done_idx[10]),
+        .complete  (dut.u_checker.complete[10]),
         .fifo_count(dut.u_checker.fifo_count_q[10]),
         .fifo_head (dut.u_checker.fifo_head_q[10]),
         .fifo_rows (dut.u_checker.fifo_row_q[10]),
@@ -344,7 +399,12 @@ module ol_update_formal
         .port_rows (dut.u_itt.g_table[2].u_port.row_q),
         .port_wait (dut.u_itt.g_table[2].u_port.wait_q),
         .port_hold (dut.u_itt.g_table[2].u_port.hold_q),
-        .pending   ((IdxBits + 1)'($countones(dut.pend_q[11]))),
+        .port_idx  (dut.u_itt.g_table[2].u_port.idx_q),
+        .pending   (dut.pend_q[11]),
+        .queue_head(dut.head_q),
+        .done      (dut.done[11]),
+        .done_idx  (dut.done_idx[11]),
+        .complete  (dut.u_checker.complete[11]),
         .fifo_count(dut.u_checker.fifo_count_q[11]),
         .fifo_head (dut.u_checker.fifo_head_q[11]),
         .fifo_rows (dut.u_checker.fifo_row_q[11]),
@@ -352,6 +412,61 @@ module ol_update_formal
         .hold_due  (dut.u_checker.hold_due_q[11])
     );
   end
+`endif
+
+`ifdef OL_FORMAL_QUEUE
+  // Take the engines' completions as the per-array proofs show them: each is the completion
+  // seen at the array's port, and it names the oldest queue entry with work on the array
+  localparam int unsigned QueueIdxBits = $clog2(Depth);
+  localparam int unsigned Arrays = 3 + TageTables + IttageTables;
+
+  function automatic logic [QueueIdxBits-1:0] age_of(logic [QueueIdxBits-1:0] position);
+    return position - dut.head_q;
+  endfunction
+
+  always_comb begin
+    for (int a = 0; a < Arrays; a++) begin
+      assume (dut.done[a] == dut.u_checker.complete[a]);
+      if (dut.done[a]) begin
+        assume (dut.pend_q[a][dut.done_idx[a]]);
+        for (int i = 0; i < Depth; i++) begin
+          if (dut.pend_q[a][i]) assume (age_of(QueueIdxBits'(i)) >= age_of(dut.done_idx[a]));
+        end
+      end
+    end
+  end
+
+  // Tie the checker's entries to the queue positions
+  logic entries_match;
+
+  always_comb begin
+    logic [QueueIdxBits:0] older;
+    entries_match = 1'b1;
+    for (int i = 0; i < Depth; i++) begin
+      if (dut.u_checker.pend_q[i] != '0 && dut.u_checker.ctx_q[i] != dut.ctx_q[i]) begin
+        entries_match = 1'b0;
+      end
+      for (int a = 0; a < Arrays; a++) begin
+        if (dut.u_checker.pend_q[i][a] != dut.pend_q[a][i]) entries_match = 1'b0;
+        older = '0;
+        for (int j = 0; j < Depth; j++) begin
+          if (dut.pend_q[a][j] && age_of(QueueIdxBits'(j)) < age_of(QueueIdxBits'(i))) begin
+            older += 1'b1;
+          end
+        end
+        if (dut.pend_q[a][i] && dut.u_checker.ahead_q[i][a] != older) entries_match = 1'b0;
+      end
+    end
+  end
+
+  QueueInRange_A :
+  assert property (@(posedge clk_i) !rst_ni || dut.count_q <= (QueueIdxBits + 1)'(Depth));
+
+  PendingOnlyLive_A :
+  assert property (@(posedge clk_i) !rst_ni || (dut.busy & ~dut.live) == '0);
+
+  EntriesMatch_A :
+  assert property (@(posedge clk_i) !rst_ni || entries_match);
 `endif
 
   // Start in reset
