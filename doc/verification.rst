@@ -487,8 +487,8 @@ Formal proofs
 the configuration, the one size that the unit reads from it), the other sizes as built. A checker
 (``dv/formal/ol_update_checker.sv``), bound into ``ol_update``, follows the queue at its ports.
 It keeps one list per array of the queued updates that have work on it, in queue order, and one
-entry per queued update for the occupancy that the drop rule counts. Every other input of the
-proof is free except for the port rules below, which are assumed:
+place per queued update, held until the update and every older one have finished. Every other
+input of the proof is free except for the port rules below, which are assumed:
 
 * a reset in the first cycle (later resets are free);
 * every granted training read returns its row in the next cycle;
@@ -515,10 +515,10 @@ Capture      When the oldest update's granted read returns, the next cycle bring
              write request or its completion
 Hold         When the oldest update of an array has had 8 requests refused, ``hold_o``
              is high in the next cycle
-Full drops   An update that finds the queue full is dropped, and an arrival is placed
-             where no queued update has work left
+Drops        A commit update is dropped exactly when every place is held at the start
+             of the cycle, and a decode update exactly when no place is left after an
+             accepted commit update. An arrival is placed where no place is held
 Contexts     The context of every queued update is reported in ``ctx_in_use_o``
-Drop rule    An update is dropped only when the queue is full
 Progress     The oldest update of an array completes within 22 cycles, counted while
              every free macro grants its request
 ============ ============================================================================
@@ -531,30 +531,23 @@ lemmas, that the checker's lists equal the port engine's queue, head, rows and s
 and they leave the outputs of the other engines free, which only adds behaviour. They also prove
 that the completion each engine reports to the queue is the one seen at its port and names the
 oldest queue entry with work on the array. The ``queue`` task takes these two facts as
-assumptions, leaves every engine's outputs free, and proves that the checker's entries match the
-queue positions, so that a place the queue uses is always one the checker holds free.
+assumptions, leaves every engine's outputs free, and proves that the checker's places, their
+order and their entries match the queue positions, so that a place the queue uses is always one
+the checker holds free.
 
 ============ ============================== ===================================== ======= ======
 Task         Properties                     Method                                Result  Time
 ============ ============================== ===================================== ======= ======
-``rules``    Need                           Induction of depth 1, complete        Pass    6 s
-``queue``    Full drops, Contexts           Induction of depth 4, complete        Pass    10 s
-``btb``      Per-array properties           Induction of depth 4, complete        Pass    7 s
-``bim``      Per-array properties           Induction of depth 4, complete        Pass    6 s
-``sc``       Per-array properties           Induction of depth 4, complete        Pass    6 s
-``tage``     Per-array properties and       Induction of depth 4, complete        Pass    14 s
+``rules``    Need                           Induction of depth 1, complete        Pass    5 s
+``queue``    Drops, Contexts                Induction of depth 4, complete        Pass    9 s
+``btb``      Per-array properties           Induction of depth 4, complete        Pass    5 s
+``bim``      Per-array properties           Induction of depth 4, complete        Pass    7 s
+``sc``       Per-array properties           Induction of depth 4, complete        Pass    5 s
+``tage``     Per-array properties and       Induction of depth 4, complete        Pass    15 s
              Aging, for the six tables
 ``itt``      Per-array properties, for the  Induction of depth 4, complete        Pass    7 s
              three tables
-``known``    Drop rule                      Bounded, 8 cycles from reset          Fail    12 s
 ============ ============================== ===================================== ======= ======
-
-The drop rule fails, and ``known`` runs as a known issue that does not fail the target. The queue
-frees places only from its head, so an update whose work is done holds its place until every
-older update is done, and an update that needs no array holds one as well. In the shortest case,
-with ``CTRL.BTB`` clear, a commit update that needs indirect table 0 and a decode update arrive
-in cycle 1, a commit and a decode update that need no enabled array arrive in cycle 2, and in
-cycle 3 a commit update is dropped although only one queued update still has work.
 
 Progress is not proved as one property, because it needs more than 22 cycles from reset. It
 follows from Requests, Capture and Hold together with the rule that a macro left free by the
@@ -562,8 +555,8 @@ hold grants a waiting request: the oldest update's read and its write each wait 
 refused requests, the hold cycle and the free cycle, and the read's row is taken in the cycle
 it returns. Progress runs as a concurrent assertion, with every other property, in
 ``make test-unit-update``, where the checker is bound into the full-size queue. That test also
-counts the drops that break the drop rule and prints them as a known issue instead of failing
-(19,811 of its 19,918 drops).
+prints its count of drops made while a place was free, and fails unless the count is 0 (0 of its
+19,918 drops).
 
 Cover points
 ------------

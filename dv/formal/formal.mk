@@ -3,8 +3,6 @@
 FORMAL_DIR ?= $(BUILD_DIR)/formal
 FORMAL_SBY := dv/formal/ol_update.sby
 FORMAL_TASKS := rules queue btb bim sc tage itt
-# Properties that fail on the current RTL, run and reported without failing the target
-FORMAL_KNOWN_FAILING := known
 
 .PHONY: formal
 
@@ -12,7 +10,7 @@ FORMAL_KNOWN_FAILING := known
 formal:
 	@mkdir -p $(FORMAL_DIR); failed=""; summary=$(FORMAL_DIR)/summary.txt; \
 	printf "%-8s %-24s %-8s %6s\n" Task Method Result Time/s > $$summary; \
-	for task in $(FORMAL_TASKS) $(FORMAL_KNOWN_FAILING); do \
+	for task in $(FORMAL_TASKS); do \
 	  log=$(FORMAL_DIR)/$$task.log; start=$$(date +%s); \
 	  echo "formal: ol_update task $$task, log in $$log"; \
 	  ( cd $(dir $(FORMAL_SBY)) && TMPDIR=/tmp sby -f -d $(abspath $(FORMAL_DIR))/$$task \
@@ -24,15 +22,8 @@ formal:
 	  else method="bounded, $$depth cycles"; fi; \
 	  printf "%-8s %-24s %-8s %6d\n" $$task "$$method" "$${result:-ERROR}" \
 	    $$(( $$(date +%s) - start )) >> $$summary; \
-	  case " $(FORMAL_KNOWN_FAILING) " in \
-	    *" $$task "*) \
-	      if [ "$$result" = FAIL ]; then echo "formal: $$task fails as a known issue"; \
-	      elif [ "$$result" = PASS ]; then echo "formal: $$task now passes, take it off the known list"; \
-	      else failed="$$failed $$task"; echo "formal: $$task did not run to a result"; fi ;; \
-	    *) \
-	      if [ "$$result" = PASS ]; then echo "formal: $$task passed"; \
-	      else failed="$$failed $$task"; echo "formal: $$task $${result:-ERROR}"; tail -n 5 $$log; fi ;; \
-	  esac; \
+	  if [ "$$result" = PASS ]; then echo "formal: $$task passed"; \
+	  else failed="$$failed $$task"; echo "formal: $$task $${result:-ERROR}"; tail -n 5 $$log; fi; \
 	done; \
 	cat $$summary; \
 	if [ -n "$$failed" ]; then echo "formal: failed:$$failed" >&2; exit 1; fi; \

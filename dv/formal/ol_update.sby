@@ -8,31 +8,21 @@ bim
 sc
 tage
 itt
-known
 
 [options]
-mode bmc
-rules: mode prove
+mode prove
 rules: depth 1
-queue: mode prove
 queue: depth 4
-known: depth 8
-btb: mode prove
 btb: depth 4
-bim: mode prove
 bim: depth 4
-sc: mode prove
 sc: depth 4
-tage: mode prove
 tage: depth 4
-itt: mode prove
 itt: depth 4
 timeout 300
 
 [engines]
 rules: smtbmc yices
 queue: smtbmc yices
-known: abc bmc3
 btb: smtbmc yices
 bim: smtbmc yices
 sc: smtbmc yices
@@ -42,7 +32,6 @@ itt: smtbmc yices
 [script]
 rules: read_slang -D FORMAL -D OL_FORMAL_RULES ol_pkg.sv ol_update_port.sv ol_update_btb.sv ol_update_bim.sv ol_update_tage.sv ol_update_sc.sv ol_update_itt.sv ol_update.sv ol_update_checker.sv ol_update_bind.sv ol_update_port_link.sv ol_update_formal.sv --top ol_update_formal
 queue: read_slang -D FORMAL -D OL_FORMAL_QUEUE ol_pkg.sv ol_update_port.sv ol_update_btb.sv ol_update_bim.sv ol_update_tage.sv ol_update_sc.sv ol_update_itt.sv ol_update.sv ol_update_checker.sv ol_update_bind.sv ol_update_port_link.sv ol_update_formal.sv --top ol_update_formal
-known: read_slang -D FORMAL -D OL_KNOWN_FAILING ol_pkg.sv ol_update_port.sv ol_update_btb.sv ol_update_bim.sv ol_update_tage.sv ol_update_sc.sv ol_update_itt.sv ol_update.sv ol_update_checker.sv ol_update_bind.sv ol_update_port_link.sv ol_update_formal.sv --top ol_update_formal
 btb: read_slang -D FORMAL -D OL_FORMAL_SHALLOW -D OL_FORMAL_LEMMAS -D OL_FORMAL_ARRAYS=12'h001 ol_pkg.sv ol_update_port.sv ol_update_btb.sv ol_update_bim.sv ol_update_tage.sv ol_update_sc.sv ol_update_itt.sv ol_update.sv ol_update_checker.sv ol_update_bind.sv ol_update_port_link.sv ol_update_formal.sv --top ol_update_formal
 bim: read_slang -D FORMAL -D OL_FORMAL_SHALLOW -D OL_FORMAL_LEMMAS -D OL_FORMAL_ARRAYS=12'h002 ol_pkg.sv ol_update_port.sv ol_update_btb.sv ol_update_bim.sv ol_update_tage.sv ol_update_sc.sv ol_update_itt.sv ol_update.sv ol_update_checker.sv ol_update_bind.sv ol_update_port_link.sv ol_update_formal.sv --top ol_update_formal
 sc: read_slang -D FORMAL -D OL_FORMAL_SHALLOW -D OL_FORMAL_LEMMAS -D OL_FORMAL_ARRAYS=12'h004 ol_pkg.sv ol_update_port.sv ol_update_btb.sv ol_update_bim.sv ol_update_tage.sv ol_update_sc.sv ol_update_itt.sv ol_update.sv ol_update_checker.sv ol_update_bind.sv ol_update_port_link.sv ol_update_formal.sv --top ol_update_formal

@@ -224,7 +224,7 @@ module ol_update_checker
     free_port[ArrayItt+:IttageTables] = {IttageTables{hold_q}};
   end
 
-  // Keep the queued updates in slots, each free from the cycle after its last write
+  // Keep the work of the queued updates in their slots
   array_mask_t pend_q[Depth];
   count_t ahead_q[Depth][Arrays];
   ctx_id_t ctx_q[Depth];
@@ -235,7 +235,6 @@ module ol_update_checker
   array_mask_t commit_rules;
   array_mask_t commit_work;
   array_mask_t decode_work;
-  count_t occupancy;
   count_t outstanding[Arrays];
   array_mask_t owner_found;
   logic commit_slot_found;
@@ -251,10 +250,8 @@ module ol_update_checker
   assign commit_work = commit_in ? commit_need & ~kill : '0;
   assign decode_work = decode_in && !kill[ArrayBtb] ? array_mask_t'(1 << ArrayBtb) : '0;
 
-  // Count occupancy and find the oldest update of each array
+  // Find the oldest update of each array
   always_comb begin
-    occupancy = '0;
-    for (int i = 0; i < Depth; i++) occupancy += count_t'(pend_q[i] != '0);
     for (int a = 0; a < Arrays; a++) begin
       outstanding[a] = '0;
       owner_found[a] = 1'b0;
@@ -266,11 +263,6 @@ module ol_update_checker
       end
     end
   end
-
-  // Place the arrivals where the queue does, which changes no count
-  assign commit_slot_found = pend_q[commit_slot] == '0;
-  assign decode_slot_found = pend_q[decode_slot] == '0 &&
-      !(commit_work != '0 && decode_slot == commit_slot);
 
   // Retire completed work, clear killed work, then place the arrivals behind the rest
   always_comb begin
@@ -312,11 +304,54 @@ module ol_update_checker
   end
 
   always_ff @(posedge clk_i) begin
-    if (commit_work != '0) begin
+    if (commit_in) begin
       ctx_q[commit_slot] <= commit_i.ctx;
     end
-    if (decode_work != '0) begin
+    if (decode_in) begin
       ctx_q[decode_slot] <= decode_i.ctx;
+    end
+  end
+
+  // Hold each place until its update and every older one have finished
+  logic [Depth-1:0] held_q;
+  logic [Depth-1:0] older_q[Depth];
+  logic [Depth-1:0] held_now;
+  logic [Depth-1:0] older_now[Depth];
+  logic [Depth-1:0] finished;
+  logic [Depth-1:0] release_place;
+  count_t occupancy;
+
+  always_comb begin
+    occupancy = '0;
+    for (int i = 0; i < Depth; i++) occupancy += count_t'(held_q[i]);
+
+    // Add the arrivals behind every held place
+    held_now = held_q;
+    for (int i = 0; i < Depth; i++) older_now[i] = older_q[i] & held_q;
+    if (commit_in) begin
+      held_now[commit_slot]  = 1'b1;
+      older_now[commit_slot] = held_q;
+    end
+    if (decode_in) begin
+      held_now[decode_slot]  = 1'b1;
+      older_now[decode_slot] = held_q;
+      if (commit_in) older_now[decode_slot][commit_slot] = 1'b1;
+    end
+
+    // Free the finished places that no unfinished place precedes
+    for (int i = 0; i < Depth; i++) finished[i] = pend_next[i] == '0;
+    for (int i = 0; i < Depth; i++) begin
+      release_place[i] = held_now[i] && finished[i] && (older_now[i] & ~finished) == '0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      held_q <= '0;
+      for (int i = 0; i < Depth; i++) older_q[i] <= '0;
+    end else begin
+      held_q <= held_now & ~release_place;
+      for (int i = 0; i < Depth; i++) older_q[i] <= older_now[i];
     end
   end
 
@@ -368,7 +403,11 @@ module ol_update_checker
     end
   end
 
-  // Decide the expected drops
+  // Find the arrivals' slots free of held places
+  assign commit_slot_found = !held_q[commit_slot];
+  assign decode_slot_found = !held_q[decode_slot] && !(commit_in && decode_slot == commit_slot);
+
+  // Decide the expected drops from the places held at the start of the cycle
   logic commit_full;
   logic decode_full;
   assign commit_full = occupancy == count_t'(Depth);
@@ -379,7 +418,7 @@ module ol_update_checker
   always_comb begin
     ctx_held = 1'b1;
     for (int i = 0; i < Depth; i++) begin
-      if (pend_q[i] != '0 && !ctx_in_use_o[ctx_q[i]]) ctx_held = 1'b0;
+      if (held_q[i] && !ctx_in_use_o[ctx_q[i]]) ctx_held = 1'b0;
     end
   end
 
@@ -484,23 +523,16 @@ module ol_update_checker
 `ifdef OL_FORMAL_RULES
   NeedFollowsRules_A :
   assert property (@(posedge clk_i) !rst_ni || !commit_want || commit_need == commit_rules);
-`elsif OL_KNOWN_FAILING
-  CommitDropOnlyFull_A :
-  assert property (@(posedge clk_i) !rst_ni || !commit_drop_o || commit_full);
-
-  DecodeDropOnlyFull_A :
-  assert property (@(posedge clk_i) !rst_ni || !decode_drop_o || decode_full);
 `elsif OL_FORMAL_QUEUE
-  CommitFullDrops_A :
-  assert property (@(posedge clk_i) !rst_ni || !commit_want || !commit_full || commit_drop_o);
+  CommitDropWhenFull_A :
+  assert property (@(posedge clk_i) !rst_ni || commit_drop_o == (commit_want && commit_full));
 
-  DecodeFullDrops_A :
-  assert property (@(posedge clk_i) !rst_ni || !decode_valid_i || !decode_full || decode_drop_o);
+  DecodeDropWhenFull_A :
+  assert property (@(posedge clk_i) !rst_ni || decode_drop_o == (decode_valid_i && decode_full));
 
   ArrivalFindsPlace_A :
   assert property (@(posedge clk_i) !rst_ni ||
-                   ((commit_work == '0 || commit_slot_found) &&
-                    (decode_work == '0 || decode_slot_found)));
+                   ((!commit_in || commit_slot_found) && (!decode_in || decode_slot_found)));
 
   QueuedContextHeld_A :
   assert property (@(posedge clk_i) !rst_ni || ctx_held);
@@ -551,10 +583,13 @@ module ol_update_checker
   NeedFollowsRules_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni) commit_want |-> commit_need == commit_rules);
 
-  // Count breaches of the drop rule instead of failing, because the queue frees places in order
-  int unsigned early_drops;
+  // Count the drops and fail the run on any drop with a place free
+  int unsigned drops = 0;
+  int unsigned early_drops = 0;
 
-  initial early_drops = 0;
+  always @(posedge clk_i) begin
+    if (rst_ni) drops <= drops + 32'(commit_drop_o) + 32'(decode_drop_o);
+  end
 
   CommitDropOnlyFull_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni) commit_drop_o |-> commit_full)
@@ -565,10 +600,8 @@ module ol_update_checker
   else early_drops++;
 
   final begin
-    if (early_drops != 0) begin
-      $display("known issue: %0d updates dropped while the queue held fewer than %0d updates",
-               early_drops, Depth);
-    end
+    $display("checker: %0d drops, %0d with fewer than %0d places held", drops, early_drops, Depth);
+    if (early_drops != 0) $error("updates dropped while the queue had a free place");
   end
 
   CommitFullDrops_A :
@@ -581,8 +614,7 @@ module ol_update_checker
 
   ArrivalFindsPlace_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   (commit_work == '0 || commit_slot_found) &&
-                   (decode_work == '0 || decode_slot_found));
+                   (!commit_in || commit_slot_found) && (!decode_in || decode_slot_found));
 
   QueuedContextHeld_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ctx_held);

@@ -436,15 +436,21 @@ module ol_update_formal
     end
   end
 
-  // Tie the checker's entries to the queue positions
+  // Tie the checker's places and entries to the queue positions
   logic entries_match;
 
   always_comb begin
     logic [QueueIdxBits:0] older;
+    logic earlier;
     entries_match = 1'b1;
     for (int i = 0; i < Depth; i++) begin
-      if (dut.u_checker.pend_q[i] != '0 && dut.u_checker.ctx_q[i] != dut.ctx_q[i]) begin
-        entries_match = 1'b0;
+      if (dut.u_checker.held_q[i] != dut.live[i]) entries_match = 1'b0;
+      if (dut.live[i] && dut.u_checker.ctx_q[i] != dut.ctx_q[i]) entries_match = 1'b0;
+      for (int j = 0; j < Depth; j++) begin
+        earlier = age_of(QueueIdxBits'(j)) < age_of(QueueIdxBits'(i));
+        if (dut.live[i] && dut.live[j] && dut.u_checker.older_q[i][j] != earlier) begin
+          entries_match = 1'b0;
+        end
       end
       for (int a = 0; a < Arrays; a++) begin
         if (dut.u_checker.pend_q[i][a] != dut.pend_q[a][i]) entries_match = 1'b0;

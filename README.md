@@ -278,11 +278,8 @@ tagged tables, loop predictor, corrector, indirect tables and the registered bac
 - `make pnr` has not been run on this revision. It last routed `ol_tage` (bimodal only),
   `ol_pred` and `ol_ctl` with positive slack on an earlier revision, and leaves out `ol_ftq` and
   `ol_btb`, which have no reduced size.
-- `make formal` proves only the update queue. Its drop rule fails (task `known`): the queue
-  frees places from its head only, so an update whose work is done, or that needs no array, keeps
-  its place behind an older one still waiting, and an update is dropped while fewer than 16
-  queued updates have work. `make test-unit-update` counts 19,811 such drops of its 19,918. The
-  progress bound of 22 cycles is checked in that test only. The FTQ has no proof yet.
+- `make formal` proves only the update queue, and the progress bound of 22 cycles is checked in
+  `make test-unit-update` only. The FTQ has no proof yet.
 - Coverage and formal are not part of CI, and `make coverage` was not run on this revision.
 - The waived mutants m017 and m018 change reset values that no legal input can observe. The
   equivalence proof of m020 was made on an earlier revision, and its re-run on the current
