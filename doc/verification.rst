@@ -483,6 +483,84 @@ context sweeps          Ways of context IDs 1 and 0 swept out in turn, so the   
 You run it with ``make test-unit-btb``. It prints each run, its errors and the count of every
 case it reached.
 
+Formal proofs
+-------------
+
+``make formal`` runs SymbiYosys on ``ol_update`` with a queue of 4 updates (``update_queue`` of
+the configuration, the one size that the unit reads from it), the other sizes as built. A checker
+(``dv/formal/ol_update_checker.sv``), bound into ``ol_update``, follows the queue at its ports.
+It keeps one list per array of the queued updates that have work on it, in queue order, and one
+place per queued update, held until the update and every older one have finished. Every other
+input of the proof is free except for the port rules below, which are assumed:
+
+* a reset in the first cycle (later resets are free);
+* every granted training read returns its row in the next cycle;
+* a decode update carries ``new_valid``.
+
+The macros are otherwise free: grants, returned prediction reads and their rows, data, sweeps,
+enables and discards can come in any cycle. Each silent decision is left free, so that a proof
+covers both outcomes of every merge.
+
+============ ============================================================================
+Property     Rule
+============ ============================================================================
+Need         A commit update has work on exactly the arrays that Training writes names
+Owner        A write or silent completion of an array belongs to a queued update that
+             still has work on it
+Order        Every write carries the row of the oldest update that has work on the array
+Once         An array takes at most one completion per cycle, and none in a cycle that
+             discards its work
+Aging        An aging write is made only while no queued update needs that table
+Requests     While the oldest update of an array has work, no own read in flight and no
+             returning row, the array requests its port, and every request names the
+             oldest update's row
+Capture      When the oldest update's granted read returns, the next cycle brings its
+             write request or its completion
+Hold         When the oldest update of an array has had 8 requests refused, ``hold_o``
+             is high in the next cycle
+Drops        A commit update is dropped exactly when every place is held at the start
+             of the cycle, and a decode update exactly when no place is left after an
+             accepted commit update. An arrival is placed where no place is held
+Contexts     The context of every queued update is reported in ``ctx_in_use_o``
+Progress     The oldest update of an array completes within 22 cycles, counted while
+             every free macro grants its request
+============ ============================================================================
+
+The per-array properties are Owner, Order, Once, Requests, Capture and Hold. The tasks of
+``dv/formal/ol_update.sby`` are listed below with the times of one ``make formal`` run. A task
+fails when it finds a counterexample, times out after 300 seconds or ends undecided, and
+``make formal`` then fails. A task proved by induction is complete. The per-array tasks prove, as
+lemmas, that the checker's lists equal the port engine's queue, head, rows and starvation count,
+and they leave the outputs of the other engines free, which only adds behaviour. They also prove
+that the completion each engine reports to the queue is the one seen at its port and names the
+oldest queue entry with work on the array. The ``queue`` task takes these two facts as
+assumptions, leaves every engine's outputs free, and proves that the checker's places, their
+order and their entries match the queue positions, so that a place the queue uses is always one
+the checker holds free.
+
+============ ============================== ===================================== ======= ======
+Task         Properties                     Method                                Result  Time
+============ ============================== ===================================== ======= ======
+``rules``    Need                           Induction of depth 1, complete        Pass    5 s
+``queue``    Drops, Contexts                Induction of depth 4, complete        Pass    9 s
+``btb``      Per-array properties           Induction of depth 4, complete        Pass    5 s
+``bim``      Per-array properties           Induction of depth 4, complete        Pass    7 s
+``sc``       Per-array properties           Induction of depth 4, complete        Pass    5 s
+``tage``     Per-array properties and       Induction of depth 4, complete        Pass    15 s
+             Aging, for the six tables
+``itt``      Per-array properties, for the  Induction of depth 4, complete        Pass    7 s
+             three tables
+============ ============================== ===================================== ======= ======
+
+Progress is not proved as one property, because it needs more than 22 cycles from reset. It
+follows from Requests, Capture and Hold together with the rule that a macro left free by the
+hold grants a waiting request: the oldest update's read and its write each wait at most 8
+refused requests, the hold cycle and the free cycle, and the read's row is taken in the cycle
+it returns. Progress runs as a concurrent assertion, with every other property, in
+``make test-unit-update``, where the checker is bound into the full-size queue. That test also
+prints its count of drops made while a place was free, and fails unless the count is 0 (0 of its
+19,918 drops).
+
 Cover points
 ------------
 
