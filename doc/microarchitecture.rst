@@ -848,8 +848,15 @@ at most 64 parcels. The run of a block is the sequence of blocks at S3 since the
 before it. A run is clean when every block in it before the closing block has ``hist_cnt`` 0 and
 no taken slot, and the blocks are contiguous (each starts at the previous ``start + len``). A
 closing block is eligible when its run is clean, starts at its target and holds at most 8 blocks
-including itself. A flush other than an S3 override ends the run, so the next block at S3 starts a
-new one. Replayed blocks take part in runs like any other block.
+including itself, and no back-end redirect is pending. A flush other than an S3 override ends the
+run, so the next block at S3 starts a new one. Replayed blocks take part in runs like any other
+block.
+
+A back-end redirect is pending from the cycle after its flush until the cycle after the block it
+names retires. A later back-end flush replaces the named block, and a reset clears the state. A loop
+entry is retrained only when the block that mispredicted its branch retires, so without this rule
+an entry that still looks confident after a mispredicted exit could lock the loop again, and the
+replayed blocks would leave the tagged tables untrained while the entry is wrong.
 
 The sequencer in ``ol_pred`` has three states.
 
