@@ -163,24 +163,24 @@ these.
      - ``flush_btb`` runs with ``LPBUF`` in the flush mask, with the model off only, so the case is covered for the stream but not bit for bit
    * - L5. A two-block loop whose first block ends in a 32-bit instruction at parcel 15. The loop arms, captures and locks, and the capture is found not kept when its blocks are delivered. The first replayed block raises a decode redirect in cycle d, S1 restarts in d + 2, the next two iterations arm and capture again, and the lock is taken in d + 7. The next decode redirect cannot come before d + 9, so the loop runs at most four blocks in nine cycles instead of four, less than half its rate with the buffer off, for as long as it runs.
      - Medium
-     - Not fixed. A capture whose block ends in a 32-bit instruction that crosses its length is not kept, so such a loop locks and then redirects its first replayed block, again and again. The qmac kernel has such a loop and loses throughput with the loop buffer on. Listed in the README known issues.
-     - ``make perf`` on qmac, figures in the README
+     - Fixed later. A captured block may end in a 32-bit instruction that crosses its length. Its second parcel is the first parcel of the next captured block, a replayed block delivers the instruction whole from the loop storage, and the next block starts at parcel 1 when the final length of the block before it ends inside the instruction.
+     - ``test-unit-predec`` (replays with a straddling instruction at parcel 4 and 15), ``lpbuf_trip_exit`` and ``lpbuf_back_to_back`` on qmac with the model requiring every replayed block of a kept capture to be served, and ``make perf`` on qmac
    * - L6. Block B reads the BTB in cycle t, and its entry has a far slot naming region entry k. In t + 1 a training write to another set reallocates k, which invalidates every micro-BTB entry. B reads the region table in t + 1, before that write lands, and its S3 in t + 2 fills the micro-BTB with the old upper bits. No BTB write touched B's set, so the no-fill rule does not apply. With filtering on, every later hit of B skips the BTB read and predicts a target the BTB no longer gives. The order of a region write and an S3 write of the same cycle is not stated either.
      - Medium
      - A block also does not fill the micro-BTB when a region-table write was made from its S1 cycle up to the cycle before its S3 cycle, and a region-table write invalidates after any S3 write of its cycle.
      - ``test-unit-pred-s2`` (fill), ``test-unit-ctx``, and ``random`` on far_short against the model
    * - L7. A ``FLUSH`` write naming the BTB while the loop buffer is locked holds S1, drains S2 to S4 and sweeps the BTB and micro-BTB. It removes no FTQ block, so the lock survives, and when S1 is released the replayed blocks predict again from recorded descriptions that copy the cleared entries. Clearing ``CTRL.BTB`` while locked likewise leaves the replay predicting from BTB data.
      - Medium
-     - Not adopted. A ``FLUSH`` command of other structures leaves the lock in place, and the replay keeps the recorded descriptions, which S3 still checks against the loop predictor. The outcome is defined and the model follows it.
-     - not covered by a directed case
+     - Adopted later. Every ``FLUSH`` write that names a structure and every reclaim end the lock and the capture in the clear cycle, and a ``CTRL`` write that clears one of enables 0 to 7 ends them at the end of its acceptance cycle.
+     - ``lpbuf_flush_end`` and ``lpbuf_ctrl_end`` on lockloop, ``test-unit-lpbuf``, and the model self-test
    * - L8. Block B hits micro-BTB entry E (set s, way w) in cycle t with filtering on, so no BTB read is made and a training write to set s is granted in t. The write invalidates E after the hit, and B keeps E's old description, while a BTB read in t would have returned the written row. If the write replaced way w, B's touch marks the new entry most recently used. With way prediction, a way allocated in B's S1 cycle is left out of the second read, and a write in the first S2 cycle is seen by the second read though a full read would not see it. The outcome is defined, but filtering and way prediction then change the prediction.
      - Low
      - Neither filtered read is skipped when, in the S1 cycle, the BTB training port is offered a write to the hit entry's set or a region-table write. The block then reads as on a micro-BTB miss, and the trace carries the offered write for the model.
      - ``random`` and the smoke cases on interp_short against the model, which failed before the rule
    * - L9. An inner loop holds a forward conditional branch that was never taken, so it is not in the BTB and the loop is eligible. It is first taken in a replayed block, and the back-end redirect sets ``new_*``, but a replayed block's update is never queued. The branch is never allocated, while with the loop buffer off it is, and the loop then stops being eligible. Replayed closing branches also leave the bimodal, tagged tables and BTB pseudo-LRU untrained. The outcome is defined, but training differs from the run with the buffer off.
      - Low
-     - Not adopted. A replayed block's update is never queued, so a branch first taken in a replayed block is learnt only after the lock ends. Listed in the README known issues.
-     - not covered
+     - Not adopted. A replayed block's update is never queued. Queuing it with ``tage_read`` clear was measured: on fir it raised reads per instruction from 0.994 to 1.090 and recovered no conditional miss, because the misses it was meant to save come from the tagged tables, which an update without a read cannot train, and no branch of the test programs is first taken inside a replay.
+     - ``make perf`` on fir (figures in the README)
    * - L10. A loop entry is invalidated at the retire of a zero-iteration exit while blocks of the next run that matched it are in flight. They retire with an outcome equal to ``dir``. Training applies while the entry still holds the same key and slot, which an invalid entry still does, so one reading increments ``iter`` of an invalid entry and another does not, and ``LOOP_WRITES`` differs between them.
      - Low
      - Training applies only to a valid entry that holds the same key and slot.

@@ -278,19 +278,22 @@ Test                          Purpose                                           
 ``lpbuf_fencei``              ``fence.i`` redirects that remove replayed blocks    Pass
 ``lpbuf_reset``               Reset while locked, then locks again after the sweep Pass
 ``lpbuf_off``                 No block replayed while ``CTRL.LPBUF`` is clear      Pass
-``filter_equiv``              Every program with ``CTRL.FILTER`` set and clear,    Known
-                              the same committed predictions and misses
+``lpbuf_flush_end``           ``FLUSH`` writes naming other structures end the     Pass
+                              lock
+``lpbuf_ctrl_end``            ``CTRL`` writes that clear an enable end the lock,   Pass
+                              and ``FILTER`` and ``WAYPRED`` leave it
+``throughput`` on lockloop    At least 10,000 instructions delivered from the      Pass
+                              loop buffer
+``filter_equiv``              Every program with ``CTRL.FILTER`` set and clear,    Pass
+                              with way prediction off and on, the same stream,
+                              misses, S1 cycles and training writes
 ============================= ==================================================== ==========
 
-The results are those of ``make test`` on the current sources. ``lpbuf_mid_redirect`` fails
-because the qmac capture is never kept, so no replayed block meets a back-end redirect while the
-lock holds, and ``loop_trip`` on ``loopexit_short`` fails because it runs one loop branch with two
-trip counts in turn, which the specified loop predictor cannot follow. Both are listed as known
-issues, so ``test-top-directed`` reports them without failing. ``filter_equiv`` differs on 8 of
-19 programs (interp, sort, dense, fir, hash, lpexit, straddle and tree), because with ``FILTER``
-clear the corrector and indirect tables are read, and so trained, for more blocks, and training
-writes land in other free port cycles. These are known issues too. The ``perf`` figures are in the
-README.
+The results are those of ``make test`` on the current sources. ``lpbuf_mid_redirect`` sees 4
+back-end redirects of a replayed block while a served lock holds and needs 5, and ``loop_trip`` on
+``loopexit_short`` fails because it runs one loop branch with two trip counts in turn, which the
+specified loop predictor cannot follow. Both are listed as known issues, so
+``test-top-directed`` reports them without failing. The ``perf`` figures are in the README.
 
 Loop buffer and lookup filtering
 --------------------------------
@@ -321,16 +324,15 @@ Reset while locked          ``reset_in_replay`` asserts reset while locked, afte
                             replayed blocks
 =========================== ==================================================================
 
-``make test-filter`` runs every program twice on the same seed, with ``CTRL`` at 0x1FF and 0x0FF,
-so only ``FILTER`` differs. The timing knobs are fixed (no fetch misses, decode always ready,
-fixed execution and resolution latencies, no wrong-path mispredictions, interrupts or faults), so
-the harness draws the same outcomes in both runs. Way prediction is off in both runs, because with
-it a micro-BTB hit also removes the way-miss hold. The two runs must commit every instruction with
-the same predicted taken bit and target as delivered, with the same conditional and return
-misses and the same ``COMMIT_INSNS``, ``LPBUF_INSNS`` and ``MISP_*`` counters. The ``*_READS`` and
-``*_WRITES`` counters, ``FETCH_REQS``, ``UPDATE_DROPS``, the override counters, ``CYCLES`` and the
-wrong-path lanes may differ, because a skipped read frees its macro for a training write, which
-then lands earlier. The target prints the read totals of both runs per program.
+``make test-filter`` runs every program as two pairs on the same seed, with ``CTRL`` at 0x1FF and
+0x0FF (way prediction off) and at 0x3FF and 0x2FF (way prediction on), so only ``FILTER`` differs
+within a pair. The timing knobs are fixed (no fetch misses, decode always ready, fixed execution
+and resolution latencies, no wrong-path mispredictions, interrupts or faults), so the harness
+draws the same outcomes in both runs. The two runs of a pair must deliver the same stream,
+wrong-path lanes included, commit every instruction with the same predicted taken bit and target,
+and give the same misses, way-miss holds, S1 cycles, training writes with their cycles, and every
+counter except the ``*_READS`` counters. The target prints the read totals of both runs per
+program.
 
 ``make perf`` measures the targets below. A target that is not met is printed as not met, and
 fails the target only with ``PERF_STRICT=1``.
@@ -341,8 +343,9 @@ Target                                           Measurement
 Array reads per retired instruction at least 30% Sum of the ``*_READS`` counters over
 lower on the fixed-point loop kernels, at the    ``COMMIT_INSNS`` on ``fir`` and ``qmac``,
 same conditional misses after the warmup         ``CTRL`` 0x27F against 0x3FF
-3.5 instructions per cycle to decode             ``perf_ipc`` on ``straight`` and on
-                                                 ``shortloop`` with the loop buffer locked
+3.5 instructions per cycle to decode             ``perf_ipc`` on ``straight``, on
+                                                 ``shortloop`` away from redirects, and on
+                                                 ``lockloop`` while the loop buffer delivers
 BTB reads per block lower with way prediction    ``BTB_READS`` over the predicted blocks on
                                                  ``straight`` and ``dense``, ``CTRL`` 0x3FF
                                                  against 0x1FF
