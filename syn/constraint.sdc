@@ -2,8 +2,21 @@
 
 # Define the core clock
 set clk_period 2500
-set clk_port [get_ports clk_i]
+set clk_port [get_ports -quiet clk_i]
 create_clock -name clk_i -period $clk_period $clk_port
+
+# Define the gated clocks of a unit timed alone
+# The clock gates sit in ol_bpu, so ol_sc_loop (loop_clk_i, sc_clk_i) and ol_lpbuf (clk_store_i)
+# take gated copies of clk_i as ports. A unit run gives each such port a clock of the same period
+# and phase, which is how the gated clock reaches the unit in the whole design before placement.
+# These names are internal nets of ol_bpu, which times them through the gates from clk_i instead.
+# ol_sc_loop has no clk_i port, so clk_i is then a virtual clock for its port delays.
+foreach gated_clock {loop_clk_i sc_clk_i clk_store_i} {
+  set gated_port [get_ports -quiet $gated_clock]
+  if {[llength $gated_port] > 0} {
+    create_clock -name $gated_clock -period $clk_period $gated_port
+  }
+}
 
 # Set port delays
 # Every port is timed against clk_i with a late share of 30% and an early share of 5% of the
