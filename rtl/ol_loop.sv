@@ -517,14 +517,33 @@ module ol_loop
     end
   end
 
-  // Trace and counted events
+  // Count the entries written
+  // The count is taken from the training decision, not from a compare of every next entry, because
+  // the commit update arrives late in the cycle and the counter adder follows. A training write
+  // always changes its entry and an allocation its victim. An allocation that finds no victim ages
+  // every entry, because each one is then valid and not yet old.
+  logic [LoopIdxBits:0] clear_count;
+
   always_comb begin
-    write_count_o = '0;
+    clear_count = '0;
     for (int e = 0; e < Entries; e++) begin
-      write_count_o = write_count_o + (LoopIdxBits + 1)'(table_d[e] != table_q[e]);
+      clear_count = clear_count + (LoopIdxBits + 1)'(table_q[e] != '0);
     end
   end
 
+  always_comb begin
+    if (clear_i) begin
+      write_count_o = clear_count;
+    end else if (train_fire && train_same) begin
+      write_count_o = (LoopIdxBits + 1)'(1);
+    end else if (train_fire && alloc_want != 2'b00) begin
+      write_count_o = victim != '0 ? (LoopIdxBits + 1)'(1) : (LoopIdxBits + 1)'(Entries);
+    end else begin
+      write_count_o = '0;
+    end
+  end
+
+  // Trace and counted events
   assign spec_o = spec_q;
   assign read_o = rd_fire;
 
@@ -558,6 +577,17 @@ module ol_loop
       end
     end
     return counts;
+  endfunction
+
+  // Count the changed entries by the definition
+  function automatic logic [LoopIdxBits:0] changed_entries(table_array_t old_table,
+                                                           table_array_t new_table);
+    logic [LoopIdxBits:0] count;
+    count = '0;
+    for (int e = 0; e < Entries; e++) begin
+      count = count + (LoopIdxBits + 1)'(new_table[e] != old_table[e]);
+    end
+    return count;
   endfunction
 
   // Track the retire and S3 pointers
@@ -613,6 +643,10 @@ module ol_loop
                    s3_dir_q == table_q[s3_idx_q].dir && s3_trip_q == table_q[s3_idx_q].trip &&
                    s3_at_trip_q == (spec_q[s3_idx_q] == table_q[s3_idx_q].trip) &&
                    s3_confident_q == (table_q[s3_idx_q].valid && table_q[s3_idx_q].conf == ConfMax));
+  WriteCountChanged_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) write_count_o == changed_entries(
+      table_q, table_d
+  ));
   CountsMatchSearch_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni) spec_q == search_counts(
       record_q, table_q
