@@ -20,6 +20,7 @@ rtl/ol_backend_reg.sv
 rtl/ol_ftq_fetch.sv
 rtl/ol_ftq_redirect.sv
 rtl/ol_ftq_outcome.sv
+rtl/ol_ftq_commit.sv
 rtl/ol_ftq.sv
 rtl/ol_predec_insn.sv
 rtl/ol_predec_scan.sv

@@ -96,7 +96,6 @@ module ol_ftq
     output logic [2:0] ev_commit_insns_o
 );
 
-
   localparam int unsigned Entries = Cfg.ftq_entries;
 
   // Prediction fields that the queue reads after allocation, apart from the slots
@@ -120,14 +119,9 @@ module ol_ftq
   ol_lpbuf_mark_t mark_q[Entries];
   logic [Entries-1:0] replay_mask;
   logic [Entries-1:0] final_q;
-  logic [Entries-1:0] done_q;
+  logic [Entries-1:0] done;
   logic [Entries-1:0] cut_q;
   logic [Entries-1:0] live_mask;
-
-  // Commit progress of the youngest block with a committed instruction
-  logic progress_valid_q;
-  ftq_id_t progress_id_q;
-  blk_len_t progress_q;
 
   // Pending next address from the return stack after a decode redirect
   logic ras_fix_q;
@@ -266,36 +260,12 @@ module ol_ftq
     end
   end
 
-  // Commit lanes, after a redirect of the same cycle
-  logic [CommitWidth-1:0] commit_fire;
-  logic [CommitWidth-1:0] commit_ends_block;
-  blk_len_t [CommitWidth-1:0] commit_end;
-  blk_len_t [CommitWidth-1:0] commit_len;
-  logic redir_empties;
-  blk_len_t redir_progress;
-
-  always_comb begin
-    for (int l = 0; l < CommitWidth; l++) begin
-      commit_fire[l] = commit_valid_i[l] && ready_i;
-      commit_end[l]  = blk_len_t'(commit_i[l].off) + insn_parcels(commit_i[l].rvc);
-      commit_len[l]  = pred_q[idx_of(commit_i[l].id)].len;
-      if (redir_take && redir.id == commit_i[l].id) begin
-        commit_len[l] = redir_cut;
-      end
-      commit_ends_block[l] = commit_fire[l] && (commit_i[l].last || commit_end[l] >= commit_len[l]);
-    end
-  end
-
-  // Retire a cut block with nothing left to commit
-  assign redir_progress = progress_valid_q && progress_id_q == redir.id ? progress_q : '0;
-  assign redir_empties  = redir_take && !redir_whole && redir_cut <= redir_progress;
-
   // Retire the oldest entry once it is done
   logic retire;
   ftq_idx_t head_idx;
 
   assign head_idx = idx_of(head_q);
-  assign retire   = head_q != tail_q && done_q[head_idx];
+  assign retire   = head_q != tail_q && done[head_idx];
   assign head_d   = head_q + ftq_id_t'(retire);
 
   // Select the entries each event writes
@@ -309,78 +279,15 @@ module ol_ftq
     end
   end
 
-  // Carry the overhang of an instruction that straddles out of its block into the next block
-  logic [CommitWidth-1:0] carry_valid;
-  logic [CommitWidth-1:0] carry_empties;
-  ftq_id_t [CommitWidth-1:0] carry_id;
-  blk_len_t [CommitWidth-1:0] carry;
-
-  always_comb begin
-    for (int l = 0; l < CommitWidth; l++) begin
-      logic next_cut;
-      blk_len_t next_len;
-      carry_id[l] = commit_i[l].id + ftq_id_t'(1);
-      carry[l] = commit_end[l] - commit_len[l];
-      carry_valid[l] = commit_fire[l] && commit_end[l] > commit_len[l] &&
-          age_of(carry_id[l], head_q) < used && contiguous_q[idx_of(carry_id[l])];
-      next_cut = cut_q[idx_of(carry_id[l])];
-      next_len = pred_q[idx_of(carry_id[l])].len;
-      if (redir_take && redir.id == carry_id[l]) begin
-        next_cut = 1'b1;
-        next_len = redir_cut;
-      end
-
-      // Empty only a cut block, because an uncut block that holds just the half is removed whole
-      carry_empties[l] = carry_valid[l] && next_cut && carry[l] >= next_len;
-    end
-  end
-
-  // Track commit progress
-  logic progress_valid_d;
-  ftq_id_t progress_id_d;
-  blk_len_t progress_d;
-
-  always_comb begin
-    progress_valid_d = progress_valid_q && !(retire && progress_id_q == head_q);
-    progress_id_d = progress_id_q;
-    progress_d = progress_q;
-    for (int l = 0; l < CommitWidth; l++) begin
-      if (commit_fire[l]) begin
-        progress_valid_d = 1'b1;
-        progress_id_d = carry_valid[l] ? carry_id[l] : commit_i[l].id;
-        progress_d = carry_valid[l] ? carry[l] : commit_end[l];
-      end
-    end
-
-    // Forget a carried half whose block a flush removes
-    if (flush_take && age_of(progress_id_d, head_q) >= age_of(flush_tail, head_q)) begin
-      progress_valid_d = 1'b0;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      progress_valid_q <= 1'b0;
-      progress_id_q <= '0;
-      progress_q <= '0;
-    end else begin
-      progress_valid_q <= progress_valid_d;
-      progress_id_q <= progress_id_d;
-      progress_q <= progress_d;
-    end
-  end
-
   // Update entry control flags
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       final_q <= '0;
-      done_q  <= '0;
       cut_q   <= '0;
     end else begin
       for (int e = 0; e < Entries; e++) begin
         if (alloc_sel[e]) begin
           final_q[e] <= 1'b0;
-          done_q[e]  <= 1'b0;
           cut_q[e]   <= 1'b0;
         end
         if (final_valid_i && idx_of(final_id_i) == ftq_idx_t'(e)) begin
@@ -389,22 +296,47 @@ module ol_ftq
         if (redir_sel[e]) begin
           cut_q[e] <= 1'b1;
         end
-        if (redir_sel[e] && redir_empties) begin
-          done_q[e] <= 1'b1;
-        end
-        for (int l = 0; l < CommitWidth; l++) begin
-          if (carry_empties[l] && idx_of(carry_id[l]) == ftq_idx_t'(e)) begin
-            done_q[e] <= 1'b1;
-          end
-        end
-        for (int l = 0; l < CommitWidth; l++) begin
-          if (commit_ends_block[l] && idx_of(commit_i[l].id) == ftq_idx_t'(e)) begin
-            done_q[e] <= 1'b1;
-          end
-        end
       end
     end
   end
+
+  // Track commits and the entries they finish
+  blk_len_t [Entries-1:0] entry_len;
+
+  always_comb begin
+    for (int e = 0; e < Entries; e++) begin
+      entry_len[e] = pred_q[e].len;
+    end
+  end
+
+  ol_ftq_commit #(
+      .Cfg       (Cfg),
+      .redirect_t(redirect_t),
+      .commit_t  (commit_t)
+  ) u_commit (
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .ready_i          (ready_i),
+      .head_i           (head_q),
+      .used_i           (used),
+      .retire_i         (retire),
+      .alloc_sel_i      (alloc_sel),
+      .len_i            (entry_len),
+      .cut_i            (cut_q),
+      .contiguous_i     (contiguous_q),
+      .final_i          (final_q),
+      .redir_take_i     (redir_take),
+      .backend_i        (backend_take),
+      .redir_i          (redir),
+      .redir_cut_i      (redir_cut),
+      .redir_whole_i    (redir_whole),
+      .flush_take_i     (flush_take),
+      .flush_tail_i     (flush_tail),
+      .commit_valid_i   (commit_valid_i),
+      .commit_i         (commit_i),
+      .done_o           (done),
+      .ev_commit_insns_o(ev_commit_insns_o)
+  );
 
   // Write predictions, context IDs and redirect corrections
   // Slots, taken slot and next address are read only once the block is final, so the allocation
@@ -663,12 +595,6 @@ module ol_ftq
   ) && !is_ret(
       redir_i.kind
   );
-  always_comb begin
-    ev_commit_insns_o = '0;
-    for (int l = 0; l < CommitWidth; l++) begin
-      ev_commit_insns_o = ev_commit_insns_o + 3'(commit_fire[l]);
-    end
-  end
 
   // Assertions
 `ifndef SYNTHESIS
@@ -682,9 +608,6 @@ module ol_ftq
   ftq_id_t resolve_age[ResolvePorts];
   ftq_idx_t resolve_idx[ResolvePorts];
   blk_len_t resolve_len[ResolvePorts];
-  ftq_id_t commit_age[CommitWidth];
-  ftq_idx_t commit_idx[CommitWidth];
-  logic [2:0] commit_branches;
   logic [Entries-1:0] pending_q;
   logic [Entries-1:0] flushed;
 
@@ -697,12 +620,6 @@ module ol_ftq
   assign final_idx = idx_of(final_id_i);
 
   always_comb begin
-    commit_branches = '0;
-    for (int l = 0; l < CommitWidth; l++) begin
-      commit_age[l]   = age_of(commit_i[l].id, head_q);
-      commit_idx[l]   = idx_of(commit_i[l].id);
-      commit_branches = commit_branches + 3'(commit_fire[l] && commit_i[l].branch);
-    end
     for (int l = 0; l < ResolvePorts; l++) begin
       resolve_age[l] = age_of(resolve_i[l].id, head_q);
       resolve_idx[l] = idx_of(resolve_i[l].id);
@@ -763,13 +680,8 @@ module ol_ftq
   // Redirects name a live, final block and an instruction inside it
   RedirectLive_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      redir_take |-> redir_age < used && final_q[redir_idx] && !done_q[redir_idx] &&
+      redir_take |-> redir_age < used && final_q[redir_idx] && !done[redir_idx] &&
       blk_len_t'(redir.off) < redir_len);
-  RedirectNotCommitted_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      backend_take && progress_valid_q |-> redir_age > age_of(
-      progress_id_q, head_q
-  ) || (redir_i.id == progress_id_q && blk_len_t'(redir_i.off) >= progress_q));
   RedirectResponded_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       redir_take && !mark_q[redir_idx].replay |-> redir_age < rsp_age);
@@ -782,44 +694,13 @@ module ol_ftq
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       redir_take |=> fetch_req_o.id == tail_q && rsp_id_o == tail_q);
 
-  // Resolutions and commits stay inside their blocks, older than any redirect
+  // Resolutions stay inside their blocks
   for (genvar l = 0; l < ResolvePorts; l++) begin : gen_resolve_asserts
     ResolveLive_A :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
         resolve_fire[l] |-> resolve_age[l] < used && final_q[resolve_idx[l]] &&
-        !done_q[resolve_idx[l]] && blk_len_t'(resolve_i[l].off) < resolve_len[l]);
+        !done[resolve_idx[l]] && blk_len_t'(resolve_i[l].off) < resolve_len[l]);
   end
-
-  for (genvar l = 0; l < CommitWidth; l++) begin : gen_commit_asserts
-    CommitLive_A :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        commit_fire[l] |-> commit_age[l] < used && final_q[commit_idx[l]] &&
-        !done_q[commit_idx[l]] && blk_len_t'(commit_i[l].off) < commit_len[l]);
-    CommitNotRemoved_A :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        backend_take && commit_fire[l] |-> commit_age[l] < redir_age ||
-        (commit_i[l].id == redir_i.id && (commit_i[l].off < redir_i.off ||
-        (commit_i[l].off == redir_i.off && !redir_i.cut_before))));
-    if (l > 0) begin : gen_order
-      CommitContiguous_A :
-      assert property (@(posedge clk_i) disable iff (!rst_ni)
-          commit_valid_i[l] |-> commit_valid_i[l-1]);
-      CommitInOrder_A :
-      assert property (@(posedge clk_i) disable iff (!rst_ni)
-          commit_fire[l] |-> commit_age[l] > commit_age[l-1] ||
-          (commit_i[l].id == commit_i[l-1].id && commit_i[l].off > commit_i[l-1].off));
-    end
-  end
-
-  CommitAfterProgress_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      commit_fire[0] && progress_valid_q |->
-      (commit_i[0].id == progress_id_q && blk_len_t'(commit_i[0].off) >= progress_q) ||
-      (commit_i[0].id != progress_id_q && done_q[idx_of(
-      progress_id_q
-  )]));
-  CommitTwoBranches_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) commit_branches <= 3'd2);
 
   // Fetch payload follows its block ID
   FetchReqStable_A :
