@@ -153,7 +153,8 @@ module ol_loop
 
   // Carry the match to S3
   // The matched entry's fields are taken from the next table and counts, so that S3 starts from
-  // flops with the values that the entry holds at the start of the S3 cycle.
+  // flops with the values that the entry holds at the start of the S3 cycle. The predicted
+  // direction, flipped at the trip count, is registered whole because the S3 override follows it.
   loop_idx_t rd_idx;
   logic rd_confident;
   logic rd_dir;
@@ -164,7 +165,7 @@ module ol_loop
   logic s3_slot_q;
   logic s3_confident_q;
   logic s3_dir_q;
-  logic s3_at_trip_q;
+  logic s3_rsp_dir_q;
   loop_count_t s3_spec_q;
   loop_count_t s3_trip_q;
 
@@ -177,7 +178,7 @@ module ol_loop
       s3_slot_q      <= 1'b0;
       s3_confident_q <= 1'b0;
       s3_dir_q       <= 1'b0;
-      s3_at_trip_q   <= 1'b0;
+      s3_rsp_dir_q   <= 1'b0;
       s3_spec_q      <= '0;
       s3_trip_q      <= '0;
     end else begin
@@ -187,7 +188,7 @@ module ol_loop
         s3_slot_q      <= rd_match[0] == '0;
         s3_confident_q <= rd_confident;
         s3_dir_q       <= rd_dir;
-        s3_at_trip_q   <= rd_spec == rd_trip;
+        s3_rsp_dir_q   <= rd_spec == rd_trip ? !rd_dir : rd_dir;
         s3_spec_q      <= rd_spec;
         s3_trip_q      <= rd_trip;
       end
@@ -201,7 +202,7 @@ module ol_loop
       rsp_o.idx = s3_idx_q;
       rsp_o.slot = s3_slot_q;
       rsp_o.confident = s3_confident_q;
-      rsp_o.dir = s3_at_trip_q ? !s3_dir_q : s3_dir_q;
+      rsp_o.dir = s3_rsp_dir_q;
       rsp_o.iter = s3_spec_q;
       rsp_o.trip = s3_trip_q;
     end
@@ -641,7 +642,8 @@ module ol_loop
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    s3_hit_q |-> s3_spec_q == spec_q[s3_idx_q] &&
                    s3_dir_q == table_q[s3_idx_q].dir && s3_trip_q == table_q[s3_idx_q].trip &&
-                   s3_at_trip_q == (spec_q[s3_idx_q] == table_q[s3_idx_q].trip) &&
+                   s3_rsp_dir_q == (spec_q[s3_idx_q] == table_q[s3_idx_q].trip ?
+                                    !table_q[s3_idx_q].dir : table_q[s3_idx_q].dir) &&
                    s3_confident_q == (table_q[s3_idx_q].valid && table_q[s3_idx_q].conf == ConfMax));
   WriteCountChanged_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni) write_count_o == changed_entries(
