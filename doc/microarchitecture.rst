@@ -852,8 +852,10 @@ including itself, and no back-end redirect is pending. A flush other than an S3 
 run, so the next block at S3 starts a new one. Replayed blocks take part in runs like any other
 block.
 
-A back-end redirect is pending from the cycle after its flush until the cycle after the block it
-names retires. A later back-end flush replaces the named block, and a reset clears the state. A loop
+A back-end redirect is pending from the cycle after its flush until the cycle after a block with
+the FTQ ID it names retires. That is the named block, or, when the flush removes it whole, the
+next block allocated in its place. A later back-end flush replaces the ID, and a reset clears the
+state. A loop
 entry is retrained only when the block that mispredicted its branch retires, so without this rule
 an entry that still looks confident after a mispredicted exit could lock the loop again, and the
 replayed blocks would leave the tagged tables untrained while the entry is wrong.

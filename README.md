@@ -45,8 +45,10 @@ These run in the top-level tests today.
 - 32-entry fully associative micro-BTB giving the next block in the same cycle, kept a subset of
   the BTB: a BTB write invalidates every copy of its set, a region write every copy.
 - Lookup filtering: a micro-BTB hit skips the BTB read, a hit with no conditional branch also
-  skips the bimodal and tagged reads, and the loop predictor is searched only for blocks with a
-  conditional branch.
+  skips the bimodal and tagged reads, the loop predictor is searched only for blocks with a
+  conditional branch, the corrector is read only for a low-confidence TAGE direction and the
+  indirect tables only for a block with an indirect branch. A skipped read yields its port to
+  training, so filtering changes neither a prediction nor training.
 - 512-set, 4-way BTB with 12-bit partial tags, seven branch kinds, 20-bit target offsets, a
   16-entry region table for far targets and pseudo-LRU replacement. Way prediction reads only the
   most recently used valid way, reads no way of an empty set, and on a way miss reads the other
@@ -73,7 +75,9 @@ These run in the top-level tests today.
   redirect, resolution and commit ports are registered, and the first fetch request of a new path
   still leaves within three cycles of a redirect.
 - Loop buffer that locks a loop of up to 8 fall-through blocks and 64 parcels closed by a
-  confident loop branch, and replays it to the trip count with no fetch, BTB or TAGE read.
+  confident loop branch, including blocks that end in a straddling 32-bit instruction, and
+  replays it to the trip count with no fetch, BTB or TAGE read. Every redirect, `fence.i`, a
+  `FLUSH` command and a cleared enable end the lock.
 - Predecode with RVC boundary tracking, 32-bit instructions that straddle blocks, the first
   faulting parcel of a fetch error, and decode redirects for partial-tag false hits and for
   unpredicted jumps, calls and returns.
