@@ -452,6 +452,8 @@ module ol_bpu
       .ras_restore_pc_i     (ras_restore_pc),
       .ovr_s3_o             (ovr_s3),
       .ovr_s4_o             (ovr_s4),
+      .retire_valid_i       (retire_valid),
+      .retire_id_i          (retire_id),
       .ubtb_lookup_valid_o  (ubtb_lookup_valid),
       .ubtb_lookup_pc_o     (ubtb_lookup_pc),
       .ubtb_lookup_hit_i    (ubtb_lookup_hit),

@@ -22,6 +22,10 @@ module ol_pred
     output ol_flush_t ovr_s3_o,
     output ol_flush_t ovr_s4_o,
 
+    // Retired block
+    input logic    retire_valid_i,
+    input ftq_id_t retire_id_i,
+
     // Micro-BTB
     output logic              ubtb_lookup_valid_o,
     output pc_t               ubtb_lookup_pc_o,
@@ -503,6 +507,8 @@ module ol_pred
       .enable_i      (enable_i.lpbuf),
       .clear_i       (lpbuf_clear_i),
       .flush_i       (flush_i),
+      .retire_valid_i(retire_valid_i),
+      .retire_id_i   (retire_id_i),
       .s1_fire_i     (s1_fire),
       .s1_replay_o   (s1_replay),
       .s1_index_o    (s1_replay_index),

@@ -13,6 +13,10 @@ module ol_pred_lpbuf
     input logic      clear_i,
     input ol_flush_t flush_i,
 
+    // Retired block
+    input logic    retire_valid_i,
+    input ftq_id_t retire_id_i,
+
     // S1 replay source
     input  logic       s1_fire_i,
     output logic       s1_replay_o,
@@ -60,6 +64,28 @@ module ol_pred_lpbuf
   assign flush_s3 = flush_i.valid && flush_i.src == SRC_S3;
   assign flush_other = flush_i.valid && flush_i.src != SRC_S3;
 
+  // Back-end redirect pending
+
+  logic backend_flush;
+  logic redirect_pending_q;
+  ftq_id_t redirect_id_q;
+
+  assign backend_flush = flush_i.valid && flush_i.src == SRC_BACKEND;
+
+  // Hold off locking until the redirected block retires, because only then is its loop entry
+  // retrained. A block removed whole never retires, and the block that takes its ID ends the wait.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      redirect_pending_q <= 1'b0;
+      redirect_id_q      <= '0;
+    end else if (backend_flush) begin
+      redirect_pending_q <= 1'b1;
+      redirect_id_q      <= flush_i.id;
+    end else if (retire_valid_i && retire_id_i == redirect_id_q) begin
+      redirect_pending_q <= 1'b0;
+    end
+  end
+
   // Run of the S3 block
 
   logic run_new_q;
@@ -95,8 +121,8 @@ module ol_pred_lpbuf
       s3_pred_i.hist_cnt == 2'd1;
 
   // The body runs from the target through contiguous blocks, so its span is the run length
-  assign eligible = enable_i && closing && run_clean_before && run_start == s3_pred_i.next &&
-      run_blocks <= block_count_t'(Blocks) &&
+  assign eligible = enable_i && !redirect_pending_q && closing && run_clean_before &&
+      run_start == s3_pred_i.next && run_blocks <= block_count_t'(Blocks) &&
       run_parcels <= (ParcelCountBits + 1)'(BodyParcels);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -241,7 +267,6 @@ module ol_pred_lpbuf
   // Unused fields
   logic unused;
   assign unused = ^{
-      flush_i.id,
       flush_i.cut,
       flush_i.whole,
       flush_i.next,
@@ -280,9 +305,18 @@ module ol_pred_lpbuf
   StopEndsLock_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       clear_i |=> state_q == LP_IDLE && !replay_q);
+  NoLockWhilePending_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) redirect_pending_q |-> !s3_lock_o);
+  NoArmWhilePending_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_q == LP_IDLE && redirect_pending_q |=> state_q == LP_IDLE);
+  // The pending state relies on a redirected block not retiring in its own flush cycle
+  RedirectNotRetiring_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      backend_flush && retire_valid_i |-> retire_id_i != flush_i.id);
   StateKnown_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
-      {state_q, replay_q, s3_lock_o}
+      {state_q, replay_q, s3_lock_o, redirect_pending_q}
   ));
 `endif
 

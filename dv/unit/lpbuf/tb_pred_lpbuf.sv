@@ -18,6 +18,8 @@ module tb_pred_lpbuf;
   logic enable;
   logic clear;
   ol_flush_t other_flush;
+  logic retire_valid;
+  ftq_id_t retire_id;
   logic s1_fire;
   lpbuf_blk_t s2_index;
   logic s3_valid;
@@ -96,6 +98,8 @@ module tb_pred_lpbuf;
       .enable_i      (enable && ctl_enable.lpbuf),
       .clear_i       (clear || ctl_stop),
       .flush_i       (flush),
+      .retire_valid_i(retire_valid),
+      .retire_id_i   (retire_id),
       .s1_fire_i     (s1_fire),
       .s1_replay_o   (s1_replay),
       .s1_index_o    (s1_index),
@@ -207,13 +211,32 @@ module tb_pred_lpbuf;
     s1_fire = 1'b0;
   endtask
 
-  task automatic front_flush();
+  task automatic front_flush(ftq_id_t id);
     other_flush = '0;
     other_flush.valid = 1'b1;
     other_flush.src = SRC_BACKEND;
+    other_flush.id = id;
     @(posedge clk);
     #1;
     other_flush = '0;
+  endtask
+
+  // Retire one block in a cycle with nothing at S3
+  task automatic retire(ftq_id_t id);
+    retire_valid = 1'b1;
+    retire_id = id;
+    @(posedge clk);
+    #1;
+    retire_valid = 1'b0;
+  endtask
+
+  // Run the two-block loop twice while it must not arm
+  task automatic loop_unarmed(loop_count_t iter, string what);
+    for (int round = 0; round < 2; round++) begin
+      at_s3(block_a, LenA, 1'b0, '0, 1'b0, 1'b0, '0, {what, ": A"});
+      at_s3(block_b, DescLenB, 1'b1, loop_entry(iter + loop_count_t'(round), loop_count_t'(60)),
+            1'b0, 1'b0, '0, {what, ": B does not arm"});
+    end
   endtask
 
   // Write a CSR and wait until the control unit runs again
@@ -289,6 +312,8 @@ module tb_pred_lpbuf;
     csr_valid = 1'b0;
     csr_req = '0;
     other_flush = '0;
+    retire_valid = 1'b0;
+    retire_id = '0;
     s1_fire = 1'b0;
     s2_index = '0;
     s3_valid = 1'b0;
@@ -347,7 +372,8 @@ module tb_pred_lpbuf;
     at_s3(block_b, DescLenB, 1'b1, loop_entry(loop_count_t'(1), loop_count_t'(9)), 1'b0, 1'b0, '0,
           "arming B");
     at_s3(block_a, LenA, 1'b0, '0, 1'b0, 1'b1, lpbuf_blk_t'(0), "captured A");
-    front_flush();
+    front_flush(ftq_id_t'(2));
+    retire(ftq_id_t'(2));
     at_s3(block_a, LenA, 1'b0, '0, 1'b0, 1'b0, '0, "A after the flush");
     at_s3(block_b, DescLenB, 1'b1, loop_entry(loop_count_t'(1), loop_count_t'(9)), 1'b0, 1'b0, '0,
           "B arms again");
@@ -364,6 +390,37 @@ module tb_pred_lpbuf;
     #1;
     other_flush = '0;
     at_s1(1'b0, '0, '0, "after the override");
+
+    $display("tb_pred_lpbuf: a back-end redirect holds off the lock until its block retires");
+    reset_dut();
+    front_flush(ftq_id_t'(5));
+    loop_unarmed(loop_count_t'(1), "redirect pending");
+    retire(ftq_id_t'(4));
+    loop_unarmed(loop_count_t'(3), "older block retired");
+    at_s3(block_a, LenA, 1'b0, '0, 1'b0, 1'b0, '0, "A before the retire");
+    retire_valid = 1'b1;
+    retire_id = ftq_id_t'(5);
+    at_s3(block_b, DescLenB, 1'b1, loop_entry(loop_count_t'(5), loop_count_t'(60)), 1'b0, 1'b0, '0,
+          "B in the retire cycle");
+    retire_valid = 1'b0;
+    lock_and_keep("after the retire");
+
+    $display("tb_pred_lpbuf: a later back-end redirect replaces the named block");
+    reset_dut();
+    front_flush(ftq_id_t'(5));
+    front_flush(ftq_id_t'(39));
+    retire(ftq_id_t'(5));
+    loop_unarmed(loop_count_t'(1), "first block retired");
+    retire(ftq_id_t'(7));
+    loop_unarmed(loop_count_t'(3), "block with the same index retired");
+    retire(ftq_id_t'(39));
+    lock_and_keep("after the second block retired");
+
+    $display("tb_pred_lpbuf: a reset clears a pending redirect");
+    reset_dut();
+    front_flush(ftq_id_t'(9));
+    reset_dut();
+    lock_and_keep("after the reset");
 
     $display("tb_pred_lpbuf: a clear CTRL.LPBUF never arms");
     reset_dut();
