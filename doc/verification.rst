@@ -366,7 +366,14 @@ Two-block loop, count 3 after the lock, trip 6  Lock on the second closing block
 Lock with the count already at the trip count   A replayed once, no closing block replayed
 Not-taken conditional in the body               Never arms
 Body of 76 parcels, or of nine blocks           Never arms
-Back-end flush during a capture                 Idle, the next closing block arms again
+Back-end flush during a capture                 Idle, the next closing block arms again after
+                                                the named block retires
+Back-end redirect pending                       Never arms until the named block retires,
+                                                including in its retire cycle, then locks
+Second back-end redirect before the first       Still waits after the first block and an ID
+block retires                                   with the second's index in the other wrap
+                                                retire, and locks after the second retires
+Reset with a back-end redirect pending          Locks with no retire
 S3 override of a replayed block                 Lock ends
 ``CTRL.LPBUF`` clear                            Never arms
 Taken on the exit of an entry that continues    Not a closing branch
