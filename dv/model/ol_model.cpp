@@ -755,6 +755,8 @@ class OlModelImpl {
   bool replay_first_ = false;
   std::vector<RunBlock> run_;
   size_t run_length_ = 0;
+  bool redirect_pending_ = false;
+  uint8_t redirect_block_ = 0;
 };
 
 void OlModelImpl::reset(uint64_t reset_pc) {
@@ -1234,9 +1236,10 @@ bool OlModelImpl::closing_block(const Block& block, const Pred& pred, const Meta
 }
 
 // The run since the last taken block must be contiguous fall-through blocks without a
-// conditional, start at the target, and hold at most eight blocks with the closing one
+// conditional, start at the target, and hold at most eight blocks with the closing one. No
+// back-end redirect may be pending.
 bool OlModelImpl::eligible(const Block& block, const Pred& pred, const Meta& meta) const {
-  if (!closing_block(block, pred, meta)) return false;
+  if (redirect_pending_ || !closing_block(block, pred, meta)) return false;
   if (run_length_ + 1 > kLpbufBlocks) return false;
   uint64_t expected = pred.next;
   for (const RunBlock& earlier : run_) {
@@ -3141,6 +3144,17 @@ bool OlModelImpl::step(uint64_t cycle, const Inputs& in, const Trace& trace) {
   if (lock_end_ && cycle_ >= lock_end_cycle_) {
     lock_end_ = false;
     end_sequencer("clear of a flush command or reclaim");
+  }
+
+  // Track the block named by the latest back-end redirect until it retires. A redirect that
+  // removes its block whole leaves the ID to the next block allocated, whose retire ends the wait.
+  if (source == kBackend) {
+    redirect_pending_ = true;
+    redirect_block_ = in.redirect.id;
+  }
+  if (redirect_pending_ && trace.retire_valid && trace.retire_id == redirect_block_) {
+    redirect_pending_ = false;
+    note("back-end redirect of block " + std::to_string(redirect_block_) + " no longer pending");
   }
   if (predictor_clear_mask_ != 0 && cycle_ >= predictor_clear_cycle_) clear_predictor_flops();
   if (flush_cmd_ && flush_cmd_discard_) apply_flush_command();

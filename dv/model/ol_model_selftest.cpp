@@ -1937,8 +1937,8 @@ ol::Flush& close_override(Script& script, uint64_t cycle, uint8_t id, bool taken
 }
 
 // With `redirected`, a back-end redirect of block 3's branch in cycle 11 removes the replayed
-// blocks and ends the lock. The loop then runs from the arrays, arms again on block 5 and exits
-// at block 7.
+// blocks and ends the lock. The loop then runs from the arrays and exits at block 7. Block 3 does
+// not retire, so the redirect stays pending and block 5 arms nothing.
 Script two_block_scenario(bool redirected) {
   Script script;
   Inputs& in0 = script[0].in;
@@ -2266,6 +2266,54 @@ Script loop_flush_scenario() {
   return script;
 }
 
+// Back-end redirect pending. An interrupt at parcel 2 of block 0 at kEntry restarts at kLoop in
+// cycle 5, and block 0 retires in cycle 11. The S3 of blocks 1 and 2, in cycles 8 and 11, arms
+// nothing while the redirect is pending, so block 2 does not lock. Block 3 arms in cycle 12 and
+// block 4 locks in cycle 13.
+constexpr uint64_t kEntry = kLoop - 0x100;
+
+Script pending_scenario() {
+  Script script;
+  write_ctrl(script, 0, kLoopCtrl);
+
+  // Interrupt after the first instruction of block 0
+  s1(script, 1, 0, kEntry, add(kEntry, 16), 0, 0);
+  final_pred(script, 4, 0, kEntry);
+  ol::Redirect& r5 = redirect(script, 5, 0, 2, false, ol::kBrNone, kLoop);
+  r5.taken = false;
+  r5.cut_before = true;
+  r5.cause = ol::kCauseTrap;
+  r5.ctx = ol::Context{3, 0};
+  flush(script, 5, ol::kSrcBackend, 0, 2, kLoop);
+
+  // Loop blocks from the arrays while block 0 waits to retire
+  s1(script, 6, 1, kLoop, add(kLoop, 16), 0, 0);
+  s1(script, 7, 2, add(kLoop, 16), add(kLoop, 32), 0, 0);
+  loop_override(script, 8, 1, true);
+  const uint64_t ghist[] = {1, 3, 7, 0xF};
+  const uint16_t path[] = {2, 0xA, 0x2A, 0xAA};
+  for (uint8_t k = 0; k < 4; k++) {
+    s1(script, 9 + k, uint8_t(2 + k), kLoop, kLoop, ghist[k], path[k], true, 1, 1);
+  }
+  loop_final(script, 9, 1, true);
+  loop_final(script, 12, 2, true);
+  loop_final(script, 13, 3, true);
+  commit(script, 10, 0, 0, 0, false, false, true);
+  script[11].trace.retire_valid = true;
+  script[11].trace.retire_id = 0;
+
+  // Block 4 locks, and block 5 is replayed
+  loop_override(script, 13, 4, true);
+  s1(script, 14, 5, kLoop, kLoop, 0xF, 0xAA, false, 1, 1);
+  script[14].trace.s1_replay = true;
+  loop_final(script, 14, 4, true);
+  loop_final(script, 17, 5, true);
+  for (uint64_t cycle = 9; cycle <= kLastCycle; cycle++) {
+    script[cycle].trace.loop_spec[0] = uint16_t(cycle < 12 ? 1 : cycle < 15 ? cycle - 10 : cycle < 17 ? 4 : 5);
+  }
+  return script;
+}
+
 int loop_buffer_cases() {
   const std::vector<Mutant> mutants = {
       {"lock without its override", 6, [](Cycle& c) { c.trace.flush = ol::Flush{}; }},
@@ -2303,6 +2351,26 @@ int loop_buffer_cases() {
       {"exit missed after the replayed training", 19,
        [](Cycle& c) { c.trace.flush = ol::Flush{}; }},
   };
+  const std::vector<Mutant> pending_mutants = {
+      {"lock armed while a redirect is pending", 11,
+       [](Cycle& c) {
+         Script lock;
+         loop_override(lock, 0, 2, true);
+         c.trace.flush = lock[0].trace.flush;
+       }},
+      {"lock armed in the retire cycle", 12,
+       [](Cycle& c) {
+         Script lock;
+         loop_override(lock, 0, 3, true);
+         c.trace.flush = lock[0].trace.flush;
+       }},
+      {"no lock after the retire", 13, [](Cycle& c) { c.trace.flush = ol::Flush{}; }},
+      {"block after the lock not replayed", 14, [](Cycle& c) { c.trace.s1_replay = false; }},
+  };
+  failures += run_mutants(
+      "scenario with a lock refused while a back-end redirect is pending",
+      pending_scenario, nullptr, pending_mutants, kEntry, kBlockChecks, preload_loop(20));
+
   failures += run_mutants(
       "scenario with replayed blocks retiring",
       [] { return loop_buffer_scenario(LoopVariant::kTrain); }, nullptr, retire_mutants, kLoop,
