@@ -304,6 +304,8 @@ Training write and prediction read of one array  The prediction read is done. A 
                                                  row being read is done in the same cycle and
                                                  seen by that read, and any other write waits in
                                                  the update queue
+Training access and a read that filtering skips  The training access is granted, and with
+                                                 ``CTRL.FILTER`` clear the read is skipped
 Update arriving at a full update queue           Dropped and counted in ``UPDATE_DROPS``, commit
                                                  does not stall
 Two resolutions of one block                     Both applied
@@ -403,16 +405,17 @@ Bit Name         Effect of ``CTRL`` bit cleared (``FLUSH`` bit written 1: clear 
 7   ``LPBUF``    Loop buffer never locks (``FLUSH``: loop buffer cleared). Every ``FLUSH`` write that
                  names a structure and every ``CTRL`` write that clears one of bits 0 to 7 end a
                  lock
-8   ``FILTER``   Lookup filtering off, every enabled structure is read for every block. Predictions,
-                 training and the delivered stream are the same either way, and only the read
-                 counters differ
+8   ``FILTER``   Lookup filtering off, every enabled structure is read for every block, except that a
+                 read the filter would skip yields to a training or aging access of its array.
+                 Predictions, training and the delivered stream are the same either way, and only
+                 the read counters differ
 9   ``WAYPRED``  Way prediction off, every BTB way of the set is read
 === ============ =================================================================================
 
 Clearing a ``CTRL`` bit keeps the contents of the structure and stops its clock (the per-block
 records of the loop predictor and return stack still follow flushes and retires), except that
 clearing ``UBTB`` or ``BTB`` invalidates every micro-BTB entry, so the micro-BTB never holds an
-entry that the BTB lost meanwhile. A write to ``FLUSH`` with a bit set first stops prediction at S1 and lets
+entry that the BTB lost meanwhile. A write to ``FLUSH`` with one of bits 0 to 7 set (other bits are ignored) first stops prediction at S1 and lets
 the blocks in S2 to S4 complete, discards the queued updates and pending allocations of the named
 structures, and then clears them. The flop structures clear in one cycle, the arrays in a sweep of
 256 cycles. A BTB flush also clears the micro-BTB and the region table. ``STATUS.BUSY`` reads 1

@@ -287,10 +287,14 @@ its position, or is added. With three slots, the two lowest positions are kept a
 becomes the position of the third. With N past the entry's length, the length becomes 16.
 
 While ``CTRL.BTB`` or ``CTRL.TAGE`` is clear, the writes of that array are skipped, including
-those already queued. The same holds for ``CTRL.SC`` and ``CTRL.ITTAGE``. The queue decides a drop on its occupancy at the start of the cycle. Places are freed in queue
-order: an entry's place is free from the cycle after its last write when every older entry's place
-is free by then, and otherwise together with the last of them. An entry that has finished can
-therefore still hold its place behind an older entry that waits for a port.
+those already queued, all in every cycle the bit is clear. The same holds for ``CTRL.SC`` and
+``CTRL.ITTAGE``, and a ``FLUSH`` discard skips the writes of its arrays in the same way. An update
+has finished in the cycle in which its last work ends, by a write, a silent completion, a skip or a
+discard, on every array it needs. The queue decides a drop on its occupancy at the start of the
+cycle. Places are freed in queue order: an entry's place is free from the cycle after it has
+finished when every older entry's place is free by then, and otherwise together with the last of
+them. An entry that has finished can therefore still hold its place behind an older entry that
+waits for a port.
 
 A bimodal write trains, in slot order, the counter of every slot with ``cond_valid`` set.
 
@@ -331,8 +335,8 @@ Field                               Meaning
 Flush commands and contexts
 ---------------------------
 
-A ``FLUSH`` write accepted in cycle c holds S1 from cycle c + 1, unless it has no bit set, in
-which case it has no effect. In the first cycle d after c in
+A ``FLUSH`` write accepted in cycle c holds S1 from cycle c + 1 when one of bits 0 to 7 is set.
+Other bits are ignored, and a write with none of bits 0 to 7 set has no effect. In the first cycle d after c in
 which S2 to S4 are empty, the queued updates of the named structures are discarded, together with
 those that reach the queue up to and including cycle d. The structures are cleared in cycle d + 1,
 and the arrays among them are swept over the following 256 cycles before S1 is released.
@@ -356,7 +360,7 @@ redirect is processed, so the blocks that S1 predicts from cycle r + 2 carry the
 context already in it its ID, and a new context the lowest free ID. When no ID is free, the least
 recently used ID is reclaimed, leaving out the current ID and every ID that a block in flight or a
 queued update carries. While no ID qualifies, the lookup is repeated every cycle with S1 held.
-A lookup and a ``FLUSH`` write of the same cycle take the flush first, and the lookup is repeated
+A lookup and a ``FLUSH`` write with one of bits 0 to 7 set, in the same cycle, take the flush first, and the lookup is repeated
 after it.
 
 A reclaim invalidates only the entries that carry the ID, so every other context keeps its
@@ -769,7 +773,7 @@ hit, the S2 description and the TAGE confidence, never from the bit itself. Thre
   ``BR_IJMP`` or ``BR_ICALL`` slot in its S2 description has zero indirect fields.
 
 With ``CTRL.FILTER`` clear, every enabled structure is therefore read for every block except in a
-cycle where training takes the macro. That run is the baseline against which the read counters
+cycle where its array grants a training or aging access. That run is the baseline against which the read counters
 measure filtering.
 
 Way prediction below also picks the way of a micro-BTB hit from the entry in both settings, so a
@@ -852,10 +856,10 @@ including itself, and no back-end redirect is pending. A flush other than an S3 
 run, so the next block at S3 starts a new one. Replayed blocks take part in runs like any other
 block.
 
-A back-end redirect is pending from the cycle after its flush until the cycle after a block with
-the FTQ ID it names retires. That is the named block, or, when the flush removes it whole, the
-next block allocated in its place. A later back-end flush replaces the ID, and a reset clears the
-state. A loop
+A back-end redirect whose flush is in cycle f is pending from cycle f + 1 up to and including the
+cycle in which a block with the FTQ ID it names retires. That is the named block, or, when the
+flush removes it whole, the next block allocated in its place. It is not pending at all when that
+block retires in cycle f. A later back-end flush replaces the ID, and a reset clears the state. A loop
 entry is retrained only when the block that mispredicted its branch retires, so without this rule
 an entry that still looks confident after a mispredicted exit could lock the loop again, and the
 replayed blocks would leave the tagged tables untrained while the entry is wrong.
@@ -894,7 +898,7 @@ command whatever structures it names, on a context reclaim, on ``fence.i`` and o
 write that changes one of bits 0 to 7 from 1 to 0. A flush or a cleared enable of another
 structure could otherwise leave the replay predicting from recorded descriptions that the arrays
 no longer give. ``FILTER`` and ``WAYPRED`` change no prediction, so they leave the lock alone.
-Every ``FLUSH`` write with a bit set, whatever it names, and every reclaim end the lock and the capture at the
+Every ``FLUSH`` write with one of bits 0 to 7 set, whatever it names, and every reclaim end the lock and the capture at the
 end of cycle d + 1 of Flush commands and contexts, while S1 is still held, so no block drained
 to S3 meanwhile can arm a capture that outlives the clear. A ``CTRL`` write ends them at the end
 of the cycle in which it is accepted, whose S1 still follows the lock, and a lock taken in that
