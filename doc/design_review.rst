@@ -245,3 +245,27 @@ their macros like prediction reads. That kept the two settings equal but slowed 
      - Low
      - The zero fields are listed by name, ``tage_dir`` included, and a filtered read takes no part in the arbitration of training or the aging pass.
      - ``test-filter``, model compare of the final metadata
+   * - F8. With ``CTRL.FILTER`` set, a filtered read that claims its macro like a prediction read takes a port cycle from training for nearly every block at the corrector and indirect tables, although its result is never used.
+     - Medium
+     - A filtered read takes no part in arbitration. With ``CTRL.FILTER`` clear it is made only in a cycle in which its array grants no training or aging access, so both settings train alike at the rate of the filtered one (dense back from 387 to 333 misses after the warmup).
+     - ``test-filter``, ``test-unit-btb``, ``test-unit-tage``, ``test-unit-sc-loop``, ``make perf`` on dense
+   * - F9. An interrupt cuts the last uncommitted instruction of block X (ID 12) in cycle r, and X retires in the flush cycle r + 1. A pending state that starts in r + 2 and ends at the retire of ID 12 would last until the ID is reused.
+     - Medium
+     - The redirect is pending from the cycle after its flush up to and including the retire of a block with its FTQ ID, and not at all when that block retires in the flush cycle. The FTQ never retires the named block in the flush cycle, which ``ol_pred_lpbuf`` asserts.
+     - ``test-unit-lpbuf`` (pending cases), model self-test, ``lpbuf_*`` cases against the model
+   * - F10. A ``FLUSH`` write of 0x100 (bit 8 names no structure) while locked. One sentence said a write that names a structure ends the lock, another that a write with a bit set drains and ends it.
+     - Medium
+     - A ``FLUSH`` write acts exactly when one of bits 0 to 7 is set, and other bits are ignored.
+     - model self-test of a ``FLUSH`` write with no bit
+   * - F11. The interface still said that with ``CTRL.FILTER`` clear every structure is read for every block and that a training write waits for a prediction read, and the baseline sentence named a macro where the rule names an array.
+     - Low
+     - The ``FILTER`` row and the table of requests that meet name the exception, and the baseline sentence names the array.
+     - ``test-filter`` (read totals of both settings)
+   * - F12. 16 bimodal-only updates are queued and ``CTRL.TAGE`` is cleared. A place freed after its last write leaves open when skipped, silent and discarded work frees it.
+     - Low
+     - An update has finished when its last work ends by a write, a silent completion, a skip or a discard, and skipped writes are all taken in every cycle the bit is clear. Places are freed in queue order after the update has finished.
+     - ``make formal`` (drop rule, complete by induction), ``test-unit-update``
+   * - F13. The text freed an entry's place in the cycle after its last write, while the queue frees places only from its head, so updates were dropped with fewer than 16 updates still working. The formal drop rule found it at a queue of 4.
+     - Medium
+     - The text now frees places in queue order, which per-array queue order needs without a collapsing queue.
+     - ``make formal`` (drop rule), ``test-unit-update`` (no early drop)
