@@ -14,12 +14,28 @@ JOBS ?= $(shell nproc)
 # A slang warning is waived by a -Wno-<name> entry here, each with its reason on the line above.
 SLANG_FLAGS := -Wextra -Werror
 
+# Compiler cache
+# The cache is kept in the build folder so that it works with an empty HOME, and paths are hashed
+# relative to the work tree so that the copies made for mutants share its entries.
+CCACHE ?= $(shell command -v ccache)
+export CCACHE_DIR ?= $(abspath $(BUILD_DIR))/ccache
+export CCACHE_BASEDIR ?= $(CURDIR)
+
 # Simulation settings shared by every test
-# A test that needs delays or events in SystemVerilog adds --timing to its own flags.
+# A test that needs delays or events in SystemVerilog adds --timing to its own flags. Under a
+# parallel make the C++ build takes its jobs from the make job server instead of its own -j.
 VERILATOR ?= verilator
 SIM_SEED ?= 1
-VERILATOR_SIM_FLAGS := --assert --x-assign unique --x-initial unique -O2 --threads 1 \
-  --build -j $(JOBS) -CFLAGS -O2 $(WAIVERS)
+VERILATOR_BUILD_JOBS := $(if $(filter -j%,$(MAKEFLAGS)),,-j $(JOBS))
+SIM_CXX_OPT ?= -O2
+VERILATOR_SIM_FLAGS = --assert --x-assign unique --x-initial unique -O2 --threads 1 \
+  --build $(VERILATOR_BUILD_JOBS) -CFLAGS $(SIM_CXX_OPT) $(WAIVERS) \
+  $(if $(CCACHE),-MAKEFLAGS OBJCACHE=$(CCACHE))
+
+# Build unit testbenches at -O1
+# Their long initial blocks compile several times faster than at -O2 and their runs stay short,
+# while -O0 makes the timing-driven ones run ten times slower.
+test-unit-%: SIM_CXX_OPT := -O1
 SIM_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(SIM_SEED)
 
 # Verilate one test: $(call verilate,<build folder>,<top module>,<sources and flags>)
@@ -68,21 +84,25 @@ elab: $(FILELIST)
 	TMPDIR=/tmp ELAB_TOP=$(TOP) ELAB_FILELIST=$(FILELIST) ELAB_DIR=$(BUILD_DIR)/elab \
 	  yosys -q -l $(BUILD_DIR)/elab/yosys.log -c syn/elab.tcl
 
-# Run every test target, keep going past a failure and fail when none is defined
+# Run every test target side by side under one job budget, keep going past a failure and fail
+# when none is defined
+# Make decides the verdict, and the failed targets are read back from its messages.
+TEST_LOG := $(BUILD_DIR)/test.log
+
 test:
 	@targets="$(strip $(TEST_TARGETS))"; \
 	if [ -z "$$targets" ]; then echo "test: no test target is defined" >&2; exit 1; fi; \
-	passed=0; failed=0; \
-	for target in $$targets; do \
-	  echo "test: running $$target"; \
-	  if $(MAKE) --no-print-directory $$target; then \
-	    passed=$$((passed + 1)); echo "test: $$target passed"; \
-	  else \
-	    failed=$$((failed + 1)); echo "test: $$target FAILED"; \
-	  fi; \
-	done; \
-	echo "test: $$passed of $$((passed + failed)) test targets passed"; \
-	[ $$failed -eq 0 ]
+	mkdir -p $(BUILD_DIR); \
+	echo "test: running $$targets, $(JOBS) jobs at a time, log in $(TEST_LOG)"; \
+	if $(MAKE) --no-print-directory -k -j$(JOBS) --output-sync=target $$targets 2>&1 | tee $(TEST_LOG); then \
+	  echo "test: all $$(wc -w <<< "$$targets") test targets passed"; \
+	else \
+	  failed=$$(grep -v ' (ignored)$$' $(TEST_LOG) | \
+	    sed -nE "s/.*\*\*\* \[[^]]*: ([^]:]+)\] Error.*/\1/p; s/.*Target '([^']+)' not remade.*/\1/p" | \
+	    sort -u | grep -xF -f <(tr ' ' '\n' <<< "$$targets") | xargs || true); \
+	  echo "test: FAILED: $${failed:-see $(TEST_LOG)}"; \
+	  exit 1; \
+	fi
 
 mutants:
 	scripts/mutants.sh run

@@ -4,7 +4,8 @@
 #   scripts/mutants.sh run              run every row that names a test target
 #   scripts/mutants.sh prove ID         prove row ID equivalent with eqy or SymbiYosys
 # MUTANT_JOBS rows run at a time (half the cores by default), each stopped after MUTANT_TIMEOUT s.
-# MUTANT_ROWS, a list of row IDs, limits run to those rows.
+# MUTANT_ROWS, a list of row IDs, limits run to those rows. A row's test is a make target, which
+# may be followed by variable settings such as TOP_SMOKE_CASES=... that narrow it.
 set -euo pipefail
 
 root=$(cd "$(dirname "$0")/.." && pwd)
@@ -15,6 +16,10 @@ timeout_seconds=${MUTANT_TIMEOUT:-1200}
 parallel=${MUTANT_JOBS:-$(($(nproc) / 2))}
 [[ $parallel -ge 1 ]] || parallel=1
 mkdir -p "$work"
+
+# Share one compiler cache between the work tree and every copy
+export CCACHE_DIR=${CCACHE_DIR:-$root/build/ccache}
+export CCACHE_BASEDIR=${CCACHE_BASEDIR:-$root}
 
 # Print file, line, old text and new text for every logic line with an applicable operator.
 # Comments, blank lines, declarations, loop headers, generate conditions and the assertion section
@@ -162,7 +167,7 @@ run_row() {
     result=line-gone
   elif ! builds "$copy" "$(basename "$file" .sv)" >> "$log" 2>&1; then
     result=no-build
-  elif timeout "$timeout_seconds" make -C "$copy" JOBS=2 "$target" < /dev/null >> "$log" 2>&1; then
+  elif timeout "$timeout_seconds" make -C "$copy" JOBS=2 $target < /dev/null >> "$log" 2>&1; then
     result=survived
   elif [[ $? -eq 124 ]]; then
     result=timeout
@@ -205,29 +210,37 @@ run() {
     builds "$baseline" "$module" > "$work/baseline-$module.log" 2>&1 ||
       { echo "mutants: $module does not build without a mutant, see $work/baseline-$module.log" >&2; exit 1; }
   done
-  rm -f "$work/baseline-failed"
-  for target in $(cut -f6 <<< "$rows" | sort -u); do
+  # Run the tests of one target one after another in its own build folder, so that they share
+  # one build
+  local test
+  rm -f "$work/baseline-failed" "$work"/baseline-*.log
+  for target in $(cut -f6 <<< "$rows" | cut -d' ' -f1 | sort -u); do
     throttle
     {
-      timeout "$timeout_seconds" make -C "$baseline" BUILD_DIR="build/$target" JOBS=2 "$target" \
-        < /dev/null > "$work/baseline-$target.log" 2>&1 || echo "$target" >> "$work/baseline-failed"
+      cut -f6 <<< "$rows" | sort -u | awk -v target="$target" '$1 == target' |
+        while read -r test; do
+          timeout "$timeout_seconds" make -C "$baseline" BUILD_DIR="build/$target" JOBS=2 $test \
+            < /dev/null >> "$work/baseline-$target.log" 2>&1 || echo "$test" >> "$work/baseline-failed"
+        done
     } &
   done
   wait
   if [[ -f $work/baseline-failed ]]; then
-    for target in $(cat "$work/baseline-failed"); do
-      echo "mutants: $target fails without a mutant, see $work/baseline-$target.log" >&2
-    done
+    while read -r test; do
+      echo "mutants: $test fails without a mutant, see $work/baseline-${test%% *}.log" >&2
+    done < "$work/baseline-failed"
     exit 1
   fi
 
-  # Run the rows in parallel
+  # Run the rows in parallel, those on the top-level harness first as they take longest
   local id file line old new status
   rm -f "$work"/m*.result
+  awk -F'\t' '$6 !~ /^test-unit-/' <<< "$rows" > "$work/order.tsv"
+  awk -F'\t' '$6 ~ /^test-unit-/' <<< "$rows" >> "$work/order.tsv"
   while IFS=$'\t' read -r id file line old new target status; do
     throttle
     run_row "$id" "$file" "$line" "$old" "$new" "$target" "$status" &
-  done <<< "$rows"
+  done < "$work/order.tsv"
   wait
 
   # Count kills, and rows left that are not surviving waived or equivalent mutants

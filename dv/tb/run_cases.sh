@@ -16,7 +16,12 @@ known=" ${KNOWN_ISSUE_CASES:-} "
 total=$#
 
 mkdir -p "$log_dir"
-rm -f "$log_dir/$name"-*.log "$log_dir/$name"-*.result
+rm -f "$log_dir/$name"-[0-9]*.log "$log_dir/$name"-[0-9]*.result
+
+# Share the job slots of a parallel make: a case started beside others first takes a slot from
+# its job server and gives it back when it ends
+job_server=$(grep -oE 'jobserver-auth=fifo:[^ ]+' <<< "${MAKEFLAGS:-}" | cut -d: -f2- || true)
+[[ -p $job_server ]] && exec 3<> "$job_server" || job_server=""
 
 # Run one case and print its report in one write, so that parallel reports do not interleave
 run_case() {
@@ -53,7 +58,12 @@ for spec in "$@"; do
   while [[ $(jobs -rp | wc -l) -ge $jobs ]]; do
     wait -n
   done
-  run_case "$index" "$spec" &
+  if [[ -n $job_server && $(jobs -rp | wc -l) -gt 0 ]]; then
+    read -r -n 1 token <&3
+    { run_case "$index" "$spec"; printf '%s' "$token" >&3; } &
+  else
+    run_case "$index" "$spec" &
+  fi
 done
 wait
 
