@@ -32,10 +32,10 @@ VERILATOR_SIM_FLAGS = --assert --x-assign unique --x-initial unique -O2 --thread
   --build $(VERILATOR_BUILD_JOBS) -CFLAGS $(SIM_CXX_OPT) $(WAIVERS) \
   $(if $(CCACHE),-MAKEFLAGS OBJCACHE=$(CCACHE))
 
-# Build unit testbenches at -O1
-# Their long initial blocks compile several times faster than at -O2 and their runs stay short,
-# while -O0 makes the timing-driven ones run ten times slower.
-test-unit-%: SIM_CXX_OPT := -O1
+# Build unit testbenches without optimization
+# Their long initial blocks compile about three times faster than at -O2, and most runs take
+# seconds. A unit whose run takes longer sets -O1 in its own fragment.
+test-unit-%: SIM_CXX_OPT := -O0
 SIM_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(SIM_SEED)
 
 # Verilate one test: $(call verilate,<build folder>,<top module>,<sources and flags>)
