@@ -19,7 +19,8 @@ mkdir -p "$log_dir"
 rm -f "$log_dir/$name"-[0-9]*.log "$log_dir/$name"-[0-9]*.result
 
 # Share the job slots of a parallel make: a case started beside others first takes a slot from
-# its job server and gives it back when it ends
+# its job server and gives it back when it ends. The slot is polled, not awaited, because when
+# several runners hold every slot only the end of one of their own cases frees the next.
 job_server=$(grep -oE 'jobserver-auth=fifo:[^ ]+' <<< "${MAKEFLAGS:-}" | cut -d: -f2- || true)
 [[ -p $job_server ]] && exec 3<> "$job_server" || job_server=""
 
@@ -58,8 +59,12 @@ for spec in "$@"; do
   while [[ $(jobs -rp | wc -l) -ge $jobs ]]; do
     wait -n
   done
-  if [[ -n $job_server && $(jobs -rp | wc -l) -gt 0 ]]; then
-    read -r -n 1 token <&3
+  token=""
+  while [[ -n $job_server && $(jobs -rp | wc -l) -gt 0 ]]; do
+    read -r -t 0.2 -n 1 token <&3 && break
+    token=""
+  done
+  if [[ -n $token ]]; then
     { run_case "$index" "$spec"; printf '%s' "$token" >&3; } &
   else
     run_case "$index" "$spec" &
