@@ -31,12 +31,12 @@ SIM_CXX_OPT ?= -O2
 VERILATOR_SIM_FLAGS = --assert --x-assign unique --x-initial unique -O2 --threads 1 \
   --build $(VERILATOR_BUILD_JOBS) -CFLAGS $(SIM_CXX_OPT) $(WAIVERS) \
   $(if $(CCACHE),-MAKEFLAGS OBJCACHE=$(CCACHE))
+SIM_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(SIM_SEED)
 
 # Build unit testbenches without optimization
 # Their long initial blocks compile about three times faster than at -O2, and most runs take
 # seconds. A unit whose run takes longer sets -O1 in its own fragment.
 test-unit-%: SIM_CXX_OPT := -O0
-SIM_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(SIM_SEED)
 
 # Verilate one test: $(call verilate,<build folder>,<top module>,<sources and flags>)
 verilate = mkdir -p $(1) && $(VERILATOR) $(VERILATOR_SIM_FLAGS) --Mdir $(1) --top-module $(2) $(3)
