@@ -21,6 +21,9 @@ mkdir -p "$work"
 export CCACHE_DIR=${CCACHE_DIR:-$root/build/ccache}
 export CCACHE_BASEDIR=${CCACHE_BASEDIR:-$root}
 
+# Build the top-level harness without optimization, as a row runs only a few short cases on it
+export SIM_CXX_OPT=-O0
+
 # Print file, line, old text and new text for every logic line with an applicable operator.
 # Comments, blank lines, declarations, loop headers, generate conditions and the assertion section
 # of each module are skipped.
@@ -210,18 +213,20 @@ run() {
     builds "$baseline" "$module" > "$work/baseline-$module.log" 2>&1 ||
       { echo "mutants: $module does not build without a mutant, see $work/baseline-$module.log" >&2; exit 1; }
   done
-  # Run the tests of one target one after another in its own build folder, so that they share
-  # one build
+  # Run the tests of one target one after another in its own copy, so that they share one build,
+  # and its build folder sits where a row has its own and hits the same cache entries
   local test
   rm -f "$work/baseline-failed" "$work"/baseline-*.log
   for target in $(cut -f6 <<< "$rows" | cut -d' ' -f1 | sort -u); do
     throttle
     {
+      copy_tree "$baseline" "$baseline-$target"
       cut -f6 <<< "$rows" | sort -u | awk -v target="$target" '$1 == target' |
         while read -r test; do
-          timeout "$timeout_seconds" make -C "$baseline" BUILD_DIR="build/$target" JOBS=2 $test \
+          timeout "$timeout_seconds" make -C "$baseline-$target" JOBS=2 $test \
             < /dev/null >> "$work/baseline-$target.log" 2>&1 || echo "$test" >> "$work/baseline-failed"
         done
+      rm -rf "$baseline-$target"
     } &
   done
   wait
