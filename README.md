@@ -104,10 +104,11 @@ These run in the top-level tests today.
 | `make programs` | Builds the test programs and records their committed paths |
 
 The test command is `make lint test elab mutants`. The tools are Verilator 5.052, slang, Yosys with
-`read_slang`, and `gcc-riscv64-unknown-elf` and `qemu-user` from Debian, which `.ci/run`
-installs. `JOBS` sets how many builds and harness runs go at once and defaults to the number of
-cores. `make mutants` runs half as many rows at a time, and `MUTANT_ROWS` (for example
-`MUTANT_ROWS="m001 m019"`) limits it to the rows you name.
+`read_slang`, and `gcc-riscv64-unknown-elf`, `qemu-user` and `ccache` from Debian, which `.ci/run`
+installs. `make test` runs its targets side by side, and `JOBS` sets how many builds and harness
+runs go at once across all of them and defaults to the number of cores. `make mutants` runs half
+as many rows at a time, and `MUTANT_ROWS` (for example `MUTANT_ROWS="m001 m019"`) limits it to the
+rows you name.
 
 The committed path of each test program is recorded with QEMU's riscv64 user-mode emulator
 (`qemu-riscv64 -one-insn-per-tb -d exec,nochain`). QEMU stands in for Spike because Spike is not
