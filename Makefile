@@ -86,11 +86,12 @@ elab: $(FILELIST)
 
 # Run every test target side by side under one job budget, keep going past a failure and fail
 # when none is defined
-# Make decides the verdict, and the failed targets are read back from its messages.
+# The targets on the top-level harness start first, as its build is the longest. Make decides the
+# verdict, and the failed targets are read back from its messages.
 TEST_LOG := $(BUILD_DIR)/test.log
 
 test:
-	@targets="$(strip $(TEST_TARGETS))"; \
+	@targets="$(strip $(filter-out test-unit-%,$(TEST_TARGETS)) $(filter test-unit-%,$(TEST_TARGETS)))"; \
 	if [ -z "$$targets" ]; then echo "test: no test target is defined" >&2; exit 1; fi; \
 	mkdir -p $(BUILD_DIR); \
 	echo "test: running $$targets, $(JOBS) jobs at a time, log in $(TEST_LOG)"; \
