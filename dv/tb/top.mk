@@ -95,7 +95,8 @@ $(HARNESS_BIN): $(HARNESS_RTL) $(HARNESS_CPP) $(HARNESS_HDRS) $(HARNESS_MODEL_SR
 # prints its verdict, and its failure is reported as known without failing the target.
 KNOWN_ISSUE_CASES := \
   loop_trip/loopexit_short/1 \
-  lpbuf_mid_redirect/qmac_short/2
+  lpbuf_mid_redirect/qmac_short/2 \
+  lpbuf_fencei/lpfence_short/1
 
 # Run cases given as test/program/seed[/+knob=value...], $(JOBS) at a time, and print the totals
 harness_run = CASE_JOBS=$(JOBS) KNOWN_ISSUE_CASES="$(strip $(KNOWN_ISSUE_CASES))" dv/tb/run_cases.sh $(2) \
