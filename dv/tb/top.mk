@@ -79,7 +79,7 @@ PERF_CASES += perf/fir/1/+ctrl=0x27f perf/qmac/1 perf/qmac/1/+ctrl=0x27f \
   perf_ipc/straight/1/+ctrl=0x1ff perf/dense/1/+ctrl=0x1ff
 
 TOP_PROGRAMS := $(call PROG_OUTPUTS,$(PROG_SHORT) pagecross_short)
-DIRECTED_PROGRAMS := $(call PROG_OUTPUTS,$(PROG_SHORT) pagecross_short shortloop straight isolate \
+DIRECTED_PROGRAMS := $(call PROG_OUTPUTS,$(PROG_SHORT) pagecross_short shortloop straight isolate qmac \
   $(addsuffix _short,$(PROG_DIRECTED)))
 PERF_PROGRAMS := $(call PROG_OUTPUTS,straight shortloop lockloop interp tree sort fir hash loops recurse \
   dense straddle callret qmac)
@@ -94,9 +94,7 @@ $(HARNESS_BIN): $(HARNESS_RTL) $(HARNESS_CPP) $(HARNESS_HDRS) $(HARNESS_MODEL_SR
 # Cases that fail for a reason listed in the README's known issues. Such a case still runs and
 # prints its verdict, and its failure is reported as known without failing the target.
 KNOWN_ISSUE_CASES := \
-  loop_trip/loopexit_short/1 \
-  lpbuf_mid_redirect/qmac_short/2 \
-  lpbuf_fencei/lpfence_short/1
+  loop_trip/loopexit_short/1
 
 # Run cases given as test/program/seed[/+knob=value...], $(JOBS) at a time, and print the totals
 harness_run = CASE_JOBS=$(JOBS) KNOWN_ISSUE_CASES="$(strip $(KNOWN_ISSUE_CASES))" dv/tb/run_cases.sh $(2) \
@@ -148,11 +146,13 @@ test-top-selftest: $(HARNESS_BIN) $(TOP_PROGRAMS)
 
 # Loop buffer: an exit with an older branch unresolved, the exit at the trip count, a redirect
 # inside a replay, a second loop right after the first, fence.i and reset while locked, and the
-# lock ended by a FLUSH command of another structure and by a CTRL write that clears a bit
+# lock ended by a FLUSH command of another structure and by a CTRL write that clears a bit. The
+# redirect inside a replay runs the full qmac, because the short one gives too few interrupts while
+# a served lock holds.
 TOP_DIRECTED_CASES += \
   lpbuf_older_exit/lpexit_short/1 \
   lpbuf_trip_exit/qmac_short/1 \
-  lpbuf_mid_redirect/qmac_short/2 \
+  lpbuf_mid_redirect/qmac/2 \
   lpbuf_back_to_back/qmac_short/3 \
   lpbuf_fencei/lpfence_short/1 \
   lpbuf_reset/qmac_short/4 \
