@@ -273,9 +273,11 @@ Test                          Purpose                                           
                               replay and the exit
 ``lpbuf_trip_exit``           Exits at the trip count of two fixed-point loops,    Pass
                               at most 2 conditional misses after the warmup
-``lpbuf_mid_redirect``        Interrupts that name a replayed block while locked   Known
+``lpbuf_mid_redirect``        Interrupts that name a replayed block while locked,  Pass
+                              on the full qmac (on qmac_short: Known)
 ``lpbuf_back_to_back``        A second loop locked right after the first exits     Pass
-``lpbuf_fencei``              ``fence.i`` redirects that remove replayed blocks    Pass
+``lpbuf_fencei``              ``fence.i`` redirects that remove replayed blocks,   Pass
+                              on fencelock (on lpfence: Known)
 ``lpbuf_reset``               Reset while locked, then locks again after the sweep Pass
 ``lpbuf_off``                 No block replayed while ``CTRL.LPBUF`` is clear      Pass
 ``lpbuf_flush_end``           ``FLUSH`` writes naming other structures end the     Pass
@@ -289,11 +291,14 @@ Test                          Purpose                                           
                               misses, S1 cycles and training writes
 ============================= ==================================================== ==========
 
-The results are those of ``make test`` on the current sources. ``lpbuf_mid_redirect`` sees 4
-back-end redirects of a replayed block while a served lock holds and needs 5, and ``loop_trip`` on
-``loopexit_short`` fails because it runs one loop branch with two trip counts in turn, which the
-specified loop predictor cannot follow. Both are listed as known issues, so
-``test-top-directed`` reports them without failing. The ``perf`` figures are in the README.
+The results are those of ``make test`` on the current sources. Three cases are listed as known
+issues, so ``test-top-directed`` reports them without failing. ``loop_trip`` on
+``loopexit_short`` runs one loop branch with two trip counts in turn, which the specified loop
+predictor cannot follow. Since a closing block is not eligible while a back-end redirect is
+pending, ``lpbuf_mid_redirect`` on ``qmac_short`` reaches 9 served locks where it needs 10, and
+``lpbuf_fencei`` on ``lpfence`` sees no ``fence.i`` over a served replay, because each of its
+``fence.i`` instructions follows a mispredicted branch of its own block. The same two tests pass
+on the full qmac and on fencelock. The ``perf`` figures are in the README.
 
 Loop buffer and lookup filtering
 --------------------------------

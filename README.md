@@ -140,26 +140,27 @@ hold. Drops are updates lost at a full update queue.
 | --- | --- | --- | --- | --- | --- | --- |
 | straight | 3.93 | 3.94 | no conditionals | 100% | 100% | 0 of 6 |
 | shortloop | 2.42 | 3.66 | 95.36% (152 misses) | 100% | 100% | 3 of 12,296 |
-| interp | 0.77 | 0.98 | 98.51% (225 misses) | 100% | 100% | 0 of 32,622 |
+| lockloop | 3.99 | 4.00 | 99.99% (1 miss) | 100% | 100% | 0 of 2,187 |
+| interp | 0.77 | 0.98 | 98.51% (225 misses) | 100% | 100% | 0 of 32,623 |
 | tree | 0.67 | 1.25 | 83.70% (6,134 misses) | 100% | 100% | 0 of 33,914 |
 | sort | 0.54 | 1.12 | 83.28% (8,796 misses) | 100% | 100% | 5 of 48,325 |
-| fir | 2.10 | 2.21 | 99.43% (138 misses) | 100% | 100% | 0 of 13,790 |
+| fir | 2.10 | 2.21 | 99.45% (133 misses) | 100% | 100% | 0 of 13,913 |
 | hash | 1.00 | 1.49 | 92.01% (3,062 misses) | 100% | 100% | 0 of 32,558 |
-| loops | 2.04 | 2.19 | 99.83% (48 misses) | 100% | 100% | 0 of 25,647 |
+| loops | 2.04 | 2.19 | 99.83% (48 misses) | 100% | 100% | 0 of 25,674 |
 | recurse | 1.76 | 1.92 | 99.98% (1 miss) | 98.45% | 100% (9,600 returns) | 0 of 9,986 |
 | dense | 1.09 | 1.71 | 97.45% (333 misses) | 100% | 100% | 0 of 15,856 |
 | straddle | 2.19 | 2.22 | 99.90% (1 miss) | 100% | 100% | 0 of 2,418 |
 | callret | 0.84 | 0.84 | no conditionals | 100% | 100% | 0 of 1,032 |
-| qmac | 1.62 | 1.64 | 100.00% (1 miss) | 100% | 100% | 0 of 12,405 |
+| qmac | 2.22 | 2.25 | 100.00% (1 miss) | 100% | 100% | 0 of 4,535 |
 
 | Target (requirements) | Measured | Make target | Status |
 | --- | --- | --- | --- |
 | 3.5 instructions per cycle on straight-line code | 3.93 (3.94 away from redirects), also with way prediction | `make perf` | met |
 | 3.5 instructions per cycle on micro-BTB loops | 3.66 away from redirects, 2.42 over the run | `make perf` | met only away from redirects |
-| 3.5 instructions per cycle with the loop buffer locked | shortloop never locks (each of its loops runs once) | `make perf` | not measured |
+| 3.5 instructions per cycle with the loop buffer locked | lockloop 4.00 while the loop buffer delivers, 3.99 over the run, 86.7% of its instructions from the loop buffer | `make perf` | met |
 | 96% conditional accuracy per workload | 3 of 13 workloads below: tree 83.70%, sort 83.28%, hash 92.01% | `make perf` | not met, see known issues |
 | 99% return targets within 32 levels | 100% | `make perf` | met |
-| 30% fewer array reads per retired instruction on the fixed-point loop kernels with the loop buffer and filters, at unchanged accuracy | fir 2.404 to 0.994 reads (58.7% fewer) with 136 and 138 misses after the warmup, qmac 2.374 to 1.727 (27.2% fewer) with 1 and 1 | `make perf` | not met, see known issues |
+| 30% fewer array reads per retired instruction on the fixed-point loop kernels with the loop buffer and filters, at unchanged accuracy | qmac 2.374 to 0.432 reads (81.8% fewer) with 1 and 1 misses after the warmup, fir 2.393 to 0.992 (58.6% fewer) with 135 and 133 misses | `make perf` | met on qmac, on fir with 2 fewer misses instead of the same, see known issues |
 | BTB reads per block lower with way prediction | straight 3.963 to 0.008, dense 1.353 to 0.011, no way miss | `make perf` | met |
 
 Verification (`make test`): the reference model matches every prediction, override, flush,
