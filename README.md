@@ -233,52 +233,44 @@ tagged tables, loop predictor, corrector, indirect tables and the registered bac
 - Conditional accuracy is below the 96% target on tree (83.70%), sort (83.28%) and hash
   (92.01%), measured by `make perf`. These programs branch on random data, which no history
   predictor learns well.
+- Micro-BTB loops reach the 3.5 instructions per cycle target only away from redirects: shortloop
+  runs at 3.66 there and at 2.42 over the whole run (`make perf`).
+- The access target asks for the same conditional misses after the warmup with the loop buffer and
+  filtering on and off. On fir they differ by two the other way: 133 with both on against 135 with
+  both off (`make perf`), so the target is listed as not met on fir. Two attempts were made: queuing the
+  updates of replayed blocks, which was measured and not adopted (reads rose and no miss was
+  saved), and holding off a lock while a back-end redirect is pending, which is built and took fir
+  from 138 to 133 misses. Replayed blocks still leave the tagged tables untrained, which is why the
+  counts differ.
+  qmac meets the target (81.8% fewer reads, 1 and 1 misses).
 - `loop_trip` on `loopexit_short` (one loop branch run with trip counts 300 and 37 in turn, which
   the specified loop predictor cannot follow) sees 6 conditional misses after the warmup against
   2 allowed, and runs in `make test` as a known issue.
-- `lpbuf_mid_redirect` on `qmac_short` never sees a back-end redirect of a replayed block while
-  the lock holds (0 against 5 needed), because the qmac capture is never kept (below). It runs as
-  a known issue.
-- The array-read target is not met. On fir the loop buffer and filters cut reads per retired
-  instruction by 58.7%, but the conditional misses after the warmup go from 136 to 138, because a
-  replayed block trains only the loop predictor. On qmac the cut is 27.2%: its main loop body ends
-  in a 32-bit instruction that crosses a block's length, so its capture is never kept, every lock
-  ends in the decode redirect of its first replayed block, and qmac runs at 1.62 instead of 2.22
-  instructions per cycle with the loop buffer on. Keeping such instructions whole (review finding
-  L5) is not built.
-- Throughput with the loop buffer locked is not measured, because the loops of shortloop run once
-  each and never lock. Micro-BTB loops reach 3.66 instructions per cycle away from redirects and
-  2.42 over the whole shortloop run.
-- Lookup filtering changes training, so later predictions can differ. With `CTRL.FILTER` clear
-  the corrector and indirect tables are read, and so trained, for more blocks, and a skipped read
-  frees a port cycle in which a training write lands earlier. `make test-filter` finds 8 of 19
-  programs that differ in their committed predictions or misses (interp, sort, dense, fir, hash,
-  lpexit, straddle, tree, by up to 5 misses) and lists them as known issues.
-- Review findings L7 and L9 are not adopted: a `FLUSH` command of other structures leaves a lock
-  in place, and a replayed block's update is never queued, so a branch first taken inside a
-  replayed block reaches the BTB only after the lock ends.
-- After a `LOOP` flush, the RTL gives a block no loop record again when a later redirect keeps its
-  slot, and the reference model does. The specification supports the RTL, and the model is not
-  yet changed. The difference appears only in counts of invalid entries, which the model does not
-  compare, and no test in `make test` shows it.
-- The whole design misses timing. `make synth`, run on the revision before this one's filtering,
-  way prediction and loop buffer, took 114 minutes and gave 442,036 standard cells and 54 macros,
-  a worst setup slack of -200.3 ps over 1,412 failing endpoints at WC, and a worst hold slack of
-  -1.6 ps at BC. The worst setup paths started at the loop predictor's S3 lookup (`s3_idx_q` in
-  `ol_loop`) and ran through the S3 override and the flush into the restore logic of the return
-  stack, loop records and predecode. The loop predictor now registers the matched entry's fields
-  at the end of S2, which gave the unit's S3 result 847 ps more slack, but `make synth` has not
-  been run again. The hold path is the S4 metadata register of `ol_pred` driving the write data of
-  the FTQ metadata macro directly, against the macro's 50 ps hold time. The new paths of this
-  revision are not timed either, among them the way-miss tag compare into the S1 fire and the
-  micro-BTB compare into the filtered read enables and training grants.
-- Unit by unit (`make synth-units`, on the revision before this one's features), three
-  port-to-port paths fail setup at WC under the unit's own port delays: `ol_sc_loop` (-422.3 ps,
-  commit update to the loop table's written-entry count), `ol_ftq` (-293.6 ps, back-end redirect
-  to the pushed return address of the flush) and `ol_btb` (-80.4 ps, training request to the
-  written way). `make synth-units` also stops at the timing of `ol_sc_loop` with no constrained
-  path, because that unit is clocked by `loop_clk_i` and `sc_clk_i` and the constraints define
-  `clk_i` only.
+- Since a closing block is not eligible while a back-end redirect is pending,
+  `lpbuf_mid_redirect` on `qmac_short` reaches 9 served locks against 10 needed, and
+  `lpbuf_fencei` on `lpfence` sees no `fence.i` over a served replay, because each `fence.i` there
+  follows a mispredicted branch of its block. Both run as known issues. The same tests pass on the
+  full qmac and on fencelock.
+- Review finding L9 is not adopted: a replayed block's update is never queued, so a branch first
+  taken inside a replayed block reaches the BTB only after the lock ends.
+- The reference model takes the update queue's drop decisions from the trace instead of making
+  them, so the drop rule is checked by `make formal` and `make test-unit-update` only.
+- The whole design misses timing. `make synth` on the revision before this one's RTL changes
+  (filtering and way prediction as first built, the loop buffer without straddling captures) took
+  89 minutes and gave 471,978 standard cells and 54 macros, a worst setup slack of -115.2 ps over
+  146 failing endpoints at WC, and a worst hold slack of -1.5 ps at BC. The worst setup paths ran
+  from the FTQ metadata macro through the loop table's written-entry count into an event counter of
+  `ol_ctl` (now taken from the training decision), from the loop predictor's registered S3
+  direction through the S3 override and the flush into the return-stack restore (now registered
+  already flipped at the trip count), and from the S4 prediction register through the S4 override
+  and the flush into the loop count search of `ol_loop` (not fixed). The hold path is the S4
+  metadata register driving the FTQ metadata macro's write data with no logic between, left to
+  hold repair after clock tree synthesis.
+- `make synth-units` fails one unit port-to-port path at WC, `ol_ftq` at -457.1 ps from the
+  back-end redirect input to the pushed return address of the flush. In the whole design both
+  redirect sources are registers and the path ends in a short select into `ol_ras`, and no such
+  endpoint fails in `make synth`, so the failure comes from the 750 ps port delays that the unit
+  run applies to its own ports. Unit figures for the other units were not re-measured this time.
 - Clock gating is coarser than one gate per array: the bimodal and tagged tables share one gate,
   and so do the BTB arrays and flops.
 - `make pnr` has not been run on this revision. It last routed `ol_tage` (bimodal only),
@@ -286,12 +278,13 @@ tagged tables, loop predictor, corrector, indirect tables and the registered bac
   `ol_btb`, which have no reduced size.
 - `make formal` proves only the update queue, and the progress bound of 22 cycles is checked in
   `make test-unit-update` only. The FTQ has no proof yet.
-- Coverage and formal are not part of CI, and `make coverage` was not run on this revision.
+- Coverage and formal are not part of CI, and `make coverage` was not run to the end on this
+  revision.
 - The waived mutants m017 and m018 change reset values that no legal input can observe. The
   equivalence proof of m020 was made on an earlier revision, and its re-run on the current
   `ol_ras` did not finish within 25 minutes.
-- `ol_ftq` (691 lines without comments and blank lines), `ol_predec` (655) and `ol_btb` (617),
-  counting their port lists and declarations, are at or past the limit of about 600 lines of
-  logic per file. They were not split again after the loop buffer and way prediction grew them.
+- `ol_bpu` has 977 lines without comments and blank lines, nearly all of them declarations and one
+  port connection per line, and was not split. Every other module is below about 600 lines of
+  logic.
 - Verilator does not measure line coverage inside package functions, so `predict_block` and
   the hashes in `ol_pkg` have no coverage figure.
