@@ -98,7 +98,7 @@ These run in the top-level tests today.
 
 | Command | What it does |
 | --- | --- |
-| `make lint test elab mutants` | The checks that CI runs: Verilator `-Wall` and slang, unit and top-level tests, Yosys elaboration, and the planted test bugs of `dv/mutants/mutants.tsv`, each applied to a copy and run against its test |
+| `make lint test elab formal mutants` | The checks that CI runs: Verilator `-Wall` and slang, unit and top-level tests, Yosys elaboration, the SymbiYosys proofs, and the planted test bugs of `dv/mutants/mutants.tsv`, each applied to a copy and run against its test |
 | `make perf` | Throughput, accuracy and array reads of the full programs, printed against the targets |
 | `make test-filter` | Every program with lookup filtering on and off, which must differ only in the read counters |
 | `make coverage` | Line, branch and cover-point coverage of the tests |
@@ -108,9 +108,9 @@ These run in the top-level tests today.
 | `make pnr` | Stock OpenROAD flow unit by unit to a routed layout (hours, outside CI) |
 | `make programs` | Builds the test programs and records their committed paths |
 
-The test command is `make lint test elab mutants`. The tools are Verilator 5.052, slang, Yosys with
-`read_slang`, and `gcc-riscv64-unknown-elf`, `qemu-user` and `ccache` from Debian, which `.ci/run`
-installs. `make test` runs its targets side by side, and `JOBS` sets how many builds and harness
+The test command is `make lint test elab formal mutants`. The tools are Verilator 5.052, slang,
+Yosys with `read_slang`, SymbiYosys, and `gcc-riscv64-unknown-elf`, `qemu-user` and `ccache` from
+Debian, which `.ci/run` installs. `make test` runs its targets side by side, and `JOBS` sets how many builds and harness
 runs go at once across all of them and defaults to the number of cores. `make mutants` runs half
 as many rows at a time, and `MUTANT_ROWS` (for example `MUTANT_ROWS="m001 m019"`) limits it to the
 rows you name.
@@ -276,10 +276,9 @@ tagged tables, loop predictor, corrector, indirect tables and the registered bac
 - `make pnr` has not been run on this revision. It last routed `ol_tage` (bimodal only),
   `ol_pred` and `ol_ctl` with positive slack on an earlier revision, and leaves out `ol_ftq` and
   `ol_btb`, which have no reduced size.
-- `make formal` proves only the update queue, and the progress bound of 22 cycles is checked in
-  `make test-unit-update` only. The FTQ has no proof yet.
-- Coverage and formal are not part of CI, and `make coverage` was not run to the end on this
-  revision.
+- `make formal` (part of CI) proves only the update queue, and the progress bound of 22 cycles is
+  checked in `make test-unit-update` only. The FTQ has no proof yet.
+- Coverage is not part of CI, and `make coverage` was not run to the end on this revision.
 - The waived mutants m017 and m018 change reset values that no legal input can observe. The
   equivalence proof of m020 was made on an earlier revision, and its re-run on the current
   `ol_ras` did not finish within 25 minutes.
