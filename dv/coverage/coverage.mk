@@ -13,12 +13,21 @@ COVERAGE_TESTS := $(filter-out test-model test-top-selftest,$(TEST_TARGETS))
 # Instrument every build of a test run under the coverage target
 # COVERAGE_OUT is the data folder of one test target. A unit testbench writes its data when it
 # finishes, and the harness writes one file per run from the final block of ol_cover_bpu.
+# A target may run several testbenches, so each file is named by the process ID of its run.
 ifeq ($(COVERAGE),1)
 VERILATOR_SIM_FLAGS += --coverage-line --coverage-user
-SIM_RUN_FLAGS += +verilator+coverage+file+$(COVERAGE_OUT)/unit.dat
+
+# Line counters keep Verilator from splitting some struct and array signals, which it then reports
+# as circular logic (UNOPTFLAT). The warning is about simulation speed, and `make lint` checks the
+# design without counters, so it is waived here only.
+VERILATOR_SIM_FLAGS += -Wno-UNOPTFLAT
+SIM_RUN_FLAGS += +verilator+coverage+file+$(COVERAGE_OUT)/unit-$$$$.dat
 export OL_COVERAGE_DIR := $(abspath $(COVERAGE_OUT))
 $(HARNESS_BIN): dv/coverage/ol_cover_write.cpp
 $(HARNESS_BIN): VERILATOR_SIM_FLAGS += $(abspath dv/coverage/ol_cover_write.cpp)
+
+# The boundary testbench builds the whole file list, and so ol_cover_bpu, into a binary of its own
+test-unit-boundary: VERILATOR_SIM_FLAGS += $(abspath dv/coverage/ol_cover_write.cpp)
 endif
 
 .PHONY: coverage

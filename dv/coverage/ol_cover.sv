@@ -18,7 +18,8 @@ module ol_cover_ftq
     input ol_pred_t                     final_pred_i,
     input logic                         retire_valid_i,
     input ftq_id_t                      retire_id_i,
-    input ras_op_t                      retire_ras_op_i
+    input logic                         retire_taken_i,
+    input br_kind_t                     retire_kind_i
 );
 
   localparam int unsigned DepthBits = 7;
@@ -103,17 +104,22 @@ module ol_cover_ftq
       final_slot.pos == '0;
 
   // Count the call depth of the retired path
+  logic retire_push;
+  logic retire_pop;
   logic [DepthBits-1:0] depth_q;
+
+  assign retire_push = retire_valid_i && retire_taken_i && is_call(retire_kind_i) &&
+      !is_ret(retire_kind_i);
+  assign retire_pop = retire_valid_i && retire_taken_i && is_ret(retire_kind_i) &&
+      !is_call(retire_kind_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       depth_q <= '0;
-    end else if (retire_valid_i) begin
-      if (retire_ras_op_i == RAS_PUSH && depth_q != '1) begin
-        depth_q <= depth_q + DepthBits'(1);
-      end else if (retire_ras_op_i == RAS_POP && depth_q != '0) begin
-        depth_q <= depth_q - DepthBits'(1);
-      end
+    end else if (retire_push && depth_q != '1) begin
+      depth_q <= depth_q + DepthBits'(1);
+    end else if (retire_pop && depth_q != '0) begin
+      depth_q <= depth_q - DepthBits'(1);
     end
   end
 
@@ -133,7 +139,7 @@ module ol_cover_ftq
   cover property (@(posedge clk_i) disable iff (!rst_ni) call_return_window);
   RasWrap_C :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
-      retire_valid_i && retire_ras_op_i == RAS_PUSH && depth_q == DepthBits'(RasEntries));
+      retire_push && depth_q == DepthBits'(RasEntries));
 
 endmodule
 
@@ -216,21 +222,20 @@ module ol_cover_btb (
 
 endmodule
 
-// BTB merge, far targets and dropped updates
-module ol_cover_update
+// BTB merge and far targets
+module ol_cover_btb_merge
   import ol_pkg::*;
 (
     input logic       clk_i,
     input logic       rst_ni,
-    input logic       capture_i,
+    input logic       write_i,
     input logic       alloc_i,
     input logic       kept_i,
+    input logic       far_i,
     input parcel_t    new_pos_i,
     input logic       new_rvc_i,
     input btb_entry_t base_i,
-    input logic       region_match_i,
-    input logic       region_alloc_i,
-    input logic       drop_i
+    input logic       region_hit_i
 );
 
   // Classify the merge against the entry read for it
@@ -248,7 +253,7 @@ module ol_cover_update
   end
   assign replaced = same_pos != 2'b00;
   assign both_valid = base_i.slot[0].valid && base_i.slot[1].valid;
-  assign merge = capture_i && !alloc_i && !straddle;
+  assign merge = write_i && !alloc_i && !straddle;
 
   BtbMergeReplace_C :
   cover property (@(posedge clk_i) disable iff (!rst_ni) merge && replaced);
@@ -257,14 +262,24 @@ module ol_cover_update
   BtbMergeThird_C :
   cover property (@(posedge clk_i) disable iff (!rst_ni) merge && !replaced && both_valid);
   BtbMergeStraddle_C :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) capture_i && straddle);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) write_i && straddle);
   BtbMergePastLength_C :
   cover property (@(posedge clk_i) disable iff (!rst_ni)
       merge && blk_len_t'(new_pos_i) >= base_i.len);
   RegionMatch_C :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) region_match_i);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) write_i && far_i && region_hit_i);
   RegionAlloc_C :
-  cover property (@(posedge clk_i) disable iff (!rst_ni) region_alloc_i);
+  cover property (@(posedge clk_i) disable iff (!rst_ni) write_i && far_i && !region_hit_i);
+
+endmodule
+
+// Dropped updates
+module ol_cover_update (
+    input logic clk_i,
+    input logic rst_ni,
+    input logic drop_i
+);
+
   UpdateDropped_C :
   cover property (@(posedge clk_i) disable iff (!rst_ni) drop_i);
 
@@ -333,7 +348,7 @@ bind ol_ftq ol_cover_ftq u_cover (
     .redir_id_i       (redir_i.id),
     .head_i           (head_q),
     .resolve_dropped_i(backend_take && (resolve_valid_i & ~resolve_fire) != '0),
-    .commit_fire_i    (commit_fire),
+    .commit_fire_i    (u_commit.commit_fire),
     .commit_i         (commit_i),
     .flush_i          (flush_o),
     .final_valid_i    (final_valid_i),
@@ -341,7 +356,8 @@ bind ol_ftq ol_cover_ftq u_cover (
     .final_pred_i     (final_pred_i),
     .retire_valid_i   (retire_valid_o),
     .retire_id_i      (retire_id_o),
-    .retire_ras_op_i  (pred_q[retire_id_o[FtqIdxBits-1:0]].ras_op)
+    .retire_taken_i   (pred_q[head_idx].taken),
+    .retire_kind_i    (slot_q[head_idx][pred_q[head_idx].tslot].kind)
 );
 
 bind ol_pred ol_cover_pred u_cover (
@@ -379,18 +395,23 @@ bind ol_btb ol_cover_btb u_cover (
     .alloc_victim_i(train_write && upd_req_i.alloc && !free_found)
 );
 
+bind ol_update_btb ol_cover_btb_merge u_cover (
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .write_i     (req_valid && req_write && rsp_i.gnt),
+    .alloc_i     (merged.alloc),
+    .kept_i      (merged.new_kept),
+    .far_i       (merged.new_far),
+    .new_pos_i   (head_work.new_pos),
+    .new_rvc_i   (head_work.new_rvc),
+    .base_i      (head_data.entry[merged.way]),
+    .region_hit_i(region_hit_i)
+);
+
 bind ol_update ol_cover_update u_cover (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_ni),
-    .capture_i     (btb_capture),
-    .alloc_i       (btb_merged.alloc),
-    .kept_i        (btb_merged.new_kept),
-    .new_pos_i     (queue_q[btb_wait_idx_q].new_pos),
-    .new_rvc_i     (queue_q[btb_wait_idx_q].new_rvc),
-    .base_i        (btb_rsp_i.rdata[btb_merged.way]),
-    .region_match_i(btb_wr_gnt && btb_wr_q.new_far && region_hit_i),
-    .region_alloc_i(btb_wr_gnt && btb_wr_q.new_far && !region_hit_i),
-    .drop_i        (commit_drop_o || decode_drop_o)
+    .clk_i (clk_i),
+    .rst_ni(rst_ni),
+    .drop_i(commit_drop_o || decode_drop_o)
 );
 
 bind ol_ctl ol_cover_ctl u_cover (

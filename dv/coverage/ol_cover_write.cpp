@@ -11,6 +11,11 @@
 
 // Write one file per run, named by process, into the folder the coverage target gives
 extern "C" void ol_cover_write() {
+  // A testbench built with --binary writes its own file after the final blocks, to the name that
+  // +verilator+coverage+file gives, so a second copy here would count that run twice.
+  if (*Verilated::commandArgsPlusMatch("verilator+coverage+file") != '\0') {
+    return;
+  }
   const char* folder = std::getenv("OL_COVERAGE_DIR");
   if (folder == nullptr || *folder == '\0') {
     std::fprintf(stderr, "coverage: OL_COVERAGE_DIR is not set, no coverage data written\n");
