@@ -1,10 +1,11 @@
 #!/usr/bin/env python3
-"""Sum merged Verilator coverage per RTL file and list the cover points."""
+"""Sum merged Verilator coverage per RTL file and unit, and list the cover points."""
 
 import argparse
 import re
 import sys
 from collections import defaultdict
+from pathlib import Path
 
 # Verilator comments of the points that are one arm of a decision
 BRANCH_COMMENTS = {"if", "else", "elsif", "case", "cond_then", "cond_else"}
@@ -147,6 +148,21 @@ def main():
                     uncovered.write(f"{name}:{line}:{column} branch {comment}\n")
     line_total, branch_total = percent(totals[0], totals[1]), percent(totals[2], totals[3])
     print(f"{'Total':28} {cell(totals[0], totals[1])} {cell(totals[2], totals[3])}")
+
+    # Sum the files of each unit, a file ol_x_y.sv counting towards ol_x.sv when that exists
+    stems = [Path(name).stem for name in files]
+    units = defaultdict(lambda: [0, 0, 0, 0])
+    for name in files:
+        stem = Path(name).stem
+        unit = min((s for s in stems if stem == s or stem.startswith(s + "_")), key=len)
+        lines, arms = line_count[name], branches[name]
+        row = [sum(1 for c in lines.values() if c), len(lines),
+               sum(1 for c in arms.values() if c), len(arms)]
+        units[unit] = [a + b for a, b in zip(units[unit], row)]
+    print(f"{'Unit':28} {'Lines':<19} {'Branches':<19}")
+    for unit, row in units.items():
+        if row[1] or row[3]:
+            print(f"{unit:28} {cell(row[0], row[1])} {cell(row[2], row[3])}")
 
     # Check the exclusions
     ok = True

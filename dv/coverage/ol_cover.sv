@@ -369,14 +369,16 @@ bind ol_pred ol_cover_pred u_cover (
     .path_differs_i(s3_pred.path_push != s3_q.s1.path_push || s3_pred.path_bits != s3_q.s1.path_bits)
 );
 
+// Count a decode redirect when the FTQ takes it. c_ack is not used, because it stays clear when
+// the redirect removes its own block whole, as rule 5 does.
 bind ol_predec ol_cover_predec u_cover (
     .clk_i            (clk_i),
     .rst_ni           (rst_ni),
-    .rule_jal_i       (c_ack && c_rule_q == RULE_JAL),
-    .rule_ret_i       (c_ack && c_rule_q == RULE_RET),
-    .rule_mismatch_i  (c_ack && c_rule_q == RULE_MISMATCH),
-    .rule_incomplete_i(c_ack && c_rule_q == RULE_INCOMPLETE),
-    .rule_empty_i     (c_ack && c_rule_q == RULE_EMPTY)
+    .rule_jal_i       (flush_decode && dec_redir_valid_o && c_rule_q == RULE_JAL),
+    .rule_ret_i       (flush_decode && dec_redir_valid_o && c_rule_q == RULE_RET),
+    .rule_mismatch_i  (flush_decode && dec_redir_valid_o && c_rule_q == RULE_MISMATCH),
+    .rule_incomplete_i(flush_decode && dec_redir_valid_o && c_rule_q == RULE_INCOMPLETE),
+    .rule_empty_i     (flush_decode && dec_redir_valid_o && c_rule_q == RULE_EMPTY)
 );
 
 bind ol_ubtb ol_cover_ubtb u_cover (
