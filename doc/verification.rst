@@ -564,10 +564,67 @@ it returns. Progress runs as a concurrent assertion, with every other property, 
 prints its count of drops made while a place was free, and fails unless the count is 0 (0 of its
 19,918 drops).
 
+Coverage
+--------
+
+``make coverage`` builds every test target except ``test-model`` and ``test-top-selftest`` with
+Verilator's line and user coverage, runs it, and merges the data of all runs. Each testbench run
+must leave one data file, and a target that leaves fewer fails the run. The report gives lines and
+branches by file and by unit, where a unit is a top module together with its ``ol_<unit>_*.sv``
+submodules. Points listed in ``dv/coverage/exclusions`` are left out, each with its reason. The
+target is 90% of lines and of branches, and every cover point hit or waived. You find the report
+in ``build/coverage/report.txt``, the uncovered lines and branch arms in
+``build/coverage/uncovered.txt`` and annotated sources in ``build/coverage/annotated``.
+
+The last run (``make JOBS=4 coverage``, 489 s) gave the figures below. ``test-unit-update`` failed
+in its instrumented build and gave no data, as listed under known issues in the README.
+
+================ ======================= =======================
+Unit             Lines                   Branches
+================ ======================= =======================
+``ol_ubtb``      98.0% (96 of 98)        96.6% (28 of 29)
+``ol_btb``       100% (242 of 242)       98.7% (77 of 78)
+``ol_tage``      100% (113 of 113)       100% (42 of 42)
+``ol_loop``      100% (274 of 274)       98.7% (78 of 79)
+``ol_sc``        100% (41 of 41)         100% (26 of 26)
+``ol_ittage``    100% (69 of 69)         100% (24 of 24)
+``ol_ras``       100% (189 of 189)       100% (89 of 89)
+``ol_hist``      100% (82 of 82)         100% (24 of 24)
+``ol_pred``      99.0% (304 of 307)      99.1% (109 of 110)
+``ol_ftq``       100% (442 of 442)       100% (166 of 166)
+``ol_predec``    100% (345 of 345)       99.4% (155 of 156)
+``ol_lpbuf``     100% (108 of 108)       97.3% (36 of 37)
+``ol_update``    95.7% (424 of 443)      96.2% (153 of 159)
+``ol_ctl``       98.4% (243 of 247)      98.9% (92 of 93)
+``ol_pkg``       37.1% (39 of 105)       32.0% (8 of 25)
+Other files      100% (114 of 114)       100% (20 of 20)
+Total            97.1% (3,125 of 3,219)  97.4% (1,127 of 1,157)
+================ ======================= =======================
+
+Both totals meet the target. The other files are ``ol_bpu``, ``ol_backend_reg``, the RAM,
+register file and clock gate wrappers. ``ol_sc_loop`` holds no logic of its own, because the loop
+predictor and corrector sit in ``ol_loop`` and ``ol_sc``. Verilator puts no counters in a
+package function that it inlines into an RTL module, so ``ol_pkg`` counts only the calls made
+by the TAGE testbench.
+
+The largest uncovered areas are these:
+
+* ``ol_update_tage`` lines 91 to 97, 162 to 165, 200 to 206 and 251 to 252 are the useful-bit
+  aging. The ``tage_aging`` run reaches only part of it, and ``test-unit-update``, which wraps the
+  aging count, gave no data.
+* ``ol_ctl_counters`` lines 99 to 102 clear the event counters, which no run does.
+* ``ol_pred_lpbuf`` lines 218 to 220 are the default arm of the loop-buffer state machine.
+* ``ol_ubtb`` lines 251 and 252 invalidate a micro-BTB entry at S3 on a BTB miss, as the missed
+  cover point ``UbtbS3Inval_C`` does.
+
 Cover points
 ------------
 
-Every cover point is counted from the trace and the port transfers of the top-level runs.
+The cover points are SystemVerilog cover properties in ``dv/coverage/ol_cover.sv``, bound into
+the units. They count in every run built from the whole file list, which means the top-level runs
+and the boundary testbench. In the last run 37 of the 40 were hit. ``StraddlingBranch_C`` is
+waived, because the BTB never stores a 32-bit slot at position 15, and ``DecodeRule4_C`` and
+``UbtbS3Inval_C`` were never hit.
 
 ================================== =============================================================
 Cover point                        Hit when

@@ -172,6 +172,14 @@ drawn row left the table because its mutant does not build, and m006, m011 and m
 because their lines are gone. The local `.ci/run` took 45 minutes, 16 of them for lint, test and
 elab and the rest for the mutant rows, far from the ten-minute aim.
 
+Coverage (`make coverage`, 489 s with `JOBS=4`) runs every test target except the two self-tests
+with line, branch and cover-point counters, and merges the data of all runs. It measured 97.1% of
+lines (3,125 of 3,219) and 97.4% of branches (1,127 of 1,157) against the 90% target, with four
+exclusions, each with its reason in `dv/coverage/exclusions`. Of the 40 cover points, 37 are hit,
+`StraddlingBranch_C` is waived and `DecodeRule4_C` and `UbtbS3Inval_C` are missed. `make coverage`
+still exits with a failure, because `test-unit-update` fails in its instrumented build and the two
+cover points are missed (see known issues). The figures by unit are in the verification guide.
+
 Synthesis figures come from `make synth-units` on the revision before this one's filtering, way
 prediction, loop buffer, clock gating and registered S3 loop result: ASAP7, 2,500 ps clock, setup at
 the slow corner (WC) and hold at the fast corner (BC), before placement with ideal clocks. Each
@@ -280,12 +288,25 @@ tagged tables, loop predictor, corrector, indirect tables and the registered bac
   `ol_btb`, which have no reduced size.
 - `make formal` proves only the update queue, and the progress bound of 22 cycles is checked in
   `make test-unit-update` only. The FTQ has no proof yet.
-- Coverage and formal are not part of CI, and `make coverage` was not run on this revision.
+- Coverage and formal are not part of CI.
+- `make coverage` fails. In its instrumented build `test-unit-update` stops at
+  `OwnReadReturns_A` of `ol_update_port` (time 54805, in the drops phase), although it passes
+  without counters. The testbench clears `ports_blocked` right after a rising clock edge, in the
+  same time step as the design samples the grant, and the instrumented build orders the two the
+  other way. On a copy of the testbench, clearing it after the next falling edge made the
+  instrumented test pass. Because that test gives no data, the aging logic of `ol_update_tage`
+  shows as uncovered (81.4% of its lines).
+- No run hits the cover points `DecodeRule4_C` (a decode redirect by predecode rule 4) and
+  `UbtbS3Inval_C` (a micro-BTB entry invalidated at S3 on a BTB miss), so `ol_ubtb` lines 251 and
+  252 are not covered either. Whether the inclusion rules of the micro-BTB make the S3
+  invalidation unreachable has not been worked out, so it is not excluded.
 - The waived mutants m017 and m018 change reset values that no legal input can observe. The
   equivalence proof of m020 was made on an earlier revision, and its re-run on the current
   `ol_ras` did not finish within 25 minutes.
 - `ol_ftq` (691 lines without comments and blank lines), `ol_predec` (655) and `ol_btb` (617),
   counting their port lists and declarations, are at or past the limit of about 600 lines of
   logic per file. They were not split again after the loop buffer and way prediction grew them.
-- Verilator does not measure line coverage inside package functions, so `predict_block` and
-  the hashes in `ol_pkg` have no coverage figure.
+- Verilator puts no line counters in a package function that it inlines into an RTL module, so
+  the `ol_pkg` figure of `make coverage` (37.1% of lines) counts only the calls made by the TAGE
+  testbench. `predict_block` and the hashes therefore show as uncovered, and the totals include
+  them as measured.
