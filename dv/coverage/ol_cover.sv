@@ -104,14 +104,16 @@ module ol_cover_ftq
       final_slot.pos == '0;
 
   // Count the call depth of the retired path
+  logic retire_call;
+  logic retire_ret;
   logic retire_push;
   logic retire_pop;
   logic [DepthBits-1:0] depth_q;
 
-  assign retire_push = retire_valid_i && retire_taken_i && is_call(retire_kind_i) &&
-      !is_ret(retire_kind_i);
-  assign retire_pop = retire_valid_i && retire_taken_i && is_ret(retire_kind_i) &&
-      !is_call(retire_kind_i);
+  assign retire_call = retire_valid_i && retire_taken_i && is_call(retire_kind_i);
+  assign retire_ret  = retire_valid_i && retire_taken_i && is_ret(retire_kind_i);
+  assign retire_push = retire_call && !retire_ret;
+  assign retire_pop  = retire_ret && !retire_call;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
