@@ -576,7 +576,7 @@ target is 90% of lines and of branches, and every cover point hit or waived. You
 in ``build/coverage/report.txt``, the uncovered lines and branch arms in
 ``build/coverage/uncovered.txt`` and annotated sources in ``build/coverage/annotated``.
 
-The last run (``make JOBS=4 coverage``, 489 s) gave the figures below. ``test-unit-update`` failed
+The last run (``make JOBS=4 coverage``, 476 s) gave the figures below. ``test-unit-update`` failed
 in its instrumented build and gave no data, as listed under known issues in the README.
 
 ================ ======================= =======================

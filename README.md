@@ -172,7 +172,7 @@ drawn row left the table because its mutant does not build, and m006, m011 and m
 because their lines are gone. The local `.ci/run` took 45 minutes, 16 of them for lint, test and
 elab and the rest for the mutant rows, far from the ten-minute aim.
 
-Coverage (`make coverage`, 489 s with `JOBS=4`) runs every test target except the two self-tests
+Coverage (`make coverage`, 476 s with `JOBS=4`) runs every test target except the two self-tests
 with line, branch and cover-point counters, and merges the data of all runs. It measured 97.1% of
 lines (3,125 of 3,219) and 97.4% of branches (1,127 of 1,157) against the 90% target, with four
 exclusions, each with its reason in `dv/coverage/exclusions`. Of the 40 cover points, 37 are hit,
