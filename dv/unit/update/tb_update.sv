@@ -1197,6 +1197,9 @@ module tb_update;
     end
     check(accepted == QueueDepth, $sformatf(
           "%0d accepted before drops, expected %0d", accepted, QueueDepth));
+
+    // Unblock the ports away from the rising edge, where the design samples its grants
+    @(negedge clk);
     ports_blocked = 1'b0;
     drain("drops");
     pred_pool_pct = 80;
