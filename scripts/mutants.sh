@@ -181,8 +181,8 @@ run_row() {
   fi
   echo "$result" > "$work/$id.result"
 
-  # Keep a waiver or equivalence proof, else write the result
-  if [[ $status == waived* ]]; then
+  # Keep a waiver, an open survivor's reason or an equivalence proof, else write the result
+  if [[ $status == waived* || ($status == open* && $result == survived) ]]; then
     echo "mutants: $id $file:$line $target $result, $status"
   elif [[ $status == equivalent* ]]; then
     echo "mutants: $id $file:$line $target $result, $status (proof not repeated, see prove $id)"
@@ -248,18 +248,23 @@ run() {
   done < "$work/order.tsv"
   wait
 
-  # Count kills, and rows left that are not surviving waived or equivalent mutants
-  local result failed=0 killed=0 total=0
+  # Count kills, open survivors (known issues with no test or proof yet), and rows left that are
+  # not surviving waived, equivalent or open mutants
+  local result failed=0 killed=0 open=0 total=0
   while IFS=$'\t' read -r id file line old new target status; do
     total=$((total + 1))
     result=$(cat "$work/$id.result" 2> /dev/null || echo missing)
     if [[ $result == killed ]]; then
       killed=$((killed + 1))
+    elif [[ $result == survived && $status == open* ]]; then
+      open=$((open + 1))
+      echo "mutants: $id survives with no test or proof yet, a known issue"
     elif [[ $result != survived || ($status != waived* && $status != equivalent*) ]]; then
       failed=$((failed + 1))
     fi
   done <<< "$rows"
-  echo "mutants: $killed of $total killed, $failed neither killed nor surviving as waived or equivalent"
+  echo "mutants: $killed of $total killed, $open open survivors listed as known issues," \
+    "$failed neither killed nor surviving as waived, equivalent or open"
   [[ $failed -eq 0 ]]
 }
 

@@ -166,25 +166,15 @@ hold. Drops are updates lost at a full update queue.
 Verification (`make test`): the reference model matches every prediction, override, flush,
 update, training write, silent completion, loop count, corrector threshold, loop-buffer replay
 and way-miss hold bit for bit, and the delivered stream equals the recorded path, in 64 random
-runs (16 programs, 4 seeds) and 47 directed runs, of which `loop_trip` on `loopexit_short` and
-`lpbuf_mid_redirect` fail as known issues. `make test-filter` runs 19 programs with lookup
-filtering on and off, and 8 of them differ as a known issue. The unit tests of `ol_btb`, `ol_ftq`,
-`ol_pred_lpbuf`, `ol_pred_s2`, `ol_predec`, `ol_ras` with `ol_hist`, `ol_update`, `ol_tage`,
-`ol_sc_loop`, the boundary registers and the context reclaim pass. `make mutants` (part of CI):
-of the 40 planted test bugs, 36 are killed, 2 are equivalent (m020 by eqy on an earlier revision,
-m043 by a SymbiYosys proof from reset) and 2 are waived with reasons (m017, m018). Seven of them
-were drawn this time from `ol_btb`, `ol_ubtb`, `ol_lpbuf`, `ol_ctl` and `ol_pred_s2`. One more
-drawn row left the table because its mutant does not build, and m006, m011 and m012 left it
-because their lines are gone. The local `.ci/run` took 45 minutes, 16 of them for lint, test and
-elab and the rest for the mutant rows, far from the ten-minute aim.
-
-Coverage (`make coverage`, 476 s with `JOBS=4`) runs every test target except the two self-tests
-with line, branch and cover-point counters, and merges the data of all runs. It measured 97.1% of
-lines (3,125 of 3,219) and 97.4% of branches (1,127 of 1,157) against the 90% target, with four
-exclusions, each with its reason in `dv/coverage/exclusions`. Of the 40 cover points, 37 are hit,
-`StraddlingBranch_C` is waived and `DecodeRule4_C` and `UbtbS3Inval_C` are missed. `make coverage`
-still exits with a failure, because `test-unit-update` fails in its instrumented build and the two
-cover points are missed (see known issues). The figures by unit are in the verification guide.
+runs (16 programs, 4 seeds) and 52 directed runs, of which `loop_trip` on `loopexit_short`,
+`lpbuf_mid_redirect` on `qmac_short` and `lpbuf_fencei` on `lpfence` fail as known issues. In runs
+without fetch faults the model also requires every replayed block of a kept capture to be served.
+`make test-filter` runs 20 programs with lookup filtering on and off, with way prediction off and
+on, and all 40 pairs give the same stream, misses, S1 cycles and training writes. The unit tests
+of `ol_btb`, `ol_ftq`, `ol_pred_lpbuf`, `ol_lpbuf`, `ol_pred_s2`, `ol_predec`, `ol_ras` with
+`ol_hist`, `ol_update`, `ol_tage`, `ol_sc_loop`, the boundary registers and the context reclaim
+pass. `make formal` proves the update queue's ordering, drop rule and completion rules by
+induction at a queue of 4 in about a minute. @@MUTANTS@@
 
 Synthesis figures come from `make synth-units` on the revision before this one's filtering, way
 prediction, loop buffer, clock gating and registered S3 loop result: ASAP7, 2,500 ps clock, setup at
