@@ -588,8 +588,9 @@ target is 90% of lines and of branches, and every cover point hit or waived. You
 in ``build/coverage/report.txt``, the uncovered lines and branch arms in
 ``build/coverage/uncovered.txt`` and annotated sources in ``build/coverage/annotated``.
 
-The last run (``make JOBS=4 coverage``, 476 s) gave the figures below. ``test-unit-update`` failed
-in its instrumented build and gave no data, as listed under known issues in the README.
+The last run (``make JOBS=3 coverage``, 678 s) gave the figures below. Every test target passed
+instrumented and gave its data. The report fails the target because two cover points are never
+hit, as listed under known issues in the README.
 
 ================ ======================= =======================
 Unit             Lines                   Branches
@@ -602,15 +603,15 @@ Unit             Lines                   Branches
 ``ol_ittage``    100% (69 of 69)         100% (24 of 24)
 ``ol_ras``       100% (189 of 189)       100% (89 of 89)
 ``ol_hist``      100% (82 of 82)         100% (24 of 24)
-``ol_pred``      99.0% (304 of 307)      99.1% (109 of 110)
+``ol_pred``      99.1% (313 of 316)      99.1% (113 of 114)
 ``ol_ftq``       100% (442 of 442)       100% (166 of 166)
 ``ol_predec``    100% (345 of 345)       99.4% (155 of 156)
 ``ol_lpbuf``     100% (108 of 108)       97.3% (36 of 37)
-``ol_update``    95.7% (424 of 443)      96.2% (153 of 159)
+``ol_update``    100% (443 of 443)       100% (159 of 159)
 ``ol_ctl``       98.4% (243 of 247)      98.9% (92 of 93)
 ``ol_pkg``       37.1% (39 of 105)       32.0% (8 of 25)
 Other files      100% (114 of 114)       100% (20 of 20)
-Total            97.1% (3,125 of 3,219)  97.4% (1,127 of 1,157)
+Total            97.7% (3,153 of 3,228)  97.9% (1,137 of 1,161)
 ================ ======================= =======================
 
 Both totals meet the target. The other files are ``ol_bpu``, ``ol_backend_reg``, the RAM,

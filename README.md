@@ -180,6 +180,11 @@ are waived with reasons (m017, m018) and 2 survive as open known issues (m051, m
 drawn this time from `ol_pred_lpbuf`, `ol_lpbuf`, `ol_btb`, `ol_tage_table`, `ol_sc` and
 `ol_ittage`, and m046 left the table because its line is gone.
 
+Coverage (`make coverage`, 678 s at `JOBS=3`): 97.7% of lines and 97.9% of branches over every
+test target, against the 90% goal, with four exclusions, each with its reason in
+`dv/coverage/exclusions`. 37 of 40 cover points are hit, one is waived with its reason and two are
+never hit (known issues). Figures by unit are in `doc/verification.rst`.
+
 Synthesis figures come from `make synth-units` on the revision before this one's filtering, way
 prediction, loop buffer, clock gating and registered S3 loop result: ASAP7, 2,500 ps clock, setup at
 the slow corner (WC) and hold at the fast corner (BC), before placement with ideal clocks. Each
@@ -281,13 +286,7 @@ tagged tables, loop predictor, corrector, indirect tables and the registered bac
 - `make formal` (part of CI) proves only the update queue, and the progress bound of 22 cycles is
   checked in `make test-unit-update` only. The FTQ has no proof yet.
 - Coverage is not part of CI.
-- `make coverage` fails. In its instrumented build `test-unit-update` stops at
-  `OwnReadReturns_A` of `ol_update_port` (time 54805, in the drops phase), although it passes
-  without counters. The testbench clears `ports_blocked` right after a rising clock edge, in the
-  same time step as the design samples the grant, and the instrumented build orders the two the
-  other way. Because that test gives no data, the aging logic of `ol_update_tage` shows as
-  uncovered (81.4% of its lines).
-- No run hits the cover points `DecodeRule4_C` (a decode redirect by predecode rule 4) and
+- `make coverage` fails on its cover points only. No run hits the cover points `DecodeRule4_C` (a decode redirect by predecode rule 4) and
   `UbtbS3Inval_C` (a micro-BTB entry invalidated at S3 on a BTB miss), so `ol_ubtb` lines 251 and
   252 are not covered either. Whether the inclusion rules of the micro-BTB make the S3
   invalidation unreachable has not been worked out, so it is not excluded.
