@@ -286,9 +286,9 @@ tagged tables, loop predictor, corrector, indirect tables and the registered bac
 - `make formal` (part of CI) proves only the update queue, and the progress bound of 22 cycles is
   checked in `make test-unit-update` only. The FTQ has no proof yet.
 - Coverage is not part of CI.
-- `make coverage` fails on its cover points only. No run hits the cover points `DecodeRule4_C` (a decode redirect by predecode rule 4) and
-  `UbtbS3Inval_C` (a micro-BTB entry invalidated at S3 on a BTB miss), so `ol_ubtb` lines 251 and
-  252 are not covered either. Whether the inclusion rules of the micro-BTB make the S3
+- `make coverage` fails on its cover points only. No run hits `DecodeRule4_C` (a decode redirect
+  by predecode rule 4) or `UbtbS3Inval_C` (a micro-BTB entry invalidated at S3 on a BTB miss), so
+  `ol_ubtb` lines 251 and 252 are not covered either. Whether the inclusion rules of the micro-BTB make the S3
   invalidation unreachable has not been worked out, so it is not excluded.
 - The mutants m051 (a reset value in `ol_tage_table`) and m053 (the data written into indirect-table
   entries whose valid bit a sweep clears) survive with no test that kills them and no proof, and
