@@ -185,8 +185,9 @@ test target, against the 90% goal, with four exclusions, each with its reason in
 `dv/coverage/exclusions`. 37 of 40 cover points are hit, one is waived with its reason and two are
 never hit (known issues). Figures by unit are in `doc/verification.rst`.
 
-Synthesis figures come from `make synth-units` on the revision before this one's filtering, way
-prediction, loop buffer, clock gating and registered S3 loop result: ASAP7, 2,500 ps clock, setup at
+Synthesis figures by unit come from `make synth-units` on an earlier revision, before lookup
+filtering, way prediction, the loop buffer, clock gating and the registered S3 loop result were
+added: ASAP7, 2,500 ps clock, setup at
 the slow corner (WC) and hold at the fast corner (BC), before placement with ideal clocks. Each
 unit is synthesized alone with the configuration and constraints of the whole design, so the SDC's
 750 ps input and output delays apply to the unit's own ports. "All paths" therefore includes
@@ -226,14 +227,18 @@ pseudo-LRU and way-read registers (`ol_btb`), the loop entries and per-block loo
 (`ol_sc_loop`), the instruction buffer (`ol_lpbuf`) and the per-block return-stack records
 (`ol_ras`).
 
-`make synth` of the whole design, run on the revision before the `ol_update` and `ol_ftq`
-changes above and before this one's features, took 114 minutes. It gave 442,036 standard cells and 54 macros, a worst setup
-slack of -200.3 ps over 1,412 failing endpoints and a worst hold slack of 48.4 ps at WC, and a
-worst setup slack of 891.6 ps and a worst hold slack of -1.6 ps at BC. Its report lists registers
-and macros by unit but not the other cells, because mapping keeps unit names only on registers
-and macros, which is why cells by unit come from `make synth-units`. The last complete `make synth`, on an earlier revision without the
-tagged tables, loop predictor, corrector, indirect tables and the registered back-end ports, gave
-322,254 cells and 23 macros.
+Two units were synthesized again on this revision's own changes. `ol_sc_loop`, which `make
+synth-units` can now time because the unit run gives its gated clock ports a clock, has 39,648
+cells, 45.8 ps of WC setup slack on all paths, 795.6 ps inside the unit and 36.9 ps of BC hold
+slack. `ol_ftq` has 64,584 cells, 979.0 ps inside the unit and 35.3 ps of BC hold slack, and fails
+one port-to-port path by 457.1 ps (known issues).
+
+`make synth` of the whole design, run on the revision before this one's RTL changes, took 89
+minutes and gave 471,978 standard cells and 54 macros, a worst setup slack of -115.2 ps over 146
+failing endpoints and a worst hold slack of 48.6 ps at WC, and a worst setup slack of 1,062.6 ps
+and a worst hold slack of -1.5 ps at BC (known issues). Its report lists registers and macros by
+unit but not the other cells, because mapping keeps unit names only on registers and macros,
+which is why cells by unit come from `make synth-units`.
 
 ## Known issues
 
