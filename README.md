@@ -178,7 +178,8 @@ induction at a queue of 4 in about a minute. `make mutants` (part of CI): of the
 equivalent (m020 by eqy on an earlier revision, m043 and m048 by SymbiYosys proofs from reset), 2
 are waived with reasons (m017, m018) and 2 survive as open known issues (m051, m053). Six rows were
 drawn this time from `ol_pred_lpbuf`, `ol_lpbuf`, `ol_btb`, `ol_tage_table`, `ol_sc` and
-`ol_ittage`, and m046 left the table because its line is gone.
+`ol_ittage`, and m046 left the table because its line is gone. The local `.ci/run` on a clean
+clone with an empty HOME took 14 minutes, against the ten-minute aim.
 
 Coverage (`make coverage`, 678 s at `JOBS=3`): 97.7% of lines and 97.9% of branches over every
 test target, against the 90% goal, with four exclusions, each with its reason in
