@@ -234,10 +234,11 @@ cells, 45.8 ps of WC setup slack on all paths, 795.6 ps inside the unit and 36.9
 slack. `ol_ftq` has 64,584 cells, 979.0 ps inside the unit and 35.3 ps of BC hold slack, and fails
 one port-to-port path by 457.1 ps (known issues).
 
-`make synth` of the whole design, run on the revision before this one's RTL changes, took 89
-minutes and gave 471,978 standard cells and 54 macros, a worst setup slack of -115.2 ps over 146
-failing endpoints and a worst hold slack of 48.6 ps at WC, and a worst setup slack of 1,062.6 ps
-and a worst hold slack of -1.5 ps at BC (known issues). Its report lists registers and macros by
+`make synth` of the whole design, run on this revision's RTL before the lock hold of the loop
+buffer was added, took 79 minutes and gave 468,687 standard cells and 54 macros, a worst setup
+slack of -144.2 ps over 339 failing endpoints and a worst hold slack of 48.4 ps at WC, and a worst
+setup slack of 984.2 ps and a worst hold slack of -1.6 ps at BC (known issues). The run on the
+revision before this one's RTL changes gave -115.2 ps over 146 endpoints, the best figure so far. Its report lists registers and macros by
 unit but not the other cells, because mapping keeps unit names only on registers and macros,
 which is why cells by unit come from `make synth-units`.
 
@@ -268,17 +269,17 @@ which is why cells by unit come from `make synth-units`.
   taken inside a replayed block reaches the BTB only after the lock ends.
 - The reference model takes the update queue's drop decisions from the trace instead of making
   them, so the drop rule is checked by `make formal` and `make test-unit-update` only.
-- The whole design misses timing. `make synth` on the revision before this one's RTL changes
-  (filtering and way prediction as first built, the loop buffer without straddling captures) took
-  89 minutes and gave 471,978 standard cells and 54 macros, a worst setup slack of -115.2 ps over
-  146 failing endpoints at WC, and a worst hold slack of -1.5 ps at BC. The worst setup paths ran
-  from the FTQ metadata macro through the loop table's written-entry count into an event counter of
-  `ol_ctl` (now taken from the training decision), from the loop predictor's registered S3
-  direction through the S3 override and the flush into the return-stack restore (now registered
-  already flipped at the trip count), and from the S4 prediction register through the S4 override
-  and the flush into the loop count search of `ol_loop` (not fixed). The hold path is the S4
-  metadata register driving the FTQ metadata macro's write data with no logic between, left to
-  hold repair after clock tree synthesis.
+- The whole design misses timing. `make synth` on this revision's RTL before the lock hold gave
+  468,687 standard cells and 54 macros, a worst setup slack of -144.2 ps over 339 failing endpoints
+  at WC, and a worst hold slack of -1.6 ps at BC. The best figure so far, -115.2 ps over 146
+  endpoints, came from the revision before this one's RTL changes. The worst paths start at the
+  S3 stage register of `ol_pred` and run through the S3 override and the flush into the
+  return-stack restore (103 failing endpoints in `ol_ras`), and failing endpoints also lie in the
+  loop records of `ol_sc_loop` (221), the event counters of `ol_ctl` (13) and the loop storage
+  (2). Two fixes proposed for the flush paths are not made: giving `ol_ras` its back-end restore
+  before the FTQ's flush select, and deciding the S3 and S4 overrides earlier. The hold path is
+  the S4 metadata register driving the FTQ metadata macro's write data with no logic between,
+  left to hold repair after clock tree synthesis.
 - `make synth-units` fails one unit port-to-port path at WC, `ol_ftq` at -457.1 ps from the
   back-end redirect input to the pushed return address of the flush. In the whole design both
   redirect sources are registers and the path ends in a short select into `ol_ras`, and no such
