@@ -77,7 +77,8 @@ These run in the top-level tests today.
 - Loop buffer that locks a loop of up to 8 fall-through blocks and 64 parcels closed by a
   confident loop branch, including blocks that end in a straddling 32-bit instruction, and
   replays it to the trip count with no fetch, BTB or TAGE read. Every redirect, `fence.i`, a
-  `FLUSH` command and a cleared enable end the lock.
+  `FLUSH` command and a cleared enable end the lock, and no lock is taken while a back-end
+  redirect is pending.
 - Predecode with RVC boundary tracking, 32-bit instructions that straddle blocks, the first
   faulting parcel of a fetch error, and decode redirects for partial-tag false hits and for
   unpredicted jumps, calls and returns.
