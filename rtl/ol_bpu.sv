@@ -446,7 +446,7 @@ module ol_bpu
       .hold_i               (hold || update_hold),
       .reset_pc_i           (reset_pc_i),
       .ctx_i                (ctx),
-      .lpbuf_clear_i        (lpbuf_stop),
+      .lpbuf_stop_i         (lpbuf_stop),
       .idle_o               (pred_idle),
       .flush_i              (flush),
       .ras_restore_pc_i     (ras_restore_pc),

@@ -13,7 +13,7 @@ module ol_pred
     input  logic       hold_i,
     input  pc_t        reset_pc_i,
     input  ctx_id_t    ctx_i,
-    input  logic       lpbuf_clear_i,
+    input  logic       lpbuf_stop_i,
     output logic       idle_o,
 
     // Flush broadcast and override requests
@@ -505,7 +505,7 @@ module ol_pred
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .enable_i      (enable_i.lpbuf),
-      .clear_i       (lpbuf_clear_i),
+      .clear_i       (lpbuf_stop_i),
       .flush_i       (flush_i),
       .retire_valid_i(retire_valid_i),
       .retire_id_i   (retire_id_i),
