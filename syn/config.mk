@@ -35,7 +35,8 @@ export SYNTH_ARGS = -noabc -nofsm
 export ADDER_MAP_FILE =
 
 # Macros
-MACROS = fakeram_256x64 fakeram7_256x32 fakeram7_256x34 fakeregfile_32x46
+MACROS = fakeram_256x64 fakeram7_256x32 fakeram7_256x34 fakeregfile_32x46 fakeregfile_64x64 \
+  fakeregfile_128x64
 export ADDITIONAL_LEFS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
 export ADDITIONAL_LIBS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
 export MACRO_PLACE_HALO = 2 2

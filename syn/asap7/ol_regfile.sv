@@ -13,14 +13,15 @@ module ol_regfile #(
     output logic [        Width-1:0] rdata_o
 );
 
-  localparam int unsigned MaxFlopBits = 4096;
-  localparam int unsigned MacroDepth = 32;
-  localparam int unsigned MacroWidth = 46;
+  // Files below one macro's worth of bits stay in flops
+  localparam int unsigned MinMacroBits = 512;
+  localparam int unsigned MacroDepth = Depth <= 32 ? 32 : Depth <= 64 ? 64 : 128;
+  localparam int unsigned MacroWidth = MacroDepth == 32 ? 46 : 64;
+  localparam int unsigned MacroAddrBits = $clog2(MacroDepth);
   localparam int unsigned Columns = (Width + MacroWidth - 1) / MacroWidth;
   localparam int unsigned MacroBits = Columns * MacroWidth;
 
-  // Keep small files in flops
-  if (Depth * Width <= MaxFlopBits) begin : gen_flops
+  if (Depth * Width < MinMacroBits) begin : gen_flops
     logic [Width-1:0] memory_q[Depth];
 
     always_ff @(posedge clk_i) begin
@@ -35,27 +36,57 @@ module ol_regfile #(
       end
     end
   end else begin : gen_macros
-    logic [MacroBits-1:0] macro_wdata;
-    logic [MacroBits-1:0] macro_rdata;
-    logic                 read_q;
-    logic [    Width-1:0] hold_q;
+    logic [    MacroBits-1:0] macro_wdata;
+    logic [    MacroBits-1:0] macro_rdata;
+    logic [MacroAddrBits-1:0] macro_waddr;
+    logic [MacroAddrBits-1:0] macro_raddr;
+    logic                     read_q;
+    logic [        Width-1:0] hold_q;
 
-    // Pad write data to whole macros
+    // Pad data to whole macros and addresses to the macro depth
     assign macro_wdata = MacroBits'(wdata_i);
+    assign macro_waddr = MacroAddrBits'(waddr_i);
+    assign macro_raddr = MacroAddrBits'(raddr_i);
 
-    // Columns of 32x46 macros
+    // Columns of macros
     for (genvar c = 0; c < Columns; c++) begin : gen_column
-      fakeregfile_32x46 u_macro (
-          .wclk     (clk_i),
-          .wen_in   (we_i),
-          .waddr_in (waddr_i),
-          .wdata_in (macro_wdata[c*MacroWidth+:MacroWidth]),
-          .wmask_in ({MacroWidth{1'b1}}),
-          .rclk     (clk_i),
-          .ren_in   (re_i),
-          .raddr_in (raddr_i),
-          .rdata_out(macro_rdata[c*MacroWidth+:MacroWidth])
-      );
+      if (MacroDepth == 32) begin : gen_32x46
+        fakeregfile_32x46 u_macro (
+            .wclk     (clk_i),
+            .wen_in   (we_i),
+            .waddr_in (macro_waddr),
+            .wdata_in (macro_wdata[c*MacroWidth+:MacroWidth]),
+            .wmask_in ({MacroWidth{1'b1}}),
+            .rclk     (clk_i),
+            .ren_in   (re_i),
+            .raddr_in (macro_raddr),
+            .rdata_out(macro_rdata[c*MacroWidth+:MacroWidth])
+        );
+      end else if (MacroDepth == 64) begin : gen_64x64
+        fakeregfile_64x64 u_macro (
+            .wclk     (clk_i),
+            .wen_in   (we_i),
+            .waddr_in (macro_waddr),
+            .wdata_in (macro_wdata[c*MacroWidth+:MacroWidth]),
+            .wmask_in ({MacroWidth{1'b1}}),
+            .rclk     (clk_i),
+            .ren_in   (re_i),
+            .raddr_in (macro_raddr),
+            .rdata_out(macro_rdata[c*MacroWidth+:MacroWidth])
+        );
+      end else begin : gen_128x64
+        fakeregfile_128x64 u_macro (
+            .wclk     (clk_i),
+            .wen_in   (we_i),
+            .waddr_in (macro_waddr),
+            .wdata_in (macro_wdata[c*MacroWidth+:MacroWidth]),
+            .wmask_in ({MacroWidth{1'b1}}),
+            .rclk     (clk_i),
+            .ren_in   (re_i),
+            .raddr_in (macro_raddr),
+            .rdata_out(macro_rdata[c*MacroWidth+:MacroWidth])
+        );
+      end
     end
 
     // Hold read data until the next read
@@ -69,8 +100,8 @@ module ol_regfile #(
     assign rdata_o = read_q ? macro_rdata[Width-1:0] : hold_q;
 
     // Check parameters
-    if (Depth != MacroDepth) begin : gen_depth_check
-      $error("ol_regfile on ASAP7 maps only 32-row files over 4,096 bits to macros");
+    if (Depth > 128) begin : gen_depth_check
+      $error("ol_regfile on ASAP7 maps files of at most 128 rows");
     end
   end
 
