@@ -1,8 +1,10 @@
 #!/usr/bin/env python3
 """Summarize the perf runs of the top-level harness against the stated targets."""
 
+import argparse
 import os
 import re
+import subprocess
 import sys
 
 IPC_TARGET = 3.5
@@ -17,18 +19,71 @@ WAYPRED_PROGRAMS = [("perf_ipc", "straight"), ("perf", "dense")]
 FULL_CTRL = 0x3FF
 PLAIN_CTRL = 0x27F
 NO_WAYPRED_CTRL = 0x1FF
+NO_LPBUF_CTRL = 0x37F
+RESIDENT_PROGRAMS = ["ubtbloop"]
 
 
 def parse(path):
-    """Return the perf fields and the verdict of one log."""
-    fields, verdict = None, None
+    """Return the perf fields, the worst branches and the verdict of one log."""
+    fields, verdict, branches = None, None, []
     with open(path) as handle:
         for line in handle:
             if line.startswith("perf: "):
                 fields = dict(item.split("=", 1) for item in line.split()[1:])
+            elif line.startswith("perf_branch: "):
+                branches.append(dict(item.split("=", 1) for item in line.split()[1:]))
             elif re.match(r"^(PASS|FAIL) ", line):
                 verdict = line.strip()
+    if fields is not None:
+        fields["branches"] = branches
     return fields, verdict
+
+
+def locate(addr2line, elf, addresses, problems):
+    """Function and file:line of each address, from the ELF's symbols and debug data."""
+    if not addresses:
+        return {}
+    try:
+        result = subprocess.run([addr2line, "-f", "-s", "-e", elf] + addresses, capture_output=True,
+                                text=True, check=True)
+    except (OSError, subprocess.CalledProcessError) as error:
+        problems.append(f"{elf}: {addr2line} failed: {error}")
+        return {}
+    lines = result.stdout.splitlines()
+    if len(lines) != 2 * len(addresses):
+        problems.append(f"{elf}: {addr2line} gave {len(lines)} lines for {len(addresses)} addresses")
+        return {}
+    return {address: (lines[2 * index], lines[2 * index + 1]) for index, address in enumerate(addresses)}
+
+
+def branch_report(rows, programs, addr2line, problems):
+    """Print the ten conditional branches with the most misses after the warmup, per program."""
+    print()
+    print(f"Conditional branches with the most misses after the warmup, CTRL {FULL_CTRL:#x}, "
+          f"with their share of the program's misses")
+    seen = set()
+    for row in rows:
+        name = row["program"]
+        if ctrl_of(row) != FULL_CTRL or name in seen:
+            continue
+        seen.add(name)
+        total = int(row["cond_warm_miss"])
+        if total == 0:
+            print(f"{name}: no conditional miss after the warmup")
+            continue
+        branches = row["branches"]
+        if not branches:
+            problems.append(f"{name}: {total} conditional misses after the warmup but no perf_branch lines")
+            continue
+        elf = os.path.join(programs, name + ".elf")
+        where = locate(addr2line, elf, [branch["pc"] for branch in branches], problems)
+        print(f"{name}: {total} misses in {int(row['cond_warm'])} conditional branches")
+        print(f"  {'pc':>10} {'misses':>7} {'share':>6} {'executed':>9} {'accuracy':>8}  function, source line")
+        for branch in branches:
+            misses, executed = int(branch["misses"]), int(branch["executed"])
+            function, source = where.get(branch["pc"], ("?", "?"))
+            print(f"  {branch['pc']:>10} {misses:7d} {100.0 * misses / total:5.1f}% {executed:9d} "
+                  f"{shown(share(misses, executed), 8)}  {function}, {source}")
 
 
 def share(part, whole):
@@ -135,6 +190,33 @@ def ipc_report(rows, problems, unmet):
                          f"from redirects, target {IPC_TARGET}")
 
 
+def resident_report(rows, problems, unmet):
+    """Print the delivery rate after the warmup on loops resident in the micro-BTB."""
+    print()
+    print(f"Instructions per cycle to decode after the warmup on loops resident in the micro-BTB, CTRL "
+          f"{NO_LPBUF_CTRL:#x} (LPBUF clear), target {IPC_TARGET} over the whole run after the warmup")
+    print(f"{'program':<10} {'after warmup':>12} {'overall':>7} {'steady':>6} {'override s3':>11} "
+          f"{'cond misses (warm)':>20}  result")
+    for name in RESIDENT_PROGRAMS:
+        row = find(rows, "perf_ipc", name, NO_LPBUF_CTRL)
+        if row is None:
+            problems.append(f"{name}: no perf_ipc run at CTRL {NO_LPBUF_CTRL:#x}, so its throughput is not measured")
+            continue
+        if row.get("warm_ipc", "none") == "none":
+            problems.append(f"{name}: the perf line has no warm_ipc, so the rate after the warmup is not measured")
+            continue
+        if row.get("lpbuf_insns", "none") != "0":
+            problems.append(f"{name}: {row.get('lpbuf_insns', 'none')} instructions from the loop buffer while "
+                            f"CTRL.LPBUF was clear, expected 0")
+        warm = float(row["warm_ipc"])
+        misses = f"{row['cond_warm_miss']} of {row['cond_warm']}"
+        print(f"{name:<10} {warm:12.2f} {float(row['ipc']):7.2f} {float(row['steady_ipc']):6.2f} "
+              f"{row.get('override_s3', 'none'):>11} {misses:>20}  {'met' if warm >= IPC_TARGET else 'NOT MET'}")
+        if warm < IPC_TARGET:
+            unmet.append(f"{name}: {warm:.2f} instructions per cycle after the warmup on loops resident in the "
+                         f"micro-BTB, target {IPC_TARGET}")
+
+
 def waypred_report(rows, problems, unmet):
     """Print BTB reads per predicted block with way prediction on and off."""
     print()
@@ -160,6 +242,11 @@ def waypred_report(rows, problems, unmet):
 
 
 def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("--programs", default="build/sw", help="folder of the program ELF files")
+    parser.add_argument("--addr2line", default="riscv64-unknown-elf-addr2line", help="addr2line of the toolchain")
+    parser.add_argument("logs", nargs="*", help="perf logs of the harness")
+    args = parser.parse_args()
     problems = []
     unmet = []
     rows = []
@@ -168,7 +255,7 @@ def main():
         found = re.search(r"-(\d+)-", os.path.basename(path))
         return int(found.group(1)) if found else 0
 
-    for path in sorted(sys.argv[1:], key=case_index):
+    for path in sorted(args.logs, key=case_index):
         fields, verdict = parse(path)
         if fields is None or verdict is None:
             problems.append(f"{path}: no perf line or verdict")
@@ -225,7 +312,9 @@ def main():
 
     access_report(rows, problems, unmet)
     ipc_report(rows, problems, unmet)
+    resident_report(rows, problems, unmet)
     waypred_report(rows, problems, unmet)
+    branch_report(rows, args.programs, args.addr2line, problems)
 
     # Accuracy targets and drop shares fail the report only when PERF_STRICT is set
     print()

@@ -401,6 +401,8 @@ void Backend::observe(uint64_t now, const BackendDrive& drive, const DecodeLane*
       if (warm) {
         stats_.cond_committed_warm++;
         stats_.cond_mispredicted_warm += entry.mispredicted;
+        stats_.cond_warm_by_pc[entry.pc]++;
+        if (entry.mispredicted) stats_.cond_warm_miss_by_pc[entry.pc]++;
       }
     }
     // Count the returns that an ideal 32-entry return stack on the committed path predicts
@@ -430,6 +432,12 @@ void Backend::observe(uint64_t now, const BackendDrive& drive, const DecodeLane*
 
     if (entry.lane.last || entry.block_end) retire_ok_.insert(entry.block);
     stats_.committed++;
+
+    // Mark the end of the warmup for the delivery rate after it
+    if (stats_.committed == uint64_t(knobs_["warmup"])) {
+      stats_.warm_cycle = now;
+      stats_.warm_delivered = stats_.delivered_correct;
+    }
     commit_idx_++;
     last_commit_ = now;
     if (entry.exit) done_ = true;

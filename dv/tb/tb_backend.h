@@ -8,6 +8,7 @@
 #include <functional>
 #include <set>
 #include <string>
+#include <unordered_map>
 #include <vector>
 
 #include "tb_dut.h"
@@ -26,6 +27,8 @@ struct BackendStats {
   uint64_t last_correct_delivery = 0;
   uint64_t steady_cycles = 0;
   uint64_t steady_delivered = 0;
+  uint64_t warm_cycle = 0;
+  uint64_t warm_delivered = 0;
 
   // Redirects sent, by cause and kind
   uint64_t redirects = 0;
@@ -65,6 +68,10 @@ struct BackendStats {
   uint64_t returns_within_mispredicted = 0;
   uint64_t indirect_committed = 0;
   uint64_t indirect_mispredicted = 0;
+
+  // Conditional branches after the warmup by byte address: executions and misses
+  std::unordered_map<uint64_t, uint64_t> cond_warm_by_pc;
+  std::unordered_map<uint64_t, uint64_t> cond_warm_miss_by_pc;
 };
 
 // What the back end drives in one cycle

@@ -1,5 +1,6 @@
 // Top-level harness: runs one program against the design and the reference model
 
+#include <algorithm>
 #include <cstdio>
 #include <cstring>
 #include <deque>
@@ -1735,6 +1736,11 @@ bool Harness::report() {
       stats.steady_cycles > 0 ? double(stats.steady_delivered) / double(stats.steady_cycles) : 0.0;
   const double locked_ipc =
       replay_.locked_cycles > 0 ? double(replay_.locked_insns) / double(replay_.locked_cycles) : 0.0;
+  const bool warm_known = stats.warm_cycle > 0 && stats.last_correct_delivery > stats.warm_cycle;
+  const std::string warm_ipc =
+      warm_known ? std::to_string(double(stats.delivered_correct - stats.warm_delivered) /
+                                  double(stats.last_correct_delivery - stats.warm_cycle))
+                 : std::string("none");
 
   // Count the served locks, in all and since the last reset, and the served back-to-back pairs
   uint64_t served_locks = 0;
@@ -1885,7 +1891,7 @@ bool Harness::report() {
     return std::to_string(total);
   };
   line("perf: program=" + program_.name() + " test=" + test_ + " seed=" + std::to_string(seed_) +
-       " ipc=" + std::to_string(ipc) + " steady_ipc=" + std::to_string(steady_ipc) +
+       " ipc=" + std::to_string(ipc) + " steady_ipc=" + std::to_string(steady_ipc) + " warm_ipc=" + warm_ipc +
        " steady_cycles=" + std::to_string(stats.steady_cycles) + " cond=" + std::to_string(stats.cond_committed) +
        " cond_miss=" + std::to_string(stats.cond_mispredicted) + " cond_warm=" +
        std::to_string(stats.cond_committed_warm) + " cond_warm_miss=" +
@@ -1905,6 +1911,18 @@ bool Harness::report() {
        " s1_hash=" + hex(s1_hash_) + " train_hash=" + hex(train_hash_) +
        " cycles=" + counter(0x1c8) + " stream=" + hex(stream_hash_) +
        " committed_stream=" + hex(committed_hash_));
+
+  // List the conditional branches with the most misses after the warmup, most first, then by pc
+  std::vector<std::pair<uint64_t, uint64_t>> worst(stats.cond_warm_miss_by_pc.begin(),
+                                                   stats.cond_warm_miss_by_pc.end());
+  std::sort(worst.begin(), worst.end(), [](const auto& a, const auto& b) {
+    return a.second != b.second ? a.second > b.second : a.first < b.first;
+  });
+  if (worst.size() > 10) worst.resize(10);
+  for (const auto& branch : worst) {
+    line("perf_branch: pc=" + hex(branch.first) + " misses=" + std::to_string(branch.second) +
+         " executed=" + std::to_string(stats.cond_warm_by_pc.at(branch.first)));
+  }
   for (const std::string& problem : problems) line("  problem: " + problem);
 
   // Print the verdict

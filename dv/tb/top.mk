@@ -78,11 +78,15 @@ PERF_CASES := perf_ipc/straight/1 perf_ipc/shortloop/1 perf_ipc/lockloop/1 \
 PERF_CASES += perf/fir/1/+ctrl=0x27f perf/qmac/1 perf/qmac/1/+ctrl=0x27f \
   perf_ipc/straight/1/+ctrl=0x1ff perf/dense/1/+ctrl=0x1ff
 
+# Throughput after the warmup on loops resident in the micro-BTB, with the loop buffer off (CTRL 0x37F)
+PERF_CASES += perf_ipc/ubtbloop/1/+ctrl=0x37f
+
 TOP_PROGRAMS := $(call PROG_OUTPUTS,$(PROG_SHORT) pagecross_short)
 DIRECTED_PROGRAMS := $(call PROG_OUTPUTS,$(PROG_SHORT) pagecross_short shortloop straight isolate qmac \
   $(addsuffix _short,$(PROG_DIRECTED)))
 PERF_PROGRAMS := $(call PROG_OUTPUTS,straight shortloop lockloop interp tree sort fir hash loops recurse \
   dense straddle callret qmac)
+PERF_PROGRAMS += $(call PROG_OUTPUTS,ubtbloop)
 
 $(HARNESS_BIN): $(HARNESS_RTL) $(HARNESS_CPP) $(HARNESS_HDRS) $(HARNESS_MODEL_SRCS) $(MODEL_HDRS) \
   $(WAIVERS) dv/tb/top.mk
@@ -119,7 +123,8 @@ test-top-directed: $(HARNESS_BIN) $(DIRECTED_PROGRAMS)
 # Print throughput and accuracy against the targets
 perf: $(HARNESS_BIN) $(PERF_PROGRAMS)
 	-$(call harness_cases,$(PERF_CASES),perf)
-	@python3 dv/tb/perf_report.py $(HARNESS_LOGS)/perf-*.log
+	@python3 dv/tb/perf_report.py --programs $(PROG_BUILD) --addr2line $(PROG_PREFIX)addr2line \
+	  $(HARNESS_LOGS)/perf-*.log
 
 # Check the harness against its behavioural front end, without the design, and check that
 # every fault planted in that front end fails the run

@@ -6,10 +6,13 @@ PROG_PREFIX ?= riscv64-unknown-elf-
 PROG_QEMU ?= qemu-riscv64
 PROG_CHECK ?= scripts/check_trace.py
 PROGRAMS ?= interp tree sort fir hash loops recurse straddle callret dense shortloop straight fencei ecall far
+PROGRAMS += ubtbloop
 PROG_DIRECTED ?= isolate loopexit looptrip loopbreak scbias dispatch aging callret_s4 qmac lpexit lpfence lockloop fencelock
 
 PROG_CFLAGS := -march=rv64gc -mabi=lp64d -O2 -static -nostdlib -nostartfiles -ffreestanding \
   -fno-tree-loop-distribute-patterns -Wall -Wextra -Werror
+# Keep debug data for the source lines of the perf report, which leaves the code unchanged
+PROG_CFLAGS += -g
 PROG_COMMON := $(PROG_DIR)/start.S $(PROG_DIR)/prog.h $(PROG_DIR)/programs.mk
 PROG_SHORT := $(addsuffix _short,$(PROGRAMS))
 PROG_OUTPUTS = $(foreach name,$(1),$(addprefix $(PROG_BUILD)/$(name),.elf .bin .base .trace))
