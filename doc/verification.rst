@@ -351,10 +351,78 @@ same conditional misses after the warmup         ``CTRL`` 0x27F against 0x3FF
 3.5 instructions per cycle to decode             ``perf_ipc`` on ``straight``, on
                                                  ``shortloop`` away from redirects, and on
                                                  ``lockloop`` while the loop buffer delivers
+3.5 instructions per cycle to decode on loops    ``perf_ipc`` on ``ubtbloop`` over the whole
+resident in the micro-BTB                        run after the warmup, ``CTRL`` 0x37F
 BTB reads per block lower with way prediction    ``BTB_READS`` over the predicted blocks on
                                                  ``straight`` and ``dense``, ``CTRL`` 0x3FF
                                                  against 0x1FF
 ================================================ ==========================================
+
+For every program, ``make perf`` also lists the ten conditional branches with the most misses
+after the warmup in its run at ``CTRL`` 0x3FF. Each line gives the address, the misses, their
+share of the program's misses, the executions and the function and source line that
+``addr2line`` reads from the ELF. The programs are compiled with ``-g`` for this, which leaves
+their code unchanged.
+
+``ubtbloop`` runs eight loops of 4 to 8 instructions, starting at different parcels, 120 times
+over. The program has 28 block starts that hold a branch, so its loops stay in the micro-BTB, and
+after a few passes the loop predictor predicts every exit. It runs with the loop buffer off, and
+its rate counts the correct-path instructions delivered from the cycle in which the 50,000th
+instruction commits to the last delivery. Its short variant is one of the random programs.
+
+Accuracy bound
+--------------
+
+``make perf-bound`` runs outside CI. It prints the conditional accuracy after the warmup of the
+last ``make perf`` beside a trace-driven run of the same programs (``dv/model/ol_bound.cpp``), so
+you run ``make perf`` first. The run walks the committed path, which is the same for every seed,
+block by block. Blocks are formed as a warm BTB of unlimited size would form them, with the slot
+merge rules of the microarchitecture specification, and a block ends at its first taken or
+mispredicted branch. Each block is predicted with the model's TAGE pick, loop predictor and
+corrector rules and trained at once, so no training is delayed, dropped or filtered. The history
+receives the bits that the design's flush would leave.
+
+============== ===================================================================================
+Configuration  Sizes
+============== ===================================================================================
+``design``     The design's tables and hashes. The rows and tags of the first 20,000 blocks are
+               checked against the model's hash functions.
+``ideal``      Six tagged tables of 64K entries (32K rows of two slots) with 16-bit tags and
+               histories of 8, 19, 46, 111, 266 and 640 bits, a bimodal of 64K blocks with its own
+               hysteresis, a corrector of 64K rows, and the 32-entry loop predictor
+============== ===================================================================================
+
+``BOUND_CONFIGS`` names other configurations as a base followed by modifiers, for example
+``make perf-bound BOUND_CONFIGS="design design+alloc=2"``. The modifiers are ``delay=N`` (train
+N blocks after the prediction), ``rows=N`` (2^N rows per table), ``tags=N``, ``hist=N``
+(geometric histories from 8 to N bits), ``designtags``, ``designhist``, ``nosc``, ``noloop``,
+``scthr=N`` (a fixed corrector threshold), ``alt=N`` (N adaptive use-alt-on-new counters in place
+of the fixed rule), ``path`` (path history in the row hash), ``tagskew`` (tag folds apart from the
+row fold), ``alloc=N`` (up to N entries allocated on a misprediction) and ``aging=N``. After the
+table the target lists, for each program below 98%, the ten branches with the most misses in
+``make perf`` with their misses in each configuration.
+
+The last run gave the figures below (conditional accuracy after the warmup, misses in brackets).
+At the design's sizes the trace-driven run is within 0.1 point of ``make perf`` on tree, sort, hash
+and interp. It predicts dense 3.1 points and loops 0.4 points worse than the design, for a
+reason not yet found, so the bound of those two programs is not meaningful.
+
+=========== ================= ================= =================
+Program     ``make perf``     ``design``        ``ideal``
+=========== ================= ================= =================
+shortloop   95.36% (152)      96.88% (102)      96.88% (102)
+lockloop    99.99% (1)        99.99% (1)        99.99% (1)
+interp      98.51% (225)      98.53% (222)      98.51% (225)
+tree        83.70% (6,134)    83.62% (6,161)    84.03% (6,010)
+sort        83.28% (8,796)    83.20% (8,840)    83.61% (8,622)
+fir         99.45% (133)      99.56% (107)      99.59% (99)
+hash        92.01% (3,062)    92.04% (3,050)    92.02% (3,058)
+loops       99.83% (48)       99.44% (158)      99.86% (40)
+recurse     99.98% (1)        99.98% (1)        99.98% (1)
+dense       97.45% (333)      94.38% (735)      93.29% (878)
+straddle    99.90% (1)        99.90% (1)        99.90% (1)
+qmac        100.00% (1)       100.00% (1)       100.00% (1)
+=========== ================= ================= =================
 
 Loop buffer sequencer testbench
 -------------------------------
