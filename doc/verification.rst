@@ -404,8 +404,10 @@ table the target lists, for each program below 98%, the ten branches with the mo
 
 The last run gave the figures below (conditional accuracy after the warmup, misses in brackets).
 At the design's sizes the trace-driven run is within 0.1 point of ``make perf`` on tree, sort, hash
-and interp. It predicts dense 3.1 points and loops 0.4 points worse than the design, for a
-reason not yet found, so the bound of those two programs is not meaningful.
+and interp. It predicts dense 1.8 points and loops 0.4 points worse than the design. Both depend
+on which table each misprediction allocates in: with two allocations per misprediction
+(``design+alloc=2``) the run gives 99.82% on dense and 99.86% on loops. The ``ideal`` figure is
+therefore no upper bound for these two programs.
 
 =========== ================= ================= =================
 Program     ``make perf``     ``design``        ``ideal``
@@ -414,12 +416,12 @@ shortloop   95.36% (152)      96.88% (102)      96.88% (102)
 lockloop    99.99% (1)        99.99% (1)        99.99% (1)
 interp      98.51% (225)      98.53% (222)      98.51% (225)
 tree        83.70% (6,134)    83.62% (6,161)    84.03% (6,010)
-sort        83.28% (8,796)    83.20% (8,840)    83.61% (8,622)
+sort        83.28% (8,796)    83.21% (8,832)    83.81% (8,518)
 fir         99.45% (133)      99.56% (107)      99.59% (99)
 hash        92.01% (3,062)    92.04% (3,050)    92.02% (3,058)
 loops       99.83% (48)       99.44% (158)      99.86% (40)
 recurse     99.98% (1)        99.98% (1)        99.98% (1)
-dense       97.45% (333)      94.38% (735)      93.29% (878)
+dense       97.45% (333)      95.61% (574)      95.30% (615)
 straddle    99.90% (1)        99.90% (1)        99.90% (1)
 qmac        100.00% (1)       100.00% (1)       100.00% (1)
 =========== ================= ================= =================

@@ -472,8 +472,9 @@ Result Bound::run(const tb::Program& program, std::string* error) {
         if (slots.size() == 3) {
           btb.len = slots[2].pos;
           slots.pop_back();
+        } else if (end_pos >= btb.len) {
+          btb.len = ol::kBlockParcels;
         }
-        if (end_pos >= btb.len && slots.size() < 3) btb.len = std::max<uint8_t>(btb.len, ol::kBlockParcels);
         btb.slot[0] = slots.size() > 0 ? slots[0] : ol::SlotInfo{};
         btb.slot[1] = slots.size() > 1 ? slots[1] : ol::SlotInfo{};
       }
