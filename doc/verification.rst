@@ -359,10 +359,10 @@ BTB reads per block lower with way prediction    ``BTB_READS`` over the predicte
 ================================================ ==========================================
 
 For every program, ``make perf`` also lists the ten conditional branches with the most misses
-after the warmup in its run at ``CTRL`` 0x3FF. Each line gives the address, the misses, their
-share of the program's misses, the executions and the function and source line that
-``addr2line`` reads from the ELF. The programs are compiled with ``-g`` for this, which leaves
-their code unchanged.
+after the warmup in its run at ``CTRL`` 0x3FF, or in its one run for ``ubtbloop``. Each line
+gives the address, the misses, their share of the program's misses, the executions and the
+function and source line that ``addr2line`` reads from the ELF. The programs are compiled with
+``-g`` for this, which leaves their code unchanged.
 
 ``ubtbloop`` runs eight loops of 4 to 8 instructions, starting at different parcels, 120 times
 over. The program has 28 block starts that hold a branch, so its loops stay in the micro-BTB, and

@@ -59,14 +59,16 @@ def locate(addr2line, elf, addresses, problems):
 def branch_report(rows, programs, addr2line, problems):
     """Print the ten conditional branches with the most misses after the warmup, per program."""
     print()
-    print(f"Conditional branches with the most misses after the warmup, CTRL {FULL_CTRL:#x}, "
-          f"with their share of the program's misses")
+    print(f"Conditional branches with the most misses after the warmup, CTRL {FULL_CTRL:#x} or, for a program "
+          f"without such a run, its own CTRL value, with their share of the program's misses")
     seen = set()
-    for row in rows:
+    for row in sorted(rows, key=lambda row: ctrl_of(row) != FULL_CTRL):
         name = row["program"]
-        if ctrl_of(row) != FULL_CTRL or name in seen:
+        if name in seen:
             continue
         seen.add(name)
+        if ctrl_of(row) != FULL_CTRL:
+            name = f"{name} (CTRL {ctrl_of(row):#x})"
         total = int(row["cond_warm_miss"])
         if total == 0:
             print(f"{name}: no conditional miss after the warmup")
@@ -75,7 +77,7 @@ def branch_report(rows, programs, addr2line, problems):
         if not branches:
             problems.append(f"{name}: {total} conditional misses after the warmup but no perf_branch lines")
             continue
-        elf = os.path.join(programs, name + ".elf")
+        elf = os.path.join(programs, row["program"] + ".elf")
         where = locate(addr2line, elf, [branch["pc"] for branch in branches], problems)
         print(f"{name}: {total} misses in {int(row['cond_warm'])} conditional branches")
         print(f"  {'pc':>10} {'misses':>7} {'share':>6} {'executed':>9} {'accuracy':>8}  function, source line")
