@@ -100,8 +100,6 @@ struct BranchCount {
 struct Result {
   uint64_t cond = 0;
   uint64_t misses = 0;
-  uint64_t loop_used = 0;
-  uint64_t sc_reversed = 0;
   std::unordered_map<uint64_t, BranchCount> by_pc;
 };
 
@@ -412,10 +410,6 @@ Result Bound::run(const tb::Program& program, std::string* error) {
           BranchCount& count = result.by_pc[pc];
           count.executed++;
           count.misses += miss;
-          if (known) {
-            result.loop_used += meta.loop.used && meta.loop.slot == slot;
-            result.sc_reversed += (meta.sc.reversed >> slot) & 1;
-          }
         }
         if (known) {
           update.cond_valid |= uint8_t(1u << slot);
