@@ -167,10 +167,15 @@ module ol_ftq_outcome
   end
 
   // Record resolved indirect targets
+  // Two resolutions and a redirect can each write a target in one cycle, so every writer has its
+  // own register file and a per-entry source names the one written last.
+  localparam int unsigned TargetSources = ResolvePorts + 1;
+  localparam int unsigned RedirectSource = ResolvePorts;
+  typedef logic [$clog2(TargetSources)-1:0] target_source_t;
+
   logic [Entries-1:0] target_valid_q;
   logic [Entries-1:0] target_slot_q;
-  logic [Entries-1:0] target_rvc_q;
-  pc_t target_q[Entries];
+  target_source_t target_source_q[Entries];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -196,22 +201,19 @@ module ol_ftq_outcome
     for (int e = 0; e < Entries; e++) begin
       for (int l = 0; l < ResolvePorts; l++) begin
         if (resolve_sel[l][e] && resolve_target_hit[l] != 2'b00) begin
-          target_slot_q[e] <= resolve_target_hit[l][1];
-          target_rvc_q[e] <= resolve_i[l].rvc;
-          target_q[e] <= resolve_i[l].target;
+          target_slot_q[e]   <= resolve_target_hit[l][1];
+          target_source_q[e] <= target_source_t'(l);
         end
       end
       if (redir_sel[e] && redir_target_hit != 2'b00) begin
-        target_slot_q[e] <= redir_target_hit[1];
-        target_rvc_q[e] <= redir_i.rvc;
-        target_q[e] <= redir_i.target;
+        target_slot_q[e]   <= redir_target_hit[1];
+        target_source_q[e] <= target_source_t'(RedirectSource);
       end
     end
   end
 
   // Record the branch a back-end redirect cut the block at
   logic [Entries-1:0] new_valid_q;
-  new_branch_t new_q[Entries];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -228,16 +230,86 @@ module ol_ftq_outcome
     end
   end
 
-  always_ff @(posedge clk_i) begin
-    for (int e = 0; e < Entries; e++) begin
-      if (redir_sel[e] && backend_i && redir_new) begin
-        new_q[e].pos <= redir_i.off;
-        new_q[e].kind <= redir_i.kind;
-        new_q[e].rvc <= redir_i.rvc;
-        new_q[e].target <= redir_i.target;
-      end
+  // Keep resolved targets in one register file per resolution lane, read for the next head
+  // The interface has a resolution arrive strictly before its commit, so a write never meets the
+  // read of the head it retires with, and the rows need no forwarding.
+  typedef struct packed {
+    logic rvc;
+    pc_t  target;
+  } resolve_row_t;
+
+  logic [ResolvePorts-1:0] resolve_we;
+  resolve_row_t [ResolvePorts-1:0] resolve_row;
+
+  for (genvar l = 0; l < ResolvePorts; l++) begin : gen_resolve_file
+    logic [$bits(resolve_row_t)-1:0] rdata;
+
+    assign resolve_we[l] = resolve_fire_i[l] && resolve_target_hit[l] != 2'b00;
+
+    ol_regfile #(
+        .Depth(Entries),
+        .Width($bits(resolve_row_t))
+    ) u_target (
+        .clk_i  (clk_i),
+        .we_i   (resolve_we[l]),
+        .waddr_i(idx_of(resolve_i[l].id)),
+        .wdata_i({resolve_i[l].rvc, resolve_i[l].target}),
+        .re_i   (1'b1),
+        .raddr_i(idx_of(head_next_i)),
+        .rdata_o(rdata)
+    );
+
+    assign resolve_row[l] = resolve_row_t'(rdata);
+  end
+
+  // Keep the redirect's branch in a register file, read for the next head
+  // A redirect and the commit of its block may meet in one cycle and retire the block in the
+  // next, so a write to the row being read is forwarded. The row serves both the cut branch and
+  // a redirected indirect target, because a later redirect of the block never cuts after the
+  // earlier one.
+  logic redir_we;
+  new_branch_t redir_wdata;
+  logic [$bits(new_branch_t)-1:0] redir_rdata;
+  logic redir_forward_q;
+  new_branch_t redir_forward_row_q;
+  new_branch_t redir_row;
+
+  assign redir_we = redir_valid_i && backend_i && (redir_new || redir_target_hit != 2'b00);
+  assign redir_wdata = '{
+          pos: redir_i.off,
+          kind: redir_i.kind,
+          rvc: redir_i.rvc,
+          target: redir_i.target
+      };
+
+  ol_regfile #(
+      .Depth(Entries),
+      .Width($bits(new_branch_t))
+  ) u_redirect (
+      .clk_i  (clk_i),
+      .we_i   (redir_we),
+      .waddr_i(idx_of(redir_i.id)),
+      .wdata_i(redir_wdata),
+      .re_i   (1'b1),
+      .raddr_i(idx_of(head_next_i)),
+      .rdata_o(redir_rdata)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      redir_forward_q <= 1'b0;
+    end else begin
+      redir_forward_q <= redir_we && idx_of(redir_i.id) == idx_of(head_next_i);
     end
   end
+
+  always_ff @(posedge clk_i) begin
+    if (redir_we) begin
+      redir_forward_row_q <= redir_wdata;
+    end
+  end
+
+  assign redir_row = redir_forward_q ? redir_forward_row_q : new_branch_t'(redir_rdata);
 
   // Metadata array, read for the next head ahead of its retirement
   // The block start, context and slots ride along, because only retirement reads them here and a
@@ -299,6 +371,7 @@ module ol_ftq_outcome
   logic [1:0] head_cond_taken;
   logic head_target_valid;
   logic head_target_slot;
+  target_source_t head_target_source;
   logic head_target_rvc;
   pc_t head_target;
   logic head_new_valid;
@@ -309,23 +382,32 @@ module ol_ftq_outcome
     head_cond_taken = '0;
     head_target_valid = 1'b0;
     head_target_slot = 1'b0;
-    head_target_rvc = 1'b0;
-    head_target = '0;
+    head_target_source = '0;
     head_new_valid = 1'b0;
-    head_new = '0;
     for (int e = 0; e < Entries; e++) begin
       if (head_onehot_q[e]) begin
         head_cond_valid |= cond_valid_q[e];
         head_cond_taken |= cond_taken_q[e];
         head_target_valid |= target_valid_q[e];
         head_target_slot |= target_slot_q[e];
-        head_target_rvc |= target_rvc_q[e];
-        head_target |= target_q[e];
+        head_target_source |= target_source_q[e];
         head_new_valid |= new_valid_q[e];
-        head_new |= new_q[e];
       end
     end
   end
+
+  // Take the target from the file its last writer used
+  always_comb begin
+    head_target_rvc = redir_row.rvc;
+    head_target = redir_row.target;
+    for (int l = 0; l < ResolvePorts; l++) begin
+      if (head_target_source == target_source_t'(l)) begin
+        head_target_rvc = resolve_row[l].rvc;
+        head_target = resolve_row[l].target;
+      end
+    end
+  end
+  assign head_new = redir_row;
 
   // Form the commit update of the retiring entry
   pc_t head_start;
@@ -411,6 +493,20 @@ module ol_ftq_outcome
   assert property (@(posedge clk_i) disable iff (!rst_ni) head_onehot_q == entry_mask_t'(1) << head_idx);
   UpdateOnRetire_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni) upd_valid_o |-> retire_i);
+
+  // Target rows are fresh when their block retires
+  for (genvar l = 0; l < ResolvePorts; l++) begin : gen_target_asserts
+    ResolveRowFresh_A :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) resolve_we[l] && idx_of(
+        resolve_i[l].id
+    ) == idx_of(
+        head_next_i
+    ) |=> !retire_i);
+  end
+  RedirectRowShared_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      retire_i && recorded_new && indirect_resolved |->
+      head_target_source != target_source_t'(RedirectSource));
 `endif
 
 endmodule
