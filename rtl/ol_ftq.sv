@@ -104,7 +104,6 @@ module ol_ftq
     blk_len_t len;
     logic     taken;
     logic     tslot;
-    pc_t      next;
   } entry_pred_t;
 
   // Queue pointers (block IDs with wrap bit)
@@ -113,6 +112,10 @@ module ol_ftq
   ftq_id_t used;
 
   // Entry storage
+  // The start, length and slot kinds and positions stay in flops, because a redirect, two
+  // resolutions and four commit lanes read them in the cycle their IDs arrive on the ports. The
+  // targets and the next address have readers that know their entry a cycle ahead, so they sit in
+  // register files.
   entry_pred_t pred_q[Entries];
   slot_info_t [1:0] slot_q[Entries];
   ctx_id_t ctx_q[Entries];
@@ -139,6 +142,15 @@ module ol_ftq
   endfunction
   /* verilator lint_on UNUSEDSIGNAL */
 
+  // Readers of the block start copies
+  localparam int unsigned StartFetch = 0;
+  localparam int unsigned StartPrefetch = 1;
+  localparam int unsigned StartViewNext = 2;
+  localparam int unsigned StartPrevious = 3;
+  localparam int unsigned StartReaders = 4;
+
+  pc_t [StartReaders-1:0] start_read;
+
   // Queue occupancy and allocation
   logic flush_take;
   ftq_id_t flush_tail;
@@ -158,7 +170,7 @@ module ol_ftq
 
   assign prev_idx = idx_of(tail_q) - ftq_idx_t'(1);
   assign alloc_contiguous = allocated_q &&
-      alloc_pred_i.start == pred_q[prev_idx].start + pc_t'(pred_q[prev_idx].len);
+      alloc_pred_i.start == start_read[StartPrevious] + pc_t'(pred_q[prev_idx].len);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -366,16 +378,11 @@ module ol_ftq
         slot_q[e] <= final_pred_i.slot;
         pred_q[e].taken <= final_pred_i.taken;
         pred_q[e].tslot <= final_pred_i.tslot;
-        pred_q[e].next <= final_pred_i.next;
-      end
-      if (ras_fix_q && ras_fix_idx_q == ftq_idx_t'(e)) begin
-        pred_q[e].next <= ras_restore_pc_i;
       end
       if (redir_sel[e]) begin
         pred_q[e].len   <= redir_cut;
         pred_q[e].taken <= redir_taken;
         pred_q[e].tslot <= redir_taken && redir_slot_hit[1];
-        pred_q[e].next  <= redir.target;
       end
     end
   end
@@ -416,35 +423,39 @@ module ol_ftq
 
   // Fetch requests, kill and prefetch hints
   ftq_id_t fetch_id;
-  ftq_id_t prefetch_id;
+  ftq_id_t fetch_next_id;
+  ftq_id_t prefetch_next_id;
   logic fetch_fire;
 
   ol_ftq_fetch u_fetch (
-      .clk_i           (clk_i),
-      .rst_ni          (rst_ni),
-      .ready_i         (ready_i),
-      .head_i          (head_q),
-      .tail_i          (tail_q),
-      .replay_i        (replay_mask),
-      .flush_take_i    (source_take),
-      .flush_tail_i    (source_tail),
-      .req_valid_o     (fetch_req_valid_o),
-      .req_ready_i     (fetch_req_ready_i),
-      .req_id_o        (fetch_id),
-      .kill_o          (fetch_kill_o),
-      .rsp_fire_i      (fetch_rsp_fire_i),
-      .rsp_id_o        (rsp_id_o),
-      .prefetch_valid_o(prefetch_valid_o),
-      .prefetch_ready_i(prefetch_ready_i),
-      .prefetch_id_o   (prefetch_id)
+      .clk_i             (clk_i),
+      .rst_ni            (rst_ni),
+      .ready_i           (ready_i),
+      .head_i            (head_q),
+      .head_next_i       (head_d),
+      .tail_i            (tail_q),
+      .tail_next_i       (tail_d),
+      .replay_i          (replay_mask),
+      .flush_take_i      (source_take),
+      .flush_tail_i      (source_tail),
+      .req_valid_o       (fetch_req_valid_o),
+      .req_ready_i       (fetch_req_ready_i),
+      .req_id_o          (fetch_id),
+      .req_next_id_o     (fetch_next_id),
+      .kill_o            (fetch_kill_o),
+      .rsp_fire_i        (fetch_rsp_fire_i),
+      .rsp_id_o          (rsp_id_o),
+      .prefetch_valid_o  (prefetch_valid_o),
+      .prefetch_ready_i  (prefetch_ready_i),
+      .prefetch_next_id_o(prefetch_next_id)
   );
 
   always_comb begin
     fetch_req_o = '0;
-    fetch_req_o.pc = pred_q[idx_of(fetch_id)].start;
+    fetch_req_o.pc = start_read[StartFetch];
     fetch_req_o.id = fetch_id;
     prefetch_o = '0;
-    prefetch_o.pc = pred_q[idx_of(prefetch_id)].start;
+    prefetch_o.pc = start_read[StartPrefetch];
   end
   assign fetch_fire = fetch_req_valid_o && fetch_req_ready_i;
 
@@ -458,6 +469,53 @@ module ol_ftq
     end else begin
       head_q <= head_d;
       tail_q <= tail_d;
+    end
+  end
+
+  // Copy the block start into one register file per reader that knows its entry a cycle ahead
+  // An allocation to the row being read is forwarded, because the file returns the row as it was
+  // before the write.
+  ftq_idx_t [StartReaders-1:0] start_raddr;
+  logic [StartReaders-1:0] start_forward_q;
+  pc_t alloc_start_q;
+
+  assign start_raddr[StartFetch] = idx_of(fetch_next_id);
+  assign start_raddr[StartPrefetch] = idx_of(prefetch_next_id);
+  assign start_raddr[StartViewNext] = idx_of(view_next_id_i) + ftq_idx_t'(1);
+  assign start_raddr[StartPrevious] = idx_of(tail_d) - ftq_idx_t'(1);
+
+  for (genvar r = 0; r < StartReaders; r++) begin : gen_start_file
+    logic [$bits(pc_t)-1:0] rdata;
+
+    ol_regfile #(
+        .Depth(Entries),
+        .Width($bits(pc_t))
+    ) u_start (
+        .clk_i  (clk_i),
+        .we_i   (alloc_fire),
+        .waddr_i(idx_of(tail_q)),
+        .wdata_i(alloc_pred_i.start),
+        .re_i   (1'b1),
+        .raddr_i(start_raddr[r]),
+        .rdata_o(rdata)
+    );
+
+    assign start_read[r] = start_forward_q[r] ? alloc_start_q : pc_t'(rdata);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      start_forward_q <= '0;
+    end else begin
+      for (int r = 0; r < StartReaders; r++) begin
+        start_forward_q[r] <= alloc_fire && idx_of(tail_q) == start_raddr[r];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (alloc_fire) begin
+      alloc_start_q <= alloc_pred_i.start;
     end
   end
 
@@ -543,6 +601,61 @@ module ol_ftq
 
   assign view_row = view_forward_q ? view_forward_row_q : view_row_t'(view_rdata);
 
+  // Keep the next address in a register file read for the next viewed block
+  // A redirect and the return-stack fix after a decode redirect win the write port over the final
+  // write. The final write they displace is always to a block that the same flush removes.
+  logic next_we;
+  ftq_idx_t next_waddr;
+  pc_t next_wdata;
+  logic [$bits(pc_t)-1:0] next_rdata;
+  logic next_forward_q;
+  pc_t next_forward_pc_q;
+  pc_t next_read;
+
+  always_comb begin
+    next_we = 1'b1;
+    next_waddr = idx_of(final_id_i);
+    next_wdata = final_pred_i.next;
+    if (redir_take) begin
+      next_waddr = redir_idx;
+      next_wdata = redir.target;
+    end else if (ras_fix_q) begin
+      next_waddr = ras_fix_idx_q;
+      next_wdata = ras_restore_pc_i;
+    end else if (!final_valid_i) begin
+      next_we = 1'b0;
+    end
+  end
+
+  ol_regfile #(
+      .Depth(Entries),
+      .Width($bits(pc_t))
+  ) u_next (
+      .clk_i  (clk_i),
+      .we_i   (next_we),
+      .waddr_i(next_waddr),
+      .wdata_i(next_wdata),
+      .re_i   (1'b1),
+      .raddr_i(idx_of(view_next_id_i)),
+      .rdata_o(next_rdata)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      next_forward_q <= 1'b0;
+    end else begin
+      next_forward_q <= next_we && next_waddr == idx_of(view_next_id_i);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (next_we) begin
+      next_forward_pc_q <= next_wdata;
+    end
+  end
+
+  assign next_read = next_forward_q ? next_forward_pc_q : pc_t'(next_rdata);
+
   // Entry view for predecode
   ftq_idx_t view_idx;
   ftq_id_t  view_next_id;
@@ -558,7 +671,7 @@ module ol_ftq
     view_pred_o.slot = view_row.slot;
     view_pred_o.taken = pred_q[view_idx].taken;
     view_pred_o.tslot = pred_q[view_idx].tslot;
-    view_pred_o.next = pred_q[view_idx].next;
+    view_pred_o.next = next_read;
     if (ras_fix_q && ras_fix_idx_q == view_idx) begin
       view_pred_o.next = ras_restore_pc_i;
     end
@@ -566,7 +679,7 @@ module ol_ftq
   assign view_ctx_o = ctx_q[view_idx];
   assign view_mark_o = mark_q[view_idx];
   assign view_next_valid_o = age_of(view_next_id, head_q) < used;
-  assign view_next_start_o = pred_q[idx_of(view_next_id)].start;
+  assign view_next_start_o = start_read[StartViewNext];
   assign head_o = head_q;
 
   // Context IDs held by live entries
@@ -712,6 +825,25 @@ module ol_ftq
   // Retirement takes a final entry
   RetireFinal_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni) retire |-> final_q[head_idx]);
+  // Writes that lose the next-address port belong to blocks the same flush removes
+  NextFinalDisplaced_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      final_valid_i && (redir_take || ras_fix_q) |->
+      flush_take && final_age >= age_of(
+      flush_tail, head_q
+  ));
+  NextFixDisplaced_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ras_fix_q && redir_take |-> redir_idx == ras_fix_idx_q ||
+      {1'b0, ras_fix_idx_q - head_idx} >= age_of(
+      flush_tail, head_q
+  ));
+
+  // Predecode names the viewed block a cycle ahead
+  ViewAnnounced_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 1'b1 |=> view_id_i == $past(
+      view_next_id_i
+  ));
   SourceTail_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       flush_take |-> source_tail[flush_o.src] == flush_tail && source_take[flush_o.src]);
