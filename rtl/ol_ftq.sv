@@ -113,9 +113,11 @@ module ol_ftq
 
   // Entry storage
   // The start, length and slot kinds and positions stay in flops, because a redirect, two
-  // resolutions and four commit lanes read them in the cycle their IDs arrive on the ports. The
-  // targets and the next address have readers that know their entry a cycle ahead, so they sit in
-  // register files.
+  // resolutions and four commit lanes read them in the cycle their IDs arrive on the ports. Of the
+  // slots only these fields are read here, so synthesis keeps no slot target in flops. Readers
+  // that know their entry a cycle ahead take the start and the next address from register files.
+  // Context IDs and loop-buffer marks stay in flops, because the in-use mask and the fetch skip
+  // read every entry in every cycle.
   entry_pred_t pred_q[Entries];
   slot_info_t [1:0] slot_q[Entries];
   ctx_id_t ctx_q[Entries];
@@ -602,8 +604,9 @@ module ol_ftq
   assign view_row = view_forward_q ? view_forward_row_q : view_row_t'(view_rdata);
 
   // Keep the next address in a register file read for the next viewed block
-  // A redirect and the return-stack fix after a decode redirect win the write port over the final
-  // write. The final write they displace is always to a block that the same flush removes.
+  // A redirect wins the write port over a final write, whose block it removes. The return-stack
+  // fix comes in the cycle after a decode redirect, which has emptied S2 to S4, so it meets no
+  // final write.
   logic next_we;
   ftq_idx_t next_waddr;
   pc_t next_wdata;

@@ -124,6 +124,7 @@ module ol_ftq_outcome
   assign redir_new = redir_taken_i && redir_slot_hit_i == 2'b00;
 
   // Record conditional outcomes
+  // Outcomes stay in flops, because two resolutions and a redirect can write one entry in a cycle.
   logic [1:0] cond_valid_q[Entries];
   logic [1:0] cond_taken_q[Entries];
 
