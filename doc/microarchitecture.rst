@@ -228,6 +228,68 @@ fires for its target in cycle d + 2. When a back-end redirect arrives on the por
 checkpoint read of cycle d is the back-end redirect's, because its flush in cycle d + 1 replaces
 the decode redirect's restore.
 
+Fetch target queue storage
+--------------------------
+
+``ol_ftq`` keeps each field of an entry where its readers can reach it. A field that is read in
+the cycle its block ID arrives on a port (a redirect, a resolution or a commit lane), or that is
+read for every entry at once, is held in flops. A field whose reader knows its entry a cycle ahead
+is held in an ``ol_regfile`` of 32 rows, one file per reader, and the reader addresses the file
+with the entry it will read in the next cycle. A write to the row being read in the same cycle
+is forwarded from a register, because the file returns the row as it was before the write.
+
+======================== ============================== ================================ ====================================
+Field                    Storage                        Written                          Read
+======================== ============================== ================================ ====================================
+Start                    Flops                          Allocation                       Redirect flush (path bits, pushed
+                                                                                         return address)
+Start                    Four register files            Allocation                       Fetch request, prefetch hint,
+                                                                                         ``view_next_start_o``, contiguity
+                                                                                         of the next allocation
+Length, taken slot       Flops                          Allocation (length), S3, S4,     Commit lanes, redirect, retirement,
+                                                        redirect                         view
+Slot valid, position,    Flops                          S4                               Redirect, resolutions
+kind
+Context ID, loop-buffer  Flops                          Allocation, S3 (mark)            In-use mask, fetch skip, view,
+mark                                                                                     retirement (mark)
+Start, slots             View register file             S4                               View
+Next address             Register file                  S4, redirect, return-stack fix   View
+Start, context ID,       Metadata register file         S4                               Retirement
+slots, metadata
+Outcomes and their flags Flops                          Resolutions, back-end redirect   Retirement
+Resolved target          One register file per          Resolution                       Retirement
+                         resolution lane
+Cut branch or            Register file                  Back-end redirect                Retirement
+redirected target
+======================== ============================== ================================ ====================================
+
+The four start files are read at the next fetch pointer, at the next prefetch hint (formed from
+the next values of the pointers by the same rule as the hint itself), at the block after
+``view_next_id_i`` and at the entry before the next tail. The view and next-address files are read
+at ``view_next_id_i``, which is therefore the block that ``view_id_i`` names in the next cycle. The
+retirement files are read at the next head. Every file except the metadata file is read in every
+cycle. The metadata file is read when the head moves and again after an S4 write to the head's
+row, and retirement never meets such a write in the cycle before it.
+
+The next-address file has one write port. A redirect takes it ahead of an S4 write, whose block
+the same flush removes. The return-stack fix comes in the cycle after a decode redirect, which has
+emptied S2 to S4, so it never meets an S4 write. A redirect in that cycle names the fixed block or
+an older one and takes the port.
+
+A resolved indirect target can come from either resolution lane and from the back-end redirect in
+one cycle, so each writer has its own file, and a flop per entry names the file written last.
+The branch a back-end redirect cuts a block at and a target the redirect resolves share the
+redirect's row. A later redirect of the same block names an instruction no younger than the
+earlier one, so a target it overwrites lies past the cut and is never used. The resolution files
+are not forwarded, because a resolution arrives strictly before the commit of its branch. The
+redirect file is forwarded, because a redirect and the commit of its block can share a cycle and
+retire the block in the next.
+
+Some fields are held more than once, one copy per reader: the start in flops, in the four start
+files, in the view file and in the metadata file, the slots in flops, in the view file and in the
+metadata file, and the context ID in flops and in the metadata file. Each file copy replaces a
+read port of 32 flop entries.
+
 Predecode
 ---------
 
