@@ -168,6 +168,10 @@ module tb_ftq;
   bit m_req[Ids];
   bit m_rsp[Ids];
   bit m_hinted[Ids];
+  // Cycles of the last allocation, next-address write and redirect record of each block
+  int m_alloc_at[Ids];
+  int m_next_at[Ids];
+  int m_record_at[Ids];
   int m_ninsn[Ids];
   int m_ioff[Ids][17];
   bit m_irvc[Ids][17];
@@ -263,6 +267,11 @@ module tb_ftq;
   int cov_carried_empty;
   int cov_rule5;
   int cov_rule4;
+  int cov_fresh_fetch;
+  int cov_fresh_hint;
+  int cov_fresh_next_start;
+  int cov_fresh_view_next;
+  int cov_fresh_record;
   bit last_be_valid;
   ftq_id_t last_be_id;
   parcel_t last_be_off;
@@ -711,10 +720,13 @@ module tb_ftq;
   // Clear the model
   task automatic model_reset();
     for (int i = 0; i < Ids; i++) begin
-      m_live[i]  = 1'b0;
+      m_live[i] = 1'b0;
       m_final[i] = 1'b0;
-      m_done[i]  = 1'b0;
+      m_done[i] = 1'b0;
       m_built[i] = 1'b0;
+      m_alloc_at[i] = -10;
+      m_next_at[i] = -10;
+      m_record_at[i] = -10;
     end
     any_alloc = 1'b0;
     view_next_id = '0;
@@ -1123,6 +1135,7 @@ module tb_ftq;
     if (fetch_req_valid && nreq >= 0) begin
       check(fetch_req.id == ftq_id_t'(nreq) && fetch_req.pc == m_pred[nreq].start, $sformatf(
             "fetch request %0d expected %0d", fetch_req.id, nreq));
+      cov_fresh_fetch += int'(m_alloc_at[nreq] == cycle - 1);
     end
     if (latency_alloc_at == cycle - 1 && be_at == cycle - 3 && !flush_expected) begin
       n_latency_checks++;
@@ -1145,6 +1158,7 @@ module tb_ftq;
       id = block_of_pc(prefetch.pc);
       check(id >= 0, "prefetch of a block not in flight");
       if (id >= 0) begin
+        cov_fresh_hint += int'(m_alloc_at[id] == cycle - 1);
         distance = next_request() < 0 ? 0 :
             int'(age(ftq_id_t'(id))) - int'(age(ftq_id_t'(next_request())));
         if (!(pf_offered && pf_offered_pc == prefetch.pc)) begin
@@ -1186,6 +1200,7 @@ module tb_ftq;
       if (upd_valid) begin
         check(upd == u, $sformatf("update %s expected %s", fmt_update(upd), fmt_update(u)));
         n_updates++;
+        cov_fresh_record += int'(m_record_at[m_head] == cycle - 1);
       end
     end else begin
       check(!upd_valid, "update without retirement");
@@ -1210,10 +1225,12 @@ module tb_ftq;
       check(same_pred(view_pred, expected, m_tslot_known[view_id]), $sformatf(
             "view of block %0d %s expected %s", view_id, fmt_pred(view_pred), fmt_pred(expected)));
       check(view_ctx == m_ctx[view_id], "view context");
+      cov_fresh_view_next += int'(m_next_at[view_id] == cycle - 1);
     end
     check(view_next_valid == is_live(view_id + 1'b1), "view next valid");
     if (is_live(view_id + 1'b1)) begin
       check(view_next_start == m_pred[view_id+1'b1].start, "view next start");
+      cov_fresh_next_start += int'(m_alloc_at[view_id+1'b1] == cycle - 1);
     end
     begin
       logic [CtxIds-1:0] in_use;
@@ -1246,6 +1263,7 @@ module tb_ftq;
     if (ras_fix_pending) begin
       if (!((be || de) && flush_exp.id == ras_fix_id)) begin
         m_pred[ras_fix_id].next = ras_value;
+        m_next_at[ras_fix_id]   = cycle;
       end
       ras_fix_pending = 1'b0;
     end
@@ -1271,6 +1289,7 @@ module tb_ftq;
       m_pred[x].len = flush_exp.cut;
       m_pred[x].taken = rd.kind != BR_NONE && rd.taken && !rd.cut_before;
       m_pred[x].next = rd.target;
+      m_next_at[x] = cycle;
       m_pred[x].hist_cnt = flush_exp.hist_cnt;
       m_pred[x].hist_bits = flush_exp.hist_bits;
       m_pred[x].path_push = flush_exp.path_push;
@@ -1300,10 +1319,13 @@ module tb_ftq;
           m_tgt[x]  = rd.target;
         end
         m_nv[x] = m_pred[x].taken && s < 0;
-        m_npos[x] = rd.off;
+        if (m_nv[x] || (!rd.cut_before && s >= 0 && is_indirect(rd.kind))) begin
+          m_record_at[x] = cycle;
+        end
+        m_npos[x]  = rd.off;
         m_nkind[x] = rd.kind;
-        m_nrvc[x] = rd.rvc;
-        m_ntgt[x] = rd.target;
+        m_nrvc[x]  = rd.rvc;
+        m_ntgt[x]  = rd.target;
         n_be++;
         cov_whole += int'(flush_exp.whole);
         if (last_be_valid && is_live(
@@ -1402,6 +1424,7 @@ module tb_ftq;
       m_tslot_known[final_id] = 1'b1;
       m_final[final_id] = 1'b1;
       m_meta[final_id] = final_meta;
+      m_next_at[final_id] = cycle;
       build_insns(final_id);
     end
     if (s3_valid) begin
@@ -1467,6 +1490,9 @@ module tb_ftq;
       m_req[id] = 1'b0;
       m_rsp[id] = 1'b0;
       m_hinted[id] = 1'b0;
+      m_alloc_at[id] = cycle;
+      m_next_at[id] = -10;
+      m_record_at[id] = -10;
       m_cv[id] = '{0, 0};
       m_tv[id] = 1'b0;
       m_nv[id] = 1'b0;
@@ -1671,7 +1697,12 @@ module tb_ftq;
     $display(
         "  straddling ends cut by rule 4 %0d, indirect-only updates %0d, cut indirect jumps %0d",
         cov_rule4, cov_indirect_only, cov_indirect_cut);
-    if (cov_indirect_only == 0 || cov_indirect_cut == 0 || cov_rule4 == 0 || cov_multi_done == 0 || cov_redirect_commit == 0 || cov_whole == 0 || cov_empty_retire == 0 ||
+    $display("  a cycle after their writes: requests %0d, hints %0d, next starts %0d,",
+             cov_fresh_fetch, cov_fresh_hint, cov_fresh_next_start);
+    $display("  viewed next addresses %0d, updates from a redirect record %0d",
+             cov_fresh_view_next, cov_fresh_record);
+    if (cov_fresh_fetch == 0 || cov_fresh_hint == 0 || cov_fresh_next_start == 0 ||
+        cov_fresh_view_next == 0 || cov_fresh_record == 0 || cov_indirect_only == 0 || cov_indirect_cut == 0 || cov_rule4 == 0 || cov_multi_done == 0 || cov_redirect_commit == 0 || cov_whole == 0 || cov_empty_retire == 0 ||
         cov_indirect_new == 0 || cov_full == 0 || cov_older_after_younger == 0 ||
         cov_straddle_retire == 0 || cov_carried_retire == 0 || cov_carried_empty == 0 ||
         cov_rule5 == 0) begin
