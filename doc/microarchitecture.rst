@@ -243,7 +243,7 @@ Field                    Storage                        Written                 
 ======================== ============================== ================================ ====================================
 Start                    Flops                          Allocation                       Redirect flush (path bits, pushed
                                                                                          return address)
-Start                    Four register files            Allocation                       Fetch request, prefetch hint,
+Start                    Five register files            Allocation                       Fetch request, prefetch hint,
                                                                                          ``view_next_start_o``, contiguity
                                                                                          of the next allocation
 Length, taken slot       Flops                          Allocation (length), S3, S4,     Commit lanes, redirect, retirement,
@@ -263,9 +263,11 @@ Cut branch or            Register file                  Back-end redirect       
 redirected target
 ======================== ============================== ================================ ====================================
 
-The four start files are read at the next fetch pointer, at the next prefetch hint (formed from
-the next values of the pointers by the same rule as the hint itself), at the block after
-``view_next_id_i`` and at the entry before the next tail. The view and next-address files are read
+The five start files are read at the next fetch pointer, at the next hint pointer, at the block
+two after the next fetch pointer, at the block after ``view_next_id_i`` and at the entry before
+the next tail. A hint is either the held hint pointer or the block two after the fetch pointer,
+so both rows are read and the hint rule picks one in the next cycle. This keeps the hint rule,
+and the flush it depends on, out of the path to the read address. The view and next-address files are read
 at ``view_next_id_i``, which is therefore the block that ``view_id_i`` names in the next cycle. The
 retirement files are read at the next head. Every file except the metadata file is read in every
 cycle. The metadata file is read when the head moves and again after an S4 write to the head's
@@ -285,7 +287,7 @@ are not forwarded, because a resolution arrives strictly before the commit of it
 redirect file is forwarded, because a redirect and the commit of its block can share a cycle and
 retire the block in the next.
 
-Some fields are held more than once, one copy per reader: the start in flops, in the four start
+Some fields are held more than once, one copy per reader: the start in flops, in the five start
 files, in the view file and in the metadata file, the slots in flops, in the view file and in the
 metadata file, and the context ID in flops and in the metadata file. Each file copy replaces a
 read port of 32 flop entries.

@@ -146,10 +146,11 @@ module ol_ftq
 
   // Readers of the block start copies
   localparam int unsigned StartFetch = 0;
-  localparam int unsigned StartPrefetch = 1;
-  localparam int unsigned StartViewNext = 2;
-  localparam int unsigned StartPrevious = 3;
-  localparam int unsigned StartReaders = 4;
+  localparam int unsigned StartHint = 1;
+  localparam int unsigned StartHintAhead = 2;
+  localparam int unsigned StartViewNext = 3;
+  localparam int unsigned StartPrevious = 4;
+  localparam int unsigned StartReaders = 5;
 
   pc_t [StartReaders-1:0] start_read;
 
@@ -427,6 +428,7 @@ module ol_ftq
   ftq_id_t fetch_id;
   ftq_id_t fetch_next_id;
   ftq_id_t prefetch_next_id;
+  logic prefetch_ahead;
   logic fetch_fire;
 
   ol_ftq_fetch u_fetch (
@@ -434,9 +436,7 @@ module ol_ftq
       .rst_ni            (rst_ni),
       .ready_i           (ready_i),
       .head_i            (head_q),
-      .head_next_i       (head_d),
       .tail_i            (tail_q),
-      .tail_next_i       (tail_d),
       .replay_i          (replay_mask),
       .flush_take_i      (source_take),
       .flush_tail_i      (source_tail),
@@ -449,6 +449,7 @@ module ol_ftq
       .rsp_id_o          (rsp_id_o),
       .prefetch_valid_o  (prefetch_valid_o),
       .prefetch_ready_i  (prefetch_ready_i),
+      .prefetch_ahead_o  (prefetch_ahead),
       .prefetch_next_id_o(prefetch_next_id)
   );
 
@@ -457,7 +458,7 @@ module ol_ftq
     fetch_req_o.pc = start_read[StartFetch];
     fetch_req_o.id = fetch_id;
     prefetch_o = '0;
-    prefetch_o.pc = start_read[StartPrefetch];
+    prefetch_o.pc = prefetch_ahead ? start_read[StartHintAhead] : start_read[StartHint];
   end
   assign fetch_fire = fetch_req_valid_o && fetch_req_ready_i;
 
@@ -476,13 +477,16 @@ module ol_ftq
 
   // Copy the block start into one register file per reader that knows its entry a cycle ahead
   // An allocation to the row being read is forwarded, because the file returns the row as it was
-  // before the write.
+  // before the write. The hint is either the held hint pointer or the block two after the fetch
+  // pointer, and both rows are read, because forming the hint a cycle early puts the S3 override
+  // and the whole hint rule in front of the read address.
   ftq_idx_t [StartReaders-1:0] start_raddr;
   logic [StartReaders-1:0] start_forward_q;
   pc_t alloc_start_q;
 
   assign start_raddr[StartFetch] = idx_of(fetch_next_id);
-  assign start_raddr[StartPrefetch] = idx_of(prefetch_next_id);
+  assign start_raddr[StartHint] = idx_of(prefetch_next_id);
+  assign start_raddr[StartHintAhead] = idx_of(fetch_next_id) + ftq_idx_t'(2);
   assign start_raddr[StartViewNext] = idx_of(view_next_id_i) + ftq_idx_t'(1);
   assign start_raddr[StartPrevious] = idx_of(tail_d) - ftq_idx_t'(1);
 

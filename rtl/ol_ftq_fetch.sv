@@ -9,9 +9,7 @@ module ol_ftq_fetch
     // Queue state and the flush taken from each source, one-hot
     input logic                     ready_i,
     input ftq_id_t                  head_i,
-    input ftq_id_t                  head_next_i,
     input ftq_id_t                  tail_i,
-    input ftq_id_t                  tail_next_i,
     input logic    [FtqEntries-1:0] replay_i,
     input logic    [           3:0] flush_take_i,
     input ftq_id_t [           3:0] flush_tail_i,
@@ -28,6 +26,7 @@ module ol_ftq_fetch
     // Prefetch hints
     output logic    prefetch_valid_o,
     input  logic    prefetch_ready_i,
+    output logic    prefetch_ahead_o,
     output ftq_id_t prefetch_next_id_o
 );
 
@@ -122,14 +121,10 @@ module ol_ftq_fetch
   logic prefetch_hold;
   logic prefetch_fire;
 
-  assign prefetch_min  = fetch_q + ftq_id_t'(2);
+  assign prefetch_min = fetch_q + ftq_id_t'(2);
   assign prefetch_hold = prefetch_offered_q && prefetch_age < used && prefetch_age > fetch_age;
-  always_comb begin
-    prefetch_cand = prefetch_q;
-    if (!prefetch_hold && prefetch_age < fetch_age + ftq_id_t'(2)) begin
-      prefetch_cand = prefetch_min;
-    end
-  end
+  assign prefetch_ahead_o = !prefetch_hold && prefetch_age < fetch_age + ftq_id_t'(2);
+  assign prefetch_cand = prefetch_ahead_o ? prefetch_min : prefetch_q;
 
   logic prefetch_skip;
 
@@ -145,26 +140,9 @@ module ol_ftq_fetch
     end
   end
 
-  // Form the next cycle's hint the same way, so that its start can be read a cycle ahead
-  logic prefetch_offered_d;
-  ftq_id_t used_next;
-  ftq_id_t fetch_age_next;
-  ftq_id_t prefetch_age_next;
-  logic prefetch_hold_next;
-
-  assign prefetch_offered_d = prefetch_valid_o && !prefetch_ready_i;
-  assign used_next = tail_next_i - head_next_i;
-  assign fetch_age_next = fetch_d - head_next_i;
-  assign prefetch_age_next = prefetch_d - head_next_i;
-  assign prefetch_hold_next = prefetch_offered_d && prefetch_age_next < used_next &&
-      prefetch_age_next > fetch_age_next;
-  always_comb begin
-    prefetch_next_id_o = prefetch_d;
-    if (!prefetch_hold_next && prefetch_age_next < fetch_age_next + ftq_id_t'(2)) begin
-      prefetch_next_id_o = fetch_d + ftq_id_t'(2);
-    end
-  end
+  // Give the next fetch and hint pointers to the readers of the block start
   assign req_next_id_o = fetch_d;
+  assign prefetch_next_id_o = prefetch_d;
 
   // Advance pointers
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -177,7 +155,7 @@ module ol_ftq_fetch
       fetch_q <= fetch_d;
       rsp_q <= rsp_d;
       prefetch_q <= prefetch_d;
-      prefetch_offered_q <= prefetch_offered_d;
+      prefetch_offered_q <= prefetch_valid_o && !prefetch_ready_i;
     end
   end
 
@@ -205,14 +183,6 @@ module ol_ftq_fetch
   PrefetchAhead_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       prefetch_valid_o && !prefetch_hold |-> prefetch_cand - head_i >= fetch_age + ftq_id_t'(2));
-  NextRequest_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) 1'b1 |=> req_id_o == $past(
-      req_next_id_o
-  ));
-  NextPrefetch_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) 1'b1 |=> prefetch_cand == $past(
-      prefetch_next_id_o
-  ));
   PrefetchStable_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       prefetch_valid_o && !prefetch_ready_i |=>
