@@ -267,9 +267,9 @@ The five start files are read at the next fetch pointer, at the next hint pointe
 two after the next fetch pointer, at the block after ``view_next_id_i`` and at the entry before
 the next tail. A hint is either the held hint pointer or the block two after the fetch pointer,
 so both rows are read and the hint rule picks one in the next cycle. This keeps the hint rule,
-and the flush it depends on, out of the path to the read address. The view and next-address files are read
-at ``view_next_id_i``, which is therefore the block that ``view_id_i`` names in the next cycle. The
-retirement files are read at the next head. Every file except the metadata file is read in every
+and the flush it depends on, out of the path to the read address. The view and next-address files
+are read at ``view_next_id_i``, which is therefore the block that ``view_id_i`` names in the next
+cycle. The retirement files are read at the next head. Every file except the metadata file is read in every
 cycle. The metadata file is read when the head moves and again after an S4 write to the head's
 row, and retirement never meets such a write in the cycle before it.
 
@@ -279,7 +279,7 @@ emptied S2 to S4, so it never meets an S4 write. A redirect in that cycle names 
 an older one and takes the port.
 
 A resolved indirect target can come from either resolution lane and from the back-end redirect in
-one cycle, so each writer has its own file, and a flop per entry names the file written last.
+one cycle, so each writer has its own file, and a field per entry names the file written last.
 The branch a back-end redirect cuts a block at and a target the redirect resolves share the
 redirect's row. A later redirect of the same block names an instruction no younger than the
 earlier one, so a target it overwrites lies past the cut and is never used. The resolution files
