@@ -18,6 +18,7 @@ module ol_ftq_fetch
     output logic    req_valid_o,
     input  logic    req_ready_i,
     output ftq_id_t req_id_o,
+    output ftq_id_t req_next_id_o,
     output logic    kill_o,
     input  logic    rsp_fire_i,
     output ftq_id_t rsp_id_o,
@@ -25,7 +26,8 @@ module ol_ftq_fetch
     // Prefetch hints
     output logic    prefetch_valid_o,
     input  logic    prefetch_ready_i,
-    output ftq_id_t prefetch_id_o
+    output logic    prefetch_ahead_o,
+    output ftq_id_t prefetch_next_id_o
 );
 
   // Next block to request, oldest unanswered request, next block to hint
@@ -119,21 +121,16 @@ module ol_ftq_fetch
   logic prefetch_hold;
   logic prefetch_fire;
 
-  assign prefetch_min  = fetch_q + ftq_id_t'(2);
+  assign prefetch_min = fetch_q + ftq_id_t'(2);
   assign prefetch_hold = prefetch_offered_q && prefetch_age < used && prefetch_age > fetch_age;
-  always_comb begin
-    prefetch_cand = prefetch_q;
-    if (!prefetch_hold && prefetch_age < fetch_age + ftq_id_t'(2)) begin
-      prefetch_cand = prefetch_min;
-    end
-  end
+  assign prefetch_ahead_o = !prefetch_hold && prefetch_age < fetch_age + ftq_id_t'(2);
+  assign prefetch_cand = prefetch_ahead_o ? prefetch_min : prefetch_q;
 
   logic prefetch_skip;
 
   assign prefetch_skip = ready_i && prefetch_cand - head_i < used &&
       replay_i[prefetch_cand[FtqIdxBits-1:0]];
   assign prefetch_valid_o = ready_i && prefetch_cand - head_i < used && !prefetch_skip;
-  assign prefetch_id_o = prefetch_cand;
   assign prefetch_fire = prefetch_valid_o && prefetch_ready_i;
 
   always_comb begin
@@ -142,6 +139,10 @@ module ol_ftq_fetch
       prefetch_d = flush_tail;
     end
   end
+
+  // Give the next fetch and hint pointers to the readers of the block start
+  assign req_next_id_o = fetch_d;
+  assign prefetch_next_id_o = prefetch_d;
 
   // Advance pointers
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -186,7 +187,7 @@ module ol_ftq_fetch
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       prefetch_valid_o && !prefetch_ready_i |=>
       (prefetch_valid_o && $stable(
-      prefetch_id_o
+      prefetch_cand
   )) || prefetch_age >= used || prefetch_age <= fetch_age);
 `endif
 
