@@ -36,8 +36,8 @@ module ol_regfile #(
 
   // Assertions
   WriteAddrInRange_A :
-  assert property (@(posedge clk_i) we_i |-> int'(waddr_i) < int'(Depth));
+  assert property (@(posedge clk_i) !we_i || int'(waddr_i) < int'(Depth));
   ReadAddrInRange_A :
-  assert property (@(posedge clk_i) re_i |-> int'(raddr_i) < int'(Depth));
+  assert property (@(posedge clk_i) !re_i || int'(raddr_i) < int'(Depth));
 
 endmodule

@@ -215,7 +215,8 @@ module ol_update_btb
       .data_t        (data_t),
       .work_t        (work_t),
       .PatchOnWrite  (1'b0),
-      .SuppressSilent(1'b0)
+      .SuppressSilent(1'b0),
+      .Pushes        (2)
   ) u_port (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),

@@ -36,20 +36,6 @@ module ol_update_itt
   typedef logic [IttTargetBits-1:0] itt_target_t;
   typedef logic [ProvBits-1:0] prov_t;
 
-  // Context and actual target, the same for every table
-  typedef struct packed {
-    ctx_id_t     ctx;
-    itt_target_t target;
-  } shared_t;
-
-  // One table's change
-  typedef struct packed {
-    itt_tag_t tag;
-    logic     train;
-    logic     alloc;
-    logic     useful_clear;
-  } table_work_t;
-
   // One table's change, with the fields of a new entry
   typedef struct packed {
     itt_tag_t    tag;
@@ -94,10 +80,7 @@ module ol_update_itt
   logic active;
   logic mispredicted;
   work_t [IttageTables-1:0] push_work;
-  table_work_t [IttageTables-1:0] push_table_work;
-  table_work_t [IttageTables-1:0] head_table_work;
   work_t [IttageTables-1:0] head_work;
-  shared_t shared_q[Depth];
   itt_entry_t [IttageTables-1:0] head_data;
   itt_entry_t [IttageTables-1:0] merged;
   logic [IttageTables-1:0] req_valid;
@@ -148,32 +131,15 @@ module ol_update_itt
     end
   end
 
-  // Keep the shared fields once per queue slot
-  // The slot stays allocated until every table has finished with it, so each port reads the
-  // fields through the slot index of its head instead of queueing its own copy.
-  always_ff @(posedge clk_i) begin
-    if (push_valid_i) begin
-      shared_q[push_idx_i] <= '{
-          ctx: push_upd_i.ctx,
-          target: push_upd_i.ind_target[IttTargetBits:1]
-      };
-    end
-  end
-
   // Run one port per table
+  // Each table keeps its own copy of the context and target in its entry file, because the
+  // tables finish an update in different cycles and one shared copy would need a read per table.
   for (genvar j = 0; j < IttageTables; j++) begin : g_table
-    assign push_table_work[j] = '{
-            tag: push_work[j].tag,
-            train: push_work[j].train,
-            alloc: push_work[j].alloc,
-            useful_clear: push_work[j].useful_clear
-        };
-
     ol_update_port #(
         .Depth (Depth),
         .row_t (itt_row_t),
         .data_t(itt_entry_t),
-        .work_t(table_work_t)
+        .work_t(work_t)
     ) u_port (
         .clk_i        (clk_i),
         .rst_ni       (rst_ni),
@@ -182,11 +148,11 @@ module ol_update_itt
         .push_valid_i ({1'b0, push_valid_i && need_o[j]}),
         .push_idx_i   ({{IdxBits{1'b0}}, push_idx_i}),
         .push_row_i   ({itt_row_t'(0), push_upd_i.meta.itt.row[j]}),
-        .push_work_i  ({table_work_t'(0), push_table_work[j]}),
+        .push_work_i  ({work_t'(0), push_work[j]}),
         .idle_valid_i (1'b0),
         .idle_row_i   ('0),
         .idle_done_o  (unused_idle[j]),
-        .head_work_o  (head_table_work[j]),
+        .head_work_o  (head_work[j]),
         .head_data_o  (head_data[j]),
         .head_idle_o  (unused_head_idle[j]),
         .merged_i     (merged[j]),
@@ -204,15 +170,6 @@ module ol_update_itt
         .empty_o      (empty[j])
     );
 
-    // Join the head's own change with the shared fields of its slot
-    assign head_work[j] = '{
-            tag: head_table_work[j].tag,
-            ctx: shared_q[done_idx_o[j]].ctx,
-            target: shared_q[done_idx_o[j]].target,
-            train: head_table_work[j].train,
-            alloc: head_table_work[j].alloc,
-            useful_clear: head_table_work[j].useful_clear
-        };
     assign merged[j] = itt_merge(head_work[j], head_data[j]);
 
     // Drive the table's port

@@ -9,6 +9,7 @@ module ol_update_port
     parameter type work_t = logic,
     parameter bit PatchOnWrite = 1'b1,
     parameter bit SuppressSilent = 1'b1,
+    parameter int unsigned Pushes = 1,
     localparam int unsigned IdxBits = $clog2(Depth)
 ) (
     input logic clk_i,
@@ -62,12 +63,31 @@ module ol_update_port
   typedef logic [SlotBits-1:0] slot_t;
   typedef logic [WaitBits-1:0] wait_t;
 
-  // Queue of waiting items
-  row_t row_q[Depth];
-  work_t work_q[Depth];
-  pos_t idx_q[Depth];
+  // Queued item as the entry file and the window keep it
+  typedef struct packed {
+    row_t  row;
+    work_t work;
+    pos_t  idx;
+  } entry_t;
+
+  // Queue positions, every item also sits in the entry file at its position
   pos_t head_q;
   count_t count_q;
+
+  // Items at the head and the four behind it, in flops because each is matched against the
+  // returned row every cycle. The fifth is read from the entry file when the head leaves and
+  // stays in the file's read data until the next such read.
+  entry_t [Window:0] window_q;
+  entry_t [Window:0] window_next;
+  logic fifth_in_file_q;
+  logic fifth_in_file_next;
+  entry_t [Window:0] member;
+
+  // Entry file port
+  entry_t [1:0] push_entry;
+  logic refill;
+  pos_t refill_pos;
+  entry_t file_rdata;
 
   // Captured rows, one slot per window position
   logic [Window-1:0] copy_valid_q;
@@ -96,6 +116,15 @@ module ol_update_port
   row_t [Window:0] member_row;
   slot_t [Window:0] member_slot;
 
+  // Copy updates by member and by slot
+  logic head_fill;
+  logic [Window:0] member_patch;
+  logic [Window:0] member_fill;
+  logic [Window:0] member_clear;
+  logic [Window-1:0] slot_valid_next;
+  logic [Window-1:0] slot_patch;
+  logic [Window-1:0] slot_fill;
+
   // Arrival positions
   pos_t tail;
   pos_t push_pos[2];
@@ -105,17 +134,19 @@ module ol_update_port
   assign idle_active = count_q == '0 && idle_valid_i && !kill_i;
   assign head_valid = count_q != '0 || idle_active;
   assign head_slot = slot_t'(head_q);
-  assign head_row = count_q == '0 ? idle_row_i : row_q[head_q];
+  assign head_row = count_q == '0 ? idle_row_i : window_q[0].row;
   assign head_has_row = copy_valid_q[head_slot];
 
   // List the window members
   always_comb begin
-    pos_t pos;
+    member = window_q;
+    if (fifth_in_file_q) begin
+      member[Window] = file_rdata;
+    end
     for (int k = 0; k <= Window; k++) begin
-      pos = head_q + pos_t'(k);
       member_valid[k] = count_t'(k) < count_q;
-      member_row[k] = row_q[pos];
-      member_slot[k] = slot_t'(pos);
+      member_row[k]   = member[k].row;
+      member_slot[k]  = slot_t'(head_q + pos_t'(k));
     end
     member_valid[0] = head_valid;
     member_row[0]   = head_row;
@@ -133,12 +164,12 @@ module ol_update_port
   assign req_write_o = write_req;
   assign req_row_o = head_row;
 
-  assign head_work_o = work_q[head_q];
+  assign head_work_o = window_q[0].work;
   assign head_data_o = copy_q[head_slot];
   assign head_idle_o = idle_active;
 
   assign done_o = complete && !idle_active;
-  assign done_idx_o = idx_q[head_q];
+  assign done_idx_o = window_q[0].idx;
   assign silent_o = done_o && silent;
   assign idle_done_o = complete && idle_active;
 
@@ -151,14 +182,123 @@ module ol_update_port
   assign push_pos[1] = tail + pos_t'(push_valid_i[0]);
   assign push_count = count_t'(push_valid_i[0]) + count_t'(push_valid_i[1]);
 
-  always_ff @(posedge clk_i) begin
+  always_comb begin
     for (int p = 0; p < 2; p++) begin
-      if (push_valid_i[p] && !kill_i) begin
-        row_q[push_pos[p]]  <= push_row_i[p];
-        work_q[push_pos[p]] <= push_work_i[p];
-        idx_q[push_pos[p]]  <= push_idx_i[p];
+      push_entry[p] = '{row: push_row_i[p], work: push_work_i[p], idx: push_idx_i[p]};
+    end
+  end
+
+  // Move the window to the next head, taking arrivals that land in it and the fifth item from
+  // the entry file
+  always_comb begin
+    count_t place;
+    window_next = window_q;
+    fifth_in_file_next = fifth_in_file_q;
+    for (int k = 0; k <= Window; k++) begin
+      place = count_t'(k) + count_t'(done_o);
+      if (place < count_q) begin
+        if (done_o && k < Window) begin
+          window_next[k] = member[k+1];
+        end else if (done_o) begin
+          fifth_in_file_next = 1'b1;
+        end
+      end else begin
+        if (k == Window) begin
+          fifth_in_file_next = 1'b0;
+        end
+        if (place == count_q && push_valid_i[0]) begin
+          window_next[k] = push_entry[0];
+        end else if (place == count_q + count_t'(1) && push_valid_i[1]) begin
+          window_next[k] = push_entry[1];
+        end
       end
     end
+    if (kill_i) begin
+      fifth_in_file_next = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    window_q <= window_next;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      fifth_in_file_q <= 1'b0;
+    end else begin
+      fifth_in_file_q <= fifth_in_file_next;
+    end
+  end
+
+  // Read the item that becomes the fifth when the head leaves
+  assign refill = done_o && count_q > count_t'(Window + 1);
+  assign refill_pos = head_q + pos_t'(Window + 1);
+
+  // Write every arrival to the entry file, one bank per arrival when two can arrive
+  if (Pushes == 1) begin : gen_one_bank
+    ol_regfile #(
+        .Depth(Depth),
+        .Width($bits(entry_t))
+    ) u_entries (
+        .clk_i  (clk_i),
+        .we_i   (push_valid_i[0] && !kill_i),
+        .waddr_i(push_pos[0]),
+        .wdata_i(push_entry[0]),
+        .re_i   (refill),
+        .raddr_i(refill_pos),
+        .rdata_o(file_rdata)
+    );
+  end else begin : gen_two_banks
+    // Arrivals of one cycle sit at adjacent positions, so each bank takes at most one of them
+    localparam int unsigned BankDepth = Depth / 2;
+
+    typedef logic [IdxBits-2:0] bank_pos_t;
+
+    logic [1:0] bank_we;
+    bank_pos_t [1:0] bank_waddr;
+    entry_t [1:0] bank_wdata;
+    entry_t [1:0] bank_rdata;
+    logic read_bank_q;
+
+    always_comb begin
+      for (int b = 0; b < 2; b++) begin
+        bank_we[b] = 1'b0;
+        bank_waddr[b] = '0;
+        bank_wdata[b] = push_entry[0];
+        for (int p = 0; p < 2; p++) begin
+          if (push_valid_i[p] && !kill_i && push_pos[p][0] == 1'(b)) begin
+            bank_we[b] = 1'b1;
+            bank_waddr[b] = bank_pos_t'(push_pos[p] >> 1);
+            bank_wdata[b] = push_entry[p];
+          end
+        end
+      end
+    end
+
+    for (genvar b = 0; b < 2; b++) begin : gen_bank
+      ol_regfile #(
+          .Depth(BankDepth),
+          .Width($bits(entry_t))
+      ) u_entries (
+          .clk_i  (clk_i),
+          .we_i   (bank_we[b]),
+          .waddr_i(bank_waddr[b]),
+          .wdata_i(bank_wdata[b]),
+          .re_i   (refill && refill_pos[0] == 1'(b)),
+          .raddr_i(bank_pos_t'(refill_pos >> 1)),
+          .rdata_o(bank_rdata[b])
+      );
+    end
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        read_bank_q <= 1'b0;
+      end else if (refill) begin
+        read_bank_q <= refill_pos[0];
+      end
+    end
+
+    assign file_rdata = bank_rdata[read_bank_q];
   end
 
   // Advance the head and count
@@ -174,54 +314,77 @@ module ol_update_port
     end
   end
 
-  // Capture returned rows and keep copies current with the head's completion. A write also
-  // gives its row to every member of that row, because it writes the whole current row.
+  // Decide what each member does with its copy. A write also gives its row to every member of
+  // that row, because it writes the whole current row.
+  always_comb begin
+    logic active;
+    head_fill = !head_has_row && head_arriving;
+    member_patch = '0;
+    member_fill = '0;
+    member_clear = '0;
+    for (int k = 1; k <= Window; k++) begin
+      active = member_valid[k] && (k < Window || done_o);
+      if (active && complete && member_row[k] == head_row) begin
+        member_patch[k] = PatchOnWrite;
+        member_clear[k] = !PatchOnWrite;
+      end else if (active && (k == Window || !copy_valid_q[member_slot[k]]) && rdata_valid_i &&
+                   rdata_row_i == member_row[k]) begin
+        member_fill[k] = 1'b1;
+      end
+    end
+  end
+
+  // Route the members' decisions to their copy slots, the fifth member to the head's slot
+  always_comb begin
+    slot_t offset;
+    for (int s = 0; s < Window; s++) begin
+      offset = slot_t'(s) - head_slot;
+      slot_valid_next[s] = copy_valid_q[s];
+      slot_patch[s] = member_patch[{1'b0, offset}];
+      slot_fill[s] = member_fill[{1'b0, offset}];
+      if (offset == '0) begin
+        slot_fill[s]  = head_fill || member_fill[Window];
+        slot_patch[s] = member_patch[Window];
+        if (complete) begin
+          slot_valid_next[s] = 1'b0;
+        end else if (head_valid && head_arriving) begin
+          slot_valid_next[s] = 1'b1;
+        end
+        if (member_patch[Window] || member_fill[Window]) begin
+          slot_valid_next[s] = 1'b1;
+        end else if (member_clear[Window]) begin
+          slot_valid_next[s] = 1'b0;
+        end
+
+        // Drop a background row that an arrival or a stop replaces
+        if (count_q == '0 && (push_count != '0 || !idle_active)) begin
+          slot_valid_next[s] = 1'b0;
+        end
+      end else if (member_patch[{1'b0, offset}] || member_fill[{1'b0, offset}]) begin
+        slot_valid_next[s] = 1'b1;
+      end else if (member_clear[{1'b0, offset}]) begin
+        slot_valid_next[s] = 1'b0;
+      end
+    end
+  end
+
+  // Keep the copies
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       copy_valid_q <= '0;
     end else if (kill_i || drop_i) begin
       copy_valid_q <= '0;
     end else begin
-      for (int k = 0; k <= Window; k++) begin
-        if (k == 0) begin
-          if (complete) begin
-            copy_valid_q[member_slot[k]] <= 1'b0;
-          end else if (head_valid && head_arriving) begin
-            copy_valid_q[member_slot[k]] <= 1'b1;
-          end
-        end else if (member_valid[k] && (k < Window || done_o)) begin
-          if (complete && member_row[k] == head_row) begin
-            copy_valid_q[member_slot[k]] <= PatchOnWrite;
-          end else if ((k == Window || !copy_valid_q[member_slot[k]]) && rdata_valid_i &&
-                       rdata_row_i == member_row[k]) begin
-            copy_valid_q[member_slot[k]] <= 1'b1;
-          end
-        end
-      end
-
-      // Drop a background row that an arrival or a stop replaces
-      if (count_q == '0 && (push_count != '0 || !idle_active)) begin
-        copy_valid_q[head_slot] <= 1'b0;
-      end
+      copy_valid_q <= slot_valid_next;
     end
   end
 
   always_ff @(posedge clk_i) begin
-    for (int k = 0; k <= Window; k++) begin
-      if (k == 0) begin
-        if (!head_has_row && head_arriving) begin
-          copy_q[member_slot[k]] <= rdata_i;
-        end
-      end else if (member_valid[k] && (k < Window || done_o)) begin
-        if (complete && member_row[k] == head_row) begin
-          // Leave a dropped copy as it is, to avoid a wide merge mux in front of every copy.
-          if (PatchOnWrite) begin
-            copy_q[member_slot[k]] <= merged_i;
-          end
-        end else if ((k == Window || !copy_valid_q[member_slot[k]]) && rdata_valid_i &&
-                     rdata_row_i == member_row[k]) begin
-          copy_q[member_slot[k]] <= rdata_i;
-        end
+    for (int s = 0; s < Window; s++) begin
+      if (slot_patch[s]) begin
+        copy_q[s] <= merged_i;
+      end else if (slot_fill[s]) begin
+        copy_q[s] <= rdata_i;
       end
     end
   end
@@ -251,6 +414,27 @@ module ol_update_port
     $error("ol_update_port needs a depth that is a multiple of the window");
   end
 
+  if (Pushes != 1 && Pushes != 2) begin : gen_pushes_check
+    $error("ol_update_port takes one or two arrivals per cycle");
+  end
+
+`ifdef FORMAL
+  // List rows and slots by queue position for the queue proofs, whose queue fits in the window
+  row_t row_view[Depth];
+  pos_t idx_view[Depth];
+
+  always_comb begin
+    for (int i = 0; i < Depth; i++) begin
+      row_view[i] = member[pos_t'(i)-head_q].row;
+      idx_view[i] = member[pos_t'(i)-head_q].idx;
+    end
+  end
+
+  if (Depth > Window + 1) begin : gen_formal_depth_check
+    $error("the queue proofs need a queue that fits in the window");
+  end
+`endif
+
   // Assertions
 `ifndef SYNTHESIS
   CountInRange_A :
@@ -259,6 +443,10 @@ module ol_update_port
   NoOverflow_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    !kill_i |-> count_q + push_count <= count_t'(Depth));
+
+  FifthInFile_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   fifth_in_file_q |-> count_q > count_t'(Window));
 
   PushInOrder_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni) push_valid_i[1] |-> push_valid_i[0]);

@@ -30,13 +30,13 @@ tage: smtbmc yices
 itt: smtbmc yices
 
 [script]
-rules: read_slang -D FORMAL -D OL_FORMAL_RULES ol_pkg.sv ol_update_port.sv ol_update_btb.sv ol_update_bim.sv ol_update_tage.sv ol_update_sc.sv ol_update_itt.sv ol_update.sv ol_update_checker.sv ol_update_bind.sv ol_update_port_link.sv ol_update_formal.sv --top ol_update_formal
-queue: read_slang -D FORMAL -D OL_FORMAL_QUEUE ol_pkg.sv ol_update_port.sv ol_update_btb.sv ol_update_bim.sv ol_update_tage.sv ol_update_sc.sv ol_update_itt.sv ol_update.sv ol_update_checker.sv ol_update_bind.sv ol_update_port_link.sv ol_update_formal.sv --top ol_update_formal
-btb: read_slang -D FORMAL -D OL_FORMAL_SHALLOW -D OL_FORMAL_LEMMAS -D OL_FORMAL_ARRAYS=12'h001 ol_pkg.sv ol_update_port.sv ol_update_btb.sv ol_update_bim.sv ol_update_tage.sv ol_update_sc.sv ol_update_itt.sv ol_update.sv ol_update_checker.sv ol_update_bind.sv ol_update_port_link.sv ol_update_formal.sv --top ol_update_formal
-bim: read_slang -D FORMAL -D OL_FORMAL_SHALLOW -D OL_FORMAL_LEMMAS -D OL_FORMAL_ARRAYS=12'h002 ol_pkg.sv ol_update_port.sv ol_update_btb.sv ol_update_bim.sv ol_update_tage.sv ol_update_sc.sv ol_update_itt.sv ol_update.sv ol_update_checker.sv ol_update_bind.sv ol_update_port_link.sv ol_update_formal.sv --top ol_update_formal
-sc: read_slang -D FORMAL -D OL_FORMAL_SHALLOW -D OL_FORMAL_LEMMAS -D OL_FORMAL_ARRAYS=12'h004 ol_pkg.sv ol_update_port.sv ol_update_btb.sv ol_update_bim.sv ol_update_tage.sv ol_update_sc.sv ol_update_itt.sv ol_update.sv ol_update_checker.sv ol_update_bind.sv ol_update_port_link.sv ol_update_formal.sv --top ol_update_formal
-tage: read_slang -D FORMAL -D OL_FORMAL_SHALLOW -D OL_FORMAL_LEMMAS -D OL_FORMAL_ARRAYS=12'h1f8 ol_pkg.sv ol_update_port.sv ol_update_btb.sv ol_update_bim.sv ol_update_tage.sv ol_update_sc.sv ol_update_itt.sv ol_update.sv ol_update_checker.sv ol_update_bind.sv ol_update_port_link.sv ol_update_formal.sv --top ol_update_formal
-itt: read_slang -D FORMAL -D OL_FORMAL_SHALLOW -D OL_FORMAL_LEMMAS -D OL_FORMAL_ARRAYS=12'he00 ol_pkg.sv ol_update_port.sv ol_update_btb.sv ol_update_bim.sv ol_update_tage.sv ol_update_sc.sv ol_update_itt.sv ol_update.sv ol_update_checker.sv ol_update_bind.sv ol_update_port_link.sv ol_update_formal.sv --top ol_update_formal
+rules: read_slang -D FORMAL -D OL_FORMAL_RULES ol_pkg.sv ol_regfile.sv ol_update_port.sv ol_update_btb.sv ol_update_bim.sv ol_update_tage.sv ol_update_sc.sv ol_update_itt.sv ol_update.sv ol_update_checker.sv ol_update_bind.sv ol_update_port_link.sv ol_update_formal.sv --top ol_update_formal
+queue: read_slang -D FORMAL -D OL_FORMAL_QUEUE ol_pkg.sv ol_regfile.sv ol_update_port.sv ol_update_btb.sv ol_update_bim.sv ol_update_tage.sv ol_update_sc.sv ol_update_itt.sv ol_update.sv ol_update_checker.sv ol_update_bind.sv ol_update_port_link.sv ol_update_formal.sv --top ol_update_formal
+btb: read_slang -D FORMAL -D OL_FORMAL_SHALLOW -D OL_FORMAL_LEMMAS -D OL_FORMAL_ARRAYS=12'h001 ol_pkg.sv ol_regfile.sv ol_update_port.sv ol_update_btb.sv ol_update_bim.sv ol_update_tage.sv ol_update_sc.sv ol_update_itt.sv ol_update.sv ol_update_checker.sv ol_update_bind.sv ol_update_port_link.sv ol_update_formal.sv --top ol_update_formal
+bim: read_slang -D FORMAL -D OL_FORMAL_SHALLOW -D OL_FORMAL_LEMMAS -D OL_FORMAL_ARRAYS=12'h002 ol_pkg.sv ol_regfile.sv ol_update_port.sv ol_update_btb.sv ol_update_bim.sv ol_update_tage.sv ol_update_sc.sv ol_update_itt.sv ol_update.sv ol_update_checker.sv ol_update_bind.sv ol_update_port_link.sv ol_update_formal.sv --top ol_update_formal
+sc: read_slang -D FORMAL -D OL_FORMAL_SHALLOW -D OL_FORMAL_LEMMAS -D OL_FORMAL_ARRAYS=12'h004 ol_pkg.sv ol_regfile.sv ol_update_port.sv ol_update_btb.sv ol_update_bim.sv ol_update_tage.sv ol_update_sc.sv ol_update_itt.sv ol_update.sv ol_update_checker.sv ol_update_bind.sv ol_update_port_link.sv ol_update_formal.sv --top ol_update_formal
+tage: read_slang -D FORMAL -D OL_FORMAL_SHALLOW -D OL_FORMAL_LEMMAS -D OL_FORMAL_ARRAYS=12'h1f8 ol_pkg.sv ol_regfile.sv ol_update_port.sv ol_update_btb.sv ol_update_bim.sv ol_update_tage.sv ol_update_sc.sv ol_update_itt.sv ol_update.sv ol_update_checker.sv ol_update_bind.sv ol_update_port_link.sv ol_update_formal.sv --top ol_update_formal
+itt: read_slang -D FORMAL -D OL_FORMAL_SHALLOW -D OL_FORMAL_LEMMAS -D OL_FORMAL_ARRAYS=12'he00 ol_pkg.sv ol_regfile.sv ol_update_port.sv ol_update_btb.sv ol_update_bim.sv ol_update_tage.sv ol_update_sc.sv ol_update_itt.sv ol_update.sv ol_update_checker.sv ol_update_bind.sv ol_update_port_link.sv ol_update_formal.sv --top ol_update_formal
 prep -flatten -top ol_update_formal
 
 # Leave every silent decision free, which covers both outcomes of each merge
@@ -53,6 +53,7 @@ opt_clean
 
 [files]
 ../../rtl/ol_pkg.sv
+../../rtl/ol_regfile.sv
 ../../rtl/ol_update_port.sv
 ../../rtl/ol_update_btb.sv
 ../../rtl/ol_update_bim.sv
