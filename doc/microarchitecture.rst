@@ -725,6 +725,33 @@ response cycle. A context
 sweep only clears valid bits of an ID that no queued update carries, so a row captured before it
 stays usable after it.
 
+Queue storage
+^^^^^^^^^^^^^
+
+Each array keeps its own list of the queued updates that still need it, in queue order. When an
+update is queued, each array it needs writes the update's row of that array, the fields of the
+update that the array's merge uses and the update's queue slot into its own register file
+(``ol_regfile``) at the next position of its list. The five oldest updates of each list are also
+held in flops, because each of them is compared with the returned row in every cycle. When the
+oldest leaves, the other four move up and the sixth is read from the register file in that cycle,
+so it is compared from the next cycle on. The storage does not change the cycle in which an
+update is granted, written or completed.
+
+=============================================== ============ =================================
+Storage per array                               Entries      Kept in
+=============================================== ============ =================================
+Row, merge fields and queue slot of each update 16           Register file
+Five oldest updates of the list                 5            Flops
+Captured rows with their valid bits             4            Flops
+Head, count, own read and starvation count      1            Flops
+=============================================== ============ =================================
+
+The BTB can take two updates in one cycle, so its register file is split into two banks of 8 by
+the parity of the list position. Each indirect table keeps its own copy of the update's context
+ID and actual target in its file. The bimodal and corrector files hold fewer than 512 bits, which
+the ASAP7 wrapper keeps in flops. The shared queue keeps the context ID of each slot, the pending
+mask of each array, its head and its count in flops.
+
 Lookup filtering and way prediction
 -----------------------------------
 

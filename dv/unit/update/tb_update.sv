@@ -1205,6 +1205,30 @@ module tb_update;
     pred_pool_pct = 80;
   endtask
 
+  // Fill the queue with commit updates that need nearly every array, so that each array's list
+  // runs past the five updates held in flops and the rest come from its register file
+  task automatic phase_deep_lists();
+    $display("phase: full lists in every array");
+    for (int round = 0; round < 20; round++) begin
+      @(negedge clk);
+      ports_blocked = 1'b1;
+      for (int i = 0; i < QueueDepth; i++) begin
+        drive_cycle(100, 0, 0, 0, 0);
+        commit_upd.new_valid = 1'b1;
+        commit_upd.cond_valid = 2'b11;
+        commit_upd.meta.tage_read = 1'b1;
+        commit_upd.meta.sc.used = 2'b11;
+        commit_upd.ind_valid = 1'b1;
+        commit_upd.meta.itt.read = 1'b1;
+      end
+      @(negedge clk);
+      idle_inputs();
+      check(model_q.size() == QueueDepth, "full lists: every place of the queue is taken");
+      ports_blocked = 1'b0;
+      drain("full lists");
+    end
+  endtask
+
   task automatic phase_starve();
     int holds_before;
     $display("phase: starvation hold with prediction on other rows every cycle");
@@ -1367,6 +1391,7 @@ module tb_update;
     phase_directed_tage();
     phase_aging();
     phase_drops();
+    phase_deep_lists();
     phase_starve();
     phase_tight_loop();
     phase_random("random traffic, light prediction", RandomCycles / 4, 60, 20, 10, 0, 0, 0);
