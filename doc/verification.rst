@@ -553,6 +553,11 @@ assumptions, leaves every engine's outputs free, and proves that the checker's p
 order and their entries match the queue positions, so that a place the queue uses is always one
 the checker holds free.
 
+With a queue of 4, the list of every array fits in the five places that each training port keeps
+in flops, so the proofs never read a port's register file. The register-file reads are checked at
+full size by ``make test-unit-update``, whose full-lists phase fills the queue with updates that
+need nearly every array.
+
 ============ ============================== ===================================== ======= ======
 Task         Properties                     Method                                Result  Time
 ============ ============================== ===================================== ======= ======

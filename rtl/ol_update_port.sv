@@ -70,13 +70,13 @@ module ol_update_port
     pos_t  idx;
   } entry_t;
 
-  // Queue positions, every item also sits in the entry file at its position
+  // Queue positions
   pos_t head_q;
   count_t count_q;
 
   // Items at the head and the four behind it, in flops because each is matched against the
-  // returned row every cycle. The fifth is read from the entry file when the head leaves and
-  // stays in the file's read data until the next such read.
+  // returned row every cycle. Later items sit only in the entry file. The fifth is read from the
+  // file when the head leaves and stays in the file's read data until the next such read.
   entry_t [Window:0] window_q;
   entry_t [Window:0] window_next;
   logic fifth_in_file_q;
@@ -85,6 +85,7 @@ module ol_update_port
 
   // Entry file port
   entry_t [1:0] push_entry;
+  logic [1:0] push_to_file;
   logic refill;
   pos_t refill_pos;
   entry_t file_rdata;
@@ -234,14 +235,26 @@ module ol_update_port
   assign refill = done_o && count_q > count_t'(Window + 1);
   assign refill_pos = head_q + pos_t'(Window + 1);
 
-  // Write every arrival to the entry file, one bank per arrival when two can arrive
+  // Write the arrivals that land behind the window to the entry file, one bank per arrival when
+  // two can arrive
+  always_comb begin
+    for (int p = 0; p < 2; p++) begin
+      push_to_file[p] = push_valid_i[p] && !kill_i &&
+          count_q + count_t'(p) > count_t'(Window) + count_t'(done_o);
+    end
+  end
+
   if (Pushes == 1) begin : gen_one_bank
+    // A second arrival never comes to a port built for one
+    logic unused_second_push;
+    assign unused_second_push = push_to_file[1];
+
     ol_regfile #(
         .Depth(Depth),
         .Width($bits(entry_t))
     ) u_entries (
         .clk_i  (clk_i),
-        .we_i   (push_valid_i[0] && !kill_i),
+        .we_i   (push_to_file[0]),
         .waddr_i(push_pos[0]),
         .wdata_i(push_entry[0]),
         .re_i   (refill),
@@ -266,7 +279,7 @@ module ol_update_port
         bank_waddr[b] = '0;
         bank_wdata[b] = push_entry[0];
         for (int p = 0; p < 2; p++) begin
-          if (push_valid_i[p] && !kill_i && push_pos[p][0] == 1'(b)) begin
+          if (push_to_file[p] && push_pos[p][0] == 1'(b)) begin
             bank_we[b] = 1'b1;
             bank_waddr[b] = bank_pos_t'(push_pos[p] >> 1);
             bank_wdata[b] = push_entry[p];
