@@ -87,7 +87,8 @@ module ol_update
     return offset;
   endfunction
 
-  // Queue occupancy and the arrays each entry still needs
+  // Queue occupancy and the arrays each entry still needs, in flops because the context report
+  // and the retirement search read every slot in each cycle
   ctx_id_t ctx_q[QueueDepth];
   queue_idx_t head_q;
   queue_count_t count_q;

@@ -90,7 +90,8 @@ module ol_update_port
   pos_t refill_pos;
   entry_t file_rdata;
 
-  // Captured rows, one slot per window position
+  // Captured rows, one slot per window position, in flops because every write and returned row
+  // refreshes them in place
   logic [Window-1:0] copy_valid_q;
   data_t copy_q[Window];
 
