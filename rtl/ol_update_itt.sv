@@ -131,9 +131,8 @@ module ol_update_itt
     end
   end
 
-  // Run one port per table
-  // Each table keeps its own copy of the context and target in its entry file, because the
-  // tables finish an update in different cycles and one shared copy would need a read per table.
+  // Run one port per table, each with its own copy of the context and target. The tables finish
+  // an update in different cycles, so one shared copy would need a read port per table.
   for (genvar j = 0; j < IttageTables; j++) begin : g_table
     ol_update_port #(
         .Depth (Depth),
