@@ -561,14 +561,14 @@ need nearly every array.
 ============ ============================== ===================================== ======= ======
 Task         Properties                     Method                                Result  Time
 ============ ============================== ===================================== ======= ======
-``rules``    Need                           Induction of depth 1, complete        Pass    5 s
-``queue``    Drops, Contexts                Induction of depth 4, complete        Pass    9 s
-``btb``      Per-array properties           Induction of depth 4, complete        Pass    5 s
-``bim``      Per-array properties           Induction of depth 4, complete        Pass    7 s
-``sc``       Per-array properties           Induction of depth 4, complete        Pass    5 s
-``tage``     Per-array properties and       Induction of depth 4, complete        Pass    15 s
+``rules``    Need                           Induction of depth 1, complete        Pass    13 s
+``queue``    Drops, Contexts                Induction of depth 4, complete        Pass    20 s
+``btb``      Per-array properties           Induction of depth 4, complete        Pass    20 s
+``bim``      Per-array properties           Induction of depth 4, complete        Pass    16 s
+``sc``       Per-array properties           Induction of depth 4, complete        Pass    14 s
+``tage``     Per-array properties and       Induction of depth 4, complete        Pass    20 s
              Aging, for the six tables
-``itt``      Per-array properties, for the  Induction of depth 4, complete        Pass    7 s
+``itt``      Per-array properties, for the  Induction of depth 4, complete        Pass    11 s
              three tables
 ============ ============================== ===================================== ======= ======
 
