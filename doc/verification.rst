@@ -579,7 +579,7 @@ refused requests, the hold cycle and the free cycle, and the read's row is taken
 it returns. Progress runs as a concurrent assertion, with every other property, in
 ``make test-unit-update``, where the checker is bound into the full-size queue. That test also
 prints its count of drops made while a place was free, and fails unless the count is 0 (0 of its
-19,918 drops).
+22,385 drops).
 
 Coverage
 --------
