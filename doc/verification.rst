@@ -623,17 +623,22 @@ assumptions, leaves every engine's outputs free, and proves that the checker's p
 order and their entries match the queue positions, so that a place the queue uses is always one
 the checker holds free.
 
+With a queue of 4, the list of every array fits in the five places that each training port keeps
+in flops, so the proofs never read a port's register file. The register-file reads are checked at
+full size by ``make test-unit-update``, whose full-lists phase fills the queue with updates that
+need nearly every array.
+
 ============ ============================== ===================================== ======= ======
 Task         Properties                     Method                                Result  Time
 ============ ============================== ===================================== ======= ======
-``rules``    Need                           Induction of depth 1, complete        Pass    5 s
-``queue``    Drops, Contexts                Induction of depth 4, complete        Pass    9 s
-``btb``      Per-array properties           Induction of depth 4, complete        Pass    5 s
-``bim``      Per-array properties           Induction of depth 4, complete        Pass    7 s
-``sc``       Per-array properties           Induction of depth 4, complete        Pass    5 s
-``tage``     Per-array properties and       Induction of depth 4, complete        Pass    15 s
+``rules``    Need                           Induction of depth 1, complete        Pass    13 s
+``queue``    Drops, Contexts                Induction of depth 4, complete        Pass    20 s
+``btb``      Per-array properties           Induction of depth 4, complete        Pass    20 s
+``bim``      Per-array properties           Induction of depth 4, complete        Pass    16 s
+``sc``       Per-array properties           Induction of depth 4, complete        Pass    14 s
+``tage``     Per-array properties and       Induction of depth 4, complete        Pass    20 s
              Aging, for the six tables
-``itt``      Per-array properties, for the  Induction of depth 4, complete        Pass    7 s
+``itt``      Per-array properties, for the  Induction of depth 4, complete        Pass    11 s
              three tables
 ============ ============================== ===================================== ======= ======
 
@@ -644,7 +649,7 @@ refused requests, the hold cycle and the free cycle, and the read's row is taken
 it returns. Progress runs as a concurrent assertion, with every other property, in
 ``make test-unit-update``, where the checker is bound into the full-size queue. That test also
 prints its count of drops made while a place was free, and fails unless the count is 0 (0 of its
-19,918 drops).
+22,385 drops).
 
 Coverage
 --------
