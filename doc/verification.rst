@@ -740,6 +740,42 @@ Context ID reclaim                 A 17th context
 Flush command                      Each ``FLUSH`` bit under traffic
 ================================== =============================================================
 
+Planted test bugs
+-----------------
+
+``dv/mutants/mutants.tsv`` holds the planted test bugs, deliberate one-line faults in the RTL.
+Each row gives the file, the line, the old and new text, the test target that must fail on the
+fault and the result. ``make mutants`` applies every row to its own copy of the sources under
+``build/mutants`` and runs the row's target there, after checking that each target passes without
+a fault. A row whose old text is no longer in its file is reported as line gone, and such a row
+leaves the table, as does one that does not build. ``scripts/mutants.sh draw N UNIT...`` appends
+rows drawn with ``shuf`` from the files of the named units, and ``scripts/mutants.sh prove ID``
+runs the eqy or SymbiYosys proof of a row in ``dv/mutants/eqy``.
+
+The rows below were drawn from the FTQ and update files after their storage was moved into
+register files. Every earlier row was applied to the rewritten files first, and each old text was
+still there, so no row left the table.
+
+====== ==================== ====================================== ==================== ==========
+Row    File and line        Fault                                  Test                 Result
+====== ==================== ====================================== ==================== ==========
+m054   ``ol_ftq_fetch`` 98  Fetch request offered only at the tail ``test-unit-ftq``    Killed
+m055   ``ol_ftq_fetch`` 95  Replayed block skipped only at the     ``test-top-smoke``   Killed
+                            tail                                   on
+                                                                   ``lpbuf_trip_exit``
+m056   ``ol_ftq_fetch`` 79  Fetch block removed when no flush      ``test-unit-ftq``    Killed
+                            names it
+m057   ``ol_ftq_fetch`` 75  First block a flush removes is kept    ``test-unit-ftq``    Killed
+m058   ``ol_ftq_outcome``   Resolved indirect target not given to  ``test-unit-ftq``    Killed
+       476                  the indirect tables
+m059   ``ol_ftq_fetch`` 110 Kill rewind compares ages with ``<=``  ``test-unit-ftq``    Equivalent
+====== ==================== ====================================== ==================== ==========
+
+m055 cannot fail the FTQ unit test, because that testbench never marks a block as replayed. Its
+smoke case stops when no fetch request follows the reset sweep. m059 changes the rewind target only
+when the response pointer and the flush tail have the same age, which makes them the same block ID.
+eqy proves ``ol_ftq_fetch`` equivalent with the two ages left unmatched (``m059.eqy``).
+
 Running
 -------
 
