@@ -754,7 +754,8 @@ runs the eqy or SymbiYosys proof of a row in ``dv/mutants/eqy``.
 
 The rows below were drawn from the FTQ and update files after their storage was moved into
 register files. Every earlier row was applied to the rewritten files first, and each old text was
-still there, so no row left the table.
+still there, so no row left the table. The nine earlier rows in these files (m004, m005, m007,
+m008, m009, m014, m031, m032 and m033) were run again on the rewritten files, and all are killed.
 
 ====== ==================== ====================================== ==================== ==========
 Row    File and line        Fault                                  Test                 Result
