@@ -792,14 +792,17 @@ stays usable after it.
 Queue storage
 ^^^^^^^^^^^^^
 
-Each array keeps its own list of the queued updates that still need it, in queue order. When an
-update is queued, each array it needs writes the update's row of that array, the fields of the
-update that the array's merge uses and the update's queue slot into its own register file
-(``ol_regfile``) at the next position of its list. The five oldest updates of each list are also
-held in flops, because each of them is compared with the returned row in every cycle. When the
-oldest leaves, the other four move up and the sixth is read from the register file in that cycle,
-so it is compared from the next cycle on. The storage does not change the cycle in which an
-update is granted, written or completed.
+Each array keeps its own list of the queued updates that still need it, in queue order. The five
+oldest updates of each list are held in flops, because each of them is compared with the returned
+row in every cycle. An update whose place in the list, counted after the cycle's completion, falls
+among those five is written straight into the flops and never into the register file. Every later
+update writes its row of that array, the fields that the array's merge uses and its queue slot into
+the array's own register file (``ol_regfile``) at its list position. When the oldest leaves, the
+other four move up, and if the list held more than five the sixth is read from the register
+file in that cycle, so it is compared from the next cycle on. That row was written at least one
+cycle earlier, because an update that arrives in the cycle the oldest leaves with five in the list
+takes the fifth place in flops. The storage does not change the cycle in which an update is
+granted, written or completed.
 
 =============================================== ============ =================================
 Storage per array                               Entries      Kept in
