@@ -1,0 +1,32 @@
+# FTQ proofs
+
+[tasks]
+ftq
+ftq_cover
+
+[options]
+ftq: mode prove
+ftq: depth 2
+ftq_cover: mode cover
+ftq_cover: depth 7
+timeout 300
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -D FORMAL -D SYNTHESIS ol_pkg.sv ol_regfile.sv ol_ftq_fetch.sv ol_ftq_redirect.sv ol_ftq_outcome.sv ol_ftq_commit.sv ol_ftq.sv ol_ftq_checker.sv ol_ftq_bind.sv ol_ftq_formal.sv --top ol_ftq_formal
+prep -flatten -top ol_ftq_formal
+opt_clean
+
+[files]
+ol_pkg.sv ${OL_FORMAL_FTQ_PKG}
+ol_regfile.sv ${OL_FORMAL_REGFILE}
+../../rtl/ol_ftq_fetch.sv
+../../rtl/ol_ftq_redirect.sv
+../../rtl/ol_ftq_outcome.sv
+../../rtl/ol_ftq_commit.sv
+../../rtl/ol_ftq.sv
+ol_ftq_checker.sv
+ol_ftq_bind.sv
+ol_ftq_formal.sv
