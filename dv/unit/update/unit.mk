@@ -3,6 +3,7 @@
 UPDATE_UNIT_SOURCES := rtl/ol_pkg.sv rtl/ol_update_port.sv rtl/ol_update_btb.sv \
   rtl/ol_update_bim.sv rtl/ol_update_tage.sv rtl/ol_update_sc.sv rtl/ol_update_itt.sv \
   rtl/ol_update.sv dv/formal/ol_update_checker.sv dv/formal/ol_update_bind.sv \
+  dv/formal/ol_progress_checker.sv dv/formal/ol_progress_bind.sv \
   dv/unit/update/tb_update.sv
 
 TEST_TARGETS += test-unit-update
