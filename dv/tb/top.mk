@@ -9,7 +9,9 @@ HARNESS_LOGS := $(HARNESS_BUILD)/logs
 HARNESS_CPP := $(addprefix dv/tb/,tb_main.cpp tb_backend.cpp tb_fetch.cpp tb_program.cpp tb_rtl.cpp \
   tb_stub.cpp tb_model.cpp)
 HARNESS_HDRS := $(wildcard dv/tb/*.h)
-HARNESS_RTL := $(shell cat $(FILELIST) 2>/dev/null) dv/tb/tb_top.sv
+HARNESS_CHECKERS := dv/formal/ol_ftq_checker.sv dv/formal/ol_ftq_bind.sv \
+  dv/formal/ol_lpbuf_checker.sv dv/formal/ol_lpbuf_bind.sv
+HARNESS_RTL := $(shell cat $(FILELIST) 2>/dev/null) $(HARNESS_CHECKERS) dv/tb/tb_top.sv
 HARNESS_SEEDS ?= 1 2 3 4
 
 # Link the reference model when its sources exist
@@ -87,7 +89,8 @@ PERF_PROGRAMS := $(call PROG_OUTPUTS,straight shortloop lockloop interp tree sor
 $(HARNESS_BIN): $(HARNESS_RTL) $(HARNESS_CPP) $(HARNESS_HDRS) $(HARNESS_MODEL_SRCS) $(MODEL_HDRS) \
   $(WAIVERS) dv/tb/top.mk
 	@echo "harness: building $@"
-	$(call verilate,$(HARNESS_OBJ),tb_top,--cc --exe -Wno-fatal -f $(FILELIST) dv/tb/tb_top.sv \
+	$(call verilate,$(HARNESS_OBJ),tb_top,--cc --exe -Wno-fatal -f $(FILELIST) $(HARNESS_CHECKERS) \
+	  dv/tb/tb_top.sv \
 	  $(abspath $(HARNESS_CPP)) $(HARNESS_MODEL_FLAGS) -CFLAGS -std=c++17 \
 	  -CFLAGS -I$(abspath dv/tb) -CFLAGS -I$(abspath dv/model))
 
