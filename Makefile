@@ -63,7 +63,7 @@ help:
 	@echo "  elab     Yosys elaboration, fails on latches, loops, undriven or multiply driven nets"
 	@echo "  test     every unit and top-level test: $(or $(TEST_TARGETS),none defined yet)"
 	@echo "  mutants  apply each mutant of dv/mutants/mutants.tsv to a copy and run its test"
-	@echo "  formal   SymbiYosys proofs of the update queue at a depth of 4, tasks of dv/formal/ol_update.sby"
+	@echo "  formal   SymbiYosys proofs of the update queue, its progress bound and the FTQ, tasks of dv/formal/*.sby"
 	@echo "  synth    ASAP7 synthesis of $(TOP) and timing at the WC and BC corners"
 	@echo "  synth-units  ASAP7 synthesis and timing of each unit of SYNTH_UNITS alone, cells by unit"
 	@echo "  pnr      ASAP7 layout of each unit of PNR_UNITS, routed and timed (hours, outside CI)"

@@ -501,8 +501,18 @@ case it reached.
 Formal proofs
 -------------
 
-``make formal`` runs SymbiYosys on ``ol_update`` with a queue of 4 updates (``update_queue`` of
-the configuration, the one size that the unit reads from it), the other sizes as built. A checker
+``make formal`` runs the SymbiYosys tasks of ``dv/formal`` on the update queue, its progress
+bound and the FTQ, ``FORMAL_JOBS`` at a time (``JOBS`` by default), and writes one row per task to
+``build/formal/summary.txt``. A task fails when it finds a counterexample, leaves a cover point
+unreached, times out after 300 seconds or ends undecided, and ``make formal`` then fails. Each
+checker states its properties twice: as clocked assertions of one expression, which Yosys reads,
+and as concurrent SVA, which Verilator runs in the unit or top-level test named below.
+
+Update queue
+^^^^^^^^^^^^
+
+The update queue proof runs on ``ol_update`` with a queue of 4 updates (``update_queue`` of the
+configuration, the one size that the unit reads from it), the other sizes as built. A checker
 (``dv/formal/ol_update_checker.sv``), bound into ``ol_update``, follows the queue at its ports.
 It keeps one list per array of the queued updates that have work on it, in queue order, and one
 place per queued update, held until the update and every older one have finished. Every other
@@ -567,14 +577,183 @@ Task         Properties                     Method                              
              three tables
 ============ ============================== ===================================== ======= ======
 
-Progress is not proved as one property, because it needs more than 22 cycles from reset. It
+Progress is not proved by induction, because it needs more than 22 cycles from reset. It
 follows from Requests, Capture and Hold together with the rule that a macro left free by the
 hold grants a waiting request: the oldest update's read and its write each wait at most 8
 refused requests, the hold cycle and the free cycle, and the read's row is taken in the cycle
-it returns. Progress runs as a concurrent assertion, with every other property, in
+it returns. A bounded proof of it is described under Training progress. Progress runs as a
+concurrent assertion, with every other property, in
 ``make test-unit-update``, where the checker is bound into the full-size queue. That test also
 prints its count of drops made while a place was free, and fails unless the count is 0 (0 of its
 19,918 drops).
+
+Training progress
+^^^^^^^^^^^^^^^^^
+
+A second checker (``dv/formal/ol_progress_checker.sv``, bound into ``ol_update`` by
+``dv/formal/ol_progress_bind.sv``) times the wait of the oldest update of each array. It counts
+the queued updates with work on each array from the arrivals that are not dropped and the
+completions seen at the ports, and it counts the cycles since the oldest of them became the
+oldest. A completion, a discard, a cleared enable or a sweep of the array restarts the count.
+Property WaitWithinBound holds when no count passes 22.
+
+The bound rests on two port rules, which the proof assumes: every granted training read returns
+its row in the next cycle, and a macro that the starvation hold leaves free grants the oldest
+update's request. The free cycles are those of Training ports in the microarchitecture document:
+
+================================ ==========================================================
+Arrays                           Cycle the hold leaves the macro free
+================================ ==========================================================
+BTB                              A cycle with ``hold_o`` high that follows another one, or any
+                                 cycle with ``hold_o`` high while ``CTRL.WAYPRED`` is clear
+Bimodal, tagged tables           A cycle with ``hold_o`` high
+Corrector, indirect tables       The cycle after a cycle with ``hold_o`` high
+================================ ==========================================================
+
+The proof is bounded. It checks every trace of 28 cycles from reset with a queue of 4. A wait
+of 23 cycles is seen at the earliest in cycle 26, so the proof covers the wait of every update
+that becomes the oldest of its array in the first two cycles in which an update can arrive, and
+waits that start later are not covered. Each task of ``dv/formal/ol_progress.sby`` checks one
+array, or one table of the tagged or indirect tables, and leaves the outputs of the other
+engines and tables free, as the per-array tasks above do. The tasks run ``abc bmc3``. A run of
+``progress_sc`` with the bound lowered to 12 fails in cycle 16, which shows that the assumptions
+leave long waits reachable. That run was made by hand and is not part of ``make formal``. In
+``make test-unit-update`` the same property runs as a concurrent assertion on the full-size
+queue, where a cycle that breaks one of the two port rules restarts the count instead of being
+excluded.
+
+Fetch target queue
+^^^^^^^^^^^^^^^^^^
+
+The FTQ proof runs on ``ol_ftq`` with 4 entries. The FTQ takes the width of its block IDs from
+the package, so ``make formal`` writes a copy of ``rtl/ol_pkg.sv`` with ``ftq_entries`` set to 4
+(3-bit block IDs) to ``build/formal/src`` and proves against it. It also writes a copy of
+``rtl/ol_regfile.sv`` whose two address assertions are rewritten without an implication, because
+``read_slang`` does not take one. A checker (``dv/formal/ol_ftq_checker.sv``, bound into
+``ol_ftq`` by ``dv/formal/ol_ftq_bind.sv``) follows the queue at its ports. It keeps the expected
+oldest block ID and next block ID, and for each entry whether it is held, made final, owed a
+fetch response, answered and replayed.
+
+================== ==========================================================================
+Property           Rule
+================== ==========================================================================
+AllocInOrder       An allocation takes the next block ID, one after the last allocated block
+                   or the tail that the last flush left
+AllocFree          An allocation takes an entry that is not held
+ReadyWhenFree      ``alloc_ready_o`` is high exactly when fewer than all entries are held
+CountInRange       The held count never passes the number of entries
+LiveMatches        The held entries are exactly those from the oldest block to the tail
+HeadShown          ``head_o`` names the oldest held block
+RetireOldest       A retirement names the oldest held block
+RetireFinal        A retired block was made final after its allocation
+RetireNotFlushed   No retirement names a block that a flush of the same cycle removes
+UpdateOnRetire     A commit update leaves only in a retirement cycle
+FlushPriority      The flush is the back-end redirect when one is taken, else the decode
+                   redirect, else the S4 override, else the S3 override, with its block and
+                   whole flag
+RequestLive        A fetch request names a held block that the flush of its cycle keeps
+RequestInOrder     Accepted requests follow block ID order until a kill or until their block
+                   leaves
+RequestOnce        A request is accepted once per block and never for a replayed block
+ResponseInOrder    A response is taken for the oldest block whose request is owed one
+KillExact          ``fetch_kill_o`` is high exactly when a flush removes a block whose request
+                   is owed a response
+KillQuiet          No request is offered in a kill cycle
+================== ==========================================================================
+
+Together these give the requirement that every FTQ entry is updated once or discarded: an entry
+leaves either by one retirement, at the head, with at most one update, or by a flush, and an
+entry is allocated again only after it has left. Whether a retiring entry needs an update is the
+rule of Training and is not proved here.
+
+The proof assumes the port rules that the prediction pipeline, predecode and the back end keep:
+
+* a reset in the first cycle;
+* S1 allocates only while ``alloc_ready_o`` is high and no flush is broadcast;
+* S3 and S4 write, mark and override only held blocks that are not yet final, overrides never
+  remove their block, and the S3 mark never sets the replay flag;
+* a redirect names a held final block whose response was taken (or a replayed block that the
+  response pointer has passed) and that does not retire in that cycle;
+* commit lanes are contiguous from lane 0 and name held final blocks whose response was taken,
+  none younger than a back-end redirect of the same cycle;
+* a fetch response is taken only while a request is owed one, and never in a kill cycle.
+
+Resolutions, predictions, metadata and the views for predecode are free. The induction needs
+lemmas that tie the checker to these internal names of ``ol_ftq``: ``head_q``, ``tail_q``,
+``final_q``, ``done``, ``cut_q``, ``replay_mask``, and ``u_fetch.fetch_q`` and ``u_fetch.rsp_q``.
+Task ``ftq`` proves the properties by induction of depth 2, which is complete. Task
+``ftq_cover`` reaches, within 7 cycles from reset, a full queue, a retirement with an update, the
+retirement of a replayed block, a back-end and a decode redirect in one cycle, a whole-block
+flush, a kill, and a response in a retirement cycle, which shows that the assumptions leave them
+open. The checker also runs as concurrent SVA in ``make test-unit-ftq`` with 32 entries and in
+every top-level test.
+
+Instruction buffer
+^^^^^^^^^^^^^^^^^^
+
+A checker of the 24-instruction buffer (``dv/formal/ol_lpbuf_checker.sv``, bound into
+``ol_lpbuf`` by ``dv/formal/ol_lpbuf_bind.sv``) keeps the expected contents as a ring filled by
+the accepted input lanes, emptied by the lanes decode takes, and cut by every flush, which
+removes each instruction not taken in its cycle whose block is younger than the flushed block
+or which lies in that block at or past the cut (all of it with ``whole``).
+
+====================== ======================================================================
+Property               Rule
+====================== ======================================================================
+LanesMatch             Every shown decode lane is the expected instruction at its place, in
+                       order from the oldest, and the shown lanes are contiguous
+CountInRange           The expected count never passes 24
+NoOverflow             An accepted beat fits in the buffer
+ReadyWhenRoom          A beat is accepted whenever 8 instructions fit and no flush is under way
+ShownWhenHeld          Decode lane 0 is valid exactly while the buffer holds an instruction
+RefillAfterTransfer    After decode takes the lanes, the next cycle shows four lanes, or all
+                       the buffer holds when that is fewer
+LanesHold              Lanes that decode does not take hold, unchanged, unless a flush comes
+FlushRemovesSuffix     A flush removes only the youngest instructions
+====================== ======================================================================
+
+The checker runs as concurrent SVA in every top-level test (``make test-top-smoke``,
+``make test-top`` and the others built from ``dv/tb/top.mk``). Its formal proof is not part of
+``make formal``, because it has no result. ``dv/formal/ol_lpbuf.sby`` states it at 24 entries
+with a narrow payload type in place of the decode fields (the buffer reads only the block ID and
+offset and moves the rest whole), with the input lanes in program order from blocks in flight
+and lemmas that tie the checker's ring to ``head_q``, ``count_q``, ``shown_q``, ``entry_q``,
+``drop`` and ``drop_count`` of ``ol_lpbuf``. You run it with ``sby -f ol_lpbuf.sby ibuf`` in
+``dv/formal``. With flushes left free, no run finished the induction step, or a bounded check
+past cycle 3, within the time it was given (up to 300 seconds, with yices and boolector through
+``smtbmc``, ``abc bmc3`` and ``abc pdr``).
+
+Run times
+^^^^^^^^^
+
+The tasks below ran in one ``make JOBS=2 formal`` (two tasks at a time), which took 258 s on a
+shared, heavily loaded machine. Times are wall-clock seconds of each task and vary with the load.
+
+================== ========================================= ============================== ====== =====
+Task               Properties                                Method                         Result Time
+================== ========================================= ============================== ====== =====
+``rules``          Update queue: Need                        Induction of depth 1, complete Pass   14 s
+``queue``          Update queue: Drops, Contexts             Induction of depth 4, complete Pass   30 s
+``btb``            Update queue: per-array properties        Induction of depth 4, complete Pass   19 s
+``bim``            Update queue: per-array properties        Induction of depth 4, complete Pass   18 s
+``sc``             Update queue: per-array properties        Induction of depth 4, complete Pass   14 s
+``tage``           Update queue: per-array properties, Aging Induction of depth 4, complete Pass   44 s
+``itt``            Update queue: per-array properties        Induction of depth 4, complete Pass   22 s
+``ftq``            FTQ: every property                       Induction of depth 2, complete Pass   27 s
+``ftq_cover``      FTQ: cover points                         Cover, 7 cycles from reset     Pass   167 s
+``progress_btb``   Progress of one array or table            Bounded, 28 cycles from reset  Pass   18 s
+``progress_bim``   Progress of one array or table            Bounded, 28 cycles from reset  Pass   13 s
+``progress_sc``    Progress of one array or table            Bounded, 28 cycles from reset  Pass   12 s
+``progress_tage0`` Progress of one array or table            Bounded, 28 cycles from reset  Pass   14 s
+``progress_tage1`` Progress of one array or table            Bounded, 28 cycles from reset  Pass   16 s
+``progress_tage2`` Progress of one array or table            Bounded, 28 cycles from reset  Pass   18 s
+``progress_tage3`` Progress of one array or table            Bounded, 28 cycles from reset  Pass   11 s
+``progress_tage4`` Progress of one array or table            Bounded, 28 cycles from reset  Pass   10 s
+``progress_tage5`` Progress of one array or table            Bounded, 28 cycles from reset  Pass   10 s
+``progress_itt0``  Progress of one array or table            Bounded, 28 cycles from reset  Pass   10 s
+``progress_itt1``  Progress of one array or table            Bounded, 28 cycles from reset  Pass   9 s
+``progress_itt2``  Progress of one array or table            Bounded, 28 cycles from reset  Pass   9 s
+================== ========================================= ============================== ====== =====
 
 Coverage
 --------
