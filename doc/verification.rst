@@ -594,7 +594,8 @@ A second checker (``dv/formal/ol_progress_checker.sv``, bound into ``ol_update``
 ``dv/formal/ol_progress_bind.sv``) times the wait of the oldest update of each array. It counts
 the queued updates with work on each array from the arrivals that are not dropped and the
 completions seen at the ports, and it counts the cycles since the oldest of them became the
-oldest. A completion, a discard, a cleared enable or a sweep of the array restarts the count.
+oldest. The arrays that an arriving commit update needs come from ``commit_need``, the one
+internal name of ``ol_update`` that it reads. A completion, a discard, a cleared enable or a sweep of the array restarts the count.
 Property WaitWithinBound holds when no count passes 22.
 
 The bound rests on two port rules, which the proof assumes: every granted training read returns
