@@ -505,8 +505,9 @@ Formal proofs
 bound and the FTQ, ``FORMAL_JOBS`` at a time (``JOBS`` by default), and writes one row per task to
 ``build/formal/summary.txt``. A task fails when it finds a counterexample, leaves a cover point
 unreached, times out after 300 seconds or ends undecided, and ``make formal`` then fails. Each
-checker states its properties twice: as clocked assertions of one expression, which Yosys reads,
-and as concurrent SVA, which Verilator runs in the unit or top-level test named below.
+checker states its properties twice: as immediate assertions or clocked assertions of one
+expression, which Yosys reads, and as concurrent SVA, which Verilator runs in the unit or
+top-level test named below.
 
 Update queue
 ^^^^^^^^^^^^
