@@ -704,9 +704,7 @@ Fetch target queue
 
 The FTQ proof runs on ``ol_ftq`` with 4 entries. The FTQ takes the width of its block IDs from
 the package, so ``make formal`` writes a copy of ``rtl/ol_pkg.sv`` with ``ftq_entries`` set to 4
-(3-bit block IDs) to ``build/formal/src`` and proves against it. It also writes a copy of
-``rtl/ol_regfile.sv`` whose two address assertions are rewritten without an implication, because
-``read_slang`` does not take one. A checker (``dv/formal/ol_ftq_checker.sv``, bound into
+(3-bit block IDs) to ``build/formal/src`` and proves against it. A checker (``dv/formal/ol_ftq_checker.sv``, bound into
 ``ol_ftq`` by ``dv/formal/ol_ftq_bind.sv``) follows the queue at its ports. It keeps the expected
 oldest block ID and next block ID, and for each entry whether it is held, made final, owed a
 fetch response, answered and replayed.

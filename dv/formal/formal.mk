@@ -11,12 +11,9 @@ FORMAL_RUNS := ol_update:rules ol_update:queue ol_update:btb ol_update:bim ol_up
 
 FORMAL_TASKS := $(addprefix formal-task/,$(subst :,/,$(FORMAL_RUNS)))
 
-# Sources that the FTQ proofs read in place of the shipped ones
-# The FTQ takes its ID width from the package, so the proof package sets ftq_entries to 4. The
-# register file's two address assertions are rewritten without an implication, which read_slang
-# does not take.
+# Package that the FTQ proofs read in place of the shipped one
+# The FTQ takes its ID width from the package, so the proof package sets ftq_entries to 4.
 export OL_FORMAL_FTQ_PKG := $(abspath $(FORMAL_SRC))/ol_pkg.sv
-export OL_FORMAL_REGFILE := $(abspath $(FORMAL_SRC))/ol_regfile.sv
 
 .PHONY: formal formal-sources $(FORMAL_TASKS)
 
@@ -26,11 +23,6 @@ formal-sources:
 	sed 's/ftq_entries: 32,/ftq_entries: 4,/' rtl/ol_pkg.sv > $(OL_FORMAL_FTQ_PKG)
 	@grep -q 'ftq_entries: 4,' $(OL_FORMAL_FTQ_PKG) || \
 	  { echo "formal: rtl/ol_pkg.sv no longer sets ftq_entries to 32" >&2; exit 1; }
-	@echo "formal: writing the register file for the proofs to $(OL_FORMAL_REGFILE)"
-	sed -E 's/@\(posedge clk_i\) (we_i|re_i) \|->/@(posedge clk_i) !\1 ||/' rtl/ol_regfile.sv \
-	  > $(OL_FORMAL_REGFILE)
-	@! grep -q -e '|->' -e '|=>' $(OL_FORMAL_REGFILE) || \
-	  { echo "formal: rtl/ol_regfile.sv has an assertion the rewrite does not cover" >&2; exit 1; }
 
 # Run one task and write its summary row: method from the task's mode and depth, result, time
 $(FORMAL_TASKS): formal-task/%: formal-sources

@@ -21,7 +21,7 @@ opt_clean
 
 [files]
 ol_pkg.sv ${OL_FORMAL_FTQ_PKG}
-ol_regfile.sv ${OL_FORMAL_REGFILE}
+../../rtl/ol_regfile.sv
 ../../rtl/ol_ftq_fetch.sv
 ../../rtl/ol_ftq_redirect.sv
 ../../rtl/ol_ftq_outcome.sv
