@@ -166,22 +166,15 @@ module ol_ftq
 
   // Note at allocation whether a block starts where the previous one ends, so that it can inherit
   // the second half of an instruction that straddles out of that block
+  // Compare only with a live previous block. Its row was written at its allocation, whereas the
+  // row before the tail of an empty queue may never have been written since reset.
   logic [Entries-1:0] contiguous_q;
-  logic allocated_q;
   ftq_idx_t prev_idx;
   logic alloc_contiguous;
 
   assign prev_idx = idx_of(tail_q) - ftq_idx_t'(1);
-  assign alloc_contiguous = allocated_q &&
+  assign alloc_contiguous = used != '0 &&
       alloc_pred_i.start == start_read[StartPrevious] + pc_t'(pred_q[prev_idx].len);
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      allocated_q <= 1'b0;
-    end else if (alloc_fire) begin
-      allocated_q <= 1'b1;
-    end
-  end
 
   always_ff @(posedge clk_i) begin
     if (alloc_fire) begin
@@ -327,7 +320,8 @@ module ol_ftq
   ol_ftq_commit #(
       .Cfg       (Cfg),
       .redirect_t(redirect_t),
-      .commit_t  (commit_t)
+      .commit_t  (commit_t),
+      .resolve_t (resolve_t)
   ) u_commit (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
@@ -347,6 +341,8 @@ module ol_ftq
       .redir_whole_i    (redir_whole),
       .flush_take_i     (flush_take),
       .flush_tail_i     (flush_tail),
+      .resolve_fire_i   (resolve_fire),
+      .resolve_i        (resolve_i),
       .commit_valid_i   (commit_valid_i),
       .commit_i         (commit_i),
       .done_o           (done),
@@ -427,9 +423,16 @@ module ol_ftq
   // Fetch requests, kill and prefetch hints
   ftq_id_t fetch_id;
   ftq_id_t fetch_next_id;
+  ftq_id_t prefetch_id;
   ftq_id_t prefetch_next_id;
   logic prefetch_ahead;
   logic fetch_fire;
+  logic alloc_request;
+  logic fetch_read;
+  logic hint_read;
+
+  // Replayed allocations want no request
+  assign alloc_request = alloc_ready_o && !alloc_mark_i.replay;
 
   ol_ftq_fetch u_fetch (
       .clk_i             (clk_i),
@@ -440,6 +443,10 @@ module ol_ftq
       .replay_i          (replay_mask),
       .flush_take_i      (source_take),
       .flush_tail_i      (source_tail),
+      .alloc_request_i   (alloc_request),
+      .req_forward_i     (start_forward_q[StartFetch]),
+      .req_read_o        (fetch_read),
+      .hint_read_o       (hint_read),
       .req_valid_o       (fetch_req_valid_o),
       .req_ready_i       (fetch_req_ready_i),
       .req_id_o          (fetch_id),
@@ -450,6 +457,7 @@ module ol_ftq
       .prefetch_valid_o  (prefetch_valid_o),
       .prefetch_ready_i  (prefetch_ready_i),
       .prefetch_ahead_o  (prefetch_ahead),
+      .prefetch_id_o     (prefetch_id),
       .prefetch_next_id_o(prefetch_next_id)
   );
 
@@ -481,14 +489,31 @@ module ol_ftq
   // pointer, and both rows are read, because forming the hint a cycle early puts the S3 override
   // and the whole hint rule in front of the read address.
   ftq_idx_t [StartReaders-1:0] start_raddr;
+  logic [StartReaders-1:0] start_re;
   logic [StartReaders-1:0] start_forward_q;
   pc_t alloc_start_q;
+  ftq_id_t view_after_age;
+  logic view_next_near;
+  logic flush_possible;
 
   assign start_raddr[StartFetch] = idx_of(fetch_next_id);
   assign start_raddr[StartHint] = idx_of(prefetch_next_id);
   assign start_raddr[StartHintAhead] = idx_of(fetch_next_id) + ftq_idx_t'(2);
   assign start_raddr[StartViewNext] = idx_of(view_next_id_i) + ftq_idx_t'(1);
   assign start_raddr[StartPrevious] = idx_of(tail_d) - ftq_idx_t'(1);
+
+  // Read only where the row can be used in the next cycle
+  // The contiguity row changes only with a flush, whose sources are known from their stage valids
+  // before the override decision. Otherwise the row is the last allocation, which is forwarded,
+  // or the row the file output already holds.
+  assign view_after_age = view_next_id_i + ftq_id_t'(1) - head_q;
+  assign view_next_near = view_after_age <= used;
+  assign flush_possible = redir_valid_i || dec_redir_valid_i || s3_valid_i || final_valid_i;
+  assign start_re[StartFetch] = fetch_read;
+  assign start_re[StartHint] = hint_read;
+  assign start_re[StartHintAhead] = hint_read;
+  assign start_re[StartViewNext] = view_next_near;
+  assign start_re[StartPrevious] = flush_possible || start_forward_q[StartPrevious];
 
   for (genvar r = 0; r < StartReaders; r++) begin : gen_start_file
     logic [$bits(pc_t)-1:0] rdata;
@@ -501,7 +526,7 @@ module ol_ftq
         .we_i   (alloc_fire),
         .waddr_i(idx_of(tail_q)),
         .wdata_i(alloc_pred_i.start),
-        .re_i   (1'b1),
+        .re_i   (start_re[r]),
         .raddr_i(start_raddr[r]),
         .rdata_o(rdata)
     );
@@ -524,6 +549,14 @@ module ol_ftq
       alloc_start_q <= alloc_pred_i.start;
     end
   end
+
+  // Read the retirement files only where the next head can have finished by the next cycle
+  // Only commit lanes and redirects finish an entry, and both arrive from registers.
+  logic retire_read;
+
+  assign retire_read = done[idx_of(
+      head_q+ftq_id_t'(1)
+  )] || commit_valid_i != '0 || redir_valid_i || dec_redir_valid_i;
 
   // Record outcomes and form the commit update
   ol_ftq_outcome #(
@@ -554,6 +587,7 @@ module ol_ftq
       .head_next_i     (head_d),
       .head_len_i      (pred_q[head_idx].len),
       .retire_i        (retire),
+      .retire_read_i   (retire_read),
       .upd_valid_o     (upd_valid_o),
       .upd_o           (upd_o)
   );
@@ -575,8 +609,17 @@ module ol_ftq
   view_row_t view_row;
   view_row_t view_forward_row_q;
   logic view_forward_q;
+  logic view_read;
 
   assign view_wdata = '{start: final_pred_i.start, slot: final_pred_i.slot};
+
+  // Read while the announced block is final or about to be
+  ftq_id_t view_announced_age;
+
+  assign view_announced_age = view_next_id_i - head_q;
+  assign view_read = final_valid_i || (view_announced_age < used && final_q[idx_of(
+      view_next_id_i
+  )]);
 
   ol_regfile #(
       .Depth(Entries),
@@ -586,7 +629,7 @@ module ol_ftq
       .we_i   (final_valid_i),
       .waddr_i(idx_of(final_id_i)),
       .wdata_i(view_wdata),
-      .re_i   (1'b1),
+      .re_i   (view_read),
       .raddr_i(idx_of(view_next_id_i)),
       .rdata_o(view_rdata)
   );
@@ -642,7 +685,7 @@ module ol_ftq
       .we_i   (next_we),
       .waddr_i(next_waddr),
       .wdata_i(next_wdata),
-      .re_i   (1'b1),
+      .re_i   (view_read),
       .raddr_i(idx_of(view_next_id_i)),
       .rdata_o(next_rdata)
   );
@@ -851,6 +894,33 @@ module ol_ftq
   assert property (@(posedge clk_i) disable iff (!rst_ni) 1'b1 |=> view_id_i == $past(
       view_next_id_i
   ));
+  // Register file rows that a port or the allocation uses were read in the cycle before
+  FetchStartRead_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fetch_req_valid_o |-> fetch_req_o.pc == pred_q[idx_of(
+      fetch_id
+  )].start);
+  HintStartRead_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      prefetch_valid_o |-> prefetch_o.pc == pred_q[idx_of(
+      prefetch_id
+  )].start);
+  ViewNextStartRead_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      view_next_valid_o |-> view_next_start_o == pred_q[idx_of(
+      view_next_id
+  )].start);
+  ContiguityRead_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      alloc_fire && used != '0 |-> start_read[StartPrevious] == pred_q[prev_idx].start);
+  ViewRead_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) view_final_o |-> $past(
+      view_read
+  ) && view_row.start == pred_q[view_idx].start);
+  S3OverrideStaged_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s3_take |-> s3_valid_i);
+  S4OverrideStaged_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s4_take |-> final_valid_i);
   SourceTail_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       flush_take |-> source_tail[flush_o.src] == flush_tail && source_take[flush_o.src]);

@@ -6,6 +6,7 @@ module ol_ftq_commit
     parameter ol_cfg_t Cfg = OL_CFG,
     parameter type redirect_t = ol_redirect_t,
     parameter type commit_t = ol_commit_t,
+    parameter type resolve_t = ol_resolve_t,
     localparam int unsigned Entries = Cfg.ftq_entries
 ) (
     input logic clk_i,
@@ -36,6 +37,12 @@ module ol_ftq_commit
     input logic      redir_whole_i,
     input logic      flush_take_i,
     input ftq_id_t   flush_tail_i,
+
+    // Resolutions taken, read by the assertions only
+    /* verilator lint_off UNUSEDSIGNAL */
+    input logic     [ResolvePorts-1:0] resolve_fire_i,
+    input resolve_t [ResolvePorts-1:0] resolve_i,
+    /* verilator lint_on UNUSEDSIGNAL */
 
     // Commit lanes
     input  logic    [CommitWidth-1:0] commit_valid_i,
@@ -227,6 +234,34 @@ module ol_ftq_commit
           commit_fire[l] |-> commit_age[l] > commit_age[l-1] ||
           (commit_i[l].id == commit_i[l-1].id && commit_i[l].off > commit_i[l-1].off));
     end
+  end
+
+  // Resolutions of conditional and indirect branches arrive in a cycle before their commit
+  for (genvar l = 0; l < ResolvePorts; l++) begin : gen_resolve_asserts
+    ftq_id_t resolve_age;
+    logic committed;
+    logic committing;
+
+    assign resolve_age = age_of(resolve_i[l].id, head_i);
+    assign committed = progress_valid_q && (resolve_age < age_of(
+        progress_id_q, head_i
+    ) || (resolve_i[l].id == progress_id_q && blk_len_t'(resolve_i[l].off) < progress_q));
+
+    always_comb begin
+      committing = 1'b0;
+      for (int k = 0; k < CommitWidth; k++) begin
+        if (commit_fire[k] && (commit_age[k] > resolve_age ||
+            (commit_i[k].id == resolve_i[l].id && commit_i[k].off >= resolve_i[l].off))) begin
+          committing = 1'b1;
+        end
+      end
+    end
+
+    ResolveBeforeCommit_A :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        resolve_fire_i[l] && (resolve_i[l].kind == BR_COND || is_indirect(
+        resolve_i[l].kind
+    )) |-> !committed && !committing);
   end
 
   CommitAfterProgress_A :

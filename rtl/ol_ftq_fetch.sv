@@ -14,6 +14,12 @@ module ol_ftq_fetch
     input logic    [           3:0] flush_take_i,
     input ftq_id_t [           3:0] flush_tail_i,
 
+    // A block that needs a request may be allocated, and the request row came from forwarding
+    input  logic alloc_request_i,
+    input  logic req_forward_i,
+    output logic req_read_o,
+    output logic hint_read_o,
+
     // Fetch requests, kill and responses
     output logic    req_valid_o,
     input  logic    req_ready_i,
@@ -27,6 +33,7 @@ module ol_ftq_fetch
     output logic    prefetch_valid_o,
     input  logic    prefetch_ready_i,
     output logic    prefetch_ahead_o,
+    output ftq_id_t prefetch_id_o,
     output ftq_id_t prefetch_next_id_o
 );
 
@@ -142,7 +149,35 @@ module ol_ftq_fetch
 
   // Give the next fetch and hint pointers to the readers of the block start
   assign req_next_id_o = fetch_d;
+  assign prefetch_id_o = prefetch_cand;
   assign prefetch_next_id_o = prefetch_d;
+
+  // Find blocks from the oldest unanswered request to the tail that still want a request
+  // A kill rewinds fetch to the oldest unanswered request, so those blocks count as waiting.
+  logic [FtqEntries-1:0] request_mask;
+  ftq_id_t request_span;
+  logic request_possible;
+
+  assign request_span = tail_i - rsp_q;
+
+  always_comb begin
+    for (int e = 0; e < FtqEntries; e++) begin
+      request_mask[e] = {1'b0, ftq_idx_t'(e) - rsp_q[FtqIdxBits-1:0]} < request_span &&
+          !replay_i[e];
+    end
+  end
+  assign request_possible = request_mask != '0 || alloc_request_i;
+
+  // Enable the start reads only where a request or hint can leave in the next cycle
+  // These terms never look at this cycle's flush. A flush either keeps the fetch pointer, moves it
+  // to the new tail where nothing waits, or kills and rewinds it to a block counted above. A held
+  // request keeps its row in the file output, unless that row came from forwarding.
+  logic req_held;
+
+  assign req_held = ready_i && fetch_q != tail_i && !fetch_replay && !req_ready_i && rsp_q == fetch_q;
+  assign req_read_o = request_possible && !(req_held && !req_forward_i);
+  assign hint_read_o = (request_possible && request_span >= ftq_id_t'(2)) ||
+      (prefetch_valid_o && !prefetch_ready_i);
 
   // Advance pointers
   always_ff @(posedge clk_i or negedge rst_ni) begin

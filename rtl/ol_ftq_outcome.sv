@@ -41,6 +41,7 @@ module ol_ftq_outcome
     input  ftq_id_t    head_next_i,
     input  blk_len_t   head_len_i,
     input  logic       retire_i,
+    input  logic       retire_read_i,
     output logic       upd_valid_o,
     output ol_update_t upd_o
 );
@@ -255,7 +256,7 @@ module ol_ftq_outcome
         .we_i   (resolve_we[l]),
         .waddr_i(idx_of(resolve_i[l].id)),
         .wdata_i({resolve_i[l].rvc, resolve_i[l].target}),
-        .re_i   (1'b1),
+        .re_i   (retire_read_i),
         .raddr_i(idx_of(head_next_i)),
         .rdata_o(rdata)
     );
@@ -291,7 +292,7 @@ module ol_ftq_outcome
       .we_i   (redir_we),
       .waddr_i(idx_of(redir_i.id)),
       .wdata_i(redir_wdata),
-      .re_i   (1'b1),
+      .re_i   (retire_read_i),
       .raddr_i(idx_of(head_next_i)),
       .rdata_o(redir_rdata)
   );
@@ -490,6 +491,8 @@ module ol_ftq_outcome
       retire_i |-> !meta_reread_q && !(meta_we && idx_of(
       final_id_i
   ) == head_idx));
+  RetireReadEnabled_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) retire_i |-> $past(retire_read_i));
   HeadOneHot_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni) head_onehot_q == entry_mask_t'(1) << head_idx);
   UpdateOnRetire_A :
