@@ -430,6 +430,7 @@ module ol_ftq
   logic alloc_request;
   logic fetch_read;
   logic hint_read;
+  logic [StartReaders-1:0] start_forward_q;
 
   // Replayed allocations want no request
   assign alloc_request = alloc_ready_o && !alloc_mark_i.replay;
@@ -490,7 +491,6 @@ module ol_ftq
   // and the whole hint rule in front of the read address.
   ftq_idx_t [StartReaders-1:0] start_raddr;
   logic [StartReaders-1:0] start_re;
-  logic [StartReaders-1:0] start_forward_q;
   pc_t alloc_start_q;
   ftq_id_t view_after_age;
   logic view_next_near;

@@ -4,6 +4,9 @@ module tb_ftq;
   import ol_pkg::*;
 
   localparam int Ids = 2 * FtqEntries;
+  // Register files read for retirement, and all files but the metadata file
+  localparam longint FtqRetireFiles = longint'(ResolvePorts) + 1;
+  localparam int FtqFileReaders = 7 + int'(FtqRetireFiles);
 
   // Scenario knobs, in percent unless named otherwise
   string scenario_name;
@@ -272,6 +275,9 @@ module tb_ftq;
   int cov_fresh_next_start;
   int cov_fresh_view_next;
   int cov_fresh_record;
+  // Register file reads of the FTQ, against every file but the metadata file read in every cycle
+  longint file_reads;
+  longint file_read_cycles;
   bit last_be_valid;
   ftq_id_t last_be_id;
   parcel_t last_be_off;
@@ -1109,6 +1115,12 @@ module tb_ftq;
 
     #1;
 
+    // Count register file reads
+    file_reads += longint'($countones(u_dut.start_re));
+    file_reads += 2 * longint'(u_dut.view_read);
+    file_reads += longint'(FtqRetireFiles) * longint'(u_dut.retire_read);
+    file_read_cycles++;
+
     // Check the flush, kill and fetch request
     check(flush == flush_exp, $sformatf(
           "flush %s expected %s", fmt_flush(flush), fmt_flush(flush_exp)));
@@ -1709,6 +1721,9 @@ module tb_ftq;
       $display("coverage: FAILED, a corner case was never reached");
       n_failed++;
     end
+    $display(
+        "register file reads: %0d in %0d cycles, %0.2f per cycle against %0d with every read enabled",
+        file_reads, file_read_cycles, real'(file_reads) / real'(file_read_cycles), FtqFileReaders);
     $display("%0d checks, %0d errors", checks, errors);
     $display("%0d passed, %0d failed", n_passed, n_failed);
     if (n_failed != 0) begin
