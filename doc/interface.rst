@@ -269,16 +269,25 @@ field is valid only in a cycle where its valid bit is high, and synthesis leaves
 Back-end rules
 --------------
 
-The back end must follow three rules. The block checks them with assertions where it can see them.
+The back end must follow four rules. The block checks them with assertions where it can see them.
 
-1. After it has sent a redirect that names instruction X, the back end sends no resolution,
-   redirect or commit for an instruction that was delivered before the redirect and is younger
-   than X (or X itself when ``cut_before`` was set).
+1. After it has sent a redirect in cycle r that names instruction X, the back end sends no
+   resolution, redirect or commit for an instruction younger than X (or X itself when
+   ``cut_before`` was set) that decode took in cycle r + 1 or earlier. This includes the lanes
+   taken in cycles r and r + 1, which still belong to the removed path. A later redirect of X's
+   block therefore never names an instruction past the earlier cut.
 2. The back end sends the redirect of an instruction no later than the commit of that
    instruction. In a cycle with both, the redirect is processed first, so the redirect of the last
    instruction of a block is never lost.
 3. In one cycle the back end may send a redirect and resolutions. A resolution that names an
    instruction younger than the redirected one is dropped.
+4. The back end sends the resolution of a conditional or indirect branch (``BR_COND``,
+   ``BR_IJMP``, ``BR_ICALL``) in a cycle before the commit of that branch, never in the same cycle
+   or later.
+
+The assertions see a message that breaks rule 1 when it names a block that is no longer in
+flight, an instruction past its block's cut, or a block that is not yet final. They cannot see
+one that names a block ID already given to a final block of the new path.
 
 Under these rules an older redirect that arrives after a younger one always names a block that is
 still in flight, and it is taken.

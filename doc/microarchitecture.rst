@@ -263,15 +263,91 @@ Cut branch or            Register file                  Back-end redirect       
 redirected target
 ======================== ============================== ================================ ====================================
 
-The five start files are read at the next fetch pointer, at the next hint pointer, at the block
-two after the next fetch pointer, at the block after ``view_next_id_i`` and at the entry before
-the next tail. A hint is either the held hint pointer or the block two after the fetch pointer,
-so both rows are read and the hint rule picks one in the next cycle. This keeps the hint rule,
-and the flush it depends on, out of the path to the read address. The view and next-address files
-are read at ``view_next_id_i``, which is therefore the block that ``view_id_i`` names in the next
-cycle. The retirement files are read at the next head. Every file except the metadata file is read in every
-cycle. The metadata file is read when the head moves and again after an S4 write to the head's
-row, and retirement never meets such a write in the cycle before it.
+An entry is written in these cycles: the allocation in the cycle S1 fires for its block, the S3
+write in the block's S3 cycle, the final write in its S4 cycle, a decode redirect in the cycle it
+is taken, the return-stack fix in the cycle after that, and a back-end redirect, resolution or
+commit lane accepted on its port in cycle r in cycle r + 1. An entry is done from the cycle after
+the commit lane or redirect that leaves it nothing to commit takes effect, and the oldest entry
+retires in the first cycle in which it is done, at most one entry per cycle. The retirement files are read at
+the next head in the cycle before the retirement, so they return every write made up to the
+cycle before that read. For example, when a resolution is accepted in cycle c - 1 and the commit
+of the block's last branch in cycle c, the resolution is written in cycle c, the head is read in
+cycle c + 1 and the block retires with the resolved target in cycle c + 2. A resolution accepted
+in the same cycle as the commit of its branch would miss that read, which back-end rule 4 of the
+interface specification forbids.
+
+The start files, the view and next-address files and the retirement files each have a read
+enable. A file is read only in a cycle where its reader can use the row in the next cycle, and
+otherwise its output keeps the row it last read. The enables of the start and retirement files
+are formed from registered state, the registered back-end ports, the decode redirect valid, the
+fetch and hint readies and the S3 and S4 stage valids, never from the S3 or S4 override decision.
+The view and next-address files are enabled from ``view_next_id_i``, which an override reaches
+through predecode (see below). Assertions check that every row a port or an allocation uses was
+read for it.
+
+=================== ============================= ============================================
+File                Read address                  Read enable
+=================== ============================= ============================================
+Start, fetch        Next fetch pointer            A block from the oldest unanswered request
+                                                  to the tail is not replayed, or a block that
+                                                  is not replayed can be allocated, except
+                                                  while a request that came from the file
+                                                  waits for the port with nothing outstanding
+Start, hint and     Next hint pointer, and the    As for the fetch file, with at least two
+hint ahead          block two after the next      blocks from the oldest unanswered request to
+                    fetch pointer                 the tail, or a hint waits for the port
+Start, view next    The block after               That block is in flight or is the tail
+                    ``view_next_id_i``
+Start, previous     Entry before the next tail    A back-end or decode redirect is offered, a
+                                                  block is in S3 or S4, or the last row came
+                                                  from forwarding
+View, next address  ``view_next_id_i``            That block is final, or a final write is
+                                                  made
+Resolution lanes,   Next head                     The entry after the head is done, or a
+redirect                                          commit lane, back-end redirect or decode
+                                                  redirect is offered
+Metadata            Next head                     The head moves, or an S4 write hits the row
+=================== ============================= ============================================
+
+The start files are read at the next fetch and hint pointers and at the tail after this cycle's
+flush and kill, so a flush that moves a pointer changes the row read in its own cycle. The
+flush removes blocks per source, each decided from the source's early block ID, and the override
+valid only selects among these results on the way to the read address. After a kill the fetch
+pointer returns to the oldest unanswered request, which is read in the kill cycle, so the
+reissued request can leave in the next cycle. After an S3 override of block X, S1 fires in the
+next cycle and its allocation compares with X's start, read in the override cycle at the row
+before the new tail. For a back-end redirect accepted in cycle r, the first block of the new path
+is allocated in cycle r + 2, its start is forwarded to the fetch file output, and its request
+leaves in cycle r + 3. A hint is either the held hint pointer or the block two after
+the fetch pointer, so both rows are read and the hint rule picks one in the next cycle, which
+keeps the hint rule out of the read address.
+
+``ol_predec`` drives ``view_id_i`` and ``view_next_id_i`` from its load pointer, for replayed
+blocks as for fetched ones, and both are 0 after reset. ``view_id_i`` names the next block that
+predecode will take, and ``view_next_id_i`` is its value in the next cycle, so the view and
+next-address files are read at ``view_next_id_i``. It is one more than ``view_id_i`` in a cycle
+where predecode takes the viewed final block, and otherwise equal to it. A flush that removes the
+viewed block moves it to the new tail, which is the removed block's own ID after a whole flush,
+so the ID repeats, and the cut block plus one after a cut older than the viewed block. An S3 or
+S4 override never removes the viewed block, because it removes only blocks that are not final.
+Predecode takes no block in any flush cycle, though, so in an override cycle ``view_next_id_i``
+equals ``view_id_i``, and the override valid reaches the view read address and enable through
+that hold.
+
+The enable terms hold for these reasons. A flush either keeps the fetch pointer, moves it to the
+new tail where no block waits, or kills and rewinds it to a block counted in its enable. A held
+request or an unchanged row before the tail keeps the row in the file output, because a live row
+is written only at its allocation. A flush comes from a back-end or decode redirect or from a
+block in S3 or S4. An entry can only be done after a commit lane or a redirect. In
+``make test-unit-ftq`` the ten files make 6.66 reads per cycle, against 10 with every read
+enabled.
+
+The contiguity of a new block is noted only when the block before it is in flight. The row
+before the tail of an empty queue may never have been written since reset (row 31 at the first
+allocation, or a row after a whole flush of the first blocks), and it never reaches the
+contiguity flag. The file outputs hold no defined value after reset. Every reader qualifies
+them with control state that is reset (a live block, a final flag, a done flag, a valid flag),
+so no control state takes its value from an unwritten row.
 
 The next-address file has one write port. A redirect takes it ahead of an S4 write, whose block
 the same flush removes. The return-stack fix comes in the cycle after a decode redirect, which has
@@ -280,12 +356,17 @@ an older one and takes the port.
 
 A resolved indirect target can come from either resolution lane and from the back-end redirect in
 one cycle, so each writer has its own file, and a field per entry names the file written last.
+The outcome flags of an entry (conditional outcomes, target and cut branch) are cleared when the
+entry is allocated, never at retirement, and the field naming the target file is read only
+while the target flag is set. A back-end redirect with ``cut_before`` at offset 0 removes its
+block whole. It sets no outcome flag, a resolution of the same instruction in its cycle is dropped,
+and any flags set earlier stay in the removed entry, unread, until the entry is allocated again.
 The branch a back-end redirect cuts a block at and a target the redirect resolves share the
 redirect's row. A later redirect of the same block names an instruction no younger than the
-earlier one, so a target it overwrites lies past the cut and is never used. The resolution files
-are not forwarded, because a resolution arrives strictly before the commit of its branch. The
-redirect file is forwarded, because a redirect and the commit of its block can share a cycle and
-retire the block in the next.
+earlier one (back-end rule 1), so a target it overwrites lies past the cut and is never used.
+The resolution files are not forwarded, because a resolution arrives in a cycle before the commit
+of its branch (back-end rule 4). The redirect file is forwarded, because a redirect and the
+commit of its block can share a cycle.
 
 Some fields are held more than once, one copy per reader: the start in flops, in the five start
 files, in the view file and in the metadata file, the slots in flops, in the view file and in the
@@ -1072,6 +1153,10 @@ deferred retire one cycle after a flush changes the view that an S4 override rea
 after that. Only the parcels, offsets and lengths of the loop storage run on its gated clock.
 The sequencer and the flags that say whether a capture is kept stay on the free clock, because
 ``CTRL.LPBUF``, a ``LPBUF`` flush and ``fence.i`` change them in cycles without a capture.
+
+The FTQ and its register files run on the free clock. Instead of a gated clock, each FTQ register
+file has a read enable that is set only when its reader can use the row in the next cycle, as
+given in Fetch target queue storage.
 
 Synthesis and timing
 --------------------

@@ -70,7 +70,7 @@ These run in the top-level tests today.
 - S3 override of the micro-BTB by the main prediction at a cost of two bubbles, and S4 override by
   the corrector and indirect tables at a cost of three.
 - Fetch target queue of 32 blocks with in-order fetch requests, kill and reissue, prefetch hints,
-  back-end redirect arbitration under the three back-end rules, traps that cut before an
+  back-end redirect arbitration under the four back-end rules, traps that cut before an
   instruction, two resolutions and a commit of four instructions per cycle. The back-end
   redirect, resolution and commit ports are registered, and the first fetch request of a new path
   still leaves within three cycles of a redirect.
