@@ -278,6 +278,8 @@ module tb_ftq;
   // Register file reads of the FTQ, against every file but the metadata file read in every cycle
   longint file_reads;
   longint file_read_cycles;
+  bit last_fetch_read;
+  int cov_held_unread;
   bit last_be_valid;
   ftq_id_t last_be_id;
   parcel_t last_be_off;
@@ -1120,6 +1122,8 @@ module tb_ftq;
     file_reads += 2 * longint'(u_dut.view_read);
     file_reads += longint'(FtqRetireFiles) * longint'(u_dut.retire_read);
     file_read_cycles++;
+    cov_held_unread += int'(fetch_req_valid && !last_fetch_read);
+    last_fetch_read = u_dut.start_re[0];
 
     // Check the flush, kill and fetch request
     check(flush == flush_exp, $sformatf(
@@ -1724,6 +1728,7 @@ module tb_ftq;
     $display(
         "register file reads: %0d in %0d cycles, %0.2f per cycle against %0d with every read enabled",
         file_reads, file_read_cycles, real'(file_reads) / real'(file_read_cycles), FtqFileReaders);
+    $display("  requests offered from a row held without a read %0d", cov_held_unread);
     $display("%0d checks, %0d errors", checks, errors);
     $display("%0d passed, %0d failed", n_passed, n_failed);
     if (n_failed != 0) begin
