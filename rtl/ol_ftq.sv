@@ -151,6 +151,7 @@ module ol_ftq
   localparam int unsigned StartViewNext = 3;
   localparam int unsigned StartPrevious = 4;
   localparam int unsigned StartReaders = 5;
+  localparam int unsigned ForwardReaders = StartPrevious;
 
   pc_t [StartReaders-1:0] start_read;
 
@@ -430,7 +431,7 @@ module ol_ftq
   logic alloc_request;
   logic fetch_read;
   logic hint_read;
-  logic [StartReaders-1:0] start_forward_q;
+  logic [ForwardReaders-1:0] start_forward_q;
 
   // Replayed allocations want no request
   assign alloc_request = alloc_ready_o && !alloc_mark_i.replay;
@@ -492,9 +493,11 @@ module ol_ftq
   ftq_idx_t [StartReaders-1:0] start_raddr;
   logic [StartReaders-1:0] start_re;
   pc_t alloc_start_q;
+  pc_t prev_start_q;
+  logic prev_from_file_q;
   ftq_id_t view_after_age;
   logic view_next_near;
-  logic flush_possible;
+  logic whole_possible;
 
   assign start_raddr[StartFetch] = idx_of(fetch_next_id);
   assign start_raddr[StartHint] = idx_of(prefetch_next_id);
@@ -503,17 +506,17 @@ module ol_ftq
   assign start_raddr[StartPrevious] = idx_of(tail_d) - ftq_idx_t'(1);
 
   // Read only where the row can be used in the next cycle
-  // The contiguity row changes only with a flush, whose sources are known from their stage valids
-  // before the override decision. Otherwise the row is the last allocation, which is forwarded,
-  // or the row the file output already holds.
+  // The contiguity row is read only for a whole flush, which the offered redirects show before
+  // the flush is selected. Every other flush and every allocation supply it directly.
   assign view_after_age = view_next_id_i + ftq_id_t'(1) - head_q;
   assign view_next_near = view_after_age <= used;
-  assign flush_possible = redir_valid_i || dec_redir_valid_i || s3_valid_i || final_valid_i;
+  assign whole_possible = (redir_valid_i && redir_i.cut_before && redir_i.off == '0) ||
+      (dec_redir_valid_i && dec_redir_i.cut_before && dec_redir_i.off == '0);
   assign start_re[StartFetch] = fetch_read;
   assign start_re[StartHint] = hint_read;
   assign start_re[StartHintAhead] = hint_read;
   assign start_re[StartViewNext] = view_next_near;
-  assign start_re[StartPrevious] = flush_possible || start_forward_q[StartPrevious];
+  assign start_re[StartPrevious] = whole_possible;
 
   for (genvar r = 0; r < StartReaders; r++) begin : gen_start_file
     logic [$bits(pc_t)-1:0] rdata;
@@ -531,14 +534,18 @@ module ol_ftq
         .rdata_o(rdata)
     );
 
-    assign start_read[r] = start_forward_q[r] ? alloc_start_q : pc_t'(rdata);
+    if (r < ForwardReaders) begin : gen_forward
+      assign start_read[r] = start_forward_q[r] ? alloc_start_q : pc_t'(rdata);
+    end else begin : gen_previous
+      assign start_read[r] = prev_from_file_q ? pc_t'(rdata) : prev_start_q;
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       start_forward_q <= '0;
     end else begin
-      for (int r = 0; r < StartReaders; r++) begin
+      for (int r = 0; r < ForwardReaders; r++) begin
         start_forward_q[r] <= alloc_fire && idx_of(tail_q) == start_raddr[r];
       end
     end
@@ -547,6 +554,31 @@ module ol_ftq
   always_ff @(posedge clk_i) begin
     if (alloc_fire) begin
       alloc_start_q <= alloc_pred_i.start;
+    end
+  end
+
+  // Keep the start of the block before the tail
+  // An allocation and a flush that keeps its block give it, and a whole flush leaves it to the
+  // file read in the flush cycle.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prev_from_file_q <= 1'b0;
+    end else if (flush_take) begin
+      prev_from_file_q <= flush_o.whole;
+    end else if (alloc_fire) begin
+      prev_from_file_q <= 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (alloc_fire) begin
+      prev_start_q <= alloc_pred_i.start;
+    end else if (redir_take) begin
+      prev_start_q <= pred_q[redir_idx].start;
+    end else if (s4_take) begin
+      prev_start_q <= final_pred_i.start;
+    end else if (s3_take) begin
+      prev_start_q <= s3_pred_i.start;
     end
   end
 
@@ -917,10 +949,8 @@ module ol_ftq
   assert property (@(posedge clk_i) disable iff (!rst_ni) view_final_o |-> $past(
       view_read
   ) && view_row.start == pred_q[view_idx].start);
-  S3OverrideStaged_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) s3_take |-> s3_valid_i);
-  S4OverrideStaged_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) s4_take |-> final_valid_i);
+  WholeFlushRead_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) flush_take && flush_o.whole |-> whole_possible);
   SourceTail_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       flush_take |-> source_tail[flush_o.src] == flush_tail && source_take[flush_o.src]);

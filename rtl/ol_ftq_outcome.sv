@@ -232,6 +232,47 @@ module ol_ftq_outcome
     end
   end
 
+  // Follow the head with a one-hot pointer
+  // The retiring entry is read through this pointer, because the binary head index fans out to
+  // every entry of these arrays and its buffering took about 900 ps of the cycle.
+  typedef logic [Entries-1:0] entry_mask_t;
+  entry_mask_t head_onehot_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_onehot_q <= entry_mask_t'(1);
+    end else if (retire_i) begin
+      head_onehot_q <= {head_onehot_q[Entries-2:0], head_onehot_q[Entries-1]};
+    end
+  end
+
+  // Read a target file only while the head or the entry after it names it
+  // A resolution of this cycle never meets the next retirement, and a redirect of this cycle is
+  // forwarded, so the flags at the start of the cycle are enough.
+  entry_mask_t head_near;
+  logic [ResolvePorts-1:0] resolve_wanted;
+  logic redirect_wanted;
+
+  assign head_near = head_onehot_q | {head_onehot_q[Entries-2:0], head_onehot_q[Entries-1]};
+
+  always_comb begin
+    resolve_wanted  = '0;
+    redirect_wanted = 1'b0;
+    for (int e = 0; e < Entries; e++) begin
+      if (head_near[e]) begin
+        for (int l = 0; l < ResolvePorts; l++) begin
+          if (target_valid_q[e] && target_source_q[e] == target_source_t'(l)) begin
+            resolve_wanted[l] = 1'b1;
+          end
+        end
+        if (new_valid_q[e] ||
+            (target_valid_q[e] && target_source_q[e] == target_source_t'(RedirectSource))) begin
+          redirect_wanted = 1'b1;
+        end
+      end
+    end
+  end
+
   // Keep resolved targets in one register file per resolution lane, read for the next head
   // The interface has a resolution arrive strictly before its commit, so a write never meets the
   // read of the head it retires with, and the rows need no forwarding.
@@ -256,7 +297,7 @@ module ol_ftq_outcome
         .we_i   (resolve_we[l]),
         .waddr_i(idx_of(resolve_i[l].id)),
         .wdata_i({resolve_i[l].rvc, resolve_i[l].target}),
-        .re_i   (retire_read_i),
+        .re_i   (retire_read_i && resolve_wanted[l]),
         .raddr_i(idx_of(head_next_i)),
         .rdata_o(rdata)
     );
@@ -292,7 +333,7 @@ module ol_ftq_outcome
       .we_i   (redir_we),
       .waddr_i(idx_of(redir_i.id)),
       .wdata_i(redir_wdata),
-      .re_i   (retire_read_i),
+      .re_i   (retire_read_i && redirect_wanted),
       .raddr_i(idx_of(head_next_i)),
       .rdata_o(redir_rdata)
   );
@@ -351,20 +392,6 @@ module ol_ftq_outcome
       meta_reread_q <= 1'b0;
     end else begin
       meta_reread_q <= meta_we && idx_of(final_id_i) == idx_of(head_next_i);
-    end
-  end
-
-  // Follow the head with a one-hot pointer
-  // The retiring entry is read through this pointer, because the binary head index fans out to
-  // every entry of these arrays and its buffering took about 900 ps of the cycle.
-  typedef logic [Entries-1:0] entry_mask_t;
-  entry_mask_t head_onehot_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      head_onehot_q <= entry_mask_t'(1);
-    end else if (retire_i) begin
-      head_onehot_q <= {head_onehot_q[Entries-2:0], head_onehot_q[Entries-1]};
     end
   end
 

@@ -4,9 +4,8 @@ module tb_ftq;
   import ol_pkg::*;
 
   localparam int Ids = 2 * FtqEntries;
-  // Register files read for retirement, and all files but the metadata file
-  localparam longint FtqRetireFiles = longint'(ResolvePorts) + 1;
-  localparam int FtqFileReaders = 7 + int'(FtqRetireFiles);
+  // Register files other than the metadata file
+  localparam int FtqFileReaders = 8 + ResolvePorts;
 
   // Scenario knobs, in percent unless named otherwise
   string scenario_name;
@@ -1120,7 +1119,10 @@ module tb_ftq;
     // Count register file reads
     file_reads += longint'($countones(u_dut.start_re));
     file_reads += 2 * longint'(u_dut.view_read);
-    file_reads += longint'(FtqRetireFiles) * longint'(u_dut.retire_read);
+    if (u_dut.retire_read) begin
+      file_reads += longint'($countones(u_dut.u_outcome.resolve_wanted));
+      file_reads += longint'(u_dut.u_outcome.redirect_wanted);
+    end
     file_read_cycles++;
     cov_held_unread += int'(fetch_req_valid && !last_fetch_read);
     last_fetch_read = u_dut.start_re[0];
