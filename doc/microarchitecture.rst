@@ -264,17 +264,17 @@ redirected target
 ======================== ============================== ================================ ====================================
 
 An entry is written in these cycles: the allocation in the cycle S1 fires for its block, the S3
-write in the block's S3 cycle, the final write in its S4 cycle, a decode redirect in the cycle it
-is taken, the return-stack fix in the cycle after that, and a back-end redirect, resolution or
-commit lane accepted on its port in cycle r in cycle r + 1. An entry is done from the cycle after
-the commit lane or redirect that leaves it nothing to commit takes effect, and the oldest entry
-retires in the first cycle in which it is done, at most one entry per cycle. The retirement files are read at
-the next head in the cycle before the retirement, so they return every write made up to the
-cycle before that read. For example, when a resolution is accepted in cycle c - 1 and the commit
-of the block's last branch in cycle c, the resolution is written in cycle c, the head is read in
-cycle c + 1 and the block retires with the resolved target in cycle c + 2. A resolution accepted
-in the same cycle as the commit of its branch would miss that read, which back-end rule 4 of the
-interface specification forbids.
+write in the block's S3 cycle, the final write in its S4 cycle, a decode redirect in the cycle it is
+taken, the return-stack fix in the cycle after that, and a back-end redirect, resolution or commit
+lane accepted on its port in cycle r in cycle r + 1. An entry is done from the cycle after the
+commit lane or redirect that leaves it nothing to commit takes effect, and the oldest entry retires
+in the first cycle in which it is done, at most one entry per cycle. The retirement files are read
+at the next head in the cycle before the retirement, so they return every write made up to the cycle
+before that read. For example, when a resolution is accepted in cycle c - 1 and the commit of the
+block's last branch in cycle c, the resolution is written in cycle c, the head is read in cycle
+c + 1 and the block retires with the resolved target in cycle c + 2. A resolution accepted in the
+same cycle as the commit of its branch would miss that read, which back-end rule 4 of the interface
+specification forbids.
 
 The start files, the view and next-address files and the retirement files each have a read
 enable. A file is read only in a cycle where its reader can use the row in the next cycle, and
@@ -298,56 +298,58 @@ hint ahead          block two after the next      blocks from the oldest unanswe
                     fetch pointer                 the tail, or a hint waits for the port
 Start, view next    The block after               That block is in flight or is the tail
                     ``view_next_id_i``
-Start, previous     Entry before the next tail    A back-end or decode redirect is offered, a
-                                                  block is in S3 or S4, or the last row came
-                                                  from forwarding
+Start, previous     Entry before the next tail    A back-end or decode redirect that removes
+                                                  its block whole is offered
 View, next address  ``view_next_id_i``            That block is final, or a final write is
                                                   made
-Resolution lanes,   Next head                     The entry after the head is done, or a
-redirect                                          commit lane, back-end redirect or decode
-                                                  redirect is offered
+Resolution lanes,   Next head                     The head or the entry after it names the
+redirect                                          file in its flags, and the entry after the
+                                                  head is done or a commit lane, back-end
+                                                  redirect or decode redirect is offered
 Metadata            Next head                     The head moves, or an S4 write hits the row
 =================== ============================= ============================================
 
 The start files are read at the next fetch and hint pointers and at the tail after this cycle's
-flush and kill, so a flush that moves a pointer changes the row read in its own cycle. The
-flush removes blocks per source, each decided from the source's early block ID, and the override
-valid only selects among these results on the way to the read address. After a kill the fetch
-pointer returns to the oldest unanswered request, which is read in the kill cycle, so the
-reissued request can leave in the next cycle. After an S3 override of block X, S1 fires in the
-next cycle and its allocation compares with X's start, read in the override cycle at the row
-before the new tail. For a back-end redirect accepted in cycle r, the first block of the new path
-is allocated in cycle r + 2, its start is forwarded to the fetch file output, and its request
-leaves in cycle r + 3. A hint is either the held hint pointer or the block two after
-the fetch pointer, so both rows are read and the hint rule picks one in the next cycle, which
-keeps the hint rule out of the read address.
+flush and kill, so a flush that moves a pointer changes the row read in its own cycle. The flush
+removes blocks per source, each decided from the source's early block ID, and the override valid
+only selects among these results on the way to the read address. After a kill the fetch pointer
+returns to the oldest unanswered request, which is read in the kill cycle, so the reissued request
+can leave in the next cycle. After an S3 override of block X, S1 fires in the next cycle and its
+allocation compares with X's start, which the override cycle loads from the S3 prediction into the
+register described below, so no read is needed. For a back-end redirect accepted in cycle r, the
+first block of the new path is allocated in cycle r + 2, its start is forwarded to the fetch file
+output, and its request leaves in cycle r + 3. A hint is either the held hint pointer or the block
+two after the fetch pointer, so both rows are read and the hint rule picks one in the next cycle,
+which keeps the hint rule out of the read address.
 
-``ol_predec`` drives ``view_id_i`` and ``view_next_id_i`` from its load pointer, for replayed
-blocks as for fetched ones, and both are 0 after reset. ``view_id_i`` names the next block that
-predecode will take, and ``view_next_id_i`` is its value in the next cycle, so the view and
-next-address files are read at ``view_next_id_i``. It is one more than ``view_id_i`` in a cycle
-where predecode takes the viewed final block, and otherwise equal to it. A flush that removes the
-viewed block moves it to the new tail, which is the removed block's own ID after a whole flush,
-so the ID repeats, and the cut block plus one after a cut older than the viewed block. An S3 or
-S4 override never removes the viewed block, because it removes only blocks that are not final.
-Predecode takes no block in any flush cycle, though, so in an override cycle ``view_next_id_i``
-equals ``view_id_i``, and the override valid reaches the view read address and enable through
-that hold.
+``ol_predec`` drives ``view_id_i`` and ``view_next_id_i`` from its load pointer, for replayed blocks
+as for fetched ones, and both are 0 after reset. ``view_id_i`` names the next block that predecode
+will take, and ``view_next_id_i`` is its value in the next cycle, so the view and next-address files
+are read at ``view_next_id_i``. It is one more than ``view_id_i`` in a cycle where predecode takes
+the viewed final block, and otherwise equal to it. A flush that removes the viewed block moves it to
+the new tail, which is the removed block's own ID after a whole flush, so the ID repeats, and the
+cut block plus one after a cut older than the viewed block. An S3 or S4 override never removes the
+viewed block, because it removes only blocks that are not final. Predecode takes no block in any
+flush cycle, though, so in an override cycle ``view_next_id_i`` equals ``view_id_i``, and the
+override valid reaches the view read address and enable through that hold.
 
-The enable terms hold for these reasons. A flush either keeps the fetch pointer, moves it to the
-new tail where no block waits, or kills and rewinds it to a block counted in its enable. A held
-request or an unchanged row before the tail keeps the row in the file output, because a live row
-is written only at its allocation. A flush comes from a back-end or decode redirect or from a
-block in S3 or S4. An entry can only be done after a commit lane or a redirect. In
-``make test-unit-ftq`` the ten files make 6.66 reads per cycle, against 10 with every read
-enabled.
+The enable terms hold for these reasons. A flush either keeps the fetch pointer, moves it to the new
+tail where no block waits, or kills and rewinds it to a block counted in its enable. A held request
+keeps its row in the file output, because a live row is written only at its allocation. The start of
+the block before the tail is kept in a register, loaded by every allocation and by every flush that
+keeps its block (from the S3 or S4 prediction or from the start flops the redirect reads anyway), so
+the file is needed only after a whole flush and then keeps its row until the next allocation. An
+entry can only be done after a commit lane or a redirect. A resolution written in the cycle of the
+read never meets the next retirement (back-end rule 4), and a redirect written then is forwarded, so
+the flags at the start of the cycle choose the target files. In ``make test-unit-ftq`` the ten files
+make 4.74 reads per cycle, against 10 with every read enabled.
 
-The contiguity of a new block is noted only when the block before it is in flight. The row
-before the tail of an empty queue may never have been written since reset (row 31 at the first
-allocation, or a row after a whole flush of the first blocks), and it never reaches the
-contiguity flag. The file outputs hold no defined value after reset. Every reader qualifies
-them with control state that is reset (a live block, a final flag, a done flag, a valid flag),
-so no control state takes its value from an unwritten row.
+The contiguity of a new block is noted only when the block before it is in flight. The row before
+the tail of an empty queue may never have been written since reset (row 31 at the first allocation,
+or a row after a whole flush of the first blocks), and it never reaches the contiguity flag. The
+file outputs hold no defined value after reset. Every reader qualifies them with control state that
+is reset (a live block, a final flag, a done flag, a valid flag), so no control state takes its
+value from an unwritten row.
 
 The next-address file has one write port. A redirect takes it ahead of an S4 write, whose block
 the same flush removes. The return-stack fix comes in the cycle after a decode redirect, which has
@@ -355,18 +357,18 @@ emptied S2 to S4, so it never meets an S4 write. A redirect in that cycle names 
 an older one and takes the port.
 
 A resolved indirect target can come from either resolution lane and from the back-end redirect in
-one cycle, so each writer has its own file, and a field per entry names the file written last.
-The outcome flags of an entry (conditional outcomes, target and cut branch) are cleared when the
-entry is allocated, never at retirement, and the field naming the target file is read only
-while the target flag is set. A back-end redirect with ``cut_before`` at offset 0 removes its
-block whole. It sets no outcome flag, a resolution of the same instruction in its cycle is dropped,
-and any flags set earlier stay in the removed entry, unread, until the entry is allocated again.
-The branch a back-end redirect cuts a block at and a target the redirect resolves share the
-redirect's row. A later redirect of the same block names an instruction no younger than the
-earlier one (back-end rule 1), so a target it overwrites lies past the cut and is never used.
-The resolution files are not forwarded, because a resolution arrives in a cycle before the commit
-of its branch (back-end rule 4). The redirect file is forwarded, because a redirect and the
-commit of its block can share a cycle.
+one cycle, so each writer has its own file, and a field per entry names the file written last. The
+outcome flags of an entry (conditional outcomes, target and cut branch) are cleared when the entry
+is allocated, never at retirement, and the field naming the target file is read only while the
+target flag is set. A back-end redirect with ``cut_before`` at offset 0 removes its block whole. It
+sets no outcome flag, a resolution of the same instruction in its cycle is dropped, and any flags
+set earlier stay in the removed entry, unread, until the entry is allocated again. The branch a
+back-end redirect cuts a block at and a target the redirect resolves share the redirect's row. A
+later redirect of the same block names an instruction no younger than the earlier one (back-end rule
+1), so a target it overwrites lies past the cut and is never used. The resolution files are not
+forwarded, because a resolution arrives in a cycle before the commit of its branch (back-end rule
+4). The redirect file is forwarded, because a redirect and the commit of its block can share a
+cycle.
 
 Some fields are held more than once, one copy per reader: the start in flops, in the five start
 files, in the view file and in the metadata file, the slots in flops, in the view file and in the
