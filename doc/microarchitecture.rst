@@ -300,8 +300,8 @@ Start, view next    The block after               That block is in flight or is 
                     ``view_next_id_i``
 Start, previous     Entry before the next tail    A back-end or decode redirect that removes
                                                   its block whole is offered
-View, next address  ``view_next_id_i``            That block is final, or a final write is
-                                                  made
+View, next address  ``view_next_id_i``            That block is final (a final write to it is
+                                                  forwarded)
 Resolution lanes,   Next head                     The head or the entry after it names the
 redirect                                          file in its flags, and the entry after the
                                                   head is done or a commit lane, back-end

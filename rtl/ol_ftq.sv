@@ -645,13 +645,12 @@ module ol_ftq
 
   assign view_wdata = '{start: final_pred_i.start, slot: final_pred_i.slot};
 
-  // Read while the announced block is final or about to be
+  // Read while the announced block is final
+  // A final write to it in this cycle reaches both view outputs through forwarding.
   ftq_id_t view_announced_age;
 
   assign view_announced_age = view_next_id_i - head_q;
-  assign view_read = final_valid_i || (view_announced_age < used && final_q[idx_of(
-      view_next_id_i
-  )]);
+  assign view_read = view_announced_age < used && final_q[idx_of(view_next_id_i)];
 
   ol_regfile #(
       .Depth(Entries),
@@ -946,9 +945,9 @@ module ol_ftq
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       alloc_fire && used != '0 |-> start_read[StartPrevious] == pred_q[prev_idx].start);
   ViewRead_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) view_final_o |-> $past(
+  assert property (@(posedge clk_i) disable iff (!rst_ni) view_final_o |-> ($past(
       view_read
-  ) && view_row.start == pred_q[view_idx].start);
+  ) || (view_forward_q && next_forward_q)) && view_row.start == pred_q[view_idx].start);
   WholeFlushRead_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni) flush_take && flush_o.whole |-> whole_possible);
   SourceTail_A :
