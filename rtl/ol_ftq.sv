@@ -583,12 +583,13 @@ module ol_ftq
   end
 
   // Read the retirement files only where the next head can have finished by the next cycle
-  // Only commit lanes and redirects finish an entry, and both arrive from registers.
+  // Only commit lanes and redirects finish an entry.
+  ftq_idx_t after_head_idx;
   logic retire_read;
 
-  assign retire_read = done[idx_of(
-      head_q+ftq_id_t'(1)
-  )] || commit_valid_i != '0 || redir_valid_i || dec_redir_valid_i;
+  assign after_head_idx = idx_of(head_q) + ftq_idx_t'(1);
+  assign retire_read = done[after_head_idx] || commit_valid_i != '0 || redir_valid_i ||
+      dec_redir_valid_i;
 
   // Record outcomes and form the commit update
   ol_ftq_outcome #(
@@ -926,30 +927,46 @@ module ol_ftq
       view_next_id_i
   ));
   // Register file rows that a port or the allocation uses were read in the cycle before
+  ftq_idx_t fetch_idx;
+  ftq_idx_t prefetch_idx;
+  ftq_idx_t view_after_idx;
+  logic view_forwarded;
+  logic view_read_q;
+
+  assign fetch_idx = idx_of(fetch_id);
+  assign prefetch_idx = idx_of(prefetch_id);
+  assign view_after_idx = idx_of(view_next_id);
+  assign view_forwarded = view_forward_q && next_forward_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      view_read_q <= 1'b0;
+    end else begin
+      view_read_q <= view_read;
+    end
+  end
+
   FetchStartRead_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      fetch_req_valid_o |-> fetch_req_o.pc == pred_q[idx_of(
-      fetch_id
-  )].start);
+      fetch_req_valid_o |-> fetch_req_o.pc == pred_q[fetch_idx].start);
   HintStartRead_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      prefetch_valid_o |-> prefetch_o.pc == pred_q[idx_of(
-      prefetch_id
-  )].start);
+      prefetch_valid_o |-> prefetch_o.pc == pred_q[prefetch_idx].start);
   ViewNextStartRead_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      view_next_valid_o |-> view_next_start_o == pred_q[idx_of(
-      view_next_id
-  )].start);
+      view_next_valid_o |-> view_next_start_o == pred_q[view_after_idx].start);
   ContiguityRead_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       alloc_fire && used != '0 |-> start_read[StartPrevious] == pred_q[prev_idx].start);
   ViewRead_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) view_final_o |-> ($past(
-      view_read
-  ) || (view_forward_q && next_forward_q)) && view_row.start == pred_q[view_idx].start);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      view_final_o |-> view_row.start == pred_q[view_idx].start);
+  ViewReadEnabled_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      view_final_o && !view_forwarded |-> view_read_q);
   WholeFlushRead_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) flush_take && flush_o.whole |-> whole_possible);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      flush_take && flush_o.whole |-> whole_possible);
   SourceTail_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       flush_take |-> source_tail[flush_o.src] == flush_tail && source_take[flush_o.src]);

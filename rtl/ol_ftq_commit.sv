@@ -237,15 +237,22 @@ module ol_ftq_commit
   end
 
   // Resolutions of conditional and indirect branches arrive in a cycle before their commit
+  ftq_id_t progress_age;
+
+  assign progress_age = age_of(progress_id_q, head_i);
+
   for (genvar l = 0; l < ResolvePorts; l++) begin : gen_resolve_asserts
     ftq_id_t resolve_age;
+    logic checked_kind;
+    logic same_block;
     logic committed;
     logic committing;
 
     assign resolve_age = age_of(resolve_i[l].id, head_i);
-    assign committed = progress_valid_q && (resolve_age < age_of(
-        progress_id_q, head_i
-    ) || (resolve_i[l].id == progress_id_q && blk_len_t'(resolve_i[l].off) < progress_q));
+    assign checked_kind = resolve_i[l].kind == BR_COND || is_indirect(resolve_i[l].kind);
+    assign same_block = resolve_i[l].id == progress_id_q;
+    assign committed = progress_valid_q && (resolve_age < progress_age ||
+        (same_block && blk_len_t'(resolve_i[l].off) < progress_q));
 
     always_comb begin
       committing = 1'b0;
@@ -259,9 +266,7 @@ module ol_ftq_commit
 
     ResolveBeforeCommit_A :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-        resolve_fire_i[l] && (resolve_i[l].kind == BR_COND || is_indirect(
-        resolve_i[l].kind
-    )) |-> !committed && !committing);
+        resolve_fire_i[l] && checked_kind |-> !committed && !committing);
   end
 
   CommitAfterProgress_A :
