@@ -935,6 +935,8 @@ The rows below were drawn from the FTQ and update files after their storage was 
 register files. Every earlier row was applied to the rewritten files first, and each old text was
 still there, so no row left the table. The nine earlier rows in these files (m004, m005, m007,
 m008, m009, m014, m031, m032 and m033) were run again on the rewritten files, and all are killed.
+After the FTQ's register-file reads were given their own enables, the FTQ rows and m054 to m059
+were run again with the same results, and the proof of m059 was repeated.
 
 ====== ==================== ====================================== ==================== ==========
 Row    File and line        Fault                                  Test                 Result
