@@ -144,14 +144,26 @@ module ol_pred_s4
     final_meta_o.itt.target  = indirect_taken ? final_pred.next : '0;
   end
 
+  // Find the conditional slots that S3's prediction reached
+  logic [1:0] reached;
+  logic slot0_taken;
+
+  assign slot0_taken = s4_q.pred.slot[0].valid &&
+      (s4_q.pred.slot[0].kind != BR_COND || s4_q.pred.dir[0]);
+  assign reached[0] = s4_q.pred.slot[0].valid && s4_q.pred.slot[0].kind == BR_COND;
+  assign reached[1] = s4_q.pred.slot[1].valid && s4_q.pred.slot[1].kind == BR_COND && !slot0_taken;
+
   // Request the override when the final prediction leaves S3's path
+  // The decision is taken from the registered inputs instead of comparing final_pred with S3,
+  // to keep the indirect-target mux and the 38-bit compare off the flush. Reversing a slot that
+  // S3 reached flips its history bit, and reversing any other slot changes nothing that is
+  // compared. Without such a reversal only the indirect target can move the next address.
+  logic s3_indirect_taken;
   logic differs;
 
-  assign differs = final_pred.next != s4_q.pred.next ||
-                   final_pred.hist_cnt != s4_q.pred.hist_cnt ||
-                   final_pred.hist_bits != s4_q.pred.hist_bits ||
-                   final_pred.path_push != s4_q.pred.path_push ||
-                   final_pred.path_bits != s4_q.pred.path_bits;
+  assign s3_indirect_taken = s4_q.pred.taken && is_indirect(s4_q.pred.slot[s4_q.pred.tslot].kind);
+  assign differs = (reversed & reached) != 2'b00 ||
+      (s3_indirect_taken && s4_q.itt_hit && s4_q.itt_target != s4_q.pred.next);
 
   always_comb begin
     ovr_o               = '0;
@@ -224,6 +236,16 @@ module ol_pred_s4
   IndirectOnlyWhenRead_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       s4_valid_q && itt_used |-> s4_q.meta.itt.read);
+
+  // The early override decision equals the compare of the final prediction with S3
+  logic full_differs;
+
+  assign full_differs = final_pred.next != s4_q.pred.next ||
+      final_pred.hist_cnt != s4_q.pred.hist_cnt || final_pred.hist_bits != s4_q.pred.hist_bits ||
+      final_pred.path_push != s4_q.pred.path_push || final_pred.path_bits != s4_q.pred.path_bits;
+
+  EarlyDiffersExact_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s4_valid_q |-> differs == full_differs);
 
   FinalKnown_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
