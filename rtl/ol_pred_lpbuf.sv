@@ -100,7 +100,6 @@ module ol_pred_lpbuf
   block_count_t run_blocks;
   logic [ParcelCountBits:0] run_parcels;
   br_kind_t taken_kind;
-  parcel_t taken_pos;
   logic closing;
   logic eligible;
 
@@ -115,15 +114,33 @@ module ol_pred_lpbuf
   // The entry continues the loop on taken only when its count has not reached the trip count,
   // because the loop direction is reversed on the exit iteration.
   assign taken_kind = s3_pred_i.slot[s3_pred_i.tslot].kind;
-  assign taken_pos = s3_pred_i.slot[s3_pred_i.tslot].pos;
   assign closing = s3_pred_i.taken && taken_kind == BR_COND && s3_loop_used_i &&
       s3_loop_i.slot == s3_pred_i.tslot && s3_loop_i.dir && s3_loop_i.iter != s3_loop_i.trip &&
       s3_pred_i.hist_cnt == 2'd1;
 
+  // Check the loop body against each slot as the closing branch
+  // A closing branch is a taken conditional slot, so the next address is that slot's target and
+  // the block ends after it. Each slot is checked in parallel and the taken slot picks a result,
+  // which keeps the adders and compares off the lock decision.
+  logic [1:0] slot_body_start;
+  logic [1:0] slot_body_fits;
+  pc_t  [1:0] slot_addrs;
+
+  always_comb begin
+    for (int s = 0; s < 2; s++) begin
+      slot_addrs[s] = s3_pred_i.start + pc_t'(s3_pred_i.slot[s].pos);
+      slot_body_start[s] = run_start == s3_pred_i.slot[s].target;
+      slot_body_fits[s] = (run_new_q ? '0 : {1'b0, run_parcels_q}) +
+          (ParcelCountBits + 1)'(s3_pred_i.slot[s].pos) +
+          (ParcelCountBits + 1)'(insn_parcels(s3_pred_i.slot[s].rvc)) <=
+          (ParcelCountBits + 1)'(BodyParcels);
+    end
+  end
+
   // The body runs from the target through contiguous blocks, so its span is the run length
   assign eligible = enable_i && !redirect_pending_q && closing && run_clean_before &&
-      run_start == s3_pred_i.next && run_blocks <= block_count_t'(Blocks) &&
-      run_parcels <= (ParcelCountBits + 1)'(BodyParcels);
+      slot_body_start[s3_pred_i.tslot] && run_blocks <= block_count_t'(Blocks) &&
+      slot_body_fits[s3_pred_i.tslot];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -172,11 +189,19 @@ module ol_pred_lpbuf
   logic stop;
   loop_count_t lock_iter;
 
-  assign slot_addr = s3_pred_i.start + pc_t'(taken_pos);
+  assign slot_addr = slot_addrs[s3_pred_i.tslot];
   assign recording = state_q == LP_CAPTURE && count_q < block_count_t'(Blocks);
 
   // Lock on the closing branch that armed the capture
-  assign s3_lock_o = s3_valid_i && recording && eligible && slot_addr == armed_q;
+  logic [1:0] slot_armed;
+
+  always_comb begin
+    for (int s = 0; s < 2; s++) begin
+      slot_armed[s] = slot_addrs[s] == armed_q;
+    end
+  end
+
+  assign s3_lock_o = s3_valid_i && recording && eligible && slot_armed[s3_pred_i.tslot];
 
   assign s3_mark_o = '{capture: recording, replay: 1'b0, index: lpbuf_blk_t'(count_q)};
 
@@ -295,6 +320,13 @@ module ol_pred_lpbuf
   LockIsClosing_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       s3_lock_o |-> s3_pred_i.taken && s3_pred_i.hist_cnt == 2'd1);
+  // The per-slot checks give what the taken slot's prediction gives
+  SlotChecksExact_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s3_valid_i && closing |-> slot_body_start[s3_pred_i.tslot] == (run_start == s3_pred_i.next) &&
+      slot_body_fits[s3_pred_i.tslot] == (run_parcels <= (ParcelCountBits + 1)'(BodyParcels)) &&
+      slot_addr == s3_pred_i.start + pc_t'(s3_pred_i.slot[s3_pred_i.tslot].pos));
+
   LockTakenAlone_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       state_q == LP_CAPTURE && s3_lock_o && flush_s3 |=> state_q == LP_LOCKED);
