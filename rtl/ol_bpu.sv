@@ -81,6 +81,8 @@ module ol_bpu
   ol_flush_t ovr_s4;
   pc_t ras_restore_pc;
   logic pred_idle;
+  logic backend_take;
+  logic flush_front;
 
   // Micro-BTB
   logic ubtb_lookup_valid;
@@ -449,6 +451,7 @@ module ol_bpu
       .lpbuf_stop_i         (lpbuf_stop),
       .idle_o               (pred_idle),
       .flush_i              (flush),
+      .flush_front_i        (flush_front),
       .ras_restore_pc_i     (ras_restore_pc),
       .ovr_s3_o             (ovr_s3),
       .ovr_s4_o             (ovr_s4),
@@ -717,25 +720,31 @@ module ol_bpu
 
   // Return stack
   ol_ras #(
-      .Cfg(Cfg)
+      .Cfg       (Cfg),
+      .redirect_t(redirect_t)
   ) u_ras (
-      .clk_i         (clk_ras),
-      .rst_ni        (rst_ni),
-      .enable_i      (enable.ras),
-      .clear_i       (clear.ras),
-      .ctx_i         (ctx),
-      .reclaim_i     (reclaim),
-      .reclaim_ctx_i (reclaim_ctx),
-      .top_o         (ras_top),
-      .top_ptr_o     (ras_top_ptr),
-      .s3_valid_i    (ras_s3_valid),
-      .s3_id_i       (ras_s3_id),
-      .s3_op_i       (ras_s3_op),
-      .s3_push_i     (ras_s3_push),
-      .flush_i       (flush),
-      .restore_pc_o  (ras_restore_pc),
-      .retire_valid_i(retire_valid),
-      .retire_id_i   (retire_id)
+      .clk_i          (clk_ras),
+      .rst_ni         (rst_ni),
+      .enable_i       (enable.ras),
+      .clear_i        (clear.ras),
+      .ctx_i          (ctx),
+      .reclaim_i      (reclaim),
+      .reclaim_ctx_i  (reclaim_ctx),
+      .top_o          (ras_top),
+      .top_ptr_o      (ras_top_ptr),
+      .s3_valid_i     (ras_s3_valid),
+      .s3_id_i        (ras_s3_id),
+      .s3_op_i        (ras_s3_op),
+      .s3_push_i      (ras_s3_push),
+      .backend_valid_i(backend_take),
+      .backend_redir_i(backend_redir),
+      .decode_valid_i (dec_redir_valid),
+      .decode_redir_i (dec_redir),
+      .ovr_s4_i       (ovr_s4),
+      .flush_i        (flush),
+      .restore_pc_o   (ras_restore_pc),
+      .retire_valid_i (retire_valid),
+      .retire_id_i    (retire_id)
   );
 
   // History
@@ -784,6 +793,12 @@ module ol_bpu
       .commit_valid_o (backend_commit_valid),
       .commit_o       (backend_commit)
   );
+
+  // Take the redirects ahead of the FTQ's flush select
+  // A registered back-end redirect always wins and a decode redirect outranks both overrides, so
+  // the return stack and the S3 stage need not wait for the override decisions.
+  assign backend_take = backend_redir_valid && ready;
+  assign flush_front  = backend_take || dec_redir_valid;
 
   // Fetch target queue
   ol_ftq #(

@@ -17,7 +17,10 @@ module ol_pred
     output logic       idle_o,
 
     // Flush broadcast and override requests
+    // flush_front_i is the back-end or decode flush of this cycle, formed ahead of the FTQ's flush
+    // select so that the S3 block's survival does not wait for the S3 and S4 decisions.
     input  ol_flush_t flush_i,
+    input  logic      flush_front_i,
     input  pc_t       ras_restore_pc_i,
     output ol_flush_t ovr_s3_o,
     output ol_flush_t ovr_s4_o,
@@ -145,7 +148,7 @@ module ol_pred
   logic flush_s4;
   logic flush_s3;
 
-  assign flush_front = flush_i.valid && (flush_i.src == SRC_BACKEND || flush_i.src == SRC_DECODE);
+  assign flush_front = flush_front_i;
   assign flush_s4 = flush_i.valid && flush_i.src == SRC_S4;
   assign flush_s3 = flush_i.valid && flush_i.src == SRC_S3;
 
@@ -402,8 +405,37 @@ module ol_pred
     end
   end
 
+  // Compare each candidate next address with S1's
+  // The candidates are compared in parallel with the direction logic, and the taken slot only
+  // picks a compare result, which keeps the 38-bit compare off the override.
+  pc_t s3_fall;
+  logic s3_fall_same;
+  logic s3_ras_same;
+  logic [1:0] s3_target_same;
+  logic s3_next_same;
+
+  assign s3_fall = s3_q.start + pc_t'(s3_q.desc.len);
+  assign s3_fall_same = s3_fall == s3_q.s1.next;
+  assign s3_ras_same = ras_top_i == s3_q.s1.next;
+
+  always_comb begin
+    for (int s = 0; s < 2; s++) begin
+      s3_target_same[s] = s3_q.desc.slot[s].target == s3_q.s1.next;
+    end
+  end
+
+  always_comb begin
+    if (!s3_pred.taken) begin
+      s3_next_same = s3_fall_same;
+    end else if (is_ret(s3_q.desc.slot[s3_pred.tslot].kind)) begin
+      s3_next_same = s3_ras_same;
+    end else begin
+      s3_next_same = s3_target_same[s3_pred.tslot];
+    end
+  end
+
   // Compare with S1
-  assign s3_differs = s3_pred.next != s3_q.s1.next ||
+  assign s3_differs = !s3_next_same ||
                       s3_pred.hist_cnt != s3_q.s1.hist_cnt ||
                       s3_pred.hist_bits != s3_q.s1.hist_bits ||
                       s3_pred.path_push != s3_q.s1.path_push ||
@@ -431,7 +463,8 @@ module ol_pred
   end
 
   // Block survives unless an older source flushes this cycle
-  assign s3_alive = s3_valid_q && !flush_front && !flush_s4;
+  // The S4 request is used directly, because only a back-end or decode flush outranks it.
+  assign s3_alive = s3_valid_q && !flush_front && !ovr_s4_o.valid;
 
   // Present every S3 block so that each has a return-stack and loop record
   assign ras_s3_valid_o = s3_alive;
@@ -588,6 +621,7 @@ module ol_pred
       flush_i.ras_push,
       flush_i.fencei,
       flush_s3,
+      flush_s4,
       enable_i.ras,
       enable_i.waypred,
       enable_i.filter,
@@ -642,6 +676,19 @@ module ol_pred
   StageOrderS2S4_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       s2_valid && !s3_valid_q && s4_valid |-> s2_id == s4_id + ftq_id_t'(1));
+
+  // Early flush decisions
+  FrontFlushMatches_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      flush_front_i == (flush_i.valid && (flush_i.src == SRC_BACKEND || flush_i.src == SRC_DECODE)));
+
+  S3EarlyCompareExact_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s3_valid_q |-> s3_next_same == (s3_pred.next == s3_q.s1.next));
+
+  S3AliveMatches_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s3_alive == (s3_valid_q && !(flush_i.valid && flush_i.src != SRC_S3)));
 
   // Stage valid bits after each flush class
   FrontFlushEmpties_A :

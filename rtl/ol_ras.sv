@@ -3,7 +3,8 @@
 module ol_ras
   import ol_pkg::*;
 #(
-    parameter ol_cfg_t Cfg = OL_CFG
+    parameter ol_cfg_t Cfg = OL_CFG,
+    parameter type redirect_t = ol_redirect_t
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -28,8 +29,15 @@ module ol_ras
     input pc_t     s3_push_i,
 
     // Restore
-    // Only the return-stack fields of a flush are used here
+    // The redirects and the S4 request come straight from their sources, ahead of the FTQ's flush
+    // select, and the flush broadcast gives only the address a redirected call pushes. An S3
+    // override changes nothing here that its S3 operation does not.
     /* verilator lint_off UNUSEDSIGNAL */
+    input  logic      backend_valid_i,
+    input  redirect_t backend_redir_i,
+    input  logic      decode_valid_i,
+    input  redirect_t decode_redir_i,
+    input  ol_flush_t ovr_s4_i,
     input  ol_flush_t flush_i,
     /* verilator lint_on UNUSEDSIGNAL */
     output pc_t       restore_pc_o,
@@ -154,6 +162,29 @@ module ol_ras
     return !distance[FtqIdxBits];
   endfunction
 
+  // Tell whether a redirect removes its whole block
+  // Each function reads only the fields it needs from the redirect.
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic logic redirect_whole(redirect_t redir);
+    return redir.cut_before && redir.off == '0;
+  endfunction
+
+  // Find the return-stack operation of the redirected instruction
+  function automatic ras_op_t redirect_op(redirect_t redir);
+    ras_op_t op;
+    op = RAS_NONE;
+    if (redir.taken && redir.kind != BR_NONE && !redir.cut_before) begin
+      case (redir.kind)
+        BR_CALL, BR_ICALL: op = RAS_PUSH;
+        BR_RET: op = RAS_POP;
+        BR_RETCALL: op = RAS_POPPUSH;
+        default: op = RAS_NONE;
+      endcase
+    end
+    return op;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
   // Read a value as seen from the current context
   function automatic pc_t visible(ras_entry_t entry, ctx_id_t ctx);
     return entry.ctx == ctx ? entry.value : '0;
@@ -177,7 +208,6 @@ module ol_ras
   ras_entry_t below_q;
   ras_view_t prev_q;
   ftq_id_t anchor_q;
-  ras_entry_t restore_q;
 
   // Redirect waiting for its restore in the next cycle
   logic pend_q;
@@ -192,57 +222,105 @@ module ol_ras
   ftq_idx_t defer_idx_q;
 
   // Flush decode
-  logic [Records-1:0] younger;
-  logic flush_override;
-  logic flush_redirect;
-  ftq_idx_t flush_idx;
+  // A back-end redirect outranks every other source, a decode redirect the S4 override.
+  logic flush_valid;
+  logic flush_backend;
+  logic flush_decode;
+  logic flush_s4;
+  ftq_id_t flush_id;
+  logic flush_whole;
   ras_op_t flush_op;
-  ras_entry_t flush_entry;
-  ras_record_t flush_record;
-  ras_ptr_t flush_ptr;
+  pc_t flush_push;
+  ftq_idx_t flush_idx;
+  logic [Records-1:0] younger;
 
-  assign flush_override = flush_i.valid && (flush_i.src == SRC_S3 || flush_i.src == SRC_S4);
-  assign flush_redirect = flush_i.valid && (flush_i.src == SRC_BACKEND || flush_i.src == SRC_DECODE);
-  assign flush_idx = flush_i.id[FtqIdxBits-1:0];
-  assign flush_op = enable_i && !flush_i.whole ? flush_i.ras_op : RAS_NONE;
+  assign flush_backend = backend_valid_i;
+  assign flush_decode = decode_valid_i && !backend_valid_i;
+  assign flush_s4 = ovr_s4_i.valid && !backend_valid_i && !decode_valid_i;
+  assign flush_valid = flush_backend || flush_decode || flush_s4;
+
+  always_comb begin
+    if (flush_backend) begin
+      flush_id    = backend_redir_i.id;
+      flush_whole = redirect_whole(backend_redir_i);
+      flush_op    = redirect_op(backend_redir_i);
+      flush_push  = flush_i.ras_push;
+    end else if (flush_decode) begin
+      flush_id    = decode_redir_i.id;
+      flush_whole = redirect_whole(decode_redir_i);
+      flush_op    = redirect_op(decode_redir_i);
+      flush_push  = flush_i.ras_push;
+    end else begin
+      flush_id    = ovr_s4_i.id;
+      flush_whole = 1'b0;
+      flush_op    = ovr_s4_i.ras_op;
+      flush_push  = ovr_s4_i.ras_push;
+    end
+    if (!enable_i || flush_whole) begin
+      flush_op = RAS_NONE;
+    end
+  end
+
+  assign flush_idx = flush_id[FtqIdxBits-1:0];
 
   // Blocks from the anchor on passed S3 without an operation and have no record yet
   logic flush_recorded;
+  ras_entry_t flush_entry;
 
-  assign flush_recorded = !at_or_after(flush_i.id, anchor_q);
+  assign flush_recorded = !at_or_after(flush_id, anchor_q);
 
-  // A flushed block keeps the context of its S3, which an S3 override is in now
+  // A flushed block keeps the context of its S3
   assign flush_entry = '{
+          value: flush_push,
+          ctx: flush_recorded ? record_q[flush_idx].entry.ctx : ctx_i
+      };
+
+  // Form the back-end restore from the registered redirect alone
+  // These terms feed the stack searches, so they take nothing from the flush select.
+  ftq_idx_t backend_idx;
+  logic backend_recorded;
+  ras_ptr_t backend_ptr;
+  ras_op_t backend_op;
+  ras_entry_t backend_entry;
+  logic [Records-1:0] backend_younger;
+
+  assign backend_idx = backend_redir_i.id[FtqIdxBits-1:0];
+  assign backend_recorded = !at_or_after(backend_redir_i.id, anchor_q);
+  assign backend_ptr = backend_recorded ? record_q[backend_idx].ptr : top_ptr_q;
+  assign backend_op = enable_i && !redirect_whole(
+      backend_redir_i
+  ) ? redirect_op(
+      backend_redir_i
+  ) : RAS_NONE;
+  assign backend_entry = '{
           value: flush_i.ras_push,
-          ctx: flush_i.src != SRC_S3 && flush_recorded ? record_q[flush_idx].entry.ctx : ctx_i
+          ctx: backend_recorded ? record_q[backend_idx].entry.ctx : ctx_i
       };
 
   // Restore a back-end redirect in its flush cycle and a decode redirect in the cycle after
-  logic flush_backend;
-  logic flush_decode;
   logic restore_valid;
   ftq_idx_t restore_idx;
   ras_ptr_t restore_ptr;
   ras_op_t restore_op;
   ras_entry_t restore_entry;
 
-  assign flush_backend = flush_i.valid && flush_i.src == SRC_BACKEND;
-  assign flush_decode = flush_i.valid && flush_i.src == SRC_DECODE;
   assign restore_valid = flush_backend || pend_q;
-  assign restore_idx = flush_backend ? flush_idx : pend_idx_q;
-  assign restore_ptr = flush_backend ? flush_ptr : pend_ptr_q;
-  assign restore_op = flush_backend ? flush_op : pend_op_q;
-  assign restore_entry = flush_backend ? flush_entry : pend_entry_q;
+  assign restore_idx = flush_backend ? backend_idx : pend_idx_q;
+  assign restore_ptr = flush_backend ? backend_ptr : pend_ptr_q;
+  assign restore_op = flush_backend ? backend_op : pend_op_q;
+  assign restore_entry = flush_backend ? backend_entry : pend_entry_q;
 
   // Search for the value two below the top
   // A redirect restore borrows this search, because no block is in S3 in that cycle. The records
-  // that a flush of this cycle removes are still valid, so they are masked.
+  // that a back-end flush of this cycle removes are still valid, so they are masked. A decode
+  // flush removed its younger records a cycle before its restore, and a search made in a cycle
+  // with any other flush is not used.
   ras_ptr_t deep_pos;
   ftq_idx_t deep_anchor;
   ras_entry_t deep_entry;
   logic [Records-1:0] keep;
 
-  assign keep = flush_i.valid ? ~younger : '1;
+  assign keep = flush_backend ? ~backend_younger : '1;
   assign deep_pos = (restore_valid ? restore_ptr : top_ptr_q) - ras_ptr_t'(2);
   assign deep_anchor = restore_valid ? restore_idx : anchor_q[FtqIdxBits-1:0];
   assign deep_entry = lookup(record_q, keep, committed_q, deep_pos, deep_anchor, restore_valid);
@@ -265,23 +343,21 @@ module ol_ras
           deep: deep_entry
       };
 
-  // Form the view before an overridden block
-  // The S3 block has not applied its operation yet, and the S4 block applied it last cycle.
-  ras_view_t override_view;
-
-  assign override_view = flush_i.src == SRC_S3 ? cur_view : prev_q;
-
   // Record rewritten by a flush
+  // The S4 block applied its operation last cycle, from the view kept in prev_q.
+  ras_record_t flush_record;
+  ras_ptr_t flush_ptr;
+
   always_comb begin
-    if (flush_override) begin
-      flush_ptr = override_view.ptr;
+    if (flush_s4) begin
+      flush_ptr = prev_q.ptr;
     end else if (flush_recorded) begin
       flush_ptr = record_q[flush_idx].ptr;
     end else begin
       flush_ptr = top_ptr_q;
     end
-    flush_record = make_record(flush_i.id[FtqIdxBits], flush_ptr, flush_op, flush_entry);
-    flush_record.valid = !flush_i.whole;
+    flush_record = make_record(flush_id[FtqIdxBits], flush_ptr, flush_op, flush_entry);
+    flush_record.valid = !flush_whole;
   end
 
   // Decide the retire of this cycle
@@ -289,7 +365,7 @@ module ol_ras
   logic retire_fire;
   ftq_idx_t retire_idx;
 
-  assign retire_same = flush_i.valid && retire_id_i == flush_i.id;
+  assign retire_same = flush_valid && retire_id_i == flush_id;
   assign retire_fire = defer_q || (retire_valid_i && !retire_same);
   assign retire_idx  = defer_q ? defer_idx_q : retire_id_i[FtqIdxBits-1:0];
 
@@ -297,7 +373,8 @@ module ol_ras
 
   always_comb begin
     for (int i = 0; i < Records; i++) begin
-      younger[i] = ftq_id_younger({record_q[i].wrap, ftq_idx_t'(i)}, flush_i.id);
+      younger[i] = ftq_id_younger({record_q[i].wrap, ftq_idx_t'(i)}, flush_id);
+      backend_younger[i] = ftq_id_younger({record_q[i].wrap, ftq_idx_t'(i)}, backend_redir_i.id);
     end
   end
 
@@ -305,7 +382,7 @@ module ol_ras
   logic s3_fire;
   ras_op_t s3_op;
 
-  assign s3_fire = s3_valid_i && !flush_i.valid;
+  assign s3_fire = s3_valid_i && !flush_valid;
   assign s3_op   = enable_i ? s3_op_i : RAS_NONE;
 
   // Fill in the records of the blocks that passed S3 silently, from the anchor up to the block
@@ -316,8 +393,8 @@ module ol_ras
   logic [Records-1:0] fill;
   ras_record_t [Records-1:0] fill_record;
 
-  assign fill_valid = flush_i.valid ? !flush_recorded : s3_fire;
-  assign fill_end   = flush_i.valid ? flush_i.id : s3_id_i;
+  assign fill_valid = flush_valid ? !flush_recorded : s3_fire;
+  assign fill_end   = flush_valid ? flush_id : s3_id_i;
   assign fill_span  = fill_end - anchor_q;
 
   always_comb begin
@@ -338,7 +415,7 @@ module ol_ras
       record_q <= '0;
     end else begin
       // Drop the younger blocks, then write the records of this cycle
-      if (flush_i.valid) begin
+      if (flush_valid) begin
         for (int i = 0; i < Records; i++) begin
           if (younger[i]) begin
             record_q[i].valid <= 1'b0;
@@ -354,7 +431,7 @@ module ol_ras
         record_q[s3_id_i[FtqIdxBits-1:0]] <=
             make_record(s3_id_i[FtqIdxBits], top_ptr_q, s3_op, '{value: s3_push_i, ctx: ctx_i});
       end
-      if (flush_i.valid) begin
+      if (flush_valid) begin
         record_q[flush_idx] <= flush_record;
       end
       if (retire_fire) begin
@@ -398,10 +475,10 @@ module ol_ras
 
   always_comb begin
     next_view = '{ptr: top_ptr_q, top: top_q, below: below_q};
-    if (flush_override) begin
-      next_view = apply_op(flush_op, flush_entry, override_view);
-    end else if (restore_valid) begin
+    if (restore_valid) begin
       next_view = apply_op(restore_op, restore_entry, redirect_view);
+    end else if (flush_s4) begin
+      next_view = apply_op(flush_op, flush_entry, prev_q);
     end else if (s3_fire) begin
       next_view = apply_op(s3_op, '{value: s3_push_i, ctx: ctx_i}, cur_view);
     end
@@ -431,8 +508,8 @@ module ol_ras
 
   always_comb begin
     anchor_next = anchor_q;
-    if (flush_i.valid) begin
-      anchor_next = flush_i.whole ? flush_i.id : flush_i.id + ftq_id_t'(1);
+    if (flush_valid) begin
+      anchor_next = flush_whole ? flush_id : flush_id + ftq_id_t'(1);
     end else if (s3_fire) begin
       anchor_next = s3_id_i + ftq_id_t'(1);
     end
@@ -470,22 +547,13 @@ module ol_ras
     end
   end
 
-  // Keep the value an override pops
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      restore_q <= '0;
-    end else if (flush_override) begin
-      restore_q <= override_view.top;
-    end
-  end
-
   // Delay a retire that meets a redirect of its own block
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       defer_q     <= 1'b0;
       defer_idx_q <= '0;
     end else begin
-      defer_q     <= retire_valid_i && retire_same && !flush_i.whole;
+      defer_q     <= retire_valid_i && retire_same && !flush_whole;
       defer_idx_q <= retire_id_i[FtqIdxBits-1:0];
     end
   end
@@ -500,8 +568,9 @@ module ol_ras
   // Outputs
   assign top_o = visible(top_q, ctx_i);
   assign top_ptr_o = top_ptr_q;
-  // A redirect in the clear cycle finds the stack already cleared
-  assign restore_pc_o = cleared_restore_q ? '0 : visible(pend_q ? pend_top : restore_q, ctx_i);
+  // The value popped by a decode redirect, read in the cycle after it
+  // A redirect in the clear cycle finds the stack already cleared.
+  assign restore_pc_o = cleared_restore_q ? '0 : visible(pend_top, ctx_i);
 
   // Check parameters
   if (Entries != RasEntries || Records != FtqEntries) begin : gen_size_check
@@ -510,10 +579,32 @@ module ol_ras
 
 `ifndef SYNTHESIS
   // Assertions
+  logic flush_redirect;
+
+  assign flush_redirect = flush_backend || flush_decode;
+
+  // The sources taken here are the ones the flush broadcast carries
+  FlushSourceMatches_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   flush_i.valid == (flush_valid || flush_i.src == SRC_S3) &&
+                   (!flush_backend || flush_i.src == SRC_BACKEND) &&
+                   (!flush_decode || flush_i.src == SRC_DECODE) &&
+                   (!flush_s4 || flush_i.src == SRC_S4));
+  FlushFieldsMatch_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   flush_valid |-> flush_i.id == flush_id && flush_i.whole == flush_whole &&
+                   (flush_whole || !enable_i || flush_i.ras_op == flush_op) &&
+                   flush_i.ras_push == flush_push);
+  // A block that passes S3 unseen must have no operation
+  S3OverrideIsS3Operation_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   flush_i.valid && flush_i.src == SRC_S3 |->
+                   s3_valid_i ? s3_id_i == flush_i.id && s3_op_i == flush_i.ras_op &&
+                   s3_push_i == flush_i.ras_push : flush_i.ras_op == RAS_NONE);
   NoS3InRestore_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni) s3_valid_i |-> !pend_q);
   NoOverrideInRestore_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) flush_override |-> !pend_q);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) flush_s4 |-> !pend_q);
   NoRetireWhileDeferred_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni) defer_q |-> !retire_valid_i);
   RetireMatchesRecord_A :
@@ -523,7 +614,7 @@ module ol_ras
   RedirectRecorded_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    flush_redirect && flush_recorded |-> record_q[flush_idx].valid &&
-                   record_q[flush_idx].wrap == flush_i.id[FtqIdxBits]);
+                   record_q[flush_idx].wrap == flush_id[FtqIdxBits]);
   RedirectInRestoreRecorded_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    flush_redirect && pend_q |-> flush_recorded);
@@ -533,7 +624,7 @@ module ol_ras
   ));
   S4RecordMatches_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   flush_override && flush_i.src == SRC_S4 && flush_recorded
+                   flush_s4 && flush_recorded
                    |-> record_q[flush_idx].valid && record_q[flush_idx].ptr == prev_q.ptr);
   S3NotRecorded_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

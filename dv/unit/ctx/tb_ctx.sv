@@ -180,23 +180,28 @@ module tb_ctx;
   );
 
   ol_ras u_ras (
-      .clk_i         (clk),
-      .rst_ni        (rst_n),
-      .enable_i      (enable.ras),
-      .clear_i       (clear.ras),
-      .ctx_i         (ctx),
-      .reclaim_i     (reclaim),
-      .reclaim_ctx_i (reclaim_ctx),
-      .top_o         (ras_top),
-      .top_ptr_o     (),
-      .s3_valid_i    (ras_s3_valid),
-      .s3_id_i       (ras_s3_id),
-      .s3_op_i       (ras_s3_op),
-      .s3_push_i     (ras_s3_push),
-      .flush_i       ('0),
-      .restore_pc_o  (),
-      .retire_valid_i(ras_retire_valid),
-      .retire_id_i   (ras_retire_id)
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .enable_i       (enable.ras),
+      .clear_i        (clear.ras),
+      .ctx_i          (ctx),
+      .reclaim_i      (reclaim),
+      .reclaim_ctx_i  (reclaim_ctx),
+      .top_o          (ras_top),
+      .top_ptr_o      (),
+      .s3_valid_i     (ras_s3_valid),
+      .s3_id_i        (ras_s3_id),
+      .s3_op_i        (ras_s3_op),
+      .s3_push_i      (ras_s3_push),
+      .backend_valid_i(1'b0),
+      .backend_redir_i('0),
+      .decode_valid_i (1'b0),
+      .decode_redir_i ('0),
+      .ovr_s4_i       ('0),
+      .flush_i        ('0),
+      .restore_pc_o   (),
+      .retire_valid_i (ras_retire_valid),
+      .retire_id_i    (ras_retire_id)
   );
 
   // ---------------------------------------------------------------------------------------------

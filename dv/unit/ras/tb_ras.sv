@@ -53,6 +53,11 @@ module tb_ras;
   ras_op_t s3_op;
   pc_t s3_push;
   ol_flush_t flush;
+  logic backend_valid;
+  ol_redirect_t backend_redir;
+  logic decode_valid;
+  ol_redirect_t decode_redir;
+  ol_flush_t ovr_s4;
   logic retire_valid;
   ftq_id_t retire_id;
   logic push_valid;
@@ -73,23 +78,28 @@ module tb_ras;
   logic [GhistUsedBits-1:0] ghist;
 
   ol_ras u_ras (
-      .clk_i         (clk),
-      .rst_ni        (rst_n),
-      .enable_i      (enable),
-      .clear_i       (ras_clear),
-      .ctx_i         (ctx),
-      .reclaim_i     (1'b0),
-      .reclaim_ctx_i ('0),
-      .top_o         (top),
-      .top_ptr_o     (top_ptr),
-      .s3_valid_i    (s3_valid),
-      .s3_id_i       (s3_id),
-      .s3_op_i       (s3_op),
-      .s3_push_i     (s3_push),
-      .flush_i       (flush),
-      .restore_pc_o  (restore_pc),
-      .retire_valid_i(retire_valid),
-      .retire_id_i   (retire_id)
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .enable_i       (enable),
+      .clear_i        (ras_clear),
+      .ctx_i          (ctx),
+      .reclaim_i      (1'b0),
+      .reclaim_ctx_i  ('0),
+      .top_o          (top),
+      .top_ptr_o      (top_ptr),
+      .s3_valid_i     (s3_valid),
+      .s3_id_i        (s3_id),
+      .s3_op_i        (s3_op),
+      .s3_push_i      (s3_push),
+      .backend_valid_i(backend_valid),
+      .backend_redir_i(backend_redir),
+      .decode_valid_i (decode_valid),
+      .decode_redir_i (decode_redir),
+      .ovr_s4_i       (ovr_s4),
+      .flush_i        (flush),
+      .restore_pc_o   (restore_pc),
+      .retire_valid_i (retire_valid),
+      .retire_id_i    (retire_id)
   );
 
   ol_hist u_hist (
@@ -274,6 +284,11 @@ module tb_ras;
     s3_op = RAS_NONE;
     s3_push = '0;
     flush = '0;
+    backend_valid = 1'b0;
+    backend_redir = '0;
+    decode_valid = 1'b0;
+    decode_redir = '0;
+    ovr_s4 = '0;
     retire_valid = 1'b0;
     retire_id = '0;
     push_valid = 1'b0;
@@ -298,6 +313,43 @@ module tb_ras;
 
   function automatic pc_t random_pc();
     return pc_t'(rand64());
+  endfunction
+
+  // Build a redirect whose return-stack operation and cut are those of a flush
+  function automatic ol_redirect_t redirect_of(ol_flush_t f);
+    ol_redirect_t redir;
+    redir = '0;
+    redir.id = f.id;
+    redir.off = parcel_t'(1 + rand_below(BlockParcels - 1));
+    redir.kind = BR_COND;
+    redir.taken = chance(50);
+    if (f.whole) begin
+      redir.cut_before = 1'b1;
+      redir.off = '0;
+    end else begin
+      case (f.ras_op)
+        RAS_PUSH: begin
+          redir.kind  = chance(50) ? BR_CALL : BR_ICALL;
+          redir.taken = 1'b1;
+        end
+        RAS_POP: begin
+          redir.kind  = BR_RET;
+          redir.taken = 1'b1;
+        end
+        RAS_POPPUSH: begin
+          redir.kind  = BR_RETCALL;
+          redir.taken = 1'b1;
+        end
+        default: begin
+          // A call not taken or cut before pushes nothing
+          if (chance(30)) begin
+            redir.kind = BR_CALL;
+            redir.cut_before = redir.taken;
+          end
+        end
+      endcase
+    end
+    return redir;
   endfunction
 
   // Find a block of a given stage
@@ -443,12 +495,44 @@ module tb_ras;
         flush.path_bits = 2'(rand_below(4));
         flush.ras_op = random_op(prof);
         flush.ras_push = random_pc();
-        // A block in S3 may still show its operation in an override cycle
-        if (s3_pos >= 0 && chance(50)) begin
+
+        // Drive each source as the prediction pipeline and the queue do
+        // The return stack takes the redirects and the S4 request from their sources, and treats
+        // an S3 override as the S3 operation of its block.
+        if (is_redirect && plan_valid) begin
+          backend_valid = 1'b1;
+          backend_redir = redirect_of(flush);
+        end else if (is_redirect) begin
+          decode_valid = 1'b1;
+          decode_redir = redirect_of(flush);
+        end else if (flush.src == SRC_S4) begin
+          ovr_s4 = flush;
+        end
+        if (flush.src == SRC_S3) begin
+          s3_valid = !sparse || flush.ras_op != RAS_NONE;
+          s3_id = flush.id;
+          s3_op = flush.ras_op;
+          s3_push = flush.ras_push;
+        end else if (s3_pos >= 0 && chance(50)) begin
+          // A block in S3 may still show its operation when an older source flushes
           s3_valid = 1'b1;
           s3_id = live[s3_pos];
           s3_op = random_op(prof);
           s3_push = random_pc();
+        end
+
+        // Offer the outranked sources too
+        if (is_redirect && s4_pos >= 0 && chance(50)) begin
+          ovr_s4.valid = 1'b1;
+          ovr_s4.src = SRC_S4;
+          ovr_s4.id = live[s4_pos];
+          ovr_s4.ras_op = random_op(prof);
+          ovr_s4.ras_push = random_pc();
+        end
+        if (backend_valid && final_count > 0 && chance(30)) begin
+          decode_valid = 1'b1;
+          decode_redir = redirect_of(flush);
+          decode_redir.id = live[rand_below(final_count)];
         end
       end else if (s3_pos >= 0) begin
         s3_block = 1'b1;
@@ -556,8 +640,8 @@ module tb_ras;
           end
           ras_base = ras_model;
         end
-        // A back-end redirect never takes its next address from the return stack
-        restore_check = !flush.whole && flush.src != SRC_BACKEND &&
+        // Only a decode redirect takes its next address from the return stack
+        restore_check = !flush.whole && flush.src == SRC_DECODE &&
             (flush.ras_op == RAS_POP || flush.ras_op == RAS_POPPUSH);
         restore_expect = ras_base.values[ras_base.ptr];
         op = enable && !flush.whole ? flush.ras_op : RAS_NONE;
