@@ -17,7 +17,11 @@ module ol_ctl_counters
     output logic [                63:0] value_o
 );
 
-  localparam int unsigned HalfBits = 32;
+  // Counter split
+  // Events arrive late in the cycle, so only a short low part adds them. Its carry reaches the
+  // high part a cycle later, and a read adds a carry still on its way.
+  localparam int unsigned LowBits = 8;
+  localparam int unsigned HighBits = 64 - LowBits;
   localparam int unsigned IncBits = 5;
 
   // Counter order, one register each from address 0x100
@@ -48,11 +52,12 @@ module ol_ctl_counters
   localparam int unsigned CntCommitInsns = 24;
   localparam int unsigned CntCycles = 25;
 
-  typedef logic [HalfBits-1:0] half_t;
+  typedef logic [LowBits-1:0] low_t;
+  typedef logic [HighBits-1:0] high_t;
   typedef logic [IncBits-1:0] inc_t;
 
-  half_t count_low_q[Counters];
-  half_t count_high_q[Counters];
+  low_t count_low_q[Counters];
+  high_t count_high_q[Counters];
   logic [Counters-1:0] carry_q;
   inc_t count_inc[Counters];
 
@@ -86,10 +91,10 @@ module ol_ctl_counters
     count_inc[CntCycles] = inc_t'(1);
   end
 
-  // Count in two halves, the carry into the high half lands one cycle later
+  // Count in two parts, the carry into the high part lands one cycle later
   for (genvar k = 0; k < Counters; k++) begin : gen_counter
-    logic [HalfBits:0] low_sum;
-    assign low_sum = {1'b0, count_low_q[k]} + (HalfBits + 1)'(count_inc[k]);
+    logic [LowBits:0] low_sum;
+    assign low_sum = {1'b0, count_low_q[k]} + (LowBits + 1)'(count_inc[k]);
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -101,15 +106,19 @@ module ol_ctl_counters
         count_high_q[k] <= '0;
         carry_q[k] <= 1'b0;
       end else begin
-        count_low_q[k] <= low_sum[HalfBits-1:0];
-        count_high_q[k] <= count_high_q[k] + half_t'(carry_q[k]);
-        carry_q[k] <= low_sum[HalfBits];
+        count_low_q[k] <= low_sum[LowBits-1:0];
+        count_high_q[k] <= count_high_q[k] + high_t'(carry_q[k]);
+        carry_q[k] <= low_sum[LowBits];
       end
     end
   end
 
   // Read one counter, adding a carry still on its way to the high half
-  assign value_o = {count_high_q[sel_i] + half_t'(carry_q[sel_i]), count_low_q[sel_i]};
+  assign value_o = {count_high_q[sel_i] + high_t'(carry_q[sel_i]), count_low_q[sel_i]};
+
+  if (LowBits < IncBits + 1) begin : gen_split_check
+    $error("ol_ctl_counters needs a low part wider than an increment");
+  end
 
 `ifndef SYNTHESIS
   SelectInRange_A :
