@@ -143,6 +143,23 @@ module ol_pred
   localparam blk_len_t FullLen = blk_len_t'(Cfg.block_parcels);
   localparam blk_desc_t MissDesc = '{len: FullLen, slot: '0};
 
+  // Tell whether a + b equals c, without a carry chain
+  // Bit i of a ^ b ^ c is the carry that bit i must receive, and each such carry must be the
+  // carry out of the bit below.
+  function automatic logic sum_equals(pc_t a, pc_t b, pc_t c);
+    logic [$bits(pc_t)-1:0] x;
+    logic [$bits(pc_t)-1:0] y;
+    logic [$bits(pc_t)-1:0] carry_in;
+    logic [$bits(pc_t)-2:0] carry_out;
+    x = a;
+    y = b;
+    carry_in = a ^ b ^ c;
+    for (int i = 0; i < $bits(pc_t) - 1; i++) begin
+      carry_out[i] = (x[i] && y[i]) || (x[i] && carry_in[i]) || (y[i] && carry_in[i]);
+    end
+    return !carry_in[0] && carry_in[$bits(pc_t)-1:1] == carry_out;
+  endfunction
+
   // Flush classes
   logic flush_front;
   logic flush_s4;
@@ -408,15 +425,13 @@ module ol_pred
   // Compare each candidate next address with S1's
   // The candidates are compared in parallel with the direction logic, and the taken slot only
   // picks a compare result, which keeps the 38-bit compare off the override.
-  pc_t s3_fall;
   logic s3_fall_same;
   logic s3_ras_same;
   logic [1:0] s3_target_same;
   logic s3_next_same;
 
-  assign s3_fall = s3_q.start + pc_t'(s3_q.desc.len);
-  assign s3_fall_same = s3_fall == s3_q.s1.next;
-  assign s3_ras_same = ras_top_i == s3_q.s1.next;
+  assign s3_fall_same = sum_equals(s3_q.start, pc_t'(s3_q.desc.len), s3_q.s1.next);
+  assign s3_ras_same  = ras_top_i == s3_q.s1.next;
 
   always_comb begin
     for (int s = 0; s < 2; s++) begin

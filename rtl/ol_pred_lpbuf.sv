@@ -57,6 +57,23 @@ module ol_pred_lpbuf
     return count == CountMax ? count : count + loop_count_t'(1);
   endfunction
 
+  // Tell whether a + b equals c, without a carry chain
+  // Bit i of a ^ b ^ c is the carry that bit i must receive, and each such carry must be the
+  // carry out of the bit below.
+  function automatic logic sum_equals(pc_t a, pc_t b, pc_t c);
+    logic [$bits(pc_t)-1:0] x;
+    logic [$bits(pc_t)-1:0] y;
+    logic [$bits(pc_t)-1:0] carry_in;
+    logic [$bits(pc_t)-2:0] carry_out;
+    x = a;
+    y = b;
+    carry_in = a ^ b ^ c;
+    for (int i = 0; i < $bits(pc_t) - 1; i++) begin
+      carry_out[i] = (x[i] && y[i]) || (x[i] && carry_in[i]) || (y[i] && carry_in[i]);
+    end
+    return !carry_in[0] && carry_in[$bits(pc_t)-1:1] == carry_out;
+  endfunction
+
   // Flush classes
   logic flush_s3;
   logic flush_other;
@@ -197,7 +214,7 @@ module ol_pred_lpbuf
 
   always_comb begin
     for (int s = 0; s < 2; s++) begin
-      slot_armed[s] = slot_addrs[s] == armed_q;
+      slot_armed[s] = sum_equals(s3_pred_i.start, pc_t'(s3_pred_i.slot[s].pos), armed_q);
     end
   end
 
@@ -326,6 +343,10 @@ module ol_pred_lpbuf
       s3_valid_i && closing |-> slot_body_start[s3_pred_i.tslot] == (run_start == s3_pred_i.next) &&
       slot_body_fits[s3_pred_i.tslot] == (run_parcels <= (ParcelCountBits + 1)'(BodyParcels)) &&
       slot_addr == s3_pred_i.start + pc_t'(s3_pred_i.slot[s3_pred_i.tslot].pos));
+
+  ArmedCompareExact_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s3_valid_i |-> slot_armed[s3_pred_i.tslot] == (slot_addr == armed_q));
 
   LockTakenAlone_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
