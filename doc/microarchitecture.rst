@@ -1004,3 +1004,38 @@ and FTQ changes, gives 442,036 standard cells and 54 macros. Its worst setup sla
 WC, on the path from the loop predictor's S3 lookup through the S3 override and the flush, and its
 worst hold slack is -1.6 ps at BC, from the S4 metadata register into the FTQ metadata macro. That
 run came before the loop predictor took the matched entry's fields from flops at S3.
+
+Timing structure
+^^^^^^^^^^^^^^^^
+
+The S3 and S4 overrides are decided late in their cycles, and every flush waits for them in the
+FTQ's flush select. The decisions are therefore formed from compare results made in parallel
+with the direction logic, and the units that restore state on a flush take the sources that
+outrank the overrides directly.
+
+* Each candidate next address of S3 is compared with S1's ahead of the direction logic, and the
+  taken slot then picks one result. The fall-through sum and both slot targets are compared at
+  the end of S2, where the description is final, and the return-stack top is compared in S3.
+  The fall-through sum is checked without a carry chain, because ``a + b`` equals ``c`` exactly
+  when no carry enters bit 0 and every bit of ``a ^ b ^ c`` is the carry out of the bit below.
+* S4 requests an override when the corrector reverses a conditional slot that the S3 prediction
+  reached, or when the S3 prediction ends in a taken indirect slot and an indirect table hits
+  with a target other than the S3 ``next``. Reversing a reached slot always flips its history
+  bit, and reversing any other slot changes no compared field, so this is the comparison of S4
+  prediction and override.
+* The loop buffer checks the body start, the body length and the armed address for both slots
+  in parallel, and the taken slot picks the result.
+* A block at S3 survives unless a back-end redirect, a decode redirect or the S4 override is
+  taken. ``ol_bpu`` forms the redirect term from the registered back-end redirect and the decode
+  redirect, ahead of the flush select.
+* ``ol_ras`` applies the flush priority itself to the back-end redirect, the decode redirect and
+  the S4 request. An S3 override leaves the stack as the block's S3 operation does, so the stack
+  treats it as that operation. The back-end restore, which searches the records in its own
+  cycle, is formed from the registered redirect alone, and the flush broadcast gives only the
+  address that a redirected call pushes. ``restore_pc_o`` is the value a decode redirect pops,
+  in the cycle after it.
+* Each 64-bit event counter adds its events into an 8-bit low part, whose carry reaches the
+  56-bit high part in the next cycle. A read adds a carry still on its way, so it returns the
+  value of a single 64-bit counter.
+
+Assertions check each early decision against the full comparison in every simulation.

@@ -844,6 +844,23 @@ package ol_pkg;
     return kind == BR_IJMP || kind == BR_ICALL;
   endfunction
 
+  // Tell whether a + b equals c, without a carry chain
+  // Bit i of a ^ b ^ c is the carry that bit i must receive, and each such carry must be the
+  // carry out of the bit below.
+  function automatic logic sum_equals(pc_t a, pc_t b, pc_t c);
+    logic [$bits(pc_t)-1:0] x;
+    logic [$bits(pc_t)-1:0] y;
+    logic [$bits(pc_t)-1:0] carry_in;
+    logic [$bits(pc_t)-2:0] carry_out;
+    x = a;
+    y = b;
+    carry_in = a ^ b ^ c;
+    for (int i = 0; i < $bits(pc_t) - 1; i++) begin
+      carry_out[i] = (x[i] && y[i]) || (x[i] && carry_in[i]) || (y[i] && carry_in[i]);
+    end
+    return !carry_in[0] && carry_in[$bits(pc_t)-1:1] == carry_out;
+  endfunction
+
   // Age of a block in flight against a flushed block
   function automatic logic ftq_id_younger(ftq_id_t id, ftq_id_t flushed);
     ftq_idx_t idx;

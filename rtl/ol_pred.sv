@@ -143,23 +143,6 @@ module ol_pred
   localparam blk_len_t FullLen = blk_len_t'(Cfg.block_parcels);
   localparam blk_desc_t MissDesc = '{len: FullLen, slot: '0};
 
-  // Tell whether a + b equals c, without a carry chain
-  // Bit i of a ^ b ^ c is the carry that bit i must receive, and each such carry must be the
-  // carry out of the bit below.
-  function automatic logic sum_equals(pc_t a, pc_t b, pc_t c);
-    logic [$bits(pc_t)-1:0] x;
-    logic [$bits(pc_t)-1:0] y;
-    logic [$bits(pc_t)-1:0] carry_in;
-    logic [$bits(pc_t)-2:0] carry_out;
-    x = a;
-    y = b;
-    carry_in = a ^ b ^ c;
-    for (int i = 0; i < $bits(pc_t) - 1; i++) begin
-      carry_out[i] = (x[i] && y[i]) || (x[i] && carry_in[i]) || (y[i] && carry_in[i]);
-    end
-    return !carry_in[0] && carry_in[$bits(pc_t)-1:1] == carry_out;
-  endfunction
-
   // Flush classes
   logic flush_front;
   logic flush_s4;
@@ -328,6 +311,8 @@ module ol_pred
 
   logic s3_valid_q;
   ol_s3_stage_t s3_q;
+  logic s3_fall_same;
+  logic [1:0] s3_target_same;
   lpbuf_blk_t s2_replay_index;
   blk_desc_t s2_replay_desc;
 
@@ -365,7 +350,9 @@ module ol_pred
       .id_o              (s2_id),
       .way_hold_o        (trace_s2_way_hold_o),
       .s3_valid_o        (s3_valid_q),
-      .s3_o              (s3_q)
+      .s3_o              (s3_q),
+      .s3_fall_same_o    (s3_fall_same),
+      .s3_target_same_o  (s3_target_same)
   );
 
   // S3 stage
@@ -423,21 +410,13 @@ module ol_pred
   end
 
   // Compare each candidate next address with S1's
-  // The candidates are compared in parallel with the direction logic, and the taken slot only
-  // picks a compare result, which keeps the 38-bit compare off the override.
-  logic s3_fall_same;
+  // The fall-through and target compares were made in S2, and the return-stack top is compared
+  // here in parallel with the direction logic. The taken slot only picks a compare result, which
+  // keeps the 38-bit compare off the override.
   logic s3_ras_same;
-  logic [1:0] s3_target_same;
   logic s3_next_same;
 
-  assign s3_fall_same = sum_equals(s3_q.start, pc_t'(s3_q.desc.len), s3_q.s1.next);
-  assign s3_ras_same  = ras_top_i == s3_q.s1.next;
-
-  always_comb begin
-    for (int s = 0; s < 2; s++) begin
-      s3_target_same[s] = s3_q.desc.slot[s].target == s3_q.s1.next;
-    end
-  end
+  assign s3_ras_same = ras_top_i == s3_q.s1.next;
 
   always_comb begin
     if (!s3_pred.taken) begin

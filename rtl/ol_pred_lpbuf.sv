@@ -57,23 +57,6 @@ module ol_pred_lpbuf
     return count == CountMax ? count : count + loop_count_t'(1);
   endfunction
 
-  // Tell whether a + b equals c, without a carry chain
-  // Bit i of a ^ b ^ c is the carry that bit i must receive, and each such carry must be the
-  // carry out of the bit below.
-  function automatic logic sum_equals(pc_t a, pc_t b, pc_t c);
-    logic [$bits(pc_t)-1:0] x;
-    logic [$bits(pc_t)-1:0] y;
-    logic [$bits(pc_t)-1:0] carry_in;
-    logic [$bits(pc_t)-2:0] carry_out;
-    x = a;
-    y = b;
-    carry_in = a ^ b ^ c;
-    for (int i = 0; i < $bits(pc_t) - 1; i++) begin
-      carry_out[i] = (x[i] && y[i]) || (x[i] && carry_in[i]) || (y[i] && carry_in[i]);
-    end
-    return !carry_in[0] && carry_in[$bits(pc_t)-1:1] == carry_out;
-  endfunction
-
   // Flush classes
   logic flush_s3;
   logic flush_other;

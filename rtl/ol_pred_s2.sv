@@ -52,7 +52,11 @@ module ol_pred_s2
     output ftq_id_t      id_o,
     output logic         way_hold_o,
     output logic         s3_valid_o,
-    output ol_s3_stage_t s3_o
+    output ol_s3_stage_t s3_o,
+
+    // S1 next address against the S3 block's fall-through and slot targets
+    output logic       s3_fall_same_o,
+    output logic [1:0] s3_target_same_o
 );
 
   localparam blk_len_t FullLen = blk_len_t'(Cfg.block_parcels);
@@ -212,9 +216,23 @@ module ol_pred_s2
     s3_d.ckpt        = s2_q.ckpt;
   end
 
+  // Compare the next-address candidates with S1's a stage ahead
+  // The S3 override then only picks a compare result, because the description is final here.
+  logic s3_fall_same_q;
+  logic [1:0] s3_target_same_q;
+  logic [1:0] s2_target_same;
+
+  always_comb begin
+    for (int s = 0; s < 2; s++) begin
+      s2_target_same[s] = s2_desc.slot[s].target == s2_q.s1.next;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     if (last) begin
       s3_q <= s3_d;
+      s3_fall_same_q <= sum_equals(s2_q.start, pc_t'(s2_desc.len), s2_q.s1.next);
+      s3_target_same_q <= s2_target_same;
     end
   end
 
@@ -223,6 +241,8 @@ module ol_pred_s2
   assign way_hold_o = hold && !flush_valid_i;
   assign s3_valid_o = s3_valid_q;
   assign s3_o = s3_q;
+  assign s3_fall_same_o = s3_fall_same_q;
+  assign s3_target_same_o = s3_target_same_q;
 
   // Unused enables
   // The enables of the S1 reads were sampled when the block fired.

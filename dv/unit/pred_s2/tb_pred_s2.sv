@@ -40,6 +40,8 @@ module tb_pred_s2;
   logic way_hold;
   logic s3_valid;
   ol_s3_stage_t s3;
+  logic s3_fall_same;
+  logic [1:0] s3_target_same;
 
   // Results
   int unsigned errors = 0;
@@ -77,7 +79,9 @@ module tb_pred_s2;
       .id_o              (s2_id),
       .way_hold_o        (way_hold),
       .s3_valid_o        (s3_valid),
-      .s3_o              (s3)
+      .s3_o              (s3),
+      .s3_fall_same_o    (s3_fall_same),
+      .s3_target_same_o  (s3_target_same)
   );
 
   task automatic check(input logic condition, input string what);
@@ -87,6 +91,18 @@ module tb_pred_s2;
       $display("ERROR at %0t: %s", $time, what);
     end
   endtask
+
+  // Check the registered next-address compares of every block in S3
+  always @(negedge clk) begin
+    if (rst_n && s3_valid) begin
+      check(s3_fall_same == (s3.start + pc_t'(s3.desc.len) == s3.s1.next),
+            "fall-through compare with the S1 next address");
+      for (int s = 0; s < 2; s++) begin
+        check(s3_target_same[s] == (s3.desc.slot[s].target == s3.s1.next),
+              "slot target compare with the S1 next address");
+      end
+    end
+  end
 
   task automatic step(input int unsigned cycles = 1);
     repeat (cycles) @(posedge clk);
