@@ -564,6 +564,7 @@ module ol_pred
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .flush_i        (flush_i),
+      .s3_load_i      (s3_valid_q),
       .s3_valid_i     (s3_alive),
       .s3_id_i        (s3_q.id),
       .s3_pred_i      (s3_pred),

@@ -11,7 +11,8 @@ module ol_pred_s4
     // Flush broadcast
     input ol_flush_t flush_i,
 
-    // S3 result of a surviving block
+    // S3 result, loaded for every block in S3 and kept valid for a surviving one
+    input logic           s3_load_i,
     input logic           s3_valid_i,
     input ftq_id_t        s3_id_i,
     input ol_pred_t       s3_pred_i,
@@ -92,8 +93,9 @@ module ol_pred_s4
     end
   end
 
+  // Load the stage from every S3 block, so that the flush decision drives only the valid bit
   always_ff @(posedge clk_i) begin
-    if (s3_valid_i) begin
+    if (s3_load_i) begin
       s4_q <= s4_d;
     end
   end
@@ -222,6 +224,9 @@ module ol_pred_s4
 
 `ifndef SYNTHESIS
   // Assertions
+  SurvivorLoaded_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s3_valid_i |-> s3_load_i);
+
   OverrideLive_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ovr_o.valid |-> s4_valid_q);
 
