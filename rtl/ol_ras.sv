@@ -279,6 +279,7 @@ module ol_ras
   // These terms feed the stack searches, so they take nothing from the flush select.
   ftq_idx_t backend_idx;
   logic backend_recorded;
+  logic backend_whole;
   ras_ptr_t backend_ptr;
   ras_op_t backend_op;
   ras_entry_t backend_entry;
@@ -287,11 +288,8 @@ module ol_ras
   assign backend_idx = backend_redir_i.id[FtqIdxBits-1:0];
   assign backend_recorded = !at_or_after(backend_redir_i.id, anchor_q);
   assign backend_ptr = backend_recorded ? record_q[backend_idx].ptr : top_ptr_q;
-  assign backend_op = enable_i && !redirect_whole(
-      backend_redir_i
-  ) ? redirect_op(
-      backend_redir_i
-  ) : RAS_NONE;
+  assign backend_whole = redirect_whole(backend_redir_i);
+  assign backend_op = enable_i && !backend_whole ? redirect_op(backend_redir_i) : RAS_NONE;
   assign backend_entry = '{
           value: flush_i.ras_push,
           ctx: backend_recorded ? record_q[backend_idx].entry.ctx : ctx_i
