@@ -996,14 +996,32 @@ writes a summary of standard cells, macros and worst slack by unit. Note that in
 port delays apply to the unit's own ports, so a path from a unit input to a unit output is timed
 against 1,000 ps.
 
-On this revision the units hold 436,358 standard cells and 54 macros. Within every unit, the worst
-setup slack between registers and macros at WC is 823.3 ps (``ol_update``), and the worst hold slack
-at BC over all paths is 11.4 ps (``ol_hist``). The worst unit port-to-port path has -422.3 ps at WC
-(``ol_sc_loop``). ``make synth`` of the whole design, on the revision before the last update engine
-and FTQ changes, gives 442,036 standard cells and 54 macros. Its worst setup slack is -200.3 ps at
-WC, on the path from the loop predictor's S3 lookup through the S3 override and the flush, and its
-worst hold slack is -1.6 ps at BC, from the S4 metadata register into the FTQ metadata macro. That
-run came before the loop predictor took the matched entry's fields from flops at S3.
+On an earlier revision the units held 436,358 standard cells and 54 macros. Within every unit,
+the worst setup slack between registers and macros at WC was 823.3 ps (``ol_update``), and the
+worst hold slack at BC over all paths was 11.4 ps (``ol_hist``). The units changed by the timing
+structure below give these figures in ``make synth-units`` on this revision.
+
+=========== ====== =================== ============================== ==========
+Unit        Cells  WC setup, all paths WC setup, registers and macros BC hold
+=========== ====== =================== ============================== ==========
+``ol_ctl``  13,329 405.9 ps            1,367.3 ps                     32.1 ps
+``ol_pred`` 26,766 142.4 ps            1,531.2 ps                     36.3 ps
+``ol_ras``  39,099 224.6 ps            901.8 ps                       38.7 ps
+=========== ====== =================== ============================== ==========
+
+``make synth`` of the whole design, on the revision before this timing structure, gives 473,049
+standard cells and 54 macros. Its worst setup slack is 15.0 ps at WC with no failing endpoint, on
+the path from the S4 override decision through the FTQ's flush select into the return-stack
+restore, and its worst hold slack is -1.6 ps at BC, from the S4 metadata register into the FTQ
+metadata macro.
+
+Before clock tree synthesis, a register that drives a macro input with no logic between shows a
+hold violation of about 2 ps at BC. The macro models give a flat hold time of 50 ps, and a
+register's clock-to-output delay at BC is 48.4 ps with ideal clocks. No delay is added in the RTL
+for it, because the hold margin at a macro depends on the clock arrival that clock tree synthesis
+gives it. It is left to the hold repair that the flow runs after clock tree synthesis, and
+``make pnr`` checks hold on the routed design. ``make synth`` reports the figure as measured and
+counts it as a failed check.
 
 Timing structure
 ^^^^^^^^^^^^^^^^
