@@ -59,6 +59,7 @@ module ol_ctl_counters
   low_t count_low_q[Counters];
   high_t count_high_q[Counters];
   logic [Counters-1:0] carry_q;
+  high_t count_high_now[Counters];
   inc_t count_inc[Counters];
 
   // Gather increments in register order
@@ -96,6 +97,9 @@ module ol_ctl_counters
     logic [LowBits:0] low_sum;
     assign low_sum = {1'b0, count_low_q[k]} + (LowBits + 1)'(count_inc[k]);
 
+    // Add the carry on its way before the read select, so that the CSR address only selects
+    assign count_high_now[k] = count_high_q[k] + high_t'(carry_q[k]);
+
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         count_low_q[k] <= '0;
@@ -107,14 +111,14 @@ module ol_ctl_counters
         carry_q[k] <= 1'b0;
       end else begin
         count_low_q[k] <= low_sum[LowBits-1:0];
-        count_high_q[k] <= count_high_q[k] + high_t'(carry_q[k]);
+        count_high_q[k] <= count_high_now[k];
         carry_q[k] <= low_sum[LowBits];
       end
     end
   end
 
-  // Read one counter, adding a carry still on its way to the high half
-  assign value_o = {count_high_q[sel_i] + high_t'(carry_q[sel_i]), count_low_q[sel_i]};
+  // Read one counter
+  assign value_o = {count_high_now[sel_i], count_low_q[sel_i]};
 
   if (LowBits < IncBits + 1) begin : gen_split_check
     $error("ol_ctl_counters needs a low part wider than an increment");
