@@ -1004,7 +1004,7 @@ structure below give these figures in ``make synth-units`` on this revision.
 =========== ====== =================== ============================== ==========
 Unit        Cells  WC setup, all paths WC setup, registers and macros BC hold
 =========== ====== =================== ============================== ==========
-``ol_ctl``  13,329 405.9 ps            1,367.3 ps                     32.1 ps
+``ol_ctl``  13,305 580.6 ps            1,596.1 ps                     32.1 ps
 ``ol_pred`` 26,766 142.4 ps            1,531.2 ps                     36.3 ps
 ``ol_ras``  39,099 224.6 ps            901.8 ps                       38.7 ps
 =========== ====== =================== ============================== ==========
@@ -1014,6 +1014,15 @@ standard cells and 54 macros. Its worst setup slack is 15.0 ps at WC with no fai
 the path from the S4 override decision through the FTQ's flush select into the return-stack
 restore, and its worst hold slack is -1.6 ps at BC, from the S4 metadata register into the FTQ
 metadata macro.
+
+``make synth`` on this revision with the timing structure, before the last change to the counter
+read, took 4,659 s and gives 470,597 standard cells and 54 macros. The worst setup slack between
+registers and macros at WC rises to 370.1 ps (inside ``ol_update``). Three endpoints fail at WC,
+by up to -47.0 ps (-64.9 ps in total), on the CSR read of a counter from ``csr_req_i`` into the
+response register of ``ol_ctl``, where the high part was incremented after the counter select.
+The counter read now selects a high part whose carry is already added, which that run did not
+include. The worst setup slack at BC is 884.2 ps and the worst hold slack at BC is -1.6 ps, on the
+same path into the FTQ metadata macro as before.
 
 Before clock tree synthesis, a register that drives a macro input with no logic between shows a
 hold violation of about 2 ps at BC. The macro models give a flat hold time of 50 ps, and a
@@ -1053,7 +1062,8 @@ outrank the overrides directly.
   address that a redirected call pushes. ``restore_pc_o`` is the value a decode redirect pops,
   in the cycle after it.
 * Each 64-bit event counter adds its events into an 8-bit low part, whose carry reaches the
-  56-bit high part in the next cycle. A read adds a carry still on its way, so it returns the
-  value of a single 64-bit counter.
+  56-bit high part in the next cycle. A read returns the high part with a carry still on its way
+  already added, so it gives the value of a single 64-bit counter, and the CSR address only drives
+  the select.
 
 Assertions check each early decision against the full comparison in every simulation.
