@@ -1177,11 +1177,74 @@ writes a summary of standard cells, macros and worst slack by unit. Note that in
 port delays apply to the unit's own ports, so a path from a unit input to a unit output is timed
 against 1,000 ps.
 
-On this revision the units hold 436,358 standard cells and 54 macros. Within every unit, the worst
-setup slack between registers and macros at WC is 823.3 ps (``ol_update``), and the worst hold slack
-at BC over all paths is 11.4 ps (``ol_hist``). The worst unit port-to-port path has -422.3 ps at WC
-(``ol_sc_loop``). ``make synth`` of the whole design, on the revision before the last update engine
-and FTQ changes, gives 442,036 standard cells and 54 macros. Its worst setup slack is -200.3 ps at
-WC, on the path from the loop predictor's S3 lookup through the S3 override and the flush, and its
-worst hold slack is -1.6 ps at BC, from the S4 metadata register into the FTQ metadata macro. That
-run came before the loop predictor took the matched entry's fields from flops at S3.
+On an earlier revision the units held 436,358 standard cells and 54 macros. Within every unit,
+the worst setup slack between registers and macros at WC was 823.3 ps (``ol_update``), and the
+worst hold slack at BC over all paths was 11.4 ps (``ol_hist``). The units changed by the timing
+structure below give these figures in ``make synth-units`` on this revision.
+
+=========== ====== =================== ============================== ==========
+Unit        Cells  WC setup, all paths WC setup, registers and macros BC hold
+=========== ====== =================== ============================== ==========
+``ol_ctl``  13,305 580.6 ps            1,596.1 ps                     32.1 ps
+``ol_pred`` 26,766 142.4 ps            1,531.2 ps                     36.3 ps
+``ol_ras``  39,099 224.6 ps            901.8 ps                       38.7 ps
+=========== ====== =================== ============================== ==========
+
+``make synth`` of the whole design, on the revision before this timing structure, gives 473,049
+standard cells and 54 macros. Its worst setup slack is 15.0 ps at WC with no failing endpoint, on
+the path from the S4 override decision through the FTQ's flush select into the return-stack
+restore, and its worst hold slack is -1.6 ps at BC, from the S4 metadata register into the FTQ
+metadata macro.
+
+``make synth`` on this revision with the timing structure, before the last change to the counter
+read, took 4,659 s and gives 470,597 standard cells and 54 macros. The worst setup slack between
+registers and macros at WC rises to 370.1 ps (inside ``ol_update``). Three endpoints fail at WC,
+by up to -47.0 ps (-64.9 ps in total), on the CSR read of a counter from ``csr_req_i`` into the
+response register of ``ol_ctl``, where the high part was incremented after the counter select.
+The counter read now selects a high part whose carry is already added, which that run did not
+include. The worst setup slack at BC is 884.2 ps and the worst hold slack at BC is -1.6 ps, on the
+same path into the FTQ metadata macro as before.
+
+Before clock tree synthesis, a register that drives a macro input with no logic between shows a
+hold violation of about 2 ps at BC. The macro models give a flat hold time of 50 ps, and a
+register's clock-to-output delay at BC is 48.4 ps with ideal clocks. No delay is added in the RTL
+for it, because the hold margin at a macro depends on the clock arrival that clock tree synthesis
+gives it. It is left to the hold repair that the flow runs after clock tree synthesis, and
+``make pnr`` checks hold on the routed design. ``make synth`` reports the figure as measured and
+counts it as a failed check.
+
+Timing structure
+^^^^^^^^^^^^^^^^
+
+The S3 and S4 overrides are decided late in their cycles, and every flush waits for them in the
+FTQ's flush select. The decisions are therefore formed from compare results made in parallel
+with the direction logic, and the units that restore state on a flush take the sources that
+outrank the overrides directly.
+
+* Each candidate next address of S3 is compared with S1's ahead of the direction logic, and the
+  taken slot then picks one result. The fall-through sum and both slot targets are compared at
+  the end of S2, where the description is final, and the return-stack top is compared in S3.
+  The fall-through sum is checked without a carry chain, because ``a + b`` equals ``c`` exactly
+  when no carry enters bit 0 and every bit of ``a ^ b ^ c`` is the carry out of the bit below.
+* S4 requests an override when the corrector reverses a conditional slot that the S3 prediction
+  reached, or when the S3 prediction ends in a taken indirect slot and an indirect table hits
+  with a target other than the S3 ``next``. Reversing a reached slot always flips its history
+  bit, and reversing any other slot changes no compared field, so this is the comparison of S4
+  prediction and override.
+* The loop buffer checks the body start, the body length and the armed address for both slots
+  in parallel, and the taken slot picks the result.
+* A block at S3 survives unless a back-end redirect, a decode redirect or the S4 override is
+  taken. ``ol_bpu`` forms the redirect term from the registered back-end redirect and the decode
+  redirect, ahead of the flush select.
+* ``ol_ras`` applies the flush priority itself to the back-end redirect, the decode redirect and
+  the S4 request. An S3 override leaves the stack as the block's S3 operation does, so the stack
+  treats it as that operation. The back-end restore, which searches the records in its own
+  cycle, is formed from the registered redirect alone, and the flush broadcast gives only the
+  address that a redirected call pushes. ``restore_pc_o`` is the value a decode redirect pops,
+  in the cycle after it.
+* Each 64-bit event counter adds its events into an 8-bit low part, whose carry reaches the
+  56-bit high part in the next cycle. A read returns the high part with a carry still on its way
+  already added, so it gives the value of a single 64-bit counter, and the CSR address only drives
+  the select.
+
+Assertions check each early decision against the full comparison in every simulation.
