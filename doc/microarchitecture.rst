@@ -1245,6 +1245,7 @@ outrank the overrides directly.
 * Each 64-bit event counter adds its events into an 8-bit low part, whose carry reaches the
   56-bit high part in the next cycle. A read returns the high part with a carry still on its way
   already added, so it gives the value of a single 64-bit counter, and the CSR address only drives
-  the select.
+  the select. A ``COUNT_CLEAR`` write clears a carry on its way together with both parts, so a
+  counter reads zero until its next event.
 
 Assertions check each early decision against the full comparison in every simulation.
