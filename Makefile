@@ -66,7 +66,11 @@ help:
 	@echo "  formal   SymbiYosys proofs of the update queue at a depth of 4, tasks of dv/formal/ol_update.sby"
 	@echo "  synth    ASAP7 synthesis of $(TOP) and timing at the WC and BC corners"
 	@echo "  synth-units  ASAP7 synthesis and timing of each unit of SYNTH_UNITS alone, cells by unit"
-	@echo "  pnr      ASAP7 layout of each unit of PNR_UNITS, routed and timed (hours, outside CI)"
+	@echo "  pnr      ASAP7 layout: each unit of PNR_UNITS hardened, then the top (hours, outside CI)"
+	@echo "  pnr-unit-<unit>  harden one unit from syn/<unit>/config.mk"
+	@echo "  pnr-table  table of the layout reports under $(PNR_DIR)"
+	@echo "  budgets  port budgets of each unit of PNR_UNITS from the netlist of make synth"
+	@echo "  gate     gate-level simulation of synthesized units against their RTL (outside CI)"
 	@echo "  clean    remove $(BUILD_DIR)/"
 
 $(FILELIST):
@@ -120,22 +124,16 @@ ORFS = TERM=$(FLOW_TERM) TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME
   DESIGN_CONFIG=$(CURDIR)/syn/config.mk RTL_FILELIST=$(abspath $(FILELIST)) NUM_CORES=$(JOBS)
 ORFS_TIMING = run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl RUN_LOG_NAME_STEM=timing
 SYNTH_DIR := $(BUILD_DIR)/synth
-PNR_DIR := $(SYNTH_DIR)/pnr
 UNITS_DIR := $(SYNTH_DIR)/units
 # Sections that every timing report must hold
 REPORT_SECTIONS := "Corner WC" "Corner BC" "worst setup slack" "worst hold slack" \
   "between registers and macros" "Standard cells" "Result:"
 check_report = for section in $(REPORT_SECTIONS); do \
   grep -q "$$section" $(1) || { echo "error: $(1) has no \"$$section\" section" >&2; exit 1; }; done
-# ol_ftq and ol_btb synthesize to over 40,000 cells each, more than one layout of this flow can
-# take on an ordinary machine, and have no reduced size yet, so they are left out of the default.
-PNR_UNITS ?= ol_ubtb ol_tage ol_ras ol_hist ol_pred ol_predec ol_lpbuf ol_update ol_ctl
-PNR_SKIPPED := $(filter-out $(PNR_UNITS),ol_ubtb ol_btb ol_tage ol_ras ol_hist ol_pred ol_ftq \
-  ol_predec ol_lpbuf ol_update ol_ctl)
 SYNTH_UNITS ?= ol_ctl ol_pred ol_ubtb ol_btb ol_tage ol_sc_loop ol_ittage ol_ras ol_hist \
   ol_backend_reg ol_ftq ol_predec ol_lpbuf ol_update
 
-.PHONY: synth synth-units pnr flow-home
+.PHONY: synth synth-units flow-home
 
 flow-home:
 	@test -f "$(FLOW_HOME)/Makefile" || \
@@ -187,27 +185,105 @@ synth-units: $(FILELIST) flow-home
 	if [ -n "$$failed" ]; then echo "synth-units: failed:$$failed" >&2; exit 1; fi; \
 	echo "synth-units: summary in $$summary, reports in $(UNITS_DIR)/<unit>.txt"
 
-# Route every unit alone, keep going past a failure and fail if any unit fails
-pnr: $(FILELIST) flow-home
-	@mkdir -p $(PNR_DIR); failed=""; \
+# Hierarchical layout
+# Every unit of PNR_UNITS is hardened alone from syn/<unit>/config.mk and its own SDC, then the
+# top is laid out with those units as blocks and every other unit flat. The flow's block rule
+# names a <unit>_typ.lib that the abstract does not write when corners are defined, so it is
+# linked to the unit's WC model once the unit is done.
+PNR_DIR := $(BUILD_DIR)/pnr
+PNR_UNITS ?= ol_ctl ol_pred ol_ubtb ol_btb ol_tage ol_sc_loop ol_ittage ol_ras ol_hist ol_ftq \
+  ol_predec ol_lpbuf ol_update
+PNR_FLOW = TERM=$(FLOW_TERM) TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+  RTL_FILELIST=$(abspath $(FILELIST)) NUM_CORES=$(JOBS) WORK_HOME=$(abspath $(PNR_DIR))
+PNR_RESULTS = $(PNR_DIR)/results/asap7/$(1)/base
+
+.PHONY: pnr pnr-top pnr-table
+
+# Harden one unit and time its routed layout
+pnr-unit-%: $(FILELIST) flow-home
+	@mkdir -p $(PNR_DIR); unit=$*; log=$(PNR_DIR)/$$unit.log; report=$(PNR_DIR)/$$unit.txt; \
+	test -f syn/$$unit/config.mk || { echo "error: syn/$$unit/config.mk is missing" >&2; exit 1; }; \
+	rm -f $$report; start=$$(date +%s); \
+	echo "pnr: $$unit from syn/$$unit/config.mk to a routed block, revision $$(git describe --always --dirty), log in $$log"; \
+	git describe --always --dirty > $(PNR_DIR)/$$unit.revision; \
+	if $(PNR_FLOW) DESIGN_CONFIG=$(CURDIR)/syn/$$unit/config.mk generate_abstract > $$log 2>&1; then \
+	  ln -sf $${unit}_WC.lib $(call PNR_RESULTS,ol_bpu_$$unit)/$${unit}_typ.lib; \
+	  status=0; else status=1; fi; \
+	echo "pnr: timing $$unit at the WC and BC corners"; \
+	$(PNR_FLOW) DESIGN_CONFIG=$(CURDIR)/syn/$$unit/config.mk $(ORFS_TIMING) TIMING_STAGE=final \
+	  TIMING_REPORT=$(abspath $$report) >> $$log 2>&1 || status=1; \
+	echo "Run time $$(( $$(date +%s) - start )) s" >> $$report; \
+	cat $$report; \
+	if [ $$status -ne 0 ]; then tail -n 5 $$log; echo "pnr: $$unit FAILED" >&2; exit 1; fi; \
+	echo "pnr: $$unit passed"
+
+# Lay out the top with the hardened units as blocks
+pnr-top: $(FILELIST) flow-home
+	@mkdir -p $(PNR_DIR); log=$(PNR_DIR)/ol_bpu.log; report=$(PNR_DIR)/ol_bpu.txt; \
 	for unit in $(PNR_UNITS); do \
-	  log=$(PNR_DIR)/$$unit.log; rm -f $(PNR_DIR)/$$unit.txt; \
-	  echo "pnr: $$unit through the flow to a routed layout, log in $$log"; \
-	  if $(ORFS) WORK_HOME=$(abspath $(PNR_DIR)) DESIGN_NAME=$$unit > $$log 2>&1 && \
-	    $(ORFS) WORK_HOME=$(abspath $(PNR_DIR)) DESIGN_NAME=$$unit $(ORFS_TIMING) \
-	      TIMING_STAGE=final TIMING_REPORT=$(abspath $(PNR_DIR))/$$unit.txt >> $$log 2>&1; then \
-	    echo "pnr: $$unit passed"; \
-	  else \
-	    failed="$$failed $$unit"; echo "pnr: $$unit FAILED"; tail -n 5 $$log; \
-	  fi; \
-	  if [ -f $(PNR_DIR)/$$unit.txt ]; then cat $(PNR_DIR)/$$unit.txt; fi; \
+	  test -f $(call PNR_RESULTS,ol_bpu_$$unit)/$${unit}_typ.lib || \
+	    { echo "error: $$unit is not hardened, run make pnr-unit-$$unit" >&2; exit 1; }; \
 	done; \
-	if [ -n "$(PNR_SKIPPED)" ]; then echo "pnr: not laid out: $(PNR_SKIPPED)"; fi; \
-	if [ -n "$$failed" ]; then echo "pnr: failed:$$failed" >&2; exit 1; fi; \
-	echo "pnr: every unit of PNR_UNITS passed"
+	rm -f $$report; start=$$(date +%s); \
+	echo "pnr: ol_bpu with blocks $(PNR_UNITS), revision $$(git describe --always --dirty), log in $$log"; \
+	git describe --always --dirty > $(PNR_DIR)/ol_bpu.revision; \
+	status=0; \
+	$(PNR_FLOW) DESIGN_CONFIG=$(CURDIR)/syn/config.mk HARDENED_UNITS="$(PNR_UNITS)" > $$log 2>&1 || status=1; \
+	$(PNR_FLOW) DESIGN_CONFIG=$(CURDIR)/syn/config.mk HARDENED_UNITS="$(PNR_UNITS)" $(ORFS_TIMING) \
+	  TIMING_STAGE=final TIMING_REPORT=$(abspath $$report) >> $$log 2>&1 || status=1; \
+	echo "Run time $$(( $$(date +%s) - start )) s" >> $$report; \
+	cat $$report; \
+	if [ $$status -ne 0 ]; then tail -n 5 $$log; echo "pnr: ol_bpu FAILED" >&2; exit 1; fi; \
+	echo "pnr: ol_bpu passed"
+
+# Harden every unit, keep going past a failure, then lay out the top
+pnr: $(FILELIST) flow-home
+	@failed=""; \
+	for unit in $(PNR_UNITS); do \
+	  $(MAKE) --no-print-directory pnr-unit-$$unit || failed="$$failed $$unit"; \
+	done; \
+	if [ -n "$$failed" ]; then echo "pnr: failed:$$failed, top not laid out" >&2; exit 1; fi; \
+	$(MAKE) --no-print-directory pnr-top; \
+	$(MAKE) --no-print-directory pnr-table
+
+# Budget the ports of every unit of PNR_UNITS from the whole-design netlist of make synth
+# The netlist is copied into the budget folder so that the flow writes its logs there.
+# BUDGET_SYNTH names the WORK_HOME of another make synth run, if needed.
+BUDGET_DIR := $(BUILD_DIR)/budget
+BUDGET_SYNTH ?= $(SYNTH_DIR)/flow
+BUDGET_SOURCE = $(BUDGET_SYNTH)/results/asap7/ol_bpu/base
+BUDGET_RESULTS = $(BUDGET_DIR)/results/asap7/ol_bpu/base
+
+.PHONY: budgets
+budgets: flow-home
+	@for file in 1_1_yosys_canonicalize.rtlil 1_synth.odb 1_synth.sdc; do \
+	  test -f $(BUDGET_SOURCE)/$$file || { echo "error: $(BUDGET_SOURCE)/$$file is missing, run make synth" >&2; exit 1; }; \
+	done; \
+	mkdir -p $(BUDGET_RESULTS) $(BUDGET_DIR)/units; \
+	cp $(BUDGET_SOURCE)/1_synth.odb $(BUDGET_SOURCE)/1_synth.sdc $(BUDGET_RESULTS)/; \
+	syn/unit_ports.py $(BUDGET_SOURCE)/1_1_yosys_canonicalize.rtlil $(BUDGET_DIR)/ports.txt; \
+	echo "budgets: measuring the unit ports in the whole design, log in $(BUDGET_DIR)/budget.log"; \
+	$(ORFS) WORK_HOME=$(abspath $(BUDGET_DIR)) DESIGN_NAME=ol_bpu run RUN_SCRIPT=$(CURDIR)/syn/budget.tcl \
+	  RUN_LOG_NAME_STEM=budget BUDGET_PORTS=$(abspath $(BUDGET_DIR))/ports.txt \
+	  BUDGET_DIR=$(abspath $(BUDGET_DIR))/units BUDGET_UNITS="$(PNR_UNITS)" > $(BUDGET_DIR)/budget.log 2>&1 || \
+	  { tail -n 20 $(BUDGET_DIR)/budget.log >&2; echo "budgets: measurement failed" >&2; exit 1; }; \
+	grep "^budget:" $(BUDGET_DIR)/budget.log; \
+	for unit in $(PNR_UNITS); do \
+	  mkdir -p syn/$$unit; \
+	  cp $(BUDGET_DIR)/units/$$unit.sdc syn/$$unit/constraint.sdc; \
+	  cp $(BUDGET_DIR)/units/$$unit.txt syn/$$unit/budget.txt; \
+	done; \
+	echo "budgets: wrote syn/<unit>/constraint.sdc and budget.txt for $(PNR_UNITS)"
+
+# Tabulate the flow reports of every layout
+pnr-table:
+	scripts/pnr_table.py $(PNR_DIR) $(PNR_UNITS) ol_bpu
 
 # Line, branch and cover-point coverage
 include dv/coverage/coverage.mk
 
 # SymbiYosys proofs
 include dv/formal/formal.mk
+
+# Gate-level check
+include dv/gate/gate.mk

@@ -1,63 +1,38 @@
 # Olifants-BPU on the ASAP7 reference flow
 
-SYN_DIR := $(patsubst %/,%,$(dir $(abspath $(lastword $(MAKEFILE_LIST)))))
-PROJECT_DIR ?= $(abspath $(SYN_DIR)/..)
+include $(dir $(abspath $(lastword $(MAKEFILE_LIST))))flow.mk
 
-# Design and sources
-# The RAM, register file and clock gate wrappers of the file list are swapped for the ASAP7
-# versions in syn/asap7, which instantiate the platform macros and gating cell.
-export PLATFORM = asap7
 export DESIGN_NAME ?= ol_bpu
 export DESIGN_NICKNAME ?= $(DESIGN_NAME)
-RTL_FILELIST ?= $(PROJECT_DIR)/rtl/ol_bpu.f
-RTL_FILES := $(addprefix $(PROJECT_DIR)/,$(shell grep -v -E '^\s*(//|#|$$)' $(RTL_FILELIST)))
-MAPPED_WRAPPERS := $(wildcard $(SYN_DIR)/asap7/*.sv)
-export VERILOG_FILES = $(foreach file,$(RTL_FILES),\
-  $(or $(filter %/$(notdir $(file)),$(MAPPED_WRAPPERS)),$(file)))
 export SDC_FILE = $(SYN_DIR)/constraint.sdc
 
-# Synthesis
-# FSM extraction is skipped because it enumerates the transitions of wide state registers
-# (ol_predec) for more than half an hour, and the encodings are the designers' choice. Yosys's
-# own generic ABC pass is skipped because the flow maps with ABC afterwards, and without the
-# extra pass ol_tage and ol_ctl came out 2% smaller (7,683 and 12,988 cells against 7,868 and
-# 13,291) with their worst paths within 50 ps.
-export SYNTH_HDL_FRONTEND = slang
-export SYNTH_ARGS = -noabc -nofsm
-
-# Memory limit
-# The flow's default of 4,096 bits holds. Every larger array sits behind ol_sram_sp or ol_regfile,
-# and the flop arrays stay below it (the largest, in ol_lpbuf, has 3,904 bits).
-
-# Adders
-# Adders are left to ABC instead of the platform's full-adder cells, whose ripple chains cost the
-# worst port paths of ol_tage and ol_ctl 366 ps and 326 ps at the WC corner.
-export ADDER_MAP_FILE =
-
-# Macros
-MACROS = fakeram_256x64 fakeram7_256x32 fakeram7_256x34 fakeregfile_32x46 fakeregfile_64x64 \
-  fakeregfile_128x64
-export ADDITIONAL_LEFS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lef/$(macro).lef)
-export ADDITIONAL_LIBS = $(foreach macro,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(macro).lib)
-export MACRO_PLACE_HALO = 2 2
-export GDS_ALLOW_EMPTY = fake.*
-
-# Corners
-export CORNER = WC
-export CORNERS = WC BC
-export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
-
-# Floorplan and placement
+# Floorplan
 # A block with macros gets a sparser core, so that its macros fit inside with their halos.
 MACRO_BLOCKS = ol_bpu ol_btb ol_tage ol_hist
 export CORE_UTILIZATION ?= $(if $(filter $(DESIGN_NAME),$(MACRO_BLOCKS)),25,40)
-export CORE_ASPECT_RATIO = 1
-export CORE_MARGIN = 2
-export PLACE_DENSITY ?= 0.55
 
 # Pins on two layers each way
-# A unit laid out alone has thousands of ports (ol_pred has about 2,700), more than one layer
+# A unit synthesized alone has thousands of ports (ol_pred has about 2,700), more than one layer
 # each way holds along the edge of its core.
 export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M5 M7
+
+# Hardened units of the top layout
+# With HARDENED_UNITS set, the whole design is laid out with each listed unit as a block, built
+# first from syn/<unit>/config.mk. The flow's block rule expects a <unit>_typ.lib that the block
+# abstract does not write when corners are defined, so the pnr target links it to the WC model,
+# and the corner lists below name the WC and BC models explicitly.
+ifeq ($(DESIGN_NAME),ol_bpu)
+  ifneq ($(HARDENED_UNITS),)
+    BLOCKS = $(HARDENED_UNITS)
+    BLOCK_RESULTS = $(foreach unit,$(BLOCKS),$(WORK_HOME)/results/$(PLATFORM)/$(DESIGN_NICKNAME)_$(unit)/$(FLOW_VARIANT)/$(unit))
+    export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(MACRO_LIBS) $(addsuffix _WC.lib,$(BLOCK_RESULTS))
+    export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(MACRO_LIBS) $(addsuffix _BC.lib,$(BLOCK_RESULTS))
+    export GDS_ALLOW_EMPTY = fake.*
+
+    # Route over the blocks on M6 and M7
+    # Each block routes on M2 to M5 and takes its power from the M6 stripes of the top, so
+    # the top places its macro halo and power grid from the platform's block strategy.
+    export MACRO_PLACE_HALO = 4 4
+  endif
+endif
