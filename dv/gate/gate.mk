@@ -1,0 +1,61 @@
+# Gate-level check of synthesized units
+
+# Units
+# Each unit of GATE_UNITS names its module, the unit testbench that drives it, the sources of
+# that testbench with the unit's RTL left out, and the outputs that may stay unknown after reset
+GATE_UNITS ?= ctl
+GATE_ctl_MODULE := ol_ctl
+GATE_ctl_TB := tb_ctx
+GATE_ctl_RTL = $(CTX_UNIT_SOURCES)
+GATE_ctl_SOURCES = $(filter-out rtl/ol_ctl.sv rtl/ol_ctl_counters.sv,$(CTX_UNIT_SOURCES))
+GATE_ctl_DATA := csr_rsp_o reclaim_ctx_o
+
+GATE_DIR := $(BUILD_DIR)/gate
+GATE_CELLS := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GATE_CELL_MODELS = $(wildcard $(GATE_CELLS)/*RVT*.v) $(GATE_CELLS)/empty.v
+GATE_MACRO_MODELS := $(wildcard dv/gate/models/*.v)
+GATE_LIBERTY = $(filter-out %_FAKE.lib,\
+  $(wildcard $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_*_RVT_SS_nldm_*.lib*))
+
+.PHONY: gate
+
+gate: $(addprefix gate-,$(GATE_UNITS))
+
+# Check one unit: reset from unknown state in Icarus, then its unit test on the netlist in
+# Verilator against the same test on the RTL
+gate-%: flow-home
+	@unit=$*; module=$(GATE_$*_MODULE); dir=$(GATE_DIR)/$$unit; \
+	netlist=$(UNITS_DIR)/results/asap7/$$module/base/1_2_yosys.v; \
+	test -n "$$module" || { echo "error: gate unit $$unit is not defined in dv/gate/gate.mk" >&2; exit 1; }; \
+	mkdir -p $$dir; \
+	if [ ! -f $$netlist ]; then \
+	  echo "gate: no netlist of $$module, running make synth-units SYNTH_UNITS=$$module"; \
+	  $(MAKE) --no-print-directory synth-units SYNTH_UNITS=$$module; \
+	fi; \
+	echo "gate: $$module netlist $$netlist"; \
+	dv/gate/reset_tb.py $$netlist $$module $$dir/tb_reset.v --data "$(GATE_$*_DATA)"; \
+	iverilog -g2012 -o $$dir/reset.vvp -s tb_reset $$dir/tb_reset.v $$netlist \
+	  $(GATE_CELL_MODELS) $(GATE_MACRO_MODELS) > $$dir/reset_build.log 2>&1 || \
+	  { tail -n 20 $$dir/reset_build.log >&2; echo "gate: Icarus build failed" >&2; exit 1; }; \
+	vvp -n $$dir/reset.vvp | tee $$dir/reset.log; \
+	grep -q "^gate reset: PASSED" $$dir/reset.log || { echo "gate: $$module FAILED the reset check" >&2; exit 1; }; \
+	echo "gate: flattening $$module onto the cell functions"; \
+	TMPDIR=/tmp GATE_LIBERTY="$(GATE_LIBERTY)" GATE_MACRO_MODELS="$(GATE_MACRO_MODELS)" \
+	  GATE_NETLIST=$$netlist GATE_MODULE=$$module GATE_OUTPUT=$$dir/$$module.v \
+	  yosys -q -l $$dir/yosys.log -c dv/gate/netlist.tcl || \
+	  { tail -n 20 $$dir/yosys.log >&2; echo "gate: Yosys failed" >&2; exit 1; }; \
+	for view in rtl gate; do \
+	  if [ $$view = rtl ]; then sources="$(GATE_$*_RTL)"; \
+	  else sources="$$dir/$$module.v $(GATE_$*_SOURCES)"; fi; \
+	  echo "gate: $(GATE_$*_TB) on the $$view of $$module"; \
+	  $(call verilate,$$dir/$$view,$(GATE_$*_TB),--binary --timing -Wno-fatal $$sources) \
+	    > $$dir/$$view.build.log 2>&1 || \
+	    { tail -n 20 $$dir/$$view.build.log >&2; echo "gate: $$view build failed" >&2; exit 1; }; \
+	  $$dir/$$view/V$(GATE_$*_TB) $(SIM_RUN_FLAGS) > $$dir/$$view.log 2>&1 || true; \
+	  grep -E "^(PASS|FAIL)" $$dir/$$view.log || echo "gate: $$view run gave no verdict"; \
+	done; \
+	grep -vE "^- |^\[[0-9]" $$dir/rtl.log > $$dir/rtl.cmp; grep -vE "^- |^\[[0-9]" $$dir/gate.log > $$dir/gate.cmp; \
+	if ! grep -q "^PASS" $$dir/rtl.log; then echo "gate: $(GATE_$*_TB) fails on the RTL" >&2; exit 1; fi; \
+	if ! diff -q $$dir/rtl.cmp $$dir/gate.cmp > /dev/null; then \
+	  diff $$dir/rtl.cmp $$dir/gate.cmp | head -n 20; echo "gate: $$module netlist and RTL runs differ" >&2; exit 1; fi; \
+	echo "gate: $$module passed, netlist and RTL runs match"

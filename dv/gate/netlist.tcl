@@ -1,0 +1,24 @@
+# Flatten a synthesized unit onto the cell functions for Verilator
+
+yosys -import
+
+set liberty_files $::env(GATE_LIBERTY)
+set netlist $::env(GATE_NETLIST)
+set module $::env(GATE_MODULE)
+set output $::env(GATE_OUTPUT)
+
+# Read the cell functions and the macro models
+foreach file $liberty_files {
+  read_liberty -ignore_miss_func $file
+}
+foreach file $::env(GATE_MACRO_MODELS) {
+  read_verilog $file
+}
+
+# Flatten the unit onto plain logic
+read_verilog $netlist
+hierarchy -check -top $module
+flatten
+opt_clean
+check -assert
+write_verilog -noattr $output

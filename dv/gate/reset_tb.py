@@ -1,0 +1,98 @@
+#!/usr/bin/env python3
+"""Write an Icarus testbench that resets a synthesized unit from unknown state and checks that
+its control outputs are known in every cycle after reset."""
+
+import argparse
+import re
+import sys
+
+DECLARATION = re.compile(r"^\s*(input|output)\s+(?:wire\s+)?(?:\[(\d+):(\d+)\]\s+)?(\S+?)\s*;")
+
+
+def fail(message):
+    print(f"reset_tb: error: {message}", file=sys.stderr)
+    sys.exit(1)
+
+
+# Read the ports of the unit's module
+def read_ports(netlist, module):
+    ports = []
+    inside = False
+    for line in open(netlist):
+        if re.match(rf"^module\s+{re.escape(module)}\s*\(", line):
+            inside = True
+            continue
+        if inside and line.startswith("endmodule"):
+            break
+        if inside:
+            match = DECLARATION.match(line)
+            if match:
+                direction, high, low, name = match.groups()
+                width = 1 if high is None else int(high) - int(low) + 1
+                ports.append((direction, name.lstrip("\\"), width))
+    if not ports:
+        fail(f"module {module} or its ports not found in {netlist}")
+    return ports
+
+
+def main():
+    parser = argparse.ArgumentParser(description=__doc__)
+    parser.add_argument("netlist")
+    parser.add_argument("module")
+    parser.add_argument("output")
+    parser.add_argument("--data", default="", help="outputs that may stay unknown, by name")
+    parser.add_argument("--cycles", type=int, default=16, help="cycles checked after reset")
+    args = parser.parse_args()
+
+    ports = read_ports(args.netlist, args.module)
+    data_outputs = set(args.data.split())
+    unknown = data_outputs - {name for _, name, _ in ports}
+    if unknown:
+        fail(f"data outputs {' '.join(sorted(unknown))} are not ports of {args.module}")
+    clocks = [name for direction, name, _ in ports if direction == "input" and "clk" in name]
+    resets = [name for direction, name, _ in ports if direction == "input" and name.startswith("rst")]
+    if not clocks or not resets:
+        fail(f"{args.module} has no clock or no reset port")
+    inputs = [(name, width) for direction, name, width in ports
+              if direction == "input" and name not in clocks + resets]
+    outputs = [(name, width) for direction, name, width in ports if direction == "output"]
+    controls = [(name, width) for name, width in outputs if name not in data_outputs]
+
+    lines = ["`timescale 1ns / 1ps", "", "module tb_reset;", "",
+             "  reg clk = 1'b0;", "  reg rst_n = 1'b0;", "  integer cycle;", "  integer errors = 0;",
+             "", "  always #5 clk = ~clk;", ""]
+    for name, width in inputs:
+        lines.append(f"  reg [{width - 1}:0] {name} = {width}'d0;")
+    for name, width in outputs:
+        lines.append(f"  wire [{width - 1}:0] {name};")
+    lines += ["", f"  {args.module} dut ("]
+    connections = [f"      .{name}(clk)" for name in clocks]
+    connections += [f"      .{name}(rst_n)" for name in resets]
+    connections += [f"      .{name}({name})" for name, _ in inputs + outputs]
+    lines.append(",\n".join(connections))
+    lines += ["  );", "", "  initial begin",
+              "    $display(\"gate reset: %0d control outputs of " + args.module
+              + " checked for %0d cycles after reset\", " + f"{len(controls)}, {args.cycles});",
+              "    repeat (4) @(posedge clk);", "    @(negedge clk) rst_n = 1'b1;",
+              f"    for (cycle = 0; cycle < {args.cycles}; cycle = cycle + 1) begin",
+              "      @(negedge clk);"]
+    for name, _ in controls:
+        lines += [f"      if (^{name} === 1'bx) begin",
+                  f"        $display(\"gate reset: cycle %0d: {name} = %b\", cycle, {name});",
+                  "        errors = errors + 1;", "      end"]
+    for name, _ in outputs:
+        if name in data_outputs:
+            lines += [f"      if (cycle == {args.cycles - 1} && ^{name} === 1'bx)",
+                      f"        $display(\"gate reset: data output {name} = %b\", {name});"]
+    lines += ["    end",
+              "    if (errors == 0) $display(\"gate reset: PASSED\");",
+              "    else $display(\"gate reset: FAILED, %0d unknown control outputs\", errors);",
+              "    $finish;", "  end", "", "endmodule", ""]
+    with open(args.output, "w") as handle:
+        handle.write("\n".join(lines))
+    print(f"reset_tb: {len(inputs)} inputs held at zero, {len(controls)} control and "
+          f"{len(outputs) - len(controls)} data outputs, testbench {args.output}")
+
+
+if __name__ == "__main__":
+    main()
