@@ -18,6 +18,9 @@ export IO_PLACER_H = M4 M6
 export IO_PLACER_V = M5 M7
 
 # Hardened units of the top layout
+# ol_backend_reg (about 800 cells, no macros) stays flat in the top with the clock gates and the
+# glue logic. It registers the back-end ports of ol_bpu and fans out to four units, so as a block
+# it would add a boundary on both sides of one register stage.
 # With HARDENED_UNITS set, the whole design is laid out with each listed unit as a block, built
 # first from syn/<unit>/config.mk. The flow's block rule expects a <unit>_typ.lib that the block
 # abstract does not write when corners are defined, so the pnr target links it to the WC model,
