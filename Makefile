@@ -276,8 +276,10 @@ budgets: flow-home
 	echo "budgets: wrote syn/<unit>/constraint.sdc and budget.txt for $(PNR_UNITS)"
 
 # Tabulate the flow reports of every layout
+PNR_TABLE ?= $(PNR_UNITS) ol_bpu
+
 pnr-table:
-	scripts/pnr_table.py $(PNR_DIR) $(PNR_UNITS) ol_bpu
+	scripts/pnr_table.py $(PNR_DIR) $(PNR_TABLE)
 
 # Line, branch and cover-point coverage
 include dv/coverage/coverage.mk

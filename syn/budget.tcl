@@ -9,6 +9,8 @@ set register_limit 150.0
 set step 5.0
 set default_max 750.0
 set default_min 125.0
+set insertion_max 200
+set insertion_min 100
 
 load_design 1_synth.odb 1_synth.sdc
 set sta_recovery_removal_checks_enabled 0
@@ -210,20 +212,27 @@ foreach unit $units {
   puts $handle "set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y \[all_inputs -no_clocks\]"
   puts $handle "set_load 4 \[all_outputs\]"
   puts $handle ""
+  puts $handle "# Add the clock insertion delay of the neighbouring block"
+  puts $handle "# The budgets are measured with ideal clocks, while a laid-out block times its registers"
+  puts $handle "# through its own clock tree. A neighbour's registers are as late as this block's, so each"
+  puts $handle "# input is delayed and each output advanced by a typical insertion delay of a routed unit,"
+  puts $handle "# the WC value for maximum and the BC value for minimum delays."
+  puts $handle "set insertion_max $::insertion_max"
+  puts $handle "set insertion_min $::insertion_min"
+  puts $handle ""
   puts $handle "# Set port delays"
   foreach delay $delays {
     lassign $delay direction max_groups min_groups
     set command [expr {$direction eq "input" ? "set_input_delay" : "set_output_delay"}]
     foreach {kind groups} [list max $max_groups min $min_groups] {
+      set sign [expr {$direction eq "input" ? "+" : "-"}]
       dict for {value ports} $groups {
-        puts $handle "$command -$kind [format %.0f $value] -clock clk_i \[get_ports {[lsort -dictionary $ports]}\]"
+        puts $handle "$command -$kind \[expr {[format %.0f $value] $sign \$insertion_$kind}\]\
+          -clock clk_i \[get_ports {[lsort -dictionary $ports]}\]"
       }
     }
   }
   close $handle
   puts "budget: $unit has $measured_bits measured port bits and $default_bits at the default,\
     clocks [join $clocks {, }]"
-  set handle [open $out_dir/$unit.clocks w]
-  puts $handle $clocks
-  close $handle
 }

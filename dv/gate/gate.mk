@@ -10,6 +10,15 @@ GATE_ctl_RTL = $(CTX_UNIT_SOURCES)
 GATE_ctl_SOURCES = $(filter-out rtl/ol_ctl.sv rtl/ol_ctl_counters.sv,$(CTX_UNIT_SOURCES))
 GATE_ctl_DATA := csr_rsp_o reclaim_ctx_o
 
+# The grant and read-valid bits that lead each update response are control bits
+GATE_tage_MODULE := ol_tage
+GATE_tage_TB := tb_tage
+GATE_tage_RTL = $(TAGE_UNIT_SOURCES)
+GATE_tage_SOURCES = $(filter-out rtl/ol_sram_sp.sv rtl/ol_tage_table.sv rtl/ol_tage.sv,$(TAGE_UNIT_SOURCES))
+GATE_tage_DATA := rsp_o upd_rsp_o[47:0] tage_upd_rsp_o[42:0] tage_upd_rsp_o[87:45] \
+  tage_upd_rsp_o[132:90] tage_upd_rsp_o[177:135] tage_upd_rsp_o[222:180] tage_upd_rsp_o[267:225] \
+  wr_row_o wr_pred_o wr_hyst_o tage_wr_row_o tage_wr_data_o
+
 GATE_DIR := $(BUILD_DIR)/gate
 GATE_CELLS := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GATE_CELL_MODELS = $(wildcard $(GATE_CELLS)/*RVT*.v) $(GATE_CELLS)/empty.v
@@ -27,7 +36,7 @@ gate-%: flow-home
 	@unit=$*; module=$(GATE_$*_MODULE); dir=$(GATE_DIR)/$$unit; \
 	netlist=$(UNITS_DIR)/results/asap7/$$module/base/1_2_yosys.v; \
 	test -n "$$module" || { echo "error: gate unit $$unit is not defined in dv/gate/gate.mk" >&2; exit 1; }; \
-	mkdir -p $$dir; \
+	mkdir -p $$dir; rm -f $$dir/*.failed; \
 	if [ ! -f $$netlist ]; then \
 	  echo "gate: no netlist of $$module, running make synth-units SYNTH_UNITS=$$module"; \
 	  $(MAKE) --no-print-directory synth-units SYNTH_UNITS=$$module; \
@@ -51,11 +60,13 @@ gate-%: flow-home
 	  $(call verilate,$$dir/$$view,$(GATE_$*_TB),--binary --timing -Wno-fatal $$sources) \
 	    > $$dir/$$view.build.log 2>&1 || \
 	    { tail -n 20 $$dir/$$view.build.log >&2; echo "gate: $$view build failed" >&2; exit 1; }; \
-	  $$dir/$$view/V$(GATE_$*_TB) $(SIM_RUN_FLAGS) > $$dir/$$view.log 2>&1 || true; \
-	  grep -E "^(PASS|FAIL)" $$dir/$$view.log || echo "gate: $$view run gave no verdict"; \
+	  if $$dir/$$view/V$(GATE_$*_TB) $(SIM_RUN_FLAGS) > $$dir/$$view.log 2>&1; then \
+	    echo "gate: $$view run passed"; else echo "gate: $$view run FAILED"; touch $$dir/$$view.failed; fi; \
+	  grep -vE "^- |^\[[0-9]" $$dir/$$view.log > $$dir/$$view.cmp || true; \
+	  tail -n 1 $$dir/$$view.cmp; \
 	done; \
-	grep -vE "^- |^\[[0-9]" $$dir/rtl.log > $$dir/rtl.cmp; grep -vE "^- |^\[[0-9]" $$dir/gate.log > $$dir/gate.cmp; \
-	if ! grep -q "^PASS" $$dir/rtl.log; then echo "gate: $(GATE_$*_TB) fails on the RTL" >&2; exit 1; fi; \
+	if [ -f $$dir/rtl.failed ]; then echo "gate: $(GATE_$*_TB) fails on the RTL" >&2; exit 1; fi; \
+	if [ -f $$dir/gate.failed ]; then echo "gate: $(GATE_$*_TB) fails on the netlist of $$module" >&2; exit 1; fi; \
 	if ! diff -q $$dir/rtl.cmp $$dir/gate.cmp > /dev/null; then \
 	  diff $$dir/rtl.cmp $$dir/gate.cmp | head -n 20; echo "gate: $$module netlist and RTL runs differ" >&2; exit 1; fi; \
 	echo "gate: $$module passed, netlist and RTL runs match"

@@ -14,6 +14,7 @@ foreach file $liberty_files {
 foreach file $::env(GATE_MACRO_MODELS) {
   read_verilog $file
 }
+yosys proc
 
 # Flatten the unit onto plain logic
 read_verilog $netlist

@@ -40,15 +40,27 @@ def main():
     parser.add_argument("netlist")
     parser.add_argument("module")
     parser.add_argument("output")
-    parser.add_argument("--data", default="", help="outputs that may stay unknown, by name")
+    parser.add_argument("--data", default="",
+                        help="outputs that may stay unknown, by name or as name[high:low]")
     parser.add_argument("--cycles", type=int, default=16, help="cycles checked after reset")
     args = parser.parse_args()
 
     ports = read_ports(args.netlist, args.module)
-    data_outputs = set(args.data.split())
-    unknown = data_outputs - {name for _, name, _ in ports}
-    if unknown:
-        fail(f"data outputs {' '.join(sorted(unknown))} are not ports of {args.module}")
+    widths = {name: width for direction, name, width in ports if direction == "output"}
+
+    # Collect the data bits of each output
+    data_bits = {}
+    for item in args.data.split():
+        match = re.fullmatch(r"(\w+)(?:\[(\d+):(\d+)\])?", item)
+        if not match or match.group(1) not in widths:
+            fail(f"data output {item} is not an output of {args.module}")
+        name = match.group(1)
+        high = int(match.group(2)) if match.group(2) else widths[name] - 1
+        low = int(match.group(3)) if match.group(3) else 0
+        if high >= widths[name] or low > high:
+            fail(f"data output {item} is outside {name}[{widths[name] - 1}:0]")
+        data_bits.setdefault(name, set()).update(range(low, high + 1))
+    data_outputs = {name for name, bits in data_bits.items() if len(bits) == widths[name]}
     clocks = [name for direction, name, _ in ports if direction == "input" and "clk" in name]
     resets = [name for direction, name, _ in ports if direction == "input" and name.startswith("rst")]
     if not clocks or not resets:
@@ -57,6 +69,14 @@ def main():
               if direction == "input" and name not in clocks + resets]
     outputs = [(name, width) for direction, name, width in ports if direction == "output"]
     controls = [(name, width) for name, width in outputs if name not in data_outputs]
+
+    # Mask out the data bits of outputs that mix control and data
+    def control_value(name, width):
+        bits = data_bits.get(name, set())
+        if not bits:
+            return name
+        mask = "".join("0" if bit in bits else "1" for bit in range(width - 1, -1, -1))
+        return f"({name} & {width}'b{mask})"
 
     lines = ["`timescale 1ns / 1ps", "", "module tb_reset;", "",
              "  reg clk = 1'b0;", "  reg rst_n = 1'b0;", "  integer cycle;", "  integer errors = 0;",
@@ -76,12 +96,12 @@ def main():
               "    repeat (4) @(posedge clk);", "    @(negedge clk) rst_n = 1'b1;",
               f"    for (cycle = 0; cycle < {args.cycles}; cycle = cycle + 1) begin",
               "      @(negedge clk);"]
-    for name, _ in controls:
-        lines += [f"      if (^{name} === 1'bx) begin",
+    for name, width in controls:
+        lines += [f"      if (^{control_value(name, width)} === 1'bx) begin",
                   f"        $display(\"gate reset: cycle %0d: {name} = %b\", cycle, {name});",
                   "        errors = errors + 1;", "      end"]
     for name, _ in outputs:
-        if name in data_outputs:
+        if name in data_bits:
             lines += [f"      if (cycle == {args.cycles - 1} && ^{name} === 1'bx)",
                       f"        $display(\"gate reset: data output {name} = %b\", {name});"]
     lines += ["    end",
