@@ -65,7 +65,7 @@ def read_report(path):
         else:
             fields.update(values)
     missing = [name for name in REQUIRED if name not in found]
-    for key in ("WC_setup", "WC_tns", "BC_hold"):
+    for key in ("WC_setup", "WC_tns", "WC_hold", "BC_hold"):
         if key not in fields:
             missing.append(key)
     if missing:
@@ -84,7 +84,9 @@ def read_flow(work, nickname):
         if key not in data:
             fail(f"{metrics} has no {key}")
     peak = 0
-    step_logs = sorted(path for path in logs.glob("*.log") if not path.name.endswith(".tmp.log"))
+    step_logs = sorted(path for path in logs.glob("*.log")
+                       if re.match(r"\d_|generate_abstract\.log", path.name)
+                       and not path.name.endswith(".tmp.log"))
     if not step_logs:
         fail(f"no step logs in {logs}")
     for log in step_logs:
@@ -102,7 +104,7 @@ def main():
     args = parser.parse_args()
 
     header = ("Design", "Revision", "Cells", "Macros", "Core um2", "Util %", "WC WNS ps",
-              "WC TNS ps", "BC hold ps", "Unrouted", "DRC", "Peak GB", "Time s", "Result")
+              "WC TNS ps", "WC hold ps", "BC hold ps", "Unrouted", "DRC", "Peak GB", "Time s", "Result")
     rows = []
     for design in args.designs:
         print(f"pnr-table: reading {design}", file=sys.stderr)
@@ -114,7 +116,7 @@ def main():
         core, utilization, peak = read_flow(args.work, nickname)
         rows.append((design, revision_file.read_text().strip(), report["cells"], report["macros"],
                      f"{core:.0f}", f"{100 * utilization:.1f}", report["WC_setup"],
-                     report["WC_tns"], report["BC_hold"], report["unrouted"], report["drc"],
+                     report["WC_tns"], report["WC_hold"], report["BC_hold"], report["unrouted"], report["drc"],
                      f"{peak / 1024 / 1024:.1f}", report["time"],
                      "met" if report["result"] == "every check met" else "not met"))
 
