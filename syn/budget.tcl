@@ -21,14 +21,27 @@ report_worst_slack -min
 
 # Escape a net name for get_nets
 proc net_pattern {name} {
-  return [string map {[ \\[ ] \\]} $name]
+  return [string map [list "\[" "\\\[" "\]" "\\\]"] $name]
 }
 
 # Measure one net: latest and earliest arrival and the matching required times
-# A property of a pin is the worst over both corners, which is WC for setup and BC for hold.
-proc measure {name} {
-  set net [get_nets -quiet [net_pattern $name]]
-  if {[llength $net] == 0} {
+# Synthesis keeps one name per net, so the top-level wire, the top port bit and the unit's own
+# port name are tried in turn. A property of a pin is the worst over both corners, which is WC
+# for setup and BC for hold.
+proc measure {names} {
+  set net {}
+  foreach name $names {
+    foreach pattern [list $name [net_pattern $name]] {
+      set net [get_nets -quiet $pattern]
+      if {[llength $net] == 1} {
+        break
+      }
+    }
+    if {[llength $net] == 1} {
+      break
+    }
+  }
+  if {[llength $net] != 1} {
     return {}
   }
   set pins [get_pins -quiet -of_objects $net -filter "direction == output"]
@@ -86,6 +99,7 @@ foreach unit $units {
   set delays {}
   set measured_bits 0
   set default_bits 0
+  set inherited_bits 0
   set clocks {}
   foreach line $port_lines {
     lassign $line line_unit instance port direction bits
@@ -109,24 +123,20 @@ foreach unit $units {
     set worst_required ""
     set worst_slack ""
     set unmeasured 0
+    set unmeasured_bits {}
+    set port_max ""
+    set port_min ""
     for {set index 0} {$index < $width} {incr index} {
       set bit [expr {$width - 1 - $index}]
       set name [lindex $bits $index]
       set bit_name [format $port_name $bit]
       set timing {}
       if {$name ne "const" && $name ne "unnamed"} {
-        set timing [measure $name]
+        set timing [measure [list $name "$instance.$bit_name"]]
       }
       if {[llength $timing] == 0} {
         incr unmeasured
-        incr default_bits
-        if {$direction eq "input"} {
-          add_group max_groups $default_max $bit_name
-          add_group min_groups $default_min $bit_name
-        } else {
-          add_group max_groups $default_max $bit_name
-          add_group min_groups $default_min $bit_name
-        }
+        lappend unmeasured_bits $bit_name
         continue
       }
       incr measured_bits
@@ -134,12 +144,16 @@ foreach unit $units {
       set middle_max [expr {($arrival_max + $required_max) / 2.0}]
       set middle_min [expr {($arrival_min + $required_min) / 2.0}]
       if {$direction eq "input"} {
-        add_group max_groups [round_up $middle_max] $bit_name
-        add_group min_groups [round_down $middle_min] $bit_name
+        set value_max [round_up $middle_max]
+        set value_min [round_down $middle_min]
       } else {
-        add_group max_groups [round_up [expr {$::period - $middle_max}]] $bit_name
-        add_group min_groups [round_down [expr {-$middle_min}]] $bit_name
+        set value_max [round_up [expr {$::period - $middle_max}]]
+        set value_min [round_down [expr {-$middle_min}]]
       }
+      add_group max_groups $value_max $bit_name
+      add_group min_groups $value_min $bit_name
+      set port_max [expr {$port_max eq "" ? $value_max : max($port_max, $value_max)}]
+      set port_min [expr {$port_min eq "" ? $value_min : min($port_min, $value_min)}]
       set slack [expr {$required_max - $arrival_max}]
       if {$worst_slack eq "" || $slack < $worst_slack} {
         set worst_slack $slack
@@ -149,6 +163,20 @@ foreach unit $units {
       }
       if {$worst_required eq "" || $required_max < $worst_required} {
         set worst_required $required_max
+      }
+    }
+
+    # Give bits that could not be timed the strictest budget of their port's timed bits, or the
+    # default where no bit of the port was timed
+    foreach bit_name $unmeasured_bits {
+      if {$port_max eq ""} {
+        incr default_bits
+        add_group max_groups $default_max $bit_name
+        add_group min_groups $default_min $bit_name
+      } else {
+        incr inherited_bits
+        add_group max_groups $port_max $bit_name
+        add_group min_groups $port_min $bit_name
       }
     }
 
@@ -233,6 +261,6 @@ foreach unit $units {
     }
   }
   close $handle
-  puts "budget: $unit has $measured_bits measured port bits and $default_bits at the default,\
-    clocks [join $clocks {, }]"
+  puts "budget: $unit has $measured_bits port bits timed, $inherited_bits from their port and\
+    $default_bits at the default, clocks [join $clocks {, }]"
 }

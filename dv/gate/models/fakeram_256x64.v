@@ -4,12 +4,12 @@
 // idle cycle, and the whole array is unknown after an access with an unknown enable or address,
 // so that the gate-level run fails wherever the design relies on either.
 module fakeram_256x64 (
-    input  wire             clk,
-    input  wire             ce_in,
-    input  wire             we_in,
-    input  wire [7:0]       addr_in,
-    input  wire [63:0]      wd_in,
-    output reg  [63:0]      rd_out
+    input  wire        clk,
+    input  wire        ce_in,
+    input  wire        we_in,
+    input  wire [ 7:0] addr_in,
+    input  wire [63:0] wd_in,
+    output reg  [63:0] rd_out
 );
 
   reg [63:0] memory[0:255];

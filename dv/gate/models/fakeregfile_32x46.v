@@ -4,15 +4,15 @@
 // output is unknown after a cycle without a read. A read of the row written in the same cycle
 // returns unknown bits, because the macro does not specify which value it gives.
 module fakeregfile_32x46 (
-    input  wire             wclk,
-    input  wire             wen_in,
-    input  wire [4:0]       waddr_in,
-    input  wire [45:0]      wdata_in,
-    input  wire [45:0]      wmask_in,
-    input  wire             rclk,
-    input  wire             ren_in,
-    input  wire [4:0]       raddr_in,
-    output reg  [45:0]      rdata_out
+    input  wire        wclk,
+    input  wire        wen_in,
+    input  wire [ 4:0] waddr_in,
+    input  wire [45:0] wdata_in,
+    input  wire [45:0] wmask_in,
+    input  wire        rclk,
+    input  wire        ren_in,
+    input  wire [ 4:0] raddr_in,
+    output reg  [45:0] rdata_out
 );
 
   reg [45:0] memory[0:31];
