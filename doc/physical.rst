@@ -1,0 +1,206 @@
+Olifants-BPU physical design
+============================
+
+Olifants-BPU is laid out hierarchically on ASAP7 with the stock OpenROAD flow, at the 2,500 ps
+core clock. The whole design synthesizes to about 470,000 standard cells and 54 macros, more than
+one flat layout can take on an ordinary machine (about 60,000 cells need 18 GB, and about 30,000
+cells route in an hour). Every unit of ``ol_bpu`` except ``ol_backend_reg`` is therefore hardened
+alone into a block, with its SRAM and register-file macros inside it, and the top is then laid out
+with those blocks as macros.
+
+Partition
+---------
+
+Each hardened unit has its own flow configuration, ``syn/<unit>/config.mk``, which sets the core
+utilization and includes the shared settings of ``syn/unit.mk``, and its own constraints,
+``syn/<unit>/constraint.sdc``. The flow's block feature finds these files beside the top
+configuration ``syn/config.mk``, builds each block and its abstract (LEF and a timing model for each
+corner), places the blocks in the top as macros and merges their GDS at the end.
+
+The cell counts below come from ``make synth-units`` on an earlier revision, as given in the
+README. ``ol_update``, ``ol_ftq`` and ``ol_btb`` are above the 50,000 cells that one block of this
+flow can be expected to route, and are being reduced in size.
+
+================== ======== ====== ========= ====================================================
+Unit               Cells    Macros Layout    Reason
+================== ======== ====== ========= ====================================================
+``ol_backend_reg`` 801      0      Flat      One register stage on the back-end ports that fans
+                                             out to four units. As a block it would add a
+                                             boundary on both sides of that stage
+``ol_ittage``      2,558    3      Block     Macros stay inside their unit
+``ol_tage``        7,683    14     Block     Macros stay inside their unit
+``ol_ctl``         12,988   0      Block
+``ol_pred``        12,042   0      Block
+``ol_hist``        18,076   6      Block     Macros stay inside their unit
+``ol_ubtb``        25,639   0      Block
+``ol_predec``      26,303   0      Block
+``ol_ras``         38,203   0      Block
+``ol_sc_loop``     43,240   1      Block     Macro stays inside the unit
+``ol_lpbuf``       40,261   0      Block
+``ol_btb``         57,115   16     Block     Being reduced below 50,000 cells
+``ol_ftq``         62,102   14     Block     Being reduced below 50,000 cells
+``ol_update``      89,347   0      Block     Being reduced below 50,000 cells
+================== ======== ====== ========= ====================================================
+
+The eight clock gates and the glue logic of ``ol_bpu`` stay in the top with ``ol_backend_reg``.
+A hardened unit therefore receives its gated clock on its ``clk_i`` port (``loop_clk_i`` and
+``sc_clk_i`` for ``ol_sc_loop``, and ``clk_store_i`` beside ``clk_i`` for ``ol_lpbuf``), and its
+SDC defines a clock of the full period on each such port.
+
+Port budgets
+------------
+
+A unit's port delays come from the timing of the whole design, so that a port is constrained by
+where its signal is launched and captured and not by one share of the period. ``make budgets``
+reads the netlist of ``make synth`` and does the following:
+
+#. ``syn/unit_ports.py`` lists, from the hierarchical RTLIL that the flow writes before
+   flattening, the top-level net of every bit of every unit port.
+#. ``syn/budget.tcl``, run by the flow's OpenROAD, times the flat netlist at the WC and BC corners
+   and reads, on each of these nets, the latest arrival and earliest required time for setup and
+   the earliest arrival and latest required time for hold. Synthesis keeps one name per net, so
+   the script tries the top-level wire, the top port bit and the unit's own port name in turn.
+#. Each bit is budgeted at the midpoint of its arrival and required time. The receiving unit gets
+   the midpoint as its input delay and the driving unit gets the period less the midpoint as its
+   output delay, so each unit keeps half of the whole-design slack of the path through that bit.
+   Minimum delays are set the same way from the hold times. Bits of one port that share a value
+   share one command.
+#. The SDC and the port table of every unit are written to ``syn/<unit>/constraint.sdc`` and
+   ``syn/<unit>/budget.txt``. Both are generated and committed.
+
+A bit whose net lost every name in synthesis (most nets driven straight by a register or by logic
+inside a unit are renamed after that register or numbered) cannot be timed this way. It takes the
+strictest budget of the timed bits of its port, or, where no bit of the port was timed, the
+default of 750 ps maximum and 125 ps minimum delay. The ``Unmeasured`` column of the table counts
+such bits, and ``make budgets`` prints the totals by unit.
+
+Delays are rounded to 5 ps, up for maximum and down for minimum delays, which is the stricter side
+for each check.
+
+In ``budget.txt`` the ``Kind`` column classes each port by the latest arrival of its bits:
+
+============ ===============================================================================
+Kind         Meaning
+============ ===============================================================================
+register     Arrives within 150 ps of the clock, a register or macro output of the driving
+             unit with at most a buffer after it
+early        Arrives in the first half of the period
+late         Arrives in the second half of the period, after logic in the driving unit
+unmeasured   No bit of the port could be timed in the whole design
+============ ===============================================================================
+
+The ``Arrival``, ``Required`` and ``Slack`` columns give the worst bit of the port in the whole
+design, before placement and with ideal clocks.
+
+Flow settings
+-------------
+
+The settings shared by every run are in ``syn/flow.mk``: slang as the front end, ``-noabc -nofsm``
+for Yosys, no adder map, the six macros and their Liberty files, corners WC and BC, and a macro
+halo of 2 um. A hardened unit adds the following in ``syn/unit.mk``.
+
+======================== ============ ==============================================================
+Setting                  Value        Reason
+======================== ============ ==============================================================
+``MIN_ROUTING_LAYER``    M2
+``MAX_ROUTING_LAYER``    M5           M6 and M7 are left to the top, which lays its power stripes
+                                      on M6 over the blocks and routes across them
+``IO_PLACER_H``/``_V``   M4 and M5    Pins on M2 and M3 left hundreds of end-of-line violations
+                                      beside the cell rails
+``PDN_TCL``              ``syn/unit_pdn.tcl`` Rails on M1 and M2, an M4 and M5 ring and M5 stripes
+                                      as the block's power pins, with a macro grid that reaches
+                                      the M4 supply pins of the SRAM and register-file macros
+``CORE_UTILIZATION``     25 to 40 %   Set in each unit's ``config.mk``, lower for units with
+                                      macros
+``PLACE_DENSITY``        0.55
+``HOLD_SLACK_MARGIN``    20 ps        The repair before routing works on estimated parasitics and
+                                      left -4.8 ps of WC hold slack in a trial layout
+======================== ============ ==============================================================
+
+The top uses the platform's block power grid (``BLOCKS_grid_strategy.tcl``), which the platform
+selects when ``BLOCKS`` is set, and a halo of 4 um around each block. Its corner libraries name
+the WC and BC timing models of every block explicitly. The flow's block rule expects a
+``<unit>_typ.lib`` that the abstract does not write when corners are defined, so
+``make pnr-unit-<unit>`` links it to the unit's WC model.
+
+Running the flow
+----------------
+
+Every target reads ``FLOW_HOME`` and runs each flow step on ``JOBS`` cores. Use ``JOBS=2`` when the
+machine is shared, and run at most two units at a time.
+
+============================= ====================================================================
+Command                       What it does
+============================= ====================================================================
+``make synth``                Synthesizes and times the whole design (needed by ``make budgets``)
+``make budgets``              Writes ``syn/<unit>/constraint.sdc`` and ``budget.txt`` for every unit
+                              of ``PNR_UNITS`` from the netlist of ``make synth``
+``make pnr-unit-<unit>``      Hardens one unit to a routed block with its abstract, times it at
+                              both corners and writes ``build/pnr/<unit>.txt``
+``make pnr-top``              Lays out ``ol_bpu`` with the hardened units as blocks
+``make pnr``                  Hardens every unit of ``PNR_UNITS``, then lays out the top and
+                              prints the table
+``make pnr-table``            Tabulates the reports of the layouts named in ``PNR_TABLE``
+============================= ====================================================================
+
+A layout passes when it has no unrouted net, no violation left by detailed routing, and
+non-negative worst setup and hold slack at both corners after routing, with propagated clocks
+and extracted parasitics. ``syn/timing.tcl`` writes these figures, and the layout fails
+when any is missed. Hold is repaired by the flow during clock tree synthesis and after routing,
+and no hold path is waived.
+
+``scripts/pnr_table.py`` reads, for every layout, the timing report, the revision the layout ran
+on, the flow's final metrics and the log of every step. It fails on a missing report, a missing
+section or a line it cannot parse, and prints one row per layout:
+
+============ ===============================================================================
+Column       Source
+============ ===============================================================================
+Cells        Standard cells without fill and tap cells, from the timing report
+Macros       Macros, and blocks in the top
+Core um2     Core area, from the flow's final metrics
+Util %       Instance utilization of the core, from the same metrics
+WC WNS ps    Worst setup slack at WC
+WC TNS ps    Sum of the negative setup slacks at WC
+WC hold ps   Worst hold slack at WC
+BC hold ps   Worst hold slack at BC
+Unrouted     Nets with more than one pin and no wire
+DRC          Violations in the detailed router's report
+Peak GB      Largest peak memory over the flow steps
+Time s       Wall time of the make target
+============ ===============================================================================
+
+Gate-level check
+----------------
+
+``make gate`` (outside CI) simulates the netlist of ``make synth-units`` for every unit of
+``GATE_UNITS``, which defaults to ``ctl``. It runs two checks on each unit:
+
+#. An Icarus testbench, written by ``dv/gate/reset_tb.py`` from the netlist's ports, starts every
+   register from unknown, holds the inputs at zero, resets the unit and checks for 16 cycles after
+   reset that every control output is known. The outputs listed as data outputs of the unit in
+   ``dv/gate/gate.mk`` are only printed. The cell models are the RVT files and ``empty.v`` of the
+   platform's ``verilog/stdcell`` folder.
+#. Yosys maps the netlist onto the cell functions of the Liberty files and flattens it, and the
+   unit's own testbench runs on it in Verilator. The same testbench runs on the RTL with the same
+   seed, and the two runs must pass and print the same lines.
+
+The SRAM and register-file macros have their own models in ``dv/gate/models``, because the
+platform's Verilog for them is a black box or has other ports. A read returns the row one clock
+after it is requested. The output is unknown after a cycle without a read, after a write to the
+SRAM and after a register-file read of the row written in the same cycle, so that a design that
+relies on any of these fails the check.
+
+=========== ============ ============= ===================================================
+Unit        Module       Testbench     Data outputs allowed to stay unknown after reset
+=========== ============ ============= ===================================================
+``ctl``     ``ol_ctl``   ``tb_ctx``    ``csr_rsp_o``, ``reclaim_ctx_o``
+=========== ============ ============= ===================================================
+
+Results
+-------
+
+Layouts are listed with the revision they ran on, as printed by ``make pnr-table``.
+
+Known limits
+------------
