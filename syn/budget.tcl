@@ -19,10 +19,14 @@ puts "budget: whole design loaded, clock period [format %.0f $period] ps"
 report_worst_slack -max
 report_worst_slack -min
 
-# Escape a net name for get_nets
-proc net_pattern {name} {
-  return [string map [list "\[" "\\\[" "\]" "\\\]"] $name]
+# Index every net by its name without escapes
+# A lookup by pattern scans every net of the design, so the index is built once.
+puts "budget: indexing nets"
+set net_index [dict create]
+foreach net [get_nets *] {
+  dict set net_index [string map {\\ {}} [get_full_name $net]] $net
 }
+puts "budget: [dict size $net_index] nets indexed"
 
 # Measure one net: latest and earliest arrival and the matching required times
 # Synthesis keeps one name per net, so the top-level wire, the top port bit and the unit's own
@@ -31,17 +35,12 @@ proc net_pattern {name} {
 proc measure {names} {
   set net {}
   foreach name $names {
-    foreach pattern [list $name [net_pattern $name]] {
-      set net [get_nets -quiet $pattern]
-      if {[llength $net] == 1} {
-        break
-      }
-    }
-    if {[llength $net] == 1} {
+    if {[dict exists $::net_index $name]} {
+      set net [dict get $::net_index $name]
       break
     }
   }
-  if {[llength $net] != 1} {
+  if {$net eq ""} {
     return {}
   }
   set pins [get_pins -quiet -of_objects $net -filter "direction == output"]
