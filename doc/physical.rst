@@ -92,6 +92,29 @@ unmeasured   No bit of the port could be timed in the whole design
 The ``Arrival``, ``Required`` and ``Slack`` columns give the worst bit of the port in the whole
 design, before placement and with ideal clocks.
 
+Many unit outputs leave the unit through logic that ABC merges with the logic of the next unit, or
+through a register whose output net is renamed, so their boundary has no net of its own in the
+flat netlist. The budgets of the committed SDCs come from a ``make synth`` netlist of the whole
+design, with the following share of port bits timed. Clock ports are not counted.
+
+============== ======== ====== ========= ======= =======
+Unit           Bits     Timed  From port Default Timed
+============== ======== ====== ========= ======= =======
+``ol_btb``     839      151    31        657     18%
+``ol_ctl``     383      172    56        155     45%
+``ol_ftq``     2,724    1,792  335       597     66%
+``ol_hist``    923      364    0         559     39%
+``ol_ittage``  958      469    6         483     49%
+``ol_lpbuf``   2,143    606    0         1,537   28%
+``ol_pred``    4,152    1,542  291       2,319   37%
+``ol_predec``  2,889    597    425       1,867   21%
+``ol_ras``     249      108    0         141     43%
+``ol_sc_loop`` 1,551    1,046  12        493     67%
+``ol_tage``    1,540    578    20        942     38%
+``ol_ubtb``    394      11     0         383     3%
+``ol_update``  2,809    1,347  474       988     48%
+============== ======== ====== ========= ======= =======
+
 Flow settings
 -------------
 
@@ -204,3 +227,17 @@ Layouts are listed with the revision they ran on, as printed by ``make pnr-table
 
 Known limits
 ------------
+
+- The top has not been laid out yet. ``ol_update``, ``ol_ftq`` and ``ol_btb`` are above the size
+  that one block of this flow routes, and the units that are being retimed will be hardened again
+  after that work, so ``make pnr-top`` is untested. Its block power grid, the routing of the top
+  across the blocks on M6 and M7 and the synthesis of the top with the blocks as black boxes are
+  checked only as flow settings.
+- Less than half of the unit port bits are timed in the whole design (table above). The others
+  take the strictest budget of their port or the default, so a path between two units can still
+  fail when the top is timed with the block models.
+- The insertion delay added to every budget is one figure for all units. A unit whose clock tree
+  is much deeper or shallower than 100 ps (BC) to 200 ps (WC) sees its port paths as too loose or
+  too tight by the difference.
+- The gate-level check runs unit by unit. The whole design takes about 79 minutes to synthesize,
+  and no top-level test runs on its netlist yet.
