@@ -19,6 +19,12 @@ GATE_tage_DATA := rsp_o upd_rsp_o[47:0] tage_upd_rsp_o[42:0] tage_upd_rsp_o[87:4
   tage_upd_rsp_o[132:90] tage_upd_rsp_o[177:135] tage_upd_rsp_o[222:180] tage_upd_rsp_o[267:225] \
   wr_row_o wr_pred_o wr_hyst_o tage_wr_row_o tage_wr_data_o
 
+# The whole design takes the reset check only, on the netlist of make synth, because its
+# flattened netlist is too large for the harness build
+GATE_bpu_MODULE := ol_bpu
+GATE_bpu_NETLIST ?= $(SYNTH_DIR)/flow/results/asap7/ol_bpu/base/1_2_yosys.v
+GATE_bpu_DATA := fetch_req_o prefetch_o dec_o csr_rsp_o trace_o
+
 GATE_DIR := $(BUILD_DIR)/gate
 GATE_CELLS := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GATE_CELL_MODELS = $(wildcard $(GATE_CELLS)/*RVT*.v) $(GATE_CELLS)/empty.v
@@ -34,10 +40,12 @@ gate: $(addprefix gate-,$(GATE_UNITS))
 # Verilator against the same test on the RTL
 gate-%: flow-home
 	@unit=$*; module=$(GATE_$*_MODULE); dir=$(GATE_DIR)/$$unit; \
-	netlist=$(UNITS_DIR)/results/asap7/$$module/base/1_2_yosys.v; \
+	netlist=$(or $(GATE_$*_NETLIST),$(UNITS_DIR)/results/asap7/$(GATE_$*_MODULE)/base/1_2_yosys.v); \
 	test -n "$$module" || { echo "error: gate unit $$unit is not defined in dv/gate/gate.mk" >&2; exit 1; }; \
 	mkdir -p $$dir; rm -f $$dir/*.failed; \
-	if [ ! -f $$netlist ]; then \
+	if [ ! -f $$netlist ] && [ -n "$(GATE_$*_NETLIST)" ]; then \
+	  echo "error: $$netlist is missing, run make synth" >&2; exit 1; \
+	elif [ ! -f $$netlist ]; then \
 	  echo "gate: no netlist of $$module, running make synth-units SYNTH_UNITS=$$module"; \
 	  $(MAKE) --no-print-directory synth-units SYNTH_UNITS=$$module; \
 	fi; \
@@ -48,6 +56,7 @@ gate-%: flow-home
 	  { tail -n 20 $$dir/reset_build.log >&2; echo "gate: Icarus build failed" >&2; exit 1; }; \
 	vvp -n $$dir/reset.vvp | tee $$dir/reset.log; \
 	grep -q "^gate reset: PASSED" $$dir/reset.log || { echo "gate: $$module FAILED the reset check" >&2; exit 1; }; \
+	if [ -z "$(GATE_$*_TB)" ]; then echo "gate: $$module has no unit test on its netlist, reset check only"; exit 0; fi; \
 	echo "gate: flattening $$module onto the cell functions"; \
 	TMPDIR=/tmp GATE_LIBERTY="$(GATE_LIBERTY)" GATE_MACRO_MODELS="$(GATE_MACRO_MODELS)" \
 	  GATE_NETLIST=$$netlist GATE_MODULE=$$module GATE_OUTPUT=$$dir/$$module.v \
