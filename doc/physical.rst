@@ -60,11 +60,14 @@ reads the netlist of ``make synth`` and does the following:
    and reads, on each of these nets, the latest arrival and earliest required time for setup and
    the earliest arrival and latest required time for hold. Synthesis keeps one name per net, so
    the script tries the top-level wire, the top port bit and the unit's own port name in turn.
-#. Each bit is budgeted at the midpoint of its arrival and required time. The receiving unit gets
-   the midpoint as its input delay and the driving unit gets the period less the midpoint as its
-   output delay, so each unit keeps half of the whole-design slack of the path through that bit.
-   Minimum delays are set the same way from the hold times. Bits of one port that share a value
-   share one command.
+#. Each bit's boundary is placed on its worst setup path in proportion to the delay on either
+   side. With arrival time ``a`` and required time ``r`` at the boundary and period ``T``, the path
+   delay is ``D = a + T - r`` and the boundary time is ``a T / D``. The receiving unit gets the
+   boundary time as its input delay and the driving unit gets the period less the boundary time
+   as its output delay. Every unit along the path then keeps a share of the path's slack in
+   proportion to its own delay, including a unit that passes the bit straight through to another
+   unit. Minimum delays are set at the midpoint of the hold arrival and required times, which
+   splits the hold slack in half. Bits of one port that share a value share one command.
 #. The SDC and the port table of every unit are written to ``syn/<unit>/constraint.sdc`` and
    ``syn/<unit>/budget.txt``. Both are generated and committed.
 
@@ -130,9 +133,10 @@ Setting                  Value        Reason
                                       on M6 over the blocks and routes across them
 ``IO_PLACER_H``/``_V``   M4 and M5    Pins on M2 and M3 left hundreds of end-of-line violations
                                       beside the cell rails
-``PDN_TCL``              ``syn/unit_pdn.tcl`` Rails on M1 and M2, an M4 and M5 ring and M5 stripes
-                                      as the block's power pins, with a macro grid that reaches
-                                      the M4 supply pins of the SRAM and register-file macros
+``PDN_TCL``              Own script   ``syn/unit_pdn.tcl`` lays rails on M1 and M2, an M4 and M5
+                                      ring and M5 stripes as the block's power pins, with a macro
+                                      grid that reaches the M4 supply pins of the SRAM and
+                                      register-file macros
 ``CORE_UTILIZATION``     25 to 40 %   Set in each unit's ``config.mk``, lower for units with
                                       macros
 ``PLACE_DENSITY``        0.55
@@ -223,7 +227,50 @@ Unit        Module       Testbench     Data outputs allowed to stay unknown afte
 Results
 -------
 
-Layouts are listed with the revision they ran on, as printed by ``make pnr-table``.
+No unit has met every check yet. Each figure below comes from ``make pnr-unit-<unit>`` with
+``JOBS=2`` on a machine shared with other jobs (wall times are long for that reason), read by
+``make pnr-table``, and names the revision it ran on. Cells are standard cells without fill and
+tap cells, and times are the wall time of the target.
+
+============= =========== ===== ====== ======== ====== ====== ========= ======= ======= ======== === ======= ======
+Unit          Revision    Cells Macros Core um2 Util % WC WNS WC TNS    WC hold BC hold Unrouted DRC Peak GB Time s
+============= =========== ===== ====== ======== ====== ====== ========= ======= ======= ======== === ======= ======
+``ol_ittage`` ``da73f73`` 3,558 3      8,147    31.9   -442.1 -16,406.3 45.7    47.4    0        0   3.9     2,908
+============= =========== ===== ====== ======== ====== ====== ========= ======= ======= ======== === ======= ======
+
+Slacks are in picoseconds. The 141 failing endpoints of ``ol_ittage`` are all paths from a port
+to a port, from ``upd_req_i`` to ``write_count_o``, ``read_count_o`` and ``wr_valid_o``. Its
+budgets then gave half of the slack to each boundary, which leaves a unit that passes a bit
+straight through with none, and the count outputs took the default budget. The budgets were
+changed to the proportional rule above after this run. Paths between registers and macros inside
+the unit have 1,574.7 ps of slack at WC.
+
+Earlier trial layouts that found the flow settings above:
+
+- ``ol_ittage`` on ``b433f3b`` with the former blanket constraints (750 ps maximum and 125 ps
+  minimum port delay, no insertion delay) and no hold margin: routed with no unrouted net and no
+  DRC violation, 3,366 cells, 8,147 um2 of core at 31.3%, 294.5 ps WC setup slack, -4.8 ps WC hold
+  slack, 18.2 ps BC hold slack, 4.0 GB peak and 2,087 s. With pins on M2 and M3 as well, detailed
+  routing had left about 600 violations after two iterations, and the run was stopped.
+- ``ol_tage`` on ``1629ccc`` with the blanket constraints stopped in clock tree synthesis, where
+  hold repair found 1,169 failing endpoints (up to -288 ps), inserted 2,350 buffers and reached the
+  flow's buffer limit with -148.9 ps left (1,415 s).
+- ``ol_tage`` on ``da73f73`` with midpoint budgets stopped in global routing with congestion
+  (351 overflows over M2 to M5 at 13.6% average use, 2,546 s, 0.9 GB peak). After clock tree
+  synthesis its worst setup slack was -752.8 ps, on the path to the ``tage_read_count_o`` port, and
+  its worst hold slack -45.1 ps.
+
+``ol_ubtb`` and ``ol_hist`` were started with the proportional budgets. ``ol_backend_reg``
+stays flat in the top and has no layout of its own, and ``ol_predec`` and ``ol_lpbuf`` have not
+been started.
+
+The gate-level check (``make gate``) of ``ol_ctl`` on the netlist of ``make synth-units
+SYNTH_UNITS=ol_ctl`` (13,016 cells, 421.3 ps WC setup slack and 32.1 ps BC hold slack before
+placement) passed: its 12 control outputs were known in each of the 16 cycles after reset in
+Icarus, and ``tb_ctx`` passed its 647 checks on the RTL and on the netlist, with identical output.
+The run took 7.6 minutes. On ``ol_tage`` the reset check passed on its 9 control outputs and
+``tb_tage`` passed on the RTL. The reset check of the whole design was stopped while Icarus was
+compiling the 470,000-cell netlist, at 5 GB of memory, and has not run.
 
 Known limits
 ------------
