@@ -260,7 +260,7 @@ Earlier trial layouts that found the flow settings above:
   synthesis its worst setup slack was -752.8 ps, on the path to the ``tage_read_count_o`` port, and
   its worst hold slack -45.1 ps.
 
-``ol_ubtb`` and ``ol_hist`` were started with the proportional budgets. ``ol_backend_reg``
+``ol_ubtb`` and ``ol_hist`` were started on ``c6cdc33`` with the proportional budgets. ``ol_backend_reg``
 stays flat in the top and has no layout of its own, and ``ol_predec`` and ``ol_lpbuf`` have not
 been started.
 
