@@ -260,9 +260,9 @@ Earlier trial layouts that found the flow settings above:
   synthesis its worst setup slack was -752.8 ps, on the path to the ``tage_read_count_o`` port, and
   its worst hold slack -45.1 ps.
 
-``ol_ubtb`` and ``ol_hist`` were started on ``c6cdc33`` with the proportional budgets. ``ol_backend_reg``
-stays flat in the top and has no layout of its own, and ``ol_predec`` and ``ol_lpbuf`` have not
-been started.
+``ol_ubtb`` and ``ol_hist`` were started on ``c6cdc33`` with the proportional budgets.
+``ol_backend_reg`` stays flat in the top and has no layout of its own, and ``ol_predec`` and
+``ol_lpbuf`` have not been started.
 
 The gate-level check (``make gate``) of ``ol_ctl`` on the netlist of ``make synth-units
 SYNTH_UNITS=ol_ctl`` (13,016 cells, 421.3 ps WC setup slack and 32.1 ps BC hold slack before
