@@ -247,8 +247,9 @@ the unit have 1,574.7 ps of slack at WC.
 
 Earlier trial layouts that found the flow settings above:
 
-- ``ol_ittage`` on ``b433f3b`` with the former blanket constraints (750 ps maximum and 125 ps
-  minimum port delay, no insertion delay) and no hold margin: routed with no unrouted net and no
+- ``ol_ittage`` on ``b433f3b`` with the pin layers of ``e8378dd`` not yet committed, the former
+  blanket constraints (750 ps maximum and 125 ps minimum port delay, no insertion delay) and no
+  hold margin: routed with no unrouted net and no
   DRC violation, 3,366 cells, 8,147 um2 of core at 31.3%, 294.5 ps WC setup slack, -4.8 ps WC hold
   slack, 18.2 ps BC hold slack, 4.0 GB peak and 2,087 s. With pins on M2 and M3 as well, detailed
   routing had left about 600 violations after two iterations, and the run was stopped.
