@@ -201,7 +201,8 @@ Gate-level check
 ----------------
 
 ``make gate`` (outside CI) simulates the netlist of ``make synth-units`` for every unit of
-``GATE_UNITS``, which defaults to ``ctl``. It runs two checks on each unit:
+``GATE_UNITS``, which defaults to ``ctl``, and ``make gate-<unit>`` checks one unit. The whole
+design (``bpu``) takes the reset check only, on the netlist of ``make synth``. It runs two checks on each unit:
 
 #. An Icarus testbench, written by ``dv/gate/reset_tb.py`` from the netlist's ports, starts every
    register from unknown, holds the inputs at zero, resets the unit and checks for 16 cycles after
@@ -222,6 +223,10 @@ relies on any of these fails the check.
 Unit        Module       Testbench     Data outputs allowed to stay unknown after reset
 =========== ============ ============= ===================================================
 ``ctl``     ``ol_ctl``   ``tb_ctx``    ``csr_rsp_o``, ``reclaim_ctx_o``
+``tage``    ``ol_tage``  ``tb_tage``   Read data and rows of every response and write port,
+                                       but not the grant and read-valid bits
+``bpu``     ``ol_bpu``   None          ``fetch_req_o``, ``prefetch_o``, ``dec_o``,
+                                       ``csr_rsp_o``, ``trace_o``
 =========== ============ ============= ===================================================
 
 Results
@@ -269,8 +274,12 @@ The gate-level check (``make gate``) of ``ol_ctl`` on the netlist of ``make synt
 SYNTH_UNITS=ol_ctl`` (13,016 cells, 421.3 ps WC setup slack and 32.1 ps BC hold slack before
 placement) passed: its 12 control outputs were known in each of the 16 cycles after reset in
 Icarus, and ``tb_ctx`` passed its 647 checks on the RTL and on the netlist, with identical output.
-The run took 7.6 minutes. On ``ol_tage`` the reset check passed on its 9 control outputs and
-``tb_tage`` passed on the RTL. The reset check of the whole design was stopped while Icarus was
+The run took 7.6 minutes. ``make gate-tage`` on the netlist of ``make synth-units
+SYNTH_UNITS=ol_tage`` (7,852 cells and 14 macros, 253.8 ps WC setup slack and 38.2 ps BC hold slack
+before placement) passed as well: its 9 control outputs were known after reset, and ``tb_tage``
+passed its 12 seeded runs on the RTL and on the netlist with the macro models, with identical
+output. Most of its run time (about 100 minutes on the shared machine) is the Verilator build of
+the flattened netlist. The reset check of the whole design was stopped while Icarus was
 compiling the 470,000-cell netlist, at 5 GB of memory, and has not run.
 
 Known limits
