@@ -1,0 +1,81 @@
+# Gate-level check of synthesized units
+
+# Units
+# Each unit of GATE_UNITS names its module, the unit testbench that drives it, the sources of
+# that testbench with the unit's RTL left out, and the outputs that may stay unknown after reset
+GATE_UNITS ?= ctl
+GATE_ctl_MODULE := ol_ctl
+GATE_ctl_TB := tb_ctx
+GATE_ctl_RTL = $(CTX_UNIT_SOURCES)
+GATE_ctl_SOURCES = $(filter-out rtl/ol_ctl.sv rtl/ol_ctl_counters.sv,$(CTX_UNIT_SOURCES))
+GATE_ctl_DATA := csr_rsp_o reclaim_ctx_o
+
+# The grant and read-valid bits that lead each update response are control bits
+GATE_tage_MODULE := ol_tage
+GATE_tage_TB := tb_tage
+GATE_tage_RTL = $(TAGE_UNIT_SOURCES)
+GATE_tage_SOURCES = $(filter-out rtl/ol_sram_sp.sv rtl/ol_tage_table.sv rtl/ol_tage.sv,$(TAGE_UNIT_SOURCES))
+GATE_tage_DATA := rsp_o upd_rsp_o[47:0] tage_upd_rsp_o[42:0] tage_upd_rsp_o[87:45] \
+  tage_upd_rsp_o[132:90] tage_upd_rsp_o[177:135] tage_upd_rsp_o[222:180] tage_upd_rsp_o[267:225] \
+  wr_row_o wr_pred_o wr_hyst_o tage_wr_row_o tage_wr_data_o
+
+# The whole design takes the reset check only, on the netlist of make synth, because its
+# flattened netlist is too large for the harness build
+GATE_bpu_MODULE := ol_bpu
+GATE_bpu_NETLIST ?= $(SYNTH_DIR)/flow/results/asap7/ol_bpu/base/1_2_yosys.v
+GATE_bpu_DATA := fetch_req_o prefetch_o dec_o csr_rsp_o trace_o
+
+GATE_DIR := $(BUILD_DIR)/gate
+GATE_CELLS := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
+GATE_CELL_MODELS = $(wildcard $(GATE_CELLS)/*RVT*.v) $(GATE_CELLS)/empty.v
+GATE_MACRO_MODELS := $(wildcard dv/gate/models/*.v)
+GATE_LIBERTY = $(filter-out %_FAKE.lib,\
+  $(wildcard $(FLOW_HOME)/platforms/asap7/lib/NLDM/asap7sc7p5t_*_RVT_SS_nldm_*.lib*))
+
+.PHONY: gate
+
+gate: $(addprefix gate-,$(GATE_UNITS))
+
+# Check one unit: reset from unknown state in Icarus, then its unit test on the netlist in
+# Verilator against the same test on the RTL
+gate-%: flow-home
+	@unit=$*; module=$(GATE_$*_MODULE); dir=$(GATE_DIR)/$$unit; \
+	netlist=$(or $(GATE_$*_NETLIST),$(UNITS_DIR)/results/asap7/$(GATE_$*_MODULE)/base/1_2_yosys.v); \
+	test -n "$$module" || { echo "error: gate unit $$unit is not defined in dv/gate/gate.mk" >&2; exit 1; }; \
+	mkdir -p $$dir; rm -f $$dir/*.failed; \
+	if [ ! -f $$netlist ] && [ -n "$(GATE_$*_NETLIST)" ]; then \
+	  echo "error: $$netlist is missing, run make synth" >&2; exit 1; \
+	elif [ ! -f $$netlist ]; then \
+	  echo "gate: no netlist of $$module, running make synth-units SYNTH_UNITS=$$module"; \
+	  $(MAKE) --no-print-directory synth-units SYNTH_UNITS=$$module; \
+	fi; \
+	echo "gate: $$module netlist $$netlist"; \
+	dv/gate/reset_tb.py $$netlist $$module $$dir/tb_reset.v --data "$(GATE_$*_DATA)"; \
+	iverilog -g2012 -o $$dir/reset.vvp -s tb_reset $$dir/tb_reset.v $$netlist \
+	  $(GATE_CELL_MODELS) $(GATE_MACRO_MODELS) > $$dir/reset_build.log 2>&1 || \
+	  { tail -n 20 $$dir/reset_build.log >&2; echo "gate: Icarus build failed" >&2; exit 1; }; \
+	vvp -n $$dir/reset.vvp | tee $$dir/reset.log; \
+	grep -q "^gate reset: PASSED" $$dir/reset.log || { echo "gate: $$module FAILED the reset check" >&2; exit 1; }; \
+	if [ -z "$(GATE_$*_TB)" ]; then echo "gate: $$module has no unit test on its netlist, reset check only"; exit 0; fi; \
+	echo "gate: flattening $$module onto the cell functions"; \
+	TMPDIR=/tmp GATE_LIBERTY="$(GATE_LIBERTY)" GATE_MACRO_MODELS="$(GATE_MACRO_MODELS)" \
+	  GATE_NETLIST=$$netlist GATE_MODULE=$$module GATE_OUTPUT=$$dir/$$module.v \
+	  yosys -q -l $$dir/yosys.log -c dv/gate/netlist.tcl || \
+	  { tail -n 20 $$dir/yosys.log >&2; echo "gate: Yosys failed" >&2; exit 1; }; \
+	for view in rtl gate; do \
+	  if [ $$view = rtl ]; then sources="$(GATE_$*_RTL)"; \
+	  else sources="$$dir/$$module.v $(GATE_$*_SOURCES)"; fi; \
+	  echo "gate: $(GATE_$*_TB) on the $$view of $$module"; \
+	  $(call verilate,$$dir/$$view,$(GATE_$*_TB),--binary --timing -Wno-fatal $$sources) \
+	    > $$dir/$$view.build.log 2>&1 || \
+	    { tail -n 20 $$dir/$$view.build.log >&2; echo "gate: $$view build failed" >&2; exit 1; }; \
+	  if $$dir/$$view/V$(GATE_$*_TB) $(SIM_RUN_FLAGS) > $$dir/$$view.log 2>&1; then \
+	    echo "gate: $$view run passed"; else echo "gate: $$view run FAILED"; touch $$dir/$$view.failed; fi; \
+	  grep -vE "^- |^\[[0-9]" $$dir/$$view.log > $$dir/$$view.cmp || true; \
+	  tail -n 1 $$dir/$$view.cmp; \
+	done; \
+	if [ -f $$dir/rtl.failed ]; then echo "gate: $(GATE_$*_TB) fails on the RTL" >&2; exit 1; fi; \
+	if [ -f $$dir/gate.failed ]; then echo "gate: $(GATE_$*_TB) fails on the netlist of $$module" >&2; exit 1; fi; \
+	if ! diff -q $$dir/rtl.cmp $$dir/gate.cmp > /dev/null; then \
+	  diff $$dir/rtl.cmp $$dir/gate.cmp | head -n 20; echo "gate: $$module netlist and RTL runs differ" >&2; exit 1; fi; \
+	echo "gate: $$module passed, netlist and RTL runs match"
