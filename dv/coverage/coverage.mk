@@ -30,27 +30,46 @@ $(HARNESS_BIN): VERILATOR_SIM_FLAGS += $(abspath dv/coverage/ol_cover_write.cpp)
 test-unit-boundary: VERILATOR_SIM_FLAGS += $(abspath dv/coverage/ol_cover_write.cpp)
 endif
 
-.PHONY: coverage
+# Test targets in instrumented groups: the harness targets share one build of the harness, and
+# every unit testbench is a group of its own
+COVERAGE_HARNESS_TESTS := $(filter-out test-unit-%,$(COVERAGE_TESTS))
+COVERAGE_GROUPS := $(if $(COVERAGE_HARNESS_TESTS),harness) $(filter test-unit-%,$(COVERAGE_TESTS))
+COVERAGE_RUNS := $(addprefix coverage-run-,$(COVERAGE_GROUPS))
 
-# Run every test target instrumented, keep going past a failure, then merge and report
+# Run one make on the instrumented build. The programs and their recorded paths do not depend on
+# the RTL, so the instrumented runs read those of the plain build in $(PROG_BUILD).
+coverage_make = $(MAKE) --no-print-directory COVERAGE=1 BUILD_DIR=$(COVERAGE_BUILD) \
+  FILELIST=$(COVERAGE_FILELIST) PROG_BUILD=$(abspath $(PROG_BUILD)) COVERAGE_OUT=$(1)
+
+.PHONY: coverage $(COVERAGE_RUNS)
+
+# Run one group instrumented and check that each testbench run left its data file
+$(COVERAGE_RUNS): coverage-run-%:
+	@targets="$(if $(filter harness,$*),$(COVERAGE_HARNESS_TESTS),$*)"; \
+	out=$(COVERAGE_DATA)/$*; log=$(COVERAGE_DIR)/$*.log; start=$$(date +%s); status=0; \
+	mkdir -p $$out; \
+	echo "coverage: running $$targets instrumented, log in $$log"; \
+	if ! $(call coverage_make,$$out) -k $$targets > $$log 2>&1; then \
+	  status=1; echo "coverage: $* FAILED"; tail -n 5 $$log; \
+	fi; \
+	runs=$$(grep -cE '^(PASS|FAIL) ' $$log || true); runs=$$(( runs > 0 ? runs : 1 )); \
+	files=$$(find $$out -name '*.dat' | wc -l); \
+	echo "coverage: $* gave $$files data files for $$runs runs in $$(( $$(date +%s) - start )) s"; \
+	if [ $$files -lt $$runs ]; then status=1; echo "coverage: $* FAILED, it is missing coverage data"; fi; \
+	exit $$status
+
+# Run every group side by side under one job budget, keep going past a failure, then merge and
+# report
 coverage: $(FILELIST)
 	@start=$$(date +%s); failed=""; sources=$$(cat $$(cat $(FILELIST)) | cksum); \
 	rm -rf $(COVERAGE_DATA) $(COVERAGE_DIR)/annotated; mkdir -p $(COVERAGE_DATA); \
 	{ cat $(FILELIST); echo dv/coverage/ol_cover.sv; } > $(COVERAGE_FILELIST); \
-	for target in $(COVERAGE_TESTS); do \
-	  out=$(COVERAGE_DATA)/$$target; log=$(COVERAGE_DIR)/$$target.log; mkdir -p $$out; \
-	  echo "coverage: running $$target instrumented, log in $$log"; \
-	  if $(MAKE) --no-print-directory COVERAGE=1 BUILD_DIR=$(COVERAGE_BUILD) \
-	      FILELIST=$(COVERAGE_FILELIST) COVERAGE_OUT=$$out $$target > $$log 2>&1; then \
-	    echo "coverage: $$target passed"; \
-	  else \
-	    failed="$$failed $$target"; echo "coverage: $$target FAILED"; tail -n 5 $$log; \
-	  fi; \
-	  runs=$$(grep -cE '^(PASS|FAIL) ' $$log || true); runs=$$(( runs > 0 ? runs : 1 )); \
-	  files=$$(find $$out -name '*.dat' | wc -l); \
-	  echo "coverage: $$target gave $$files data files for $$runs runs"; \
-	  if [ $$files -lt $$runs ]; then failed="$$failed $$target-data"; \
-	    echo "coverage: $$target is missing coverage data" >&2; fi; \
+	echo "coverage: running $(words $(COVERAGE_GROUPS)) groups, $(JOBS) jobs at a time"; \
+	$(MAKE) --no-print-directory -k -j$(JOBS) --output-sync=target $(COVERAGE_RUNS) 2>&1 | \
+	  tee $(COVERAGE_DIR)/runs.log || true; \
+	failed=$$(sed -nE 's/^coverage: (\S+) FAILED.*/\1/p' $(COVERAGE_DIR)/runs.log | sort -u | xargs); \
+	for group in $(COVERAGE_GROUPS); do \
+	  grep -q "^coverage: $$group gave " $(COVERAGE_DIR)/runs.log || failed="$$failed $$group"; \
 	done; \
 	if [ "$$(cat $$(cat $(FILELIST)) | cksum)" != "$$sources" ]; then failed="$$failed sources"; \
 	  echo "coverage: the RTL changed during the run, so the data mixes versions" >&2; fi; \
@@ -62,5 +81,5 @@ coverage: $(FILELIST)
 	  $(COVERAGE_DIR)/merged.dat | tee $(COVERAGE_DIR)/report.txt || failed="$$failed report"; \
 	echo "coverage: run time $$(( $$(date +%s) - start )) s" | tee -a $(COVERAGE_DIR)/report.txt; \
 	echo "coverage: annotated sources in $(COVERAGE_DIR)/annotated, uncovered points in $(COVERAGE_DIR)/uncovered.txt"; \
-	if [ -n "$$failed" ]; then echo "coverage: FAILED:$$failed" >&2; exit 1; fi; \
+	if [ -n "$$failed" ]; then echo "coverage: FAILED: $$failed" >&2; exit 1; fi; \
 	echo "coverage: passed"
