@@ -140,6 +140,7 @@ void default_knobs(Knobs& knobs) {
   knobs.set_default("min_s4_with_backend", 0);
   knobs.set_default("min_tage_writes", 0);
   knobs.set_default("min_cuts_before_cond", 0);
+  knobs.set_default("min_decode_last_parcel", 0);
   knobs.set_default("max_cond_miss_warm", -1);
   knobs.set_default("min_ipc_x100", 0);
 
@@ -259,6 +260,7 @@ bool apply_test(const std::string& test, Knobs& knobs) {
         {"min_s4_with_backend", 1}}},
       {"indirect_dispatch", {{"min_s4_overrides", 100}}},
       {"tage_aging", {{"min_tage_writes", 1024}}},
+      {"decode_last_parcel", {{"min_decode_last_parcel", 20}}},
       {"callret_s4",
        {{"miss_rate", 0}, {"req_ready", 100}, {"hit_latency", 1}, {"min_s4_overrides", 50}}},
       {"reset_first_access", {{"first_access", 1}, {"reset_random", 1}, {"min_resets", 1}}},
@@ -593,6 +595,7 @@ class Harness {
   bool last_s1_replay_ = false;
   ol::Pred finals_[64];
   uint64_t cuts_before_cond_ = 0;
+  uint64_t decode_last_parcel_ = 0;
 
   // Loop-buffer state as the trace shows it
   void observe_replay_flush(const ol::Trace& trace, const std::vector<Block>& removed);
@@ -938,6 +941,7 @@ void Harness::observe_trace(const ol::Trace& trace) {
   // Count the flushes that meet a block in S4 or a back-end redirect
   if (trace.flush.valid && trace.flush.src == ol::kSrcDecode) {
     for (const Block& block : blocks_.live()) decode_with_s4_ += s1_cycles_[block.id & 63] + 3 == now;
+    decode_last_parcel_ += trace.flush.cut == 15 && !trace.flush.whole;
   }
   if (trace.flush.valid && trace.flush.src == ol::kSrcS4 && previous_.valid && previous_.redirect_fired) {
     s4_with_backend_++;
@@ -1767,6 +1771,7 @@ bool Harness::report() {
     require("min_decode_with_s4", decode_with_s4_, "decode redirects with a block in S4");
     require("min_s4_with_backend", s4_with_backend_, "S4 overrides in the cycle a back-end redirect was accepted");
     require("min_cuts_before_cond", cuts_before_cond_, "taken branches that cut their block before a conditional slot");
+    require("min_decode_last_parcel", decode_last_parcel_, "decode redirects that cut a block at parcel 15");
     require("min_tage_writes", counters_.count(0x138) ? counters_[0x138] : 0, "tagged-table writes (TAGE_WRITES)");
     if (knobs_["max_cond_miss_warm"] >= 0 && stats.cond_mispredicted_warm > uint64_t(knobs_["max_cond_miss_warm"])) {
       problems.push_back("conditional misses after the warmup: " + std::to_string(stats.cond_mispredicted_warm) +

@@ -212,3 +212,10 @@ SMOKE_PROGRAMS := $(call PROG_OUTPUTS,$(sort $(foreach spec,$(TOP_SMOKE_CASES),$
 .PHONY: test-top-smoke
 test-top-smoke: $(HARNESS_BIN) $(SMOKE_PROGRAMS)
 	$(call harness_cases,$(TOP_SMOKE_CASES),test-top-smoke)
+
+# Predecode rule 4: a partial-tag false hit predicts a 16-bit jump at parcel 15 of a block whose
+# parcel 15 starts a 32-bit instruction
+$(eval $(call PROG_RULES,falsehit))
+.SECONDARY: $(call PROG_OUTPUTS,falsehit falsehit_short)
+test-top-directed: $(call PROG_OUTPUTS,falsehit_short)
+TOP_DIRECTED_CASES += decode_last_parcel/falsehit_short/1
