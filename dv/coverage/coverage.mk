@@ -41,7 +41,25 @@ COVERAGE_RUNS := $(addprefix coverage-run-,$(COVERAGE_GROUPS))
 coverage_make = $(MAKE) --no-print-directory COVERAGE=1 BUILD_DIR=$(COVERAGE_BUILD) \
   FILELIST=$(COVERAGE_FILELIST) PROG_BUILD=$(abspath $(PROG_BUILD)) COVERAGE_OUT=$(1)
 
-.PHONY: coverage $(COVERAGE_RUNS)
+# SymbiYosys tasks behind the cover points that dv/coverage/exclusions declares unreachable
+COVERAGE_SBY := dv/coverage/ubtb_s3_inval.sby
+COVERAGE_SBY_TASKS := prove reach
+
+.PHONY: coverage coverage-proofs $(COVERAGE_RUNS)
+
+# Run every task, each of which must pass
+coverage-proofs:
+	@status=0; \
+	for task in $(COVERAGE_SBY_TASKS); do \
+	  name=$(basename $(notdir $(COVERAGE_SBY)))-$$task; log=$(COVERAGE_DIR)/$$name.log; start=$$(date +%s); \
+	  echo "coverage: SymbiYosys task $$name, log in $$log"; \
+	  ( cd $(dir $(COVERAGE_SBY)) && TMPDIR=/tmp sby -f -d $(abspath $(COVERAGE_DIR))/$$name \
+	    $(notdir $(COVERAGE_SBY)) $$task ) > $$log 2>&1 || true; \
+	  result=$$(sed -n 's/.*DONE (\([A-Z]*\).*/\1/p' $$log | tail -n 1); \
+	  echo "coverage: $$name $${result:-ERROR} in $$(( $$(date +%s) - start )) s"; \
+	  if [ "$$result" != PASS ]; then status=1; echo "coverage: $$name FAILED"; tail -n 5 $$log; fi; \
+	done; \
+	exit $$status
 
 # Run one group instrumented and check that each testbench run left its data file
 $(COVERAGE_RUNS): coverage-run-%:
@@ -59,17 +77,21 @@ $(COVERAGE_RUNS): coverage-run-%:
 	exit $$status
 
 # Run every group side by side under one job budget, keep going past a failure, then merge and
-# report
+# report. The harness group starts first, as its build and runs take longest.
 coverage: $(FILELIST)
 	@start=$$(date +%s); failed=""; sources=$$(cat $$(cat $(FILELIST)) | cksum); \
 	rm -rf $(COVERAGE_DATA) $(COVERAGE_DIR)/annotated; mkdir -p $(COVERAGE_DATA); \
 	{ cat $(FILELIST); echo dv/coverage/ol_cover.sv; } > $(COVERAGE_FILELIST); \
-	echo "coverage: running $(words $(COVERAGE_GROUPS)) groups, $(JOBS) jobs at a time"; \
-	$(MAKE) --no-print-directory -k -j$(JOBS) --output-sync=target $(COVERAGE_RUNS) 2>&1 | \
-	  tee $(COVERAGE_DIR)/runs.log || true; \
+	echo "coverage: running $(words $(COVERAGE_GROUPS)) groups and the SymbiYosys tasks, $(JOBS) jobs at a time"; \
+	$(MAKE) --no-print-directory -k -j$(JOBS) --output-sync=target $(COVERAGE_RUNS) coverage-proofs \
+	  2>&1 | tee $(COVERAGE_DIR)/runs.log || true; \
 	failed=$$(sed -nE 's/^coverage: (\S+) FAILED.*/\1/p' $(COVERAGE_DIR)/runs.log | sort -u | xargs); \
 	for group in $(COVERAGE_GROUPS); do \
 	  grep -q "^coverage: $$group gave " $(COVERAGE_DIR)/runs.log || failed="$$failed $$group"; \
+	done; \
+	for task in $(COVERAGE_SBY_TASKS); do \
+	  grep -q "^coverage: $(basename $(notdir $(COVERAGE_SBY)))-$$task PASS " $(COVERAGE_DIR)/runs.log || \
+	    failed="$$failed $(basename $(notdir $(COVERAGE_SBY)))-$$task"; \
 	done; \
 	if [ "$$(cat $$(cat $(FILELIST)) | cksum)" != "$$sources" ]; then failed="$$failed sources"; \
 	  echo "coverage: the RTL changed during the run, so the data mixes versions" >&2; fi; \
