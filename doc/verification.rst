@@ -265,6 +265,9 @@ Test                          Purpose                                           
                               enough to wrap the 10-bit aging count
 ``callret_s4``                Indirect call and return in one 32-byte window with  Pass
                               S4 overrides of the call target
+``decode_last_parcel``        A partial-tag false hit that predicts a 16-bit jump  Pass
+                              at parcel 15 of a block whose parcel 15 starts a
+                              32-bit instruction, cut there by predecode rule 4
 ``perf``, ``perf_ipc``        Accuracy, return targets, update drops and           Pass
                               throughput figures, array reads per retired
                               instruction and BTB reads per block
@@ -498,6 +501,41 @@ context sweeps          Ways of context IDs 1 and 0 swept out in turn, so the   
 You run it with ``make test-unit-btb``. It prints each run, its errors and the count of every
 case it reached.
 
+Indirect-table testbench
+------------------------
+
+``ol_ittage`` has a testbench of its own (``dv/unit/ittage/tb_ittage.sv``), because the contents
+of swept entries reach the top level only through rare training orders. Its model of the three
+tables is written from the Indirect predictor, Training ports and Flush commands and contexts
+sections of the microarchitecture specification. A full sweep (reset or ``FLUSH``) writes every
+entry 0, and a context sweep clears the valid bit of every entry that carries the reclaimed ID
+and keeps its other fields. The testbench drives sweeps as ``ol_ctl`` does, one row per cycle for
+a full sweep and a read and a write cycle per row for a context sweep, with ``mask.btb`` also set.
+
+Every cycle it compares the grant of each training port, the write trace, ``read_count_o`` and
+``write_count_o``, and in the next cycle ``rdata_valid``, ``rdata_row`` and ``rdata`` of each table
+and the S3 result (``hit``, ``target`` and the metadata) with the model. Rows and tags of prediction
+reads come from ``itt_row_of`` and ``itt_tag_of`` of the package, which the specification names.
+Training requests often name the row that prediction reads, so same-row writes merge with the read.
+Each run starts from reset, fills every row with random entries (some of them invalid with other
+fields set), runs traffic with flushes, context sweeps, other sweeps and resets among it, and ends
+with a context sweep and a flush, each followed by a read of every row. A run fails when it saw no
+hit, no merged write, no entry cleared by a context sweep, or no invalid entry read back with its
+other fields.
+
+======================= ========================================================= ======
+Run                     Emphasis                                                  Result
+======================= ========================================================= ======
+mixed                   Prediction reads, training reads and writes               Pass
+same-row writes         Writes merged with the prediction read of their row       Pass
+sweeps                  Flushes, context sweeps and sweeps of other structures    Pass
+filtered reads          Filtered reads with ``CTRL.FILTER`` set and clear         Pass
+resets and enables      Resets in mid-traffic, ``CTRL.ITTAGE`` cleared            Pass
+======================= ========================================================= ======
+
+You run it with ``make test-unit-ittage``. Each profile runs on two seeds, and each run prints its
+checks, errors and event counts.
+
 Formal proofs
 -------------
 
@@ -580,13 +618,19 @@ Coverage
 --------
 
 ``make coverage`` builds every test target except ``test-model`` and ``test-top-selftest`` with
-Verilator's line and user coverage, runs it, and merges the data of all runs. Each testbench run
-must leave one data file, and a target that leaves fewer fails the run. The report gives lines and
-branches by file and by unit, where a unit is a top module together with its ``ol_<unit>_*.sv``
-submodules. Points listed in ``dv/coverage/exclusions`` are left out, each with its reason. The
-target is 90% of lines and of branches, and every cover point hit or waived. You find the report
-in ``build/coverage/report.txt``, the uncovered lines and branch arms in
-``build/coverage/uncovered.txt`` and annotated sources in ``build/coverage/annotated``.
+Verilator's line and user coverage, runs it, and merges the data of all runs. The harness targets
+form one group that shares one instrumented build of the harness, and each unit testbench forms a
+group of its own. The groups run side by side under one budget of ``JOBS`` jobs, the harness group
+first, and the harness runs read the programs and recorded paths of the plain build in
+``build/sw``, because those do not depend on the RTL. Each testbench run must leave one data file,
+and a group that leaves fewer fails the run. The report gives lines and branches by file and by
+unit, where a unit is a top module together with its ``ol_<unit>_*.sv`` submodules. Points listed
+in ``dv/coverage/exclusions`` are left out, each with its reason. The target is 90% of lines and
+of branches, and every cover point hit or excluded. ``make coverage`` fails when a goal is missed,
+a group fails or leaves too few data files, an exclusion matches nothing, or a SymbiYosys task
+behind an exclusion does not pass. You find the report in ``build/coverage/report.txt``, the
+uncovered lines and branch arms in ``build/coverage/uncovered.txt`` and annotated sources in
+``build/coverage/annotated``.
 
 The last run (``make JOBS=3 coverage``, 678 s) gave the figures below. Every test target passed
 instrumented and gave its data. The report fails the target because two cover points are never
@@ -630,14 +674,54 @@ The largest uncovered areas are these:
 * ``ol_ubtb`` lines 251 and 252 invalidate a micro-BTB entry at S3 on a BTB miss, as the missed
   cover point ``UbtbS3Inval_C`` does.
 
+Micro-BTB S3 invalidation
+^^^^^^^^^^^^^^^^^^^^^^^^^
+
+``UbtbS3Inval_C`` counts a block that missed the BTB and finds its key in the micro-BTB at S3,
+which then drops the entry. This cannot happen, and ``dv/coverage/ubtb_s3_inval.sby`` proves it
+on ``ol_ubtb`` with SymbiYosys. The environment (``dv/coverage/ubtb_s3_inval.sv``) follows one key
+(block start and context ID) and its BTB set, chosen freely in the first cycle, together with a
+bit that says whether a BTB read of the key would find it. Its assumptions come from the Micro-BTB,
+Lookup filtering and way prediction, and Flush commands and contexts sections of the
+microarchitecture specification and from the CSR port of the interface specification:
+
+* The BTB contents for the key change only in a cycle with a BTB write to the key's set, a
+  micro-BTB clear, a reclaim of the key's context ID, or reset. A flush or reclaim sweep is taken
+  to change them in the cycle of its clear, because prediction is held from then to its end.
+* A block with the key reads the BTB at S1 and is at S3 two cycles later, or three after a way
+  miss, and S1 does not fire in the first S2 cycle of a way miss. It is presented at S3 only when
+  the BTB did not change for the key from its S1 cycle to the cycle before its S3, with the key's
+  set, and with a hit exactly when its read found the key with ``CTRL.BTB`` set. A miss is also
+  allowed when ``CTRL.BTB`` was clear in a later S2 cycle.
+* ``CTRL`` changes at most once in two cycles, because one CSR access is in flight at a time and
+  its response comes in the next cycle, and it holds its reset value in reset.
+* A reclaim meets no block in S1 to S3.
+* Blocks with other keys, BTB writes, clears, region writes and the pseudo-LRU state are free. The
+  S1 lookup only touches the pseudo-LRU state, so it is tied off.
+
+The ``prove`` task shows by induction of depth 1 that no entry holds the key while a block with the
+key that missed the BTB is at S3, for any entry chosen in the first cycle, so the invalidation
+cannot be reached at any depth. Its lemmas are the inclusion rule for that entry (copied from the
+key's set, the BTB still holds the key, and ``CTRL.BTB`` was set in each of the last three cycles),
+the spacing of ``CTRL`` changes, and the read results recorded for the blocks in flight. The
+``reach`` task covers a fill, a rewrite and a BTB miss of the key at S3, and a block with the key
+at S3 with its entry present right after a ``CTRL`` change, all within 8 cycles, which shows that
+the assumptions leave those cases open. ``make coverage`` runs both tasks and fails unless both
+pass, and ``dv/coverage/exclusions`` excludes the cover point and its lines with this reason.
+
 Cover points
 ------------
 
 The cover points are SystemVerilog cover properties in ``dv/coverage/ol_cover.sv``, bound into
 the units. They count in every run built from the whole file list, which means the top-level runs
-and the boundary testbench. In the last run 37 of the 40 were hit. ``StraddlingBranch_C`` is
-waived, because the BTB never stores a 32-bit slot at position 15, and ``DecodeRule4_C`` and
-``UbtbS3Inval_C`` were never hit.
+and the boundary testbench. ``StraddlingBranch_C`` is excluded, because the BTB never stores a
+32-bit slot at position 15, and ``UbtbS3Inval_C`` is excluded as unreachable by the proof above.
+``DecodeRule4_C`` is hit by the directed case ``decode_last_parcel`` on the ``falsehit`` program.
+There, a trained block ends in a 16-bit jump at parcel 15, and a block at an address that differs
+in bits 4 and 13 only falls in the same BTB set with the same tag. Its parcel 15 starts a 32-bit
+instruction, so the false hit predicts a taken jump there, and predecode cuts the block before
+that instruction by rule 4. The case fails unless at least 20 decode redirects cut a block at
+parcel 15.
 
 ================================== =============================================================
 Cover point                        Hit when
@@ -677,3 +761,25 @@ log in ``build/harness/logs``. A failing run prints the program, the seed, the c
 expected and seen values of the first mismatch. To follow the model cycle by cycle, you set the
 harness's verbose option, which prints every S1, flush, retire and training write that the model
 checks.
+
+Continuous integration
+----------------------
+
+``.ci/run`` is the CI entry. It installs the packages it uses (``apt-get update`` first), checks
+that Verilator, ``verilator_coverage``, slang, Yosys and SymbiYosys are on the path, and then runs
+``make lint``, ``make test``, ``make elab``, ``make formal``, ``make mutants`` and
+``make coverage`` one after another. It prints the result and time of each stage and fails when
+any stage fails. It passes with an empty ``HOME``, because the compiler cache sits in
+``build/ccache``. The stages share work in three ways:
+
+* The coverage groups run side by side under one job budget, instead of one test target after
+  another.
+* The instrumented harness runs read the programs and recorded paths that ``make test`` built, so
+  every program is compiled and recorded once.
+* Every build uses the one compiler cache, including the copies that ``make mutants`` makes. The
+  line counters change the generated C++ and the runtime's compile flags, so the instrumented
+  builds find few entries of the plain builds in it.
+
+The instrumented runs check exactly what the plain runs check, but they are not a replacement for
+them, so ``make test`` still runs every plain test.
+
