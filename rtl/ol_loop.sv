@@ -47,6 +47,11 @@ module ol_loop
   localparam logic [1:0] AgeMax = 2'd3;
 
   // Loop record of one block in flight
+  // The record keeps the count before its block and a link to the next older kept record of its
+  // entry, whose count after equals it. A flush then restores an entry from the oldest record it
+  // removes, with no search of the surviving records. The slot position, the count of conditional
+  // slots before it and the wrap bit are copies of what the FTQ holds, kept here because the flush
+  // carries only the cut and the history bits.
   typedef struct packed {
     logic        valid;
     logic        wrap;
@@ -55,8 +60,15 @@ module ol_loop
     logic        conds_before;
     logic        kept;
     loop_count_t count_before;
-    loop_count_t count_after;
+    logic        prior_valid;
+    ftq_id_t     prior_id;
   } loop_record_t;
+
+  // Slot fate and count after a block
+  typedef struct packed {
+    logic        kept;
+    loop_count_t count;
+  } settled_t;
 
   typedef loop_record_t [Records-1:0] record_array_t;
   typedef loop_entry_t [Entries-1:0] table_array_t;
@@ -68,14 +80,14 @@ module ol_loop
   endfunction
 
   // Decide whether a record's slot survives a block outcome, and its count after the block
-  function automatic loop_record_t settle(loop_record_t record, blk_len_t len, logic [1:0] hist_cnt,
-                                          logic [1:0] hist_bits, logic dir);
-    loop_record_t settled;
+  function automatic settled_t settle(parcel_t pos, logic conds_before, loop_count_t count_before,
+                                      blk_len_t len, logic [1:0] hist_cnt, logic [1:0] hist_bits,
+                                      logic dir);
+    settled_t settled;
     logic outcome;
-    settled = record;
-    settled.kept = blk_len_t'(record.pos) < len && 2'(record.conds_before) < hist_cnt;
-    outcome = hist_bits[record.conds_before];
-    settled.count_after = outcome == dir ? count_up(record.count_before) : '0;
+    settled.kept = blk_len_t'(pos) < len && 2'(conds_before) < hist_cnt;
+    outcome = hist_bits[conds_before];
+    settled.count = outcome == dir ? count_up(count_before) : '0;
     return settled;
   endfunction
 
@@ -97,23 +109,6 @@ module ol_loop
       above = above | (above >> span);
     end
     return bits & ~(above >> 1);
-  endfunction
-
-  // Find the count after the youngest of the named surviving records
-  // Every surviving record is older than the flushed block, so the youngest one is the first found
-  // going down from the flushed index and wrapping once.
-  function automatic loop_count_t youngest_count(logic [Records-1:0] candidates,
-                                                 logic [Records-1:0] below, record_array_t records);
-    logic [Records-1:0] older;
-    logic [Records-1:0] pick;
-    loop_count_t count;
-    older = candidates & below;
-    pick  = highest_bit(older != '0 ? older : candidates);
-    count = '0;
-    for (int i = 0; i < Records; i++) begin
-      count = count | (pick[i] ? records[i].count_after : '0);
-    end
-    return count;
   endfunction
 
   // Encode a one-hot entry vector
@@ -208,19 +203,60 @@ module ol_loop
     end
   end
 
-  // Flush decode
+  // Decode the flush and the retire
   ftq_idx_t flush_idx;
   logic flush_keeps;
+  ftq_idx_t retire_idx;
 
   assign flush_idx   = flush_i.id[FtqIdxBits-1:0];
   assign flush_keeps = flush_i.valid && !flush_i.whole;
+  assign retire_idx  = retire_id_i[FtqIdxBits-1:0];
 
-  // Find the records of blocks younger than the flushed block
+  // Place every record and its prior record against the flushed block
   logic [Records-1:0] younger;
+  logic [Records-1:0] at_flush;
+  logic [Records-1:0] prior_at_flush;
 
   always_comb begin
     for (int i = 0; i < Records; i++) begin
       younger[i] = ftq_id_younger({record_q[i].wrap, ftq_idx_t'(i)}, flush_i.id);
+      at_flush[i] = younger[i] || ftq_idx_t'(i) == flush_idx;
+      prior_at_flush[i] = !ftq_id_younger(flush_i.id, record_q[i].prior_id);
+    end
+  end
+
+  // Find the kept records that stay past this cycle's retire
+  logic [Records-1:0] live;
+  logic [Records-1:0] prior_live;
+
+  always_comb begin
+    for (int i = 0; i < Records; i++) begin
+      live[i] = record_q[i].valid && record_q[i].kept &&
+          !(retire_valid_i && retire_idx == ftq_idx_t'(i));
+      prior_live[i] = record_q[i].prior_valid &&
+          !(retire_valid_i && record_q[i].prior_id == retire_id_i);
+    end
+  end
+
+  // Link the S3 record to the youngest kept record of its entry
+  // Every record is older than the block in S3, so the youngest one is the first found going down
+  // from the block's index and wrapping once.
+  logic [Records-1:0] s3_names;
+  logic [Records-1:0] s3_below;
+  logic [Records-1:0] s3_older;
+  logic [Records-1:0] s3_prior_pick;
+  ftq_id_t s3_prior_id;
+
+  always_comb begin
+    for (int i = 0; i < Records; i++) begin
+      s3_names[i] = live[i] && record_q[i].idx == s3_idx_q;
+      s3_below[i] = ftq_idx_t'(i) < s3_id_i[FtqIdxBits-1:0];
+    end
+    s3_older = s3_names & s3_below;
+    s3_prior_pick = highest_bit(s3_older != '0 ? s3_older : s3_names);
+    s3_prior_id = '0;
+    for (int i = 0; i < Records; i++) begin
+      s3_prior_id = s3_prior_id | (s3_prior_pick[i] ? {record_q[i].wrap, ftq_idx_t'(i)} : '0);
     end
   end
 
@@ -232,6 +268,7 @@ module ol_loop
   logic s3_takes_flush;
   logic s3_fire;
   loop_record_t s3_record;
+  settled_t s3_settled;
 
   assign s3_slot_valid = s3_pred_i.slot[s3_slot_q].valid;
   assign s3_slot_kind = s3_pred_i.slot[s3_slot_q].kind;
@@ -248,55 +285,94 @@ module ol_loop
     s3_record.conds_before = s3_slot_q && s3_pred_i.slot[0].valid &&
         s3_pred_i.slot[0].kind == BR_COND;
     s3_record.count_before = s3_spec_q;
+    s3_record.prior_valid = s3_names != '0;
+    s3_record.prior_id = s3_prior_id;
     if (s3_takes_flush) begin
-      s3_record = settle(s3_record, flush_i.cut, flush_i.hist_cnt, flush_i.hist_bits, s3_dir_q);
+      s3_settled = settle(
+        s3_record.pos,
+        s3_record.conds_before,
+        s3_record.count_before,
+        flush_i.cut,
+        flush_i.hist_cnt,
+        flush_i.hist_bits,
+        s3_dir_q
+      );
     end else begin
-      s3_record =
-          settle(s3_record, s3_pred_i.len, s3_pred_i.hist_cnt, s3_pred_i.hist_bits, s3_dir_q);
+      s3_settled = settle(
+        s3_record.pos,
+        s3_record.conds_before,
+        s3_record.count_before,
+        s3_pred_i.len,
+        s3_pred_i.hist_cnt,
+        s3_pred_i.hist_bits,
+        s3_dir_q
+      );
     end
+    s3_record.kept = s3_settled.kept;
   end
 
   // Rewrite the record of a block that a flush keeps
   loop_record_t flush_record;
+  settled_t flush_settled;
 
   always_comb begin
-    flush_record = settle(
-      record_q[flush_idx],
+    flush_record = record_q[flush_idx];
+    flush_settled = settle(
+      flush_record.pos,
+      flush_record.conds_before,
+      flush_record.count_before,
       flush_i.cut,
       flush_i.hist_cnt,
       flush_i.hist_bits,
-      table_q[record_q[flush_idx].idx].dir
+      table_q[flush_record.idx].dir
     );
+    flush_record.kept = flush_settled.kept;
   end
 
   // Select the one record written this cycle
   logic write_valid;
   ftq_idx_t write_idx;
   loop_record_t write_record;
+  loop_count_t write_after;
 
   always_comb begin
     write_valid  = 1'b0;
     write_idx    = flush_idx;
     write_record = flush_record;
+    write_after  = flush_settled.count;
     if (s3_fire) begin
       write_valid  = 1'b1;
       write_idx    = s3_id_i[FtqIdxBits-1:0];
       write_record = s3_record;
+      write_after  = s3_settled.count;
     end else if (flush_keeps) begin
       write_valid = 1'b1;
     end
   end
 
-  // Drop records at a flush and at retire
+  // Drop records at a flush and at retire, and links to a retired record
   logic [Records-1:0] removed;
-  ftq_idx_t retire_idx;
-
-  assign retire_idx = retire_id_i[FtqIdxBits-1:0];
+  record_array_t record_d;
 
   always_comb begin
     for (int i = 0; i < Records; i++) begin
       removed[i] = flush_i.valid && (younger[i] || (flush_i.whole && ftq_idx_t'(i) == flush_idx));
       removed[i] = removed[i] || (retire_valid_i && ftq_idx_t'(i) == retire_idx);
+    end
+  end
+
+  always_comb begin
+    record_d = record_q;
+    for (int i = 0; i < Records; i++) begin
+      if (write_valid && write_idx == ftq_idx_t'(i)) begin
+        record_d[i] = write_record;
+      end
+      if (retire_valid_i && record_d[i].prior_id == retire_id_i) begin
+        record_d[i].prior_valid = 1'b0;
+      end
+      if (removed[i]) begin
+        record_d[i].valid = 1'b0;
+      end
     end
   end
 
@@ -306,14 +382,7 @@ module ol_loop
     end else if (clear_i) begin
       record_q <= '0;
     end else begin
-      for (int i = 0; i < Records; i++) begin
-        if (write_valid && write_idx == ftq_idx_t'(i)) begin
-          record_q[i] <= write_record;
-        end
-        if (removed[i]) begin
-          record_q[i].valid <= 1'b0;
-        end
-      end
+      record_q <= record_d;
     end
   end
 
@@ -424,25 +493,34 @@ module ol_loop
     end
   end
 
-  // Search the surviving records of each entry
-  logic [Records-1:0] survives;
-  logic [Records-1:0] below_flush;
-  logic [Entries-1:0][Records-1:0] names;
+  // Find the records that restore an entry at a flush
+  // The oldest record of an entry that the flush removes or rewrites restores the count before its
+  // block, which is the count after its prior record. Without a prior record that stays, the entry
+  // falls back to its committed count.
+  logic [Records-1:0] restores;
   logic [Entries-1:0] named;
-  count_array_t youngest_after;
+  logic [Entries-1:0] restored;
+  logic [Entries-1:0] restored_prior;
+  count_array_t restored_count;
 
   always_comb begin
     for (int i = 0; i < Records; i++) begin
-      survives[i] = record_q[i].valid && record_q[i].kept && !removed[i] &&
-          !(write_valid && write_idx == ftq_idx_t'(i));
-      below_flush[i] = ftq_idx_t'(i) < flush_idx;
+      restores[i] = live[i] && at_flush[i] && !(prior_live[i] && prior_at_flush[i]);
     end
     for (int e = 0; e < Entries; e++) begin
+      named[e] = 1'b0;
+      restored[e] = 1'b0;
+      restored_prior[e] = 1'b0;
+      restored_count[e] = '0;
       for (int i = 0; i < Records; i++) begin
-        names[e][i] = survives[i] && record_q[i].idx == loop_idx_t'(e);
+        if (record_q[i].idx == loop_idx_t'(e)) begin
+          named[e] = named[e] || live[i];
+          restored[e] = restored[e] || restores[i];
+          restored_prior[e] = restored_prior[e] || (restores[i] && prior_live[i]);
+          restored_count[e] = restored_count[e] |
+              (restores[i] && prior_live[i] ? record_q[i].count_before : '0);
+        end
       end
-      named[e] = names[e] != '0;
-      youngest_after[e] = youngest_count(names[e], below_flush, record_q);
     end
   end
 
@@ -456,55 +534,28 @@ module ol_loop
   always_comb begin
     for (int e = 0; e < Entries; e++) begin
       if (write_counts && write_record.idx == loop_idx_t'(e)) begin
-        spec_d[e] = write_record.count_after;
-      end else if (!named[e]) begin
-        spec_d[e] = table_d[e].iter;
-      end else if (flush_i.valid) begin
-        spec_d[e] = youngest_after[e];
-      end else begin
+        spec_d[e] = write_after;
+      end else if (flush_i.valid && restored[e]) begin
+        spec_d[e] = restored_prior[e] ? restored_count[e] : table_d[e].iter;
+      end else if (named[e]) begin
         spec_d[e] = spec_q[e];
+      end else begin
+        spec_d[e] = table_d[e].iter;
       end
     end
   end
 
-  // Read the S2 match from the next table
-  loop_count_t rd_iter;
-
+  // Read the S2 match from the next table and counts
   always_comb begin
     rd_confident = 1'b0;
     rd_dir = 1'b0;
     rd_trip = '0;
-    rd_iter = '0;
+    rd_spec = '0;
     for (int e = 0; e < Entries; e++) begin
       rd_confident = rd_confident | (rd_pick[e] && table_d[e].valid && table_d[e].conf == ConfMax);
       rd_dir = rd_dir | (rd_pick[e] && table_d[e].dir);
       rd_trip = rd_trip | (rd_pick[e] ? table_d[e].trip : '0);
-      rd_iter = rd_iter | (rd_pick[e] ? table_d[e].iter : '0);
-    end
-  end
-
-  // Form the S2 match's next count
-  // The record search runs again for the matched entry alone, to avoid a wide selection after the
-  // flush logic, which arrives late.
-  logic [Records-1:0] rd_names;
-  loop_count_t rd_spec_kept;
-
-  always_comb begin
-    rd_spec_kept = '0;
-    for (int e = 0; e < Entries; e++) begin
-      rd_spec_kept = rd_spec_kept | (rd_pick[e] ? spec_q[e] : '0);
-    end
-    for (int i = 0; i < Records; i++) begin
-      rd_names[i] = survives[i] && record_q[i].idx == rd_idx;
-    end
-    if (write_counts && write_record.idx == rd_idx) begin
-      rd_spec = write_record.count_after;
-    end else if (rd_names == '0) begin
-      rd_spec = rd_iter;
-    end else if (flush_i.valid) begin
-      rd_spec = youngest_count(rd_names, below_flush, record_q);
-    end else begin
-      rd_spec = rd_spec_kept;
+      rd_spec = rd_spec | (rd_pick[e] ? spec_d[e] : '0);
     end
   end
 
@@ -554,8 +605,20 @@ module ol_loop
   end
 
 `ifndef SYNTHESIS
+  // Keep the count after the block of every record
+  loop_count_t [Records-1:0] after_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      after_q <= '0;
+    end else if (write_valid) begin
+      after_q[write_idx] <= write_after;
+    end
+  end
+
   // Search the records by the definition, youngest by ID distance
-  function automatic count_array_t search_counts(record_array_t records, table_array_t entries);
+  function automatic count_array_t search_counts(
+      record_array_t records, loop_count_t [Records-1:0] after, table_array_t entries);
     count_array_t counts;
     logic [Entries-1:0] found;
     ftq_id_t [Entries-1:0] found_id;
@@ -573,7 +636,7 @@ module ol_loop
         if (!found[records[i].idx] || (distance != '0 && !distance[FtqIdxBits])) begin
           found[records[i].idx] = 1'b1;
           found_id[records[i].idx] = id;
-          counts[records[i].idx] = records[i].count_after;
+          counts[records[i].idx] = after[i];
         end
       end
     end
@@ -618,7 +681,19 @@ module ol_loop
                      record_q[i].valid |-> ftq_id_t'({record_q[i].wrap, ftq_idx_t'(i)} -
                                                       retire_ptr_q) <
                      s3_ptr_q - retire_ptr_q);
+    PriorLinked_A :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+                     record_q[i].valid && record_q[i].prior_valid |->
+                     record_q[record_q[i].prior_id[FtqIdxBits-1:0]].valid &&
+                     record_q[record_q[i].prior_id[FtqIdxBits-1:0]].kept &&
+                     record_q[record_q[i].prior_id[FtqIdxBits-1:0]].wrap ==
+                     record_q[i].prior_id[FtqIdxBits] &&
+                     record_q[record_q[i].prior_id[FtqIdxBits-1:0]].idx == record_q[i].idx &&
+                     after_q[record_q[i].prior_id[FtqIdxBits-1:0]] == record_q[i].count_before);
   end
+  S3SlotFree_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   s3_fire |-> !record_q[s3_id_i[FtqIdxBits-1:0]].valid);
   S3InOrder_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    s3_valid_i && !flush_i.valid |-> s3_id_i == s3_ptr_q);
@@ -651,7 +726,7 @@ module ol_loop
   ));
   CountsMatchSearch_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni) spec_q == search_counts(
-      record_q, table_q
+      record_q, after_q, table_q
   ));
 `endif
 
