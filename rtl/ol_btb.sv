@@ -112,10 +112,22 @@ module ol_btb
   endfunction
 
   // Flop state
+  // Way prediction reads the valid bits and tree of the S1 set, and a training write picks its way
+  // from those of its own set, each in the cycle of the access. A register-file copy would have to
+  // be read a cycle ahead, with the next S1 start, which is selected at the end of the S1 loop
+  // after the way-miss hold and the flush, and the training set is not known a cycle ahead. Both
+  // therefore stay in flops.
   logic [Sets-1:0][Ways-1:0] valid_q;
   logic [Sets-1:0][Ways-1:0] valid_d;
   logic [Sets-1:0][TreeBits-1:0] plru_q;
   logic [Sets-1:0][TreeBits-1:0] plru_d;
+
+  // Copies of the valid bits of the S2 set and of the reported set
+  // Each copy is loaded from a read port and then follows the writes to its set, so the S2
+  // compare and the training report need no read port of their own. The prediction touch reads
+  // the flops, because the clock may be stopped in the S1 cycle of a filtered read.
+  way_mask_t s2_valid_ways_q;
+  way_mask_t report_valid_q;
 
   // S2 stage
   logic s2_valid_q;
@@ -128,7 +140,9 @@ module ol_btb
 
   // Second S2 cycle of a way miss
   logic s2_again_q;
-  btb_entry_t [Ways-1:0] s2_kept_q;
+  logic kept_bypass_q;
+  btb_way_t kept_bypass_way_q;
+  btb_entry_t kept_bypass_entry_q;
 
   // Read reported to the training port
   logic report_q;
@@ -183,6 +197,7 @@ module ol_btb
   logic [Halves-1:0][Ways-1:0] sweep_hit;
 
   btb_entry_t [Ways-1:0] s2_entry;
+  btb_entry_t [Ways-1:0] s2_kept;
   btb_entry_t [Ways-1:0] s2_cmp_entry;
   way_mask_t s2_cmp_ways;
   logic s2_cmp_valid;
@@ -193,14 +208,18 @@ module ol_btb
   way_mask_t s2_way_sel;
   btb_way_t s2_hit_way;
   logic s2_hit;
-  blk_desc_t [Ways-1:0] s2_way_desc;
+  blk_desc_t s2_hit_desc;
   blk_desc_t s2_desc;
   logic pred_touch;
   btb_set_t pred_touch_set;
   tree_t pred_tree;
 
   way_mask_t upd_valid_ways;
+  tree_t upd_stored_tree;
   tree_t upd_tree;
+  tree_t upd_next_tree;
+  tree_t rd_tree;
+  tree_t touch_tree;
   logic free_found;
   btb_way_t free_way;
   btb_way_t write_way;
@@ -221,9 +240,8 @@ module ol_btb
   // Predict the way from the valid bits and tree at the start of the S1 cycle
   // The choice needs only flops and the set hash, so it settles in parallel with rd_valid_i and
   // leaves the macro enables one AND gate behind the S1 fire.
-  assign rd_valid_ways = valid_q[rd_set];
   assign rd_any_valid = |rd_valid_ways;
-  assign rd_mru_way = tree_mru(plru_q[rd_set]);
+  assign rd_mru_way = tree_mru(rd_tree);
 
   always_comb begin
     rd_low_way = '0;
@@ -358,15 +376,22 @@ module ol_btb
   end
 
   // Keep the first read for the second S2 cycle
-  // A flush of the block in its first S2 cycle ends the way miss, and the read still counts.
+  // A macro that the second read leaves alone holds its first read, as ol_sram_sp keeps its output
+  // until its next read, and a write leaves it too. Only a training write bypassed into the first
+  // read is kept here. A flush of the block in its first S2 cycle ends the way miss, and the read
+  // still counts.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       s2_again_q <= 1'b0;
-      s2_kept_q  <= '0;
+      kept_bypass_q <= 1'b0;
+      kept_bypass_way_q <= '0;
+      kept_bypass_entry_q <= '0;
     end else begin
       s2_again_q <= way_miss && !hold_cancel_i;
       if (way_miss) begin
-        s2_kept_q <= s2_entry;
+        kept_bypass_q <= bypass_q && report_set_q[BtbSetBits-1] == s2_set_q[BtbSetBits-1];
+        kept_bypass_way_q <= bypass_way_q;
+        kept_bypass_entry_q <= bypass_entry_q;
       end
     end
   end
@@ -391,12 +416,16 @@ module ol_btb
 
   always_comb begin
     for (int w = 0; w < Ways; w++) begin
-      s2_cmp_entry[w] = (s2_again_q && !s2_other_ways_q[w]) ? s2_kept_q[w] : s2_entry[w];
+      s2_kept[w] = sram_rdata[s2_set_q[BtbSetBits-1]][w];
+      if (kept_bypass_q && kept_bypass_way_q == btb_way_t'(w)) begin
+        s2_kept[w] = kept_bypass_entry_q;
+      end
+      s2_cmp_entry[w] = (s2_again_q && !s2_other_ways_q[w]) ? s2_kept[w] : s2_entry[w];
     end
   end
 
   // Compare the ways read for the S2 set
-  assign s2_valid_ways = valid_q[s2_set_q];
+  assign s2_valid_ways = s2_valid_ways_q;
 
   always_comb begin
     for (int w = 0; w < Ways; w++) begin
@@ -422,7 +451,7 @@ module ol_btb
   // Take the read half
   assign s2_entry = read_entry[s2_set_q[BtbSetBits-1]];
 
-  // Expand every way in parallel with the compare, and keep the region table
+  // Expand the hit way, and keep the region table
   ol_btb_region #(
       .Cfg(Cfg)
   ) u_region (
@@ -439,15 +468,14 @@ module ol_btb
       .lookup_hit_o  (region_hit_o),
       .lookup_idx_o  (region_idx_o),
       .entry_i       (s2_cmp_entry),
+      .way_sel_i     (s2_way_sel),
+      .ctx_i         (s2_ctx_q),
       .near_upper_i  (s2_upper_q),
-      .desc_o        (s2_way_desc)
+      .desc_o        (s2_hit_desc)
   );
 
   always_comb begin
-    s2_desc = '0;
-    for (int w = 0; w < Ways; w++) begin
-      s2_desc = s2_desc | ({$bits(blk_desc_t) {s2_way_sel[w]}} & s2_way_desc[w]);
-    end
+    s2_desc = s2_hit_desc;
     if (!s2_hit) begin
       s2_desc.len = blk_len_t'(BlockParcels);
     end
@@ -461,12 +489,10 @@ module ol_btb
   // Touch the S2 hit way, or the way of a filtered micro-BTB hit
   assign pred_touch = s2_hit || touch_valid_i;
   assign pred_touch_set = touch_valid_i ? touch_set_i : s2_set_q;
-  assign pred_tree = tree_touch(plru_q[pred_touch_set], touch_valid_i ? touch_way_i : s2_hit_way);
+  assign pred_tree = tree_touch(touch_tree, touch_valid_i ? touch_way_i : s2_hit_way);
 
   // Choose the training write way after the prediction touch
-  assign upd_valid_ways = valid_q[upd_req_i.set];
-  assign upd_tree = (pred_touch && pred_touch_set == upd_req_i.set) ?
-      pred_tree : plru_q[upd_req_i.set];
+  assign upd_tree = (pred_touch && pred_touch_set == upd_req_i.set) ? pred_tree : upd_stored_tree;
 
   always_comb begin
     free_found = 1'b0;
@@ -498,19 +524,64 @@ module ol_btb
     end
   end
 
+  // Decode the sets read and written
+  logic [Sets-1:0] rd_sets;
+  logic [Sets-1:0] upd_sets;
+  logic [Sets-1:0] touch_sets;
+  logic [Sets-1:0] train_sets;
+  logic [Rows-1:0] sweep_rows;
+  way_mask_t write_ways;
+
+  assign rd_sets = Sets'(1) << rd_set;
+  assign upd_sets = Sets'(1) << upd_req_i.set;
+  assign touch_sets = Sets'(1) << pred_touch_set;
+  assign train_sets = train_write ? upd_sets : '0;
+  assign sweep_rows = Rows'(1) << sweep_i.row;
+  assign write_ways = way_mask_t'(1) << write_way;
+  assign upd_next_tree = tree_touch(upd_tree, write_way);
+
   // Update valid bits and trees
+  // A training write sets one valid bit and a sweep clears those of the swept ways, never in the
+  // same cycle. A training write replaces the tree after the prediction touch of its set.
+  logic [Ways-1:0][Sets-1:0] valid_column;
+  logic [TreeBits-1:0][Sets-1:0] plru_column;
+  logic [Sets-1:0] tree_train;
+  logic [Sets-1:0] tree_touch_only;
+  logic [Sets-1:0] tree_keep;
+
+  for (genvar h = 0; h < Halves; h++) begin : gen_state_half
+    for (genvar row = 0; row < Rows; row++) begin : gen_state_row
+      localparam int unsigned Set = h * Rows + row;
+
+      assign tree_train[Set] = train_sets[Set];
+      assign tree_touch_only[Set] = pred_touch && touch_sets[Set] && !train_sets[Set];
+      assign tree_keep[Set] = !tree_train[Set] && !tree_touch_only[Set];
+
+      for (genvar w = 0; w < Ways; w++) begin : gen_valid
+        assign valid_column[w][Set] = valid_q[Set][w];
+        assign valid_d[Set][w] = (valid_q[Set][w] && !(sweep_rows[row] && sweep_hit[h][w])) ||
+            (train_sets[Set] && write_ways[w]);
+      end
+
+      for (genvar b = 0; b < TreeBits; b++) begin : gen_tree
+        assign plru_column[b][Set] = plru_q[Set][b];
+        assign plru_d[Set][b] = (tree_train[Set] && upd_next_tree[b]) ||
+            (tree_touch_only[Set] && pred_tree[b]) || (tree_keep[Set] && plru_q[Set][b]);
+      end
+    end
+  end
+
+  // Read the S1 set, the touched set and the training set
+  // Each read port is an AND-OR of the decoded set, which is smaller than a multiplexer tree.
   always_comb begin
-    valid_d = valid_q;
-    plru_d  = plru_q;
-    if (pred_touch) begin
-      plru_d[pred_touch_set] = pred_tree;
+    for (int w = 0; w < Ways; w++) begin
+      rd_valid_ways[w]  = |(valid_column[w] & rd_sets);
+      upd_valid_ways[w] = |(valid_column[w] & upd_sets);
     end
-    if (train_write) begin
-      valid_d[upd_req_i.set][write_way] = 1'b1;
-      plru_d[upd_req_i.set] = tree_touch(upd_tree, write_way);
-    end
-    for (int h = 0; h < Halves; h++) begin
-      valid_d[{1'(h), sweep_i.row}] = valid_d[{1'(h), sweep_i.row}] & ~sweep_hit[h];
+    for (int b = 0; b < TreeBits; b++) begin
+      rd_tree[b] = |(plru_column[b] & rd_sets);
+      touch_tree[b] = |(plru_column[b] & touch_sets);
+      upd_stored_tree[b] = |(plru_column[b] & upd_sets);
     end
   end
 
@@ -524,6 +595,66 @@ module ol_btb
     end else begin
       valid_q <= valid_d;
       plru_q  <= plru_d;
+    end
+  end
+
+  // Follow the writes of this cycle in the copies
+  // Each copy takes the same writes as its set in the flops, in the same order.
+  function automatic way_mask_t valid_after(
+      way_mask_t bits, btb_set_t set, logic [Sets-1:0] trained, way_mask_t written,
+      logic [Rows-1:0] swept_rows, way_mask_t [Halves-1:0] swept, logic clear);
+    way_mask_t next;
+    next = bits;
+    if (swept_rows[set[SramRowBits-1:0]]) begin
+      next = next & ~swept[set[BtbSetBits-1]];
+    end
+    if (trained[set]) begin
+      next = next | written;
+    end
+    return clear ? '0 : next;
+  endfunction
+
+  // Load and update the copies
+  way_mask_t s2_valid_base;
+  btb_set_t  s2_valid_set;
+  way_mask_t report_valid_base;
+  btb_set_t  report_valid_set;
+
+  always_comb begin
+    s2_valid_base = rd_compare ? rd_valid_ways : s2_valid_ways_q;
+    s2_valid_set  = rd_compare ? rd_set : s2_set_q;
+    if (train_read) begin
+      report_valid_base = upd_valid_ways;
+      report_valid_set  = upd_req_i.set;
+    end else if (rd_claim) begin
+      report_valid_base = rd_valid_ways;
+      report_valid_set  = rd_set;
+    end else if (way_miss) begin
+      report_valid_base = s2_valid_ways_q;
+      report_valid_set  = s2_set_q;
+    end else begin
+      report_valid_base = report_valid_q;
+      report_valid_set  = report_set_q;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      s2_valid_ways_q <= '0;
+      report_valid_q  <= '0;
+    end else begin
+      s2_valid_ways_q <= valid_after(
+          s2_valid_base, s2_valid_set, train_sets, write_ways, sweep_rows, sweep_hit, clear_i
+      );
+      report_valid_q <= valid_after(
+          report_valid_base,
+          report_valid_set,
+          train_sets,
+          write_ways,
+          sweep_rows,
+          sweep_hit,
+          clear_i
+      );
     end
   end
 
@@ -562,7 +693,7 @@ module ol_btb
     for (int w = 0; w < Ways; w++) begin
       report_row[w] = read_entry[report_set_q[BtbSetBits-1]][w];
       if (report_join_q && !report_fresh[w]) begin
-        report_row[w] = s2_kept_q[w];
+        report_row[w] = s2_kept[w];
       end
     end
   end
@@ -570,7 +701,7 @@ module ol_btb
   assign upd_rsp_o.rdata_valid = report_q;
   assign upd_rsp_o.rdata_set = report_set_q;
   assign upd_rsp_o.rdata = report_row;
-  assign upd_rsp_o.rvalid = valid_q[report_set_q];
+  assign upd_rsp_o.rvalid = report_valid_q;
 
   // Report the write
   assign region_write_o = train_write && upd_req_i.region_write;
@@ -656,6 +787,10 @@ module ol_btb
   )}] & $past(
       sweep_hit[1]
   )) == '0);
+
+  CopiesMatchState_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s2_valid_ways_q == valid_q[s2_set_q] && report_valid_q == valid_q[report_set_q]);
 
   TouchWithoutRead_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni) touch_valid_i |-> !s2_valid_q);

@@ -24,10 +24,12 @@ module ol_btb_region
     output logic        lookup_hit_o,
     output region_idx_t lookup_idx_o,
 
-    // Expansion of the ways read
+    // Expansion of the hit way
     input  btb_entry_t [BtbWays-1:0] entry_i,
+    input  logic       [BtbWays-1:0] way_sel_i,
+    input  ctx_id_t                  ctx_i,
     input  upper_t                   near_upper_i,
-    output blk_desc_t  [BtbWays-1:0] desc_o
+    output blk_desc_t                desc_o
 );
 
   localparam int unsigned Regions = Cfg.region_entries;
@@ -37,22 +39,6 @@ module ol_btb_region
   if (Regions != RegionEntries || Ways != BtbWays) begin : gen_size_check
     $error("ol_btb_region needs the package region and way counts");
   end
-
-  // Expand a slot target, dropping far slots of an invalid region or of another context
-  function automatic slot_info_t slot_expand(btb_slot_t slot, ctx_id_t ctx, upper_t near_upper,
-                                             region_entry_t [Regions-1:0] regions,
-                                             logic [Regions-1:0] region_live);
-    slot_info_t info;
-    region_entry_t region;
-    region = regions[slot.region];
-    info.valid  = slot.valid &&
-        (!slot.far_target || (region_live[slot.region] && region.ctx == ctx));
-    info.pos = slot.pos;
-    info.kind = slot.kind;
-    info.rvc = slot.rvc;
-    info.target = {slot.far_target ? region.upper : near_upper, slot.offset};
-    return info;
-  endfunction
 
   // Keep slot 1 valid only behind a valid slot 0
   function automatic blk_desc_t desc_pack(blk_len_t len, slot_info_t [1:0] slot);
@@ -125,18 +111,55 @@ module ol_btb_region
 
   assign lookup_hit_o = |region_match;
 
-  // Expand every way read
-  slot_info_t [Ways-1:0][1:0] way_slot;
+  // Find the regions that a slot of the S2 context may use
+  // A hit way holds the S2 context ID, so its far slots need a live region of that ID.
+  logic [Regions-1:0] region_usable;
+
+  always_comb begin
+    for (int r = 0; r < Regions; r++) begin
+      region_usable[r] = region_live_q[r] && region_q[r].ctx == ctx_i;
+    end
+  end
+
+  // Check the slots of every way in parallel with the tag compare
+  logic [Ways-1:0][1:0] way_slot_valid;
 
   always_comb begin
     for (int w = 0; w < Ways; w++) begin
       for (int s = 0; s < 2; s++) begin
-        way_slot[w][s] =
-            slot_expand(entry_i[w].slot[s], entry_i[w].ctx, near_upper_i, region_q, region_live_q);
+        way_slot_valid[w][s] = entry_i[w].slot[s].valid &&
+            (!entry_i[w].slot[s].far_target || region_usable[entry_i[w].slot[s].region]);
       end
-      desc_o[w] = desc_pack(entry_i[w].len, way_slot[w]);
     end
   end
+
+  // Select the hit way, then expand its targets
+  // Only the upper target bits of a far slot wait for the way select, to keep one region read per
+  // slot instead of one per way.
+  btb_entry_t hit_entry;
+  logic [1:0] hit_slot_valid;
+  slot_info_t [1:0] hit_slot;
+
+  always_comb begin
+    hit_entry = '0;
+    hit_slot_valid = '0;
+    for (int w = 0; w < Ways; w++) begin
+      hit_entry = hit_entry | ({$bits(btb_entry_t) {way_sel_i[w]}} & entry_i[w]);
+      hit_slot_valid = hit_slot_valid | ({2{way_sel_i[w]}} & way_slot_valid[w]);
+    end
+    for (int s = 0; s < 2; s++) begin
+      hit_slot[s].valid = hit_slot_valid[s];
+      hit_slot[s].pos = hit_entry.slot[s].pos;
+      hit_slot[s].kind = hit_entry.slot[s].kind;
+      hit_slot[s].rvc = hit_entry.slot[s].rvc;
+      hit_slot[s].target = {
+        hit_entry.slot[s].far_target ? region_q[hit_entry.slot[s].region].upper : near_upper_i,
+        hit_entry.slot[s].offset
+      };
+    end
+  end
+
+  assign desc_o = desc_pack(hit_entry.len, hit_slot);
 
   // Assertions
 
@@ -147,11 +170,12 @@ module ol_btb_region
       write_idx_i
   )]);
 
-  for (genvar w = 0; w < Ways; w++) begin : gen_way_checks
-    ExpandedSlotOrder_A :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-        desc_o[w].slot[1].valid |-> desc_o[w].slot[0].valid);
-  end
+  ExpandedSlotOrder_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      desc_o.slot[1].valid |-> desc_o.slot[0].valid);
+
+  OneWayExpanded_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(way_sel_i));
 `endif
 
 endmodule
