@@ -115,8 +115,11 @@ The BTB has 512 sets of 4 ways. A way holds one block entry (``btb_entry_t``: 12
 context ID, 5-bit length, two slots). A slot (``btb_slot_t``) holds valid, position, kind, RVC bit,
 20-bit target offset, far bit (``far_target``) and region index. The set is ``btb_set_of(start)`` and the tag
 ``btb_tag_of(start)``. Valid bits (4 per set) and the pseudo-LRU state (3 bits per set) sit in
-flops. A way hits when it is valid and its tag and context ID match. With several hits the lowest
-way is taken.
+flops, because way prediction reads them for the S1 set, and a training write for its own set, in
+the cycle of the access. A register file would need the S1 set a cycle ahead, at the end of the
+S1 loop. The S2 compare and the row returned to the update engine use copies of the valid bits of
+their set, which take every write to that set. A way hits when it is valid and its tag and context
+ID match. With several hits the lowest way is taken.
 
 The target of a slot is ``{start[38:21], offset}`` for a near slot and
 ``{region[index].upper, offset}`` for a far slot. A far slot whose region entry holds a different
@@ -466,7 +469,14 @@ changes the entry is already seen, and an entry that is no longer valid is not c
 
 Each block in flight has a loop record: valid, entry index, slot, and the speculative counts before
 and after the block. The speculative count of entry e is the count after the block of the youngest
-surviving block whose record names e, or else the committed ``iter`` of e. At S3, the count
+surviving block whose record names e, or else the committed ``iter`` of e. The counts of every
+entry are kept in flops and updated in the cycle of each record write, retire and flush. A record
+stores the count before its block and the ID of the next older kept record of its entry (its
+prior record), whose count after equals that count, so the count after is not stored. At a flush,
+an entry whose records the flush removes or rewrites takes the count before the oldest of those
+blocks, or the committed ``iter`` when that record has no prior record left, so no surviving record
+is searched. A rewritten record that stays kept then sets its entry as any record write does. At
+S3, the count
 ``spec`` of the matched entry is read as it stands at the start of the S3 cycle. The loop
 direction is ``!dir`` when ``spec`` equals ``trip``, else ``dir``. When the entry is confident and
 ``CTRL.LOOP`` is set, the loop direction replaces the TAGE direction of the slot (loop ``used``).
@@ -720,8 +730,10 @@ returned, because the update engine captures whole rows. A predicted-way read is
 the predicted way was the only valid way at the start of the S1 cycle, and a read of an empty set
 is not made and not returned. The response to a second read joins it with the first read. It
 holds the ways of the second read, the way of a write in either read cycle, and the first read's data
-for the other ways. Such a row holds the current data of every way valid at the start of the
-response cycle. A context
+for the other ways. The macros of those other ways still hold their first read, because a macro
+keeps its output until its next read, and only a write bypassed into the first read is kept in a
+register. Such a row holds the current data of every way valid at the start of the response
+cycle. A context
 sweep only clears valid bits of an ID that no queued update carries, so a row captured before it
 stays usable after it.
 
