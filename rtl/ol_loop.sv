@@ -311,8 +311,11 @@ module ol_loop
     s3_record.kept = s3_settled.kept;
   end
 
-  // Rewrite the record of a block that a flush keeps
+  // Settle the record of a block that a flush keeps
+  // Only the fields that settle the slot are read from the record.
+  /* verilator lint_off UNUSEDSIGNAL */
   loop_record_t flush_record;
+  /* verilator lint_on UNUSEDSIGNAL */
   settled_t flush_settled;
 
   always_comb begin
@@ -326,25 +329,27 @@ module ol_loop
       flush_i.hist_bits,
       table_q[flush_record.idx].dir
     );
-    flush_record.kept = flush_settled.kept;
   end
 
-  // Select the one record written this cycle
+  // Select the one record written this cycle, its entry and the count after its block
   logic write_valid;
   ftq_idx_t write_idx;
-  loop_record_t write_record;
+  logic write_kept;
+  loop_idx_t write_entry;
   loop_count_t write_after;
 
   always_comb begin
-    write_valid  = 1'b0;
-    write_idx    = flush_idx;
-    write_record = flush_record;
-    write_after  = flush_settled.count;
+    write_valid = 1'b0;
+    write_idx   = flush_idx;
+    write_kept  = flush_record.valid && flush_settled.kept;
+    write_entry = flush_record.idx;
+    write_after = flush_settled.count;
     if (s3_fire) begin
-      write_valid  = 1'b1;
-      write_idx    = s3_id_i[FtqIdxBits-1:0];
-      write_record = s3_record;
-      write_after  = s3_settled.count;
+      write_valid = 1'b1;
+      write_idx   = s3_id_i[FtqIdxBits-1:0];
+      write_kept  = s3_record.valid && s3_record.kept;
+      write_entry = s3_record.idx;
+      write_after = s3_settled.count;
     end else if (flush_keeps) begin
       write_valid = 1'b1;
     end
@@ -361,11 +366,14 @@ module ol_loop
     end
   end
 
+  // A flush rewrite changes only the kept bit of its record.
   always_comb begin
     record_d = record_q;
     for (int i = 0; i < Records; i++) begin
-      if (write_valid && write_idx == ftq_idx_t'(i)) begin
-        record_d[i] = write_record;
+      if (s3_fire && s3_id_i[FtqIdxBits-1:0] == ftq_idx_t'(i)) begin
+        record_d[i] = s3_record;
+      end else if (flush_keeps && flush_idx == ftq_idx_t'(i)) begin
+        record_d[i].kept = flush_settled.kept;
       end
       if (retire_valid_i && record_d[i].prior_id == retire_id_i) begin
         record_d[i].prior_valid = 1'b0;
@@ -528,12 +536,11 @@ module ol_loop
   // A record written in a cycle where its own block retires is dropped with it.
   logic write_counts;
 
-  assign write_counts = write_valid && write_record.valid && write_record.kept &&
-      !(retire_valid_i && retire_idx == write_idx);
+  assign write_counts = write_valid && write_kept && !(retire_valid_i && retire_idx == write_idx);
 
   always_comb begin
     for (int e = 0; e < Entries; e++) begin
-      if (write_counts && write_record.idx == loop_idx_t'(e)) begin
+      if (write_counts && write_entry == loop_idx_t'(e)) begin
         spec_d[e] = write_after;
       end else if (flush_i.valid && restored[e]) begin
         spec_d[e] = restored_prior[e] ? restored_count[e] : table_d[e].iter;
