@@ -155,6 +155,7 @@ module ol_loop
   logic rd_dir;
   loop_count_t rd_trip;
   loop_count_t rd_spec;
+  logic rd_at_trip;
   logic s3_hit_q;
   loop_idx_t s3_idx_q;
   logic s3_slot_q;
@@ -183,7 +184,7 @@ module ol_loop
         s3_slot_q      <= rd_match[0] == '0;
         s3_confident_q <= rd_confident;
         s3_dir_q       <= rd_dir;
-        s3_rsp_dir_q   <= rd_spec == rd_trip ? !rd_dir : rd_dir;
+        s3_rsp_dir_q   <= rd_at_trip ? !rd_dir : rd_dir;
         s3_spec_q      <= rd_spec;
         s3_trip_q      <= rd_trip;
       end
@@ -552,17 +553,64 @@ module ol_loop
     end
   end
 
-  // Read the S2 match from the next table and counts
+  // Read the S2 match from the next table
+  loop_count_t rd_iter;
+  loop_count_t rd_spec_kept;
+  logic rd_named;
+
   always_comb begin
     rd_confident = 1'b0;
     rd_dir = 1'b0;
     rd_trip = '0;
-    rd_spec = '0;
+    rd_iter = '0;
+    rd_spec_kept = '0;
+    rd_named = 1'b0;
     for (int e = 0; e < Entries; e++) begin
       rd_confident = rd_confident | (rd_pick[e] && table_d[e].valid && table_d[e].conf == ConfMax);
       rd_dir = rd_dir | (rd_pick[e] && table_d[e].dir);
       rd_trip = rd_trip | (rd_pick[e] ? table_d[e].trip : '0);
-      rd_spec = rd_spec | (rd_pick[e] ? spec_d[e] : '0);
+      rd_iter = rd_iter | (rd_pick[e] ? table_d[e].iter : '0);
+      rd_spec_kept = rd_spec_kept | (rd_pick[e] ? spec_q[e] : '0);
+      rd_named = rd_named | (rd_pick[e] && named[e]);
+    end
+  end
+
+  // Form the S2 match's next count and its trip compare
+  // The restore is formed once more for the matched entry alone, with each record's count compared
+  // with the trip count ahead of the flush. Taking the count from the next counts instead would put
+  // a 32-way select and the compare after the flush, which arrives late.
+  logic [Records-1:0] rd_records;
+  logic [Records-1:0] rd_records_at_trip;
+  logic rd_restored;
+  logic rd_restored_prior;
+  loop_count_t rd_restored_count;
+  logic rd_restored_at_trip;
+
+  always_comb begin
+    for (int i = 0; i < Records; i++) begin
+      rd_records[i] = record_q[i].idx == rd_idx;
+      rd_records_at_trip[i] = record_q[i].count_before == rd_trip;
+    end
+    rd_restored = |(restores & rd_records);
+    rd_restored_prior = |(restores & prior_live & rd_records);
+    rd_restored_at_trip = |(restores & prior_live & rd_records & rd_records_at_trip);
+    rd_restored_count = '0;
+    for (int i = 0; i < Records; i++) begin
+      rd_restored_count = rd_restored_count |
+          (restores[i] && prior_live[i] && rd_records[i] ? record_q[i].count_before : '0);
+    end
+    if (write_counts && write_entry == rd_idx) begin
+      rd_spec = write_after;
+      rd_at_trip = write_after == rd_trip;
+    end else if (flush_i.valid && rd_restored) begin
+      rd_spec = rd_restored_prior ? rd_restored_count : rd_iter;
+      rd_at_trip = rd_restored_prior ? rd_restored_at_trip : rd_iter == rd_trip;
+    end else if (rd_named) begin
+      rd_spec = rd_spec_kept;
+      rd_at_trip = rd_spec_kept == rd_trip;
+    end else begin
+      rd_spec = rd_iter;
+      rd_at_trip = rd_iter == rd_trip;
     end
   end
 
