@@ -71,6 +71,7 @@ module ol_loop
   } settled_t;
 
   typedef loop_record_t [Records-1:0] record_array_t;
+  typedef logic [Records-1:0] record_mask_t;
   typedef loop_entry_t [Entries-1:0] table_array_t;
   typedef loop_count_t [Entries-1:0] count_array_t;
 
@@ -80,14 +81,14 @@ module ol_loop
   endfunction
 
   // Decide whether a record's slot survives a block outcome, and its count after the block
-  function automatic settled_t settle(parcel_t pos, logic conds_before, loop_count_t count_before,
+  function automatic settled_t settle(parcel_t pos, logic conds_before, loop_count_t count_next,
                                       blk_len_t len, logic [1:0] hist_cnt, logic [1:0] hist_bits,
                                       logic dir);
     settled_t settled;
     logic outcome;
     settled.kept = blk_len_t'(pos) < len && 2'(conds_before) < hist_cnt;
     outcome = hist_bits[conds_before];
-    settled.count = outcome == dir ? count_up(count_before) : '0;
+    settled.count = outcome == dir ? count_next : '0;
     return settled;
   endfunction
 
@@ -213,16 +214,22 @@ module ol_loop
   assign flush_keeps = flush_i.valid && !flush_i.whole;
   assign retire_idx  = retire_id_i[FtqIdxBits-1:0];
 
-  // Place every record and its prior record against the flushed block
+  // Place every record against the flushed block
+  // The flushed index is decoded once and each record reads its own bits of the decode, which keeps
+  // the fanout of the late flush ID low.
+  logic [Records-1:0] flush_at;
+  logic [Records-1:0] flush_above;
   logic [Records-1:0] younger;
   logic [Records-1:0] at_flush;
-  logic [Records-1:0] prior_at_flush;
+
+  assign flush_at = record_mask_t'(1) << flush_idx;
 
   always_comb begin
     for (int i = 0; i < Records; i++) begin
-      younger[i] = ftq_id_younger({record_q[i].wrap, ftq_idx_t'(i)}, flush_i.id);
-      at_flush[i] = younger[i] || ftq_idx_t'(i) == flush_idx;
-      prior_at_flush[i] = !ftq_id_younger(flush_i.id, record_q[i].prior_id);
+      flush_above[i] = ftq_idx_t'(i) > flush_idx;
+      younger[i] = flush_above[i] ? record_q[i].wrap == flush_i.id[FtqIdxBits] :
+          !flush_at[i] && record_q[i].wrap != flush_i.id[FtqIdxBits];
+      at_flush[i] = flush_at[i] || younger[i];
     end
   end
 
@@ -236,6 +243,17 @@ module ol_loop
           !(retire_valid_i && retire_idx == ftq_idx_t'(i));
       prior_live[i] = record_q[i].prior_valid &&
           !(retire_valid_i && record_q[i].prior_id == retire_id_i);
+    end
+  end
+
+  // Place the prior record of every record against the flushed block
+  // A prior record that stays live is a valid record at its own index, so it reads the placement of
+  // that record.
+  logic [Records-1:0] prior_at_flush;
+
+  always_comb begin
+    for (int i = 0; i < Records; i++) begin
+      prior_at_flush[i] = |(at_flush & (record_mask_t'(1) << record_q[i].prior_id[FtqIdxBits-1:0]));
     end
   end
 
@@ -292,7 +310,9 @@ module ol_loop
       s3_settled = settle(
         s3_record.pos,
         s3_record.conds_before,
-        s3_record.count_before,
+        count_up(
+          s3_record.count_before
+        ),
         flush_i.cut,
         flush_i.hist_cnt,
         flush_i.hist_bits,
@@ -302,7 +322,9 @@ module ol_loop
       s3_settled = settle(
         s3_record.pos,
         s3_record.conds_before,
-        s3_record.count_before,
+        count_up(
+          s3_record.count_before
+        ),
         s3_pred_i.len,
         s3_pred_i.hist_cnt,
         s3_pred_i.hist_bits,
@@ -313,22 +335,45 @@ module ol_loop
   end
 
   // Settle the record of a block that a flush keeps
-  // Only the fields that settle the slot are read from the record.
-  /* verilator lint_off UNUSEDSIGNAL */
-  loop_record_t flush_record;
-  /* verilator lint_on UNUSEDSIGNAL */
+  // Each record's entry direction and next count are formed ahead of the flush, so that the flush
+  // only selects them.
+  logic [Records-1:0] record_dir;
+  loop_count_t [Records-1:0] record_next;
+  logic flush_valid_record;
+  loop_idx_t flush_entry;
+  parcel_t flush_pos;
+  logic flush_conds_before;
+  loop_count_t flush_next;
+  logic flush_dir;
   settled_t flush_settled;
 
   always_comb begin
-    flush_record = record_q[flush_idx];
+    for (int i = 0; i < Records; i++) begin
+      record_dir[i]  = table_q[record_q[i].idx].dir;
+      record_next[i] = count_up(record_q[i].count_before);
+    end
+    flush_valid_record = 1'b0;
+    flush_entry = '0;
+    flush_pos = '0;
+    flush_conds_before = 1'b0;
+    flush_next = '0;
+    flush_dir = 1'b0;
+    for (int i = 0; i < Records; i++) begin
+      flush_valid_record = flush_valid_record | (flush_at[i] && record_q[i].valid);
+      flush_entry = flush_entry | (flush_at[i] ? record_q[i].idx : '0);
+      flush_pos = flush_pos | (flush_at[i] ? record_q[i].pos : '0);
+      flush_conds_before = flush_conds_before | (flush_at[i] && record_q[i].conds_before);
+      flush_next = flush_next | (flush_at[i] ? record_next[i] : '0);
+      flush_dir = flush_dir | (flush_at[i] && record_dir[i]);
+    end
     flush_settled = settle(
-      flush_record.pos,
-      flush_record.conds_before,
-      flush_record.count_before,
+      flush_pos,
+      flush_conds_before,
+      flush_next,
       flush_i.cut,
       flush_i.hist_cnt,
       flush_i.hist_bits,
-      table_q[flush_record.idx].dir
+      flush_dir
     );
   end
 
@@ -342,8 +387,8 @@ module ol_loop
   always_comb begin
     write_valid = 1'b0;
     write_idx   = flush_idx;
-    write_kept  = flush_record.valid && flush_settled.kept;
-    write_entry = flush_record.idx;
+    write_kept  = flush_valid_record && flush_settled.kept;
+    write_entry = flush_entry;
     write_after = flush_settled.count;
     if (s3_fire) begin
       write_valid = 1'b1;
@@ -362,7 +407,7 @@ module ol_loop
 
   always_comb begin
     for (int i = 0; i < Records; i++) begin
-      removed[i] = flush_i.valid && (younger[i] || (flush_i.whole && ftq_idx_t'(i) == flush_idx));
+      removed[i] = flush_i.valid && (younger[i] || (flush_i.whole && flush_at[i]));
       removed[i] = removed[i] || (retire_valid_i && ftq_idx_t'(i) == retire_idx);
     end
   end
@@ -373,7 +418,7 @@ module ol_loop
     for (int i = 0; i < Records; i++) begin
       if (s3_fire && s3_id_i[FtqIdxBits-1:0] == ftq_idx_t'(i)) begin
         record_d[i] = s3_record;
-      end else if (flush_keeps && flush_idx == ftq_idx_t'(i)) begin
+      end else if (flush_keeps && flush_at[i]) begin
         record_d[i].kept = flush_settled.kept;
       end
       if (retire_valid_i && record_d[i].prior_id == retire_id_i) begin
