@@ -50,8 +50,9 @@ module ol_loop
   // The record keeps the count before its block and a link to the next older kept record of its
   // entry, whose count after equals it. A flush then restores an entry from the oldest record it
   // removes, with no search of the surviving records. The slot position, the count of conditional
-  // slots before it and the wrap bit are copies of what the FTQ holds, kept here because the flush
-  // carries only the cut and the history bits.
+  // slots before it and the wrap bit are copies of what the FTQ holds. They stay here because the
+  // flush carries only the cut and the history bits, and the wrap bit places a record against the
+  // flush ID without the FTQ head pointer.
   typedef struct packed {
     logic        valid;
     logic        wrap;
