@@ -269,3 +269,47 @@ their macros like prediction reads. That kept the two settings equal but slowed 
      - Medium
      - The text now frees places in queue order, which per-array queue order needs without a collapsing queue.
      - ``make formal`` (drop rule), ``test-unit-update`` (no early drop)
+
+Register-file storage and the timing structure
+----------------------------------------------
+
+The move of the FTQ and update-queue storage into one-read, one-write register files, the
+loop-record restore from the oldest removed record, and the timing structure of the prediction
+pipeline (the S4 override decided from registered inputs, the return stack taking its redirects
+ahead of the FTQ's flush select, split event counters) were reviewed the same way, from the
+documents alone. The S4 decision, the return-stack priority, the counter read with a carry on its
+way, the loop restore across two consecutive flushes and the next-address write port held up in
+every case worked through. The faults and gaps found are these.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 8 36 16
+
+   * - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - S1. A list of the update engine holds exactly five updates, all in flops. The oldest leaves in the cycle a new update for that array arrives, and the text said that every update is written to the register file and the sixth is read from it in that cycle, which returns the row before the write.
+     - High as written
+     - The text now says that an update whose place after the cycle's completion falls among the five oldest goes straight into the flops and never into the file, so the row read for the sixth was always written at least a cycle earlier. The design already did this.
+     - ``test-unit-update`` (full-list phase), ``make formal`` at a queue of 4
+   * - S2. A loop entry's older record retires in the cycle a flush removes its younger record. Restoring from the removed record's count before its block gives the count after the retiring block, while the committed count in that cycle is still the one before its training.
+     - Medium
+     - The restore is checked against the previous search of the surviving records by an assertion in every simulation. The order of retire, flush repair and record write within one cycle is not yet stated in the text (known issues).
+     - ``test-unit-sc-loop`` and top-level runs, by the assertion. No directed case yet
+   * - S3. While a locked loop replays and no block retires, ten FTQ register files are still read in every cycle although no reader can use the row.
+     - Low
+     - Every file has a read enable from early terms (request port free with a block waiting, hint pending, the announced view block live and final, next head complete), with assertions that a used row was read.
+     - ``test-unit-ftq`` (reads per cycle and read assertions), byte-identical top-level logs
+   * - S4. The retire cycle, the cycle each FTQ file is written, the clearing of an entry's outcome flags, the view port's IDs, the read addresses in a flush cycle, and the contents of an unwritten row after reset were not stated, and the FTQ relied on a resolution arriving before its commit, which no back-end rule said.
+     - Medium
+     - Each is stated in the FTQ storage section. Back-end rule 1 now covers lanes taken in the redirect's cycle and the next, and rule 4 (a resolution arrives before its commit) is added with its assertion. The contiguity check is qualified with a live previous block.
+     - ``ResolveBeforeCommit_A`` and the FTQ read assertions in every test
+   * - S5. A ``COUNT_CLEAR`` write meets a carry still on its way to the high part of a counter.
+     - Low
+     - The clear drops the carry with both parts, as the text now says.
+     - No directed case
+   * - S6. In a way miss, a training write lands on the predicted way of the block's set during the first S2 cycle. The second S2 cycle takes the ways it does not read again from the macros' held outputs, which a macro whose output follows a write would change.
+     - Low
+     - ``ol_sram_sp`` holds its output from one read to the next, through writes, and the BTB keeps in a register only a write that was bypassed into the first read. A new macro behind the wrapper must keep that hold.
+     - ``test-unit-btb``, way-miss runs against the model

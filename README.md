@@ -86,6 +86,10 @@ These run in the top-level tests today.
   current row from any prediction read of it, writes in a free cycle or in the cycle prediction
   reads the same row, suppresses silent writes, and loses no neighbouring counter. A starvation
   hold bounds the wait of an update whose row is never read.
+- Queue storage in one-read, one-write register files: the FTQ keeps the fields that only fetch,
+  the view or retirement read in files read a cycle ahead, each with a read enable, and each array
+  of the update engine keeps its queued updates in its own file with only the five oldest in
+  flops.
 - CSR port with per-structure enables, flush commands and 64-bit event counters. The C header is
   `include/ol_bpu_regs.h`.
 - Clock gating: `ol_ctl` opens the clock of each structure (micro-BTB, BTB, direction tables,
@@ -99,22 +103,23 @@ These run in the top-level tests today.
 
 | Command | What it does |
 | --- | --- |
-| `make lint test elab formal mutants` | The checks that CI runs: Verilator `-Wall` and slang, unit and top-level tests, Yosys elaboration, the SymbiYosys proofs, and the planted test bugs of `dv/mutants/mutants.tsv`, each applied to a copy and run against its test |
-| `make perf` | Throughput, accuracy and array reads of the full programs, printed against the targets |
+| `make lint test elab formal mutants coverage` | The checks that CI runs: Verilator `-Wall` and slang, unit and top-level tests, Yosys elaboration, the SymbiYosys proofs, the planted test bugs of `dv/mutants/mutants.tsv` (each applied to a copy and run against its test), and line, branch and cover-point coverage against its goals |
+| `make perf` | Throughput, accuracy, the worst conditional branches and array reads of the full programs, printed against the targets |
+| `make perf-bound` | Accuracy of a trace-driven run of the predictor algorithms at the design's sizes and at an idealized size, beside the `make perf` figures (outside CI) |
 | `make test-filter` | Every program with lookup filtering on and off, which must differ only in the read counters |
-| `make coverage` | Line, branch and cover-point coverage of the tests |
-| `make formal` | SymbiYosys proofs of the update queue at a depth of 4, with a summary of results and times |
 | `make synth` | ASAP7 synthesis of the whole design and timing at the WC and BC corners |
 | `make synth-units` | The same synthesis and timing for each unit alone, with standard cells by unit |
-| `make pnr` | Stock OpenROAD flow unit by unit to a routed layout (hours, outside CI) |
+| `make budgets` | Port budgets of each unit from the whole-design netlist of `make synth` |
+| `make pnr` | Stock OpenROAD flow: each unit hardened from its own configuration and budgets, then the top with the units as blocks (hours, outside CI) |
+| `make gate` | Gate-level check of synthesized units against their RTL, and reset from unknown state in Icarus (outside CI) |
 | `make programs` | Builds the test programs and records their committed paths |
 
-The test command is `make lint test elab formal mutants`. The tools are Verilator 5.052, slang,
-Yosys with `read_slang`, SymbiYosys, and `gcc-riscv64-unknown-elf`, `qemu-user` and `ccache` from
-Debian, which `.ci/run` installs. `make test` runs its targets side by side, and `JOBS` sets how many builds and harness
-runs go at once across all of them and defaults to the number of cores. `make mutants` runs half
-as many rows at a time, and `MUTANT_ROWS` (for example `MUTANT_ROWS="m001 m019"`) limits it to the
-rows you name.
+The test command is `make lint test elab formal mutants coverage`. The tools are Verilator 5.052,
+slang, Yosys with `read_slang`, SymbiYosys, and `gcc-riscv64-unknown-elf`, `qemu-user` and
+`ccache` from Debian, which `.ci/run` installs. `make test` and `make coverage` run their targets
+side by side, and `JOBS` sets how many builds and runs go at once and defaults to the number of
+cores. `make mutants` runs half as many rows at a time, and `MUTANT_ROWS` (for example
+`MUTANT_ROWS="m001 m019"`) limits it to the rows you name.
 
 The committed path of each test program is recorded with QEMU's riscv64 user-mode emulator
 (`qemu-riscv64 -one-insn-per-tb -d exec,nochain`). QEMU stands in for Spike because Spike is not
@@ -125,8 +130,9 @@ served by the package registries that the project installs from.
 | Document | Contents |
 | --- | --- |
 | `doc/interface.rst` | Ports, transfer rules, back-end rules, registers, reset |
-| `doc/microarchitecture.rst` | Algorithms and timing that decide every prediction |
-| `doc/verification.rst` | Harness, reference model, tests and cover points |
+| `doc/microarchitecture.rst` | Algorithms, storage and timing that decide every prediction |
+| `doc/verification.rst` | Harness, reference model, tests, proofs, cover points and planted test bugs |
+| `doc/physical.rst` | Partition, port budgets and flow settings of the layout |
 | `doc/design_review.rst` | Review findings, fixes and covering tests |
 
 ## Measured results
@@ -141,6 +147,7 @@ hold. Drops are updates lost at a full update queue.
 | --- | --- | --- | --- | --- | --- | --- |
 | straight | 3.93 | 3.94 | no conditionals | 100% | 100% | 0 of 6 |
 | shortloop | 2.42 | 3.66 | 95.36% (152 misses) | 100% | 100% | 3 of 12,296 |
+| ubtbloop (loop buffer off) | 3.91 | 3.97 | 100.00% (2 misses) | 100% | 100% | 230 of 56,176 |
 | lockloop | 3.99 | 4.00 | 99.99% (1 miss) | 100% | 100% | 0 of 2,187 |
 | interp | 0.77 | 0.98 | 98.51% (225 misses) | 100% | 100% | 0 of 32,623 |
 | tree | 0.67 | 1.25 | 83.70% (6,134 misses) | 100% | 100% | 0 of 33,914 |
@@ -157,107 +164,121 @@ hold. Drops are updates lost at a full update queue.
 | Target (requirements) | Measured | Make target | Status |
 | --- | --- | --- | --- |
 | 3.5 instructions per cycle on straight-line code | 3.93 (3.94 away from redirects), also with way prediction | `make perf` | met |
-| 3.5 instructions per cycle on micro-BTB loops | 3.66 away from redirects, 2.42 over the run | `make perf` | met only away from redirects |
+| 3.5 instructions per cycle on loops resident in the micro-BTB | ubtbloop with the loop buffer off, 4.00 after the warmup (3.91 over the whole run). shortloop, whose 96 loops each run once, gives 3.66 away from redirects and 2.42 over the run | `make perf` | met |
 | 3.5 instructions per cycle with the loop buffer locked | lockloop 4.00 while the loop buffer delivers, 3.99 over the run, 86.7% of its instructions from the loop buffer | `make perf` | met |
-| 96% conditional accuracy per workload | 3 of 13 workloads below: tree 83.70%, sort 83.28%, hash 92.01% | `make perf` | not met, see known issues |
+| 96% conditional accuracy per workload | 3 of 14 workloads below: tree 83.70%, sort 83.28%, hash 92.01% | `make perf` | not met, see known issues |
 | 99% return targets within 32 levels | 100% | `make perf` | met |
 | 30% fewer array reads per retired instruction on the fixed-point loop kernels with the loop buffer and filters, at unchanged accuracy | qmac 2.374 to 0.432 reads (81.8% fewer) with 1 and 1 misses after the warmup, fir 2.393 to 0.992 (58.6% fewer) with 135 and 133 misses | `make perf` | met on qmac, on fir with 2 fewer misses instead of the same, see known issues |
 | BTB reads per block lower with way prediction | straight 3.963 to 0.008, dense 1.353 to 0.011, no way miss | `make perf` | met |
 
+`make perf` also lists the ten conditional branches with the most misses after the warmup in each
+program. `make perf-bound` runs the model's predictor code over each program's committed path,
+trained at once, at the design's sizes and with six 64K-entry tables, 16-bit tags and histories up
+to 640 bits, and gives these figures for the programs below the target.
+
+| Program | `make perf` | Trace run, design sizes | Trace run, idealized | Worst branches |
+| --- | --- | --- | --- | --- |
+| tree | 83.70% | 83.62% | 84.03% | `find` (tree.c:74), the left or right step on a random key, 42.9% of the misses, then the key compares of `insert` and `height` |
+| sort | 83.28% | 83.21% | 83.81% | the partition scans of `quick_sort` (sort.c:33 to 38) and the swap compare of `bubble_sort` (sort.c:56) on random data |
+| hash | 92.01% | 92.04% | 92.02% | the probe loop of `probe` (hash.c:39 and 40), whose chain length follows random keys |
+
 Verification (`make test`): the reference model matches every prediction, override, flush,
 update, training write, silent completion, loop count, corrector threshold, loop-buffer replay
-and way-miss hold bit for bit, and the delivered stream equals the recorded path, in 64 random
-runs (16 programs, 4 seeds) and 52 directed runs, of which `loop_trip` on `loopexit_short`,
+and way-miss hold bit for bit, and the delivered stream equals the recorded path, in 68 random
+runs (17 programs, 4 seeds) and 53 directed runs, of which `loop_trip` on `loopexit_short`,
 `lpbuf_mid_redirect` on `qmac_short` and `lpbuf_fencei` on `lpfence` fail as known issues. In runs
 without fetch faults the model also requires every replayed block of a kept capture to be served.
-`make test-filter` runs 20 programs with lookup filtering on and off, with way prediction off and
-on, and all 40 pairs give the same stream, misses, S1 cycles and training writes. The unit tests
-of `ol_btb`, `ol_ftq`, `ol_pred_lpbuf`, `ol_lpbuf`, `ol_pred_s2`, `ol_predec`, `ol_ras` with
-`ol_hist`, `ol_update`, `ol_tage`, `ol_sc_loop`, the boundary registers and the context reclaim
-pass. `make formal` proves the update queue's ordering, drop rule and completion rules by
-induction at a queue of 4 in about a minute. `make mutants` (part of CI): of the 45 planted test bugs, 38 are killed, 3 are
-equivalent (m020 by eqy on an earlier revision, m043 and m048 by SymbiYosys proofs from reset), 2
-are waived with reasons (m017, m018) and 2 survive as open known issues (m051, m053). Six rows were
-drawn this time from `ol_pred_lpbuf`, `ol_lpbuf`, `ol_btb`, `ol_tage_table`, `ol_sc` and
-`ol_ittage`, and m046 left the table because its line is gone. The local `.ci/run` on a clean
-clone with an empty HOME took 14 minutes, against the ten-minute aim.
+`make test-filter` runs 21 programs with lookup filtering on and off, with way prediction off and
+on, and all 42 pairs give the same stream, misses, S1 cycles and training writes. The unit tests
+of `ol_btb`, `ol_ftq`, `ol_ittage`, `ol_pred_lpbuf`, `ol_lpbuf`, `ol_pred_s2`, `ol_predec`, `ol_ras`
+with `ol_hist`, `ol_update`, `ol_tage`, `ol_sc_loop`, the boundary registers and the context reclaim
+pass. These figures come from `make test` on the revision before the BTB and loop-record rewrite,
+and the local CI run below on this revision.
 
-Coverage (`make coverage`, 678 s at `JOBS=3`): 97.7% of lines and 97.9% of branches over every
-test target, against the 90% goal, with four exclusions, each with its reason in
-`dv/coverage/exclusions`. 37 of 40 cover points are hit, one is waived with its reason and two are
-never hit (known issues). Figures by unit are in `doc/verification.rst`.
+`make formal` (part of CI) proves in 21 tasks:
 
-Synthesis figures by unit come from `make synth-units` on an earlier revision, before lookup
-filtering, way prediction, the loop buffer, clock gating and the registered S3 loop result were
-added: ASAP7, 2,500 ps clock, setup at
-the slow corner (WC) and hold at the fast corner (BC), before placement with ideal clocks. Each
-unit is synthesized alone with the configuration and constraints of the whole design, so the SDC's
-750 ps input and output delays apply to the unit's own ports. "All paths" therefore includes
-paths from a unit input to a unit output, which in the whole design run through the neighbouring
-units, and "registers and macros" covers the paths that start and end inside the unit. The cells
-are standard cells, without the macros.
+- the update queue's ordering, drop rule and completion rules, complete by induction at a queue
+  of 4;
+- the FTQ at 4 entries, complete by induction: allocation and retirement in order, each entry
+  retired once and only when final, the count and pointers consistent, the flush priority of back
+  end, decode, S4 and S3, and fetch requests and responses in order, once per block;
+- the progress bound of 22 cycles for each array of the update engine, bounded at 28 cycles from
+  reset.
 
-| Unit | Cells | Macros | WC setup slack, all paths | WC setup slack, registers and macros | BC hold slack |
-| --- | ---: | ---: | ---: | ---: | ---: |
-| `ol_backend_reg` | 801 | 0 | 943.6 ps | 2,341.2 ps | 55.5 ps |
-| `ol_btb` | 57,115 | 16 | -80.4 ps | 1,086.5 ps | 48.8 ps |
-| `ol_ctl` | 12,988 | 0 | 859.5 ps | 1,493.1 ps | 35.9 ps |
-| `ol_ftq` | 62,102 | 14 | -293.6 ps | 1,047.5 ps | 36.0 ps |
-| `ol_hist` | 18,076 | 6 | 143.2 ps | 1,421.2 ps | 11.4 ps |
-| `ol_ittage` | 2,558 | 3 | 542.4 ps | 1,906.7 ps | 41.5 ps |
-| `ol_lpbuf` | 40,261 | 0 | 440.8 ps | 1,099.5 ps | 51.1 ps |
-| `ol_pred` | 12,042 | 0 | 218.5 ps | 1,674.4 ps | 50.2 ps |
-| `ol_predec` | 26,303 | 0 | 99.3 ps | 867.3 ps | 38.4 ps |
-| `ol_ras` | 38,203 | 0 | 183.8 ps | 920.4 ps | 39.3 ps |
-| `ol_sc_loop` | 43,240 | 1 | -422.3 ps | 1,079.4 ps | 36.9 ps |
-| `ol_tage` | 7,683 | 14 | 266.3 ps | 2,062.0 ps | 38.2 ps |
-| `ol_ubtb` | 25,639 | 0 | 407.8 ps | 1,419.4 ps | 50.8 ps |
-| `ol_update` | 89,347 | 0 | 157.5 ps | 823.3 ps | 39.0 ps |
-| Sum of the units | 436,358 | 54 | | | |
+The instruction-buffer checker (order, count, nothing lost or duplicated, flush) runs as
+assertions in every top-level test, but its proof did not finish (known issues).
 
-Every path between registers and macros meets setup and hold inside every unit. The three failing
-unit paths are port-to-port paths, and the paths that cross units fail, as listed under known
-issues. `ol_update` went from 102,431 to 89,347
-cells on this revision, with unchanged behaviour, because the BTB engine no longer rewrites a row
-copy that it drops and the indirect tables share one copy of each update's context and target.
-`ol_ftq` went from 65,290 to 62,102 cells, because it reads the retiring entry through a one-hot
-head pointer.
-A unit run takes between 1 and 20 minutes on two cores, and all units take about 105 minutes.
-Most cells sit in the flop-based queues and records: the update engine's 16 queued updates with
-their row copies (`ol_update`), the FTQ entries and their read ports (`ol_ftq`), the BTB's valid,
-pseudo-LRU and way-read registers (`ol_btb`), the loop entries and per-block loop records
-(`ol_sc_loop`), the instruction buffer (`ol_lpbuf`) and the per-block return-stack records
-(`ol_ras`).
+`make mutants` (part of CI): of the 51 planted test bugs, 44 are killed, 5 are equivalent (m020 by
+eqy on an earlier revision, m043, m048 and m051 by SymbiYosys proofs from reset, m059 by eqy) and
+2 are waived with reasons (m017, m018). None is open. Rows m054 to m059 were drawn from the
+rewritten FTQ files.
 
-Two units were synthesized again on this revision's own changes. `ol_sc_loop`, which `make
-synth-units` can now time because the unit run gives its gated clock ports a clock, has 39,648
-cells, 45.8 ps of WC setup slack on all paths, 795.6 ps inside the unit and 36.9 ps of BC hold
-slack. `ol_ftq` has 64,584 cells, 979.0 ps inside the unit and 35.3 ps of BC hold slack, and fails
-one port-to-port path by 457.1 ps (known issues).
+Coverage (`make coverage`, part of CI): 97.7% of lines and 98.0% of branches, against the 90%
+goal, with every exclusion's reason in `dv/coverage/exclusions`. 38 of 40 cover points are hit.
+`StraddlingBranch_C` is excluded because a 32-bit slot at position 15 is never stored, and
+`UbtbS3Inval_C` (a micro-BTB entry invalidated at S3 on a BTB miss) is excluded because a
+SymbiYosys induction on `ol_ubtb` under the micro-BTB's inclusion rules proves it unreachable.
+`DecodeRule4_C` is hit by the `decode_last_parcel` case on the `falsehit` program.
 
-`make synth` of the whole design, run on this revision's RTL before the lock hold of the loop
-buffer was added, took 79 minutes and gave 468,687 standard cells and 54 macros, a worst setup
-slack of -144.2 ps over 339 failing endpoints and a worst hold slack of 48.4 ps at WC, and a worst
-setup slack of 984.2 ps and a worst hold slack of -1.6 ps at BC (known issues). The run on the
-revision before this one's RTL changes gave -115.2 ps over 146 endpoints, the best figure so far. Its report lists registers and macros by
-unit but not the other cells, because mapping keeps unit names only on registers and macros,
-which is why cells by unit come from `make synth-units`.
+### Area and timing
+
+Unit figures from `make synth-units`: ASAP7, 2,500 ps clock, setup at the slow corner (WC) and
+hold at the fast corner (BC), before placement with ideal clocks. Each unit is synthesized alone
+with the constraints of the whole design, so the 750 ps port delays apply to the unit's own
+ports, and "all paths" includes unit input to unit output paths that in the whole design run
+through neighbouring units. The cells are standard cells, without the macros.
+
+| Unit | Cells before | Cells now | Macros now | WC setup slack, all paths | WC setup slack, registers and macros | BC hold slack |
+| --- | ---: | ---: | ---: | ---: | ---: | ---: |
+| `ol_update` | 89,475 | 48,426 | 18 | 339.6 ps | 1,023.3 ps | 5.0 ps |
+| `ol_ftq` | 63,165 | 32,962 | 23 | -464.5 ps | 845.8 ps | 36.4 ps |
+| `ol_btb` | 67,801 | 47,906 | 16 | -220.6 ps | 1,145.7 ps | 38.0 ps |
+| `ol_sc_loop` | 39,968 | 39,579 | 1 | 251.6 ps | 1,086.5 ps | 37.3 ps |
+| `ol_ras` | 38,203 | 39,099 | 0 | 224.6 ps | 901.8 ps | 38.7 ps |
+| `ol_pred` | 12,042 | 26,766 | 0 | 142.4 ps | 1,531.2 ps | 36.3 ps |
+| `ol_ctl` | 12,988 | 13,305 | 0 | 580.6 ps | 1,596.1 ps | 32.1 ps |
+
+"Before" is the revision at the start of this work, except for `ol_ras`, `ol_pred` and `ol_ctl`,
+whose figures come from an earlier revision. Each unit was measured on its own branch just before
+it was merged. The other units were not re-measured: `ol_lpbuf` 40,261, `ol_predec` 26,303,
+`ol_ubtb` 25,639, `ol_hist` 18,076, `ol_tage` 7,683, `ol_ittage` 2,558 and `ol_backend_reg` 801
+cells on an earlier revision, every one below 50,000. The failing unit paths of `ol_ftq` and
+`ol_btb` are port to port and come from the unit run's port delays (known issues).
+
+The area came down by moving flop queues into register files (`ol_update`, `ol_ftq`), by cutting
+the BTB's read ports of its valid and pseudo-LRU state and expanding only the hit way, and by a
+loop-record restore that needs no search of the surviving records. The per-unit layout budgets of
+`make budgets` replace the blanket port delays for `make pnr`.
+
+`make synth` of the whole design at the start of this work gave 473,049 standard cells and 54
+macros, a worst setup slack of 15.0 ps with no failing endpoint at WC and a worst hold slack of
+-1.6 ps at BC (known issues), in 4,613 s. The same run with the earlier timing structure of the
+prediction pipeline (earlier override decisions, return-stack restore ahead of the flush select,
+split event counters), before the other changes of this revision, gave 470,597 cells, 370.1 ps of
+setup slack between registers and macros and three failing endpoints at WC, by up to -47.0 ps, on
+a CSR counter read into `ol_ctl`, which was then changed (known issues). This revision as a whole
+has not been through `make synth`.
 
 ## Known issues
 
 - Conditional accuracy is below the 96% target on tree (83.70%), sort (83.28%) and hash
-  (92.01%), measured by `make perf`. These programs branch on random data, which no history
-  predictor learns well.
-- Micro-BTB loops reach the 3.5 instructions per cycle target only away from redirects: shortloop
-  runs at 3.66 there and at 2.42 over the whole run (`make perf`).
+  (92.01%), measured by `make perf`. The idealized trace run of `make perf-bound` reaches only
+  84.03%, 83.81% and 92.02%, so these programs lose less than 0.6 point to the design's sizes, and
+  their worst branches compare random keys and data. Candidate changes measured in the trace run
+  (allocating in two tables, an adaptive use-alt-on-new counter, other hashes, a fixed corrector
+  threshold, more rows) each move these three programs by less than 0.6 point. Allocating in two
+  tables raised dense by 4.2 points in the trace run, and is not built. The trace run is 1.8
+  points worse than the design on dense and 0.4 on loops, for a reason not yet found, so it is no
+  bound for those two.
 - The access target asks for the same conditional misses after the warmup with the loop buffer and
   filtering on and off. On fir they differ by two the other way: 133 with both on against 135 with
   both off (`make perf`), so the target is listed as not met on fir. Two attempts were made: queuing the
   updates of replayed blocks, which was measured and not adopted (reads rose and no miss was
   saved), and holding off a lock while a back-end redirect is pending, which is built and took fir
   from 138 to 133 misses. Replayed blocks still leave the tagged tables untrained, which is why the
-  counts differ.
-  qmac meets the target (81.8% fewer reads, 1 and 1 misses).
+  counts differ. qmac meets the target (81.8% fewer reads, 1 and 1 misses).
+- ubtbloop, which predicts one block per cycle for its whole run, drops 230 of 56,176 updates
+  (0.41%) at the full update queue (`make perf`).
 - `loop_trip` on `loopexit_short` (one loop branch run with trip counts 300 and 37 in turn, which
   the specified loop predictor cannot follow) sees 6 conditional misses after the warmup against
   2 allowed, and runs in `make test` as a known issue.
@@ -270,44 +291,55 @@ which is why cells by unit come from `make synth-units`.
   taken inside a replayed block reaches the BTB only after the lock ends.
 - The reference model takes the update queue's drop decisions from the trace instead of making
   them, so the drop rule is checked by `make formal` and `make test-unit-update` only.
-- The whole design misses timing. `make synth` on this revision's RTL before the lock hold gave
-  468,687 standard cells and 54 macros, a worst setup slack of -144.2 ps over 339 failing endpoints
-  at WC, and a worst hold slack of -1.6 ps at BC. The best figure so far, -115.2 ps over 146
-  endpoints, came from the revision before this one's RTL changes. The worst paths start at the
-  S3 stage register of `ol_pred` and run through the S3 override and the flush into the
-  return-stack restore (103 failing endpoints in `ol_ras`), and failing endpoints also lie in the
-  loop records of `ol_sc_loop` (221), the event counters of `ol_ctl` (13) and the loop storage
-  (2). Two fixes proposed for the flush paths are not made: giving `ol_ras` its back-end restore
-  before the FTQ's flush select, and deciding the S3 and S4 overrides earlier. The hold path is
-  the S4 metadata register driving the FTQ metadata macro's write data with no logic between,
-  left to hold repair after clock tree synthesis.
-- `make synth-units` fails one unit port-to-port path at WC, `ol_ftq` at -457.1 ps from the
-  back-end redirect input to the pushed return address of the flush. In the whole design both
-  redirect sources are registers and the path ends in a short select into `ol_ras`, and no such
-  endpoint fails in `make synth`, so the failure comes from the 750 ps port delays that the unit
-  run applies to its own ports. Unit figures for the other units were not re-measured this time.
+- This revision has not been through `make synth` of the whole design, so its timing and cell
+  count are not measured. The last whole-design figures are those above: 15.0 ps of WC setup slack
+  with no failing endpoint at the start of this work, and -47.0 ps on three CSR read endpoints of
+  `ol_ctl` with the new pipeline timing before the counter read was changed. The changed read was
+  timed only by `make synth-units` (`ol_ctl` 580.6 ps on all paths).
+- Hold at BC before clock tree synthesis fails by 1.6 ps in `make synth`, on a register that drives
+  a macro's write data with no logic between. The macro models give a flat 50 ps hold time
+  against a register's 48.4 ps clock-to-output delay with ideal clocks. No delay is added in the
+  RTL, because the margin depends on the clock arrival that clock tree synthesis gives the macro,
+  and the flow's hold repair after clock tree synthesis is expected to fix it. The new register
+  files add more such pins, and `make synth-units` shows 5.0 ps of hold slack in `ol_update`.
+- `make synth-units` fails unit port-to-port paths at WC in two units: `ol_ftq` by -464.5 ps from the
+  back-end ports through the redirect flush adder to the flush output, and `ol_btb` by -220.6 ps
+  from `rd_pc_i` to `read_count_o`. Both come from the 750 ps port delays on both ends of a unit
+  run. In the whole-design run at the start of this work no endpoint on these paths failed.
+- `make pnr` does not pass. No unit has met every check yet and the top has not been laid out.
+  `ol_ittage` routed with no unrouted net and no routing violation, but misses setup by -442.1 ps
+  at WC on paths that pass straight through the unit under the first budget rule (+294.5 ps setup
+  and -4.8 ps WC hold with the blanket delays). `ol_tage` stopped in global routing with 351
+  overflows after two attempts. `ol_hist` and `ol_ubtb` were still running and `ol_predec` and
+  `ol_lpbuf` were not started. `make budgets` can time only about 40% of the unit port bits,
+  because synthesis renames most unit boundary nets, and the others take the strictest budget of
+  their port or the blanket delays. See `doc/physical.rst`.
+- `make gate` passed on `ol_ctl` and `ol_tage` (reset from unknown state with every control output
+  known, and each unit test with identical output on RTL and netlist). The whole-design netlist
+  has not been simulated, because Icarus took more than 5 GB to compile it, and no top-level test
+  has run on a netlist.
+- The FTQ register files take their read addresses from the flush select, and an S3 or S4
+  override reaches the read enable of the view files through predecode's load. The read enables
+  cost 2,190 cells and 85 ps on the unit port-to-port path of `ol_ftq`.
+- No directed case covers a loop-count restore in the cycle in which the older record of the same
+  loop entry retires. The restore is compared with the previous record search by an assertion in
+  every simulation, but with `CTRL.LOOP` clear the two readings of the specification differ there.
 - Clock gating is coarser than one gate per array: the bimodal and tagged tables share one gate,
   and so do the BTB arrays and flops.
-- `make pnr` has not been run on this revision. It last routed `ol_tage` (bimodal only),
-  `ol_pred` and `ol_ctl` with positive slack on an earlier revision, and leaves out `ol_ftq` and
-  `ol_btb`, which have no reduced size.
-- `make formal` (part of CI) proves only the update queue, and the progress bound of 22 cycles is
-  checked in `make test-unit-update` only. The FTQ has no proof yet.
-- Coverage is not part of CI.
-- `make coverage` fails on its cover points only. No run hits `DecodeRule4_C` (a decode redirect
-  by predecode rule 4) or `UbtbS3Inval_C` (a micro-BTB entry invalidated at S3 on a BTB miss), so
-  `ol_ubtb` lines 251 and 252 are not covered either. Whether the inclusion rules of the micro-BTB make the S3
-  invalidation unreachable has not been worked out, so it is not excluded.
-- The mutants m051 (a reset value in `ol_tage_table`) and m053 (the data written into indirect-table
-  entries whose valid bit a sweep clears) survive with no test that kills them and no proof, and
-  stand in `dv/mutants/mutants.tsv` as open. A SymbiYosys proof of m051 failed its induction step,
-  and m053 needs an indirect-table testbench or a directed case that checks its silent writes.
-- The waived mutants m017 and m018 change reset values that no legal input can observe. The
-  equivalence proof of m020 was made on an earlier revision, and its re-run on the current
-  `ol_ras` did not finish within 25 minutes.
-- `ol_bpu` has 977 lines without comments and blank lines, nearly all of them declarations and one
-  port connection per line, and was not split. Every other module is below about 600 lines of
-  logic.
+- The instruction-buffer proof did not finish with any solver (no induction or bounded check past
+  cycle 3 within 300 s), so it is not in `make formal`. The progress bound is proved only for waits
+  that start within the first two possible cycles of a 28-cycle trace. The FTQ proof does not
+  prove whether a retiring entry needs an update.
+- No mutant rows have been drawn yet from the files rewritten for timing (`ol_pred`, `ol_pred_s4`,
+  `ol_ras`, `ol_ctl_counters`) and the BTB and loop-record rewrite (`ol_btb`, `ol_loop`). The
+  equivalence proof of m020 was made on an earlier `ol_ras`, and a SymbiYosys proof from reset on
+  the current one did not finish in 20 minutes. m055 is killed only through random initial values
+  of the FTQ's loop-buffer marks. The waived mutants m017 and m018 change reset values that no
+  legal input can observe.
+- CI runs the coverage target too, and the local `.ci/run` took longer than the 30-minute aim
+  (see the run time below).
+- `ol_bpu` has 988 lines without comments and blank lines, nearly all of them declarations
+  and one port connection per line, and was not split.
 - Verilator puts no line counters in a package function that it inlines into an RTL module, so
   the `ol_pkg` figure of `make coverage` (37.1% of lines) counts only the calls made by the TAGE
   testbench. `predict_block` and the hashes therefore show as uncovered, and the totals include
