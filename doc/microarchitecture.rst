@@ -1189,18 +1189,23 @@ writes a summary of standard cells, macros and worst slack by unit. Note that in
 port delays apply to the unit's own ports, so a path from a unit input to a unit output is timed
 against 1,000 ps.
 
-On an earlier revision the units held 436,358 standard cells and 54 macros. Within every unit,
-the worst setup slack between registers and macros at WC was 823.3 ps (``ol_update``), and the
-worst hold slack at BC over all paths was 11.4 ps (``ol_hist``). The units changed by the timing
-structure below give these figures in ``make synth-units`` on this revision.
+``make synth-units`` gives these figures for the units changed by the register-file storage, the
+BTB and loop-record rework and the timing structure below, each measured on its own changes.
 
-=========== ====== =================== ============================== ==========
-Unit        Cells  WC setup, all paths WC setup, registers and macros BC hold
-=========== ====== =================== ============================== ==========
-``ol_ctl``  13,305 580.6 ps            1,596.1 ps                     32.1 ps
-``ol_pred`` 26,766 142.4 ps            1,531.2 ps                     36.3 ps
-``ol_ras``  39,099 224.6 ps            901.8 ps                       38.7 ps
-=========== ====== =================== ============================== ==========
+============== ====== ====== =================== ============================== ==========
+Unit           Cells  Macros WC setup, all paths WC setup, registers and macros BC hold
+============== ====== ====== =================== ============================== ==========
+``ol_update``  48,426 18     339.6 ps            1,023.3 ps                     5.0 ps
+``ol_ftq``     32,962 23     -464.5 ps           845.8 ps                       36.4 ps
+``ol_btb``     47,906 16     -220.6 ps           1,145.7 ps                     38.0 ps
+``ol_sc_loop`` 39,579 1      251.6 ps            1,086.5 ps                     37.3 ps
+``ol_ctl``     13,305 0      580.6 ps            1,596.1 ps                     32.1 ps
+``ol_pred``    26,766 0      142.4 ps            1,531.2 ps                     36.3 ps
+``ol_ras``     39,099 0      224.6 ps            901.8 ps                       38.7 ps
+============== ====== ====== =================== ============================== ==========
+
+The negative figures of ``ol_ftq`` and ``ol_btb`` are unit input to unit output paths timed
+against 1,000 ps.
 
 ``make synth`` of the whole design, on the revision before this timing structure, gives 473,049
 standard cells and 54 macros. Its worst setup slack is 15.0 ps at WC with no failing endpoint, on
@@ -1208,13 +1213,14 @@ the path from the S4 override decision through the FTQ's flush select into the r
 restore, and its worst hold slack is -1.6 ps at BC, from the S4 metadata register into the FTQ
 metadata macro.
 
-``make synth`` on this revision with the timing structure, before the last change to the counter
-read, took 4,659 s and gives 470,597 standard cells and 54 macros. The worst setup slack between
+``make synth`` with the timing structure alone, before the register-file storage, the BTB and
+loop-record rework and the last change to the counter read, took 4,659 s and gives 470,597
+standard cells and 54 macros. The worst setup slack between
 registers and macros at WC rises to 370.1 ps (inside ``ol_update``). Three endpoints fail at WC,
 by up to -47.0 ps (-64.9 ps in total), on the CSR read of a counter from ``csr_req_i`` into the
 response register of ``ol_ctl``, where the high part was incremented after the counter select.
 The counter read now selects a high part whose carry is already added, which that run did not
-include. The worst setup slack at BC is 884.2 ps and the worst hold slack at BC is -1.6 ps, on the
+include. The whole design with all of these changes has not been through ``make synth``. The worst setup slack at BC is 884.2 ps and the worst hold slack at BC is -1.6 ps, on the
 same path into the FTQ metadata macro as before.
 
 Before clock tree synthesis, a register that drives a macro input with no logic between shows a

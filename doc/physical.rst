@@ -17,9 +17,10 @@ utilization and includes the shared settings of ``syn/unit.mk``, and its own con
 configuration ``syn/config.mk``, builds each block and its abstract (LEF and a timing model for each
 corner), places the blocks in the top as macros and merges their GDS at the end.
 
-The cell counts below come from ``make synth-units`` on an earlier revision, as given in the
-README. ``ol_update``, ``ol_ftq`` and ``ol_btb`` are above the 50,000 cells that one block of this
-flow can be expected to route, and are being reduced in size.
+The cell counts below come from ``make synth-units``. ``ol_update``, ``ol_ftq``, ``ol_btb``,
+``ol_sc_loop``, ``ol_ras``, ``ol_pred`` and ``ol_ctl`` were measured on this revision's own
+changes, the others on an earlier revision. Every unit is below the 50,000 cells that one block of
+this flow can be expected to route in the memory of one machine.
 
 ================== ======== ====== ========= ====================================================
 Unit               Cells    Macros Layout    Reason
@@ -29,17 +30,17 @@ Unit               Cells    Macros Layout    Reason
                                              boundary on both sides of that stage
 ``ol_ittage``      2,558    3      Block     Macros stay inside their unit
 ``ol_tage``        7,683    14     Block     Macros stay inside their unit
-``ol_ctl``         12,988   0      Block
-``ol_pred``        12,042   0      Block
+``ol_ctl``         13,305   0      Block
+``ol_pred``        26,766   0      Block
 ``ol_hist``        18,076   6      Block     Macros stay inside their unit
 ``ol_ubtb``        25,639   0      Block
 ``ol_predec``      26,303   0      Block
-``ol_ras``         38,203   0      Block
-``ol_sc_loop``     43,240   1      Block     Macro stays inside the unit
+``ol_ras``         39,099   0      Block
+``ol_sc_loop``     39,579   1      Block     Macro stays inside the unit
 ``ol_lpbuf``       40,261   0      Block
-``ol_btb``         57,115   16     Block     Being reduced below 50,000 cells
-``ol_ftq``         62,102   14     Block     Being reduced below 50,000 cells
-``ol_update``      89,347   0      Block     Being reduced below 50,000 cells
+``ol_btb``         47,906   16     Block     Macros stay inside their unit
+``ol_ftq``         32,962   23     Block     Macros stay inside their unit
+``ol_update``      48,426   18     Block     Macros stay inside their unit
 ================== ======== ====== ========= ====================================================
 
 The eight clock gates and the glue logic of ``ol_bpu`` stay in the top with ``ol_backend_reg``.
