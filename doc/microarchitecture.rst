@@ -1220,7 +1220,11 @@ registers and macros at WC rises to 370.1 ps (inside ``ol_update``). Three endpo
 by up to -47.0 ps (-64.9 ps in total), on the CSR read of a counter from ``csr_req_i`` into the
 response register of ``ol_ctl``, where the high part was incremented after the counter select.
 The counter read now selects a high part whose carry is already added, which that run did not
-include. The whole design with all of these changes has not been through ``make synth``. The worst setup slack at BC is 884.2 ps and the worst hold slack at BC is -1.6 ps, on the
+include. ``make synth`` with the register-file storage of ``ol_ftq`` and ``ol_update`` but
+without the timing structure gives 398,725 standard cells and 80 macros, and 3,043 failing
+endpoints at WC, by up to -136.7 ps, all on paths that start at the S4 override compare and run
+through the flush. The whole design with all of these changes has not been through
+``make synth``. The worst setup slack at BC is 884.2 ps and the worst hold slack at BC is -1.6 ps, on the
 same path into the FTQ metadata macro as before.
 
 Before clock tree synthesis, a register that drives a macro input with no logic between shows a

@@ -256,8 +256,13 @@ macros, a worst setup slack of 15.0 ps with no failing endpoint at WC and a wors
 prediction pipeline (earlier override decisions, return-stack restore ahead of the flush select,
 split event counters), before the other changes of this revision, gave 470,597 cells, 370.1 ps of
 setup slack between registers and macros and three failing endpoints at WC, by up to -47.0 ps, on
-a CSR counter read into `ol_ctl`, which was then changed (known issues). This revision as a whole
-has not been through `make synth`.
+a CSR counter read into `ol_ctl`, which was then changed (known issues). The run with the
+register-file storage of `ol_ftq` and `ol_update` but without that timing structure gave 398,725
+standard cells and 80 macros (16% fewer cells), and 3,043 failing endpoints at WC, by up to
+-136.7 ps, on paths from the S4 override compare through the flush into the micro-BTB (2,883
+endpoints), the return stack (85), the loop records (58), the event counters (14) and the loop
+storage (3), with -1.9 ps of hold at BC, in 5,286 s. This revision as a whole, with both, has not
+been through `make synth`.
 
 ## Known issues
 
@@ -292,10 +297,12 @@ has not been through `make synth`.
 - The reference model takes the update queue's drop decisions from the trace instead of making
   them, so the drop rule is checked by `make formal` and `make test-unit-update` only.
 - This revision has not been through `make synth` of the whole design, so its timing and cell
-  count are not measured. The last whole-design figures are those above: 15.0 ps of WC setup slack
-  with no failing endpoint at the start of this work, and -47.0 ps on three CSR read endpoints of
-  `ol_ctl` with the new pipeline timing before the counter read was changed. The changed read was
-  timed only by `make synth-units` (`ol_ctl` 580.6 ps on all paths).
+  count are not measured. The whole-design runs of its parts are those above: the timing structure
+  alone left three CSR read endpoints of `ol_ctl` at -47.0 ps before the counter read was changed
+  (the changed read was timed only by `make synth-units`, `ol_ctl` 580.6 ps on all paths), and the
+  register-file storage alone left 3,043 endpoints failing by up to -136.7 ps on paths that start
+  at the S4 override compare, which the timing structure replaces with a decision from registered
+  inputs. Whether the two together meet the clock is not known.
 - Hold at BC before clock tree synthesis fails by 1.6 ps in `make synth`, on a register that drives
   a macro's write data with no logic between. The macro models give a flat 50 ps hold time
   against a register's 48.4 ps clock-to-output delay with ideal clocks. No delay is added in the
