@@ -1045,6 +1045,42 @@ smoke case stops when no fetch request follows the reset sweep. m059 changes the
 when the response pointer and the flush tail have the same age, which makes them the same block ID.
 eqy proves ``ol_ftq_fetch`` equivalent with the two ages left unmatched (``m059.eqy``).
 
+The next rows were drawn from the prediction pipeline, return stack, counter, BTB and loop files
+after they were rewritten for timing. Every earlier row was applied to a copy of the rewritten
+files without a build first, and each old text was still found, so no row left the table. Only
+the six new rows were run, each against the narrowest target that checks its line.
+
+====== ==================== ====================================== ====================== ==========
+Row    File and line        Fault                                  Test                   Result
+====== ==================== ====================================== ====================== ==========
+m060   ``ol_ras`` 339       Restored top may come from the         ``test-unit-ras``      Killed
+                            redirected block's own record
+m061   ``ol_loop`` 461      Loop entry trained at every retire,    ``test-unit-sc-loop``  Killed
+                            with no update, disabled or cleared
+m062   ``ol_loop`` 273      S3 record may link to a record at its  ``test-unit-sc-loop``  Open
+                            own FTQ index
+m063   ``ol_pred`` 211      Direction read skipped whenever the    ``test-top-smoke``     Killed
+                            micro-BTB copy has no conditional      on ``random`` with
+                            branch                                 ``hash_short``
+m064   ``ol_loop`` 499      Exit at the trip count clears the      ``test-unit-sc-loop``  Killed
+                            confidence, and other exits raise it
+m065   ``ol_btb`` 311       Prediction read enables the other half ``test-unit-btb``      Killed
+                            of the BTB macros
+====== ==================== ====================================== ====================== ==========
+
+m063 has no unit test of ``ol_pred``, so it runs one top-level case. That case stops on an
+assertion in the design at cycle 259, so the run does not show whether the comparison with the
+reference model alone would catch the fault.
+
+m062 survives. It changes the link of the S3 record only when the record at the S3 block's own
+FTQ index is still valid. The FTQ allocates and retires in order, so that record is always gone by
+then, which the design asserts as ``S3SlotFree_A``. No legal input reaches the change, so no test
+can kill it. ``m062.sby`` is a SymbiYosys proof of ``ol_loop`` from reset that takes
+``S3SlotFree_A`` as an assumption on the inputs. Its base case passed to a depth of 3, and its
+induction step has not finished, so the row stands as open. Even when it passes, the proof holds
+only where ``S3SlotFree_A`` holds, and that assertion is checked in the simulations but not
+proved.
+
 Running
 -------
 

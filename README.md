@@ -175,11 +175,12 @@ on, and all 40 pairs give the same stream, misses, S1 cycles and training writes
 of `ol_btb`, `ol_ftq`, `ol_pred_lpbuf`, `ol_lpbuf`, `ol_pred_s2`, `ol_predec`, `ol_ras` with
 `ol_hist`, `ol_update`, `ol_tage`, `ol_sc_loop`, the boundary registers and the context reclaim
 pass. `make formal` proves the update queue's ordering, drop rule and completion rules by
-induction at a queue of 4 in about a minute. `make mutants` (part of CI): of the 45 planted test bugs, 38 are killed, 3 are
-equivalent (m020 by eqy on an earlier revision, m043 and m048 by SymbiYosys proofs from reset), 2
-are waived with reasons (m017, m018) and 2 survive as open known issues (m051, m053). Six rows were
-drawn this time from `ol_pred_lpbuf`, `ol_lpbuf`, `ol_btb`, `ol_tage_table`, `ol_sc` and
-`ol_ittage`, and m046 left the table because its line is gone. The local `.ci/run` on a clean
+induction at a queue of 4 in about a minute. `make mutants` (part of CI): the table holds 57 planted test bugs, of which 49 are killed, 5 are
+equivalent (m020 by eqy on an earlier revision, m059 by eqy, m043, m048 and m051 by SymbiYosys
+proofs from reset), 2 are waived with reasons (m017, m018) and 1 survives as an open known issue
+(m062). These are the results of each row's latest run. After the prediction pipeline, the return
+stack, the BTB and the loop records were rewritten for timing, six rows (m060 to m065) were drawn
+from those files and run, and every earlier row's line was found in the rewritten files. The local `.ci/run` on a clean
 clone with an empty HOME took 14 minutes, against the ten-minute aim.
 
 Coverage (`make coverage`, 678 s at `JOBS=3`): 97.7% of lines and 97.9% of branches over every
@@ -298,10 +299,11 @@ which is why cells by unit come from `make synth-units`.
   by predecode rule 4) or `UbtbS3Inval_C` (a micro-BTB entry invalidated at S3 on a BTB miss), so
   `ol_ubtb` lines 251 and 252 are not covered either. Whether the inclusion rules of the micro-BTB make the S3
   invalidation unreachable has not been worked out, so it is not excluded.
-- The mutants m051 (a reset value in `ol_tage_table`) and m053 (the data written into indirect-table
-  entries whose valid bit a sweep clears) survive with no test that kills them and no proof, and
-  stand in `dv/mutants/mutants.tsv` as open. A SymbiYosys proof of m051 failed its induction step,
-  and m053 needs an indirect-table testbench or a directed case that checks its silent writes.
+- The mutant m062 (the link of the S3 loop record in `ol_loop`) survives `make test-unit-sc-loop`
+  and stands in `dv/mutants/mutants.tsv` as open. It is reached only when the record at the S3
+  block's own FTQ index is still valid, which the design asserts never happens (`S3SlotFree_A`),
+  so no legal input can kill it. Its SymbiYosys proof under that assumption
+  (`dv/mutants/eqy/m062.sby`) has not finished.
 - The waived mutants m017 and m018 change reset values that no legal input can observe. The
   equivalence proof of m020 was made on an earlier revision, and its re-run on the current
   `ol_ras` did not finish within 25 minutes.
