@@ -1047,8 +1047,11 @@ eqy proves ``ol_ftq_fetch`` equivalent with the two ages left unmatched (``m059.
 
 The next rows were drawn from the prediction pipeline, return stack, counter, BTB and loop files
 after they were rewritten for timing. Every earlier row was applied to a copy of the rewritten
-files without a build first, and each old text was still found, so no row left the table. Only
-the six new rows were run, each against the narrowest target that checks its line.
+files without a build first, and each old text was still found, so no row left the table. The
+six new rows were run, each against the narrowest target that checks its line. The ten earlier
+rows in the rewritten files (m017 to m020, m023, m024, m029, m037, m040 and m050) were run again
+on them. m017 and m018 survive as waived and m020 as equivalent, whose proof was not repeated, and
+the other seven are killed.
 
 ====== ==================== ====================================== ====================== ==========
 Row    File and line        Fault                                  Test                   Result
