@@ -1071,9 +1071,10 @@ m065   ``ol_btb`` 311       Prediction read enables the other half ``test-unit-b
                             of the BTB macros
 ====== ==================== ====================================== ====================== ==========
 
-m063 has no unit test of ``ol_pred``, so it runs one top-level case. That case stops on an
-assertion in the design at cycle 259, so the run does not show whether the comparison with the
-reference model alone would catch the fault.
+m063 has no unit test of ``ol_pred``, so it runs one top-level case. That case stops on the
+design's assertion ``FilteredDirectionNoCondition_A`` at cycle 259. Run by hand with
+``+verilator+error+limit+100000``, so that assertions do not stop it, the same case fails at cycle
+262 on the reference model, whose final metadata of the first block shows the direction read.
 
 m062 survives. It changes the link of the S3 record only when the record at the S3 block's own
 FTQ index is still valid. The FTQ allocates and retires in order, so that record is always gone by
