@@ -1074,16 +1074,20 @@ m065   ``ol_btb`` 311       Prediction read enables the other half ``test-unit-b
 m063 has no unit test of ``ol_pred``, so it runs one top-level case. That case stops on the
 design's assertion ``FilteredDirectionNoCondition_A`` at cycle 259. Run by hand with
 ``+verilator+error+limit+100000``, so that assertions do not stop it, the same case fails at cycle
-262 on the reference model, whose final metadata of the first block shows the direction read.
+262 on the reference model, because the final metadata of the first block differs in its
+direction-read fields.
 
 m062 survives. It changes the link of the S3 record only when the record at the S3 block's own
-FTQ index is still valid. The FTQ allocates and retires in order, so that record is always gone by
-then, which the design asserts as ``S3SlotFree_A``. No legal input reaches the change, so no test
-can kill it. ``m062.sby`` is a SymbiYosys proof of ``ol_loop`` from reset that takes
-``S3SlotFree_A`` as an assumption on the inputs. Its base case passed to a depth of 3, and its
-induction step has not finished, so the row stands as open. Even when it passes, the proof holds
-only where ``S3SlotFree_A`` holds, and that assertion is checked in the simulations but not
-proved.
+FTQ index is still valid. The FTQ allocates and retires in order, so that record has been removed
+by then, which the design asserts as ``S3SlotFree_A``. No legal input reaches the change, so no
+test can kill it. ``m062.sby`` is a SymbiYosys proof of ``ol_loop`` from reset that takes
+``S3SlotFree_A`` as an assumption on the inputs. Its base case passes to a depth of 3, but no
+induction run finished. ``smtbmc`` with yices at depth 3 was stopped after 12 minutes, and runs
+of ``smtbmc`` with yices and with bitwuzla at depth 1 and of ``abc pdr`` had not finished when this
+table was written. The row therefore stands as open. The
+same miter without the assumption fails at step 6, so the change can be seen on inputs that break
+the FTQ order. Even a finished proof would hold only where ``S3SlotFree_A`` holds, and that
+assertion is checked in the simulations but not proved.
 
 Running
 -------

@@ -303,7 +303,7 @@ which is why cells by unit come from `make synth-units`.
   and stands in `dv/mutants/mutants.tsv` as open. It is reached only when the record at the S3
   block's own FTQ index is still valid, which the design asserts never happens (`S3SlotFree_A`),
   so no legal input can kill it. Its SymbiYosys proof under that assumption
-  (`dv/mutants/eqy/m062.sby`) has not finished.
+  (`dv/mutants/eqy/m062.sby`) passes its base case, but no induction run finished.
 - The waived mutants m017 and m018 change reset values that no legal input can observe. The
   equivalence proof of m020 was made on an earlier revision, and its re-run on the current
   `ol_ras` did not finish within 25 minutes.
