@@ -175,13 +175,14 @@ on, and all 40 pairs give the same stream, misses, S1 cycles and training writes
 of `ol_btb`, `ol_ftq`, `ol_pred_lpbuf`, `ol_lpbuf`, `ol_pred_s2`, `ol_predec`, `ol_ras` with
 `ol_hist`, `ol_update`, `ol_tage`, `ol_sc_loop`, the boundary registers and the context reclaim
 pass. `make formal` proves the update queue's ordering, drop rule and completion rules by
-induction at a queue of 4 in about a minute. `make mutants` (part of CI): the table holds 57 planted test bugs, of which 49 are killed, 5 are
-equivalent (m020 by eqy on an earlier revision, m059 by eqy, m043, m048 and m051 by SymbiYosys
-proofs from reset), 2 are waived with reasons (m017, m018) and 1 survives as an open known issue
-(m062). These are the results of each row's latest run. After the prediction pipeline, the return
-stack, the BTB and the loop records were rewritten for timing, six rows (m060 to m065) were drawn
-from those files and run, and every earlier row's line was found in the rewritten files. The local `.ci/run` on a clean
-clone with an empty HOME took 14 minutes, against the ten-minute aim.
+induction at a queue of 4 in about a minute. `make mutants` (part of CI): the table holds 57
+planted test bugs, of which 49 are killed, 5 are equivalent (m020 by eqy on an earlier revision,
+m059 by eqy, m043, m048 and m051 by SymbiYosys proofs from reset), 2 are waived with reasons (m017,
+m018) and 1 survives as an open known issue (m062). Each figure is the result of the row's latest
+run. After the prediction pipeline, the return stack, the BTB and the loop records were rewritten
+for timing, every earlier row's line was still found, six rows (m060 to m065) were drawn from those
+files and run, and the ten earlier rows in them were run again with unchanged results. The local
+`.ci/run` on a clean clone with an empty HOME took 14 minutes, against the ten-minute aim.
 
 Coverage (`make coverage`, 678 s at `JOBS=3`): 97.7% of lines and 97.9% of branches over every
 test target, against the 90% goal, with four exclusions, each with its reason in
