@@ -1060,7 +1060,7 @@ m060   ``ol_ras`` 339       Restored top may come from the         ``test-unit-r
                             redirected block's own record
 m061   ``ol_loop`` 461      Loop entry trained at every retire,    ``test-unit-sc-loop``  Killed
                             with no update, disabled or cleared
-m062   ``ol_loop`` 273      S3 record may link to a record at its  ``test-unit-sc-loop``  Open
+m062   ``ol_loop`` 273      S3 record may link to a record at its  ``test-unit-sc-loop``  Equivalent
                             own FTQ index
 m063   ``ol_pred`` 211      Direction read skipped whenever the    ``test-top-smoke``     Killed
                             micro-BTB copy has no conditional      on ``random`` with
@@ -1077,17 +1077,13 @@ design's assertion ``FilteredDirectionNoCondition_A`` at cycle 259. Run by hand 
 262 on the reference model, because the final metadata of the first block differs in its
 direction-read fields.
 
-m062 survives. It changes the link of the S3 record only when the record at the S3 block's own
-FTQ index is still valid. The FTQ allocates and retires in order, so that record has been removed
-by then, which the design asserts as ``S3SlotFree_A``. No legal input reaches the change, so no
-test can kill it. ``m062.sby`` is a SymbiYosys proof of ``ol_loop`` from reset that takes
-``S3SlotFree_A`` as an assumption on the inputs. Its base case passes to a depth of 3, but no
-induction run finished. ``smtbmc`` with yices at depth 3 was stopped after 12 minutes, and runs
-of ``smtbmc`` with yices and with bitwuzla at depth 1 and of ``abc pdr`` had not finished when this
-table was written. The row therefore stands as open. The
-same miter without the assumption fails at step 6, so the change can be seen on inputs that break
-the FTQ order. Even a finished proof would hold only where ``S3SlotFree_A`` holds, and that
-assertion is checked in the simulations but not proved.
+m062 survives its test but is equivalent on every legal input. It changes the link of the S3
+record only when the record at the S3 block's own FTQ index is still valid. The FTQ allocates and
+retires in order, so that record has been removed by then, which the design asserts as
+``S3SlotFree_A``. SymbiYosys proves ``ol_loop`` equivalent from reset with that assertion taken as
+an assumption on the inputs (``m062.sby``, bitwuzla, one-step induction, about five minutes). The
+same miter without the assumption fails at step 6, so the proof is not vacuous. The proof holds only
+where ``S3SlotFree_A`` holds, and that assertion is checked in the simulations but not proved.
 
 Running
 -------

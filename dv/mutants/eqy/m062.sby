@@ -3,14 +3,15 @@
 # when S3 writes, which the design asserts as S3SlotFree_A from the FTQ's in-order allocation and
 # retire, so the proof takes that assertion as an assumption on the inputs. It reads the valid bit
 # of every record from the unmutated copy, which holds the same state as the mutant while the
-# miter holds.
+# miter holds. Bitwuzla closes the one-step induction in about five minutes, where yices ran for
+# twelve minutes at depth 3 without a result.
 
 [options]
 mode prove
-depth 3
+depth 1
 
 [engines]
-smtbmc yices
+smtbmc bitwuzla
 
 [script]
 read_slang --ignore-assertions -f gold.f --top ol_loop

@@ -176,9 +176,10 @@ of `ol_btb`, `ol_ftq`, `ol_pred_lpbuf`, `ol_lpbuf`, `ol_pred_s2`, `ol_predec`, `
 `ol_hist`, `ol_update`, `ol_tage`, `ol_sc_loop`, the boundary registers and the context reclaim
 pass. `make formal` proves the update queue's ordering, drop rule and completion rules by
 induction at a queue of 4 in about a minute. `make mutants` (part of CI): the table holds 57
-planted test bugs, of which 49 are killed, 5 are equivalent (m020 by eqy on an earlier revision,
-m059 by eqy, m043, m048 and m051 by SymbiYosys proofs from reset), 2 are waived with reasons (m017,
-m018) and 1 survives as an open known issue (m062). Each figure is the result of the row's latest
+planted test bugs, of which 49 are killed, 6 are equivalent (m020 by eqy on an earlier revision,
+m059 by eqy, m043, m048 and m051 by SymbiYosys proofs from reset, m062 by a SymbiYosys proof from
+reset that assumes the design's assertion `S3SlotFree_A`) and 2 are waived with reasons (m017,
+m018). No row is open. Each figure is the result of the row's latest
 run. After the prediction pipeline, the return stack, the BTB and the loop records were rewritten
 for timing, every earlier row's line was still found, six rows (m060 to m065) were drawn from those
 files and run, and the ten earlier rows in them were run again with unchanged results. The local
@@ -300,11 +301,6 @@ which is why cells by unit come from `make synth-units`.
   by predecode rule 4) or `UbtbS3Inval_C` (a micro-BTB entry invalidated at S3 on a BTB miss), so
   `ol_ubtb` lines 251 and 252 are not covered either. Whether the inclusion rules of the micro-BTB make the S3
   invalidation unreachable has not been worked out, so it is not excluded.
-- The mutant m062 (the link of the S3 loop record in `ol_loop`) survives `make test-unit-sc-loop`
-  and stands in `dv/mutants/mutants.tsv` as open. It is reached only when the record at the S3
-  block's own FTQ index is still valid, which the design asserts never happens (`S3SlotFree_A`),
-  so no legal input can kill it. Its SymbiYosys proof under that assumption
-  (`dv/mutants/eqy/m062.sby`) passes its base case, but no induction run finished.
 - The waived mutants m017 and m018 change reset values that no legal input can observe. The
   equivalence proof of m020 was made on an earlier revision, and its re-run on the current
   `ol_ras` did not finish within 25 minutes.
