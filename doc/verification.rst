@@ -1077,13 +1077,14 @@ design's assertion ``FilteredDirectionNoCondition_A`` at cycle 259. Run by hand 
 262 on the reference model, because the final metadata of the first block differs in its
 direction-read fields.
 
-m062 survives its test but is equivalent on every legal input. It changes the link of the S3
-record only when the record at the S3 block's own FTQ index is still valid. The FTQ allocates and
-retires in order, so that record has been removed by then, which the design asserts as
-``S3SlotFree_A``. SymbiYosys proves ``ol_loop`` equivalent from reset with that assertion taken as
-an assumption on the inputs (``m062.sby``, bitwuzla, one-step induction, about five minutes). The
-same miter without the assumption fails at step 6, so the proof is not vacuous. The proof holds only
-where ``S3SlotFree_A`` holds, and that assertion is checked in the simulations but not proved.
+m062 survives its test, and it is equivalent on every input that meets ``S3SlotFree_A``. It changes
+the link of the S3 record only when the record at the S3 block's own FTQ index is still valid. The
+FTQ allocates and retires in order, so that record has been removed by then, which the design
+asserts as ``S3SlotFree_A``. SymbiYosys proves ``ol_loop`` equivalent from reset with that assertion
+taken as an assumption on the inputs (``m062.sby``, bitwuzla, one-step induction, about five
+minutes). The same miter without the assumption fails at step 6, so the proof is not vacuous. The
+proof holds only where ``S3SlotFree_A`` holds, and that assertion is checked in the simulations but
+not proved.
 
 Running
 -------
