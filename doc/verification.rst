@@ -1045,6 +1045,47 @@ smoke case stops when no fetch request follows the reset sweep. m059 changes the
 when the response pointer and the flush tail have the same age, which makes them the same block ID.
 eqy proves ``ol_ftq_fetch`` equivalent with the two ages left unmatched (``m059.eqy``).
 
+The next rows were drawn from the prediction pipeline, return stack, counter, BTB and loop files
+after they were rewritten for timing. Every earlier row was applied to a copy of the rewritten
+files without a build first, and each old text was still found, so no row left the table. The
+six new rows were run, each against the narrowest target that checks its line. The ten earlier
+rows in the rewritten files (m017 to m020, m023, m024, m029, m037, m040 and m050) were run again
+on them. m017 and m018 survive as waived and m020 as equivalent, whose proof was not repeated, and
+the other seven are killed.
+
+====== ==================== ====================================== ====================== ==========
+Row    File and line        Fault                                  Test                   Result
+====== ==================== ====================================== ====================== ==========
+m060   ``ol_ras`` 339       Restored top may come from the         ``test-unit-ras``      Killed
+                            redirected block's own record
+m061   ``ol_loop`` 461      Loop entry trained at every retire,    ``test-unit-sc-loop``  Killed
+                            with no update, disabled or cleared
+m062   ``ol_loop`` 273      S3 record may link to a record at its  ``test-unit-sc-loop``  Equivalent
+                            own FTQ index
+m063   ``ol_pred`` 211      Direction read skipped whenever the    ``test-top-smoke``     Killed
+                            micro-BTB copy has no conditional      on ``random`` with
+                            branch                                 ``hash_short``
+m064   ``ol_loop`` 499      Exit at the trip count clears the      ``test-unit-sc-loop``  Killed
+                            confidence, and other exits raise it
+m065   ``ol_btb`` 311       Prediction read enables the other half ``test-unit-btb``      Killed
+                            of the BTB macros
+====== ==================== ====================================== ====================== ==========
+
+m063 has no unit test of ``ol_pred``, so it runs one top-level case. That case stops on the
+design's assertion ``FilteredDirectionNoCondition_A`` at cycle 259. Run by hand with
+``+verilator+error+limit+100000``, so that assertions do not stop it, the same case fails at cycle
+262 on the reference model, because the final metadata of the first block differs in its
+direction-read fields.
+
+m062 survives its test, and it is equivalent on every input that meets ``S3SlotFree_A``. It changes
+the link of the S3 record only when the record at the S3 block's own FTQ index is still valid. The
+FTQ allocates and retires in order, so that record has been removed by then, which the design
+asserts as ``S3SlotFree_A``. SymbiYosys proves ``ol_loop`` equivalent from reset with that assertion
+taken as an assumption on the inputs (``m062.sby``, bitwuzla, one-step induction, about five
+minutes). The same miter without the assumption fails at step 6, so the proof is not vacuous. The
+proof holds only where ``S3SlotFree_A`` holds, and that assertion is checked in the simulations but
+not proved.
+
 Running
 -------
 
