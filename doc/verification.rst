@@ -886,8 +886,10 @@ behind an exclusion does not pass. You find the report in ``build/coverage/repor
 uncovered lines and branch arms in ``build/coverage/uncovered.txt`` and annotated sources in
 ``build/coverage/annotated``.
 
-The last run (``make coverage`` in ``.ci/run``, 8 jobs, 1,079 s on the loaded machine) gave the
-figures below and passed. Every group passed instrumented and gave its data, both SymbiYosys tasks
+The last run (``make coverage`` in ``.ci/run``, 8 jobs, 873 s on the loaded machine) passed with
+97.6% of lines (3,446 of 3,530) and 98.2% of branches (1,234 of 1,256). The figures by unit below
+come from the run before it, on the revision before the timing structure and the BTB and
+loop-record rewrite. In both runs every group passed instrumented and gave its data, both SymbiYosys tasks
 passed, and 38 of the 40 cover points were hit with the other two excluded.
 
 ================ ======================= =======================
@@ -1120,22 +1122,22 @@ any stage fails. It passes with an empty ``HOME``, because the compiler cache si
 The instrumented runs check exactly what the plain runs check, but they are not a replacement for
 them, so ``make test`` still runs every plain test.
 
-One ``.ci/run`` on a fresh clone of this revision with an empty ``HOME`` gave the times below. It ran
-with ``JOBS`` at its default of 8 on the 8-core machine while other jobs kept the load average
-near 29, so the times are longer than on an idle machine. The whole run took 53 minutes, over the
-half-hour aim. In the coverage stage the compiler cache served 38 of 310 compilations, because
-the instrumented builds share only unchanged sources with the plain ones.
+One ``.ci/run`` on a fresh clone with an empty ``HOME`` gave the times below, with ``JOBS`` at its
+default of 8 on the 8-core machine while other builds still loaded it. The whole run took 44
+minutes, over the half-hour aim. The mutant stage failed on row m036 alone, whose test no longer
+reached its line after the loop-record rewrite. The row now names ``test-unit-ras``, which kills
+it.
 
 =================== ========== ===========
 Stage               Result     Time
 =================== ========== ===========
-Package install     done       9 s
-``make lint``       Pass       21 s
-``make test``       Pass       1,375 s
-``make elab``       Pass       7 s
-``make formal``     Pass       48 s
-``make mutants``    Pass       650 s
-``make coverage``   Pass       1,079 s
-Total                          3,189 s
+Package install     done       4 s
+``make lint``       Pass       60 s
+``make test``       Pass       645 s
+``make elab``       Pass       16 s
+``make formal``     Pass       135 s
+``make mutants``    Fail       877 s
+``make coverage``   Pass       873 s
+Total                          2,610 s
 =================== ========== ===========
 

@@ -214,8 +214,8 @@ m062 by a SymbiYosys proof from reset that assumes the design's own assertion `S
 2 are waived with reasons (m017, m018). None is open. Rows m054 to m059 were drawn from the
 rewritten FTQ files and m060 to m065 from the rewritten `ol_ras`, `ol_loop`, `ol_pred` and `ol_btb`.
 
-Coverage (`make coverage`, part of CI): 97.7% of lines and 98.0% of branches, against the 90%
-goal, with every exclusion's reason in `dv/coverage/exclusions`. 38 of 40 cover points are hit.
+Coverage (`make coverage`, part of CI): 97.6% of lines (3,446 of 3,530) and 98.2% of branches
+(1,234 of 1,256), against the 90% goal, with every exclusion's reason in `dv/coverage/exclusions`. 38 of 40 cover points are hit.
 `StraddlingBranch_C` is excluded because a 32-bit slot at position 15 is never stored, and
 `UbtbS3Inval_C` (a micro-BTB entry invalidated at S3 on a BTB miss) is excluded because a
 SymbiYosys induction on `ol_ubtb` under the micro-BTB's inclusion rules proves it unreachable.
@@ -345,8 +345,12 @@ been through `make synth`.
   values that no legal input can observe. Where a row's old text stands more than once in its file,
   the run edits the copy nearest the recorded line (m001 and m003, m009 and m014, m022 and m025,
   m058).
-- CI runs the coverage target too, and the local `.ci/run` took longer than the 30-minute aim
-  (see the run time below).
+- The local `.ci/run` on a clean clone with an empty `HOME`, with coverage in it, took 44 minutes
+  against the 30-minute aim: lint 60 s, test 645 s, elab 16 s, formal 135 s, mutants 877 s and
+  coverage 873 s, with helper builds still loading the machine. Its mutant stage failed on row
+  m036, whose test no longer reached its line after the loop-record rewrite. The row now names
+  `test-unit-ras`, which kills it, and the six rows drawn after that run were killed or proved in
+  runs of their own. Later commits change only documents and the mutant table.
 - `ol_bpu` has 988 lines without comments and blank lines, nearly all of them declarations
   and one port connection per line, and was not split.
 - Verilator puts no line counters in a package function that it inlines into an RTL module, so
