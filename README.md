@@ -347,7 +347,7 @@ been through `make synth`.
   m058).
 - The local `.ci/run` on a clean clone with an empty `HOME`, with coverage in it, took 44 minutes
   against the 30-minute aim: lint 60 s, test 645 s, elab 16 s, formal 135 s, mutants 877 s and
-  coverage 873 s, with helper builds still loading the machine. Its mutant stage failed on row
+  coverage 873 s, with other builds still loading the machine. Its mutant stage failed on row
   m036, whose test no longer reached its line after the loop-record rewrite. The row now names
   `test-unit-ras`, which kills it, and the six rows drawn after that run were killed or proved in
   runs of their own. Later commits change only documents and the mutant table.
