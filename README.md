@@ -192,8 +192,7 @@ without fetch faults the model also requires every replayed block of a kept capt
 on, and all 42 pairs give the same stream, misses, S1 cycles and training writes. The unit tests
 of `ol_btb`, `ol_ftq`, `ol_ittage`, `ol_pred_lpbuf`, `ol_lpbuf`, `ol_pred_s2`, `ol_predec`, `ol_ras`
 with `ol_hist`, `ol_update`, `ol_tage`, `ol_sc_loop`, the boundary registers and the context reclaim
-pass. These figures come from `make test` on the revision before the BTB and loop-record rewrite,
-and the local CI run below on this revision.
+pass. These figures come from the `make test` stage of the local CI run on the merged revision.
 
 `make formal` (part of CI) proves in 21 tasks:
 
