@@ -23,19 +23,19 @@ timeout 300
 abc bmc3
 
 [script]
-progress_btb: read_slang -D FORMAL -D OL_FORMAL_PROGRESS_ARRAYS=12'h001 ol_pkg.sv ol_regfile.sv ol_update_port.sv ol_update_btb.sv ol_update_bim.sv ol_update_tage.sv ol_update_sc.sv ol_update_itt.sv ol_update.sv ol_progress_checker.sv ol_progress_bind.sv ol_progress_formal.sv --top ol_progress_formal
-progress_bim: read_slang -D FORMAL -D OL_FORMAL_PROGRESS_ARRAYS=12'h002 ol_pkg.sv ol_regfile.sv ol_update_port.sv ol_update_btb.sv ol_update_bim.sv ol_update_tage.sv ol_update_sc.sv ol_update_itt.sv ol_update.sv ol_progress_checker.sv ol_progress_bind.sv ol_progress_formal.sv --top ol_progress_formal
-progress_sc: read_slang -D FORMAL -D OL_FORMAL_PROGRESS_ARRAYS=12'h004 ol_pkg.sv ol_regfile.sv ol_update_port.sv ol_update_btb.sv ol_update_bim.sv ol_update_tage.sv ol_update_sc.sv ol_update_itt.sv ol_update.sv ol_progress_checker.sv ol_progress_bind.sv ol_progress_formal.sv --top ol_progress_formal
-progress_tage0: read_slang -D FORMAL -D OL_FORMAL_PROGRESS_ARRAYS=12'h008 ol_pkg.sv ol_regfile.sv ol_update_port.sv ol_update_btb.sv ol_update_bim.sv ol_update_tage.sv ol_update_sc.sv ol_update_itt.sv ol_update.sv ol_progress_checker.sv ol_progress_bind.sv ol_progress_formal.sv --top ol_progress_formal
-progress_tage1: read_slang -D FORMAL -D OL_FORMAL_PROGRESS_ARRAYS=12'h010 ol_pkg.sv ol_regfile.sv ol_update_port.sv ol_update_btb.sv ol_update_bim.sv ol_update_tage.sv ol_update_sc.sv ol_update_itt.sv ol_update.sv ol_progress_checker.sv ol_progress_bind.sv ol_progress_formal.sv --top ol_progress_formal
-progress_tage2: read_slang -D FORMAL -D OL_FORMAL_PROGRESS_ARRAYS=12'h020 ol_pkg.sv ol_regfile.sv ol_update_port.sv ol_update_btb.sv ol_update_bim.sv ol_update_tage.sv ol_update_sc.sv ol_update_itt.sv ol_update.sv ol_progress_checker.sv ol_progress_bind.sv ol_progress_formal.sv --top ol_progress_formal
-progress_tage3: read_slang -D FORMAL -D OL_FORMAL_PROGRESS_ARRAYS=12'h040 ol_pkg.sv ol_regfile.sv ol_update_port.sv ol_update_btb.sv ol_update_bim.sv ol_update_tage.sv ol_update_sc.sv ol_update_itt.sv ol_update.sv ol_progress_checker.sv ol_progress_bind.sv ol_progress_formal.sv --top ol_progress_formal
-progress_tage4: read_slang -D FORMAL -D OL_FORMAL_PROGRESS_ARRAYS=12'h080 ol_pkg.sv ol_regfile.sv ol_update_port.sv ol_update_btb.sv ol_update_bim.sv ol_update_tage.sv ol_update_sc.sv ol_update_itt.sv ol_update.sv ol_progress_checker.sv ol_progress_bind.sv ol_progress_formal.sv --top ol_progress_formal
-progress_tage5: read_slang -D FORMAL -D OL_FORMAL_PROGRESS_ARRAYS=12'h100 ol_pkg.sv ol_regfile.sv ol_update_port.sv ol_update_btb.sv ol_update_bim.sv ol_update_tage.sv ol_update_sc.sv ol_update_itt.sv ol_update.sv ol_progress_checker.sv ol_progress_bind.sv ol_progress_formal.sv --top ol_progress_formal
-progress_itt0: read_slang -D FORMAL -D OL_FORMAL_PROGRESS_ARRAYS=12'h200 ol_pkg.sv ol_regfile.sv ol_update_port.sv ol_update_btb.sv ol_update_bim.sv ol_update_tage.sv ol_update_sc.sv ol_update_itt.sv ol_update.sv ol_progress_checker.sv ol_progress_bind.sv ol_progress_formal.sv --top ol_progress_formal
-progress_itt1: read_slang -D FORMAL -D OL_FORMAL_PROGRESS_ARRAYS=12'h400 ol_pkg.sv ol_regfile.sv ol_update_port.sv ol_update_btb.sv ol_update_bim.sv ol_update_tage.sv ol_update_sc.sv ol_update_itt.sv ol_update.sv ol_progress_checker.sv ol_progress_bind.sv ol_progress_formal.sv --top ol_progress_formal
-progress_itt2: read_slang -D FORMAL -D OL_FORMAL_PROGRESS_ARRAYS=12'h800 ol_pkg.sv ol_regfile.sv ol_update_port.sv ol_update_btb.sv ol_update_bim.sv ol_update_tage.sv ol_update_sc.sv ol_update_itt.sv ol_update.sv ol_progress_checker.sv ol_progress_bind.sv ol_progress_formal.sv --top ol_progress_formal
-prep -flatten -top ol_progress_formal
+progress_btb: read_slang -D FORMAL -D OL_FORMAL_PROGRESS_ARRAYS=12'h001 ol_pkg.sv ol_regfile.sv ol_update_port.sv ol_update_btb.sv ol_update_bim.sv ol_update_tage.sv ol_update_sc.sv ol_update_itt.sv ol_update.sv ol_progress_checker.sv ol_progress_bind.sv ol_update_formal.sv --top ol_update_formal
+progress_bim: read_slang -D FORMAL -D OL_FORMAL_PROGRESS_ARRAYS=12'h002 ol_pkg.sv ol_regfile.sv ol_update_port.sv ol_update_btb.sv ol_update_bim.sv ol_update_tage.sv ol_update_sc.sv ol_update_itt.sv ol_update.sv ol_progress_checker.sv ol_progress_bind.sv ol_update_formal.sv --top ol_update_formal
+progress_sc: read_slang -D FORMAL -D OL_FORMAL_PROGRESS_ARRAYS=12'h004 ol_pkg.sv ol_regfile.sv ol_update_port.sv ol_update_btb.sv ol_update_bim.sv ol_update_tage.sv ol_update_sc.sv ol_update_itt.sv ol_update.sv ol_progress_checker.sv ol_progress_bind.sv ol_update_formal.sv --top ol_update_formal
+progress_tage0: read_slang -D FORMAL -D OL_FORMAL_PROGRESS_ARRAYS=12'h008 ol_pkg.sv ol_regfile.sv ol_update_port.sv ol_update_btb.sv ol_update_bim.sv ol_update_tage.sv ol_update_sc.sv ol_update_itt.sv ol_update.sv ol_progress_checker.sv ol_progress_bind.sv ol_update_formal.sv --top ol_update_formal
+progress_tage1: read_slang -D FORMAL -D OL_FORMAL_PROGRESS_ARRAYS=12'h010 ol_pkg.sv ol_regfile.sv ol_update_port.sv ol_update_btb.sv ol_update_bim.sv ol_update_tage.sv ol_update_sc.sv ol_update_itt.sv ol_update.sv ol_progress_checker.sv ol_progress_bind.sv ol_update_formal.sv --top ol_update_formal
+progress_tage2: read_slang -D FORMAL -D OL_FORMAL_PROGRESS_ARRAYS=12'h020 ol_pkg.sv ol_regfile.sv ol_update_port.sv ol_update_btb.sv ol_update_bim.sv ol_update_tage.sv ol_update_sc.sv ol_update_itt.sv ol_update.sv ol_progress_checker.sv ol_progress_bind.sv ol_update_formal.sv --top ol_update_formal
+progress_tage3: read_slang -D FORMAL -D OL_FORMAL_PROGRESS_ARRAYS=12'h040 ol_pkg.sv ol_regfile.sv ol_update_port.sv ol_update_btb.sv ol_update_bim.sv ol_update_tage.sv ol_update_sc.sv ol_update_itt.sv ol_update.sv ol_progress_checker.sv ol_progress_bind.sv ol_update_formal.sv --top ol_update_formal
+progress_tage4: read_slang -D FORMAL -D OL_FORMAL_PROGRESS_ARRAYS=12'h080 ol_pkg.sv ol_regfile.sv ol_update_port.sv ol_update_btb.sv ol_update_bim.sv ol_update_tage.sv ol_update_sc.sv ol_update_itt.sv ol_update.sv ol_progress_checker.sv ol_progress_bind.sv ol_update_formal.sv --top ol_update_formal
+progress_tage5: read_slang -D FORMAL -D OL_FORMAL_PROGRESS_ARRAYS=12'h100 ol_pkg.sv ol_regfile.sv ol_update_port.sv ol_update_btb.sv ol_update_bim.sv ol_update_tage.sv ol_update_sc.sv ol_update_itt.sv ol_update.sv ol_progress_checker.sv ol_progress_bind.sv ol_update_formal.sv --top ol_update_formal
+progress_itt0: read_slang -D FORMAL -D OL_FORMAL_PROGRESS_ARRAYS=12'h200 ol_pkg.sv ol_regfile.sv ol_update_port.sv ol_update_btb.sv ol_update_bim.sv ol_update_tage.sv ol_update_sc.sv ol_update_itt.sv ol_update.sv ol_progress_checker.sv ol_progress_bind.sv ol_update_formal.sv --top ol_update_formal
+progress_itt1: read_slang -D FORMAL -D OL_FORMAL_PROGRESS_ARRAYS=12'h400 ol_pkg.sv ol_regfile.sv ol_update_port.sv ol_update_btb.sv ol_update_bim.sv ol_update_tage.sv ol_update_sc.sv ol_update_itt.sv ol_update.sv ol_progress_checker.sv ol_progress_bind.sv ol_update_formal.sv --top ol_update_formal
+progress_itt2: read_slang -D FORMAL -D OL_FORMAL_PROGRESS_ARRAYS=12'h800 ol_pkg.sv ol_regfile.sv ol_update_port.sv ol_update_btb.sv ol_update_bim.sv ol_update_tage.sv ol_update_sc.sv ol_update_itt.sv ol_update.sv ol_progress_checker.sv ol_progress_bind.sv ol_update_formal.sv --top ol_update_formal
+prep -flatten -top ol_update_formal
 
 # Leave the outputs of the other engines, and of the other tables of a table's engine, free
 progress_btb: cutpoint w:dut.u_bim.need_o w:dut.u_bim.req_o w:dut.u_bim.done_o w:dut.u_bim.done_idx_o w:dut.u_bim.silent_o w:dut.u_bim.hold_o w:dut.u_bim.empty_o w:dut.u_sc.need_o w:dut.u_sc.req_o w:dut.u_sc.done_o w:dut.u_sc.done_idx_o w:dut.u_sc.silent_o w:dut.u_sc.hold_o w:dut.u_sc.empty_o w:dut.u_tage.need_o w:dut.u_tage.req_o w:dut.u_tage.done_o w:dut.u_tage.done_idx_o w:dut.u_tage.silent_o w:dut.u_tage.hold_o w:dut.u_itt.need_o w:dut.u_itt.req_o w:dut.u_itt.done_o w:dut.u_itt.done_idx_o w:dut.u_itt.silent_o w:dut.u_itt.hold_o w:dut.u_itt.empty_o
@@ -73,4 +73,4 @@ opt_clean
 ../../rtl/ol_update.sv
 ol_progress_checker.sv
 ol_progress_bind.sv
-ol_progress_formal.sv
+ol_update_formal.sv
