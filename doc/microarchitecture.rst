@@ -8,40 +8,55 @@ from it and from the interface specification predicts every block bit for bit.
 Units
 -----
 
-================== ========================================================================
-Unit               Contents
-================== ========================================================================
-``ol_bpu``         Top level, connects the units by name
-``ol_pred``        Prediction stages S1 to S3, next-block selection, stalls, overrides
-``ol_pred_s2``     Prediction stage S2 inside ``ol_pred``: S2 description, way-miss hold, S2 reads
-``ol_pred_s4``     Prediction stage S4 inside ``ol_pred``: corrector reversal, indirect target
-``ol_ubtb``        32-entry fully associative micro-BTB
-``ol_btb``         512-set, 4-way BTB with partial tags, region table, pseudo-LRU
-``ol_tage``        Bimodal base with shared hysteresis, tagged tables
-``ol_sc_loop``     Loop predictor with its per-block records, statistical corrector
-``ol_ittage``      Three tagged indirect-target tables
-``ol_ras``         Return stack with per-block records and one-cycle restore
-``ol_hist``        Global and path history, folded histories, checkpoint array
-``ol_ftq``         Fetch target queue, fetch requests, redirect arbitration, commit
-``ol_backend_reg`` Registers of the back-end redirect, resolution and commit ports
-``ol_predec``      Response alignment, instruction boundaries, decode-time checks
-``ol_lpbuf``       Instruction buffer and decode port, later the loop buffer
-``ol_update``      Update queue and the training writes
-``ol_ctl``         CSR registers, enables, sweeps, contexts, counters, clock enables
-================== ========================================================================
+=================== ========================================================================
+Unit                Contents
+=================== ========================================================================
+``ol_bpu``          Top level, connects the units by name, clock gates
+``ol_pred``         Prediction stages S1 and S3, next-block selection, stalls, overrides
+``ol_pred_s2``      Stage S2 inside ``ol_pred``: S2 description, way-miss hold, S2 reads
+``ol_pred_s4``      Stage S4 inside ``ol_pred``: corrector reversal, indirect target, override
+``ol_pred_lpbuf``   Loop-buffer sequencer inside ``ol_pred``: capture, lock, replay
+``ol_ubtb``         32-entry fully associative micro-BTB
+``ol_btb``          512-set, 4-way BTB with partial tags and pseudo-LRU, and its region table
+                    (``ol_btb_region``)
+``ol_tage``         Bimodal base with shared hysteresis, tagged tables (``ol_tage_table``)
+``ol_sc_loop``      Loop predictor with its per-block records (``ol_loop``) and statistical
+                    corrector (``ol_sc``)
+``ol_ittage``       Three tagged indirect-target tables
+``ol_ras``          Return stack with per-block records and one-cycle restore
+``ol_hist``         Global and path history, folded histories, checkpoint array
+``ol_ftq``          Fetch target queue with its fetch and hint pointers (``ol_ftq_fetch``),
+                    redirect cut (``ol_ftq_redirect``), outcomes and commit update
+                    (``ol_ftq_outcome``) and commit progress (``ol_ftq_commit``)
+``ol_backend_reg``  Registers of the back-end redirect, resolution and commit ports
+``ol_predec``       Response alignment, instruction boundaries (``ol_predec_scan``,
+                    ``ol_predec_insn``), decode-time checks, lanes (``ol_predec_lanes``)
+``ol_lpbuf``        Instruction buffer, decode port and the loop buffer storage
+``ol_update``       Update queue and the training writes, one engine per array
+                    (``ol_update_btb``, ``ol_update_bim``, ``ol_update_tage``,
+                    ``ol_update_sc``, ``ol_update_itt``), each with its own list of queued
+                    updates (``ol_update_port``)
+``ol_ctl``          CSR registers, enables, sweeps, contexts, clock enables, event counters
+                    (``ol_ctl_counters``)
+=================== ========================================================================
 
 Arrays sit behind ``ol_sram_sp`` (one port, no write mask, read data in the next cycle) and
-``ol_regfile`` (one read port with read data in the next cycle, one write port).
+``ol_regfile`` (one read port with read data in the next cycle, one write port), and gated clocks
+behind ``ol_clock_gate``.
 
 Prediction pipeline
 -------------------
 
 A block enters S1 in the cycle its FTQ entry is allocated (S1 fires). It is in S2 one cycle later,
 S3 two cycles later and S4 three cycles later, and it becomes final at the end of its S4 cycle.
-Only S1 can stall. It does not fire while the FTQ has no free entry, while ``ol_ctl`` holds
-prediction (sweep or flush), in a cycle where a flush is broadcast, and in the cycle after a
-decode redirect. It may fire in the cycle after the flush of a back-end redirect, because the
-registered redirect was read a cycle before its flush. S2 to S4 advance every cycle.
+A way miss keeps a block in S2 for a second cycle (Lookup filtering and way prediction), which
+moves its S3 and S4 one cycle later. S3 and S4 advance every cycle. S1 does not fire in the first
+cycle after reset, while the FTQ has no free entry, while ``ol_ctl`` holds prediction (a sweep, a
+flush command, a reclaim, or a context lookup after a back-end redirect), while the update engine
+raises its starvation hold (Training ports), in a cycle where a flush is broadcast, in the cycle
+after a decode redirect, and in the first S2 cycle of a way miss. It may fire in the cycle after
+the flush of a back-end redirect, because the registered redirect was read a cycle before its
+flush.
 
 In the cycle S1 fires for a block that starts at ``start``:
 
@@ -49,7 +64,9 @@ In the cycle S1 fires for a block that starts at ``start``:
    prediction is ``predict_block(start, entry.desc, {ctr[1][1], ctr[0][1]}, ras_top)``, where
    ``ras_top`` is the return-stack top at the start of the cycle. On a miss it is a block of 16
    parcels with no slots and ``next = start + 16`` parcels.
-2. The BTB and bimodal reads are launched (when enabled).
+2. The BTB read and the bimodal and tagged-table reads are launched, when enabled and not
+   skipped by Lookup filtering and way prediction. A replayed block makes none of them (Loop
+   buffer).
 3. The S1 prediction's history bits and path bits are pushed, and the history before the push is
    written to the checkpoint array at the block's ID and carried with the block through S2 to S4.
 4. The FTQ entry is allocated and holds the S1 prediction.
@@ -65,9 +82,10 @@ history bit, its direction, in slot order. A taken slot pushes path bits ``(star
 The return-stack operation is a push of ``start + len`` for ``BR_CALL`` and ``BR_ICALL``, a pop
 for ``BR_RET``, and a pop then a push for ``BR_RETCALL``.
 
-In S2 the BTB and bimodal data arrive. S3 forms the main prediction
-``predict_block(start, desc, dir, ras_top)`` where ``desc`` is the BTB hit entry with its targets
-expanded (or the miss description above), ``dir[s]`` is the TAGE direction of slot ``s`` or the
+In S2 the BTB, bimodal and tagged-table data arrive and are compared. S3 forms the main
+prediction ``predict_block(start, desc, dir, ras_top)`` where ``desc`` is the BTB hit entry with
+its targets expanded (or the miss description above, the micro-BTB copy of a filtered hit, or the
+recorded description of a replayed block), ``dir[s]`` is the TAGE direction of slot ``s`` or the
 loop predictor's (see Direction and target predictors; 0 when the slot is not conditional, and the
 TAGE direction is 0 when ``CTRL.TAGE`` is clear) and ``ras_top`` is the return-stack top at the
 start of the S3 cycle. S3 applies the block's return-stack operation, writes the block's loop
@@ -434,7 +452,8 @@ ID, else allocated round-robin). If N is a 32-bit instruction at position 15, N 
 the length becomes 15 and slots from position 15 on are removed. A return slot (``BR_RET``,
 ``BR_RETCALL``) stores offset 0 as a near slot and takes no region entry. Otherwise N replaces the slot at
 its position, or is added. With three slots, the two lowest positions are kept and the length
-becomes the position of the third. With N past the entry's length, the length becomes 16.
+becomes the position of the third. With N past the entry's length, the length becomes 16. A far N
+takes or allocates its region entry even when it is the third slot and is not kept.
 
 While ``CTRL.BTB`` or ``CTRL.TAGE`` is clear, the writes of that array are skipped, including
 those already queued, all in every cycle the bit is clear. The same holds for ``CTRL.SC`` and
@@ -557,13 +576,15 @@ Structure          Read launched Condition                                 Resul
 Bimodal, tagged    S1            ``CTRL.TAGE``                             S3
 tables
 Loop predictor     S2            ``CTRL.LOOP``                             S3
-Corrector          S2            ``CTRL.SC``, the block read the tagged    S4
-                                 tables, and ``CTRL.FILTER`` clear or a
+Corrector          S2            ``CTRL.SC``, the block's S1 launched or   S4
+                                 filtered the bimodal and tagged-table
+                                 read, and ``CTRL.FILTER`` clear or a
                                  conditional slot of the S2 description
                                  with ``low_conf``
-Indirect tables    S2            ``CTRL.ITTAGE``, and ``CTRL.FILTER``      S4
-                                 clear or a valid ``BR_IJMP`` or
-                                 ``BR_ICALL`` slot in the S2 description
+Indirect tables    S2            ``CTRL.ITTAGE``, not a replayed block,    S4
+                                 and ``CTRL.FILTER`` clear or a valid
+                                 ``BR_IJMP`` or ``BR_ICALL`` slot in the
+                                 S2 description
 ================== ============= ========================================= =======================
 
 The S2 description is the one S3 uses: the BTB hit entry, or the miss description. A read skipped
@@ -614,33 +635,38 @@ at the start of the S2 cycle. The matched entry's valid bit, confidence, ``dir``
 read at the start of the S3 cycle, like its speculative count, so a retire in the S2 cycle that
 changes the entry is already seen, and an entry that is no longer valid is not confident.
 
-Each block in flight has a loop record: valid, entry index, slot, and the speculative counts before
-and after the block. The speculative count of entry e is the count after the block of the youngest
-surviving block whose record names e, or else the committed ``iter`` of e. The counts of every
-entry are kept in flops and updated in the cycle of each record write, retire and flush. A record
-stores the count before its block and the ID of the next older kept record of its entry (its
-prior record), whose count after equals that count, so the count after is not stored. At a flush,
-an entry whose records the flush removes or rewrites takes the count before the oldest of those
-blocks, or the committed ``iter`` when that record has no prior record left, so no surviving record
-is searched. A rewritten record that stays kept then sets its entry as any record write does. At
-S3, the count
-``spec`` of the matched entry is read as it stands at the start of the S3 cycle. The loop
-direction is ``!dir`` when ``spec`` equals ``trip``, else ``dir``. When the entry is confident and
-``CTRL.LOOP`` is set, the loop direction replaces the TAGE direction of the slot (loop ``used``).
+Each block in flight with a loop match has a loop record: the entry index, the slot's position and
+the number of conditional slots before it, whether the slot is kept, the speculative count before
+the block, and the ID of the next older kept record of its entry (its prior record). The count after
+the block is not stored, because it equals the count before of the next younger kept record, or, for
+the youngest, the entry's speculative count. The speculative count of entry e is the count after the
+block of the youngest surviving block whose kept record names e, or else the committed ``iter`` of
+e. The counts of every entry are kept in flops and updated in the cycle of each record write, retire
+and flush. At a flush, an entry whose records the flush removes or rewrites takes the count before
+the oldest of those blocks, or the committed ``iter`` (after the training of a retire in the same
+cycle) when that record has no prior record left, so no surviving record is searched. A prior
+record that retires in the flush cycle is not left. A rewritten record that stays kept then sets its entry as any
+record write does.
 
-The record of a block is written at its S3, and rewritten by every flush that keeps the block
-(overrides and redirects). Let p be the slot's position and k the number of valid conditional
-slots before it. The slot is kept when ``p < len`` and ``k < hist_cnt``, where ``len``,
-``hist_cnt`` and ``hist_bits`` are those of the block's S3 prediction or of the flush. Its outcome
-o is then ``hist_bits[k]``, and the count after the block is ``before + 1`` (saturating at 1,023)
-when o equals ``dir``, and 0 otherwise. When the slot is not kept, or the block has no match, the
-block has no record. A flush with ``whole`` set removes the record with the block. A ``LOOP``
-flush clears every entry and every record.
+At S3, the count ``spec`` of the matched entry is read as it stands at the start of the S3 cycle.
+The loop direction is ``!dir`` when ``spec`` equals ``trip``, else ``dir``. When the entry is
+confident and ``CTRL.LOOP`` is set, the loop direction replaces the TAGE direction of the slot (loop
+``used``).
 
-A block whose match slot is a valid ``BR_COND`` slot keeps its match, its count before and its p
-and k while it is in flight, also while the slot is not kept. A later flush that keeps the slot
-(an S4 override that reverses an earlier taken slot, for example) then gives the block a record.
-The ``dir`` compared with o is the entry's at the start of the cycle of the S3 or of the flush.
+The record of a block is written at its S3 when its match slot is a valid ``BR_COND`` slot of the
+S3 description, and a block without such a match has no record. Let p be the slot's position and
+k the number of valid conditional slots before it. The slot is kept when ``p < len`` and
+``k < hist_cnt``, where ``len``, ``hist_cnt`` and ``hist_bits`` are those of the block's S3
+prediction or of the flush. Its outcome o is then ``hist_bits[k]``, and the count after the block
+is ``before + 1`` (saturating at 1,023) when o equals ``dir``, and 0 otherwise. A record whose
+slot is not kept takes no part in the speculative counts and is nobody's prior record.
+
+Every flush that keeps the block (overrides and redirects) decides again whether the slot is kept,
+from the flush's length and history bits. The match, the count before, p and k stay as the S3
+wrote them while the block is in flight, so a later flush that keeps the slot (an S4 override that
+reverses an earlier taken slot, for example) makes the record count again. The ``dir`` compared
+with o is the entry's at the start of the cycle of the S3 or of the flush. A flush with ``whole``
+set removes the record with the block. A ``LOOP`` flush clears every entry and every record.
 A record is removed when its block retires. While ``CTRL.LOOP`` is clear no lookup is made and no
 entry is trained, but flushes and retires still rewrite and remove the records, so the
 speculative counts are correct when the bit is set again.
@@ -1144,9 +1170,9 @@ drain to the end of the sweep.
 =============== ================================================================== ==========
 Structure       Accesses                                                           Settling
 =============== ================================================================== ==========
-Micro-BTB       Lookup while enabled, S3 write or invalidation, BTB-write           none
-                invalidation, clear, ``fence.i``, reclaim, and the first cycle
-                after ``UBTB`` or ``BTB`` is cleared
+Micro-BTB       Lookup while enabled, S3 write or invalidation, invalidation by a  none
+                BTB or region-table write, clear, ``fence.i``, reclaim, and the
+                first cycle after ``UBTB`` or ``BTB`` is cleared
 BTB             Prediction read while enabled, pseudo-LRU touch of a filtered      2 cycles
                 micro-BTB hit, granted training request, reclaim
 Bimodal, tagged Prediction read while enabled, granted training request of any     1 cycle
@@ -1215,23 +1241,25 @@ metadata macro.
 
 ``make synth`` with the timing structure alone, before the register-file storage, the BTB and
 loop-record rework and the last change to the counter read, took 4,659 s and gives 470,597
-standard cells and 54 macros. The worst setup slack between
-registers and macros at WC rises to 370.1 ps (inside ``ol_update``). Three endpoints fail at WC,
-by up to -47.0 ps (-64.9 ps in total), on the CSR read of a counter from ``csr_req_i`` into the
-response register of ``ol_ctl``, where the high part was incremented after the counter select.
-The counter read now selects a high part whose carry is already added, which that run did not
-include. ``make synth`` with the register-file storage of ``ol_ftq`` and ``ol_update`` but
-without the timing structure gives 398,725 standard cells and 80 macros, and 3,043 failing
-endpoints at WC, by up to -136.7 ps, all on paths that start at the S4 override compare and run
-through the flush. The whole design with all of these changes has not been through
-``make synth``. The worst setup slack at BC is 884.2 ps and the worst hold slack at BC is -1.6 ps, on the
-same path into the FTQ metadata macro as before.
+standard cells and 54 macros. The worst setup slack between registers and macros at WC rises to
+370.1 ps (inside ``ol_update``). Three endpoints fail at WC, by up to -47.0 ps (-64.9 ps in
+total), on the CSR read of a counter from ``csr_req_i`` into the response register of ``ol_ctl``,
+where the high part was incremented after the counter select. The counter read now selects a high
+part whose carry is already added, which that run did not include. The worst setup slack at BC is
+884.2 ps and the worst hold slack at BC is -1.6 ps, on the same path into the FTQ metadata macro
+as before.
 
-Before clock tree synthesis, a register that drives a macro input with no logic between shows a
-hold violation of about 2 ps at BC. The macro models give a flat hold time of 50 ps, and a
-register's clock-to-output delay at BC is 48.4 ps with ideal clocks. No delay is added in the RTL
-for it, because the hold margin at a macro depends on the clock arrival that clock tree synthesis
-gives it. It is left to the hold repair that the flow runs after clock tree synthesis, and
+``make synth`` with the register-file storage of ``ol_ftq`` and ``ol_update`` but without the
+timing structure gives 398,725 standard cells and 80 macros, and 3,043 failing endpoints at WC, by
+up to -136.7 ps, all on paths that start at the S4 override compare and run through the flush. Its
+worst hold slack at BC is -1.9 ps. The whole design with all of these changes has not been through
+``make synth``.
+
+Before clock tree synthesis, a register that drives a macro input with no logic between shows a hold
+violation at BC (-1.6 ps in the first two runs above). The macro models give a flat hold time of 50
+ps, and a register's clock-to-output delay at BC is 48.4 ps with ideal clocks. No delay is added in
+the RTL for it, because the hold margin at a macro depends on the clock arrival that clock tree
+synthesis gives it. It is left to the hold repair that the flow runs after clock tree synthesis, and
 ``make pnr`` checks hold on the routed design. ``make synth`` reports the figure as measured and
 counts it as a failed check.
 
