@@ -529,8 +529,9 @@ redirect is processed, so the blocks that S1 predicts from cycle r + 2 carry the
 context already in it its ID, and a new context the lowest free ID. When no ID is free, the least
 recently used ID is reclaimed, leaving out the current ID and every ID that a block in flight or a
 queued update carries. While no ID qualifies, the lookup is repeated every cycle with S1 held.
-A lookup and a ``FLUSH`` write with one of bits 0 to 7 set, in the same cycle, take the flush first, and the lookup is repeated
-after it.
+A lookup that finds its context in the map or a free ID completes in its cycle, even when a
+``FLUSH`` write with one of bits 0 to 7 is accepted in that cycle. A lookup that needs a reclaim
+and such a write in the same cycle take the flush first, and the lookup is repeated after it.
 
 A reclaim invalidates only the entries that carry the ID, so every other context keeps its
 training. A reclaim decided in lookup cycle l holds S1 from cycle l. In the first cycle d after l
@@ -564,8 +565,31 @@ Direction and target predictors
 
 This section gives the tagged TAGE tables, the loop predictor, the statistical corrector (SC) and
 the indirect predictor (ITTAGE), how they change the prediction at S3 and S4, and how they are
-trained. Hashes, entry layouts and the TAGE pick are functions and types of ``ol_pkg``, so that
-every unit and the reference model use the same ones.
+trained. Hashes, entry layouts and the TAGE pick are functions and types of ``ol_pkg``, which
+every unit uses, and the reference model implements the same functions under the same names.
+
+Index and tag hashes
+^^^^^^^^^^^^^^^^^^^^
+
+Every hash is an XOR of bits of the block start ``s``, numbered as address bits (``s[9:1]`` is
+address bits 9 to 1), and, where named, of the folds and path history in the checkpoint before
+the block (``ol_ckpt_t``, see History). The tagged-table tag keeps only the low 9 to 12 bits of the
+result, as the table's tag width gives.
+
+=========================== ======================== =============================================
+Hash                        Function                 Value
+=========================== ======================== =============================================
+BTB set                     ``btb_set_of``           ``s[9:1] ^ s[18:10]``
+BTB tag                     ``btb_tag_of``           ``s[30:19] ^ {4'b0, s[38:31]}``
+Bimodal block               ``bim_block_of``         ``s[12:1] ^ s[24:13]``
+Tagged row, table t         ``tage_row_of``          ``s[9:1] ^ s[18:10] ^ tage_idx[t]``
+Tagged tag, table t         ``tage_tag_of``          ``s[12:1] ^ s[24:13] ^ tage_tag_a[t] ^
+                                                     {tage_tag_b[t], 1'b0}``
+Loop key                    ``loop_tag_of``          ``s[14:1] ^ s[28:15]``
+Corrector row               ``sc_row_of``            ``s[8:1] ^ s[16:9] ^ s[24:17]``
+Indirect row, table j       ``itt_row_of``           ``s[8:1] ^ s[16:9] ^ itt_idx[j] ^ path[7:0]``
+Indirect tag, table j       ``itt_tag_of``           ``s[10:1] ^ s[20:11] ^ itt_tag[j]``
+=========================== ======================== =============================================
 
 Reads and what they see
 ^^^^^^^^^^^^^^^^^^^^^^^
