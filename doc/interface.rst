@@ -397,8 +397,9 @@ Port                Dir Width   Reset Description
 =================== === ======= ===== ===================================================
 
 ``trace_o`` reports internal events for the testbench and its reference model. It is registered,
-so in cycle t + 1 it reports what happened in cycle t. It has no handshake, and every field is
-valid only in a cycle where its valid bit is high. Its layout is the packed struct ``ol_trace_t``
+so in cycle t + 1 it reports what happened in cycle t. It has no handshake. A field with a valid
+bit is defined only in a cycle where that bit is high, and ``sc_thr`` and ``loop_spec`` are defined
+in every cycle. Its layout is the packed struct ``ol_trace_t``
 of ``ol_pkg`` and its fields are described in the microarchitecture document. An integrator leaves
 it unconnected.
 
@@ -454,6 +455,9 @@ Training access and a read that filtering skips  The training access is granted,
 Update arriving at a full update queue           Dropped and counted in ``UPDATE_DROPS``, commit
                                                  does not stall
 Two resolutions of one block                     Both applied
+Outcomes of one branch from both resolution      The branch keeps the last outcome. In one
+lanes, the back-end redirect, or several cycles  cycle the redirect's outcome wins over lane 1,
+                                                 and lane 1 over lane 0
 Redirect during a flush or reclaim sweep         Accepted, prediction restarts after the sweep
 CSR flush and a queued update of that structure  The update is discarded
 ``COUNT_CLEAR`` write and a counted event        The event is not counted, and every counter
