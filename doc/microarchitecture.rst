@@ -938,22 +938,25 @@ Queue storage
 ^^^^^^^^^^^^^
 
 Each array keeps its own list of the queued updates that still need it, in queue order. The five
-oldest updates of each list are held in flops, because each of them is compared with the returned
-row in every cycle. An update whose place in the list, counted after the cycle's completion, falls
-among those five is written straight into the flops and never into the register file. Every later
-update writes its row of that array, the fields that the array's merge uses and its queue slot into
-the array's own register file (``ol_regfile``) at its list position. When the oldest leaves, the
-other four move up, and if the list held more than five the sixth is read from the register
-file in that cycle, so it is compared from the next cycle on. That row was written at least one
-cycle earlier, because an update that arrives in the cycle the oldest leaves with five in the list
-takes the fifth place in flops. The storage does not change the cycle in which an update is
-granted, written or completed.
+oldest updates of each list are compared with the returned row in every cycle, so they are held in
+flops, except that the fifth can also stand in the read data of the register file. An update whose
+place in the list, counted after the cycle's completion, falls among those five is written straight
+into the flops and never into the register file. Every later update writes its row of that array,
+the fields that the array's merge uses and its queue slot into the array's own register file
+(``ol_regfile``) at its list position. When the oldest leaves, the other four move up, and if the
+list held more than five the sixth is read from the register file in that cycle. It is compared
+from the next cycle on straight from the file's read data, which keeps it until the next such read,
+and it moves into the flops when the oldest leaves again. That row was written at least one cycle
+earlier, because an update that arrives in the cycle the oldest leaves with five in the list takes
+the fifth place in flops. The storage does not change the cycle in which an update is granted,
+written or completed.
 
 =============================================== ============ =================================
 Storage per array                               Entries      Kept in
 =============================================== ============ =================================
 Row, merge fields and queue slot of each update 16           Register file
-Five oldest updates of the list                 5            Flops
+Five oldest updates of the list                 5            Flops, the fifth also in the
+                                                             register file's read data
 Captured rows with their valid bits             4            Flops
 Head, count, own read and starvation count      1            Flops
 =============================================== ============ =================================
