@@ -594,7 +594,8 @@ Contexts
 --------
 
 The context of the code being predicted is its privilege level together with, in user and
-supervisor mode, its ASID. Machine mode is one context whatever the ASID. Every back-end redirect
+supervisor mode, its ASID. Machine mode is one context whatever the ASID. The unused privilege
+value 2 is keyed with its ASID, as user and supervisor mode are. Every back-end redirect
 carries the context of the code at its target, and the block takes it as the current context from
 that redirect on. Each context is mapped to one of 16 context IDs. The micro-BTB, BTB, region
 table, indirect tables and return-stack entries store the ID that trained them, and an entry whose
