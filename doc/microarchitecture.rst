@@ -244,8 +244,8 @@ end of cycle r + 1, and S1 fires for the target in cycle r + 2. S1 may fire in c
 decode redirect or override of cycle r is taken in cycle r. Resolutions and commit lanes accepted
 in cycle r take effect in cycle r + 1, after the redirect accepted in cycle r, and a resolution of
 cycle r younger than the redirect of cycle r is dropped. A decode redirect accepted in cycle d is
-broadcast in cycle d, its checkpoint read in cycle d and loaded at the end of cycle d + 1, and S1
-fires for its target in cycle d + 2. When a back-end redirect arrives on the port in cycle d, the
+broadcast in cycle d, its checkpoint read in cycle d and loaded at the end of cycle d + 1, the
+return stack is restored at the end of cycle d + 1, and S1 fires for its target in cycle d + 2. When a back-end redirect arrives on the port in cycle d, the
 checkpoint read of cycle d is the back-end redirect's, because its flush in cycle d + 1 replaces
 the decode redirect's restore.
 
