@@ -542,7 +542,7 @@ Address   Name              Access Reset        Description
 0x1B0     ``MISP_OTHER``    RO     0            Other back-end redirects with ``CAUSE_BRANCH``
 0x1B8     ``UPDATE_DROPS``  RO     0            Updates dropped at a full update queue
 0x1C0     ``COMMIT_INSNS``  RO     0            Instructions committed
-0x1C8     ``CYCLES``        RO     0            Cycles since ``rst_ni`` rose
+0x1C8     ``CYCLES``        RO     0            Cycles out of reset, the reset sweep included
 ========= ================= ====== ============ ====================================================
 
 ``CTRL`` and ``FLUSH`` bits:
