@@ -480,8 +480,9 @@ CSR request to response                                       1
 ============================================================= ==========================
 
 A redirect accepted in cycle r offers the first fetch request of its new path by cycle r + 3. The
-bound holds while the FTQ has a free entry and prediction is held neither for a sweep nor by the
-training engine's starvation hold (see the microarchitecture document), and the request
+bound holds while the FTQ has a free entry and prediction is held neither for a sweep, nor for a
+new context that waits for a context ID, nor by the training engine's starvation hold (see the
+microarchitecture document), and the request
 waits longer only while the request port still owes an older block its request (after a kill, or
 under backpressure). For a decode redirect, r is the cycle in which it is taken.
 
