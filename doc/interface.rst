@@ -340,8 +340,8 @@ For an instruction named by a decode redirect, ``pred_taken`` and ``pred_target`
 redirect's outcome and target. After the reset sweep up to four instructions leave per cycle. While
 ``dec_valid_o`` is nonzero and ``dec_ready_i`` is low, the lanes hold, except that a flush removes
 the lanes of the instructions it removes from the top. For a back-end redirect accepted in cycle
-r, those lanes are still offered in cycle r + 1 and are low from cycle r + 2. Lanes taken in cycles
-r and r + 1 belong to the removed path (back-end rule 1).
+r, those lanes are still offered in cycle r + 1 and are low from cycle r + 2, so decode can take
+lanes of the removed path in cycles r and r + 1 (back-end rule 1).
 
 A block whose response carries an error delivers its instructions normally up to the instruction
 that contains parcel ``err_parcel``. That instruction is delivered with ``fault`` set and ``last``
