@@ -335,13 +335,14 @@ Field            Bits     Width Meaning
 ================ ======== ===== =====================================================================
 
 The delivered stream follows the predicted path exactly: every block in block ID order, each from
-its first instruction to its last, and a block is delivered only after its prediction is final. For
-an instruction named by a decode redirect, ``pred_taken`` and ``pred_target`` are the redirect's
-outcome and target. After the reset sweep up to four instructions leave per cycle. While
-``dec_valid_o`` is nonzero and ``dec_ready_i`` is low, the lanes hold, except that a flush clears
-the lanes of the instructions it removes, which are always the highest valid lanes. For a back-end
-redirect accepted in cycle r, those lanes are still offered in cycle r + 1 and are low from cycle r
-+ 2, so decode can take lanes of the removed path in cycles r and r + 1 (back-end rule 1).
+its first instruction to its last, and a block is delivered only after its prediction is final.
+For an instruction named by a decode redirect, ``pred_taken`` and ``pred_target`` are the
+redirect's outcome and target. After the reset sweep up to four instructions leave per cycle.
+While ``dec_valid_o`` is nonzero and ``dec_ready_i`` is low, the lanes hold, except that a flush
+clears the lanes of the instructions it removes, which are always the highest valid lanes. For a
+back-end redirect accepted in cycle r, those lanes are still offered in cycle r + 1 and are low
+from cycle r + 2, so decode can take lanes of the removed path in cycles r and r + 1 (back-end
+rule 1).
 
 A block whose response carries an error delivers its instructions normally up to the instruction
 that contains parcel ``err_parcel``. That instruction is delivered with ``fault`` set and ``last``
