@@ -435,8 +435,9 @@ prediction and outcomes:
 * ``cond_valid[s]`` and ``cond_taken[s]``: slot s is a conditional slot of the final prediction
   below the block's final length, and a resolution or redirect gave its outcome.
 * ``new_*``: the branch the block was cut at by a back-end redirect, when it was taken and is not
-  a slot of the same position and kind, and also an indirect slot whose resolved target differs
-  from its predicted target.
+  a slot of the same position and kind. Without such a branch, an indirect slot below the final
+  length whose resolved target differs from its predicted target. An update carries at most one
+  new branch, and the cut branch comes first.
 
 An update is queued only when it needs a write (see Metadata and the commit update). A decode
 update always needs a BTB write. Commit and decode updates of one cycle are queued in that order,
