@@ -589,7 +589,7 @@ accepted, and an event of that cycle is not counted. A counter read accepted in 
 the events of every cycle before t since reset or the last clear. ``STATUS.BUSY`` is 1 while a
 reset sweep, a flush command or a context reclaim runs, and while a new context waits for a
 context ID. Because the CSR port accepts no request during the first three, a read sees ``BUSY``
-set only while a new context waits for an ID that can be reclaimed, or in the cycle in which a
+set only while a new context waits because no ID can be reclaimed yet, or in the cycle in which a
 reclaim is decided. ``STATUS`` reads the current context ID in bits 7 to 4, which is 0 after reset.
 
 Contexts
