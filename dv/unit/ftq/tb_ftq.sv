@@ -26,6 +26,7 @@ module tb_ftq;
   int p_resolve;
   int p_redirect;
   int p_contiguous;
+  int p_replay;
   int exec_delay;
   int reset_at;
 
@@ -76,6 +77,9 @@ module tb_ftq;
   pc_t view_next_start;
   ftq_id_t head;
   logic upd_valid;
+  logic upd_replay;
+  ol_lpbuf_mark_t alloc_mark;
+  ol_lpbuf_mark_t view_mark;
   ol_update_t upd;
   logic retire_valid;
   ftq_id_t retire_id;
@@ -106,7 +110,7 @@ module tb_ftq;
       .final_id_i        (final_id),
       .final_pred_i      (final_pred),
       .final_meta_i      (final_meta),
-      .alloc_mark_i      ('0),
+      .alloc_mark_i      (alloc_mark),
       .s3_mark_i         ('0),
       .ovr_s3_i          (ovr_s3),
       .ovr_s4_i          (ovr_s4),
@@ -135,12 +139,12 @@ module tb_ftq;
       .view_final_o      (view_final),
       .view_pred_o       (view_pred),
       .view_ctx_o        (view_ctx),
-      .view_mark_o       (),
+      .view_mark_o       (view_mark),
       .view_next_valid_o (view_next_valid),
       .view_next_start_o (view_next_start),
       .head_o            (head),
       .upd_valid_o       (upd_valid),
-      .upd_replay_o      (),
+      .upd_replay_o      (upd_replay),
       .upd_o             (upd),
       .retire_valid_o    (retire_valid),
       .retire_id_o       (retire_id),
@@ -170,6 +174,9 @@ module tb_ftq;
   bit m_req[Ids];
   bit m_rsp[Ids];
   bit m_hinted[Ids];
+  // Blocks served by the loop buffer, and those the fetch pointer has stepped over
+  bit m_replay[Ids];
+  bit m_stepped[Ids];
   // Cycles of the last allocation, next-address write and redirect record of each block
   int m_alloc_at[Ids];
   int m_next_at[Ids];
@@ -269,6 +276,9 @@ module tb_ftq;
   int cov_carried_empty;
   int cov_rule5;
   int cov_rule4;
+  int cov_replay_wait;
+  int cov_replay_step;
+  int cov_replay_retire;
   int cov_fresh_fetch;
   int cov_fresh_hint;
   int cov_fresh_next_start;
@@ -691,16 +701,28 @@ module tb_ftq;
     return u.new_valid || u.cond_valid != 2'b00 || (u.ind_valid && u.meta.itt.read);
   endfunction
 
-  // Oldest live block not yet requested
+  // Oldest live block not yet requested or stepped over
   function automatic int next_request();
     for (int a = 0; a < used(); a++) begin
       ftq_id_t id;
       id = m_head + ftq_id_t'(a);
-      if (!m_req[id]) begin
+      if (!m_req[id] && !m_stepped[id]) begin
         return int'(id);
       end
     end
     return -1;
+  endfunction
+
+  // Tell whether a live block waits for its response
+  function automatic bit request_outstanding();
+    for (int a = 0; a < used(); a++) begin
+      ftq_id_t id;
+      id = m_head + ftq_id_t'(a);
+      if (m_req[id] && !m_rsp[id]) begin
+        return 1'b1;
+      end
+    end
+    return 1'b0;
   endfunction
 
   function automatic int block_of_pc(pc_t pc);
@@ -761,6 +783,7 @@ module tb_ftq;
     ctx = '0;
     alloc_valid = 1'b0;
     alloc_pred = '0;
+    alloc_mark = '0;
     s3_valid = 1'b0;
     s3_id = '0;
     s3_pred = '0;
@@ -840,6 +863,7 @@ module tb_ftq;
     int blocks_done;
     bit trap_first;
     bit rule5;
+    int step_block;
 
     @(negedge clk);
     idle_inputs();
@@ -1092,6 +1116,11 @@ module tb_ftq;
       alloc = 1'b1;
       alloc_valid = 1'b1;
       start_parcel = seq * 1024 + int'($urandom_range(0, 15));
+      // Every redirect ends a loop-buffer lock, so the first block of a new path is fetched
+      if (!restart_valid && chance(p_replay)) begin
+        alloc_mark.replay = 1'b1;
+        alloc_mark.index  = lpbuf_blk_t'($urandom);
+      end
       if (restart_valid) begin
         alloc_pred = random_pred(restart_pc);
         restart_valid = 1'b0;
@@ -1148,6 +1177,18 @@ module tb_ftq;
     if (nreq >= 0 && flush_expected && age(ftq_id_t'(nreq)) >= age(keep_tail)) begin
       nreq = -1;
     end
+
+    // A replayed block gets no request, and fetch steps over it once no request is outstanding
+    step_block = -1;
+    if (nreq >= 0 && m_replay[nreq]) begin
+      if (request_outstanding()) begin
+        cov_replay_wait++;
+      end else begin
+        step_block = nreq;
+        cov_replay_step++;
+      end
+      nreq = -1;
+    end
     check(fetch_req_valid == (nreq >= 0), $sformatf(
           "fetch valid %0b expected block %0d", fetch_req_valid, nreq));
     if (fetch_req_valid && nreq >= 0) begin
@@ -1176,6 +1217,7 @@ module tb_ftq;
       id = block_of_pc(prefetch.pc);
       check(id >= 0, "prefetch of a block not in flight");
       if (id >= 0) begin
+        check(!m_replay[id], $sformatf("prefetch of replayed block %0d", id));
         cov_fresh_hint += int'(m_alloc_at[id] == cycle - 1);
         distance = next_request() < 0 ? 0 :
             int'(age(ftq_id_t'(id))) - int'(age(ftq_id_t'(next_request())));
@@ -1204,6 +1246,9 @@ module tb_ftq;
     if (retire_valid && used() > 0 && retire_id == m_head) begin
       ol_update_t u;
       u = expected_update(m_head);
+      check(upd_replay == m_replay[m_head], $sformatf(
+            "replay flag %0b at the retire of block %0d", upd_replay, m_head));
+      cov_replay_retire += int'(m_replay[m_head]);
       check(upd_valid == update_needed(u), $sformatf(
             "update valid %0b for block %0d", upd_valid, m_head));
       if (u.new_valid && !(m_nv[m_head] && blk_len_t'(m_npos[m_head]) < m_pred[m_head].len)) begin
@@ -1243,6 +1288,7 @@ module tb_ftq;
       check(same_pred(view_pred, expected, m_tslot_known[view_id]), $sformatf(
             "view of block %0d %s expected %s", view_id, fmt_pred(view_pred), fmt_pred(expected)));
       check(view_ctx == m_ctx[view_id], "view context");
+      check(view_mark.replay == m_replay[view_id], "view replay mark");
       cov_fresh_view_next += int'(m_next_at[view_id] == cycle - 1);
     end
     check(view_next_valid == is_live(view_id + 1'b1), "view next valid");
@@ -1464,6 +1510,12 @@ module tb_ftq;
       void'(cache_id.pop_front());
       void'(cache_time.pop_front());
     end
+
+    // Hand a replayed block to predecode as the loop buffer does, in FTQ order
+    if (step_block >= 0) begin
+      m_stepped[step_block] = 1'b1;
+      predec_q.push_back(ftq_id_t'(step_block));
+    end
     if (fetch_kill) begin
       n_kills++;
       cache_id.delete();
@@ -1508,6 +1560,8 @@ module tb_ftq;
       m_req[id] = 1'b0;
       m_rsp[id] = 1'b0;
       m_hinted[id] = 1'b0;
+      m_replay[id] = alloc_mark.replay;
+      m_stepped[id] = 1'b0;
       m_alloc_at[id] = cycle;
       m_next_at[id] = -10;
       m_record_at[id] = -10;
@@ -1647,6 +1701,7 @@ module tb_ftq;
     p_resolve = 60;
     p_redirect = 40;
     p_contiguous = 30;
+    p_replay = 0;
     exec_delay = 8;
     reset_at = -1;
   endtask
@@ -1703,6 +1758,17 @@ module tb_ftq;
     reset_at = 3000;
     run_scenario("mixed_with_reset", 8000);
 
+    // Blocks served by the loop buffer among fetched ones, with responses often outstanding
+    defaults();
+    p_replay = 35;
+    p_s3 = 5;
+    p_s4 = 5;
+    p_decode = 5;
+    p_misp = 5;
+    max_latency = 8;
+    p_rsp_ready = 70;
+    run_scenario("replayed_blocks", 4000);
+
     // Every corner case must have been reached
     $display("coverage: several blocks done in a cycle %0d, redirect with its commit %0d,",
              cov_multi_done, cov_redirect_commit);
@@ -1719,11 +1785,14 @@ module tb_ftq;
              cov_fresh_fetch, cov_fresh_hint, cov_fresh_next_start);
     $display("  viewed next addresses %0d, updates from a redirect record %0d",
              cov_fresh_view_next, cov_fresh_record);
+    $display("  replayed blocks waiting for a response %0d, stepped over %0d, retired %0d",
+             cov_replay_wait, cov_replay_step, cov_replay_retire);
     if (cov_fresh_fetch == 0 || cov_fresh_hint == 0 || cov_fresh_next_start == 0 ||
         cov_fresh_view_next == 0 || cov_fresh_record == 0 || cov_indirect_only == 0 || cov_indirect_cut == 0 || cov_rule4 == 0 || cov_multi_done == 0 || cov_redirect_commit == 0 || cov_whole == 0 || cov_empty_retire == 0 ||
         cov_indirect_new == 0 || cov_full == 0 || cov_older_after_younger == 0 ||
         cov_straddle_retire == 0 || cov_carried_retire == 0 || cov_carried_empty == 0 ||
-        cov_rule5 == 0) begin
+        cov_rule5 == 0 || cov_replay_wait == 0 || cov_replay_step == 0 ||
+        cov_replay_retire == 0) begin
       $display("coverage: FAILED, a corner case was never reached");
       n_failed++;
     end
