@@ -140,14 +140,17 @@ draw() {
   echo "mutants: drew $count rows from $available candidate lines"
 }
 
-# Prove one row equivalent with its configuration dv/mutants/eqy/ID.eqy, or ID.sby for a proof
-# from reset with SymbiYosys, which reads the file lists gold.f of the work tree and gate.f of the
-# mutated copy
+# Prove one row equivalent with its configuration dv/mutants/eqy/ID.eqy, ID.sby for a proof
+# from reset with SymbiYosys, or ID.ys for a Yosys equivalence script, which read the file lists
+# gold.f of the work tree and gate.f of the mutated copy
 prove() {
   local id=$1 dir=$work/$1-eqy tool=eqy config=$root/dv/mutants/eqy/$1.eqy row file line old new
   if [[ -f $root/dv/mutants/eqy/$1.sby ]]; then
     tool=sby
     config=$root/dv/mutants/eqy/$1.sby
+  elif [[ -f $root/dv/mutants/eqy/$1.ys ]]; then
+    tool=yosys
+    config=$root/dv/mutants/eqy/$1.ys
   fi
   row=$(awk -F'\t' -v id="$id" '$1 == id' "$table")
   [[ -n $row ]] || { echo "mutants: no row $id" >&2; exit 1; }
@@ -159,7 +162,12 @@ prove() {
   apply "$line" "$old" "$new" "$dir/gate/$file"
   sed 's|^|gold/|' "$dir/gold/$filelist" > "$dir/gold.f"
   sed 's|^|gate/|' "$dir/gate/$filelist" > "$dir/gate.f"
-  (cd "$dir" && TMPDIR=/tmp TERM=xterm "$tool" -f -j2 -d proof "$config")
+  if [[ $tool == yosys ]]; then
+    (cd "$dir" && TMPDIR=/tmp TERM=xterm yosys -q -l proof.log "$config")
+    echo "mutants: $id proved equivalent, log in $dir/proof.log"
+  else
+    (cd "$dir" && TMPDIR=/tmp TERM=xterm "$tool" -f -j2 -d proof "$config")
+  fi
 }
 
 # Apply one row to its own copy of the baseline, run its test and record the result in the table
