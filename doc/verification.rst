@@ -610,7 +610,7 @@ Formal proofs
 -------------
 
 ``make formal`` runs the SymbiYosys tasks of ``dv/formal`` on the update queue, its progress
-bound and the FTQ, ``FORMAL_JOBS`` at a time (``JOBS`` by default), and writes one row per task to
+bound, the FTQ and the loop predictor records, ``FORMAL_JOBS`` at a time (``JOBS`` by default), and writes one row per task to
 ``build/formal/summary.txt``. A task fails when it finds a counterexample, leaves a cover point
 unreached, times out after 300 seconds or ends undecided, and ``make formal`` then fails. Each
 checker states its properties twice: as immediate assertions or clocked assertions of one
@@ -801,6 +801,35 @@ flush, a kill, and a response in a retirement cycle, which shows that the assump
 open. The checker also runs as concurrent SVA in ``make test-unit-ftq`` with 32 entries and in
 every top-level test.
 
+Loop predictor records
+^^^^^^^^^^^^^^^^^^^^^^
+
+``dv/formal/ol_loop.sby`` proves the design's assertion ``S3SlotFree_A`` on ``ol_loop`` at full
+size, with 32 records: when S3 writes the record of its block, the record at that block's FTQ
+index is not valid. The harness (``dv/formal/ol_loop_formal.sv``) leaves every input free except
+for a reset in the first cycle and the order rules of ``dv/formal/ol_loop_rules.sv``, which the
+FTQ and the prediction pipeline keep and the proof assumes:
+
+* a retirement names the FTQ head, a block that has passed S3, and no flush of the same cycle
+  removes that block whole;
+* blocks reach S3 in block ID order, each one after the youngest block that passed S3 or after
+  the block the last flush kept, and the block at S3 holds an FTQ entry, so it is fewer than 32
+  blocks ahead of the head;
+* an S3 override names the block at S3 and keeps it;
+* every other flush names a block that has passed S3.
+
+Task ``slot_free`` proves ``S3SlotFree_A`` by induction of depth 1, which is complete, with two
+lemmas: at most 32 blocks have passed S3 and not retired, and every valid record belongs to one of
+them. Task ``slot_free_cover`` reaches, within 8 cycles from reset, an S3 write beside two valid
+records, an S3 override that writes its block's record, an S3 write in a retirement cycle and a
+flush in a retirement cycle, which shows that the rules leave these cases open.
+
+The rules themselves are not proved, because they are properties of ``ol_pred`` and ``ol_ftq``
+together, and no proof covers the two. ``dv/formal/ol_loop_bind.sv`` binds the same module into
+``ol_loop`` in every top-level test, where the rules run as concurrent assertions on the loop
+predictor's own clock. On the FTQ side, the FTQ proof above also shows at 4 entries that a
+retirement names the oldest block, which is final, and that no flush of its cycle removes it.
+
 Instruction buffer
 ^^^^^^^^^^^^^^^^^^
 
@@ -841,32 +870,37 @@ Run times
 
 The tasks below ran in one ``make JOBS=2 formal`` (two tasks at a time), which took 258 s on a
 shared, heavily loaded machine. Times are wall-clock seconds of each task and vary with the load.
+The two loop record tasks were added later and were timed alone, one after the other, with
+``make formal-task/ol_loop/slot_free`` and ``make formal-task/ol_loop/slot_free_cover`` at a load
+average near 30 on the 8-core machine. They took 27 s and 45 s of processor time.
 
-================== ========================================= ============================== ====== =====
-Task               Properties                                Method                         Result Time
-================== ========================================= ============================== ====== =====
-``rules``          Update queue: Need                        Induction of depth 1, complete Pass   14 s
-``queue``          Update queue: Drops, Contexts             Induction of depth 4, complete Pass   30 s
-``btb``            Update queue: per-array properties        Induction of depth 4, complete Pass   19 s
-``bim``            Update queue: per-array properties        Induction of depth 4, complete Pass   18 s
-``sc``             Update queue: per-array properties        Induction of depth 4, complete Pass   14 s
-``tage``           Update queue: per-array properties, Aging Induction of depth 4, complete Pass   44 s
-``itt``            Update queue: per-array properties        Induction of depth 4, complete Pass   22 s
-``ftq``            FTQ: every property                       Induction of depth 2, complete Pass   27 s
-``ftq_cover``      FTQ: cover points                         Cover, 7 cycles from reset     Pass   167 s
-``progress_btb``   Progress of one array or table            Bounded, 28 cycles from reset  Pass   18 s
-``progress_bim``   Progress of one array or table            Bounded, 28 cycles from reset  Pass   13 s
-``progress_sc``    Progress of one array or table            Bounded, 28 cycles from reset  Pass   12 s
-``progress_tage0`` Progress of one array or table            Bounded, 28 cycles from reset  Pass   14 s
-``progress_tage1`` Progress of one array or table            Bounded, 28 cycles from reset  Pass   16 s
-``progress_tage2`` Progress of one array or table            Bounded, 28 cycles from reset  Pass   18 s
-``progress_tage3`` Progress of one array or table            Bounded, 28 cycles from reset  Pass   11 s
-``progress_tage4`` Progress of one array or table            Bounded, 28 cycles from reset  Pass   10 s
-``progress_tage5`` Progress of one array or table            Bounded, 28 cycles from reset  Pass   10 s
-``progress_itt0``  Progress of one array or table            Bounded, 28 cycles from reset  Pass   10 s
-``progress_itt1``  Progress of one array or table            Bounded, 28 cycles from reset  Pass   9 s
-``progress_itt2``  Progress of one array or table            Bounded, 28 cycles from reset  Pass   9 s
-================== ========================================= ============================== ====== =====
+=================== ========================================= ============================== ====== =====
+Task                Properties                                Method                         Result Time
+=================== ========================================= ============================== ====== =====
+``rules``           Update queue: Need                        Induction of depth 1, complete Pass   14 s
+``queue``           Update queue: Drops, Contexts             Induction of depth 4, complete Pass   30 s
+``btb``             Update queue: per-array properties        Induction of depth 4, complete Pass   19 s
+``bim``             Update queue: per-array properties        Induction of depth 4, complete Pass   18 s
+``sc``              Update queue: per-array properties        Induction of depth 4, complete Pass   14 s
+``tage``            Update queue: per-array properties, Aging Induction of depth 4, complete Pass   44 s
+``itt``             Update queue: per-array properties        Induction of depth 4, complete Pass   22 s
+``ftq``             FTQ: every property                       Induction of depth 2, complete Pass   27 s
+``ftq_cover``       FTQ: cover points                         Cover, 7 cycles from reset     Pass   167 s
+``slot_free``       Loop records: ``S3SlotFree_A``, lemmas    Induction of depth 1, complete Pass   127 s
+``slot_free_cover`` Loop records: cover points                Cover, 8 cycles from reset     Pass   147 s
+``progress_btb``    Progress of one array or table            Bounded, 28 cycles from reset  Pass   18 s
+``progress_bim``    Progress of one array or table            Bounded, 28 cycles from reset  Pass   13 s
+``progress_sc``     Progress of one array or table            Bounded, 28 cycles from reset  Pass   12 s
+``progress_tage0``  Progress of one array or table            Bounded, 28 cycles from reset  Pass   14 s
+``progress_tage1``  Progress of one array or table            Bounded, 28 cycles from reset  Pass   16 s
+``progress_tage2``  Progress of one array or table            Bounded, 28 cycles from reset  Pass   18 s
+``progress_tage3``  Progress of one array or table            Bounded, 28 cycles from reset  Pass   11 s
+``progress_tage4``  Progress of one array or table            Bounded, 28 cycles from reset  Pass   10 s
+``progress_tage5``  Progress of one array or table            Bounded, 28 cycles from reset  Pass   10 s
+``progress_itt0``   Progress of one array or table            Bounded, 28 cycles from reset  Pass   10 s
+``progress_itt1``   Progress of one array or table            Bounded, 28 cycles from reset  Pass   9 s
+``progress_itt2``   Progress of one array or table            Bounded, 28 cycles from reset  Pass   9 s
+=================== ========================================= ============================== ====== =====
 
 Coverage
 --------
@@ -1018,7 +1052,8 @@ fault and the result. ``make mutants`` applies every row to its own copy of the 
 a fault. A row whose old text is no longer in its file is reported as line gone, and such a row
 leaves the table, as does one that does not build. ``scripts/mutants.sh draw N UNIT...`` appends
 rows drawn with ``shuf`` from the files of the named units, and ``scripts/mutants.sh prove ID``
-runs the eqy or SymbiYosys proof of a row in ``dv/mutants/eqy``.
+runs the eqy, SymbiYosys or Yosys proof of a row in ``dv/mutants/eqy``. ``make mutants`` does
+not repeat these proofs. It runs an equivalent row's test and expects the row to survive it.
 
 The rows below were drawn from the FTQ and update files after their storage was moved into
 register files. Every earlier row was applied to the rewritten files first, and each old text was
@@ -1031,9 +1066,8 @@ were run again with the same results, and the proof of m059 was repeated.
 Row    File and line        Fault                                  Test                 Result
 ====== ==================== ====================================== ==================== ==========
 m054   ``ol_ftq_fetch`` 98  Fetch request offered only at the tail ``test-unit-ftq``    Killed
-m055   ``ol_ftq_fetch`` 95  Replayed block skipped only at the     ``test-top-smoke``   Killed
-                            tail                                   on
-                                                                   ``lpbuf_trip_exit``
+m055   ``ol_ftq_fetch`` 95  Replayed block skipped only at the     ``test-unit-ftq``    Killed
+                            tail
 m056   ``ol_ftq_fetch`` 79  Fetch block removed when no flush      ``test-unit-ftq``    Killed
                             names it
 m057   ``ol_ftq_fetch`` 75  First block a flush removes is kept    ``test-unit-ftq``    Killed
@@ -1042,8 +1076,10 @@ m058   ``ol_ftq_outcome``   Resolved indirect target not given to  ``test-unit-f
 m059   ``ol_ftq_fetch`` 110 Kill rewind compares ages with ``<=``  ``test-unit-ftq``    Equivalent
 ====== ==================== ====================================== ==================== ==========
 
-m055 cannot fail the FTQ unit test, because that testbench never marks a block as replayed. Its
-smoke case stops when no fetch request follows the reset sweep. m059 changes the rewind target only
+m055 is killed by the ``replayed_blocks`` scenario of ``make test-unit-ftq``, which marks about a
+third of the blocks as replayed. There the fetch pointer must step over a replayed block in the
+first cycle with no request outstanding, and the mutant steps only at the tail, so the request of
+the next block never leaves. m059 changes the rewind target only
 when the response pointer and the flush tail have the same age, which makes them the same block ID.
 eqy proves ``ol_ftq_fetch`` equivalent with the two ages left unmatched (``m059.eqy``).
 
@@ -1084,9 +1120,33 @@ the link of the S3 record only when the record at the S3 block's own FTQ index i
 FTQ allocates and retires in order, so that record has been removed by then, which the design
 asserts as ``S3SlotFree_A``. SymbiYosys proves ``ol_loop`` equivalent from reset with that assertion
 taken as an assumption on the inputs (``m062.sby``, bitwuzla, one-step induction, about five
-minutes). The same miter without the assumption fails at step 6, so the proof is not vacuous. The
-proof holds only where ``S3SlotFree_A`` holds, and that assertion is checked in the simulations but
-not proved.
+minutes). The same miter without the assumption fails at step 6, so the proof is not vacuous.
+``S3SlotFree_A`` is itself proved at full size by ``make formal`` (task ``slot_free``, see Loop
+predictor records), from the order rules of the FTQ and the prediction pipeline. Those rules are
+asserted in every top-level test but not proved, so the m062 proof rests on them.
+
+m020 and m055 were taken up again later. m020 lets the fill of silent records select the record at ``fill_end`` as well. That record is always
+written again in the same cycle by the S3 write or the flush rewrite, which come later in the
+same process, so both copies of ``ol_ras`` compute the same next state from every state, and no
+input can observe the change. ``m020.ys`` proves it with Yosys. Every register and named signal
+except ``fill`` is matched by name, ``equiv_simple`` proves each of the 7,422 matched points from
+the matched points of its own cone, and ``equiv_status`` checks that none is left. It took 11
+minutes on the loaded machine (2.5 minutes of processor time). The same script run on row m060 of
+``ol_ras``, which its test kills, leaves 42 points unproven and fails. The earlier eqy
+configuration split the current ``ol_ras`` into about 3,500 partitions and was stopped after 8
+minutes with 128 of them done, and a one-step SymbiYosys induction of a miter of the two copies
+with yices did not finish in 20 minutes.
+
+m055 was killed before only through the loop-buffer marks of the FTQ, which have no reset. A
+random initial replay mark at the tail let the mutant step past the tail after the reset sweep.
+The FTQ unit test now kills it from the replayed-block rule of the Loop buffer section of the
+microarchitecture specification. With every register started at zero
+(``+verilator+rand+reset+0``), the six earlier scenarios pass on the mutant and
+``replayed_blocks`` fails with a missing fetch request, so the kill no longer depends on initial
+values.
+
+``MUTANT_ROWS="m020 m055 m062" MUTANT_JOBS=2 make mutants`` ran the three rows against their
+unit tests in 8 minutes. m055 was killed, and m020 and m062 survived as equivalent rows.
 
 Running
 -------
