@@ -3,7 +3,7 @@
 # same cycle overwrites. Every register and named signal except fill is matched by name, and
 # equiv_simple proves each matched point from the matched points of its own cone, so the proof
 # covers only the cone of the changed compare. equiv_induct takes what is left. eqy split the
-# same problem into some 3,500 partitions and ran for hours.
+# same problem into about 3,500 partitions and had proved 128 of them after 8 minutes.
 
 read_slang --ignore-assertions -f gold.f --top ol_ras
 prep -flatten -top ol_ras
