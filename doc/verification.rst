@@ -1123,7 +1123,8 @@ taken as an assumption on the inputs (``m062.sby``, bitwuzla, one-step induction
 minutes). The same miter without the assumption fails at step 6, so the proof is not vacuous.
 ``S3SlotFree_A`` is itself proved at full size by ``make formal`` (task ``slot_free``, see Loop
 predictor records), from the order rules of the FTQ and the prediction pipeline. Those rules are
-asserted in every top-level test but not proved, so the m062 proof rests on them.
+asserted in every top-level test but not proved, so the m062 proof rests on them. The m062 proof
+was run again on the current ``ol_loop`` and passed in 4.5 minutes.
 
 m020 and m055 were taken up again later. m020 lets the fill of silent records select the record at ``fill_end`` as well. That record is always
 written again in the same cycle by the S3 write or the flush rewrite, which come later in the

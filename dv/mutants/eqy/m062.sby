@@ -1,10 +1,11 @@
 # Mutant m062 against the unmutated loop predictor, both started from reset
 # The mutant lets the S3 record link to a record at its own FTQ index. That record is never valid
 # when S3 writes, which the design asserts as S3SlotFree_A from the FTQ's in-order allocation and
-# retire, so the proof takes that assertion as an assumption on the inputs. It reads the valid bit
-# of every record from the unmutated copy, which holds the same state as the mutant while the
-# miter holds. Bitwuzla closes the one-step induction in about five minutes, where yices ran for
-# twelve minutes at depth 3 without a result.
+# retire, so the proof takes that assertion as an assumption on the inputs. make formal proves the
+# assertion itself from the order rules of the FTQ and the pipeline (dv/formal/ol_loop.sby). The
+# proof reads the valid bit of every record from the unmutated copy, which holds the same state as
+# the mutant while the miter holds. Bitwuzla closes the one-step induction in about five minutes,
+# where yices ran for twelve minutes at depth 3 without a result.
 
 [options]
 mode prove
