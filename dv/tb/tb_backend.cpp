@@ -51,6 +51,7 @@ void Backend::reset() {
   last_redirect_wrong_ = false;
   paired_serial_ = 0;
   quiet_since_ = 0;
+  block_end_committed_ = false;
 }
 
 int Backend::find(uint64_t serial) const {
@@ -116,13 +117,19 @@ BackendDrive Backend::drive(uint64_t now) {
   drive.dec_ready = int64_t(rob_.size()) < knobs_["rob_size"] && rng_.percent(int(knobs_["dec_ready"]));
   if (!open_ || done_) return drive;
 
-  // Interrupt the oldest instruction at random, or before a call in the directed test
+  // Interrupt the oldest instruction at random, before a call, or in the cycle after the last
+  // instruction of a block committed, so that its flush meets the retire of that block
   if (!rob_.empty()) {
     const Entry& head = rob_.front();
     bool interrupt = rng_.per_10k(int(knobs_["irq_rate"]));
     if (!interrupt && is_call(head.insn.kind) && !head.lane.fault &&
         interrupted_calls_.count(head.idx) == 0 && rng_.percent(int(knobs_["irq_call"]))) {
       interrupt = true;
+    }
+    if (!interrupt && block_end_committed_ && block_end_commit_cycle_ + 1 == now && head.correct &&
+        rng_.percent(int(knobs_["irq_after_block"]))) {
+      interrupt = true;
+      stats_.interrupts_after_block++;
     }
     if (interrupt) {
       if (!head.correct) failure_.fail(now, "backend model", "oldest instruction is on a wrong path");
@@ -430,7 +437,11 @@ void Backend::observe(uint64_t now, const BackendDrive& drive, const DecodeLane*
       stats_.indirect_mispredicted += entry.mispredicted;
     }
 
-    if (entry.lane.last || entry.block_end) retire_ok_.insert(entry.block);
+    if (entry.lane.last || entry.block_end) {
+      retire_ok_.insert(entry.block);
+      block_end_committed_ = true;
+      block_end_commit_cycle_ = now;
+    }
     stats_.committed++;
 
     // Mark the end of the warmup for the delivery rate after it

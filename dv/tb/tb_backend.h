@@ -49,6 +49,7 @@ struct BackendStats {
   uint64_t serial_at_block_end = 0;
   uint64_t consecutive_after_callret = 0;
   uint64_t interrupts_before_call = 0;
+  uint64_t interrupts_after_block = 0;
   uint64_t faults_correct_path = 0;
   uint64_t faults_inside_block = 0;
   uint64_t faults_straddling = 0;
@@ -197,6 +198,8 @@ class Backend {
   bool last_redirect_wrong_ = false;
   uint64_t paired_serial_ = 0;
   uint64_t paired_cycle_ = 0;
+  bool block_end_committed_ = false;
+  uint64_t block_end_commit_cycle_ = 0;
 
   // Plan of this cycle
   int plan_redirect_ = -1;

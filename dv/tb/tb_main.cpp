@@ -76,6 +76,7 @@ void default_knobs(Knobs& knobs) {
   knobs.set_default("serial_at_commit", 50);
   knobs.set_default("irq_rate", 0);
   knobs.set_default("irq_call", 0);
+  knobs.set_default("irq_after_block", 0);
   knobs.set_default("ctx_switch", 0);
   knobs.set_default("pair", 0);
   knobs.set_default("commit_stall", 10);
@@ -160,6 +161,12 @@ void default_knobs(Knobs& knobs) {
   knobs.set_default("lpbuf_csr_end", 0);
   knobs.set_default("lock_end_slack", 2);
   knobs.set_default("ctrl_always", 0);
+
+  // Loop-count restores in the cycle of a retire, with CTRL.LOOP toggled every loop_toggle cycles
+  knobs.set_default("loop_off_every", 0);
+  knobs.set_default("loop_off_for", 0);
+  knobs.set_default("min_restores_at_retire_set", 0);
+  knobs.set_default("min_restores_at_retire_clear", 0);
 }
 
 // Apply a test's own knob values
@@ -262,6 +269,12 @@ bool apply_test(const std::string& test, Knobs& knobs) {
       {"indirect_dispatch", {{"min_s4_overrides", 100}}},
       {"tage_aging", {{"min_tage_writes", 1024}}},
       {"decode_last_parcel", {{"min_decode_last_parcel", 20}}},
+      {"loop_restore_retire",
+       {{"irq_after_block", 30},
+        {"loop_off_every", 400},
+        {"loop_off_for", 60},
+        {"min_restores_at_retire_set", 20},
+        {"min_restores_at_retire_clear", 5}}},
       {"callret_s4",
        {{"miss_rate", 0}, {"req_ready", 100}, {"hit_latency", 1}, {"min_s4_overrides", 50}}},
       {"reset_first_access", {{"first_access", 1}, {"reset_random", 1}, {"min_resets", 1}}},
@@ -506,6 +519,34 @@ struct Restart {
   bool exempt = false;
 };
 
+// Loop record of a final block as the trace shows it: its entry and the count before the block
+struct LoopRecord {
+  bool known = false;
+  bool valid = false;
+  uint8_t entry = 0;
+  uint16_t before = 0;
+};
+
+// A flush that removes the younger records of a loop entry in the cycle its older record retires
+struct RetireRestore {
+  bool pending = false;
+  uint64_t cycle = 0;
+  bool loop_on = false;
+  uint8_t entry = 0;
+  uint8_t retired_id = 0;
+  uint8_t removed_id = 0;
+  uint16_t removed_before = 0;
+};
+
+// A block keeps a loop record while its match slot lies inside its length and pushed a history bit
+bool holds_loop_record(const ol::Meta& meta, const ol::SlotInfo* slots, uint8_t len, uint8_t hist_cnt) {
+  if (!meta.loop.hit) return false;
+  const int slot = meta.loop.slot & 1;
+  int before = 0;
+  for (int s = 0; s < slot; s++) before += slots[s].valid && slots[s].kind == ol::kBrCond;
+  return slots[slot].pos < len && before < hist_cnt;
+}
+
 class Harness {
  public:
   Harness(const Program& program, Knobs& knobs, const std::string& test, uint64_t seed,
@@ -555,6 +596,10 @@ class Harness {
   void queue_disabled_reads(uint64_t ctrl);
   void maybe_flush_command(const DutOutputs& out);
   void maybe_end_lock();
+  void maybe_toggle_loop();
+  bool loop_enabled_at(uint64_t cycle, bool* settled) const;
+  void note_restore_at_retire(const ol::Trace& trace, const std::vector<Block>& removed);
+  void report_restore_at_retire(const ol::Trace& trace);
   void note_lock_end(const ol::CsrReq& request);
   bool served(uint64_t lock) const { return lock < lock_served_.size() && lock_served_[lock]; }
   uint64_t served_count(const std::vector<uint64_t>& locks) const;
@@ -626,6 +671,16 @@ class Harness {
   std::vector<std::pair<uint64_t, uint64_t>> back_to_back_locks_;
   uint64_t window_lock_ = 0;
   uint64_t window_last_ = 0;
+
+  // Loop records of the blocks in flight, and restores that meet a retire, by CTRL.LOOP
+  LoopRecord records_[64];
+  ol::Meta recorded_meta_[64];
+  RetireRestore restore_;
+  uint64_t restores_at_retire_[2] = {};
+  uint64_t restores_to_retired_count_[2] = {};
+  std::vector<std::pair<uint64_t, uint64_t>> ctrl_writes_;
+  uint64_t next_loop_toggle_ = 0;
+  bool loop_off_ = false;
 
   // Lock endings by CSR writes
   LockEnd lock_end_;
@@ -703,6 +758,11 @@ void Harness::start_reset(uint64_t cycle) {
   ctrl_now_ = 0x3ff;
   ctrl_restore_at_ = 0;
   for (int id = 0; id < 64; id++) replayed_[id] = exit_block_[id] = false;
+  for (LoopRecord& record : records_) record = LoopRecord();
+  restore_ = RetireRestore();
+  ctrl_writes_.clear();
+  loop_off_ = false;
+  next_loop_toggle_ = 0;
   resets_++;
 }
 
@@ -922,6 +982,7 @@ void Harness::maybe_flush_command(const DutOutputs& out) {
 // take effect
 void Harness::observe_trace(const ol::Trace& trace) {
   const uint64_t now = cycle_ - 1;
+  report_restore_at_retire(trace);
 
   // Check that a back-end redirect is broadcast in the cycle after it was accepted
   if (earlier_.valid && earlier_.redirect_fired) {
@@ -956,10 +1017,29 @@ void Harness::observe_trace(const ol::Trace& trace) {
     last_s1_replay_ = trace.s1_replay;
   }
 
+  // Keep the loop record of a block that became final
+  if (trace.final_valid) {
+    const ol::Pred& pred = trace.final_pred;
+    LoopRecord& record = records_[trace.final_id & 63];
+    record.known = true;
+    record.valid = holds_loop_record(trace.final_meta, pred.slot, pred.len, pred.hist_cnt);
+    record.entry = trace.final_meta.loop.idx;
+    record.before = trace.final_meta.loop.iter;
+    recorded_meta_[trace.final_id & 63] = trace.final_meta;
+    finals_[trace.final_id & 63] = pred;
+  }
+
   // Apply the flush
   if (trace.flush.valid) {
     if (trace.s1_valid) failure_.fail(now, "pred", "S1 fired in a flush cycle");
     const std::vector<Block> removed = blocks_.flush(now, trace.flush.id, trace.flush.whole, failure_);
+    note_restore_at_retire(trace, removed);
+    for (const Block& block : removed) records_[block.id & 63] = LoopRecord();
+    LoopRecord& cut = records_[trace.flush.id & 63];
+    if (!trace.flush.whole && cut.known) {
+      cut.valid = holds_loop_record(recorded_meta_[trace.flush.id & 63], finals_[trace.flush.id & 63].slot,
+                                    trace.flush.cut, trace.flush.hist_cnt);
+    }
     observe_replay_flush(trace, removed);
     fetch_.flushed(now, removed);
     switch (trace.flush.src) {
@@ -996,9 +1076,6 @@ void Harness::observe_trace(const ol::Trace& trace) {
     }
   }
 
-  // Keep each block's final prediction
-  if (trace.final_valid) finals_[trace.final_id & 63] = trace.final_pred;
-
   // Count the way misses that hold a block in S2
   way_holds_ += trace.s2_way_hold;
 
@@ -1026,6 +1103,7 @@ void Harness::observe_trace(const ol::Trace& trace) {
   // Allocate the block of S1
   if (trace.s1_valid) {
     blocks_.allocate(now, trace.s1_id, from_port(trace.s1_pc), failure_);
+    records_[trace.s1_id & 63] = LoopRecord();
     observe_replay_s1(trace);
     s1_cycles_[trace.s1_id & 63] = now;
     if (hold_suspected_ && now > hold_from_ + 1) {
@@ -1196,6 +1274,103 @@ void Harness::maybe_end_lock() {
     if (err) failure_.fail(cycle, "ctl", "CSR write to end the lock returned err");
   };
   csr_.push(op);
+}
+
+// Clear CTRL.LOOP for loop_off_for cycles every loop_off_every cycles, keeping the other bits of
+// the test's CTRL value
+void Harness::maybe_toggle_loop() {
+  if (knobs_["loop_off_every"] <= 0 || !csr_.idle() || flush_busy_) return;
+  if (next_loop_toggle_ == 0) next_loop_toggle_ = cycle_ + uint64_t(knobs_["loop_off_every"]);
+  if (cycle_ < next_loop_toggle_) return;
+  loop_off_ = !loop_off_;
+  next_loop_toggle_ = cycle_ + uint64_t(knobs_[loop_off_ ? "loop_off_for" : "loop_off_every"]);
+  CsrDriver::Op op;
+  op.write = true;
+  op.addr = kCtrl;
+  op.wdata = uint64_t(knobs_["ctrl"]) & ~(loop_off_ ? uint64_t(0x10) : uint64_t(0));
+  op.done = [this](uint64_t cycle, uint64_t, bool err) {
+    if (err) failure_.fail(cycle, "ctl", "CTRL write of the loop enable returned err");
+  };
+  csr_.push(op);
+}
+
+// CTRL.LOOP as the CTRL writes accepted at least three cycles before the cycle leave it, and
+// unsettled when a write was accepted from two cycles before to one cycle after it
+bool Harness::loop_enabled_at(uint64_t cycle, bool* settled) const {
+  uint64_t ctrl = 0x3ff;
+  *settled = true;
+  for (const auto& write : ctrl_writes_) {
+    if (write.first + 2 >= cycle && write.first <= cycle + 1) *settled = false;
+    if (write.first + 2 < cycle) ctrl = write.second;
+  }
+  return (ctrl >> 4 & 1) != 0;
+}
+
+// Note a flush that removes every younger record of a loop entry, or cuts the named block before
+// its record, in the cycle in which the entry's older record retires. The count that the flush
+// restores is then the one that the trace shows in the next cycle.
+void Harness::note_restore_at_retire(const ol::Trace& trace, const std::vector<Block>& removed) {
+  if (!trace.retire_valid) return;
+  const uint8_t retired = trace.retire_id & 63;
+  const LoopRecord older = records_[retired];
+  if (!older.valid) return;
+
+  // Find the oldest record of the entry that the flush drops from the named block or removes
+  const uint8_t named = trace.flush.id & 63;
+  int lost = -1;
+  if (!trace.flush.whole && named != retired) {
+    const LoopRecord& record = records_[named];
+    if (!record.known) return;
+    if (record.valid && record.entry == older.entry) {
+      if (holds_loop_record(recorded_meta_[named], finals_[named].slot, trace.flush.cut,
+                            trace.flush.hist_cnt)) {
+        return;
+      }
+      lost = named;
+    }
+  }
+  for (const Block& block : removed) {
+    if (lost >= 0) break;
+    const LoopRecord& record = records_[block.id & 63];
+    if (!record.known) return;
+    if (record.valid && record.entry == older.entry) lost = block.id & 63;
+  }
+  if (lost < 0) return;
+
+  // Leave out a flush after which another record of the entry survives
+  for (const Block& block : blocks_.live()) {
+    const uint8_t id = block.id & 63;
+    if (id == retired || id == named) continue;
+    if (!records_[id].known) return;
+    if (records_[id].valid && records_[id].entry == older.entry) return;
+  }
+
+  bool settled = false;
+  const bool loop_on = loop_enabled_at(cycle_ - 1, &settled);
+  if (!settled) return;
+  restore_.pending = true;
+  restore_.cycle = cycle_ - 1;
+  restore_.loop_on = loop_on;
+  restore_.entry = older.entry;
+  restore_.retired_id = retired;
+  restore_.removed_id = uint8_t(lost);
+  restore_.removed_before = records_[lost].before;
+  restores_at_retire_[loop_on]++;
+}
+
+// Print the count restored in the cycle before, as the trace shows it at the start of this cycle
+void Harness::report_restore_at_retire(const ol::Trace& trace) {
+  if (!restore_.pending) return;
+  restore_.pending = false;
+  const uint16_t seen = trace.loop_spec[restore_.entry & 31];
+  const bool to_retired = seen == restore_.removed_before;
+  restores_to_retired_count_[restore_.loop_on] += to_retired;
+  if (restores_at_retire_[restore_.loop_on] > 3) return;
+  line("harness: cycle " + std::to_string(restore_.cycle) + ": flush drops the record of loop entry " +
+       std::to_string(restore_.entry) + " in block " + std::to_string(restore_.removed_id) + " as block " +
+       std::to_string(restore_.retired_id) + " retires with the older record, CTRL.LOOP " +
+       (restore_.loop_on ? "set" : "clear") + ": count after the retiring block " +
+       std::to_string(restore_.removed_before) + ", speculative count in the next cycle " + std::to_string(seen));
 }
 
 // Check that a prefetch hint taken last cycle named a block in flight that was not hinted before
@@ -1556,6 +1731,7 @@ bool Harness::run() {
       backend_.observe(cycle_, drive, lanes, lane_count, lane_blocks);
       const bool csr_fired = csr_.observe(cycle_, in, out);
       if (csr_fired && in.csr_req.write) note_lock_end(in.csr_req);
+      if (csr_fired && in.csr_req.write && in.csr_req.addr == kCtrl) ctrl_writes_.emplace_back(cycle_, in.csr_req.wdata);
 
       // Measure the busy time of a flush command
       if (csr_fired && in.csr_req.write && in.csr_req.addr == kFlush) {
@@ -1615,6 +1791,7 @@ bool Harness::run() {
     }
     if (phase_ == Phase::kRun) maybe_flush_command(out);
     if (phase_ == Phase::kRun) maybe_end_lock();
+    if (phase_ == Phase::kRun) maybe_toggle_loop();
 
     // Reset once while the loop buffer replays, after enough replayed blocks
     if (phase_ == Phase::kRun && knobs_["reset_in_replay"] > 0 && resets_ == 0 && mid_reset_at_ == 0 &&
@@ -1778,6 +1955,10 @@ bool Harness::report() {
     require("min_s4_with_backend", s4_with_backend_, "S4 overrides in the cycle a back-end redirect was accepted");
     require("min_cuts_before_cond", cuts_before_cond_, "taken branches that cut their block before a conditional slot");
     require("min_decode_last_parcel", decode_last_parcel_, "decode redirects that cut a block at parcel 15");
+    require("min_restores_at_retire_set", restores_at_retire_[1],
+            "loop-count restores in the retire cycle of the older record with CTRL.LOOP set");
+    require("min_restores_at_retire_clear", restores_at_retire_[0],
+            "loop-count restores in the retire cycle of the older record with CTRL.LOOP clear");
     require("min_tage_writes", counters_.count(0x138) ? counters_[0x138] : 0, "tagged-table writes (TAGE_WRITES)");
     if (knobs_["max_cond_miss_warm"] >= 0 && stats.cond_mispredicted_warm > uint64_t(knobs_["max_cond_miss_warm"])) {
       problems.push_back("conditional misses after the warmup: " + std::to_string(stats.cond_mispredicted_warm) +
@@ -1835,6 +2016,11 @@ bool Harness::report() {
        ", blocks replayed by the loop buffer " + std::to_string(replayed_blocks_) + " in " +
        std::to_string(replay_runs_) + " runs" +
        ", flush commands " + std::to_string(since_.csr_flushes) + ", resets " + std::to_string(resets_));
+  line("  loop restores in the retire cycle of the older record: " + std::to_string(restores_at_retire_[1]) +
+       " with CTRL.LOOP set (" + std::to_string(restores_to_retired_count_[1]) +
+       " to the count after the retiring block), " + std::to_string(restores_at_retire_[0]) + " with it clear (" +
+       std::to_string(restores_to_retired_count_[0]) + "), interrupts after a block end " +
+       std::to_string(stats.interrupts_after_block));
   const ContextCheck::Stats& isolation = contexts_check_.stats();
   line("  contexts: " + std::to_string(contexts_.size()) + " seen, switches with older branches in flight " +
        std::to_string(stats.switches_in_flight) + ", reclaims " + std::to_string(isolation.reclaims) +

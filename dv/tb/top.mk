@@ -227,3 +227,12 @@ $(eval $(call PROG_RULES,falsehit))
 .SECONDARY: $(call PROG_OUTPUTS,falsehit falsehit_short)
 test-top-directed: $(call PROG_OUTPUTS,falsehit_short)
 TOP_DIRECTED_CASES += decode_last_parcel/falsehit_short/1
+
+# Loop-count restores in the retire cycle of the older record of the same loop entry, with
+# CTRL.LOOP set and cleared in turn
+$(eval $(call PROG_RULES,looprestore))
+.SECONDARY: $(call PROG_OUTPUTS,looprestore looprestore_short)
+test-top-directed: $(call PROG_OUTPUTS,looprestore_short)
+TOP_DIRECTED_CASES += \
+  loop_restore_retire/looprestore_short/1 \
+  loop_restore_retire/looprestore_short/2
