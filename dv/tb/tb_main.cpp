@@ -97,6 +97,8 @@ void default_knobs(Knobs& knobs) {
   knobs.set_default("ctrl", 0x3ff);
   knobs.set_default("flush_rate", 0);
   knobs.set_default("flush_mask", 0x2);
+  knobs.set_default("flush_at_aging", 0);
+  knobs.set_default("min_flushes_in_aging", 0);
   knobs.set_default("csr_rsp_ready", 70);
 
   // Run control
@@ -159,6 +161,8 @@ void default_knobs(Knobs& knobs) {
   knobs.set_default("min_lpbuf_flush_ends", 0);
   knobs.set_default("min_lpbuf_ctrl_ends", 0);
   knobs.set_default("lpbuf_csr_end", 0);
+  knobs.set_default("min_lpbuf_waiting_flushes", 0);
+  knobs.set_default("min_lpbuf_refused", 0);
   knobs.set_default("lock_end_slack", 2);
   knobs.set_default("ctrl_always", 0);
 
@@ -268,6 +272,7 @@ bool apply_test(const std::string& test, Knobs& knobs) {
         {"min_s4_with_backend", 1}}},
       {"indirect_dispatch", {{"min_s4_overrides", 100}}},
       {"tage_aging", {{"min_tage_writes", 1024}}},
+      {"tage_flush_aging", {{"flush_at_aging", 1}, {"flush_mask", 0x4}, {"min_flushes_in_aging", 2}}},
       {"decode_last_parcel", {{"min_decode_last_parcel", 20}}},
       {"loop_restore_retire",
        {{"irq_after_block", 30},
@@ -344,6 +349,19 @@ bool apply_test(const std::string& test, Knobs& knobs) {
         {"min_lpbuf_locks", 6},
         {"min_lpbuf_insns", 1000},
         {"min_lpbuf_ctrl_ends", 5}}},
+      {"lpbuf_loop_end",
+       {{"lpbuf_csr_end", 4},
+        {"min_lpbuf_locks", 4},
+        {"min_lpbuf_insns", 1000},
+        {"min_lpbuf_flush_ends", 2},
+        {"min_lpbuf_ctrl_ends", 2}}},
+      {"lpbuf_flush_waiting",
+       {{"lpbuf_csr_end", 5},
+        {"min_lpbuf_locks", 4},
+        {"min_lpbuf_insns", 1000},
+        {"min_lpbuf_flush_ends", 3},
+        {"min_lpbuf_waiting_flushes", 3},
+        {"min_lpbuf_refused", 3}}},
       {"perf_ipc",
        {{"miss_rate", 0},
         {"req_ready", 100},
@@ -687,6 +705,14 @@ class Harness {
   uint64_t ctrl_now_ = 0x3ff;
   uint64_t lock_end_events_ = 0;
   uint64_t ctrl_restore_at_ = 0;
+  uint64_t dec_hold_until_ = 0;
+  uint64_t lpbuf_flush_at_ = 0;
+  uint64_t waiting_flushes_ = 0;
+  uint64_t aging_writes_ = 0;
+  uint64_t aging_writes_at_flush_ = 0;
+  uint64_t last_aging_write_ = 0;
+  uint64_t flushes_in_aging_ = 0;
+  uint64_t most_waiting_ = 0;
   uint64_t way_holds_ = 0;
   uint64_t stream_hash_ = 1469598103934665603ull;
   uint64_t s1_hash_ = 1469598103934665603ull;
@@ -757,6 +783,8 @@ void Harness::start_reset(uint64_t cycle) {
   lock_end_ = LockEnd();
   ctrl_now_ = 0x3ff;
   ctrl_restore_at_ = 0;
+  dec_hold_until_ = 0;
+  lpbuf_flush_at_ = 0;
   for (int id = 0; id < 64; id++) replayed_[id] = exit_block_[id] = false;
   for (LoopRecord& record : records_) record = LoopRecord();
   restore_ = RetireRestore();
@@ -955,7 +983,23 @@ void Harness::debug_cycle(const DutInputs& in, const DutOutputs& out) {
 }
 
 void Harness::maybe_flush_command(const DutOutputs& out) {
-  if (knobs_["flush_rate"] <= 0 || !csr_.idle() || flush_busy_) return;
+  if (!csr_.idle() || flush_busy_) return;
+
+  // Flush the tagged tables at the next aging write after the cycle in which the flush of the last
+  // pass ended, so that each pass is cut in its middle
+  if (knobs_["flush_at_aging"] > 0 && aging_writes_ > aging_writes_at_flush_ && cycle_ <= last_aging_write_ + 2) {
+    aging_writes_at_flush_ = aging_writes_;
+    CsrDriver::Op op;
+    op.write = true;
+    op.addr = kFlush;
+    op.wdata = uint64_t(knobs_["flush_mask"]);
+    op.done = [this](uint64_t cycle, uint64_t, bool err) {
+      if (err) failure_.fail(cycle, "ctl", "FLUSH write during an aging pass returned err");
+    };
+    csr_.push(op);
+    return;
+  }
+  if (knobs_["flush_rate"] <= 0) return;
 
   // Flush while an update is queued and a fill is in flight
   const bool loaded = cycle_ - last_update_cycle_ <= 2 && out.trace.s1_valid;
@@ -1119,6 +1163,14 @@ void Harness::observe_trace(const ol::Trace& trace) {
   since_.update_drops += (trace.upd_commit_valid && trace.upd_commit_drop) +
                          (trace.upd_decode_valid && trace.upd_decode_drop);
   since_.btb_writes += trace.btb_wr_valid;
+
+  // Count the aging writes, and keep the cycle of the last
+  for (int table = 0; table < ol::kTageTables; table++) {
+    if (trace.tage_wr_valid[table] && trace.tage_wr_aging[table]) {
+      aging_writes_++;
+      last_aging_write_ = now;
+    }
+  }
 }
 
 // Classify a flush against the replay in progress: a back-end redirect that names a replayed
@@ -1240,9 +1292,24 @@ void Harness::note_lock_end(const ol::CsrReq& request) {
 }
 
 // While a served lock replays, write FLUSH for another structure (lpbuf_csr_end 1), clear a CTRL
-// bit (2) or do both in turn (3), and set the bit again 64 cycles later
+// bit (2), do both in turn (3) or do both for the loop predictor (4), and set the bit again 64
+// cycles later. Mode 5 holds decode so that replayed blocks wait in the FTQ, and flushes the loop
+// buffer 24 cycles into the hold.
 void Harness::maybe_end_lock() {
   if (knobs_["lpbuf_csr_end"] <= 0 || !csr_.idle() || flush_busy_) return;
+  if (lpbuf_flush_at_ != 0) {
+    if (cycle_ < lpbuf_flush_at_) return;
+    CsrDriver::Op flush;
+    flush.write = true;
+    flush.addr = kFlush;
+    flush.wdata = 0x080;
+    flush.done = [this](uint64_t cycle, uint64_t, bool err) {
+      if (err) failure_.fail(cycle, "ctl", "FLUSH write of the loop buffer returned err");
+    };
+    csr_.push(flush);
+    lpbuf_flush_at_ = 0;
+    return;
+  }
   if (ctrl_restore_at_ != 0) {
     if (cycle_ < ctrl_restore_at_) return;
     CsrDriver::Op restore;
@@ -1254,20 +1321,26 @@ void Harness::maybe_end_lock() {
     return;
   }
   if (lock_end_.pending || !replaying_ || !served(lock_serial_) || replayed_in_lock_ < 8) return;
+  if (cycle_ < dec_hold_until_ + 64) return;
+  const int64_t mode = knobs_["lpbuf_csr_end"];
+  if (mode == 5) {
+    dec_hold_until_ = cycle_ + 80;
+    lpbuf_flush_at_ = cycle_ + 24;
+    return;
+  }
 
   // Leave out the loop-buffer and loop-predictor bits, so that only other structures end the lock
   static const uint64_t flush_masks[] = {0x008, 0x040, 0x001, 0x020, 0x004, 0x002};
   static const int ctrl_bits[] = {3, 6, 8, 9, 5, 0};
-  const int64_t mode = knobs_["lpbuf_csr_end"];
-  const uint64_t turn = mode == 3 ? lock_end_events_++ : 2 * lock_end_events_++ + (mode == 2);
+  const uint64_t turn = mode >= 3 ? lock_end_events_++ : 2 * lock_end_events_++ + (mode == 2);
   CsrDriver::Op op;
   op.write = true;
   if (turn % 2 == 0) {
     op.addr = kFlush;
-    op.wdata = flush_masks[(turn / 2) % 6];
+    op.wdata = mode == 4 ? 0x010 : flush_masks[(turn / 2) % 6];
   } else {
     op.addr = kCtrl;
-    op.wdata = uint64_t(knobs_["ctrl"]) & ~(uint64_t(1) << ctrl_bits[(turn / 2) % 6]);
+    op.wdata = uint64_t(knobs_["ctrl"]) & ~(uint64_t(1) << (mode == 4 ? 4 : ctrl_bits[(turn / 2) % 6]));
     ctrl_restore_at_ = cycle_ + 64;
   }
   op.done = [this](uint64_t cycle, uint64_t, bool err) {
@@ -1522,6 +1595,7 @@ bool Harness::run() {
     if (phase_ != Phase::kReset) {
       fetch_.drive(cycle_, phase_ != Phase::kDrain, in);
       drive = backend_.drive(cycle_);
+      if (cycle_ < dec_hold_until_) drive.dec_ready = false;
       in.dec_ready = drive.dec_ready;
       in.redir_valid = drive.redir_valid;
       in.redir = drive.redir;
@@ -1735,6 +1809,19 @@ bool Harness::run() {
 
       // Measure the busy time of a flush command
       if (csr_fired && in.csr_req.write && in.csr_req.addr == kFlush) {
+        // Count the replayed blocks that wait in the FTQ for a loop-buffer flush
+        if (in.csr_req.wdata & 0x080) {
+          uint64_t waiting = 0;
+          for (const Block& block : blocks_.live()) waiting += replayed_[block.id & 63];
+          most_waiting_ = std::max(most_waiting_, waiting);
+          waiting_flushes_ += waiting >= 8;
+        }
+        if ((in.csr_req.wdata & 0x4) && aging_writes_ > 0 && cycle_ <= last_aging_write_ + 16) {
+          flushes_in_aging_++;
+          line("harness: cycle " + std::to_string(cycle_) + ": FLUSH of the tagged tables " +
+               std::to_string(cycle_ - last_aging_write_) + " cycles after an aging write, " +
+               std::to_string(aging_writes_) + " aging writes so far");
+        }
         flush_busy_ = true;
         flush_busy_from_ = cycle_;
         flush_needs_sweep_ = (in.csr_req.wdata & 0x2e) != 0;
@@ -1980,6 +2067,10 @@ bool Harness::report() {
     require("min_lpbuf_locks_after_reset", served_after_reset, "served loop-buffer locks after the last reset");
     require("min_lpbuf_flush_ends", replay_.flush_ends, "served locks ended by a FLUSH command of another structure");
     require("min_lpbuf_ctrl_ends", replay_.ctrl_ends, "served locks ended by a CTRL write that clears a bit");
+    require("min_lpbuf_waiting_flushes", waiting_flushes_,
+            "loop-buffer flushes with at least 8 replayed blocks waiting in the FTQ");
+    require("min_lpbuf_refused", replay_.refused, "replayed blocks decode-redirected");
+    require("min_flushes_in_aging", flushes_in_aging_, "tagged-table flushes during an aging pass");
   }
   if (pass && !(knobs_["ctrl"] >> 9 & 1) && way_holds_ > 0) {
     problems.push_back(std::to_string(way_holds_) + " way misses while CTRL.WAYPRED was clear");
@@ -2020,7 +2111,8 @@ bool Harness::report() {
        " with CTRL.LOOP set (" + std::to_string(restores_to_retired_count_[1]) +
        " to the count after the retiring block), " + std::to_string(restores_at_retire_[0]) + " with it clear (" +
        std::to_string(restores_to_retired_count_[0]) + "), interrupts after a block end " +
-       std::to_string(stats.interrupts_after_block));
+       std::to_string(stats.interrupts_after_block) + ", aging writes " + std::to_string(aging_writes_) +
+       " (tagged-table flushes during a pass " + std::to_string(flushes_in_aging_) + ")");
   const ContextCheck::Stats& isolation = contexts_check_.stats();
   line("  contexts: " + std::to_string(contexts_.size()) + " seen, switches with older branches in flight " +
        std::to_string(stats.switches_in_flight) + ", reclaims " + std::to_string(isolation.reclaims) +
@@ -2064,7 +2156,8 @@ bool Harness::report() {
        std::to_string(served_count(mid_redirect_locks_)) + ", older redirects over an exit " +
        std::to_string(served_count(rollback_locks_)) + ", fence.i " + std::to_string(served_count(fencei_locks_)) +
        ", ended by FLUSH " + std::to_string(replay_.flush_ends) + ", by CTRL " + std::to_string(replay_.ctrl_ends) +
-       " (" + std::to_string(replay_.unsettled_ends) + " ended by a flush first), " +
+       " (" + std::to_string(replay_.unsettled_ends) + " ended by a flush first), loop-buffer flushes with 8 or more " +
+       "replayed blocks waiting " + std::to_string(waiting_flushes_) + " (at most " + std::to_string(most_waiting_) + "), " +
        std::to_string(replay_.locked_insns) + " instructions in " + std::to_string(replay_.locked_cycles) +
        " cycles of replay delivery");
   if (model_.available()) line("  model checks: " + model_.summary());

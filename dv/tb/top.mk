@@ -236,3 +236,11 @@ test-top-directed: $(call PROG_OUTPUTS,looprestore_short)
 TOP_DIRECTED_CASES += \
   loop_restore_retire/looprestore_short/1 \
   loop_restore_retire/looprestore_short/2
+
+# Loop-buffer locks ended by a FLUSH command and a CTRL write of the loop predictor itself, and a
+# loop-buffer flush while decode is held and up to 32 replayed blocks wait in the FTQ
+TOP_DIRECTED_CASES += \
+  lpbuf_loop_end/lockloop/1 \
+  lpbuf_flush_waiting/lockloop_short/1 \
+  lpbuf_flush_waiting/qmac_short/1
+test-top-directed: $(call PROG_OUTPUTS,lockloop)
