@@ -163,6 +163,7 @@ void default_knobs(Knobs& knobs) {
   knobs.set_default("lpbuf_csr_end", 0);
   knobs.set_default("min_lpbuf_waiting_flushes", 0);
   knobs.set_default("min_lpbuf_refused", 0);
+  knobs.set_default("min_lpbuf_overridden", 0);
   knobs.set_default("lock_end_slack", 2);
   knobs.set_default("ctrl_always", 0);
 
@@ -355,6 +356,12 @@ bool apply_test(const std::string& test, Knobs& knobs) {
         {"min_lpbuf_insns", 1000},
         {"min_lpbuf_flush_ends", 2},
         {"min_lpbuf_ctrl_ends", 2}}},
+      {"lpbuf_loop_override",
+       {{"lpbuf_csr_end", 6},
+        {"min_lpbuf_locks", 10},
+        {"min_lpbuf_ctrl_ends", 10},
+        {"min_lpbuf_overridden", 1},
+        {"min_lpbuf_refused", 1}}},
       {"lpbuf_flush_waiting",
        {{"lpbuf_csr_end", 5},
         {"min_lpbuf_locks", 4},
@@ -494,6 +501,7 @@ struct ReplayStats {
   uint64_t fencei = 0;
   uint64_t delivered = 0;
   uint64_t refused = 0;
+  uint64_t overridden = 0;
   uint64_t locked_cycles = 0;
   uint64_t locked_insns = 0;
   uint64_t flush_ends = 0;
@@ -706,6 +714,7 @@ class Harness {
   uint64_t lock_end_events_ = 0;
   uint64_t ctrl_restore_at_ = 0;
   uint64_t dec_hold_until_ = 0;
+  uint64_t lock_end_after_ = 1;
   uint64_t lpbuf_flush_at_ = 0;
   uint64_t waiting_flushes_ = 0;
   uint64_t aging_writes_ = 0;
@@ -952,6 +961,12 @@ void Harness::debug_cycle(const DutInputs& in, const DutOutputs& out) {
         (out.fetch_rsp_ready ? " taken" : " held"));
   }
   if (out.fetch_kill) add("fetch kill");
+  if (in.csr_req_valid) {
+    add(std::string("csr ") + (in.csr_req.write ? "write " : "read ") + hex(in.csr_req.addr) +
+        (in.csr_req.write ? " data " + hex(in.csr_req.wdata) : std::string()) +
+        (out.csr_req_ready ? " accepted" : " held"));
+  }
+  if (trace.s1_valid && trace.s1_replay) add("s1 replay");
   for (int i = 0; i < 4; i++) {
     if (!out.dec_valid[i]) break;
     const DecodeLane& lane = out.dec[i];
@@ -1199,8 +1214,10 @@ void Harness::observe_replay_flush(const ol::Trace& trace, const std::vector<Blo
     exited_at_trip_ = false;
   }
 
-  // A replayed block that decode redirects was not served from a kept capture
+  // A replayed block that decode redirects was not served from a kept capture, and one that S3 or
+  // S4 overrides cannot be served
   if (trace.flush.src == ol::kSrcDecode && replayed_[named]) replay_.refused++;
+  if ((trace.flush.src == ol::kSrcS3 || trace.flush.src == ol::kSrcS4) && replayed_[named]) replay_.overridden++;
   if (trace.flush.fencei && (replaying_ || removed_lock != 0)) {
     replay_.fencei++;
     fencei_locks_.push_back(replaying_ ? lock_serial_ : removed_lock);
@@ -1320,9 +1337,23 @@ void Harness::maybe_end_lock() {
     ctrl_restore_at_ = 0;
     return;
   }
-  if (lock_end_.pending || !replaying_ || !served(lock_serial_) || replayed_in_lock_ < 8) return;
-  if (cycle_ < dec_hold_until_ + 64) return;
   const int64_t mode = knobs_["lpbuf_csr_end"];
+  const uint64_t replays_before_end = mode == 6 ? lock_end_after_ : 8;
+  if (lock_end_.pending || !replaying_ || !served(lock_serial_) || replayed_in_lock_ < replays_before_end) return;
+  if (cycle_ < dec_hold_until_ + 64) return;
+
+  // Clear CTRL.LOOP for three cycles at a random point of a replay, so that the replayed blocks
+  // already past S1 reach S3 with the bit clear
+  if (mode == 6) {
+    lock_end_after_ = uint64_t(rng_.range(1, 12));
+    CsrDriver::Op clear;
+    clear.write = true;
+    clear.addr = kCtrl;
+    clear.wdata = uint64_t(knobs_["ctrl"]) & ~uint64_t(0x10);
+    csr_.push(clear);
+    ctrl_restore_at_ = cycle_ + 3;
+    return;
+  }
   if (mode == 5) {
     dec_hold_until_ = cycle_ + 80;
     lpbuf_flush_at_ = cycle_ + 24;
@@ -2070,6 +2101,7 @@ bool Harness::report() {
     require("min_lpbuf_waiting_flushes", waiting_flushes_,
             "loop-buffer flushes with at least 8 replayed blocks waiting in the FTQ");
     require("min_lpbuf_refused", replay_.refused, "replayed blocks decode-redirected");
+    require("min_lpbuf_overridden", replay_.overridden, "replayed blocks overridden at S3 or S4");
     require("min_flushes_in_aging", flushes_in_aging_, "tagged-table flushes during an aging pass");
   }
   if (pass && !(knobs_["ctrl"] >> 9 & 1) && way_holds_ > 0) {
@@ -2151,7 +2183,8 @@ bool Harness::report() {
        " over an exit), fence.i over a replay " + std::to_string(replay_.fencei));
   line("  served locks: " + std::to_string(served_locks) + " of " + std::to_string(lock_serial_) + " (" +
        std::to_string(served_after_reset) + " since the last reset), replayed blocks decode-redirected " +
-       std::to_string(replay_.refused) + ", exits at the trip count " + std::to_string(served_count(trip_exit_locks_)) +
+       std::to_string(replay_.refused) + ", overridden " + std::to_string(replay_.overridden) +
+       ", exits at the trip count " + std::to_string(served_count(trip_exit_locks_)) +
        " (" + std::to_string(served_back_to_back) + " followed by a lock on another loop), redirects of a replayed block " +
        std::to_string(served_count(mid_redirect_locks_)) + ", older redirects over an exit " +
        std::to_string(served_count(rollback_locks_)) + ", fence.i " + std::to_string(served_count(fencei_locks_)) +

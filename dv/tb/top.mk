@@ -103,7 +103,9 @@ $(HARNESS_BIN): $(HARNESS_RTL) $(HARNESS_CPP) $(HARNESS_HDRS) $(HARNESS_MODEL_SR
 KNOWN_ISSUE_CASES := \
   loop_trip/loopexit_short/1 \
   lpbuf_mid_redirect/qmac_short/2 \
-  lpbuf_fencei/lpfence_short/1
+  lpbuf_fencei/lpfence_short/1 \
+  lpbuf_loop_override/lockloop_short/1 \
+  lpbuf_loop_override/qmac_short/1
 
 # Run cases given as test/program/seed[/+knob=value...], $(JOBS) at a time, and print the totals
 harness_run = CASE_JOBS=$(JOBS) KNOWN_ISSUE_CASES="$(strip $(KNOWN_ISSUE_CASES))" dv/tb/run_cases.sh $(2) \
@@ -244,3 +246,9 @@ TOP_DIRECTED_CASES += \
   lpbuf_flush_waiting/lockloop_short/1 \
   lpbuf_flush_waiting/qmac_short/1
 test-top-directed: $(call PROG_OUTPUTS,lockloop)
+
+# CTRL.LOOP cleared for three cycles at a random point of a served replay, so that replayed blocks
+# reach S3 with the bit clear and are overridden
+TOP_DIRECTED_CASES += \
+  lpbuf_loop_override/lockloop_short/1 \
+  lpbuf_loop_override/qmac_short/1
