@@ -32,6 +32,9 @@ namespace {
 constexpr uint16_t kCtrl = 0x000;
 constexpr uint16_t kFlush = 0x008;
 constexpr uint16_t kStatus = 0x010;
+constexpr uint16_t kCountClear = 0x018;
+constexpr uint16_t kCommitInsns = 0x1c0;
+constexpr uint16_t kCycles = 0x1c8;
 constexpr uint16_t kCounterFirst = 0x100;
 constexpr uint16_t kCounterLast = 0x1c8;
 constexpr uint64_t kNotRead = ~uint64_t(0);
@@ -98,6 +101,8 @@ void default_knobs(Knobs& knobs) {
   knobs.set_default("flush_rate", 0);
   knobs.set_default("flush_mask", 0x2);
   knobs.set_default("flush_at_aging", 0);
+  knobs.set_default("count_clears", 0);
+  knobs.set_default("min_count_clears", 0);
   knobs.set_default("min_flushes_in_aging", 0);
   knobs.set_default("csr_rsp_ready", 70);
 
@@ -273,6 +278,7 @@ bool apply_test(const std::string& test, Knobs& knobs) {
         {"min_s4_with_backend", 1}}},
       {"indirect_dispatch", {{"min_s4_overrides", 100}}},
       {"tage_aging", {{"min_tage_writes", 1024}}},
+      {"count_clear", {{"count_clears", 40}, {"min_count_clears", 40}}},
       {"tage_flush_aging", {{"flush_at_aging", 1}, {"flush_mask", 0x4}, {"min_flushes_in_aging", 2}}},
       {"decode_last_parcel", {{"min_decode_last_parcel", 20}}},
       {"loop_restore_retire",
@@ -623,6 +629,7 @@ class Harness {
   void maybe_flush_command(const DutOutputs& out);
   void maybe_end_lock();
   void maybe_toggle_loop();
+  void maybe_count_clear();
   bool loop_enabled_at(uint64_t cycle, bool* settled) const;
   void note_restore_at_retire(const ol::Trace& trace, const std::vector<Block>& removed);
   void report_restore_at_retire(const ol::Trace& trace);
@@ -721,6 +728,16 @@ class Harness {
   uint64_t aging_writes_at_flush_ = 0;
   uint64_t last_aging_write_ = 0;
   uint64_t flushes_in_aging_ = 0;
+
+  // COUNT_CLEAR writes, and the harness counts from the cycle before the last one to the cycle after
+  uint64_t count_clears_ = 0;
+  uint64_t next_clear_at_ = 0;
+  uint64_t clear_accepted_ = 0;
+  uint64_t clear_interval_ = 0;
+  uint64_t committed_at_clear_ = 0;
+  bool clear_base_pending_ = false;
+  std::map<uint16_t, uint64_t> clear_base_low_;
+  std::map<uint16_t, uint64_t> clear_base_high_;
   uint64_t most_waiting_ = 0;
   uint64_t way_holds_ = 0;
   uint64_t stream_hash_ = 1469598103934665603ull;
@@ -1380,6 +1397,52 @@ void Harness::maybe_end_lock() {
   csr_.push(op);
 }
 
+// Write COUNT_CLEAR count_clears times, 256 cycles after the last clear plus an offset from -3 to 4
+// that moves on by one each time, so that the clears meet the carry of CYCLES from its 8-bit low
+// part to its high part. Read CYCLES and COMMIT_INSNS right after each clear.
+void Harness::maybe_count_clear() {
+  if (knobs_["count_clears"] <= 0 || count_clears_ >= uint64_t(knobs_["count_clears"]) || flush_busy_) return;
+  const uint64_t offset = 3 + count_clears_ % 8;
+  if (next_clear_at_ == 0) next_clear_at_ = since_.release_cycle + 8 * 256 + offset - 6;
+  if (cycle_ + 1 > next_clear_at_) next_clear_at_ += 256;
+  if (cycle_ + 1 != next_clear_at_ || !csr_.idle()) return;
+  CsrDriver::Op clear;
+  clear.write = true;
+  clear.addr = kCountClear;
+  clear.wdata = 1;
+  clear.done = [this](uint64_t cycle, uint64_t, bool err) {
+    if (err) failure_.fail(cycle, "ctl", "COUNT_CLEAR write returned err");
+  };
+  csr_.push(clear);
+
+  // A carry kept through the clear would add 256 to the high part
+  CsrDriver::Op cycles;
+  cycles.addr = kCycles;
+  cycles.done = [this](uint64_t cycle, uint64_t rdata, bool err) {
+    const uint64_t since = csr_.request_cycle() - clear_accepted_;
+    if (count_clears_ <= 8) {
+      line("harness: COUNT_CLEAR accepted in cycle " + std::to_string(clear_accepted_) + ", " +
+           std::to_string(clear_interval_) + " cycles after the clear before it, CYCLES reads " +
+           std::to_string(rdata) + " " + std::to_string(since) + " cycles later");
+    }
+    if (err || rdata + 2 < since || rdata > since + 1) {
+      failure_.fail(cycle, "ctl", "CYCLES reads " + std::to_string(rdata) + " " + std::to_string(since) +
+                                      " cycles after a COUNT_CLEAR write");
+    }
+  };
+  csr_.push(cycles);
+  CsrDriver::Op commits;
+  commits.addr = kCommitInsns;
+  commits.done = [this](uint64_t cycle, uint64_t rdata, bool err) {
+    const uint64_t since = backend_.stats().committed - committed_at_clear_;
+    if (err || rdata > since + 4) {
+      failure_.fail(cycle, "ctl", "COMMIT_INSNS reads " + std::to_string(rdata) + " after a COUNT_CLEAR write, " +
+                                      std::to_string(since) + " instructions committed since");
+    }
+  };
+  csr_.push(commits);
+}
+
 // Clear CTRL.LOOP for loop_off_for cycles every loop_off_every cycles, keeping the other bits of
 // the test's CTRL value
 void Harness::maybe_toggle_loop() {
@@ -1837,6 +1900,15 @@ bool Harness::run() {
       const bool csr_fired = csr_.observe(cycle_, in, out);
       if (csr_fired && in.csr_req.write) note_lock_end(in.csr_req);
       if (csr_fired && in.csr_req.write && in.csr_req.addr == kCtrl) ctrl_writes_.emplace_back(cycle_, in.csr_req.wdata);
+      if (csr_fired && in.csr_req.write && in.csr_req.addr == kCountClear && (in.csr_req.wdata & 1)) {
+        count_clears_++;
+        clear_interval_ = cycle_ - (clear_accepted_ > 0 ? clear_accepted_ : since_.release_cycle);
+        next_clear_at_ = cycle_ + 256 + 3 + count_clears_ % 8 - 6;
+        clear_accepted_ = cycle_;
+        committed_at_clear_ = backend_.stats().committed;
+        clear_base_low_ = history_.count(cycle_ - 1) ? history_[cycle_ - 1] : expected_counters();
+        clear_base_pending_ = true;
+      }
 
       // Measure the busy time of a flush command
       if (csr_fired && in.csr_req.write && in.csr_req.addr == kFlush) {
@@ -1910,6 +1982,7 @@ bool Harness::run() {
     if (phase_ == Phase::kRun) maybe_flush_command(out);
     if (phase_ == Phase::kRun) maybe_end_lock();
     if (phase_ == Phase::kRun) maybe_toggle_loop();
+    if (phase_ == Phase::kRun) maybe_count_clear();
 
     // Reset once while the loop buffer replays, after enough replayed blocks
     if (phase_ == Phase::kRun && knobs_["reset_in_replay"] > 0 && resets_ == 0 && mid_reset_at_ == 0 &&
@@ -1922,6 +1995,10 @@ bool Harness::run() {
     // Keep the counts of recent cycles for the counter reads at the end
     if (phase_ == Phase::kRun || phase_ == Phase::kDrain) {
       history_[cycle_] = expected_counters();
+      if (clear_base_pending_ && cycle_ == clear_accepted_ + 1) {
+        clear_base_high_ = history_[cycle_];
+        clear_base_pending_ = false;
+      }
       if (phase_ == Phase::kRun) history_.erase(cycle_ - 4);
     }
 
@@ -1996,6 +2073,12 @@ bool Harness::report() {
         if (found == history_.end()) continue;
         low = std::min(low, found->second[addr]);
         high = std::max(high, found->second[addr]);
+      }
+      // Count from the last COUNT_CLEAR, which takes effect between the cycle before its acceptance
+      // and the cycle after it
+      if (count_clears_ > 0 && low <= high) {
+        low -= std::min(low, clear_base_high_[addr]);
+        high -= std::min(high, clear_base_low_[addr]);
       }
       const uint64_t seen = counters_[addr];
       if (low > high) {
@@ -2103,6 +2186,7 @@ bool Harness::report() {
     require("min_lpbuf_refused", replay_.refused, "replayed blocks decode-redirected");
     require("min_lpbuf_overridden", replay_.overridden, "replayed blocks overridden at S3 or S4");
     require("min_flushes_in_aging", flushes_in_aging_, "tagged-table flushes during an aging pass");
+    require("min_count_clears", count_clears_, "COUNT_CLEAR writes");
   }
   if (pass && !(knobs_["ctrl"] >> 9 & 1) && way_holds_ > 0) {
     problems.push_back(std::to_string(way_holds_) + " way misses while CTRL.WAYPRED was clear");

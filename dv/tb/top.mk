@@ -252,3 +252,9 @@ test-top-directed: $(call PROG_OUTPUTS,lockloop)
 TOP_DIRECTED_CASES += \
   lpbuf_loop_override/lockloop_short/1 \
   lpbuf_loop_override/qmac_short/1
+
+# COUNT_CLEAR writes 254 to 260 cycles apart, so that some meet the carry of CYCLES into its high
+# part, each followed by reads of CYCLES and COMMIT_INSNS
+TOP_DIRECTED_CASES += \
+  count_clear/interp_short/1 \
+  count_clear/dense_short/2
