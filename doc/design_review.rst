@@ -1,5 +1,9 @@
 Design review
 
+Each finding below gives the failing case, its severity, the fix and the tests or runs that cover
+it. The last column was filled in from the tests themselves: a directed case is named with the
+events it must reach (in brackets), and a row whose case no test reaches says so.
+
 .. list-table::
    :header-rows: 1
    :widths: 40 8 36 16
@@ -11,31 +15,31 @@ Design review
    * - 1. Blocks 8 to 20 are in flight. A redirect on block 12 is followed by an older one on block 9. IDs 10 to 13 are reused, and a late resolution of the old block 13 trains the new one.
      - Medium
      - The back end sends nothing for an instruction younger than a redirect it has sent, and a same-cycle younger resolution is dropped. Port assertions check the rule.
-     - ``older_redirect``, port assertions in every test
+     - ``older_redirect`` on interp, dense and sort (at least 20 older redirects after younger ones and 20 dropped younger resolutions each), port assertions in every test
    * - 2. ``fence.i`` or ``sret`` ends block X and commits in the cycle its redirect arrives, so the redirect names a freed block and is lost.
      - High
      - A redirect is sent no later than the commit of its instruction and is processed before a commit of the same cycle.
-     - ``serial_end_of_block``
+     - ``serial_end_of_block`` on fencei and ecall (at least 10 serializing redirects in the commit cycle of a block's last instruction each)
    * - 3. A return-stack walk on redirect is overtaken by a new call or abandoned by a second redirect.
      - High
      - Committed stack plus pushes recorded per FTQ entry, restored exactly in one cycle.
-     - ``consecutive_redirects``, ``test-unit-ras``
+     - ``consecutive_redirects`` on tree, recurse and interp (at least 5 redirect pairs after a wrong path with calls or returns each), ``test-unit-ras``
    * - 4. A one-cycle fetch lets predecode deliver a block before S4 reverses it, and decode redirects can name blocks younger than an override.
      - High
      - Predecode holds each response until its block is final, so a decode redirect is always older than any override.
-     - ``s3_override``
+     - ``s3_override`` (at least 50 S3 overrides with one-cycle fetch hits), ``callret_s4`` (at least 50 S4 overrides with one-cycle hits), ``s4_meets_redirect`` (decode redirects with a block in S4), the stream checked against the recorded path
    * - 5. A queued update or a micro-BTB fill lands after a BTB flush and leaks a target into the next process.
      - High
      - A flush discards the queued updates of its structures and drains the pipeline before its sweep. A BTB flush also clears the micro-BTB.
-     - ``flush_btb``
+     - ``flush_btb`` (at least 3 flush commands, each written within two cycles of an update and with S1 firing), model compare of every prediction and write after it
    * - 6. A redirect cuts, and does not flush, the block that holds a loop count, so the count stays one too high.
      - High
      - A redirect rewrites the cut block's loop and return-stack records from the corrected outcome.
-     - ``loops`` program for the return stack, ``test-unit-sc-loop`` for the loop records
+     - ``loop_break`` (at least 5 taken branches that cut a block before its conditional slot, loop counts compared in every cycle), ``random`` on loops, ``test-unit-sc-loop`` and ``test-unit-ras`` for the records
    * - 7. Blocks fixed to aligned 32-byte regions thrash on three branches in one region and need two blocks for a loop that crosses a boundary.
      - High
      - Blocks start anywhere, cover at most 32 bytes and two branches, and end at the stored length.
-     - ``throughput`` on ``shortloop`` and ``straight``, ``dense`` program
+     - ``throughput`` on ``shortloop`` (loops at every parcel of a window) and ``straight`` (at least 3.5 instructions per cycle), the ``dense`` program in ``random`` and ``make perf``
    * - 8. The locked loop buffer predicts the other body branches not taken.
      - Medium
      - A loop is eligible only when every block of its body before the closing block pushes no history bit and has no taken slot, so a locked replay predicts exactly what the arrays would.
@@ -43,71 +47,71 @@ Design review
    * - 9. The corrector sum and threshold do not fit in S4 at 2.5 ns.
      - Medium
      - The corrector read starts in S2 and its sum is registered in S3.
-     - ``sc_reversal`` and ``s4_meets_redirect`` for the function; ``make synth`` not run on this revision
+     - ``sc_reversal`` and ``s4_meets_redirect`` for the function. The timing has no covering run on this revision, because ``make synth`` of the whole design has not been run on it
    * - 10. 18-bit context tags exceed the state budget.
      - Medium
      - A 16-entry context map gives 4-bit context IDs.
-     - ``context_reclaim`` (24 address spaces, the model flags any target from another context)
+     - ``reclaim_trained`` (at least 3 reclaims with the context check on), ``context_reclaim`` (24 address spaces with the model on, no reclaim count required)
    * - 11. Way prediction misses on every block without a BTB entry.
      - Low
      - Per-set valid masks in flops, so empty sets are not read.
-     - BTB reads per block and throughput on ``straight`` and ``dense`` in ``make perf``
+     - BTB reads per block and throughput on ``straight`` and ``dense`` in ``make perf``, ``throughput`` on ``straight``
    * - R1. A fetch error past the end of a block, or in the second half of a straddling instruction, faults the wrong instruction, and the fault repeats forever.
      - High
      - The response names its first faulting parcel. Earlier instructions are delivered, and the fault goes to the instruction holding that parcel under its own address.
-     - ``fetch_fault_page``, ``test-unit-predec``
+     - ``fetch_fault_page`` on pagecross (a fault on an instruction that straddles a page) and on straight (at least 5 faults, 3 at a page boundary and 1 inside a block), ``test-unit-predec``
    * - R2. A trap on the first instruction of a block cannot be expressed, so the block never retires and the FTQ hangs. An interrupt before a call pushes the return stack twice.
      - High
      - Redirects carry ``cut_before``, which removes the named instruction with its history and return-stack effects. A block retires once nothing uncommitted remains in it.
-     - ``interrupt_before_call``
+     - ``interrupt_before_call`` (at least 10 interrupts before a call), ``loop_restore_retire`` (interrupts that name the first instruction of a block and remove it whole)
    * - R3. Capturing a second loop overwrites the loop buffer while replayed blocks of the first loop still wait for delivery.
      - High
      - The storage is written as predecode takes each captured block for delivery and read as predecode loads each replayed block, both in FTQ order, so a new capture lands only after every older replayed block has been read.
-     - ``lpbuf_back_to_back``, ``loops`` (several loops captured in turn) with ``CTRL.LPBUF`` set
+     - ``lpbuf_back_to_back`` (at least 10 locks on a second loop right after a served lock exits), ``random`` on loops with ``CTRL.LPBUF`` set
    * - R4. A partial-tag false hit on a 32-bit instruction at parcel 15 restarts two bytes too late and loses the second half.
      - Medium
      - A block whose last instruction is incomplete and whose successor does not follow it is cut before that instruction (predecode rule 4).
-     - ``test-unit-predec``
+     - ``test-unit-predec``, ``decode_last_parcel`` (at least 20 decode redirects that cut a block at parcel 15)
    * - R5. Training writes of rows saved at prediction time undo the training of other counters in the same row.
      - High
      - Every training write reads the current row in a free port cycle, merges its own fields and writes the row back.
-     - ``test-top`` (the model compares every written row)
+     - Every top-level run, the model comparing every written row
    * - R6. Supervisor code of two processes shares one context, so one process's kernel-mode targets steer another's.
      - High
      - User and supervisor contexts are keyed by privilege and ASID, and machine mode is one context.
-     - ``isolation_supervisor``, ``isolation_user``
+     - ``isolation_supervisor``, ``isolation_user`` (at least 500 predictions checked and 100 trained hits each)
    * - T1. A one-block loop reads one bimodal row every cycle, and an update queued before the loop needs another row that prediction never reads and never leaves free. It blocks every later update of that array, the queue fills and the loop's updates are dropped.
      - High
      - When an array's oldest update has waited 8 cycles without a grant, the update engine holds S1 for one cycle.
-     - ``test-unit-update``, update drops per program in ``make perf``
+     - ``test-unit-update`` (starvation phase, with prediction reading other rows in every cycle), update drops per program in ``make perf``
    * - T2. Only the oldest update could take its row, and the responses named no row, so in a loop of P blocks with no free cycle one write completes every P + 1 cycles and P/(P + 1) of the updates are dropped.
      - High
      - Every returned read carries its row, and the four oldest updates of each array take their rows from any read. A tagged table returns one read per cycle.
-     - ``test-unit-update``, update drops per program in ``make perf``
+     - ``test-unit-update`` (tight-loop phase), update drops per program in ``make perf``
    * - T3. An indirect-table row captured before a context sweep is written back afterwards and revives an entry of the reclaimed ID for the next context.
      - High
      - A sweep drops every captured row of its arrays, and sweep reads are not returned.
-     - ``test-unit-update``, ``context_reclaim``
+     - ``test-unit-update`` (random context sweeps of the BTB and indirect tables), ``reclaim_trained``, ``context_reclaim``
    * - T4. The aging pass writes back a row captured before a tagged-table flush and undoes the flush.
      - Medium
      - A tagged-table sweep ends the aging pass and clears the aging count.
-     - ``test-unit-update``
+     - No covering test. ``test-unit-update`` never sweeps the tagged tables, and no top-level run reaches an aging pass (``tage_aging`` on aging_short and ``tage_flush_aging`` on aging make no aging write), so ``tage_flush_aging`` fails as a known issue
    * - T5. A prediction read returns a row in the cycle a training write changes it, and a younger update that captures it writes the old value back.
      - Medium
      - A row returned in the cycle of a write to it is patched with the written data.
-     - ``test-unit-update``, ``test-top`` (the model compares every written row)
+     - ``test-unit-update``, every top-level run, the model comparing every written row
    * - T6. A BTB write lands while a block that read the same set is in S2, whose S3 fill then copies the old entry into the micro-BTB. A silent BTB update would never invalidate that copy.
      - Medium
      - A block does not fill the micro-BTB when a BTB write to its set, or a region-table write, was made from its S1 cycle to the cycle before its S3. A BTB write invalidates the copies of every way of its set, and a region write invalidates every copy.
-     - ``test-unit-ctx`` (invalidation), ``FilteredFillNeedsFreshCopy_A``, ``test-top-smoke`` with filtering on and off
+     - ``test-unit-ctx`` (invalidation), ``test-unit-pred-s2`` (fill rule), ``FilteredFillNeedsFreshCopy_A`` in every test, ``test-filter``
    * - T7. A far slot's region entry is reallocated while the BTB row stays the same, so a silent-write check suppresses the region write too.
      - Low
      - BTB writes are never suppressed as silent.
-     - ``far`` program
+     - ``random`` on far_short (four seeds), which counts no region reallocation
    * - T8. An update that completes silently is invisible to the reference model, which then matches a later write to the wrong update.
      - Low
      - The trace reports every silent completion per array, and the aging pass waits while any queued update still needs its table.
-     - ``test-top``
+     - Every top-level run, the model taking every silent completion from the trace
    * - P1. A tight loop keeps an indirect-table port busy, and an older update reaches its 8-cycle wait in the cycle a back-end redirect is broadcast. The starvation hold then delays S1 to r + 3 and the first fetch request past r + 3.
      - Medium
      - The latency bound is stated to hold only while prediction is not held, the starvation hold included, and the restart assertion allows for it. The hold itself is not moved off the restart.
@@ -115,15 +119,15 @@ Design review
    * - P2. The interface said a redirect is accepted during the reset sweep, while every ready output is low then.
      - Low
      - Only flush and reclaim sweeps accept redirects, and the ready rows name the reset sweep.
-     - ``reset_first_access``
+     - ``reset_first_access`` (transfers offered during the sweep with every ready output low, and accepted in the first cycle after it)
    * - P3. The registered trace reports a threshold of 0 in the first cycle after reset.
      - Low
      - The trace register resets the threshold field to its reset value.
-     - ``test-top``
+     - Every top-level run, the model comparing ``sc_thr`` in every cycle from the first after reset
    * - P4. A commit lane of a block that a same-cycle redirect removes, and a redirect that names an instruction already committed, pass the port assertions.
      - Low
      - ``ol_ftq`` asserts both rules at its registered back-end ports. A commit lane taken with a back-end redirect must name an instruction older than the redirected one, or that instruction itself without ``cut_before`` (``CommitNotRemoved_A``), and a back-end redirect must name an instruction at or after the commit progress (``RedirectNotCommitted_A``).
-     - Assertions on in ``test-unit-boundary``, ``test-top-smoke`` and ``test-top``, which make only legal traffic
+     - Assertions on in ``test-unit-boundary``, ``test-top-smoke`` and ``test-top``. Every test makes only legal traffic, so no run shows either assertion fire
 
 Lookup filtering, way prediction and the loop buffer
 ----------------------------------------------------
@@ -156,11 +160,11 @@ these.
    * - L3. Two runs of one inner loop, the first shorter than the trip count. Its mispredicted exit retires while the second run is locked, which sets ``trip`` with confidence 0, or invalidates the entry under the new rule when the short run had zero iterations. The next replayed closing block finds the entry not confident at S3, takes TAGE direction 0 and is overridden to not taken. It keeps its replayed mark and sent no fetch request, but its new length runs past the closing branch, where the loop buffer holds no instruction, and its direction is not the one the arrays would give. Clearing ``CTRL.LOOP`` or a ``LOOP`` flush while locked leads to the same override.
      - High
      - A replayed block is served only when its final length equals that of its captured block. When an S3 override reverses its closing branch, the block is not served and raises the decode redirect that removes it whole, so S1 predicts it again from the arrays and it is fetched.
-     - ``random`` on fir_short, seeds 1, 2 and 4, the model requiring that decode redirect
+     - No passing test. ``random`` on fir_short seeds 1 and 2 overrides no replayed block. ``lpbuf_loop_override`` clears ``CTRL.LOOP`` inside served replays and reaches the override, and fails as a known issue where the write is accepted in a replayed block's S2 cycle. ``lpbuf_loop_end`` ends locks by a ``LOOP`` flush and a ``CTRL.LOOP`` clear without an override
    * - L4. Decode holds ``dec_ready_i`` low while 20 replayed blocks wait in the FTQ. A ``FLUSH`` write naming ``LPBUF`` drains only S2 to S4 and clears the loop buffer in cycle d + 1. The waiting blocks sent no fetch request, so their instructions are gone and the delivered stream stops.
      - High
      - A ``LPBUF`` flush drops the capture. Every replayed block still in flight is then not served and raises the decode redirect that removes it whole and refetches it, so no instruction is lost.
-     - ``flush_btb`` runs with ``LPBUF`` in the flush mask, with the model off only, so the case is covered for the stream but not bit for bit
+     - ``lpbuf_flush_waiting`` on lockloop and qmac (loop-buffer flushes with decode held and up to 32 replayed blocks waiting, which decode then redirects), the stream against the recorded path with the model on
    * - L5. A two-block loop whose first block ends in a 32-bit instruction at parcel 15. The loop arms, captures and locks, and the capture is found not kept when its blocks are delivered. The first replayed block raises a decode redirect in cycle d, S1 restarts in d + 2, the next two iterations arm and capture again, and the lock is taken in d + 7. The next decode redirect cannot come before d + 9, so the loop runs at most four blocks in nine cycles instead of four, less than half its rate with the buffer off, for as long as it runs.
      - Medium
      - Fixed later. A captured block may end in a 32-bit instruction that crosses its length. Its second parcel is the first parcel of the next captured block, a replayed block delivers the instruction whole from the loop storage, and the next block starts at parcel 1 when the final length of the block before it ends inside the instruction.
@@ -172,7 +176,7 @@ these.
    * - L7. A ``FLUSH`` write naming the BTB while the loop buffer is locked holds S1, drains S2 to S4 and sweeps the BTB and micro-BTB. It removes no FTQ block, so the lock survives, and when S1 is released the replayed blocks predict again from recorded descriptions that copy the cleared entries. Clearing ``CTRL.BTB`` while locked likewise leaves the replay predicting from BTB data.
      - Medium
      - Adopted later. Every ``FLUSH`` write that names a structure and every reclaim end the lock and the capture in the clear cycle, and a ``CTRL`` write that clears one of enables 0 to 7 ends them at the end of its acceptance cycle.
-     - ``lpbuf_flush_end`` and ``lpbuf_ctrl_end`` on lockloop, ``test-unit-lpbuf``, and the model self-test
+     - ``lpbuf_flush_end`` and ``lpbuf_ctrl_end`` on lockloop, ``lpbuf_loop_end`` for the loop predictor's own ``FLUSH`` and ``CTRL`` bits, ``test-unit-lpbuf``, the model self-test
    * - L8. Block B hits micro-BTB entry E (set s, way w) in cycle t with filtering on, so no BTB read is made and a training write to set s is granted in t. The write invalidates E after the hit, and B keeps E's old description, while a BTB read in t would have returned the written row. If the write replaced way w, B's touch marks the new entry most recently used. With way prediction, a way allocated in B's S1 cycle is left out of the second read, and a write in the first S2 cycle is seen by the second read though a full read would not see it. The outcome is defined, but filtering and way prediction then change the prediction.
      - Low
      - Neither filtered read is skipped when, in the S1 cycle, the BTB training port is offered a write to the hit entry's set or a region-table write. The block then reads as on a micro-BTB miss, and the trace carries the offered write for the model.
@@ -188,11 +192,11 @@ these.
    * - L11. The closing block X' is eligible at S3 in cycle t, and a decode redirect of an older block is taken in the same cycle and removes X'. The lock is taken as an S3 override and ends on any other flush, but the order is not stated, so a model may lock on a removed block and fire the first recorded block in t + 1 while the redirect restarts S1 in t + 2.
      - Low
      - The lock is taken only when its S3 override is the flush of that cycle. An older redirect that wins the cycle returns the sequencer to idle.
-     - ``lpbuf`` directed cases and ``random`` with the loop buffer on, model compare of ``s1_replay``
+     - Model compare of ``s1_replay`` in the ``lpbuf`` directed cases and ``random`` with the loop buffer on. No run counts the case, so whether it is reached is not known
    * - L12. Captured blocks are written into the loop buffer as they are delivered, which is usually after the lock is taken, but the clock-gating section says the storage is not clocked outside a capture. Read that way, the writes are lost and replayed blocks deliver stale instructions.
      - Low
      - The loop storage has its own gated clock, opened in every cycle in which a captured block is written.
-     - ``lpbuf`` directed cases with fetch misses
+     - ``lpbuf`` directed cases, with 20% fetch misses
 
 Filtering and training, straddling captures and the end of a lock
 ------------------------------------------------------------------
@@ -228,7 +232,7 @@ their macros like prediction reads. That kept the two settings equal but slowed 
    * - F3. A run with ``FILTER`` clear writes ``CTRL`` 0x2F7 and then 0x2FF while locked. Read as "any bit written 0", the second write ends the lock, which a run at 0x3FF does not, and the runs then train differently. Clearing ``FILTER`` or ``WAYPRED`` would also end a lock under either reading.
      - Medium
      - The lock ends on a ``CTRL`` write that changes one of bits 0 to 7 from 1 to 0, at the end of the cycle in which the write is accepted. ``FILTER`` and ``WAYPRED`` leave it alone.
-     - ``lpbuf`` directed cases of the lock end
+     - ``lpbuf_ctrl_end`` (clears of ``FILTER`` and ``WAYPRED``, and writes that set a bit again), model compare of ``s1_replay``
    * - F4. A ``FLUSH`` write accepted in cycle c holds S1 only from c + 1, and the text did not say whether the block that fires in c is replayed, nor the order against a lock taken in c.
      - Low
      - A ``FLUSH`` write or a reclaim ends the lock and the capture at the end of its clear cycle d + 1, while S1 is still held, so a block drained to S3 during the drain cannot arm a capture that outlives the clear. A ``CTRL`` write ends them at the end of its acceptance cycle, whose S1 still follows the lock, and a lock taken in that cycle ends with it.
@@ -236,11 +240,11 @@ their macros like prediction reads. That kept the two settings equal but slowed 
    * - F5. Replayed block k - 1 ends in a 32-bit instruction at parcel 15, and an interrupt redirect cuts before it. A straddle mark kept from the recording would start the restarted block at parcel 1 and lose the first half of the instruction.
      - Low
      - The next block starts at parcel 1 exactly when the final length of the block before it ends inside the instruction, as for fetched blocks.
-     - ``random`` on qmac with interrupts, against the model
+     - No covering test. ``random`` does not run qmac, and ``lpbuf_mid_redirect`` on qmac, which interrupts inside replays, counts no cut before a straddling instruction
    * - F6. The capture is dropped by a ``LPBUF`` flush while a replayed block is partly delivered. Its offset-0 decode redirect would refetch instructions that decode already took.
      - Low
      - Whether a replayed block is served is decided once, when its first instruction would be delivered, and a served block is delivered whole.
-     - ``flush_btb`` with ``LPBUF`` in the mask, stream against the recorded path
+     - ``lpbuf_flush_waiting`` and ``flush_btb`` with ``LPBUF`` in the mask, the stream against the recorded path. No run counts a replayed block partly delivered at the flush
    * - F7. The metadata rule named "bimodal, tagged-table and corrector fields" without ``tage_dir``, and the aging pass was not named among the users of the training port, so the two settings could write different metadata or age in different cycles.
      - Low
      - The zero fields are listed by name, ``tage_dir`` included, and a filtered read takes no part in the arbitration of training or the aging pass.
@@ -296,7 +300,7 @@ every case worked through. The faults and gaps found are these.
    * - S2. A loop entry's older record retires in the cycle a flush removes its younger record. Restoring from the removed record's count before its block gives the count after the retiring block, while the committed count in that cycle is still the one before its training.
      - Medium
      - The restore is checked against the previous search of the surviving records by an assertion in every simulation. The order of retire, flush repair and record write within one cycle is not yet stated in the text (known issues).
-     - ``test-unit-sc-loop`` and top-level runs, by the assertion. No directed case yet
+     - ``loop_restore_retire`` (at least 20 restores with ``CTRL.LOOP`` set and 5 with it clear, counted from the trace, every count compared with the model), ``test-unit-sc-loop``, the assertion in every simulation
    * - S3. While a locked loop replays and no block retires, ten FTQ register files are still read in every cycle although no reader can use the row.
      - Low
      - Every file has a read enable from early terms (request port free with a block waiting, hint pending, the announced view block live and final, next head complete), with assertions that a used row was read.
@@ -308,7 +312,7 @@ every case worked through. The faults and gaps found are these.
    * - S5. A ``COUNT_CLEAR`` write meets a carry still on its way to the high part of a counter.
      - Low
      - The clear drops the carry with both parts, as the text now says.
-     - No directed case
+     - ``count_clear`` (40 clears 254 to 260 cycles apart, each followed by reads of ``CYCLES`` and ``COMMIT_INSNS``)
    * - S6. In a way miss, a training write lands on the predicted way of the block's set during the first S2 cycle. The second S2 cycle takes the ways it does not read again from the macros' held outputs, which a macro whose output follows a write would change.
      - Low
      - ``ol_sram_sp`` holds its output from one read to the next, through writes, and the BTB keeps in a register only a write that was bypassed into the first read. A new macro behind the wrapper must keep that hold.

@@ -199,6 +199,10 @@ Writes queued when ``CTRL.BTB``,             Dropped when the bit clears, so non
                                              S3 for the loop direction
 Aging count                                  Counted when the update reaches the queue, so the
                                              aging check allows a pass from then on
+Loop count restored by a flush in the retire The committed ``iter`` after that retire's
+cycle of the entry's older record            training, and unchanged from before the retire
+                                             while ``CTRL.LOOP`` is clear, because no record
+                                             of the entry survives the cycle
 Least recently used context ID               Use is the cycle an ID last became or stopped
                                              being the current context
 ============================================ ===================================================
@@ -261,13 +265,23 @@ Test                          Purpose                                           
                               of an older back-end redirect
 ``indirect_dispatch``         Interpreter dispatch through twelve targets, with    Pass
                               indirect-table hits and the BTB fallback
-``tage_aging``                Random branches, so that allocations fail often      Pass
-                              enough to wrap the 10-bit aging count
+``tage_aging``                Random branches with at least 1,024 tagged-table     Pass
+                              writes. The run makes no aging write, so no aging
+                              pass is reached
+``tage_flush_aging``          A ``TAGE`` flush right after an aging write, twice,  Known
+                              so that the flush ends a running aging pass
 ``callret_s4``                Indirect call and return in one 32-byte window with  Pass
                               S4 overrides of the call target
 ``decode_last_parcel``        A partial-tag false hit that predicts a 16-bit jump  Pass
                               at parcel 15 of a block whose parcel 15 starts a
                               32-bit instruction, cut there by predecode rule 4
+``loop_restore_retire``       A flush that drops every younger record of a loop    Pass
+                              entry in the cycle in which its older record
+                              retires, with ``CTRL.LOOP`` set and clear
+``count_clear``               40 ``COUNT_CLEAR`` writes 254 to 260 cycles apart,   Pass
+                              so that some meet the carry of ``CYCLES`` into its
+                              high part, each followed by reads of ``CYCLES``
+                              and ``COMMIT_INSNS``
 ``perf``, ``perf_ipc``        Accuracy, return targets, update drops and           Pass
                               throughput figures, array reads per retired
                               instruction and BTB reads per block
@@ -287,6 +301,14 @@ Test                          Purpose                                           
                               lock
 ``lpbuf_ctrl_end``            ``CTRL`` writes that clear an enable end the lock,   Pass
                               and ``FILTER`` and ``WAYPRED`` leave it
+``lpbuf_loop_end``            A ``LOOP`` flush and a ``CTRL.LOOP`` clear end the   Pass
+                              lock, at least twice each, on the full lockloop
+``lpbuf_loop_override``       ``CTRL.LOOP`` cleared for three cycles at a random   Known
+                              point of a served replay, so that replayed blocks
+                              reach S3 with the bit clear and are overridden
+``lpbuf_flush_waiting``       ``LPBUF`` flushes while decode is held and at least  Pass
+                              8 replayed blocks wait in the FTQ, each of which
+                              decode must then redirect
 ``throughput`` on lockloop    At least 10,000 instructions delivered from the      Pass
                               loop buffer
 ``filter_equiv``              Every program with ``CTRL.FILTER`` set and clear,    Pass
@@ -294,14 +316,36 @@ Test                          Purpose                                           
                               misses, S1 cycles and training writes
 ============================= ==================================================== ==========
 
-The results are those of ``make test`` on the current sources. Three cases are listed as known
+``loop_restore_retire`` runs ``looprestore``, a loop of one block per iteration, so every block in
+flight holds a record of one loop entry. In the cycle after the last instruction of a block
+commits, the back end interrupts the oldest instruction with a probability of 30%
+(``irq_after_block``). The interrupt is accepted in the cycle in which the block is done, so its
+flush and the retire of the block fall in one cycle. The harness clears ``CTRL.LOOP`` for 60 of
+every 460 cycles (``loop_off_every``, ``loop_off_for``), so some records made with the bit set
+retire while it is clear. It follows the loop record of every final block through the trace and
+counts a restore when, in one cycle, the oldest block retires with a record of entry e and the
+flush drops every younger record of e. A restore within two cycles of a ``CTRL`` write is not
+counted. For the first three restores of each kind the log prints the count after the retiring
+block and the speculative count of the next cycle, which the model compares in every cycle. A run
+needs at least 20 restores with ``CTRL.LOOP`` set and 5 with it clear
+(``min_restores_at_retire_set``, ``min_restores_at_retire_clear``). Seed 1 gives 392 and 54 and
+seed 2 gives 415 and 50. With the bit clear the restored count is the committed count, which the
+retire left untrained, in every restore of both seeds.
+
+The results are those of ``make test`` on the current sources. Six cases are listed as known
 issues, so ``test-top-directed`` reports them without failing. ``loop_trip`` on
 ``loopexit_short`` runs one loop branch with two trip counts in turn, which the specified loop
 predictor cannot follow. Since a closing block is not eligible while a back-end redirect is
 pending, ``lpbuf_mid_redirect`` on ``qmac_short`` reaches 9 served locks where it needs 10, and
 ``lpbuf_fencei`` on ``lpfence`` sees no ``fence.i`` over a served replay, because each of its
 ``fence.i`` instructions follows a mispredicted branch of its own block. The same two tests pass
-on the full qmac and on fencelock. The ``perf`` figures are in the README.
+on the full qmac and on fencelock. ``lpbuf_loop_override`` fails on lockloop_short and
+qmac_short where the ``CTRL`` write that clears ``CTRL.LOOP`` is accepted in the S2 cycle of a
+replayed block. The model reads ``CTRL.LOOP`` again at S3, so the block takes the TAGE direction,
+which a replayed block has not read, and is overridden to not taken. The design keeps the loop
+direction and makes no override. ``tage_flush_aging`` fails because no aging write is made,
+neither on aging_short nor on the full aging (3,453,457 cycles), so the aging count never wraps
+in these runs. The ``perf`` figures are in the README.
 
 Loop buffer and lookup filtering
 --------------------------------
@@ -328,6 +372,10 @@ Redirect inside a replay    A back-end redirect names a replayed block while loc
 Back-to-back loops          A lock on another loop after an exit at the trip count, with no
                             back-end redirect in between
 ``fence.i`` over a replay   A ``fence.i`` flush while locked or removing replayed blocks
+Override of a replayed      An S3 or S4 override names a replayed block
+block
+Flush over waiting replays  A ``FLUSH`` write naming ``LPBUF`` is accepted with at least 8
+                            replayed blocks in flight
 Reset while locked          ``reset_in_replay`` asserts reset while locked, after that many
                             replayed blocks
 =========================== ==================================================================

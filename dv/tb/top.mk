@@ -105,7 +105,8 @@ KNOWN_ISSUE_CASES := \
   lpbuf_mid_redirect/qmac_short/2 \
   lpbuf_fencei/lpfence_short/1 \
   lpbuf_loop_override/lockloop_short/1 \
-  lpbuf_loop_override/qmac_short/1
+  lpbuf_loop_override/qmac_short/1 \
+  tage_flush_aging/aging_short/1
 
 # Run cases given as test/program/seed[/+knob=value...], $(JOBS) at a time, and print the totals
 harness_run = CASE_JOBS=$(JOBS) KNOWN_ISSUE_CASES="$(strip $(KNOWN_ISSUE_CASES))" dv/tb/run_cases.sh $(2) \
@@ -258,3 +259,6 @@ TOP_DIRECTED_CASES += \
 TOP_DIRECTED_CASES += \
   count_clear/interp_short/1 \
   count_clear/dense_short/2
+
+# A FLUSH of the tagged tables right after an aging write, so that the flush ends a running pass
+TOP_DIRECTED_CASES += tage_flush_aging/aging_short/1
