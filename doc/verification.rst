@@ -322,14 +322,15 @@ commits, the back end interrupts the oldest instruction with a probability of 30
 (``irq_after_block``). The interrupt is accepted in the cycle in which the block is done, so its
 flush and the retire of the block fall in one cycle. The harness clears ``CTRL.LOOP`` for 60 of
 every 460 cycles (``loop_off_every``, ``loop_off_for``), so some records made with the bit set
-retire while it is clear. It follows the loop record of every final block through the trace and
+retire while it is clear. The loop buffer is off (``CTRL`` 0x37F), so that no lock meets a
+``CTRL.LOOP`` clear, which ``lpbuf_loop_override`` covers. The harness follows the loop record of every final block through the trace and
 counts a restore when, in one cycle, the oldest block retires with a record of entry e and the
 flush drops every younger record of e. A restore within two cycles of a ``CTRL`` write is not
 counted. For the first three restores of each kind the log prints the count after the retiring
 block and the speculative count of the next cycle, which the model compares in every cycle. A run
 needs at least 20 restores with ``CTRL.LOOP`` set and 5 with it clear
-(``min_restores_at_retire_set``, ``min_restores_at_retire_clear``). Seed 1 gives 392 and 54 and
-seed 2 gives 415 and 50. With the bit clear the restored count is the committed count, which the
+(``min_restores_at_retire_set``, ``min_restores_at_retire_clear``). Seed 1 gives 394 and 54 and
+seed 2 gives 414 and 51. With the bit clear the restored count is the committed count, which the
 retire left untrained, in every restore of both seeds.
 
 The results are those of ``make test`` on the current sources. Six cases are listed as known
@@ -343,7 +344,9 @@ on the full qmac and on fencelock. ``lpbuf_loop_override`` fails on lockloop_sho
 qmac_short where the ``CTRL`` write that clears ``CTRL.LOOP`` is accepted in the S2 cycle of a
 replayed block. The model reads ``CTRL.LOOP`` again at S3, so the block takes the TAGE direction,
 which a replayed block has not read, and is overridden to not taken. The design keeps the loop
-direction and makes no override. ``tage_flush_aging`` fails because no aging write is made,
+direction and makes no override. The same difference shows on a block that is not replayed as
+the loop ``used`` bit of its final metadata, for example on looprestore_short, seed 1, with
+``+irq_after_block=0``. ``tage_flush_aging`` fails because no aging write is made,
 neither on aging_short nor on the full aging (3,453,457 cycles), so the aging count never wraps
 in these runs. The ``perf`` figures are in the README.
 

@@ -282,7 +282,8 @@ bool apply_test(const std::string& test, Knobs& knobs) {
       {"tage_flush_aging", {{"flush_at_aging", 1}, {"flush_mask", 0x4}, {"min_flushes_in_aging", 2}}},
       {"decode_last_parcel", {{"min_decode_last_parcel", 20}}},
       {"loop_restore_retire",
-       {{"irq_after_block", 30},
+       {{"ctrl", 0x37f},
+        {"irq_after_block", 30},
         {"loop_off_every", 400},
         {"loop_off_for", 60},
         {"min_restores_at_retire_set", 20},
@@ -1532,7 +1533,8 @@ void Harness::report_restore_at_retire(const ol::Trace& trace) {
   const uint16_t seen = trace.loop_spec[restore_.entry & 31];
   const bool to_retired = seen == restore_.removed_before;
   restores_to_retired_count_[restore_.loop_on] += to_retired;
-  if (restores_at_retire_[restore_.loop_on] > 3) return;
+  const bool wanted = knobs_["min_restores_at_retire_set"] > 0 || knobs_["min_restores_at_retire_clear"] > 0;
+  if (restores_at_retire_[restore_.loop_on] > 3 || !(wanted || knobs_["verbose"] > 0)) return;
   line("harness: cycle " + std::to_string(restore_.cycle) + ": flush drops the record of loop entry " +
        std::to_string(restore_.entry) + " in block " + std::to_string(restore_.removed_id) + " as block " +
        std::to_string(restore_.retired_id) + " retires with the older record, CTRL.LOOP " +
