@@ -240,7 +240,7 @@ their macros like prediction reads. That kept the two settings equal but slowed 
    * - F5. Replayed block k - 1 ends in a 32-bit instruction at parcel 15, and an interrupt redirect cuts before it. A straddle mark kept from the recording would start the restarted block at parcel 1 and lose the first half of the instruction.
      - Low
      - The next block starts at parcel 1 exactly when the final length of the block before it ends inside the instruction, as for fetched blocks.
-     - No covering test. ``random`` does not run qmac, and ``lpbuf_mid_redirect`` on qmac, which interrupts inside replays, counts no cut before a straddling instruction
+     - ``lpbuf_straddle_cut`` on lpstraddle (at least 5 interrupts before the 32-bit instruction at parcel 15 of a replayed block, with 10 served locks), the stream against the recorded path with the model on
    * - F6. The capture is dropped by a ``LPBUF`` flush while a replayed block is partly delivered. Its offset-0 decode redirect would refetch instructions that decode already took.
      - Low
      - Whether a replayed block is served is decided once, when its first instruction would be delivered, and a served block is delivered whole.

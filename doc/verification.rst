@@ -309,6 +309,9 @@ Test                          Purpose                                           
 ``lpbuf_flush_waiting``       ``LPBUF`` flushes while decode is held and at least  Pass
                               8 replayed blocks wait in the FTQ, each of which
                               decode must then redirect
+``lpbuf_straddle_cut``        Interrupts before the 32-bit instruction at parcel   Pass
+                              15 of a replayed block, at least 5, on a two-block
+                              loop whose first block ends inside it
 ``throughput`` on lockloop    At least 10,000 instructions delivered from the      Pass
                               loop buffer
 ``filter_equiv``              Every program with ``CTRL.FILTER`` set and clear,    Pass

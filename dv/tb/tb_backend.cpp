@@ -131,6 +131,10 @@ BackendDrive Backend::drive(uint64_t now) {
       interrupt = true;
       stats_.interrupts_after_block++;
     }
+    if (!interrupt && head.correct && !head.lane.fault && !head.lane.rvc && head.lane.off == 15 &&
+        rng_.percent(int(knobs_["irq_straddle"]))) {
+      interrupt = true;
+    }
     if (interrupt) {
       if (!head.correct) failure_.fail(now, "backend model", "oldest instruction is on a wrong path");
       plan_interrupt_ = true;

@@ -80,6 +80,8 @@ void default_knobs(Knobs& knobs) {
   knobs.set_default("irq_rate", 0);
   knobs.set_default("irq_call", 0);
   knobs.set_default("irq_after_block", 0);
+  knobs.set_default("irq_straddle", 0);
+  knobs.set_default("min_straddle_cuts_in_replay", 0);
   knobs.set_default("ctx_switch", 0);
   knobs.set_default("pair", 0);
   knobs.set_default("commit_stall", 10);
@@ -369,6 +371,8 @@ bool apply_test(const std::string& test, Knobs& knobs) {
         {"min_lpbuf_ctrl_ends", 10},
         {"min_lpbuf_overridden", 1},
         {"min_lpbuf_refused", 1}}},
+      {"lpbuf_straddle_cut",
+       {{"irq_straddle", 3}, {"min_lpbuf_locks", 10}, {"min_straddle_cuts_in_replay", 5}}},
       {"lpbuf_flush_waiting",
        {{"lpbuf_csr_end", 5},
         {"min_lpbuf_locks", 4},
@@ -675,6 +679,7 @@ class Harness {
   bool last_s1_replay_ = false;
   ol::Pred finals_[64];
   uint64_t cuts_before_cond_ = 0;
+  uint64_t straddle_cuts_in_replay_ = 0;
   uint64_t decode_last_parcel_ = 0;
 
   // Loop-buffer state as the trace shows it
@@ -1874,6 +1879,11 @@ bool Harness::run() {
         }
         for (Restart& older : restarts_) older.exempt = true;
 
+        // Count a cut before a 32-bit instruction at parcel 15 of a replayed block
+        if (in.redir.cut_before && !in.redir.rvc && in.redir.off == 15 && replayed_[in.redir.id & 63]) {
+          straddle_cuts_in_replay_++;
+        }
+
         // Count a taken branch that cuts its block before a predicted conditional slot
         const ol::Pred& final_pred = finals_[in.redir.id & 63];
         for (int s = 0; s < 2; s++) {
@@ -2189,6 +2199,8 @@ bool Harness::report() {
     require("min_lpbuf_overridden", replay_.overridden, "replayed blocks overridden at S3 or S4");
     require("min_flushes_in_aging", flushes_in_aging_, "tagged-table flushes during an aging pass");
     require("min_count_clears", count_clears_, "COUNT_CLEAR writes");
+    require("min_straddle_cuts_in_replay", straddle_cuts_in_replay_,
+            "cuts before a 32-bit instruction at parcel 15 of a replayed block");
   }
   if (pass && !(knobs_["ctrl"] >> 9 & 1) && way_holds_ > 0) {
     problems.push_back(std::to_string(way_holds_) + " way misses while CTRL.WAYPRED was clear");
@@ -2222,6 +2234,7 @@ bool Harness::report() {
        " (with a back-end redirect " + std::to_string(s4_with_backend_) + "), decode redirects " +
        std::to_string(since_.decode_flushes) + " (with a block in S4 " + std::to_string(decode_with_s4_) + ")" +
        ", cuts before a conditional slot " + std::to_string(cuts_before_cond_) +
+       " (before a straddling instruction of a replayed block " + std::to_string(straddle_cuts_in_replay_) + ")" +
        ", blocks replayed by the loop buffer " + std::to_string(replayed_blocks_) + " in " +
        std::to_string(replay_runs_) + " runs" +
        ", flush commands " + std::to_string(since_.csr_flushes) + ", resets " + std::to_string(resets_));

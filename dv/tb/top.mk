@@ -262,3 +262,9 @@ TOP_DIRECTED_CASES += \
 
 # A FLUSH of the tagged tables right after an aging write, so that the flush ends a running pass
 TOP_DIRECTED_CASES += tage_flush_aging/aging_short/1
+
+# Interrupts before a 32-bit instruction at parcel 15 of a replayed block
+$(eval $(call PROG_RULES,lpstraddle))
+.SECONDARY: $(call PROG_OUTPUTS,lpstraddle lpstraddle_short)
+test-top-directed: $(call PROG_OUTPUTS,lpstraddle)
+TOP_DIRECTED_CASES += lpbuf_straddle_cut/lpstraddle/1
