@@ -27,7 +27,7 @@ events it must reach (in brackets), and a row whose case no test reaches says so
    * - 4. A one-cycle fetch lets predecode deliver a block before S4 reverses it, and decode redirects can name blocks younger than an override.
      - High
      - Predecode holds each response until its block is final, so a decode redirect is always older than any override.
-     - ``s3_override`` (at least 50 S3 overrides with one-cycle fetch hits), ``callret_s4`` (at least 50 S4 overrides with one-cycle hits), ``s4_meets_redirect`` (decode redirects with a block in S4), the stream checked against the recorded path
+     - ``s3_override`` (at least 50 S3 overrides with one-cycle fetch hits), ``callret_s4`` (at least 50 S4 overrides with one-cycle hits), ``s4_meets_redirect`` (decode redirects with a block in S4), the stream checked against the recorded path, the ``ftq`` task of ``make formal`` (flush priority of back end, decode, S4 and S3)
    * - 5. A queued update or a micro-BTB fill lands after a BTB flush and leaks a target into the next process.
      - High
      - A flush discards the queued updates of its structures and drains the pipeline before its sweep. A BTB flush also clears the micro-BTB.
@@ -83,7 +83,7 @@ events it must reach (in brackets), and a row whose case no test reaches says so
    * - T1. A one-block loop reads one bimodal row every cycle, and an update queued before the loop needs another row that prediction never reads and never leaves free. It blocks every later update of that array, the queue fills and the loop's updates are dropped.
      - High
      - When an array's oldest update has waited 8 cycles without a grant, the update engine holds S1 for one cycle.
-     - ``test-unit-update`` (starvation phase, with prediction reading other rows in every cycle), update drops per program in ``make perf``
+     - ``test-unit-update`` (starvation phase, with prediction reading other rows in every cycle), the ``progress_*`` tasks of ``make formal`` (every array's oldest update progresses within 22 cycles), update drops per program in ``make perf``
    * - T2. Only the oldest update could take its row, and the responses named no row, so in a loop of P blocks with no free cycle one write completes every P + 1 cycles and P/(P + 1) of the updates are dropped.
      - High
      - Every returned read carries its row, and the four oldest updates of each array take their rows from any read. A tagged table returns one read per cycle.
