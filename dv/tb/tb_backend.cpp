@@ -117,8 +117,9 @@ BackendDrive Backend::drive(uint64_t now) {
   drive.dec_ready = int64_t(rob_.size()) < knobs_["rob_size"] && rng_.percent(int(knobs_["dec_ready"]));
   if (!open_ || done_) return drive;
 
-  // Interrupt the oldest instruction at random, before a call, or in the cycle after the last
-  // instruction of a block committed, so that its flush meets the retire of that block
+  // Interrupt the oldest instruction at random, before a call, before a 32-bit instruction at
+  // parcel 15, or in the cycle after the last instruction of a block committed, so that the flush
+  // meets the retire of that block
   if (!rob_.empty()) {
     const Entry& head = rob_.front();
     bool interrupt = rng_.per_10k(int(knobs_["irq_rate"]));

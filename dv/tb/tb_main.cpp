@@ -174,7 +174,8 @@ void default_knobs(Knobs& knobs) {
   knobs.set_default("lock_end_slack", 2);
   knobs.set_default("ctrl_always", 0);
 
-  // Loop-count restores in the cycle of a retire, with CTRL.LOOP toggled every loop_toggle cycles
+  // Loop-count restores in the cycle of a retire, with CTRL.LOOP cleared for loop_off_for cycles
+  // every loop_off_every cycles
   knobs.set_default("loop_off_every", 0);
   knobs.set_default("loop_off_for", 0);
   knobs.set_default("min_restores_at_retire_set", 0);
@@ -1023,8 +1024,8 @@ void Harness::debug_cycle(const DutInputs& in, const DutOutputs& out) {
 void Harness::maybe_flush_command(const DutOutputs& out) {
   if (!csr_.idle() || flush_busy_) return;
 
-  // Flush the tagged tables at the next aging write after the cycle in which the flush of the last
-  // pass ended, so that each pass is cut in its middle
+  // Flush the tagged tables within two cycles of an aging write, once for each run of aging writes,
+  // so that the flush ends a running pass
   if (knobs_["flush_at_aging"] > 0 && aging_writes_ > aging_writes_at_flush_ && cycle_ <= last_aging_write_ + 2) {
     aging_writes_at_flush_ = aging_writes_;
     CsrDriver::Op op;
@@ -1334,7 +1335,8 @@ void Harness::note_lock_end(const ol::CsrReq& request) {
 // While a served lock replays, write FLUSH for another structure (lpbuf_csr_end 1), clear a CTRL
 // bit (2), do both in turn (3) or do both for the loop predictor (4), and set the bit again 64
 // cycles later. Mode 5 holds decode so that replayed blocks wait in the FTQ, and flushes the loop
-// buffer 24 cycles into the hold.
+// buffer 24 cycles into the hold. Mode 6 clears CTRL.LOOP for three cycles after 1 to 12 replayed
+// blocks of a lock.
 void Harness::maybe_end_lock() {
   if (knobs_["lpbuf_csr_end"] <= 0 || !csr_.idle() || flush_busy_) return;
   if (lpbuf_flush_at_ != 0) {
