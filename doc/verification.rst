@@ -322,19 +322,24 @@ Test                          Purpose                                           
 ``loop_restore_retire`` runs ``looprestore``, a loop of one block per iteration, so every block in
 flight holds a record of one loop entry. In the cycle after the last instruction of a block
 commits, the back end interrupts the oldest instruction with a probability of 30%
-(``irq_after_block``). The interrupt is accepted in the cycle in which the block is done, so its
-flush and the retire of the block fall in one cycle. The harness clears ``CTRL.LOOP`` for 60 of
-every 460 cycles (``loop_off_every``, ``loop_off_for``), so some records made with the bit set
-retire while it is clear. The loop buffer is off (``CTRL`` 0x37F), so that no lock meets a
-``CTRL.LOOP`` clear, which ``lpbuf_loop_override`` covers. The harness follows the loop record of every final block through the trace and
-counts a restore when, in one cycle, the oldest block retires with a record of entry e and the
-flush drops every younger record of e. A restore within two cycles of a ``CTRL`` write is not
-counted. For the first three restores of each kind the log prints the count after the retiring
-block and the speculative count of the next cycle, which the model compares in every cycle. A run
-needs at least 20 restores with ``CTRL.LOOP`` set and 5 with it clear
-(``min_restores_at_retire_set``, ``min_restores_at_retire_clear``). Seed 1 gives 394 and 54 and
-seed 2 gives 414 and 51. With the bit clear the restored count is the committed count, which the
-retire left untrained, in every restore of both seeds.
+(``irq_after_block``). The commit takes effect in the next cycle and the block retires in the
+cycle after that, which is the cycle in which the interrupt is processed, so its flush and the
+retire fall in one cycle. The harness clears ``CTRL.LOOP`` for 60 of every 460 cycles
+(``loop_off_every``, ``loop_off_for``), so some records made with the bit set retire while it is
+clear. The loop buffer is off (``CTRL`` 0x37F), because a lock that meets a ``CTRL.LOOP`` clear
+is the subject of ``lpbuf_loop_override``.
+
+The harness follows the loop record of every final block through the trace and counts a restore
+when, in one cycle, the oldest block retires with a record of entry e and the flush drops every
+younger record of e. A restore within two cycles of a ``CTRL`` write is not counted. For the first
+three restores of each kind the log prints the count after the retiring block and the speculative
+count of the next cycle, which the model compares in every cycle. A run needs at least 20
+restores with ``CTRL.LOOP`` set and 5 with it clear (``min_restores_at_retire_set``,
+``min_restores_at_retire_clear``). Seed 1 gives 394 and 54 and seed 2 gives 414 and 51. With the
+bit clear the restored count is the committed count, which the retire left untrained, in every
+restore of both seeds. A ``CTRL.LOOP`` clear accepted in the S2 cycle of a block with a confident
+entry would show the difference described below for ``lpbuf_loop_override``, and neither seed
+shows it.
 
 The results are those of ``make test`` on the current sources. Six cases are listed as known
 issues, so ``test-top-directed`` reports them without failing. ``loop_trip`` on
