@@ -192,7 +192,7 @@ these.
    * - L11. The closing block X' is eligible at S3 in cycle t, and a decode redirect of an older block is taken in the same cycle and removes X'. The lock is taken as an S3 override and ends on any other flush, but the order is not stated, so a model may lock on a removed block and fire the first recorded block in t + 1 while the redirect restarts S1 in t + 2.
      - Low
      - The lock is taken only when its S3 override is the flush of that cycle. An older redirect that wins the cycle returns the sequencer to idle.
-     - Model compare of ``s1_replay`` in the ``lpbuf`` directed cases and ``random`` with the loop buffer on. No run counts the case, so whether it is reached is not known
+     - ``random`` on qmac_short seeds 1 and 3 (at least one decode redirect that removes, in its S3 cycle, a block that closed an earlier lock, which gives 2 and 3), model compare of ``s1_replay``. The count does not show that the removed block was eligible in that cycle
    * - L12. Captured blocks are written into the loop buffer as they are delivered, which is usually after the lock is taken, but the clock-gating section says the storage is not clocked outside a capture. Read that way, the writes are lost and replayed blocks deliver stale instructions.
      - Low
      - The loop storage has its own gated clock, opened in every cycle in which a captured block is written.

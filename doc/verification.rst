@@ -312,6 +312,8 @@ Test                          Purpose                                           
 ``lpbuf_straddle_cut``        Interrupts before the 32-bit instruction at parcel   Pass
                               15 of a replayed block, at least 5, on a two-block
                               loop whose first block ends inside it
+``random`` on qmac_short      At least one decode redirect that removes, in its    Pass
+                              S3 cycle, a block that closed an earlier lock
 ``throughput`` on lockloop    At least 10,000 instructions delivered from the      Pass
                               loop buffer
 ``filter_equiv``              Every program with ``CTRL.FILTER`` set and clear,    Pass
@@ -387,6 +389,8 @@ Override of a replayed      An S3 or S4 override names a replayed block
 block
 Flush over waiting replays  A ``FLUSH`` write naming ``LPBUF`` is accepted with at least 8
                             replayed blocks in flight
+Decode redirect over a      A decode redirect removes, two cycles after its S1, a block whose
+closing block               start is that of a block whose S3 override took an earlier lock
 Reset while locked          ``reset_in_replay`` asserts reset while locked, after that many
                             replayed blocks
 =========================== ==================================================================

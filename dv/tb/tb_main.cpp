@@ -171,6 +171,7 @@ void default_knobs(Knobs& knobs) {
   knobs.set_default("min_lpbuf_waiting_flushes", 0);
   knobs.set_default("min_lpbuf_refused", 0);
   knobs.set_default("min_lpbuf_overridden", 0);
+  knobs.set_default("min_decode_over_closing", 0);
   knobs.set_default("lock_end_slack", 2);
   knobs.set_default("ctrl_always", 0);
 
@@ -681,6 +682,12 @@ class Harness {
   ol::Pred finals_[64];
   uint64_t cuts_before_cond_ = 0;
   uint64_t straddle_cuts_in_replay_ = 0;
+
+  // Starts of the closing blocks that took a lock, and decode redirects that remove one at S3
+  std::set<uint64_t> closing_starts_;
+  uint64_t last_s3_flush_cycle_ = 0;
+  uint64_t last_s3_flush_start_ = 0;
+  uint64_t decode_over_closing_ = 0;
   uint64_t decode_last_parcel_ = 0;
 
   // Loop-buffer state as the trace shows it
@@ -1117,6 +1124,18 @@ void Harness::observe_trace(const ol::Trace& trace) {
     if (trace.s1_valid) failure_.fail(now, "pred", "S1 fired in a flush cycle");
     const std::vector<Block> removed = blocks_.flush(now, trace.flush.id, trace.flush.whole, failure_);
     note_restore_at_retire(trace, removed);
+
+    // Keep the block of an S3 override, which a lock in the next cycle names as its closing block,
+    // and count a decode redirect that removes a known closing block in its S3 cycle
+    if (trace.flush.src == ol::kSrcS3 && blocks_.find(trace.flush.id) != nullptr) {
+      last_s3_flush_cycle_ = now;
+      last_s3_flush_start_ = blocks_.find(trace.flush.id)->start;
+    }
+    if (trace.flush.src == ol::kSrcDecode) {
+      for (const Block& block : removed) {
+        if (closing_starts_.count(block.start) && s1_cycles_[block.id & 63] + 2 == now) decode_over_closing_++;
+      }
+    }
     for (const Block& block : removed) records_[block.id & 63] = LoopRecord();
     LoopRecord& cut = records_[trace.flush.id & 63];
     if (!trace.flush.whole && cut.known) {
@@ -1285,6 +1304,7 @@ void Harness::observe_replay_s1(const ol::Trace& trace) {
     replayed_since_reset_++;
     if (!replaying_) {
       replay_.locks++;
+      if (last_s3_flush_cycle_ + 1 == now) closing_starts_.insert(last_s3_flush_start_);
       replay_.locks_after_reset++;
       lock_serial_++;
       lock_served_.push_back(false);
@@ -2201,6 +2221,8 @@ bool Harness::report() {
     require("min_lpbuf_overridden", replay_.overridden, "replayed blocks overridden at S3 or S4");
     require("min_flushes_in_aging", flushes_in_aging_, "tagged-table flushes during an aging pass");
     require("min_count_clears", count_clears_, "COUNT_CLEAR writes");
+    require("min_decode_over_closing", decode_over_closing_,
+            "decode redirects that remove a closing block of an earlier lock in its S3 cycle");
     require("min_straddle_cuts_in_replay", straddle_cuts_in_replay_,
             "cuts before a 32-bit instruction at parcel 15 of a replayed block");
   }
@@ -2292,6 +2314,7 @@ bool Harness::report() {
        ", ended by FLUSH " + std::to_string(replay_.flush_ends) + ", by CTRL " + std::to_string(replay_.ctrl_ends) +
        " (" + std::to_string(replay_.unsettled_ends) + " ended by a flush first), loop-buffer flushes with 8 or more " +
        "replayed blocks waiting " + std::to_string(waiting_flushes_) + " (at most " + std::to_string(most_waiting_) + "), " +
+       "decode redirects over a closing block at S3 " + std::to_string(decode_over_closing_) + ", " +
        std::to_string(replay_.locked_insns) + " instructions in " + std::to_string(replay_.locked_cycles) +
        " cycles of replay delivery");
   if (model_.available()) line("  model checks: " + model_.summary());

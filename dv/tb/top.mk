@@ -268,3 +268,8 @@ $(eval $(call PROG_RULES,lpstraddle))
 .SECONDARY: $(call PROG_OUTPUTS,lpstraddle lpstraddle_short)
 test-top-directed: $(call PROG_OUTPUTS,lpstraddle)
 TOP_DIRECTED_CASES += lpbuf_straddle_cut/lpstraddle/1
+
+# Decode redirects that remove, in its S3 cycle, a block that closed an earlier lock
+TOP_DIRECTED_CASES += \
+  random/qmac_short/1/+min_decode_over_closing=1 \
+  random/qmac_short/3/+min_decode_over_closing=1
