@@ -32,6 +32,9 @@ namespace {
 constexpr uint16_t kCtrl = 0x000;
 constexpr uint16_t kFlush = 0x008;
 constexpr uint16_t kStatus = 0x010;
+constexpr uint16_t kCountClear = 0x018;
+constexpr uint16_t kCommitInsns = 0x1c0;
+constexpr uint16_t kCycles = 0x1c8;
 constexpr uint16_t kCounterFirst = 0x100;
 constexpr uint16_t kCounterLast = 0x1c8;
 constexpr uint64_t kNotRead = ~uint64_t(0);
@@ -76,6 +79,9 @@ void default_knobs(Knobs& knobs) {
   knobs.set_default("serial_at_commit", 50);
   knobs.set_default("irq_rate", 0);
   knobs.set_default("irq_call", 0);
+  knobs.set_default("irq_after_block", 0);
+  knobs.set_default("irq_straddle", 0);
+  knobs.set_default("min_straddle_cuts_in_replay", 0);
   knobs.set_default("ctx_switch", 0);
   knobs.set_default("pair", 0);
   knobs.set_default("commit_stall", 10);
@@ -96,6 +102,10 @@ void default_knobs(Knobs& knobs) {
   knobs.set_default("ctrl", 0x3ff);
   knobs.set_default("flush_rate", 0);
   knobs.set_default("flush_mask", 0x2);
+  knobs.set_default("flush_at_aging", 0);
+  knobs.set_default("count_clears", 0);
+  knobs.set_default("min_count_clears", 0);
+  knobs.set_default("min_flushes_in_aging", 0);
   knobs.set_default("csr_rsp_ready", 70);
 
   // Run control
@@ -158,8 +168,19 @@ void default_knobs(Knobs& knobs) {
   knobs.set_default("min_lpbuf_flush_ends", 0);
   knobs.set_default("min_lpbuf_ctrl_ends", 0);
   knobs.set_default("lpbuf_csr_end", 0);
+  knobs.set_default("min_lpbuf_waiting_flushes", 0);
+  knobs.set_default("min_lpbuf_refused", 0);
+  knobs.set_default("min_lpbuf_overridden", 0);
+  knobs.set_default("min_decode_over_closing", 0);
   knobs.set_default("lock_end_slack", 2);
   knobs.set_default("ctrl_always", 0);
+
+  // Loop-count restores in the cycle of a retire, with CTRL.LOOP cleared for loop_off_for cycles
+  // every loop_off_every cycles
+  knobs.set_default("loop_off_every", 0);
+  knobs.set_default("loop_off_for", 0);
+  knobs.set_default("min_restores_at_retire_set", 0);
+  knobs.set_default("min_restores_at_retire_clear", 0);
 }
 
 // Apply a test's own knob values
@@ -261,7 +282,16 @@ bool apply_test(const std::string& test, Knobs& knobs) {
         {"min_s4_with_backend", 1}}},
       {"indirect_dispatch", {{"min_s4_overrides", 100}}},
       {"tage_aging", {{"min_tage_writes", 1024}}},
+      {"count_clear", {{"count_clears", 40}, {"min_count_clears", 40}}},
+      {"tage_flush_aging", {{"flush_at_aging", 1}, {"flush_mask", 0x4}, {"min_flushes_in_aging", 2}}},
       {"decode_last_parcel", {{"min_decode_last_parcel", 20}}},
+      {"loop_restore_retire",
+       {{"ctrl", 0x37f},
+        {"irq_after_block", 30},
+        {"loop_off_every", 400},
+        {"loop_off_for", 60},
+        {"min_restores_at_retire_set", 20},
+        {"min_restores_at_retire_clear", 5}}},
       {"callret_s4",
        {{"miss_rate", 0}, {"req_ready", 100}, {"hit_latency", 1}, {"min_s4_overrides", 50}}},
       {"reset_first_access", {{"first_access", 1}, {"reset_random", 1}, {"min_resets", 1}}},
@@ -331,6 +361,27 @@ bool apply_test(const std::string& test, Knobs& knobs) {
         {"min_lpbuf_locks", 6},
         {"min_lpbuf_insns", 1000},
         {"min_lpbuf_ctrl_ends", 5}}},
+      {"lpbuf_loop_end",
+       {{"lpbuf_csr_end", 4},
+        {"min_lpbuf_locks", 4},
+        {"min_lpbuf_insns", 1000},
+        {"min_lpbuf_flush_ends", 2},
+        {"min_lpbuf_ctrl_ends", 2}}},
+      {"lpbuf_loop_override",
+       {{"lpbuf_csr_end", 6},
+        {"min_lpbuf_locks", 10},
+        {"min_lpbuf_ctrl_ends", 10},
+        {"min_lpbuf_overridden", 1},
+        {"min_lpbuf_refused", 1}}},
+      {"lpbuf_straddle_cut",
+       {{"irq_straddle", 3}, {"min_lpbuf_locks", 10}, {"min_straddle_cuts_in_replay", 5}}},
+      {"lpbuf_flush_waiting",
+       {{"lpbuf_csr_end", 5},
+        {"min_lpbuf_locks", 4},
+        {"min_lpbuf_insns", 1000},
+        {"min_lpbuf_flush_ends", 3},
+        {"min_lpbuf_waiting_flushes", 3},
+        {"min_lpbuf_refused", 3}}},
       {"perf_ipc",
        {{"miss_rate", 0},
         {"req_ready", 100},
@@ -463,6 +514,7 @@ struct ReplayStats {
   uint64_t fencei = 0;
   uint64_t delivered = 0;
   uint64_t refused = 0;
+  uint64_t overridden = 0;
   uint64_t locked_cycles = 0;
   uint64_t locked_insns = 0;
   uint64_t flush_ends = 0;
@@ -505,6 +557,34 @@ struct Restart {
   uint64_t pc = 0;
   bool exempt = false;
 };
+
+// Loop record of a final block as the trace shows it: its entry and the count before the block
+struct LoopRecord {
+  bool known = false;
+  bool valid = false;
+  uint8_t entry = 0;
+  uint16_t before = 0;
+};
+
+// A flush that removes the younger records of a loop entry in the cycle its older record retires
+struct RetireRestore {
+  bool pending = false;
+  uint64_t cycle = 0;
+  bool loop_on = false;
+  uint8_t entry = 0;
+  uint8_t retired_id = 0;
+  uint8_t removed_id = 0;
+  uint16_t removed_before = 0;
+};
+
+// A block keeps a loop record while its match slot lies inside its length and pushed a history bit
+bool holds_loop_record(const ol::Meta& meta, const ol::SlotInfo* slots, uint8_t len, uint8_t hist_cnt) {
+  if (!meta.loop.hit) return false;
+  const int slot = meta.loop.slot & 1;
+  int before = 0;
+  for (int s = 0; s < slot; s++) before += slots[s].valid && slots[s].kind == ol::kBrCond;
+  return slots[slot].pos < len && before < hist_cnt;
+}
 
 class Harness {
  public:
@@ -555,6 +635,11 @@ class Harness {
   void queue_disabled_reads(uint64_t ctrl);
   void maybe_flush_command(const DutOutputs& out);
   void maybe_end_lock();
+  void maybe_toggle_loop();
+  void maybe_count_clear();
+  bool loop_enabled_at(uint64_t cycle, bool* settled) const;
+  void note_restore_at_retire(const ol::Trace& trace, const std::vector<Block>& removed);
+  void report_restore_at_retire(const ol::Trace& trace);
   void note_lock_end(const ol::CsrReq& request);
   bool served(uint64_t lock) const { return lock < lock_served_.size() && lock_served_[lock]; }
   uint64_t served_count(const std::vector<uint64_t>& locks) const;
@@ -596,6 +681,13 @@ class Harness {
   bool last_s1_replay_ = false;
   ol::Pred finals_[64];
   uint64_t cuts_before_cond_ = 0;
+  uint64_t straddle_cuts_in_replay_ = 0;
+
+  // Starts of the closing blocks that took a lock, and decode redirects that remove one at S3
+  std::set<uint64_t> closing_starts_;
+  uint64_t last_s3_flush_cycle_ = 0;
+  uint64_t last_s3_flush_start_ = 0;
+  uint64_t decode_over_closing_ = 0;
   uint64_t decode_last_parcel_ = 0;
 
   // Loop-buffer state as the trace shows it
@@ -627,11 +719,40 @@ class Harness {
   uint64_t window_lock_ = 0;
   uint64_t window_last_ = 0;
 
+  // Loop records of the blocks in flight, and restores that meet a retire, by CTRL.LOOP
+  LoopRecord records_[64];
+  ol::Meta recorded_meta_[64];
+  RetireRestore restore_;
+  uint64_t restores_at_retire_[2] = {};
+  uint64_t restores_to_retired_count_[2] = {};
+  std::vector<std::pair<uint64_t, uint64_t>> ctrl_writes_;
+  uint64_t next_loop_toggle_ = 0;
+  bool loop_off_ = false;
+
   // Lock endings by CSR writes
   LockEnd lock_end_;
   uint64_t ctrl_now_ = 0x3ff;
   uint64_t lock_end_events_ = 0;
   uint64_t ctrl_restore_at_ = 0;
+  uint64_t dec_hold_until_ = 0;
+  uint64_t lock_end_after_ = 1;
+  uint64_t lpbuf_flush_at_ = 0;
+  uint64_t waiting_flushes_ = 0;
+  uint64_t aging_writes_ = 0;
+  uint64_t aging_writes_at_flush_ = 0;
+  uint64_t last_aging_write_ = 0;
+  uint64_t flushes_in_aging_ = 0;
+
+  // COUNT_CLEAR writes, and the harness counts from the cycle before the last one to the cycle after
+  uint64_t count_clears_ = 0;
+  uint64_t next_clear_at_ = 0;
+  uint64_t clear_accepted_ = 0;
+  uint64_t clear_interval_ = 0;
+  uint64_t committed_at_clear_ = 0;
+  bool clear_base_pending_ = false;
+  std::map<uint16_t, uint64_t> clear_base_low_;
+  std::map<uint16_t, uint64_t> clear_base_high_;
+  uint64_t most_waiting_ = 0;
   uint64_t way_holds_ = 0;
   uint64_t stream_hash_ = 1469598103934665603ull;
   uint64_t s1_hash_ = 1469598103934665603ull;
@@ -702,7 +823,14 @@ void Harness::start_reset(uint64_t cycle) {
   lock_end_ = LockEnd();
   ctrl_now_ = 0x3ff;
   ctrl_restore_at_ = 0;
+  dec_hold_until_ = 0;
+  lpbuf_flush_at_ = 0;
   for (int id = 0; id < 64; id++) replayed_[id] = exit_block_[id] = false;
+  for (LoopRecord& record : records_) record = LoopRecord();
+  restore_ = RetireRestore();
+  ctrl_writes_.clear();
+  loop_off_ = false;
+  next_loop_toggle_ = 0;
   resets_++;
 }
 
@@ -864,6 +992,12 @@ void Harness::debug_cycle(const DutInputs& in, const DutOutputs& out) {
         (out.fetch_rsp_ready ? " taken" : " held"));
   }
   if (out.fetch_kill) add("fetch kill");
+  if (in.csr_req_valid) {
+    add(std::string("csr ") + (in.csr_req.write ? "write " : "read ") + hex(in.csr_req.addr) +
+        (in.csr_req.write ? " data " + hex(in.csr_req.wdata) : std::string()) +
+        (out.csr_req_ready ? " accepted" : " held"));
+  }
+  if (trace.s1_valid && trace.s1_replay) add("s1 replay");
   for (int i = 0; i < 4; i++) {
     if (!out.dec_valid[i]) break;
     const DecodeLane& lane = out.dec[i];
@@ -895,7 +1029,23 @@ void Harness::debug_cycle(const DutInputs& in, const DutOutputs& out) {
 }
 
 void Harness::maybe_flush_command(const DutOutputs& out) {
-  if (knobs_["flush_rate"] <= 0 || !csr_.idle() || flush_busy_) return;
+  if (!csr_.idle() || flush_busy_) return;
+
+  // Flush the tagged tables within two cycles of an aging write, once for each run of aging writes,
+  // so that the flush ends a running pass
+  if (knobs_["flush_at_aging"] > 0 && aging_writes_ > aging_writes_at_flush_ && cycle_ <= last_aging_write_ + 2) {
+    aging_writes_at_flush_ = aging_writes_;
+    CsrDriver::Op op;
+    op.write = true;
+    op.addr = kFlush;
+    op.wdata = uint64_t(knobs_["flush_mask"]);
+    op.done = [this](uint64_t cycle, uint64_t, bool err) {
+      if (err) failure_.fail(cycle, "ctl", "FLUSH write during an aging pass returned err");
+    };
+    csr_.push(op);
+    return;
+  }
+  if (knobs_["flush_rate"] <= 0) return;
 
   // Flush while an update is queued and a fill is in flight
   const bool loaded = cycle_ - last_update_cycle_ <= 2 && out.trace.s1_valid;
@@ -922,6 +1072,7 @@ void Harness::maybe_flush_command(const DutOutputs& out) {
 // take effect
 void Harness::observe_trace(const ol::Trace& trace) {
   const uint64_t now = cycle_ - 1;
+  report_restore_at_retire(trace);
 
   // Check that a back-end redirect is broadcast in the cycle after it was accepted
   if (earlier_.valid && earlier_.redirect_fired) {
@@ -956,10 +1107,41 @@ void Harness::observe_trace(const ol::Trace& trace) {
     last_s1_replay_ = trace.s1_replay;
   }
 
+  // Keep the loop record of a block that became final
+  if (trace.final_valid) {
+    const ol::Pred& pred = trace.final_pred;
+    LoopRecord& record = records_[trace.final_id & 63];
+    record.known = true;
+    record.valid = holds_loop_record(trace.final_meta, pred.slot, pred.len, pred.hist_cnt);
+    record.entry = trace.final_meta.loop.idx;
+    record.before = trace.final_meta.loop.iter;
+    recorded_meta_[trace.final_id & 63] = trace.final_meta;
+    finals_[trace.final_id & 63] = pred;
+  }
+
   // Apply the flush
   if (trace.flush.valid) {
     if (trace.s1_valid) failure_.fail(now, "pred", "S1 fired in a flush cycle");
     const std::vector<Block> removed = blocks_.flush(now, trace.flush.id, trace.flush.whole, failure_);
+    note_restore_at_retire(trace, removed);
+
+    // Keep the block of an S3 override, which a lock in the next cycle names as its closing block,
+    // and count a decode redirect that removes a known closing block in its S3 cycle
+    if (trace.flush.src == ol::kSrcS3 && blocks_.find(trace.flush.id) != nullptr) {
+      last_s3_flush_cycle_ = now;
+      last_s3_flush_start_ = blocks_.find(trace.flush.id)->start;
+    }
+    if (trace.flush.src == ol::kSrcDecode) {
+      for (const Block& block : removed) {
+        if (closing_starts_.count(block.start) && s1_cycles_[block.id & 63] + 2 == now) decode_over_closing_++;
+      }
+    }
+    for (const Block& block : removed) records_[block.id & 63] = LoopRecord();
+    LoopRecord& cut = records_[trace.flush.id & 63];
+    if (!trace.flush.whole && cut.known) {
+      cut.valid = holds_loop_record(recorded_meta_[trace.flush.id & 63], finals_[trace.flush.id & 63].slot,
+                                    trace.flush.cut, trace.flush.hist_cnt);
+    }
     observe_replay_flush(trace, removed);
     fetch_.flushed(now, removed);
     switch (trace.flush.src) {
@@ -996,9 +1178,6 @@ void Harness::observe_trace(const ol::Trace& trace) {
     }
   }
 
-  // Keep each block's final prediction
-  if (trace.final_valid) finals_[trace.final_id & 63] = trace.final_pred;
-
   // Count the way misses that hold a block in S2
   way_holds_ += trace.s2_way_hold;
 
@@ -1026,6 +1205,7 @@ void Harness::observe_trace(const ol::Trace& trace) {
   // Allocate the block of S1
   if (trace.s1_valid) {
     blocks_.allocate(now, trace.s1_id, from_port(trace.s1_pc), failure_);
+    records_[trace.s1_id & 63] = LoopRecord();
     observe_replay_s1(trace);
     s1_cycles_[trace.s1_id & 63] = now;
     if (hold_suspected_ && now > hold_from_ + 1) {
@@ -1041,6 +1221,14 @@ void Harness::observe_trace(const ol::Trace& trace) {
   since_.update_drops += (trace.upd_commit_valid && trace.upd_commit_drop) +
                          (trace.upd_decode_valid && trace.upd_decode_drop);
   since_.btb_writes += trace.btb_wr_valid;
+
+  // Count the aging writes, and keep the cycle of the last
+  for (int table = 0; table < ol::kTageTables; table++) {
+    if (trace.tage_wr_valid[table] && trace.tage_wr_aging[table]) {
+      aging_writes_++;
+      last_aging_write_ = now;
+    }
+  }
 }
 
 // Classify a flush against the replay in progress: a back-end redirect that names a replayed
@@ -1069,8 +1257,10 @@ void Harness::observe_replay_flush(const ol::Trace& trace, const std::vector<Blo
     exited_at_trip_ = false;
   }
 
-  // A replayed block that decode redirects was not served from a kept capture
+  // A replayed block that decode redirects was not served from a kept capture, and one that S3 or
+  // S4 overrides cannot be served
   if (trace.flush.src == ol::kSrcDecode && replayed_[named]) replay_.refused++;
+  if ((trace.flush.src == ol::kSrcS3 || trace.flush.src == ol::kSrcS4) && replayed_[named]) replay_.overridden++;
   if (trace.flush.fencei && (replaying_ || removed_lock != 0)) {
     replay_.fencei++;
     fencei_locks_.push_back(replaying_ ? lock_serial_ : removed_lock);
@@ -1114,6 +1304,7 @@ void Harness::observe_replay_s1(const ol::Trace& trace) {
     replayed_since_reset_++;
     if (!replaying_) {
       replay_.locks++;
+      if (last_s3_flush_cycle_ + 1 == now) closing_starts_.insert(last_s3_flush_start_);
       replay_.locks_after_reset++;
       lock_serial_++;
       lock_served_.push_back(false);
@@ -1162,9 +1353,25 @@ void Harness::note_lock_end(const ol::CsrReq& request) {
 }
 
 // While a served lock replays, write FLUSH for another structure (lpbuf_csr_end 1), clear a CTRL
-// bit (2) or do both in turn (3), and set the bit again 64 cycles later
+// bit (2), do both in turn (3) or do both for the loop predictor (4), and set the bit again 64
+// cycles later. Mode 5 holds decode so that replayed blocks wait in the FTQ, and flushes the loop
+// buffer 24 cycles into the hold. Mode 6 clears CTRL.LOOP for three cycles after 1 to 12 replayed
+// blocks of a lock.
 void Harness::maybe_end_lock() {
   if (knobs_["lpbuf_csr_end"] <= 0 || !csr_.idle() || flush_busy_) return;
+  if (lpbuf_flush_at_ != 0) {
+    if (cycle_ < lpbuf_flush_at_) return;
+    CsrDriver::Op flush;
+    flush.write = true;
+    flush.addr = kFlush;
+    flush.wdata = 0x080;
+    flush.done = [this](uint64_t cycle, uint64_t, bool err) {
+      if (err) failure_.fail(cycle, "ctl", "FLUSH write of the loop buffer returned err");
+    };
+    csr_.push(flush);
+    lpbuf_flush_at_ = 0;
+    return;
+  }
   if (ctrl_restore_at_ != 0) {
     if (cycle_ < ctrl_restore_at_) return;
     CsrDriver::Op restore;
@@ -1175,27 +1382,191 @@ void Harness::maybe_end_lock() {
     ctrl_restore_at_ = 0;
     return;
   }
-  if (lock_end_.pending || !replaying_ || !served(lock_serial_) || replayed_in_lock_ < 8) return;
+  const int64_t mode = knobs_["lpbuf_csr_end"];
+  const uint64_t replays_before_end = mode == 6 ? lock_end_after_ : 8;
+  if (lock_end_.pending || !replaying_ || !served(lock_serial_) || replayed_in_lock_ < replays_before_end) return;
+  if (cycle_ < dec_hold_until_ + 64) return;
+
+  // Clear CTRL.LOOP for three cycles at a random point of a replay, so that the replayed blocks
+  // already past S1 reach S3 with the bit clear
+  if (mode == 6) {
+    lock_end_after_ = uint64_t(rng_.range(1, 12));
+    CsrDriver::Op clear;
+    clear.write = true;
+    clear.addr = kCtrl;
+    clear.wdata = uint64_t(knobs_["ctrl"]) & ~uint64_t(0x10);
+    csr_.push(clear);
+    ctrl_restore_at_ = cycle_ + 3;
+    return;
+  }
+  if (mode == 5) {
+    dec_hold_until_ = cycle_ + 80;
+    lpbuf_flush_at_ = cycle_ + 24;
+    return;
+  }
 
   // Leave out the loop-buffer and loop-predictor bits, so that only other structures end the lock
   static const uint64_t flush_masks[] = {0x008, 0x040, 0x001, 0x020, 0x004, 0x002};
   static const int ctrl_bits[] = {3, 6, 8, 9, 5, 0};
-  const int64_t mode = knobs_["lpbuf_csr_end"];
-  const uint64_t turn = mode == 3 ? lock_end_events_++ : 2 * lock_end_events_++ + (mode == 2);
+  const uint64_t turn = mode >= 3 ? lock_end_events_++ : 2 * lock_end_events_++ + (mode == 2);
   CsrDriver::Op op;
   op.write = true;
   if (turn % 2 == 0) {
     op.addr = kFlush;
-    op.wdata = flush_masks[(turn / 2) % 6];
+    op.wdata = mode == 4 ? 0x010 : flush_masks[(turn / 2) % 6];
   } else {
     op.addr = kCtrl;
-    op.wdata = uint64_t(knobs_["ctrl"]) & ~(uint64_t(1) << ctrl_bits[(turn / 2) % 6]);
+    op.wdata = uint64_t(knobs_["ctrl"]) & ~(uint64_t(1) << (mode == 4 ? 4 : ctrl_bits[(turn / 2) % 6]));
     ctrl_restore_at_ = cycle_ + 64;
   }
   op.done = [this](uint64_t cycle, uint64_t, bool err) {
     if (err) failure_.fail(cycle, "ctl", "CSR write to end the lock returned err");
   };
   csr_.push(op);
+}
+
+// Write COUNT_CLEAR count_clears times, 256 cycles after the last clear plus an offset from -3 to 4
+// that moves on by one each time, so that the clears meet the carry of CYCLES from its 8-bit low
+// part to its high part. Read CYCLES and COMMIT_INSNS right after each clear.
+void Harness::maybe_count_clear() {
+  if (knobs_["count_clears"] <= 0 || count_clears_ >= uint64_t(knobs_["count_clears"]) || flush_busy_) return;
+  const uint64_t offset = 3 + count_clears_ % 8;
+  if (next_clear_at_ == 0) next_clear_at_ = since_.release_cycle + 8 * 256 + offset - 6;
+  if (cycle_ + 1 > next_clear_at_) next_clear_at_ += 256;
+  if (cycle_ + 1 != next_clear_at_ || !csr_.idle()) return;
+  CsrDriver::Op clear;
+  clear.write = true;
+  clear.addr = kCountClear;
+  clear.wdata = 1;
+  clear.done = [this](uint64_t cycle, uint64_t, bool err) {
+    if (err) failure_.fail(cycle, "ctl", "COUNT_CLEAR write returned err");
+  };
+  csr_.push(clear);
+
+  // A carry kept through the clear would add 256 to the high part
+  CsrDriver::Op cycles;
+  cycles.addr = kCycles;
+  cycles.done = [this](uint64_t cycle, uint64_t rdata, bool err) {
+    const uint64_t since = csr_.request_cycle() - clear_accepted_;
+    if (count_clears_ <= 8) {
+      line("harness: COUNT_CLEAR accepted in cycle " + std::to_string(clear_accepted_) + ", " +
+           std::to_string(clear_interval_) + " cycles after the clear before it, CYCLES reads " +
+           std::to_string(rdata) + " " + std::to_string(since) + " cycles later");
+    }
+    if (err || rdata + 2 < since || rdata > since + 1) {
+      failure_.fail(cycle, "ctl", "CYCLES reads " + std::to_string(rdata) + " " + std::to_string(since) +
+                                      " cycles after a COUNT_CLEAR write");
+    }
+  };
+  csr_.push(cycles);
+  CsrDriver::Op commits;
+  commits.addr = kCommitInsns;
+  commits.done = [this](uint64_t cycle, uint64_t rdata, bool err) {
+    const uint64_t since = backend_.stats().committed - committed_at_clear_;
+    if (err || rdata > since + 4) {
+      failure_.fail(cycle, "ctl", "COMMIT_INSNS reads " + std::to_string(rdata) + " after a COUNT_CLEAR write, " +
+                                      std::to_string(since) + " instructions committed since");
+    }
+  };
+  csr_.push(commits);
+}
+
+// Clear CTRL.LOOP for loop_off_for cycles every loop_off_every cycles, keeping the other bits of
+// the test's CTRL value
+void Harness::maybe_toggle_loop() {
+  if (knobs_["loop_off_every"] <= 0 || !csr_.idle() || flush_busy_) return;
+  if (next_loop_toggle_ == 0) next_loop_toggle_ = cycle_ + uint64_t(knobs_["loop_off_every"]);
+  if (cycle_ < next_loop_toggle_) return;
+  loop_off_ = !loop_off_;
+  next_loop_toggle_ = cycle_ + uint64_t(knobs_[loop_off_ ? "loop_off_for" : "loop_off_every"]);
+  CsrDriver::Op op;
+  op.write = true;
+  op.addr = kCtrl;
+  op.wdata = uint64_t(knobs_["ctrl"]) & ~(loop_off_ ? uint64_t(0x10) : uint64_t(0));
+  op.done = [this](uint64_t cycle, uint64_t, bool err) {
+    if (err) failure_.fail(cycle, "ctl", "CTRL write of the loop enable returned err");
+  };
+  csr_.push(op);
+}
+
+// CTRL.LOOP as the CTRL writes accepted at least three cycles before the cycle leave it, and
+// unsettled when a write was accepted from two cycles before to one cycle after it
+bool Harness::loop_enabled_at(uint64_t cycle, bool* settled) const {
+  uint64_t ctrl = 0x3ff;
+  *settled = true;
+  for (const auto& write : ctrl_writes_) {
+    if (write.first + 2 >= cycle && write.first <= cycle + 1) *settled = false;
+    if (write.first + 2 < cycle) ctrl = write.second;
+  }
+  return (ctrl >> 4 & 1) != 0;
+}
+
+// Note a flush that removes every younger record of a loop entry, or cuts the named block before
+// its record, in the cycle in which the entry's older record retires. The count that the flush
+// restores is then the one that the trace shows in the next cycle.
+void Harness::note_restore_at_retire(const ol::Trace& trace, const std::vector<Block>& removed) {
+  if (!trace.retire_valid) return;
+  const uint8_t retired = trace.retire_id & 63;
+  const LoopRecord older = records_[retired];
+  if (!older.valid) return;
+
+  // Find the oldest record of the entry that the flush drops from the named block or removes
+  const uint8_t named = trace.flush.id & 63;
+  int lost = -1;
+  if (!trace.flush.whole && named != retired) {
+    const LoopRecord& record = records_[named];
+    if (!record.known) return;
+    if (record.valid && record.entry == older.entry) {
+      if (holds_loop_record(recorded_meta_[named], finals_[named].slot, trace.flush.cut,
+                            trace.flush.hist_cnt)) {
+        return;
+      }
+      lost = named;
+    }
+  }
+  for (const Block& block : removed) {
+    if (lost >= 0) break;
+    const LoopRecord& record = records_[block.id & 63];
+    if (!record.known) return;
+    if (record.valid && record.entry == older.entry) lost = block.id & 63;
+  }
+  if (lost < 0) return;
+
+  // Leave out a flush after which another record of the entry survives
+  for (const Block& block : blocks_.live()) {
+    const uint8_t id = block.id & 63;
+    if (id == retired || id == named) continue;
+    if (!records_[id].known) return;
+    if (records_[id].valid && records_[id].entry == older.entry) return;
+  }
+
+  bool settled = false;
+  const bool loop_on = loop_enabled_at(cycle_ - 1, &settled);
+  if (!settled) return;
+  restore_.pending = true;
+  restore_.cycle = cycle_ - 1;
+  restore_.loop_on = loop_on;
+  restore_.entry = older.entry;
+  restore_.retired_id = retired;
+  restore_.removed_id = uint8_t(lost);
+  restore_.removed_before = records_[lost].before;
+  restores_at_retire_[loop_on]++;
+}
+
+// Print the count restored in the cycle before, as the trace shows it at the start of this cycle
+void Harness::report_restore_at_retire(const ol::Trace& trace) {
+  if (!restore_.pending) return;
+  restore_.pending = false;
+  const uint16_t seen = trace.loop_spec[restore_.entry & 31];
+  const bool to_retired = seen == restore_.removed_before;
+  restores_to_retired_count_[restore_.loop_on] += to_retired;
+  const bool wanted = knobs_["min_restores_at_retire_set"] > 0 || knobs_["min_restores_at_retire_clear"] > 0;
+  if (restores_at_retire_[restore_.loop_on] > 3 || !(wanted || knobs_["verbose"] > 0)) return;
+  line("harness: cycle " + std::to_string(restore_.cycle) + ": flush drops the record of loop entry " +
+       std::to_string(restore_.entry) + " in block " + std::to_string(restore_.removed_id) + " as block " +
+       std::to_string(restore_.retired_id) + " retires with the older record, CTRL.LOOP " +
+       (restore_.loop_on ? "set" : "clear") + ": count after the retiring block " +
+       std::to_string(restore_.removed_before) + ", speculative count in the next cycle " + std::to_string(seen));
 }
 
 // Check that a prefetch hint taken last cycle named a block in flight that was not hinted before
@@ -1347,6 +1718,7 @@ bool Harness::run() {
     if (phase_ != Phase::kReset) {
       fetch_.drive(cycle_, phase_ != Phase::kDrain, in);
       drive = backend_.drive(cycle_);
+      if (cycle_ < dec_hold_until_) drive.dec_ready = false;
       in.dec_ready = drive.dec_ready;
       in.redir_valid = drive.redir_valid;
       in.redir = drive.redir;
@@ -1529,6 +1901,11 @@ bool Harness::run() {
         }
         for (Restart& older : restarts_) older.exempt = true;
 
+        // Count a cut before a 32-bit instruction at parcel 15 of a replayed block
+        if (in.redir.cut_before && !in.redir.rvc && in.redir.off == 15 && replayed_[in.redir.id & 63]) {
+          straddle_cuts_in_replay_++;
+        }
+
         // Count a taken branch that cuts its block before a predicted conditional slot
         const ol::Pred& final_pred = finals_[in.redir.id & 63];
         for (int s = 0; s < 2; s++) {
@@ -1556,9 +1933,32 @@ bool Harness::run() {
       backend_.observe(cycle_, drive, lanes, lane_count, lane_blocks);
       const bool csr_fired = csr_.observe(cycle_, in, out);
       if (csr_fired && in.csr_req.write) note_lock_end(in.csr_req);
+      if (csr_fired && in.csr_req.write && in.csr_req.addr == kCtrl) ctrl_writes_.emplace_back(cycle_, in.csr_req.wdata);
+      if (csr_fired && in.csr_req.write && in.csr_req.addr == kCountClear && (in.csr_req.wdata & 1)) {
+        count_clears_++;
+        clear_interval_ = cycle_ - (clear_accepted_ > 0 ? clear_accepted_ : since_.release_cycle);
+        next_clear_at_ = cycle_ + 256 + 3 + count_clears_ % 8 - 6;
+        clear_accepted_ = cycle_;
+        committed_at_clear_ = backend_.stats().committed;
+        clear_base_low_ = history_.count(cycle_ - 1) ? history_[cycle_ - 1] : expected_counters();
+        clear_base_pending_ = true;
+      }
 
       // Measure the busy time of a flush command
       if (csr_fired && in.csr_req.write && in.csr_req.addr == kFlush) {
+        // Count the replayed blocks that wait in the FTQ for a loop-buffer flush
+        if (in.csr_req.wdata & 0x080) {
+          uint64_t waiting = 0;
+          for (const Block& block : blocks_.live()) waiting += replayed_[block.id & 63];
+          most_waiting_ = std::max(most_waiting_, waiting);
+          waiting_flushes_ += waiting >= 8;
+        }
+        if ((in.csr_req.wdata & 0x4) && aging_writes_ > 0 && cycle_ <= last_aging_write_ + 16) {
+          flushes_in_aging_++;
+          line("harness: cycle " + std::to_string(cycle_) + ": FLUSH of the tagged tables " +
+               std::to_string(cycle_ - last_aging_write_) + " cycles after an aging write, " +
+               std::to_string(aging_writes_) + " aging writes so far");
+        }
         flush_busy_ = true;
         flush_busy_from_ = cycle_;
         flush_needs_sweep_ = (in.csr_req.wdata & 0x2e) != 0;
@@ -1615,6 +2015,8 @@ bool Harness::run() {
     }
     if (phase_ == Phase::kRun) maybe_flush_command(out);
     if (phase_ == Phase::kRun) maybe_end_lock();
+    if (phase_ == Phase::kRun) maybe_toggle_loop();
+    if (phase_ == Phase::kRun) maybe_count_clear();
 
     // Reset once while the loop buffer replays, after enough replayed blocks
     if (phase_ == Phase::kRun && knobs_["reset_in_replay"] > 0 && resets_ == 0 && mid_reset_at_ == 0 &&
@@ -1627,6 +2029,10 @@ bool Harness::run() {
     // Keep the counts of recent cycles for the counter reads at the end
     if (phase_ == Phase::kRun || phase_ == Phase::kDrain) {
       history_[cycle_] = expected_counters();
+      if (clear_base_pending_ && cycle_ == clear_accepted_ + 1) {
+        clear_base_high_ = history_[cycle_];
+        clear_base_pending_ = false;
+      }
       if (phase_ == Phase::kRun) history_.erase(cycle_ - 4);
     }
 
@@ -1701,6 +2107,12 @@ bool Harness::report() {
         if (found == history_.end()) continue;
         low = std::min(low, found->second[addr]);
         high = std::max(high, found->second[addr]);
+      }
+      // Count from the last COUNT_CLEAR, which takes effect between the cycle before its acceptance
+      // and the cycle after it
+      if (count_clears_ > 0 && low <= high) {
+        low -= std::min(low, clear_base_high_[addr]);
+        high -= std::min(high, clear_base_low_[addr]);
       }
       const uint64_t seen = counters_[addr];
       if (low > high) {
@@ -1778,6 +2190,10 @@ bool Harness::report() {
     require("min_s4_with_backend", s4_with_backend_, "S4 overrides in the cycle a back-end redirect was accepted");
     require("min_cuts_before_cond", cuts_before_cond_, "taken branches that cut their block before a conditional slot");
     require("min_decode_last_parcel", decode_last_parcel_, "decode redirects that cut a block at parcel 15");
+    require("min_restores_at_retire_set", restores_at_retire_[1],
+            "loop-count restores in the retire cycle of the older record with CTRL.LOOP set");
+    require("min_restores_at_retire_clear", restores_at_retire_[0],
+            "loop-count restores in the retire cycle of the older record with CTRL.LOOP clear");
     require("min_tage_writes", counters_.count(0x138) ? counters_[0x138] : 0, "tagged-table writes (TAGE_WRITES)");
     if (knobs_["max_cond_miss_warm"] >= 0 && stats.cond_mispredicted_warm > uint64_t(knobs_["max_cond_miss_warm"])) {
       problems.push_back("conditional misses after the warmup: " + std::to_string(stats.cond_mispredicted_warm) +
@@ -1799,6 +2215,16 @@ bool Harness::report() {
     require("min_lpbuf_locks_after_reset", served_after_reset, "served loop-buffer locks after the last reset");
     require("min_lpbuf_flush_ends", replay_.flush_ends, "served locks ended by a FLUSH command of another structure");
     require("min_lpbuf_ctrl_ends", replay_.ctrl_ends, "served locks ended by a CTRL write that clears a bit");
+    require("min_lpbuf_waiting_flushes", waiting_flushes_,
+            "loop-buffer flushes with at least 8 replayed blocks waiting in the FTQ");
+    require("min_lpbuf_refused", replay_.refused, "replayed blocks decode-redirected");
+    require("min_lpbuf_overridden", replay_.overridden, "replayed blocks overridden at S3 or S4");
+    require("min_flushes_in_aging", flushes_in_aging_, "tagged-table flushes during an aging pass");
+    require("min_count_clears", count_clears_, "COUNT_CLEAR writes");
+    require("min_decode_over_closing", decode_over_closing_,
+            "decode redirects that remove a closing block of an earlier lock in its S3 cycle");
+    require("min_straddle_cuts_in_replay", straddle_cuts_in_replay_,
+            "cuts before a 32-bit instruction at parcel 15 of a replayed block");
   }
   if (pass && !(knobs_["ctrl"] >> 9 & 1) && way_holds_ > 0) {
     problems.push_back(std::to_string(way_holds_) + " way misses while CTRL.WAYPRED was clear");
@@ -1832,9 +2258,16 @@ bool Harness::report() {
        " (with a back-end redirect " + std::to_string(s4_with_backend_) + "), decode redirects " +
        std::to_string(since_.decode_flushes) + " (with a block in S4 " + std::to_string(decode_with_s4_) + ")" +
        ", cuts before a conditional slot " + std::to_string(cuts_before_cond_) +
+       " (before a straddling instruction of a replayed block " + std::to_string(straddle_cuts_in_replay_) + ")" +
        ", blocks replayed by the loop buffer " + std::to_string(replayed_blocks_) + " in " +
        std::to_string(replay_runs_) + " runs" +
        ", flush commands " + std::to_string(since_.csr_flushes) + ", resets " + std::to_string(resets_));
+  line("  loop restores in the retire cycle of the older record: " + std::to_string(restores_at_retire_[1]) +
+       " with CTRL.LOOP set (" + std::to_string(restores_to_retired_count_[1]) +
+       " to the count after the retiring block), " + std::to_string(restores_at_retire_[0]) + " with it clear (" +
+       std::to_string(restores_to_retired_count_[0]) + "), interrupts after a block end " +
+       std::to_string(stats.interrupts_after_block) + ", aging writes " + std::to_string(aging_writes_) +
+       " (tagged-table flushes during a pass " + std::to_string(flushes_in_aging_) + ")");
   const ContextCheck::Stats& isolation = contexts_check_.stats();
   line("  contexts: " + std::to_string(contexts_.size()) + " seen, switches with older branches in flight " +
        std::to_string(stats.switches_in_flight) + ", reclaims " + std::to_string(isolation.reclaims) +
@@ -1873,12 +2306,15 @@ bool Harness::report() {
        " over an exit), fence.i over a replay " + std::to_string(replay_.fencei));
   line("  served locks: " + std::to_string(served_locks) + " of " + std::to_string(lock_serial_) + " (" +
        std::to_string(served_after_reset) + " since the last reset), replayed blocks decode-redirected " +
-       std::to_string(replay_.refused) + ", exits at the trip count " + std::to_string(served_count(trip_exit_locks_)) +
+       std::to_string(replay_.refused) + ", overridden " + std::to_string(replay_.overridden) +
+       ", exits at the trip count " + std::to_string(served_count(trip_exit_locks_)) +
        " (" + std::to_string(served_back_to_back) + " followed by a lock on another loop), redirects of a replayed block " +
        std::to_string(served_count(mid_redirect_locks_)) + ", older redirects over an exit " +
        std::to_string(served_count(rollback_locks_)) + ", fence.i " + std::to_string(served_count(fencei_locks_)) +
        ", ended by FLUSH " + std::to_string(replay_.flush_ends) + ", by CTRL " + std::to_string(replay_.ctrl_ends) +
-       " (" + std::to_string(replay_.unsettled_ends) + " ended by a flush first), " +
+       " (" + std::to_string(replay_.unsettled_ends) + " ended by a flush first), loop-buffer flushes with 8 or more " +
+       "replayed blocks waiting " + std::to_string(waiting_flushes_) + " (at most " + std::to_string(most_waiting_) + "), " +
+       "decode redirects over a closing block at S3 " + std::to_string(decode_over_closing_) + ", " +
        std::to_string(replay_.locked_insns) + " instructions in " + std::to_string(replay_.locked_cycles) +
        " cycles of replay delivery");
   if (model_.available()) line("  model checks: " + model_.summary());

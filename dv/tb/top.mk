@@ -104,7 +104,10 @@ $(HARNESS_BIN): $(HARNESS_RTL) $(HARNESS_CPP) $(HARNESS_HDRS) $(HARNESS_MODEL_SR
 KNOWN_ISSUE_CASES := \
   loop_trip/loopexit_short/1 \
   lpbuf_mid_redirect/qmac_short/2 \
-  lpbuf_fencei/lpfence_short/1
+  lpbuf_fencei/lpfence_short/1 \
+  lpbuf_loop_override/lockloop_short/1 \
+  lpbuf_loop_override/qmac_short/1 \
+  tage_flush_aging/aging_short/1
 
 # Run cases given as test/program/seed[/+knob=value...], $(JOBS) at a time, and print the totals
 harness_run = CASE_JOBS=$(JOBS) KNOWN_ISSUE_CASES="$(strip $(KNOWN_ISSUE_CASES))" dv/tb/run_cases.sh $(2) \
@@ -228,3 +231,46 @@ $(eval $(call PROG_RULES,falsehit))
 .SECONDARY: $(call PROG_OUTPUTS,falsehit falsehit_short)
 test-top-directed: $(call PROG_OUTPUTS,falsehit_short)
 TOP_DIRECTED_CASES += decode_last_parcel/falsehit_short/1
+
+# Loop-count restores in the retire cycle of the older record of the same loop entry, with
+# CTRL.LOOP set and cleared in turn
+$(eval $(call PROG_RULES,looprestore))
+.SECONDARY: $(call PROG_OUTPUTS,looprestore looprestore_short)
+test-top-directed: $(call PROG_OUTPUTS,looprestore_short)
+TOP_DIRECTED_CASES += \
+  loop_restore_retire/looprestore_short/1 \
+  loop_restore_retire/looprestore_short/2
+
+# Loop-buffer locks ended by a FLUSH command and a CTRL write of the loop predictor itself, and a
+# loop-buffer flush while decode is held and up to 32 replayed blocks wait in the FTQ
+TOP_DIRECTED_CASES += \
+  lpbuf_loop_end/lockloop/1 \
+  lpbuf_flush_waiting/lockloop_short/1 \
+  lpbuf_flush_waiting/qmac_short/1
+test-top-directed: $(call PROG_OUTPUTS,lockloop)
+
+# CTRL.LOOP cleared for three cycles at a random point of a served replay, so that replayed blocks
+# reach S3 with the bit clear and are overridden
+TOP_DIRECTED_CASES += \
+  lpbuf_loop_override/lockloop_short/1 \
+  lpbuf_loop_override/qmac_short/1
+
+# COUNT_CLEAR writes 254 to 260 cycles apart, so that some meet the carry of CYCLES into its high
+# part, each followed by reads of CYCLES and COMMIT_INSNS
+TOP_DIRECTED_CASES += \
+  count_clear/interp_short/1 \
+  count_clear/dense_short/2
+
+# A FLUSH of the tagged tables right after an aging write, so that the flush ends a running pass
+TOP_DIRECTED_CASES += tage_flush_aging/aging_short/1
+
+# Interrupts before a 32-bit instruction at parcel 15 of a replayed block
+$(eval $(call PROG_RULES,lpstraddle))
+.SECONDARY: $(call PROG_OUTPUTS,lpstraddle lpstraddle_short)
+test-top-directed: $(call PROG_OUTPUTS,lpstraddle)
+TOP_DIRECTED_CASES += lpbuf_straddle_cut/lpstraddle/1
+
+# Decode redirects that remove, in its S3 cycle, a block that closed an earlier lock
+TOP_DIRECTED_CASES += \
+  random/qmac_short/1/+min_decode_over_closing=1 \
+  random/qmac_short/3/+min_decode_over_closing=1
