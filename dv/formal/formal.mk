@@ -6,13 +6,17 @@ FORMAL_JOBS ?= $(JOBS)
 
 # Tasks as <file in dv/formal without .sby>:<task>, listed in this order in the summary
 FORMAL_RUNS := ol_update:rules ol_update:queue ol_update:btb ol_update:bim ol_update:sc \
-  ol_update:tage ol_update:itt ol_ftq:ftq ol_ftq:ftq_cover \
+  ol_update:tage ol_update:itt ol_ftq:ftq ol_ftq:ftq_cover ol_lpbuf:ibuf ol_lpbuf:ibuf_cover \
   $(addprefix ol_progress:progress_,btb bim sc tage0 tage1 tage2 tage3 tage4 tage5 itt0 itt1 itt2)
 
-FORMAL_TASKS := $(addprefix formal-task/,$(subst :,/,$(FORMAL_RUNS)))
+# Start the longest tasks first, so that the short ones fill the other jobs around them
+FORMAL_LONG := ol_lpbuf:ibuf ol_ftq:ftq_cover
+FORMAL_TASKS := $(addprefix formal-task/,$(subst :,/,$(FORMAL_LONG) \
+  $(filter-out $(FORMAL_LONG),$(FORMAL_RUNS))))
 
-# Package that the FTQ proofs read in place of the shipped one
-# The FTQ takes its ID width from the package, so the proof package sets ftq_entries to 4.
+# Package that the FTQ and instruction buffer proofs read in place of the shipped one
+# Both take the width of their block IDs from the package, so the proof package sets ftq_entries
+# to 4.
 export OL_FORMAL_FTQ_PKG := $(abspath $(FORMAL_SRC))/ol_pkg.sv
 
 .PHONY: formal formal-sources $(FORMAL_TASKS)

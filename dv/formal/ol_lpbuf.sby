@@ -2,14 +2,17 @@
 
 [tasks]
 ibuf
+ibuf_cover
 
 [options]
-mode prove
-depth 1
+ibuf: mode prove
+ibuf: depth 1
+ibuf_cover: mode cover
+ibuf_cover: depth 6
 timeout 300
 
 [engines]
-smtbmc boolector
+smtbmc bitwuzla
 
 [script]
 read_slang -D FORMAL -D SYNTHESIS ol_pkg.sv ol_lpbuf.sv ol_lpbuf_checker.sv ol_lpbuf_formal.sv --top ol_lpbuf_formal
@@ -19,7 +22,7 @@ opt -fast
 opt_clean
 
 [files]
-../../rtl/ol_pkg.sv
+ol_pkg.sv ${OL_FORMAL_FTQ_PKG}
 ../../rtl/ol_lpbuf.sv
 ol_lpbuf_checker.sv
 ol_lpbuf_formal.sv

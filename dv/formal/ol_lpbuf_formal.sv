@@ -4,11 +4,12 @@ module ol_lpbuf_formal
   import ol_pkg::*;
 #(
     // The buffer reads only the block ID and offset of an instruction and moves the rest whole,
-    // so a short payload stands for the decode fields
+    // so one payload bit stands for the decode fields. A wider payload adds nothing that the
+    // proof could find and makes the induction step too slow to finish.
     parameter type decode_t = struct packed {
-      ftq_id_t    id;
-      parcel_t    off;
-      logic [3:0] payload;
+      ftq_id_t id;
+      parcel_t off;
+      logic    payload;
     }
 ) (
     input logic clk_i,
