@@ -610,7 +610,7 @@ Formal proofs
 -------------
 
 ``make formal`` runs the SymbiYosys tasks of ``dv/formal`` on the update queue, its progress
-bound and the FTQ, ``FORMAL_JOBS`` at a time (``JOBS`` by default), and writes one row per task to
+bound, the FTQ and the instruction buffer, ``FORMAL_JOBS`` at a time (``JOBS`` by default), and writes one row per task to
 ``build/formal/summary.txt``. A task fails when it finds a counterexample, leaves a cover point
 unreached, times out after 300 seconds or ends undecided, and ``make formal`` then fails. Each
 checker states its properties twice: as immediate assertions or clocked assertions of one
@@ -825,16 +825,50 @@ LanesHold              Lanes that decode does not take hold, unchanged, unless a
 FlushRemovesSuffix     A flush removes only the youngest instructions
 ====================== ======================================================================
 
-The checker runs as concurrent SVA in every top-level test (``make test-top-smoke``,
-``make test-top`` and the others built from ``dv/tb/top.mk``). Its formal proof is not part of
-``make formal``, because it has no result. ``dv/formal/ol_lpbuf.sby`` states it at 24 entries
-with a narrow payload type in place of the decode fields (the buffer reads only the block ID and
-offset and moves the rest whole), with the input lanes in program order from blocks in flight
-and lemmas that tie the checker's ring to ``head_q``, ``count_q``, ``shown_q``, ``entry_q``,
-``drop`` and ``drop_count`` of ``ol_lpbuf``. You run it with ``sby -f ol_lpbuf.sby ibuf`` in
-``dv/formal``. With flushes left free, no run finished the induction step, or a bounded check
-past cycle 3, within the time it was given (up to 300 seconds, with yices and boolector through
-``smtbmc``, ``abc bmc3`` and ``abc pdr``).
+The checker runs as concurrent SVA, with the full decode fields, in every top-level test
+(``make test-top-smoke``, ``make test-top`` and the others built from ``dv/tb/top.mk``).
+
+The proof (``dv/formal/ol_lpbuf.sby``, harness ``dv/formal/ol_lpbuf_formal.sv``) runs on
+``ol_lpbuf`` at its full size of 24 instructions, with two reductions of the data that it moves:
+
+* The instruction type is a proof type of block ID, offset and one payload bit. The buffer reads
+  only the block ID and offset of an instruction and moves the rest whole, so one bit is enough to
+  tell the instructions of two places apart.
+* The block IDs come from the proof package of the FTQ proof, so they have 3 bits instead of 6,
+  and the buffered instructions belong to at most 4 blocks in flight.
+
+The harness assumes these port rules:
+
+* a reset in the first cycle;
+* the input lanes are contiguous from lane 0, each lane follows the one before it in program
+  order, and lane 0 follows the youngest buffered instruction;
+* every input lane and every flush names a block in flight (its age from ``head_i`` is below the
+  number of FTQ entries);
+* ``head_i`` advances by at most one block per cycle and never past a block that still has an
+  instruction in the buffer.
+
+Decode backpressure, the flush cut and ``whole`` flag, the loop-buffer inputs, the enable and the
+clear are otherwise free. Task ``ibuf`` proves every property of the table above by induction of
+depth 1, which is complete. The induction rests on lemmas that tie the checker's ring to
+``head_q``, ``count_q``, ``entry_q``, ``drop`` and ``drop_count`` of ``ol_lpbuf``, keep
+``shown_q`` at 4 or below, and keep the expected instructions in program order and in flight.
+Task ``ibuf_cover`` reaches, within 6 cycles of reset, a full buffer, a flush that removes part of
+the buffer and a transfer of four lanes, which shows that the assumptions leave them open.
+
+The proof was slow because of the width of its state, not because of a missing lemma. With 6-bit
+block IDs and a 4-bit payload, the 24 entries of the buffer and the 24 of the checker's ring held
+672 bits, and every lane check and lemma compares the two rings entry by entry. A bounded check
+from reset with ``smtbmc yices`` then spent about 85 seconds on cycle 2 alone, and no engine
+finished the induction step within 300 seconds. With the two reductions, the induction step
+passes in about 90 seconds with ``smtbmc bitwuzla``. With ``smtbmc yices`` it did not finish
+within 400 seconds. A run by hand with the shipped 6-bit block IDs and the one-bit payload also
+passed by induction, in 309 seconds, which is past the time limit of ``make formal``.
+
+Three faults were planted by hand in copies of ``rtl/ol_lpbuf.sv``, and none of them passes this
+harness. A flush that spares the first instruction behind the lanes decode takes, and a ready
+that admits a beat with room for 7 instructions only, each fail a bounded check of 8 cycles from
+reset. A ring index that wraps one entry late first shows after more than 8 cycles, and it fails
+the induction step of task ``ibuf``. These runs are not part of ``make formal``.
 
 Run times
 ^^^^^^^^^
