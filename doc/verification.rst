@@ -776,8 +776,8 @@ KillQuiet          No request is offered in a kill cycle
 
 Together these give the requirement that every FTQ entry is updated once or discarded: an entry
 leaves either by one retirement, at the head, with at most one update, or by a flush, and an
-entry is allocated again only after it has left. Whether a retiring entry needs an update is the
-rule of Training and is not proved here.
+entry is allocated again only after it has left. Whether the retiring entry needs its update is
+property UpdateNeed, below, which task ``ftq`` does not prove.
 
 The proof assumes the port rules that the prediction pipeline, predecode and the back end keep:
 
@@ -800,6 +800,54 @@ retirement of a replayed block, a back-end and a decode redirect in one cycle, a
 flush, a kill, and a response in a retirement cycle, which shows that the assumptions leave them
 open. The checker also runs as concurrent SVA in ``make test-unit-ftq`` with 32 entries and in
 every top-level test.
+
+Property UpdateNeed states that a retirement gives a commit update exactly when its entry needs
+one, by the rules of Training and of Metadata and the commit update in the microarchitecture
+document. For each entry the checker records the slots, length and indirect-table read bit of the
+final write, sets the length to the cut of every back-end or decode redirect of the block, and
+notes the conditional slots whose outcome a resolution or back-end redirect gave, the branch that
+the last back-end redirect cut the block at, and the last indirect target that a resolution or
+back-end redirect gave. The retiring entry needs an update when one of these holds:
+
+* a conditional slot below the final length has an outcome;
+* the cut branch was taken, matches no slot of its position and kind, and starts below the final
+  length;
+* the indirect target given for a slot below the final length differs from that slot's target;
+* an indirect target was given, or the cut branch is an indirect jump or call, and the indirect
+  tables were read for the block.
+
+Task ``ftq_need`` checks UpdateNeed on every trace of 9 cycles from reset with ``abc bmc3``, so
+the proof is bounded. A retirement can come in cycle 4 at the earliest, so the task covers the
+retirements in cycles 4 to 8 of a trace. It reads the checker and harness with
+``OL_FORMAL_NEED`` defined, which adds these port rules to the assumptions above:
+
+* a resolution names a final block in flight whose response was taken, and never in the cycle
+  in which the last instruction of its block commits or in the cycle before;
+* a redirect names an instruction that starts inside its block as cut so far, and a block that a
+  redirect has cut is never cut past that cut again;
+* a later back-end redirect of a block names the same instruction with the same kind and size,
+  or an older instruction that ends at or before it;
+* no decode redirect names a block that the back end has redirected;
+* every target (redirect, resolution and final slot) has zero above its two low bits, because
+  the need rule only compares targets for equality.
+
+The first runs without the third and fourth rules failed. In one trace two back-end redirects
+gave one instruction two different kinds, and in the other a decode redirect lengthened a block
+that a back-end redirect had cut. In both, the branch row of ``ol_ftq``, which holds the cut
+branch and a redirected indirect target for the block, was overwritten by a redirect that the
+interface specification does not allow, and the update differed from the rule. The rules are
+therefore assumed, and the RTL is unchanged. Runs by hand with the same assumptions reached, in
+cycle 5, a retirement for each of the four reasons above and one that needs no update.
+
+UpdateNeed is not proved by induction. At retirement ``ol_ftq`` reads the slots, the metadata,
+the cut branch and the indirect targets of the entry from register files in the cycle before, so
+an induction needs lemmas on the contents of those files and on their read ahead of the head, and
+these have not been written. A run of the task with ``abc pdr`` in place of ``abc bmc3``, before
+the targets were narrowed, gave no result within 7 minutes. The bounded check grows steeply with
+its depth: before the targets were narrowed, a depth of 9 took 102 s and a depth of 10 took 175 s
+on the loaded machine. The depth is therefore held at 9, to keep ``make formal`` within about
+five minutes. UpdateNeed runs as a concurrent assertion in
+``make test-unit-ftq`` with 32 entries and in every top-level test.
 
 Instruction buffer
 ^^^^^^^^^^^^^^^^^^

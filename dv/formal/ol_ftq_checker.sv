@@ -18,6 +18,8 @@ module ol_ftq_checker
     input ol_lpbuf_mark_t s3_mark_i,
     input logic           final_valid_i,
     input ftq_id_t        final_id_i,
+    input ol_pred_t       final_pred_i,
+    input ol_meta_t       final_meta_i,
 
     input ol_flush_t    ovr_s3_i,
     input ol_flush_t    ovr_s4_i,
@@ -27,8 +29,10 @@ module ol_ftq_checker
     input ol_redirect_t redir_i,
     input ol_flush_t    flush_o,
 
-    input logic       [CommitWidth-1:0] commit_valid_i,
-    input ol_commit_t [CommitWidth-1:0] commit_i,
+    input logic        [ResolvePorts-1:0] resolve_valid_i,
+    input ol_resolve_t [ResolvePorts-1:0] resolve_i,
+    input logic        [ CommitWidth-1:0] commit_valid_i,
+    input ol_commit_t  [ CommitWidth-1:0] commit_i,
 
     input logic          fetch_req_valid_o,
     input logic          fetch_req_ready_i,
@@ -245,6 +249,150 @@ module ol_ftq_checker
   )];
   assign rsp_in_order = owed_any && rsp_id_o == owed_oldest;
 
+  // Facts that decide whether an entry needs its commit update
+  slot_info_t [1:0] slots_q[Entries];
+  blk_len_t len_q[Entries];
+  entry_mask_t itt_read_q;
+  logic [1:0] outcome_q[Entries];
+  entry_mask_t cut_branch_q;
+  parcel_t cut_pos_q[Entries];
+  br_kind_t cut_kind_q[Entries];
+  entry_mask_t target_valid_q;
+  entry_mask_t target_slot_q;
+  pc_t target_q[Entries];
+
+  ol_redirect_t redir;
+  logic redir_take;
+  blk_len_t redir_cut;
+  logic [1:0] redir_hit;
+  logic [ResolvePorts-1:0] resolve_fire;
+  logic [ResolvePorts-1:0][1:0] resolve_hit;
+
+  assign redir = backend_take ? redir_i : dec_redir_i;
+  assign redir_take = backend_take || decode_take;
+  assign redir_cut = redir.cut_before ? blk_len_t'(redir.off) :
+      blk_len_t'(redir.off) + insn_parcels(
+      redir.rvc
+  );
+
+  // Match the redirect and the resolutions with the slots of their blocks
+  // A resolution younger than a back-end redirect of its cycle is dropped.
+  always_comb begin
+    for (int s = 0; s < 2; s++) begin
+      slot_info_t slot;
+      slot = slots_q[idx_of(redir.id)][s];
+      redir_hit[s] = slot.valid && slot.pos == redir.off && slot.kind == redir.kind;
+    end
+    for (int l = 0; l < ResolvePorts; l++) begin
+      logic younger;
+      younger = age_of(resolve_i[l].id) > age_of(redir_i.id) ||
+          (resolve_i[l].id == redir_i.id &&
+           (resolve_i[l].off > redir_i.off ||
+            (resolve_i[l].off == redir_i.off && redir_i.cut_before)));
+      resolve_fire[l] = resolve_valid_i[l] && ready_i && !(backend_take && younger);
+      for (int s = 0; s < 2; s++) begin
+        slot_info_t slot;
+        slot = slots_q[idx_of(resolve_i[l].id)][s];
+        resolve_hit[l][s] = resolve_fire[l] && slot.valid && slot.pos == resolve_i[l].off &&
+            slot.kind == resolve_i[l].kind;
+      end
+    end
+  end
+
+  // Record outcomes, the cut branch and the last indirect target given
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      itt_read_q <= '0;
+      cut_branch_q <= '0;
+      target_valid_q <= '0;
+      for (int e = 0; e < Entries; e++) begin
+        outcome_q[e] <= '0;
+      end
+    end else begin
+      for (int e = 0; e < Entries; e++) begin
+        if (alloc_fire && idx_of(next_q) == ftq_idx_t'(e)) begin
+          outcome_q[e] <= '0;
+          cut_branch_q[e] <= 1'b0;
+          target_valid_q[e] <= 1'b0;
+        end
+        if (final_valid_i && idx_of(final_id_i) == ftq_idx_t'(e)) begin
+          itt_read_q[e] <= final_meta_i.itt.read;
+        end
+        for (int l = 0; l < ResolvePorts; l++) begin
+          if (idx_of(resolve_i[l].id) == ftq_idx_t'(e)) begin
+            for (int s = 0; s < 2; s++) begin
+              if (resolve_hit[l][s] && resolve_i[l].kind == BR_COND) outcome_q[e][s] <= 1'b1;
+            end
+            if (resolve_hit[l] != 2'b00 && is_indirect(resolve_i[l].kind)) begin
+              target_valid_q[e] <= 1'b1;
+            end
+          end
+        end
+        if (backend_take && idx_of(redir_i.id) == ftq_idx_t'(e) && !redir_i.cut_before) begin
+          for (int s = 0; s < 2; s++) begin
+            if (redir_hit[s] && redir_i.kind == BR_COND) outcome_q[e][s] <= 1'b1;
+          end
+          if (redir_hit != 2'b00 && is_indirect(redir_i.kind)) target_valid_q[e] <= 1'b1;
+        end
+        if (backend_take && idx_of(redir_i.id) == ftq_idx_t'(e)) begin
+          cut_branch_q[e] <= redir_i.taken && redir_i.kind != BR_NONE && !redir_i.cut_before &&
+              redir_hit == 2'b00;
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int e = 0; e < Entries; e++) begin
+      if (final_valid_i && idx_of(final_id_i) == ftq_idx_t'(e)) begin
+        slots_q[e] <= final_pred_i.slot;
+        len_q[e]   <= final_pred_i.len;
+      end
+      if (redir_take && idx_of(redir.id) == ftq_idx_t'(e)) len_q[e] <= redir_cut;
+      for (int l = 0; l < ResolvePorts; l++) begin
+        if (idx_of(
+                resolve_i[l].id
+            ) == ftq_idx_t'(e) && resolve_hit[l] != 2'b00 && is_indirect(
+                resolve_i[l].kind
+            )) begin
+          target_slot_q[e] <= resolve_hit[l][1];
+          target_q[e] <= resolve_i[l].target;
+        end
+      end
+      if (backend_take && idx_of(redir_i.id) == ftq_idx_t'(e)) begin
+        cut_pos_q[e]  <= redir_i.off;
+        cut_kind_q[e] <= redir_i.kind;
+        if (!redir_i.cut_before && redir_hit != 2'b00 && is_indirect(redir_i.kind)) begin
+          target_slot_q[e] <= redir_hit[1];
+          target_q[e] <= redir_i.target;
+        end
+      end
+    end
+  end
+
+  // Decide whether the retiring entry needs an update
+  logic update_needed;
+
+  always_comb begin
+    ftq_idx_t r;
+    logic [1:0] below;
+    logic cut_below;
+    logic target_given;
+    logic target_changed;
+    r = idx_of(retire_id_o);
+    for (int s = 0; s < 2; s++) begin
+      below[s] = slots_q[r][s].valid && blk_len_t'(slots_q[r][s].pos) < len_q[r];
+    end
+    cut_below = cut_branch_q[r] && blk_len_t'(cut_pos_q[r]) < len_q[r];
+    target_given = target_valid_q[r] && below[target_slot_q[r]];
+    target_changed = target_given && target_q[r] != slots_q[r][target_slot_q[r]].target;
+    update_needed = cut_below || target_changed ||
+        ((target_given || (cut_below && is_indirect(cut_kind_q[r]))) && itt_read_q[r]);
+    for (int s = 0; s < 2; s++) begin
+      if (below[s] && slots_q[r][s].kind == BR_COND && outcome_q[r][s]) update_needed = 1'b1;
+    end
+  end
+
 `ifdef FORMAL
   // Allocation and occupancy
   CountInRange_A :
@@ -280,6 +428,11 @@ module ol_ftq_checker
 
   UpdateOnRetire_A :
   assert property (@(posedge clk_i) !rst_ni || !upd_valid_o || retire);
+
+`ifdef OL_FORMAL_NEED
+  UpdateNeed_A :
+  assert property (@(posedge clk_i) !rst_ni || !retire || upd_valid_o == update_needed);
+`endif
 
   // Flush priority
   FlushPriority_A :
@@ -341,6 +494,9 @@ module ol_ftq_checker
   UpdateOnRetire_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni) upd_valid_o |-> retire);
 
+  UpdateNeed_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) retire |-> upd_valid_o == update_needed);
+
   FlushPriority_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni) flush_matches);
 
@@ -367,6 +523,6 @@ module ol_ftq_checker
   // Leave the inputs that only the formal harness constrains
   logic unused_inputs;
   assign unused_inputs = ^{s3_valid_i, s3_id_i, s3_mark_i, ovr_s3_i, ovr_s4_i, commit_valid_i,
-                           commit_i};
+                           commit_i, final_pred_i, final_meta_i};
 
 endmodule

@@ -208,6 +208,113 @@ module ol_ftq_formal
     end
   end
 
+`ifdef OL_FORMAL_NEED
+  // Give targets two low bits of their own and zero above
+  // The queue only stores and compares the targets that the need rule reads, so two bits are
+  // enough to make a target equal to or differ from another, and the narrow values make the
+  // bounded check reach a deeper cycle.
+  localparam int unsigned TargetTagBits = 2;
+
+  function automatic logic narrow(pc_t target);
+    return target[$bits(pc_t)-1:TargetTagBits] == '0;
+  endfunction
+
+  always_comb begin
+    assume (narrow(
+        redir_i.target
+    ) && narrow(
+        final_pred_i.slot[0].target
+    ) && narrow(
+        final_pred_i.slot[1].target
+    ));
+    for (int r = 0; r < ResolvePorts; r++) assume (narrow(resolve_i[r].target));
+  end
+
+  // Resolve only branches of final blocks in flight whose response was taken, and none in the
+  // cycle in which the last instruction of its block commits, as the back-end rules require
+  logic [Entries-1:0] resolved_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      resolved_q <= '0;
+    end else begin
+      resolved_q <= '0;
+      for (int r = 0; r < ResolvePorts; r++) begin
+        if (resolve_valid_i[r]) resolved_q[resolve_i[r].id[FtqIdxBits-1:0]] <= 1'b1;
+      end
+    end
+  end
+
+  always_comb begin
+    for (int r = 0; r < ResolvePorts; r++) begin
+      if (resolve_valid_i[r]) begin
+        assume (live(resolve_i[r].id) && made_final(resolve_i[r].id) &&
+                delivered(resolve_i[r].id) && !dut.done[resolve_i[r].id[FtqIdxBits-1:0]]);
+      end
+    end
+    for (int e = 0; e < Entries; e++) begin
+      if (rst_ni && resolved_q[e]) assume (!dut.done[e]);
+    end
+  end
+
+  // Remember the blocks that a back-end or decode redirect has cut, and the last back-end
+  // redirect of each block
+  logic [Entries-1:0] cut_q;
+  logic [Entries-1:0] named_q;
+  ol_redirect_t named_redir_q[Entries];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cut_q   <= '0;
+      named_q <= '0;
+    end else begin
+      if (alloc_valid_i) begin
+        cut_q[alloc_id[FtqIdxBits-1:0]]   <= 1'b0;
+        named_q[alloc_id[FtqIdxBits-1:0]] <= 1'b0;
+      end
+      if (flush.valid && (flush.src == SRC_BACKEND || flush.src == SRC_DECODE)) begin
+        cut_q[flush.id[FtqIdxBits-1:0]] <= 1'b1;
+      end
+      if (redir_valid_i && ready_i) named_q[redir_i.id[FtqIdxBits-1:0]] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (redir_valid_i && ready_i) named_redir_q[redir_i.id[FtqIdxBits-1:0]] <= redir_i;
+  end
+
+  // Name an instruction that starts inside the block as it is cut so far, and never cut a block
+  // past an earlier cut
+  function automatic logic redirect_inside(ol_redirect_t redirect);
+    ftq_idx_t e;
+    blk_len_t cut;
+    e = redirect.id[FtqIdxBits-1:0];
+    cut = redirect.cut_before ? blk_len_t'(redirect.off) :
+        blk_len_t'(redirect.off) + insn_parcels(redirect.rvc);
+    return blk_len_t'(redirect.off) < dut.u_checker.len_q[e] &&
+        (!cut_q[e] || cut <= dut.u_checker.len_q[e]);
+  endfunction
+
+  // Name, in a later back-end redirect of a block, the same instruction with the same kind and
+  // size, or an older instruction that ends at or before it, and send no decode redirect for a
+  // block that the back end has redirected
+  always_comb begin
+    if (redir_valid_i) assume (redirect_inside(redir_i));
+    if (dec_redir_valid_i) begin
+      assume (redirect_inside(dec_redir_i) && !named_q[dec_redir_i.id[FtqIdxBits-1:0]]);
+    end
+    if (rst_ni && redir_valid_i && named_q[redir_i.id[FtqIdxBits-1:0]]) begin
+      ol_redirect_t earlier;
+      earlier = named_redir_q[redir_i.id[FtqIdxBits-1:0]];
+      assume ((redir_i.off == earlier.off && redir_i.rvc == earlier.rvc &&
+               redir_i.kind == earlier.kind && !earlier.cut_before) ||
+              blk_len_t'(redir_i.off) + insn_parcels(
+          redir_i.rvc
+      ) <= blk_len_t'(earlier.off));
+    end
+  end
+`endif
+
   // Take responses only for owed requests and never in a kill cycle
   always_comb begin
     if (fetch_rsp_fire_i) assume (dut.u_checker.owed_q != '0 && !fetch_kill);
