@@ -18,7 +18,8 @@ smtbmc bitwuzla
 read_slang -D FORMAL -D SYNTHESIS ol_pkg.sv ol_lpbuf.sv ol_lpbuf_checker.sv ol_lpbuf_formal.sv --top ol_lpbuf_formal
 prep -flatten -top ol_lpbuf_formal
 memory_map
-opt -fast
+opt
+wreduce
 opt_clean
 
 [files]
