@@ -610,8 +610,8 @@ Formal proofs
 -------------
 
 ``make formal`` runs the SymbiYosys tasks of ``dv/formal`` on the update queue, its progress
-bound, the FTQ and the instruction buffer, ``FORMAL_JOBS`` at a time (``JOBS`` by default), and writes one row per task to
-``build/formal/summary.txt``. A task fails when it finds a counterexample, leaves a cover point
+bound, the FTQ and the instruction buffer, ``FORMAL_JOBS`` at a time (``JOBS`` by default), and
+writes one row per task to ``build/formal/summary.txt``. A task fails when it finds a counterexample, leaves a cover point
 unreached, times out after 300 seconds or ends undecided, and ``make formal`` then fails. Each
 checker states its properties twice: as immediate assertions or clocked assertions of one
 expression, which Yosys reads, and as concurrent SVA, which Verilator runs in the unit or
@@ -831,7 +831,7 @@ retirements in cycles 4 to 8 of a trace. It reads the checker and harness with
 * every target (redirect, resolution and final slot) has zero above its two low bits, because
   the need rule only compares targets for equality.
 
-The first runs without the third and fourth rules failed. In one trace two back-end redirects
+Runs without the second, third and fourth rules failed. In one trace two back-end redirects
 gave one instruction two different kinds, and in the other a decode redirect lengthened a block
 that a back-end redirect had cut. In both, the branch row of ``ol_ftq``, which holds the cut
 branch and a redirected indirect target for the block, was overwritten by a redirect that the
@@ -846,8 +846,8 @@ these have not been written. A run of the task with ``abc pdr`` in place of ``ab
 the targets were narrowed, gave no result within 7 minutes. The bounded check grows steeply with
 its depth: before the targets were narrowed, a depth of 9 took 102 s and a depth of 10 took 175 s
 on the loaded machine. The depth is therefore held at 9, to keep ``make formal`` within about
-five minutes. UpdateNeed runs as a concurrent assertion in
-``make test-unit-ftq`` with 32 entries and in every top-level test.
+five minutes. UpdateNeed runs as a concurrent assertion in ``make test-unit-ftq`` with 32 entries
+and in every top-level test.
 
 Instruction buffer
 ^^^^^^^^^^^^^^^^^^
@@ -906,11 +906,14 @@ the buffer and a transfer of four lanes, which shows that the assumptions leave 
 The proof was slow because of the width of its state, not because of a missing lemma. With 6-bit
 block IDs and a 4-bit payload, the 24 entries of the buffer and the 24 of the checker's ring held
 672 bits, and every lane check and lemma compares the two rings entry by entry. A bounded check
-from reset with ``smtbmc yices`` then spent about 85 seconds on cycle 2 alone, and no engine
-finished the induction step within 300 seconds. With the two reductions, the induction step
-passes in about 90 seconds with ``smtbmc bitwuzla``. With ``smtbmc yices`` it did not finish
-within 400 seconds. A run by hand with the shipped 6-bit block IDs and the one-bit payload also
-passed by induction, in 309 seconds, which is past the time limit of ``make formal``.
+from reset with ``smtbmc yices`` then spent about 85 seconds on cycle 2 alone, and earlier runs
+with yices and boolector through ``smtbmc``, ``abc bmc3`` and ``abc pdr`` finished neither the
+induction step nor a bounded check past cycle 3 within 300 seconds. With the two reductions, the induction step
+passes in 60 to 100 seconds with ``smtbmc bitwuzla`` on the loaded machine. With ``smtbmc yices``
+it did not finish within 400 seconds. The script runs the full ``opt`` and ``wreduce`` before the
+proof, because with ``opt -fast`` alone one run of the step passed the 300-second limit. A run by
+hand with the shipped 6-bit block IDs and the one-bit payload also passed by induction, in 309
+seconds, which is past the time limit of ``make formal``.
 
 Three faults were planted by hand in copies of ``rtl/ol_lpbuf.sv``, and none of them passes this
 harness. A flush that spares the first instruction behind the lanes decode takes, and a ready

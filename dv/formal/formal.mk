@@ -10,7 +10,7 @@ FORMAL_RUNS := ol_update:rules ol_update:queue ol_update:btb ol_update:bim ol_up
   $(addprefix ol_progress:progress_,btb bim sc tage0 tage1 tage2 tage3 tage4 tage5 itt0 itt1 itt2)
 
 # Start the longest tasks first, so that the short ones fill the other jobs around them
-FORMAL_LONG := ol_lpbuf:ibuf ol_ftq:ftq_cover
+FORMAL_LONG := ol_lpbuf:ibuf ol_update:tage ol_ftq:ftq_need
 FORMAL_TASKS := $(addprefix formal-task/,$(subst :,/,$(FORMAL_LONG) \
   $(filter-out $(FORMAL_LONG),$(FORMAL_RUNS))))
 

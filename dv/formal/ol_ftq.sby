@@ -15,7 +15,8 @@ ftq_need: depth 9
 timeout 300
 
 [engines]
-~ftq_need: smtbmc yices
+ftq: smtbmc yices
+ftq_cover: smtbmc bitwuzla
 ftq_need: abc bmc3
 
 [script]

@@ -4,8 +4,8 @@ module ol_lpbuf_formal
   import ol_pkg::*;
 #(
     // The buffer reads only the block ID and offset of an instruction and moves the rest whole,
-    // so one payload bit stands for the decode fields. A wider payload adds nothing that the
-    // proof could find and makes the induction step too slow to finish.
+    // so one payload bit stands for the decode fields. A wider payload only slows the induction
+    // step.
     parameter type decode_t = struct packed {
       ftq_id_t id;
       parcel_t off;
