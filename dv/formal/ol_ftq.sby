@@ -11,7 +11,7 @@ ftq: depth 2
 ftq_cover: mode cover
 ftq_cover: depth 7
 ftq_need: mode bmc
-ftq_need: depth 9
+ftq_need: depth 10
 timeout 300
 
 [engines]
