@@ -680,14 +680,14 @@ need nearly every array.
 ============ ============================== ===================================== ======= ======
 Task         Properties                     Method                                Result  Time
 ============ ============================== ===================================== ======= ======
-``rules``    Need                           Induction of depth 1, complete        Pass    13 s
-``queue``    Drops, Contexts                Induction of depth 4, complete        Pass    19 s
-``btb``      Per-array properties           Induction of depth 4, complete        Pass    15 s
+``rules``    Need                           Induction of depth 1, complete        Pass    11 s
+``queue``    Drops, Contexts                Induction of depth 4, complete        Pass    17 s
+``btb``      Per-array properties           Induction of depth 4, complete        Pass    13 s
 ``bim``      Per-array properties           Induction of depth 4, complete        Pass    13 s
-``sc``       Per-array properties           Induction of depth 4, complete        Pass    14 s
+``sc``       Per-array properties           Induction of depth 4, complete        Pass    13 s
 ``tage``     Per-array properties and       Induction of depth 4, complete        Pass    34 s
              Aging, for the six tables
-``itt``      Per-array properties, for the  Induction of depth 4, complete        Pass    20 s
+``itt``      Per-array properties, for the  Induction of depth 4, complete        Pass    14 s
              three tables
 ============ ============================== ===================================== ======= ======
 
@@ -844,8 +844,9 @@ the cut branch and the indirect targets of the entry from register files in the 
 an induction needs lemmas on the contents of those files and on their read ahead of the head, and
 these have not been written. A run of the task with ``abc pdr`` in place of ``abc bmc3``, before
 the targets were narrowed, gave no result within 7 minutes. The bounded check grows steeply with
-its depth. With the narrow targets a depth of 10 took 30 s and a depth of 11 took 100 s on the
-loaded machine, and before the targets were narrowed a depth of 10 took 175 s. The depth is
+its depth. With the narrow targets a run by hand at a depth of 11 took 100 s on the loaded
+machine, against 30 to 45 s at a depth of 10, and before the targets were narrowed a depth of 10
+took 175 s. The depth is
 therefore held at 10, to keep ``make formal`` within about five minutes. UpdateNeed runs as a concurrent assertion in ``make test-unit-ftq`` with 32 entries
 and in every top-level test.
 
@@ -924,7 +925,7 @@ the induction step of task ``ibuf``. These runs are not part of ``make formal``.
 Run times
 ^^^^^^^^^
 
-The tasks below ran in one ``make formal JOBS=2`` (two tasks at a time), which took 265 s on a
+The tasks below ran in one ``make formal JOBS=2`` (two tasks at a time), which took 267 s on a
 shared machine with a load average near 40 on its 8 cores. Times are wall-clock seconds of each
 task and vary with the load. ``make formal`` starts ``ibuf``, ``tage`` and ``ftq_need`` first,
 because they take longest.
@@ -932,30 +933,30 @@ because they take longest.
 ================== ========================================= ============================== ====== =====
 Task               Properties                                Method                         Result Time
 ================== ========================================= ============================== ====== =====
-``rules``          Update queue: Need                        Induction of depth 1, complete Pass   13 s
-``queue``          Update queue: Drops, Contexts             Induction of depth 4, complete Pass   19 s
-``btb``            Update queue: per-array properties        Induction of depth 4, complete Pass   15 s
+``rules``          Update queue: Need                        Induction of depth 1, complete Pass   11 s
+``queue``          Update queue: Drops, Contexts             Induction of depth 4, complete Pass   17 s
+``btb``            Update queue: per-array properties        Induction of depth 4, complete Pass   13 s
 ``bim``            Update queue: per-array properties        Induction of depth 4, complete Pass   13 s
-``sc``             Update queue: per-array properties        Induction of depth 4, complete Pass   14 s
+``sc``             Update queue: per-array properties        Induction of depth 4, complete Pass   13 s
 ``tage``           Update queue: per-array properties, Aging Induction of depth 4, complete Pass   34 s
-``itt``            Update queue: per-array properties        Induction of depth 4, complete Pass   20 s
-``ftq``            FTQ: every property but UpdateNeed        Induction of depth 2, complete Pass   14 s
-``ftq_cover``      FTQ: cover points                         Cover, 7 cycles from reset     Pass   36 s
-``ftq_need``       FTQ: UpdateNeed                           Bounded, 9 cycles from reset   Pass   24 s
-``ibuf``           Instruction buffer: every property        Induction of depth 1, complete Pass   146 s
-``ibuf_cover``     Instruction buffer: cover points          Cover, 6 cycles from reset     Pass   9 s
-``progress_btb``   Progress of one array or table            Bounded, 28 cycles from reset  Pass   24 s
-``progress_bim``   Progress of one array or table            Bounded, 28 cycles from reset  Pass   13 s
-``progress_sc``    Progress of one array or table            Bounded, 28 cycles from reset  Pass   13 s
-``progress_tage0`` Progress of one array or table            Bounded, 28 cycles from reset  Pass   15 s
+``itt``            Update queue: per-array properties        Induction of depth 4, complete Pass   14 s
+``ftq``            FTQ: every property but UpdateNeed        Induction of depth 2, complete Pass   13 s
+``ftq_cover``      FTQ: cover points                         Cover, 7 cycles from reset     Pass   51 s
+``ftq_need``       FTQ: UpdateNeed                           Bounded, 10 cycles from reset  Pass   45 s
+``ibuf``           Instruction buffer: every property        Induction of depth 1, complete Pass   123 s
+``ibuf_cover``     Instruction buffer: cover points          Cover, 6 cycles from reset     Pass   8 s
+``progress_btb``   Progress of one array or table            Bounded, 28 cycles from reset  Pass   21 s
+``progress_bim``   Progress of one array or table            Bounded, 28 cycles from reset  Pass   16 s
+``progress_sc``    Progress of one array or table            Bounded, 28 cycles from reset  Pass   14 s
+``progress_tage0`` Progress of one array or table            Bounded, 28 cycles from reset  Pass   14 s
 ``progress_tage1`` Progress of one array or table            Bounded, 28 cycles from reset  Pass   12 s
 ``progress_tage2`` Progress of one array or table            Bounded, 28 cycles from reset  Pass   14 s
-``progress_tage3`` Progress of one array or table            Bounded, 28 cycles from reset  Pass   14 s
-``progress_tage4`` Progress of one array or table            Bounded, 28 cycles from reset  Pass   14 s
+``progress_tage3`` Progress of one array or table            Bounded, 28 cycles from reset  Pass   17 s
+``progress_tage4`` Progress of one array or table            Bounded, 28 cycles from reset  Pass   16 s
 ``progress_tage5`` Progress of one array or table            Bounded, 28 cycles from reset  Pass   13 s
-``progress_itt0``  Progress of one array or table            Bounded, 28 cycles from reset  Pass   12 s
-``progress_itt1``  Progress of one array or table            Bounded, 28 cycles from reset  Pass   12 s
-``progress_itt2``  Progress of one array or table            Bounded, 28 cycles from reset  Pass   9 s
+``progress_itt0``  Progress of one array or table            Bounded, 28 cycles from reset  Pass   13 s
+``progress_itt1``  Progress of one array or table            Bounded, 28 cycles from reset  Pass   14 s
+``progress_itt2``  Progress of one array or table            Bounded, 28 cycles from reset  Pass   12 s
 ================== ========================================= ============================== ====== =====
 
 Coverage
