@@ -831,12 +831,13 @@ retirements in cycles 4 to 9 of a trace. It reads the checker and harness with
 * every target (redirect, resolution and final slot) has zero above its two low bits, because
   the need rule only compares targets for equality.
 
-Runs without the second, third and fourth rules failed. In one trace two back-end redirects
-gave one instruction two different kinds, and in the other a decode redirect lengthened a block
-that a back-end redirect had cut. In both, the branch row of ``ol_ftq``, which holds the cut
-branch and a redirected indirect target for the block, was overwritten by a redirect that the
-interface specification does not allow, and the update differed from the rule. The rules are
-therefore assumed, and the RTL is unchanged. Runs by hand with the same assumptions reached, in
+Three bounded runs with fewer of these rules failed, each on a trace that the back end and
+predecode of the interface specification cannot produce: a resolution in the cycle in which the
+last instruction of its block committed, two back-end redirects that gave one instruction two
+different kinds, and a decode redirect that lengthened a block that a back-end redirect had cut.
+In the second trace the branch row of ``ol_ftq``, which holds both the cut branch and a redirected
+indirect target of the block, held the later redirect while the entry still took its indirect
+target from that row. The RTL is unchanged. Runs by hand with the same assumptions reached, in
 cycle 5, a retirement for each of the four reasons above and one that needs no update.
 
 UpdateNeed is not proved by induction. At retirement ``ol_ftq`` reads the slots, the metadata,
@@ -846,9 +847,9 @@ these have not been written. A run of the task with ``abc pdr`` in place of ``ab
 the targets were narrowed, gave no result within 7 minutes. The bounded check grows steeply with
 its depth. With the narrow targets a run by hand at a depth of 11 took 100 s on the loaded
 machine, against 30 to 45 s at a depth of 10, and before the targets were narrowed a depth of 10
-took 175 s. The depth is
-therefore held at 10, to keep ``make formal`` within about five minutes. UpdateNeed runs as a concurrent assertion in ``make test-unit-ftq`` with 32 entries
-and in every top-level test.
+took 175 s. The depth is therefore held at 10, to keep ``make formal`` within about five minutes.
+UpdateNeed runs as a concurrent assertion in ``make test-unit-ftq`` with 32 entries and in every
+top-level test.
 
 Instruction buffer
 ^^^^^^^^^^^^^^^^^^
@@ -909,9 +910,9 @@ block IDs and a 4-bit payload, the 24 entries of the buffer and the 24 of the ch
 672 bits, and every lane check and lemma compares the two rings entry by entry. A bounded check
 from reset with ``smtbmc yices`` then spent about 85 seconds on cycle 2 alone, and earlier runs
 with yices and boolector through ``smtbmc``, ``abc bmc3`` and ``abc pdr`` finished neither the
-induction step nor a bounded check past cycle 3 within 300 seconds. With the two reductions, the induction step
-passes in 60 to 100 seconds with ``smtbmc bitwuzla`` on the loaded machine. With ``smtbmc yices``
-it did not finish within 400 seconds. The script runs the full ``opt`` and ``wreduce`` before the
+induction step nor a bounded check past cycle 3 within 300 seconds. With the two reductions, task
+``ibuf`` passes in 60 to 150 seconds with ``smtbmc bitwuzla`` on the loaded machine, and with
+``smtbmc yices`` its induction step did not finish within 400 seconds. The script runs the full ``opt`` and ``wreduce`` before the
 proof, because with ``opt -fast`` alone one run of the step passed the 300-second limit. A run by
 hand with the shipped 6-bit block IDs and the one-bit payload also passed by induction, in 309
 seconds, which is past the time limit of ``make formal``.
