@@ -673,8 +673,9 @@ Formal proofs
 -------------
 
 ``make formal`` runs the SymbiYosys tasks of ``dv/formal`` on the update queue, its progress
-bound, the FTQ and the loop predictor records, ``FORMAL_JOBS`` at a time (``JOBS`` by default), and writes one row per task to
-``build/formal/summary.txt``. A task fails when it finds a counterexample, leaves a cover point
+bound, the FTQ, the instruction buffer and the loop predictor records, ``FORMAL_JOBS`` at a
+time (``JOBS`` by default), and writes one row per task to ``build/formal/summary.txt``. A task
+fails when it finds a counterexample, leaves a cover point
 unreached, times out after 300 seconds or ends undecided, and ``make formal`` then fails. Each
 checker states its properties twice: as immediate assertions or clocked assertions of one
 expression, which Yosys reads, and as concurrent SVA, which Verilator runs in the unit or
@@ -743,14 +744,14 @@ need nearly every array.
 ============ ============================== ===================================== ======= ======
 Task         Properties                     Method                                Result  Time
 ============ ============================== ===================================== ======= ======
-``rules``    Need                           Induction of depth 1, complete        Pass    13 s
-``queue``    Drops, Contexts                Induction of depth 4, complete        Pass    20 s
-``btb``      Per-array properties           Induction of depth 4, complete        Pass    20 s
-``bim``      Per-array properties           Induction of depth 4, complete        Pass    16 s
-``sc``       Per-array properties           Induction of depth 4, complete        Pass    14 s
-``tage``     Per-array properties and       Induction of depth 4, complete        Pass    20 s
+``rules``    Need                           Induction of depth 1, complete        Pass    11 s
+``queue``    Drops, Contexts                Induction of depth 4, complete        Pass    17 s
+``btb``      Per-array properties           Induction of depth 4, complete        Pass    13 s
+``bim``      Per-array properties           Induction of depth 4, complete        Pass    13 s
+``sc``       Per-array properties           Induction of depth 4, complete        Pass    13 s
+``tage``     Per-array properties and       Induction of depth 4, complete        Pass    34 s
              Aging, for the six tables
-``itt``      Per-array properties, for the  Induction of depth 4, complete        Pass    11 s
+``itt``      Per-array properties, for the  Induction of depth 4, complete        Pass    14 s
              three tables
 ============ ============================== ===================================== ======= ======
 
@@ -839,8 +840,8 @@ KillQuiet          No request is offered in a kill cycle
 
 Together these give the requirement that every FTQ entry is updated once or discarded: an entry
 leaves either by one retirement, at the head, with at most one update, or by a flush, and an
-entry is allocated again only after it has left. Whether a retiring entry needs an update is the
-rule of Training and is not proved here.
+entry is allocated again only after it has left. Whether the retiring entry needs its update is
+property UpdateNeed, below, which task ``ftq`` does not prove.
 
 The proof assumes the port rules that the prediction pipeline, predecode and the back end keep:
 
@@ -863,6 +864,56 @@ retirement of a replayed block, a back-end and a decode redirect in one cycle, a
 flush, a kill, and a response in a retirement cycle, which shows that the assumptions leave them
 open. The checker also runs as concurrent SVA in ``make test-unit-ftq`` with 32 entries and in
 every top-level test.
+
+Property UpdateNeed states that a retirement gives a commit update exactly when its entry needs
+one, by the rules of Training and of Metadata and the commit update in the microarchitecture
+document. For each entry the checker records the slots, length and indirect-table read bit of the
+final write, sets the length to the cut of every back-end or decode redirect of the block, and
+notes the conditional slots whose outcome a resolution or back-end redirect gave, the branch that
+the last back-end redirect cut the block at, and the last indirect target that a resolution or
+back-end redirect gave. The retiring entry needs an update when one of these holds:
+
+* a conditional slot below the final length has an outcome;
+* the cut branch was taken, matches no slot of its position and kind, and starts below the final
+  length;
+* the indirect target given for a slot below the final length differs from that slot's target;
+* an indirect target was given, or the cut branch is an indirect jump or call, and the indirect
+  tables were read for the block.
+
+Task ``ftq_need`` checks UpdateNeed on every trace of 10 cycles from reset with ``abc bmc3``, so
+the proof is bounded. A retirement can come in cycle 4 at the earliest, so the task covers the
+retirements in cycles 4 to 9 of a trace. It reads the checker and harness with
+``OL_FORMAL_NEED`` defined, which adds these port rules to the assumptions above:
+
+* a resolution names a final block in flight whose response was taken, and never in the cycle
+  in which the last instruction of its block commits or in the cycle before;
+* a redirect names an instruction that starts inside its block as cut so far, and a block that a
+  redirect has cut is never cut past that cut again;
+* a later back-end redirect of a block names the same instruction with the same kind and size,
+  or an older instruction that ends at or before it;
+* no decode redirect names a block that the back end has redirected;
+* every target (redirect, resolution and final slot) has zero above its two low bits, because
+  the need rule only compares targets for equality.
+
+Three bounded runs with fewer of these rules failed, each on a trace that the back end and
+predecode of the interface specification cannot produce: a resolution in the cycle in which the
+last instruction of its block committed, two back-end redirects that gave one instruction two
+different kinds, and a decode redirect that lengthened a block that a back-end redirect had cut.
+In the second trace the branch row of ``ol_ftq``, which holds both the cut branch and a redirected
+indirect target of the block, held the later redirect while the entry still took its indirect
+target from that row. The RTL is unchanged. Runs by hand with the same assumptions reached, in
+cycle 5, a retirement for each of the four reasons above and one that needs no update.
+
+UpdateNeed is not proved by induction. At retirement ``ol_ftq`` reads the slots, the metadata,
+the cut branch and the indirect targets of the entry from register files in the cycle before, so
+an induction needs lemmas on the contents of those files and on their read ahead of the head, and
+these have not been written. A run of the task with ``abc pdr`` in place of ``abc bmc3``, before
+the targets were narrowed, gave no result within 7 minutes. The bounded check grows steeply with
+its depth. With the narrow targets a run by hand at a depth of 11 took 100 s on the loaded
+machine, against 30 to 45 s at a depth of 10, and before the targets were narrowed a depth of 10
+took 175 s. The depth is therefore held at 10, to keep ``make formal`` within about five minutes.
+UpdateNeed runs as a concurrent assertion in ``make test-unit-ftq`` with 32 entries and in every
+top-level test.
 
 Loop predictor records
 ^^^^^^^^^^^^^^^^^^^^^^
@@ -917,52 +968,93 @@ LanesHold              Lanes that decode does not take hold, unchanged, unless a
 FlushRemovesSuffix     A flush removes only the youngest instructions
 ====================== ======================================================================
 
-The checker runs as concurrent SVA in every top-level test (``make test-top-smoke``,
-``make test-top`` and the others built from ``dv/tb/top.mk``). Its formal proof is not part of
-``make formal``, because it has no result. ``dv/formal/ol_lpbuf.sby`` states it at 24 entries
-with a narrow payload type in place of the decode fields (the buffer reads only the block ID and
-offset and moves the rest whole), with the input lanes in program order from blocks in flight
-and lemmas that tie the checker's ring to ``head_q``, ``count_q``, ``shown_q``, ``entry_q``,
-``drop`` and ``drop_count`` of ``ol_lpbuf``. You run it with ``sby -f ol_lpbuf.sby ibuf`` in
-``dv/formal``. With flushes left free, no run finished the induction step, or a bounded check
-past cycle 3, within the time it was given (up to 300 seconds, with yices and boolector through
-``smtbmc``, ``abc bmc3`` and ``abc pdr``).
+The checker runs as concurrent SVA, with the full decode fields, in every top-level test
+(``make test-top-smoke``, ``make test-top`` and the others built from ``dv/tb/top.mk``).
+
+The proof (``dv/formal/ol_lpbuf.sby``, harness ``dv/formal/ol_lpbuf_formal.sv``) runs on
+``ol_lpbuf`` at its full size of 24 instructions, with two reductions of the data that it moves:
+
+* The instruction type is a proof type of block ID, offset and one payload bit. The buffer reads
+  only the block ID and offset of an instruction and moves the rest whole, so one bit is enough to
+  tell the instructions of two places apart.
+* The block IDs come from the proof package of the FTQ proof, so they have 3 bits instead of 6,
+  and the buffered instructions belong to at most 4 blocks in flight.
+
+The harness assumes these port rules:
+
+* a reset in the first cycle;
+* the input lanes are contiguous from lane 0, each lane follows the one before it in program
+  order, and lane 0 follows the youngest buffered instruction;
+* every input lane and every flush names a block in flight (its age from ``head_i`` is below the
+  number of FTQ entries);
+* ``head_i`` advances by at most one block per cycle and never past a block that still has an
+  instruction in the buffer.
+
+Decode backpressure, the flush cut and ``whole`` flag, the loop-buffer inputs, the enable and the
+clear are otherwise free. Task ``ibuf`` proves every property of the table above by induction of
+depth 1, which is complete. The induction rests on lemmas that tie the checker's ring to
+``head_q``, ``count_q``, ``entry_q``, ``drop`` and ``drop_count`` of ``ol_lpbuf``, keep
+``shown_q`` at 4 or below, and keep the expected instructions in program order and in flight.
+Task ``ibuf_cover`` reaches, within 6 cycles of reset, a full buffer, a flush that removes part of
+the buffer and a transfer of four lanes, which shows that the assumptions leave them open.
+
+The proof was slow because of the width of its state, not because of a missing lemma. With 6-bit
+block IDs and a 4-bit payload, the 24 entries of the buffer and the 24 of the checker's ring held
+672 bits, and every lane check and lemma compares the two rings entry by entry. A bounded check
+from reset with ``smtbmc yices`` then spent about 85 seconds on cycle 2 alone, and earlier runs
+with yices and boolector through ``smtbmc``, ``abc bmc3`` and ``abc pdr`` finished neither the
+induction step nor a bounded check past cycle 3 within 300 seconds. With the two reductions, task
+``ibuf`` passes in 60 to 150 seconds with ``smtbmc bitwuzla`` on the loaded machine, and with
+``smtbmc yices`` its induction step did not finish within 400 seconds. The script runs the full ``opt`` and ``wreduce`` before the
+proof, because with ``opt -fast`` alone one run of the step passed the 300-second limit. A run by
+hand with the shipped 6-bit block IDs and the one-bit payload also passed by induction, in 309
+seconds, which is past the time limit of ``make formal``.
+
+Three faults were planted by hand in copies of ``rtl/ol_lpbuf.sv``, and none of them passes this
+harness. A flush that spares the first instruction behind the lanes decode takes, and a ready
+that admits a beat with room for 7 instructions only, each fail a bounded check of 8 cycles from
+reset. A ring index that wraps one entry late first shows after more than 8 cycles, and it fails
+the induction step of task ``ibuf``. These runs are not part of ``make formal``.
 
 Run times
 ^^^^^^^^^
 
-The tasks below ran in one ``make JOBS=2 formal`` (two tasks at a time), which took 258 s on a
-shared, heavily loaded machine. Times are wall-clock seconds of each task and vary with the load.
-The two loop record tasks were added later and were timed alone, one after the other, with
+The tasks below ran in one ``make formal JOBS=2`` (two tasks at a time), which took 267 s on a
+shared machine with a load average near 40 on its 8 cores. Times are wall-clock seconds of each
+task and vary with the load. ``make formal`` starts ``ibuf``, ``tage`` and ``ftq_need`` first,
+because they take longest. The two loop record tasks were timed alone, one after the other, with
 ``make formal-task/ol_loop/slot_free`` and ``make formal-task/ol_loop/slot_free_cover`` at a load
-average near 30 on the 8-core machine. They took 27 s and 45 s of processor time.
+average near 30, and took 27 s and 45 s of processor time.
 
 =================== ========================================= ============================== ====== =====
 Task                Properties                                Method                         Result Time
 =================== ========================================= ============================== ====== =====
-``rules``           Update queue: Need                        Induction of depth 1, complete Pass   14 s
-``queue``           Update queue: Drops, Contexts             Induction of depth 4, complete Pass   30 s
-``btb``             Update queue: per-array properties        Induction of depth 4, complete Pass   19 s
-``bim``             Update queue: per-array properties        Induction of depth 4, complete Pass   18 s
-``sc``              Update queue: per-array properties        Induction of depth 4, complete Pass   14 s
-``tage``            Update queue: per-array properties, Aging Induction of depth 4, complete Pass   44 s
-``itt``             Update queue: per-array properties        Induction of depth 4, complete Pass   22 s
-``ftq``             FTQ: every property                       Induction of depth 2, complete Pass   27 s
-``ftq_cover``       FTQ: cover points                         Cover, 7 cycles from reset     Pass   167 s
+``rules``           Update queue: Need                        Induction of depth 1, complete Pass   11 s
+``queue``           Update queue: Drops, Contexts             Induction of depth 4, complete Pass   17 s
+``btb``             Update queue: per-array properties        Induction of depth 4, complete Pass   13 s
+``bim``             Update queue: per-array properties        Induction of depth 4, complete Pass   13 s
+``sc``              Update queue: per-array properties        Induction of depth 4, complete Pass   13 s
+``tage``            Update queue: per-array properties, Aging Induction of depth 4, complete Pass   34 s
+``itt``             Update queue: per-array properties        Induction of depth 4, complete Pass   14 s
+``ftq``             FTQ: every property but UpdateNeed        Induction of depth 2, complete Pass   13 s
+``ftq_cover``       FTQ: cover points                         Cover, 7 cycles from reset     Pass   51 s
+``ftq_need``        FTQ: UpdateNeed                           Bounded, 10 cycles from reset  Pass   45 s
+``ibuf``            Instruction buffer: every property        Induction of depth 1, complete Pass   123 s
+``ibuf_cover``      Instruction buffer: cover points          Cover, 6 cycles from reset     Pass   8 s
 ``slot_free``       Loop records: ``S3SlotFree_A``, lemmas    Induction of depth 1, complete Pass   127 s
 ``slot_free_cover`` Loop records: cover points                Cover, 8 cycles from reset     Pass   147 s
-``progress_btb``    Progress of one array or table            Bounded, 28 cycles from reset  Pass   18 s
-``progress_bim``    Progress of one array or table            Bounded, 28 cycles from reset  Pass   13 s
-``progress_sc``     Progress of one array or table            Bounded, 28 cycles from reset  Pass   12 s
+``progress_btb``    Progress of one array or table            Bounded, 28 cycles from reset  Pass   21 s
+``progress_bim``    Progress of one array or table            Bounded, 28 cycles from reset  Pass   16 s
+``progress_sc``     Progress of one array or table            Bounded, 28 cycles from reset  Pass   14 s
 ``progress_tage0``  Progress of one array or table            Bounded, 28 cycles from reset  Pass   14 s
-``progress_tage1``  Progress of one array or table            Bounded, 28 cycles from reset  Pass   16 s
-``progress_tage2``  Progress of one array or table            Bounded, 28 cycles from reset  Pass   18 s
-``progress_tage3``  Progress of one array or table            Bounded, 28 cycles from reset  Pass   11 s
-``progress_tage4``  Progress of one array or table            Bounded, 28 cycles from reset  Pass   10 s
-``progress_tage5``  Progress of one array or table            Bounded, 28 cycles from reset  Pass   10 s
-``progress_itt0``   Progress of one array or table            Bounded, 28 cycles from reset  Pass   10 s
-``progress_itt1``   Progress of one array or table            Bounded, 28 cycles from reset  Pass   9 s
-``progress_itt2``   Progress of one array or table            Bounded, 28 cycles from reset  Pass   9 s
+``progress_tage1``  Progress of one array or table            Bounded, 28 cycles from reset  Pass   12 s
+``progress_tage2``  Progress of one array or table            Bounded, 28 cycles from reset  Pass   14 s
+``progress_tage3``  Progress of one array or table            Bounded, 28 cycles from reset  Pass   17 s
+``progress_tage4``  Progress of one array or table            Bounded, 28 cycles from reset  Pass   16 s
+``progress_tage5``  Progress of one array or table            Bounded, 28 cycles from reset  Pass   13 s
+``progress_itt0``   Progress of one array or table            Bounded, 28 cycles from reset  Pass   13 s
+``progress_itt1``   Progress of one array or table            Bounded, 28 cycles from reset  Pass   14 s
+``progress_itt2``   Progress of one array or table            Bounded, 28 cycles from reset  Pass   12 s
 =================== ========================================= ============================== ====== =====
 
 Coverage

@@ -2,24 +2,28 @@
 
 [tasks]
 ibuf
+ibuf_cover
 
 [options]
-mode prove
-depth 1
+ibuf: mode prove
+ibuf: depth 1
+ibuf_cover: mode cover
+ibuf_cover: depth 6
 timeout 300
 
 [engines]
-smtbmc boolector
+smtbmc bitwuzla
 
 [script]
 read_slang -D FORMAL -D SYNTHESIS ol_pkg.sv ol_lpbuf.sv ol_lpbuf_checker.sv ol_lpbuf_formal.sv --top ol_lpbuf_formal
 prep -flatten -top ol_lpbuf_formal
 memory_map
-opt -fast
+opt
+wreduce
 opt_clean
 
 [files]
-../../rtl/ol_pkg.sv
+ol_pkg.sv ${OL_FORMAL_FTQ_PKG}
 ../../rtl/ol_lpbuf.sv
 ol_lpbuf_checker.sv
 ol_lpbuf_formal.sv
