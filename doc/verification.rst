@@ -676,7 +676,7 @@ Formal proofs
 bound, the FTQ, the instruction buffer and the loop predictor records, ``FORMAL_JOBS`` at a
 time (``JOBS`` by default), and writes one row per task to ``build/formal/summary.txt``. A task
 fails when it finds a counterexample, leaves a cover point
-unreached, times out after 300 seconds or ends undecided, and ``make formal`` then fails. Each
+unreached, times out (after 300 seconds, or 900 for the instruction buffer tasks) or ends undecided, and ``make formal`` then fails. Each
 checker states its properties twice: as immediate assertions or clocked assertions of one
 expression, which Yosys reads, and as concurrent SVA, which Verilator runs in the unit or
 top-level test named below.
@@ -1019,42 +1019,40 @@ the induction step of task ``ibuf``. These runs are not part of ``make formal``.
 Run times
 ^^^^^^^^^
 
-The tasks below ran in one ``make formal JOBS=2`` (two tasks at a time), which took 267 s on a
-shared machine with a load average near 40 on its 8 cores. Times are wall-clock seconds of each
-task and vary with the load. ``make formal`` starts ``ibuf``, ``tage`` and ``ftq_need`` first,
-because they take longest. The two loop record tasks were timed alone, one after the other, with
-``make formal-task/ol_loop/slot_free`` and ``make formal-task/ol_loop/slot_free_cover`` at a load
-average near 30, and took 27 s and 45 s of processor time.
+The tasks below ran in one ``make formal JOBS=3`` (three tasks at a time), which took 394 s on
+a shared machine with a load average near 40 on its 8 cores. Times are wall-clock seconds of each
+task and vary with the load. ``make formal`` starts ``ibuf``, the loop record tasks, ``tage`` and
+``ftq_need`` first, because they take longest.
 
 =================== ========================================= ============================== ====== =====
 Task                Properties                                Method                         Result Time
 =================== ========================================= ============================== ====== =====
-``rules``           Update queue: Need                        Induction of depth 1, complete Pass   11 s
-``queue``           Update queue: Drops, Contexts             Induction of depth 4, complete Pass   17 s
-``btb``             Update queue: per-array properties        Induction of depth 4, complete Pass   13 s
-``bim``             Update queue: per-array properties        Induction of depth 4, complete Pass   13 s
-``sc``              Update queue: per-array properties        Induction of depth 4, complete Pass   13 s
-``tage``            Update queue: per-array properties, Aging Induction of depth 4, complete Pass   34 s
-``itt``             Update queue: per-array properties        Induction of depth 4, complete Pass   14 s
-``ftq``             FTQ: every property but UpdateNeed        Induction of depth 2, complete Pass   13 s
-``ftq_cover``       FTQ: cover points                         Cover, 7 cycles from reset     Pass   51 s
-``ftq_need``        FTQ: UpdateNeed                           Bounded, 10 cycles from reset  Pass   45 s
-``ibuf``            Instruction buffer: every property        Induction of depth 1, complete Pass   123 s
-``ibuf_cover``      Instruction buffer: cover points          Cover, 6 cycles from reset     Pass   8 s
-``slot_free``       Loop records: ``S3SlotFree_A``, lemmas    Induction of depth 1, complete Pass   127 s
-``slot_free_cover`` Loop records: cover points                Cover, 8 cycles from reset     Pass   147 s
-``progress_btb``    Progress of one array or table            Bounded, 28 cycles from reset  Pass   21 s
-``progress_bim``    Progress of one array or table            Bounded, 28 cycles from reset  Pass   16 s
-``progress_sc``     Progress of one array or table            Bounded, 28 cycles from reset  Pass   14 s
-``progress_tage0``  Progress of one array or table            Bounded, 28 cycles from reset  Pass   14 s
-``progress_tage1``  Progress of one array or table            Bounded, 28 cycles from reset  Pass   12 s
-``progress_tage2``  Progress of one array or table            Bounded, 28 cycles from reset  Pass   14 s
-``progress_tage3``  Progress of one array or table            Bounded, 28 cycles from reset  Pass   17 s
-``progress_tage4``  Progress of one array or table            Bounded, 28 cycles from reset  Pass   16 s
-``progress_tage5``  Progress of one array or table            Bounded, 28 cycles from reset  Pass   13 s
-``progress_itt0``   Progress of one array or table            Bounded, 28 cycles from reset  Pass   13 s
-``progress_itt1``   Progress of one array or table            Bounded, 28 cycles from reset  Pass   14 s
-``progress_itt2``   Progress of one array or table            Bounded, 28 cycles from reset  Pass   12 s
+``rules``           Update queue: Need                        Induction of depth 1, complete Pass   22 s
+``queue``           Update queue: Drops, Contexts             Induction of depth 4, complete Pass   35 s
+``btb``             Update queue: per-array properties        Induction of depth 4, complete Pass   22 s
+``bim``             Update queue: per-array properties        Induction of depth 4, complete Pass   24 s
+``sc``              Update queue: per-array properties        Induction of depth 4, complete Pass   21 s
+``tage``            Update queue: per-array properties, Aging Induction of depth 4, complete Pass   68 s
+``itt``             Update queue: per-array properties        Induction of depth 4, complete Pass   30 s
+``ftq``             FTQ: every property but UpdateNeed        Induction of depth 2, complete Pass   27 s
+``ftq_cover``       FTQ: cover points                         Cover, 7 cycles from reset     Pass   75 s
+``ftq_need``        FTQ: UpdateNeed                           Bounded, 10 cycles from reset  Pass   113 s
+``ibuf``            Instruction buffer: every property        Induction of depth 1, complete Pass   271 s
+``ibuf_cover``      Instruction buffer: cover points          Cover, 6 cycles from reset     Pass   12 s
+``slot_free``       Loop records: ``S3SlotFree_A``, lemmas    Induction of depth 1, complete Pass   75 s
+``slot_free_cover`` Loop records: cover points                Cover, 8 cycles from reset     Pass   110 s
+``progress_btb``    Progress of one array or table            Bounded, 28 cycles from reset  Pass   39 s
+``progress_bim``    Progress of one array or table            Bounded, 28 cycles from reset  Pass   21 s
+``progress_sc``     Progress of one array or table            Bounded, 28 cycles from reset  Pass   20 s
+``progress_tage0``  Progress of one array or table            Bounded, 28 cycles from reset  Pass   22 s
+``progress_tage1``  Progress of one array or table            Bounded, 28 cycles from reset  Pass   20 s
+``progress_tage2``  Progress of one array or table            Bounded, 28 cycles from reset  Pass   20 s
+``progress_tage3``  Progress of one array or table            Bounded, 28 cycles from reset  Pass   21 s
+``progress_tage4``  Progress of one array or table            Bounded, 28 cycles from reset  Pass   18 s
+``progress_tage5``  Progress of one array or table            Bounded, 28 cycles from reset  Pass   21 s
+``progress_itt0``   Progress of one array or table            Bounded, 28 cycles from reset  Pass   22 s
+``progress_itt1``   Progress of one array or table            Bounded, 28 cycles from reset  Pass   21 s
+``progress_itt2``   Progress of one array or table            Bounded, 28 cycles from reset  Pass   18 s
 =================== ========================================= ============================== ====== =====
 
 Coverage

@@ -9,7 +9,8 @@ ibuf: mode prove
 ibuf: depth 1
 ibuf_cover: mode cover
 ibuf_cover: depth 6
-timeout 300
+# Allow 900 s, because the induction took 60 to 271 s on a loaded machine
+timeout 900
 
 [engines]
 smtbmc bitwuzla
