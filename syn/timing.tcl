@@ -66,6 +66,30 @@ proc print_paths {out title paths} {
   }
 }
 
+# List failing hold endpoints by unit, and how many of them are macro pins
+# Before clock tree synthesis a register that drives a macro pin straight has less clock-to-output
+# delay than the macro's flat hold time, so these endpoints are counted apart.
+proc print_hold_failures {out paths} {
+  set by_unit {}
+  foreach path $paths {
+    lassign $path slack from to
+    set unit [unit_of $to]
+    set macro_pin [expr {[llength [get_cells -quiet -of_objects [get_pins -quiet $to] \
+      -filter is_memory]] > 0}]
+    dict incr by_unit $unit
+    dict incr by_unit $unit,macro $macro_pin
+    if {![dict exists $by_unit $unit,worst]} {
+      dict set by_unit $unit,worst $slack
+    }
+  }
+  puts $out ""
+  puts $out [format "  Failing hold endpoints by unit, %d in all" [llength $paths]]
+  foreach unit [lsort [lsearch -all -inline -not [dict keys $by_unit] *,*]] {
+    puts $out [format "  %-10s %6d endpoints, %6d on macro pins, worst %8.1f ps" $unit \
+      [dict get $by_unit $unit] [dict get $by_unit $unit,macro] [dict get $by_unit $unit,worst]]
+  }
+}
+
 # Collect the register and macro pins for paths inside the design
 set memories [get_cells -hierarchical -filter is_memory]
 set launch_pins [concat [all_registers -clock_pins] \
@@ -81,6 +105,7 @@ foreach corner $corners {
   set internal [path_list $path_count -path_delay max -corner $corner -from $launch_pins \
     -to $capture_pins]
   set hold [path_list 1 -path_delay min -corner $corner]
+  set failing_hold [path_list 50000 -path_delay min -corner $corner -slack_max 0]
   if {[llength $setup] == 0 || [llength $internal] == 0 || [llength $hold] == 0} {
     error "no constrained path found at corner $corner"
   }
@@ -112,6 +137,9 @@ foreach corner $corners {
       puts $out [format "  %-10s %6d endpoints, worst %8.1f ps" $unit [dict get $by_unit $unit] \
         [dict get $by_unit $unit,worst]]
     }
+  }
+  if {[llength $failing_hold] > 0} {
+    print_hold_failures $out $failing_hold
   }
   puts "timing: $corner worst setup slack [format %.1f $worst_setup] ps"
   if {$worst_setup < 0 || $worst_hold < 0} {
