@@ -250,19 +250,15 @@ the BTB's read ports of its valid and pseudo-LRU state and expanding only the hi
 loop-record restore that needs no search of the surviving records. The per-unit layout budgets of
 `make budgets` replace the blanket port delays for `make pnr`.
 
-`make synth` of the whole design at the start of this work gave 473,049 standard cells and 54
-macros, a worst setup slack of 15.0 ps with no failing endpoint at WC and a worst hold slack of
--1.6 ps at BC (known issues), in 4,613 s. The same run with the earlier timing structure of the
-prediction pipeline (earlier override decisions, return-stack restore ahead of the flush select,
-split event counters), before the other changes of this revision, gave 470,597 cells, 370.1 ps of
-setup slack between registers and macros and three failing endpoints at WC, by up to -47.0 ps, on
-a CSR counter read into `ol_ctl`, which was then changed (known issues). The run with the
-register-file storage of `ol_ftq` and `ol_update` but without that timing structure gave 398,725
-standard cells and 80 macros (16% fewer cells), and 3,043 failing endpoints at WC, by up to
--136.7 ps, on paths from the S4 override compare through the flush into the micro-BTB (2,883
-endpoints), the return stack (85), the loop records (58), the event counters (14) and the loop
-storage (3), with -1.9 ps of hold at BC, in 5,286 s. This revision as a whole, with both, has not
-been through `make synth`.
+`make synth` of the whole design (revision `88156d6`, the RTL of this release but for the
+changes listed below it) gives 382,154 standard cells and 80 macros, against 473,049 cells and 54
+macros at the start of this work (19% fewer cells). At WC the worst setup slack is 259.5 ps with
+no failing endpoint, on a CSR counter read of `ol_ctl`, then 278.0 ps from the registered back-end
+redirect into the return-stack view. At BC the worst hold slack is -1.9 ps, on 380 endpoints, every
+one an input pin of an FTQ register file driven straight by a register (known issues). The run took 5,838 s on a loaded machine. Two earlier runs measured the parts of this
+work alone: the earlier override decisions and return-stack restore gave 470,597 cells and three
+failing CSR read endpoints of `ol_ctl` at -47.0 ps, and the register-file storage alone gave 398,725
+cells and 3,043 failing endpoints by up to -136.7 ps on paths from the old S4 override compare.
 
 ## Known issues
 
@@ -296,23 +292,18 @@ been through `make synth`.
   taken inside a replayed block reaches the BTB only after the lock ends.
 - The reference model takes the update queue's drop decisions from the trace instead of making
   them, so the drop rule is checked by `make formal` and `make test-unit-update` only.
-- This revision has not been through `make synth` of the whole design, so its timing and cell
-  count are not measured. The whole-design runs of its parts are those above: the timing structure
-  alone left three CSR read endpoints of `ol_ctl` at -47.0 ps before the counter read was changed
-  (the changed read was timed only by `make synth-units`, `ol_ctl` 580.6 ps on all paths), and the
-  register-file storage alone left 3,043 endpoints failing by up to -136.7 ps on paths that start
-  at the S4 override compare, which the timing structure replaces with a decision from registered
-  inputs. Whether the two together meet the clock is not known.
-- Hold at BC before clock tree synthesis fails by 1.6 ps in `make synth`, on a register that drives
-  a macro's write data with no logic between. The macro models give a flat 50 ps hold time
-  against a register's 48.4 ps clock-to-output delay with ideal clocks. No delay is added in the
-  RTL, because the margin depends on the clock arrival that clock tree synthesis gives the macro,
-  and the flow's hold repair after clock tree synthesis is expected to fix it. The new register
-  files add more such pins, and `make synth-units` shows 5.0 ps of hold slack in `ol_update`.
+- Timing closure of the whole design is met for setup and missed for hold, after two attempts.
+  `make synth` meets setup at WC with 259.5 ps to spare and misses hold at BC by 1.9 ps before
+  clock tree synthesis, on 380 endpoints, all in `ol_ftq`: each is an input pin of a register file, driven
+  straight by a register (the worst is a write address from the back-end resolution register). The macro models give a flat 50 ps hold time against the register's 48.1 ps
+  clock-to-output delay with ideal clocks. No delay is added in the RTL, because the margin depends
+  on the clock arrival that clock tree synthesis gives the macro, so the hold of these pins is left
+  to the flow's hold repair after clock tree synthesis, which `make pnr` checks. `make synth-units`
+  shows 5.0 ps of hold slack in `ol_update` for the same kind of pin.
 - `make synth-units` fails unit port-to-port paths at WC in two units: `ol_ftq` by -464.5 ps from the
   back-end ports through the redirect flush adder to the flush output, and `ol_btb` by -220.6 ps
   from `rd_pc_i` to `read_count_o`. Both come from the 750 ps port delays on both ends of a unit
-  run. In the whole-design run at the start of this work no endpoint on these paths failed.
+  run. No endpoint on these paths fails in `make synth` of the whole design.
 - `make pnr` does not pass. No unit has met every check yet and the top has not been laid out.
   `ol_ittage` routed with no unrouted net and no routing violation, but misses setup by -442.1 ps
   at WC on paths that pass straight through the unit under the first budget rule (+294.5 ps setup
