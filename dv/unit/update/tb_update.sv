@@ -212,6 +212,9 @@ module tb_update;
   int writes_seen[Arrays];
   int silent_seen[Arrays];
   int aging_seen;
+  bit flush_watch;
+  int tage_writes_after_flush;
+  int aging_after_flush;
   int drops_seen;
   int holds_seen;
 
@@ -681,6 +684,10 @@ module tb_update;
         automatic bit write = tage_req[t].valid && tage_rsp[t].gnt && tage_req[t].write;
         automatic int row;
         automatic tage_line_t expected;
+        if (write && flush_watch) begin
+          tage_writes_after_flush++;
+          aging_after_flush += int'(tage_req[t].aging);
+        end
         if (write && tage_req[t].aging) begin
           row = int'(tage_req[t].row);
           expected = tage_mem[t][row];
@@ -1178,6 +1185,139 @@ module tb_update;
           ));
   endtask
 
+  // Refill the tagged tables with u of at least min_u in every entry, so that no row of a pass
+  // is silent. Call it only with the queue empty and no pass running, because the engine would
+  // otherwise hold copies of the old rows.
+  task automatic fill_tage(int min_u);
+    for (int t = 0; t < TageTables; t++) begin
+      for (int r = 0; r < TageRowsTb; r++) begin
+        for (int s = 0; s < 2; s++) begin
+          tage_mem[t][r][s] = '{
+              tag: tage_tag_pool[t][$urandom_range(PoolTags-1)],
+              ctr: 3'($urandom_range(7)),
+              u: 2'($urandom_range(3, min_u))
+          };
+        end
+      end
+    end
+  endtask
+
+  // A tagged-table flush while an aging pass runs must end the pass. Each round starts a pass
+  // from reset, lets it write some rows, then discards and sweeps the tables as a FLUSH command
+  // does. After the sweep no tagged-table row may be written at all, because no update is
+  // queued and the aging count is clear, so a row written back from before the flush shows as a
+  // write, and every row must read as swept.
+  task automatic phase_aging_flush();
+    ol_update_t upd;
+    int rounds_hit;
+    $display("phase: tagged-table flush in the middle of an aging pass");
+    rounds_hit = 0;
+    for (int round = 0; round < 4; round++) begin
+      automatic int wraps_before;
+      automatic int aging_before;
+      automatic int target;
+      automatic int cycles;
+      automatic int mid_pass;
+      automatic int rows_dirty;
+
+      // Start from reset with every entry useful
+      @(negedge clk);
+      idle_inputs();
+      rst_n = 1'b0;
+      repeat (3) @(negedge clk);
+      fill_tage(2);
+      rst_n = 1'b1;
+      pred_pct = 40 + 15 * round;
+
+      // Wrap the aging count with updates whose slots find no table to allocate in
+      wraps_before = aging_wraps;
+      cycles = 0;
+      while (aging_wraps == wraps_before && cycles < 4000) begin
+        @(negedge clk);
+        idle_inputs();
+        upd = random_update(UPD_COMMIT);
+        upd.new_valid = 1'b0;
+        upd.ind_valid = 1'b0;
+        upd.meta.sc.used = '0;
+        upd.cond_valid = 2'b11;
+        upd.meta.tage_read = 1'b1;
+        upd.meta.tage.hit = '0;
+        upd.meta.bim_pred = ~upd.cond_taken;
+        for (int t = 0; t < TageTables; t++) begin
+          upd.meta.tage.u[0][t] = 2'd1 + 2'($urandom_range(2));
+          upd.meta.tage.u[1][t] = 2'd1 + 2'($urandom_range(2));
+        end
+        commit_valid = 1'b1;
+        commit_upd   = upd;
+        @(negedge clk);
+        idle_inputs();
+        cycles += 2;
+      end
+      check(aging_wraps > wraps_before, $sformatf(
+            "aging flush round %0d: aging count wrapped", round));
+
+      // Let the pass write a random number of rows, far fewer than the 3,072 of a whole pass
+      aging_before = aging_seen;
+      target = $urandom_range(100, 20);
+      cycles = 0;
+      while (aging_seen - aging_before < target && cycles < 20000) begin
+        @(negedge clk);
+        cycles++;
+      end
+      mid_pass = aging_seen - aging_before;
+      $display(
+          "aging flush round %0d: pass started, %0d aging writes before the flush in cycle %0d",
+          round, mid_pass, $time / 10);
+      check(mid_pass >= target, $sformatf("aging flush round %0d: an aging pass ran", round));
+      check(mid_pass < TageTables * TageRowsTb, $sformatf(
+            "aging flush round %0d: the flush meets a running pass", round));
+      rounds_hit += int'(mid_pass >= target);
+
+      // Discard the queued tagged-table work, then sweep both halves of every table
+      @(negedge clk);
+      discard.tage = 1'b1;
+      for (int r = 0; r < SramRows; r++) begin
+        @(negedge clk);
+        idle_inputs();
+        sweep.valid = 1'b1;
+        sweep.mask.tage = 1'b1;
+        sweep.row = sram_row_t'(r);
+        if (r == 0) begin
+          flush_watch = 1'b1;
+          tage_writes_after_flush = 0;
+          aging_after_flush = 0;
+        end
+      end
+      @(negedge clk);
+      idle_inputs();
+
+      // Give a pass that survived the flush time to show itself
+      repeat (4000) @(negedge clk);
+      flush_watch = 1'b0;
+      rows_dirty  = 0;
+      for (int t = 0; t < TageTables; t++) begin
+        for (int r = 0; r < TageRowsTb; r++) begin
+          for (int s = 0; s < 2; s++) begin
+            rows_dirty += int'(tage_mem[t][r][s] != '{tag: '0, ctr: 3'd3, u: '0});
+          end
+        end
+      end
+      $display(
+          "aging flush round %0d: %0d tagged-table writes (%0d aging) after the flush, %0d entries not clear",
+          round, tage_writes_after_flush, aging_after_flush, rows_dirty);
+      check(tage_writes_after_flush == 0, $sformatf(
+            "aging flush round %0d: no tagged-table write after the flush", round));
+      check(rows_dirty == 0, $sformatf(
+            "aging flush round %0d: every tagged-table entry reads as swept", round));
+    end
+    check(rounds_hit == 4, $sformatf("%0d of 4 flushes met a running aging pass", rounds_hit));
+
+    // Give the later phases tables with useful entries again
+    drain("aging flush");
+    fill_tage(0);
+    pred_pct = 30;
+  endtask
+
   task automatic phase_drops();
     int accepted;
     $display("phase: drops at a full queue");
@@ -1346,6 +1486,9 @@ module tb_update;
     passed = 0;
     failed = 0;
     aging_seen = 0;
+    flush_watch = 1'b0;
+    tage_writes_after_flush = 0;
+    aging_after_flush = 0;
     drops_seen = 0;
     holds_seen = 0;
     region_next = 0;
@@ -1390,6 +1533,7 @@ module tb_update;
     phase_directed_bim();
     phase_directed_tage();
     phase_aging();
+    phase_aging_flush();
     phase_drops();
     phase_deep_lists();
     phase_starve();
