@@ -675,8 +675,9 @@ record write does.
 
 At S3, the count ``spec`` of the matched entry is read as it stands at the start of the S3 cycle.
 The loop direction is ``!dir`` when ``spec`` equals ``trip``, else ``dir``. When the entry is
-confident and ``CTRL.LOOP`` is set, the loop direction replaces the TAGE direction of the slot (loop
-``used``).
+confident, the loop direction replaces the TAGE direction of the slot (loop ``used``). The block
+has a match only when ``CTRL.LOOP`` was set in its S2 cycle, where the search is launched, so a
+``CTRL`` write accepted in that cycle or later does not change the block's loop direction.
 
 The record of a block is written at its S3 when its match slot is a valid ``BR_COND`` slot of the
 S3 description, and a block without such a match has no record. Let p be the slot's position and

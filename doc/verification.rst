@@ -193,10 +193,12 @@ whole                                        started inside the previous block's
 Writes queued when ``CTRL.BTB``,             Dropped when the bit clears, so none is written
 ``CTRL.TAGE``, ``CTRL.SC`` or                after the bit is set again
 ``CTRL.ITTAGE`` clears
-``CTRL`` bits of the predictor reads         Sampled in the cycle of the read (S1 for the
-                                             tagged tables, S2 for the loop table, corrector
-                                             and indirect tables), and ``CTRL.LOOP`` again at
-                                             S3 for the loop direction
+``CTRL`` bits of the predictor reads         Sampled in the cycle the read is launched (S1
+                                             for the bimodal and tagged tables and the BTB, S2
+                                             for the loop table, corrector, indirect tables
+                                             and the second BTB read of a way miss), and a
+                                             result is used at S3 or S4 whatever ``CTRL``
+                                             holds by then
 Aging count                                  Counted when the update reaches the queue, so the
                                              aging check allows a pass from then on
 Loop count restored by a flush in the retire The committed ``iter`` after that retire's

@@ -2152,9 +2152,11 @@ uint8_t OlModelImpl::s3_directions(const Block& block, Meta* meta) const {
     bool slot_dir = tage_dir;
     meta->tage_dir |= uint8_t(unsigned(tage_dir) << s);
     bool loop_used = false;
+    // A match exists only when CTRL.LOOP was set in the S2 cycle that launched the search, and
+    // a CTRL write accepted since does not take it back
     if (meta->loop.hit && meta->loop.slot == s) {
       const LoopEntry& entry = loop_.entry[meta->loop.idx];
-      if (entry.valid && entry.conf == 3 && (ctrl_ & kCtrlLoop)) {
+      if (entry.valid && entry.conf == 3) {
         slot_dir = loop_direction(entry, meta->loop.iter);
         loop_used = true;
         meta->loop.used = true;
