@@ -669,9 +669,11 @@ block of the youngest surviving block whose kept record names e, or else the com
 e. The counts of every entry are kept in flops and updated in the cycle of each record write, retire
 and flush. At a flush, an entry whose records the flush removes or rewrites takes the count before
 the oldest of those blocks, or the committed ``iter`` (after the training of a retire in the same
-cycle) when that record has no prior record left, so no surviving record is searched. A prior
-record that retires in the flush cycle is not left. A rewritten record that stays kept then sets its entry as any
-record write does.
+cycle) when that record has no prior record left, so no surviving record is searched. A retire is
+applied before a flush of the same cycle. A record whose block retires in the flush cycle is
+therefore no prior record, and an entry left with no surviving record takes its committed
+``iter`` after that retire's training, which is unchanged while ``CTRL.LOOP`` is clear. A
+rewritten record that stays kept then sets its entry as any record write does.
 
 At S3, the count ``spec`` of the matched entry is read as it stands at the start of the S3 cycle.
 The loop direction is ``!dir`` when ``spec`` equals ``trip``, else ``dir``. When the entry is

@@ -201,10 +201,6 @@ Writes queued when ``CTRL.BTB``,             Dropped when the bit clears, so non
                                              holds by then
 Aging count                                  Counted when the update reaches the queue, so the
                                              aging check allows a pass from then on
-Loop count restored by a flush in the retire The committed ``iter`` after that retire's
-cycle of the entry's older record            training, and unchanged from before the retire
-                                             while ``CTRL.LOOP`` is clear, because no record
-                                             of the entry survives the cycle
 Least recently used context ID               Use is the cycle an ID last became or stopped
                                              being the current context
 ============================================ ===================================================
