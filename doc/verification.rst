@@ -264,10 +264,16 @@ Test                          Purpose                                           
 ``indirect_dispatch``         Interpreter dispatch through twelve targets, with    Pass
                               indirect-table hits and the BTB fallback
 ``tage_aging``                Random branches with at least 1,024 tagged-table     Pass
-                              writes. The run makes no aging write, so no aging
-                              pass is reached
+                              writes. The run makes no aging write, so the aging
+                              pass is tested by ``test-unit-update`` below
 ``tage_flush_aging``          A ``TAGE`` flush right after an aging write, twice,  Known
                               so that the flush ends a running aging pass
+``test-unit-update``, aging   Four aging passes started from reset with every      Pass
+flush phase                   tagged entry useful, each ended by a discard and a
+                              256-row sweep of the tagged tables after 20 to 100
+                              aging writes. The phase fails unless the pass ran
+                              before the flush, and unless no tagged-table row is
+                              written after it and every entry reads as swept
 ``callret_s4``                Indirect call and return in one 32-byte window with  Pass
                               S4 overrides of the call target
 ``decode_last_parcel``        A partial-tag false hit that predicts a 16-bit jump  Pass
@@ -337,9 +343,10 @@ count of the next cycle, which the model compares in every cycle. A run needs at
 restores with ``CTRL.LOOP`` set and 5 with it clear (``min_restores_at_retire_set``,
 ``min_restores_at_retire_clear``). Seed 1 gives 394 and 54 and seed 2 gives 414 and 51. With the
 bit clear the restored count is the committed count, which the retire left untrained, in every
-restore of both seeds. A ``CTRL.LOOP`` clear accepted in the S2 cycle of a block with a confident
-entry would show the difference described below for ``lpbuf_loop_override``, and neither seed
-shows it.
+restore of both seeds. A ``CTRL.LOOP`` clear accepted in the S2 cycle of a block leaves that
+block's loop direction, because the bit is sampled when the search is launched. Seed 1 with
+``+irq_after_block=0`` meets such a write in the S2 cycle of block 21, which keeps loop ``used``
+in its final metadata, and the model agrees with the design through that run.
 
 The results are those of ``make test`` on the current sources. Six cases are listed as known
 issues, so ``test-top-directed`` reports them without failing. ``loop_trip`` on
@@ -348,15 +355,22 @@ predictor cannot follow. Since a closing block is not eligible while a back-end 
 pending, ``lpbuf_mid_redirect`` on ``qmac_short`` reaches 9 served locks where it needs 10, and
 ``lpbuf_fencei`` on ``lpfence`` sees no ``fence.i`` over a served replay, because each of its
 ``fence.i`` instructions follows a mispredicted branch of its own block. The same two tests pass
-on the full qmac and on fencelock. ``lpbuf_loop_override`` fails on lockloop_short and
-qmac_short where the ``CTRL`` write that clears ``CTRL.LOOP`` is accepted in the S2 cycle of a
-replayed block. The model reads ``CTRL.LOOP`` again at S3, so the block takes the TAGE direction,
-which a replayed block has not read, and is overridden to not taken. The design keeps the loop
-direction and makes no override. The same difference shows on a block that is not replayed as
-the loop ``used`` bit of its final metadata, for example on looprestore_short, seed 1, with
-``+irq_after_block=0``. ``tage_flush_aging`` fails because no aging write is made,
-neither on aging_short nor on the full aging (3,453,457 cycles), so the aging count never wraps
-in these runs. The ``perf`` figures are in the README.
+on the full qmac and on fencelock.
+
+``lpbuf_loop_override`` agrees with the model through the whole run on lockloop_short, seed 1,
+and overrides 12 replayed blocks, but no replayed block is decode-redirected where the test needs
+one. The loop of lockloop closes at parcels 14 and 15 of a full block, so an override that
+reverses the closing branch leaves the block's length, and the replayed block is still served.
+On qmac_short, seed 1, the model agrees with the design until an assertion of ``ol_ftq``
+(``ReplayMarkAlone_A``) fails in cycle 11619. The ``CTRL`` write 0x3EF is accepted in cycle 11617,
+the S2 cycle of replayed block 29, and ends the lock at the end of that cycle. In the model,
+block 29 keeps its loop direction, reaches S3 in cycle 11618 as an eligible closing block and arms
+the sequencer. Block 30, which S1 fired from the lock in cycle 11617, is the next block at S3, in
+cycle 11619, and is due to be marked as captured. Replayed blocks take part in runs like any other
+block, so the specification allows a replayed block in a capture, and the failure is counted as
+the design's. ``tage_flush_aging`` fails because no aging write is made, neither on aging_short nor
+on the full aging (3,453,457 cycles), so the aging count never wraps in these runs. The flush of a
+running pass is tested in ``test-unit-update`` instead. The ``perf`` figures are in the README.
 
 Loop buffer and lookup filtering
 --------------------------------
