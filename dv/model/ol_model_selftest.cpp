@@ -1693,7 +1693,8 @@ enum class LoopVariant {
   kTageOn,
   kFilterOff,
   kFlushed,
-  kEmptyFlush
+  kEmptyFlush,
+  kLoopOffInS2
 };
 
 // Block 0 misses the micro-BTB, its S3 overrides with the loop entry and arms the sequencer.
@@ -1864,6 +1865,19 @@ Script loop_buffer_scenario(LoopVariant variant) {
   s1(script, 11, 4, add(kLoop, 8), add(kLoop, 24), 0xE, 0x2A);
   final_pred(script, 14, 4, add(kLoop, 8));
   if (variant == LoopVariant::kBase) return script;
+
+  // Clearing CTRL.LOOP in cycle 8, the S2 cycle of block 2, leaves block 2 its loop direction
+  // at S3, because the bit is sampled when the search is launched. Block 3 is searched in cycle
+  // 9 with the bit clear, so it has no record and the count stays at block 2's.
+  if (variant == LoopVariant::kLoopOffInS2) {
+    Inputs& in8 = script[8].in;
+    in8.csr_fire = true;
+    in8.csr.write = true;
+    in8.csr.addr = 0x000;
+    in8.csr.wdata = kLoopCtrl & ~uint64_t(0x10);
+    for (uint64_t cycle = 11; cycle <= kLastCycle; cycle++) script[cycle].trace.loop_spec[0] = 3;
+    return script;
+  }
 
   // Resolve and retire blocks 0 to 2
   Inputs& in12 = script[12].in;
@@ -2410,6 +2424,23 @@ int loop_buffer_cases() {
       "scenario with CTRL.LOOP cleared while locked",
       [] { return loop_buffer_scenario(LoopVariant::kLoopOff); }, nullptr, loop_off_mutants, kLoop,
       kBlockChecks, preload_loop(4));
+
+  const std::vector<Mutant> loop_off_in_s2_mutants = {
+      {"override of a block whose S2 saw CTRL.LOOP set", 9,
+       [](Cycle& c) {
+         c.trace.flush = ol::Flush{};
+         c.trace.flush.valid = true;
+         c.trace.flush.src = ol::kSrcS3;
+         c.trace.flush.id = 2;
+         c.trace.flush.cut = 8;
+         c.trace.flush.next = add(kLoop, 8);
+         c.trace.flush.hist_cnt = 1;
+       }},
+  };
+  failures += run_mutants(
+      "scenario with CTRL.LOOP cleared in the S2 cycle of a replayed block",
+      [] { return loop_buffer_scenario(LoopVariant::kLoopOffInS2); }, nullptr,
+      loop_off_in_s2_mutants, kLoop, kBlockChecks, preload_loop());
 
   const std::vector<Mutant> unlocked_mutants = {
       {"replay after CTRL.LPBUF was cleared", 8,
