@@ -1219,6 +1219,7 @@ module tb_update;
       automatic int cycles;
       automatic int mid_pass;
       automatic int rows_dirty;
+      automatic int rows_left;
 
       // Start from reset with every entry useful
       @(negedge clk);
@@ -1264,13 +1265,20 @@ module tb_update;
         @(negedge clk);
         cycles++;
       end
-      mid_pass = aging_seen - aging_before;
+      // Count the rows that the pass has still to age
+      mid_pass  = aging_seen - aging_before;
+      rows_left = 0;
+      for (int t = 0; t < TageTables; t++) begin
+        for (int r = last_aging_row[t] + 1; r < TageRowsTb; r++) begin
+          rows_left += int'(tage_mem[t][r][0].u != 0 || tage_mem[t][r][1].u != 0);
+        end
+      end
       $display(
-          "aging flush round %0d: pass started, %0d aging writes before the flush in cycle %0d",
-          round, mid_pass, $time / 10);
+          "aging flush round %0d: pass started, %0d aging writes and %0d rows left at the flush in cycle %0d",
+          round, mid_pass, rows_left, $time / 10);
       check(mid_pass >= target, $sformatf("aging flush round %0d: an aging pass ran", round));
-      check(mid_pass < TageTables * TageRowsTb, $sformatf(
-            "aging flush round %0d: the flush meets a running pass", round));
+      check(rows_left > 0, $sformatf("aging flush round %0d: the flush meets a running pass", round
+            ));
       rounds_hit += int'(mid_pass >= target);
 
       // Discard the queued tagged-table work, then sweep both halves of every table
