@@ -271,9 +271,11 @@ Test                          Purpose                                           
 ``test-unit-update``, aging   Four aging passes started from reset with every      Pass
 flush phase                   tagged entry useful, each ended by a discard and a
                               256-row sweep of the tagged tables after 20 to 100
-                              aging writes. The phase fails unless the pass ran
-                              before the flush, and unless no tagged-table row is
-                              written after it and every entry reads as swept
+                              aging writes (59, 28, 71 and 37, with 2,967 to
+                              3,010 rows left). The phase fails unless the pass
+                              ran and had rows left at the flush, and unless no
+                              tagged-table row is written after it and every
+                              entry reads as swept
 ``callret_s4``                Indirect call and return in one 32-byte window with  Pass
                               S4 overrides of the call target
 ``decode_last_parcel``        A partial-tag false hit that predicts a 16-bit jump  Pass
