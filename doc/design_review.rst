@@ -95,7 +95,7 @@ events it must reach (in brackets), and a row whose case no test reaches says so
    * - T4. The aging pass writes back a row captured before a tagged-table flush and undoes the flush.
      - Medium
      - A tagged-table sweep ends the aging pass and clears the aging count.
-     - No covering test. ``test-unit-update`` never sweeps the tagged tables, and no top-level run reaches an aging pass (``tage_aging`` on aging_short and ``tage_flush_aging`` on aging make no aging write), so ``tage_flush_aging`` fails as a known issue
+     - The aging flush phase of ``test-unit-update`` (four rounds, each with 28 to 71 aging writes before a tagged-table sweep, and no tagged write and no uncleared entry after it). No top-level run reaches an aging pass (``tage_aging`` on aging_short and ``tage_flush_aging`` on aging make no aging write), so ``tage_flush_aging`` fails as a known issue
    * - T5. A prediction read returns a row in the cycle a training write changes it, and a younger update that captures it writes the old value back.
      - Medium
      - A row returned in the cycle of a write to it is patched with the written data.
@@ -160,7 +160,7 @@ these.
    * - L3. Two runs of one inner loop, the first shorter than the trip count. Its mispredicted exit retires while the second run is locked, which sets ``trip`` with confidence 0, or invalidates the entry under the new rule when the short run had zero iterations. The next replayed closing block finds the entry not confident at S3, takes TAGE direction 0 and is overridden to not taken. It keeps its replayed mark and sent no fetch request, but its new length runs past the closing branch, where the loop buffer holds no instruction, and its direction is not the one the arrays would give. Clearing ``CTRL.LOOP`` or a ``LOOP`` flush while locked leads to the same override.
      - High
      - A replayed block is served only when its final length equals that of its captured block. When an S3 override reverses its closing branch, the block is not served and raises the decode redirect that removes it whole, so S1 predicts it again from the arrays and it is fetched.
-     - No passing test. ``random`` on fir_short seeds 1 and 2 overrides no replayed block. ``lpbuf_loop_override`` clears ``CTRL.LOOP`` inside served replays and reaches the override, and fails as a known issue where the write is accepted in a replayed block's S2 cycle. ``lpbuf_loop_end`` ends locks by a ``LOOP`` flush and a ``CTRL.LOOP`` clear without an override
+     - No passing test. ``random`` on fir_short seeds 1 and 2 overrides no replayed block. ``lpbuf_loop_override`` clears ``CTRL.LOOP`` inside served replays and fails as a known issue: on lockloop_short no replayed block is decode-redirected (the loop closes at the end of a full block, so reversing it keeps the block's length), and on qmac_short the design's assertion ``ReplayMarkAlone_A`` fails in cycle 11619, where a replayed block reaches S3 while a capture armed by the closing block before it records (a design failure, see the known issues). ``lpbuf_loop_end`` ends locks by a ``LOOP`` flush and a ``CTRL.LOOP`` clear without an override
    * - L4. Decode holds ``dec_ready_i`` low while 20 replayed blocks wait in the FTQ. A ``FLUSH`` write naming ``LPBUF`` drains only S2 to S4 and clears the loop buffer in cycle d + 1. The waiting blocks sent no fetch request, so their instructions are gone and the delivered stream stops.
      - High
      - A ``LPBUF`` flush drops the capture. Every replayed block still in flight is then not served and raises the decode redirect that removes it whole and refetches it, so no instruction is lost.
