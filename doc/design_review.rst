@@ -299,7 +299,7 @@ every case worked through. The faults and gaps found are these.
      - ``test-unit-update`` (full-list phase), ``make formal`` at a queue of 4
    * - S2. A loop entry's older record retires in the cycle a flush removes its younger record. Restoring from the removed record's count before its block gives the count after the retiring block, while the committed count in that cycle is still the one before its training.
      - Medium
-     - The restore is checked against the previous search of the surviving records by an assertion in every simulation. The order of retire, flush repair and record write within one cycle is not yet stated in the text (known issues).
+     - The text now states that a retire is applied before a flush of the same cycle, so a record whose block retires in the flush cycle is no prior record, and an entry left with no surviving record takes its committed count after that retire's training. The restore is checked against the previous search of the surviving records by an assertion in every simulation.
      - ``loop_restore_retire`` (at least 20 restores with ``CTRL.LOOP`` set and 5 with it clear, counted from the trace, every count compared with the model), ``test-unit-sc-loop``, the assertion in every simulation
    * - S3. While a locked loop replays and no block retires, ten FTQ register files are still read in every cycle although no reader can use the row.
      - Low

@@ -317,11 +317,13 @@ cells and 3,043 failing endpoints by up to -136.7 ps on paths from the old S4 ov
   has not been simulated, because Icarus took more than 5 GB to compile it, and no top-level test
   has run on a netlist.
 - The FTQ register files take their read addresses from the flush select, and an S3 or S4
-  override reaches the read enable of the view files through predecode's load. The read enables
-  cost 2,190 cells and 85 ps on the unit port-to-port path of `ol_ftq`.
-- No directed case covers a loop-count restore in the cycle in which the older record of the same
-  loop entry retires. The restore is compared with the previous record search by an assertion in
-  every simulation, but with `CTRL.LOOP` clear the two readings of the specification differ there.
+  override reaches the read enable of the view files through predecode's load. In `make synth`
+  these pins keep 321.6 ps (view read enables) and 620.7 ps (start-file read addresses) of setup
+  slack at WC. A restructure that takes both off these paths was built and passed the unit and
+  top-level tests, but
+  added 2,158 cells and 183 flops to `ol_ftq` and `ol_predec` (`make synth-units`), so it was not
+  adopted while the clock is met without it. The read enables cost 2,190 cells and 85 ps on the
+  unit port-to-port path of `ol_ftq`.
 - Clock gating is coarser than one gate per array: the bimodal and tagged tables share one gate,
   and so do the BTB arrays and flops.
 - The instruction-buffer proof did not finish with any solver (no induction or bounded check past
