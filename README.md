@@ -185,33 +185,40 @@ to 640 bits, and gives these figures for the programs below the target.
 Verification (`make test`): the reference model matches every prediction, override, flush,
 update, training write, silent completion, loop count, corrector threshold, loop-buffer replay
 and way-miss hold bit for bit, and the delivered stream equals the recorded path, in 68 random
-runs (17 programs, 4 seeds) and 53 directed runs, of which `loop_trip` on `loopexit_short`,
-`lpbuf_mid_redirect` on `qmac_short` and `lpbuf_fencei` on `lpfence` fail as known issues. In runs
-without fetch faults the model also requires every replayed block of a kept capture to be served.
-`make test-filter` runs 21 programs with lookup filtering on and off, with way prediction off and
-on, and all 42 pairs give the same stream, misses, S1 cycles and training writes. The unit tests
-of `ol_btb`, `ol_ftq`, `ol_ittage`, `ol_pred_lpbuf`, `ol_lpbuf`, `ol_pred_s2`, `ol_predec`, `ol_ras`
-with `ol_hist`, `ol_update`, `ol_tage`, `ol_sc_loop`, the boundary registers and the context reclaim
-pass. These figures come from the `make test` stage of the local CI run on the merged revision.
+runs (17 programs, 4 seeds) and 66 directed runs. Six directed runs fail as known issues:
+`loop_trip` on `loopexit_short`, `lpbuf_mid_redirect` on `qmac_short`, `lpbuf_fencei` on
+`lpfence_short`, `lpbuf_loop_override` on `lockloop_short` and on `qmac_short`, and
+`tage_flush_aging` on `aging_short`. In runs without fetch faults the model also requires every
+replayed block of a kept capture to be served. `make test-filter` runs 21 programs with lookup
+filtering on and off, with way prediction off and on, and all 42 pairs give the same stream,
+misses, S1 cycles and training writes. The unit tests of `ol_btb`, `ol_ftq`, `ol_ittage`,
+`ol_pred_lpbuf`, `ol_lpbuf`, `ol_pred_s2`, `ol_predec`, `ol_ras` with `ol_hist`, `ol_update`,
+`ol_tage`, `ol_sc_loop`, the boundary registers and the context reclaim pass, and so does the
+model's own self-test.
 
-`make formal` (part of CI) proves in 21 tasks:
+`make formal` (part of CI) proves in 26 tasks:
 
 - the update queue's ordering, drop rule and completion rules, complete by induction at a queue
   of 4;
 - the FTQ at 4 entries, complete by induction: allocation and retirement in order, each entry
   retired once and only when final, the count and pointers consistent, the flush priority of back
   end, decode, S4 and S3, and fetch requests and responses in order, once per block;
+- that a retiring FTQ entry gives its update exactly when it needs one, bounded at 10 cycles from
+  reset at 4 entries;
+- the 24-entry instruction buffer (order, count, nothing lost or duplicated, flush), complete by
+  induction, with 3-bit block IDs and a one-bit payload in place of the instruction data, which
+  the buffer moves without reading;
+- the loop records' `S3SlotFree_A` at full size, complete by induction, under order rules of the
+  FTQ and the prediction pipeline that every top-level test asserts and no proof covers;
 - the progress bound of 22 cycles for each array of the update engine, bounded at 28 cycles from
   reset.
 
-The instruction-buffer checker (order, count, nothing lost or duplicated, flush) runs as
-assertions in every top-level test, but its proof did not finish (known issues).
-
 `make mutants` (part of CI): of the 57 planted test bugs, 49 are killed, 6 are equivalent (m020 by
-eqy on an earlier revision, m043, m048 and m051 by SymbiYosys proofs from reset, m059 by eqy, and
-m062 by a SymbiYosys proof from reset that assumes the design's own assertion `S3SlotFree_A`) and
-2 are waived with reasons (m017, m018). None is open. Rows m054 to m059 were drawn from the
-rewritten FTQ files and m060 to m065 from the rewritten `ol_ras`, `ol_loop`, `ol_pred` and `ol_btb`.
+a Yosys induction of the current `ol_ras` against its mutant, m043, m048 and m051 by SymbiYosys
+proofs from reset, m059 by eqy, and m062 by a SymbiYosys proof from reset under `S3SlotFree_A`,
+which `make formal` proves) and 2 are waived with reasons (m017, m018). None is open. Rows m054 to
+m059 were drawn from the rewritten FTQ files and m060 to m065 from the rewritten `ol_ras`,
+`ol_loop`, `ol_pred` and `ol_btb`. m055 is killed by the FTQ unit test's replayed-block scenario.
 
 Coverage (`make coverage`, part of CI): 97.6% of lines (3,446 of 3,530) and 98.2% of branches
 (1,234 of 1,256), against the 90% goal, with every exclusion's reason in `dv/coverage/exclusions`. 38 of 40 cover points are hit.
@@ -288,6 +295,19 @@ cells and 3,043 failing endpoints by up to -136.7 ps on paths from the old S4 ov
   `lpbuf_fencei` on `lpfence` sees no `fence.i` over a served replay, because each `fence.i` there
   follows a mispredicted branch of its block. Both run as known issues. The same tests pass on the
   full qmac and on fencelock.
+- `lpbuf_loop_override` on `qmac_short`, seed 1, stops at cycle 11619 on the design's assertion
+  `ReplayMarkAlone_A` in `ol_ftq`, a design failure. A `CTRL` write that clears `CTRL.LOOP` is
+  accepted in the S2 cycle of a replayed closing block and ends the lock. That block keeps the loop
+  direction it sampled at S2 and arms a capture at S3, and the next block, already fired as a
+  replay, reaches S3 while the capture records, so S3 would mark a replayed block as captured. The
+  model had matched every check up to that cycle. The same case on `lockloop_short` fails only on
+  its own minimum (one decode-redirected replayed block), because that loop closes at the end of a
+  full block, so reversing its branch keeps the block's length and the block is still served.
+  Both run as known issues, and finding L3 has no other passing test.
+- No top-level program reaches a TAGE aging pass, because the aging count only grows when an
+  update finds no tagged table to allocate in, so `tage_flush_aging` on `aging_short` fails as a
+  known issue and `tage_aging` passes without an aging write. Finding T4 is covered by the aging
+  flush phase of `make test-unit-update` instead.
 - Review finding L9 is not adopted: a replayed block's update is never queued, so a branch first
   taken inside a replayed block reaches the BTB only after the lock ends.
 - The reference model takes the update queue's drop decisions from the trace instead of making
@@ -326,17 +346,16 @@ cells and 3,043 failing endpoints by up to -136.7 ps on paths from the old S4 ov
   unit port-to-port path of `ol_ftq`.
 - Clock gating is coarser than one gate per array: the bimodal and tagged tables share one gate,
   and so do the BTB arrays and flops.
-- The instruction-buffer proof did not finish with any solver (no induction or bounded check past
-  cycle 3 within 300 s), so it is not in `make formal`. The progress bound is proved only for waits
-  that start within the first two possible cycles of a 28-cycle trace. The FTQ proof does not
-  prove whether a retiring entry needs an update.
-- The equivalence proof of m020 was made on an earlier `ol_ras`, and a SymbiYosys proof from
-  reset on the current one did not finish in 20 minutes. The proof of m062 assumes
-  `S3SlotFree_A`, which simulation checks and no proof covers. m055 is killed only through random
-  initial values of the FTQ's loop-buffer marks. The waived mutants m017 and m018 change reset
-  values that no legal input can observe. Where a row's old text stands more than once in its file,
-  the run edits the copy nearest the recorded line (m001 and m003, m009 and m014, m022 and m025,
-  m058).
+- The progress bound is proved only for waits that start within the first two possible cycles of
+  a 28-cycle trace, and the FTQ's update rule only for retirements in the first 10 cycles from
+  reset. The instruction-buffer proof runs with 3-bit block IDs, because the shipped 6-bit IDs
+  took 309 s, over the task limit of CI. The FTQ proof's update rule depends on the back end never
+  giving one instruction two different kinds in two redirects (the back-end rules exclude it),
+  because one register-file row of a block holds both its cut branch and a redirected indirect
+  target.
+- The waived mutants m017 and m018 change reset values that no legal input can observe. Where a
+  row's old text stands more than once in its file, the run edits the copy nearest the recorded
+  line (m001 and m003, m009 and m014, m022 and m025, m058).
 - The local `.ci/run` on a clean clone with an empty `HOME`, with coverage in it, took 44 minutes
   against the 30-minute aim: lint 60 s, test 645 s, elab 16 s, formal 135 s, mutants 877 s and
   coverage 873 s, with other builds still loading the machine. Its mutant stage failed on row
