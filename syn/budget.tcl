@@ -11,6 +11,7 @@ set default_max 750.0
 set default_min 125.0
 set insertion_max 200
 set insertion_min 100
+set allowance 250.0
 
 load_design 1_synth.odb 1_synth.sdc
 set sta_recovery_removal_checks_enabled 0
@@ -92,6 +93,33 @@ set handle [open $port_file]
 set port_lines [split [string trim [read $handle]] "\n"]
 close $handle
 
+# Index the unit port bits on every top-level net
+# A net that lost its top-level name may still carry the port name of the unit at its other end.
+set net_ports [dict create]
+foreach line $port_lines {
+  lassign $line line_unit instance port direction bits
+  set width [llength $bits]
+  for {set index 0} {$index < $width} {incr index} {
+    set name [lindex $bits $index]
+    if {$name eq "const" || $name eq "unnamed"} {
+      continue
+    }
+    set bit_name [expr {$width == 1 ? $port : "$port\[[expr {$width - 1 - $index}]\]"}]
+    dict lappend net_ports $name "$instance.$bit_name"
+  }
+}
+
+# Place a boundary on a path between its arrival and required times
+# The slack is shared in proportion to the delay on either side, each side padded by a fixed
+# allowance. Without it a side that the netlist shows at a few picoseconds got almost no slack,
+# though in a layout it still has a port buffer, the wire to its pin and its own clock tree.
+proc boundary {arrival required} {
+  set slack [expr {$required - $arrival}]
+  set path_delay [expr {$arrival + $::period - $required}]
+  set share [expr {($arrival + $::allowance) / ($path_delay + 2.0 * $::allowance)}]
+  return [expr {$arrival + $slack * $share}]
+}
+
 foreach unit $units {
   puts "budget: measuring $unit"
   set table {}
@@ -99,7 +127,12 @@ foreach unit $units {
   set measured_bits 0
   set default_bits 0
   set inherited_bits 0
+  set capped_bits 0
   set clocks {}
+
+  # Time every port bit of the unit and find its latest input boundary
+  set unit_ports {}
+  set latest_input ""
   foreach line $port_lines {
     lassign $line line_unit instance port direction bits
     if {$line_unit ne $unit} {
@@ -113,6 +146,46 @@ foreach unit $units {
       lappend clocks $port
       continue
     }
+    set timings {}
+    for {set index 0} {$index < $width} {incr index} {
+      set bit [expr {$width - 1 - $index}]
+      set name [lindex $bits $index]
+      set bit_name [format $port_name $bit]
+      set timing {}
+      if {$name ne "const" && $name ne "unnamed"} {
+        set own "$instance.$bit_name"
+        set names [list $name $own]
+        if {[dict exists $net_ports $name]} {
+          foreach other [dict get $net_ports $name] {
+            if {$other ne $own} {
+              lappend names $other
+            }
+          }
+        }
+        set timing [measure $names]
+      }
+      lappend timings $bit_name $timing
+      if {[llength $timing] > 0 && $direction eq "input"} {
+        set middle [boundary [lindex $timing 0] [lindex $timing 1]]
+        if {$latest_input eq "" || $middle > $latest_input} {
+          set latest_input $middle
+        }
+      }
+    }
+    lappend unit_ports [list $port $direction $width $timings]
+  }
+
+  # Cap the output delay of untimed output bits
+  # Such a bit may be driven through logic from the unit's latest input, so it is given at most
+  # half of what that input's boundary leaves of the period. Without the cap, the default output
+  # delay and a late input left no time at all for a path from one to the other.
+  set output_cap $default_max
+  if {$latest_input ne ""} {
+    set output_cap [expr {min($default_max, [round_up [expr {($::period - $latest_input) / 2.0}]])}]
+  }
+
+  foreach unit_port $unit_ports {
+    lassign $unit_port port direction width timings
 
     # Place each bit's boundary on its worst path in proportion to the delay on either side, so
     # that every unit along the path, including one that passes the bit straight through to
@@ -127,14 +200,7 @@ foreach unit $units {
     set unmeasured_bits {}
     set port_max ""
     set port_min ""
-    for {set index 0} {$index < $width} {incr index} {
-      set bit [expr {$width - 1 - $index}]
-      set name [lindex $bits $index]
-      set bit_name [format $port_name $bit]
-      set timing {}
-      if {$name ne "const" && $name ne "unnamed"} {
-        set timing [measure [list $name "$instance.$bit_name"]]
-      }
+    foreach {bit_name timing} $timings {
       if {[llength $timing] == 0} {
         incr unmeasured
         lappend unmeasured_bits $bit_name
@@ -142,12 +208,7 @@ foreach unit $units {
       }
       incr measured_bits
       lassign $timing arrival_max required_max arrival_min required_min
-      set path_delay [expr {$arrival_max + $::period - $required_max}]
-      if {$path_delay > 0} {
-        set middle_max [expr {$arrival_max * $::period / $path_delay}]
-      } else {
-        set middle_max [expr {($arrival_max + $required_max) / 2.0}]
-      }
+      set middle_max [boundary $arrival_max $required_max]
       set middle_min [expr {($arrival_min + $required_min) / 2.0}]
       if {$direction eq "input"} {
         set value_max [round_up $middle_max]
@@ -174,16 +235,29 @@ foreach unit $units {
 
     # Give bits that could not be timed the strictest budget of their port's timed bits, or the
     # default where no bit of the port was timed
+    # An untimed input keeps at most the default input delay, because the strictest bit of a wide
+    # port (a write data bit that goes straight into a macro) left its valid bits, which reach
+    # the outputs through logic, no time at all.
     foreach bit_name $unmeasured_bits {
       if {$port_max eq ""} {
         incr default_bits
-        add_group max_groups $default_max $bit_name
-        add_group min_groups $default_min $bit_name
+        set value_max $default_max
+        set value_min $default_min
       } else {
         incr inherited_bits
-        add_group max_groups $port_max $bit_name
-        add_group min_groups $port_min $bit_name
+        set value_max $port_max
+        set value_min $port_min
       }
+      if {$direction eq "input" && $value_max > $default_max} {
+        incr capped_bits
+        set value_max $default_max
+      }
+      if {$direction ne "input" && $value_max > $output_cap} {
+        incr capped_bits
+        set value_max $output_cap
+      }
+      add_group max_groups $value_max $bit_name
+      add_group min_groups $value_min $bit_name
     }
 
     # Name the kind of port by its latest arrival
@@ -230,8 +304,9 @@ foreach unit $units {
   puts $handle ""
   puts $handle "# Generated by make budgets (syn/budget.tcl) from the whole-design netlist of make synth."
   puts $handle "# The boundary of each port bit is placed on its worst path in the whole design in"
-  puts $handle "# proportion to the delay on either side, and its hold slack is split in half. The table"
-  puts $handle "# of ports is in budget.txt beside this file."
+  puts $handle "# proportion to the delay on either side, each padded by [format %.0f $::allowance] ps, and its hold slack"
+  puts $handle "# is split in half. An untimed output bit has at most [format %.0f $output_cap] ps of output delay. The"
+  puts $handle "# table of ports is in budget.txt beside this file."
   puts $handle ""
   puts $handle "# Define the clocks"
   puts $handle "set clk_period [format %.0f $::period]"
@@ -268,5 +343,6 @@ foreach unit $units {
   }
   close $handle
   puts "budget: $unit has $measured_bits port bits timed, $inherited_bits from their port and\
-    $default_bits at the default, clocks [join $clocks {, }]"
+    $default_bits at the default, $capped_bits capped (outputs at [format %.0f $output_cap] ps),\
+    clocks [join $clocks {, }]"
 }
