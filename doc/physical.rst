@@ -60,23 +60,43 @@ reads the netlist of ``make synth`` and does the following:
 #. ``syn/budget.tcl``, run by the flow's OpenROAD, times the flat netlist at the WC and BC corners
    and reads, on each of these nets, the latest arrival and earliest required time for setup and
    the earliest arrival and latest required time for hold. Synthesis keeps one name per net, so
-   the script tries the top-level wire, the top port bit and the unit's own port name in turn.
-#. Each bit's boundary is placed on its worst setup path in proportion to the delay on either
-   side. With arrival time ``a`` and required time ``r`` at the boundary and period ``T``, the path
-   delay is ``D = a + T - r`` and the boundary time is ``a T / D``. The receiving unit gets the
-   boundary time as its input delay and the driving unit gets the period less the boundary time
-   as its output delay. Every unit along the path then keeps a share of the path's slack in
-   proportion to its own delay, including a unit that passes the bit straight through to another
-   unit. Minimum delays are set at the midpoint of the hold arrival and required times, which
-   splits the hold slack in half. Bits of one port that share a value share one command.
+   the script tries the top-level wire, the top port bit, the unit's own port name and the port
+   names of the other units on that net in turn.
+#. Each bit's boundary is placed on its worst setup path, and the path's slack is shared in
+   proportion to the delay on either side plus an allowance ``m`` of 250 ps for each side. With
+   arrival time ``a`` and required time ``r`` at the boundary and period ``T``, the path delay is
+   ``D = a + T - r``, the slack is ``s = r - a`` and the boundary time is
+   ``a + s (a + m) / (D + 2m)``. The receiving unit gets the boundary time as its input delay and
+   the driving unit gets the period less the boundary time as its output delay. Every unit along
+   the path then keeps a share of the path's slack, including a unit that passes the bit straight
+   through to another unit. Minimum delays are set at the midpoint of the hold arrival and
+   required times, which splits the hold slack in half. Bits of one port that share a value share
+   one command.
+
+The allowance is needed because the netlist of ``make synth`` has no wires, no port buffers and
+ideal clocks, and across a unit boundary its logic is restructured. Without it, a side measured
+at a few tens of picoseconds got almost none of the slack. ``upd_req_i[46]`` of ``ol_ittage`` got
+2,400 ps of input delay that way, and in the unit's own layout its path to ``write_count_o`` takes
+448 ps.
 #. The SDC and the port table of every unit are written to ``syn/<unit>/constraint.sdc`` and
    ``syn/<unit>/budget.txt``. Both are generated and committed.
 
 A bit whose net lost every name in synthesis (most nets driven straight by a register or by logic
 inside a unit are renamed after that register or numbered) cannot be timed this way. It takes the
 strictest budget of the timed bits of its port, or, where no bit of the port was timed, the
-default of 750 ps maximum and 125 ps minimum delay. The ``Unmeasured`` column of the table counts
-such bits, and ``make budgets`` prints the totals by unit.
+default of 750 ps maximum and 125 ps minimum delay. Two caps keep such bits from closing off a
+path through the unit:
+
+- An untimed input bit has at most the default maximum delay. The strictest bit of a wide port
+  is often a data bit that goes straight into a macro, and its budget left the valid bits of the
+  same port, which reach the outputs through logic, no time.
+- An untimed output bit may be driven through logic from any input of its unit, so its maximum
+  delay is at most half of what the latest input boundary of the unit leaves of the period.
+  Without this cap, ``write_count_o`` of ``ol_ittage`` took the default of 750 ps while
+  ``upd_req_i``, which reaches it through 448 ps of logic, had up to 2,435 ps of input delay.
+
+The ``Unmeasured`` column of the table counts untimed bits, and ``make budgets`` prints the totals,
+the capped bits and the output cap by unit.
 
 Delays are rounded to 5 ps, up for maximum and down for minimum delays, which is the stricter side
 for each check.
