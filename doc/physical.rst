@@ -119,18 +119,19 @@ design, before placement and with ideal clocks.
 Many unit outputs leave the unit through logic that ABC merges with the logic of the next unit, or
 through a register whose output net is renamed, so their boundary has no net of its own in the
 flat netlist. The budgets of the committed SDCs come from a ``make synth`` netlist of the whole
-design, with the following share of port bits timed. Clock ports are not counted.
+design, with the following share of port bits timed. Clock ports are not counted. The budgets and
+rows of ``ol_ctl``, ``ol_hist``, ``ol_ittage`` and ``ol_pred`` come from the netlist of ``88156d6``.
 
 ============== ======== ====== ========= ======= =======
 Unit           Bits     Timed  From port Default Timed
 ============== ======== ====== ========= ======= =======
 ``ol_btb``     839      151    31        657     18%
-``ol_ctl``     383      172    56        155     45%
+``ol_ctl``     383      180    56        147     47%
 ``ol_ftq``     2,724    1,792  335       597     66%
 ``ol_hist``    923      364    0         559     39%
 ``ol_ittage``  958      469    6         483     49%
 ``ol_lpbuf``   2,143    606    0         1,537   28%
-``ol_pred``    4,152    1,542  291       2,319   37%
+``ol_pred``    4,153    1,580  253       2,320   38%
 ``ol_predec``  2,889    597    425       1,867   21%
 ``ol_ras``     249      108    0         141     43%
 ``ol_sc_loop`` 1,551    1,046  12        493     67%
@@ -253,23 +254,39 @@ Unit        Module       Testbench     Data outputs allowed to stay unknown afte
 Results
 -------
 
-No unit has met every check yet. Each figure below comes from ``make pnr-unit-<unit>`` with
-``JOBS=2`` on a machine shared with other jobs (wall times are long for that reason), read by
-``make pnr-table``, and names the revision it ran on. Cells are standard cells without fill and
-tap cells, and times are the wall time of the target.
+Each figure below comes from ``make pnr-unit-<unit>`` with ``JOBS=2`` on a machine shared with
+other jobs (wall times are long for that reason), read by ``make pnr-table``, and names the
+revision it ran on. Cells are standard cells without fill and tap cells, slacks are in
+picoseconds, and times are the wall time of the target. The runs on ``88156d6`` used the
+proportional budgets committed before it, and the runs on ``ea7f9fe`` used the padded rule and
+caps above, with budgets made from the ``make synth`` netlist of ``88156d6``.
 
-============= =========== ===== ====== ======== ====== ====== ========= ======= ======= ======== === ======= ======
-Unit          Revision    Cells Macros Core um2 Util % WC WNS WC TNS    WC hold BC hold Unrouted DRC Peak GB Time s
-============= =========== ===== ====== ======== ====== ====== ========= ======= ======= ======== === ======= ======
-``ol_ittage`` ``da73f73`` 3,558 3      8,147    31.9   -442.1 -16,406.3 45.7    47.4    0        0   3.9     2,908
-============= =========== ===== ====== ======== ====== ====== ========= ======= ======= ======== === ======= ======
+============= =========== ====== ====== ======== ====== ======== ========== ======= ======= ======== === ======= ======
+Unit          Revision    Cells  Macros Core um2 Util % WC WNS   WC TNS     WC hold BC hold Unrouted DRC Peak GB Time s
+============= =========== ====== ====== ======== ====== ======== ========== ======= ======= ======== === ======= ======
+``ol_ittage`` ``da73f73`` 3,558  3      8,147    31.9   -442.1   -16,406.3  45.7    47.4    0        0   3.9     2,908
+``ol_ittage`` ``88156d6`` 3,476  3      8,147    31.9   -1,098.3 -180,968.8 40.4    32.4    0        0   4.0     3,622
+``ol_ctl``    ``88156d6`` 15,838 0      5,050    44.2   -829.5   -6,150.9   -31.3   26.8    0        0   5.3     5,696
+============= =========== ====== ====== ======== ====== ======== ========== ======= ======= ======== === ======= ======
 
-Slacks are in picoseconds. The 141 failing endpoints of ``ol_ittage`` are all paths from a port
-to a port, from ``upd_req_i`` to ``write_count_o``, ``read_count_o`` and ``wr_valid_o``. Its
-budgets then gave half of the slack to each boundary, which leaves a unit that passes a bit
-straight through with none, and the count outputs took the default budget. The budgets were
-changed to the proportional rule above after this run. Paths between registers and macros inside
-the unit have 1,574.7 ps of slack at WC.
+Every layout above routed with no unrouted net and no DRC violation, and every miss is on paths
+that start at an input port:
+
+- ``ol_ittage`` on ``da73f73`` (midpoint budgets) failed on 141 paths from ``upd_req_i`` to
+  ``write_count_o``, ``read_count_o`` and ``wr_valid_o``. Half of the slack at each boundary
+  leaves a unit that passes a bit straight through with none, and the count outputs took the
+  default budget.
+- ``ol_ittage`` on ``88156d6`` failed on 468 endpoints, all reached from ``upd_req_i``: 161
+  outputs (worst -1,098.3 ps, ``upd_req_i[46]`` to ``write_count_o[0]``) and 307 macro and
+  register inputs (worst -561.9 ps). The proportional rule gave ``upd_req_i`` up to 2,435 ps of
+  input delay, and ``write_count_o`` the default of 750 ps, so the 448 ps of logic between them
+  had no time at all. Paths between registers and macros have 1,706.2 ps of slack.
+- ``ol_ctl`` on ``88156d6`` failed setup on 8 paths from ``access_i`` to ``clk_en_o`` (worst
+  -829.5 ps), with 2,650 ps of input delay and the default output delay, and on 3 register inputs
+  behind ``access_i`` and ``csr_rsp_ready_i`` (worst -47.5 ps), whose input delays of 2,535 ps
+  and 2,650 ps come within 140 ps of the clock at those registers (about 170 ps after the edge). Its WC hold miss of -31.3 ps is on ``access_i`` to the
+  ``access_q`` registers, 4 endpoints that the hold repair left unfixed, because the same paths
+  fail setup. Paths between registers have 1,175.9 ps of slack.
 
 Earlier trial layouts that found the flow settings above:
 
@@ -287,9 +304,9 @@ Earlier trial layouts that found the flow settings above:
   synthesis its worst setup slack was -752.8 ps, on the path to the ``tage_read_count_o`` port, and
   its worst hold slack -45.1 ps.
 
-``ol_ubtb`` and ``ol_hist`` were started on ``c6cdc33`` with the proportional budgets.
-``ol_backend_reg`` stays flat in the top and has no layout of its own, and ``ol_predec`` and
-``ol_lpbuf`` have not been started.
+``ol_ubtb`` was started on ``c6cdc33`` with the proportional budgets. ``ol_backend_reg`` stays
+flat in the top and has no layout of its own, and ``ol_predec`` and ``ol_lpbuf`` have not been
+started.
 
 The gate-level check (``make gate``) of ``ol_ctl`` on the netlist of ``make synth-units
 SYNTH_UNITS=ol_ctl`` (13,016 cells, 421.3 ps WC setup slack and 32.1 ps BC hold slack before
@@ -312,8 +329,16 @@ Known limits
   across the blocks on M6 and M7 and the synthesis of the top with the blocks as black boxes are
   checked only as flow settings.
 - Less than half of the unit port bits are timed in the whole design (table above). The others
-  take the strictest budget of their port or the default, so a path between two units can still
-  fail when the top is timed with the block models.
+  take the strictest budget of their port, the default or a cap, so a path between two units can
+  still fail when the top is timed with the block models.
+- A bit is timed on one named net of the whole-design netlist, where synthesis restructures and
+  duplicates logic across unit boundaries, so that net can miss paths that the bit has in the
+  unit's own netlist. In ``ol_ctl``, ``access_i[2]`` is captured 34 ps after its boundary in the
+  whole design (by ``access_q``), while ``clk_en_o[2]``, which the unit drives from it through one
+  gate, is required 25 ps before that, so the budgets leave that path -25 ps.
+- The synthesis of a unit sees every input at the clock edge and can put a late input at the far
+  end of a deep cone. ``flush_i[101]`` of ``ol_hist`` has 152 ps after its boundary in the whole
+  design and 677 ps, through 15 cells, to ``ghist_o[15]`` in the unit's netlist before placement.
 - The insertion delay added to every budget is one figure for all units. A unit whose clock tree
   is much deeper or shallower than 100 ps (BC) to 200 ps (WC) sees its port paths as too loose or
   too tight by the difference.
