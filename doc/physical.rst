@@ -267,10 +267,17 @@ Unit          Revision    Cells  Macros Core um2 Util % WC WNS   WC TNS     WC h
 ``ol_ittage`` ``da73f73`` 3,558  3      8,147    31.9   -442.1   -16,406.3  45.7    47.4    0        0   3.9     2,908
 ``ol_ittage`` ``88156d6`` 3,476  3      8,147    31.9   -1,098.3 -180,968.8 40.4    32.4    0        0   4.0     3,622
 ``ol_ctl``    ``88156d6`` 15,838 0      5,050    44.2   -829.5   -6,150.9   -31.3   26.8    0        0   5.3     5,696
+``ol_ittage`` ``ea7f9fe`` 3,477  3      8,147    31.5   30.8     0.0        30.2    32.9    0        0   3.5     1,744
 ============= =========== ====== ====== ======== ====== ======== ========== ======= ======= ======== === ======= ======
 
-Every layout above routed with no unrouted net and no DRC violation, and every miss is on paths
-that start at an input port:
+``ol_ittage`` on ``ea7f9fe`` meets every check. Its worst WC setup paths are the write data that
+passes straight from ``upd_req_i`` to ``wr_data_o`` (30.8 ps), its paths between registers and
+macros have 1,645.4 ps of slack at WC, and its BC setup slack is 116.3 ps. Its three macros are
+placed 4 um apart with no standard cell within 2 um of any of them, which was read from the final
+database with a separate OpenROAD query and is not checked by ``make pnr-unit-ol_ittage``.
+
+Every other layout above routed with no unrouted net and no DRC violation, and every miss is on
+paths that start at an input port:
 
 - ``ol_ittage`` on ``da73f73`` (midpoint budgets) failed on 141 paths from ``upd_req_i`` to
   ``write_count_o``, ``read_count_o`` and ``wr_valid_o``. Half of the slack at each boundary
