@@ -73,13 +73,14 @@ reads the netlist of ``make synth`` and does the following:
    required times, which splits the hold slack in half. Bits of one port that share a value share
    one command.
 
+#. The SDC and the port table of every unit are written to ``syn/<unit>/constraint.sdc`` and
+   ``syn/<unit>/budget.txt``. Both are generated and committed.
+
 The allowance is needed because the netlist of ``make synth`` has no wires, no port buffers and
 ideal clocks, and across a unit boundary its logic is restructured. Without it, a side measured
 at a few tens of picoseconds got almost none of the slack. ``upd_req_i[46]`` of ``ol_ittage`` got
 2,400 ps of input delay that way, and in the unit's own layout its path to ``write_count_o`` takes
 448 ps.
-#. The SDC and the port table of every unit are written to ``syn/<unit>/constraint.sdc`` and
-   ``syn/<unit>/budget.txt``. Both are generated and committed.
 
 A bit whose net lost every name in synthesis (most nets driven straight by a register or by logic
 inside a unit are renamed after that register or numbered) cannot be timed this way. It takes the
