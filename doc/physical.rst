@@ -67,8 +67,13 @@ reads the netlist of ``make synth`` and does the following:
    boundary time as its input delay and the driving unit gets the period less the boundary time
    as its output delay. Every unit along the path then keeps a share of the path's slack in
    proportion to its own delay, including a unit that passes the bit straight through to another
-   unit. Minimum delays are set at the midpoint of the hold arrival and required times, which
-   splits the hold slack in half. Bits of one port that share a value share one command.
+   unit. The boundary is never later than halfway from ``a`` to the end of the period,
+   because ABC merges logic across unit boundaries and a named net can keep only a few of its
+   bit's sinks (``tage_upd_req[0]`` reaches only a trace register and one gate of ``ol_tage``
+   in the whole design), so its path after the boundary can be far shorter than the receiving
+   unit's own logic. Minimum delays are set at the midpoint of the hold arrival and required
+   times, which splits the hold slack in half. Bits of one port that share a value share one
+   command.
 #. The SDC and the port table of every unit are written to ``syn/<unit>/constraint.sdc`` and
    ``syn/<unit>/budget.txt``. Both are generated and committed.
 
