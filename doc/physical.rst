@@ -104,7 +104,9 @@ design, before placement and with ideal clocks.
 Many unit outputs leave the unit through logic that ABC merges with the logic of the next unit, or
 through a register whose output net is renamed, so their boundary has no net of its own in the
 flat netlist. The budgets of the committed SDCs come from a ``make synth`` netlist of the whole
-design, with the following share of port bits timed. Clock ports are not counted.
+design, with the following share of port bits timed. Clock ports are not counted. Those of
+``ol_lpbuf``, ``ol_ras``, ``ol_tage`` and ``ol_ubtb`` come from the netlist of ``88156d6`` (259.5 ps
+of WC setup slack and -1.9 ps of BC hold slack before placement), the others from an earlier one.
 
 ============== ======== ====== ========= ======= =======
 Unit           Bits     Timed  From port Default Timed
@@ -117,7 +119,7 @@ Unit           Bits     Timed  From port Default Timed
 ``ol_lpbuf``   2,143    606    0         1,537   28%
 ``ol_pred``    4,152    1,542  291       2,319   37%
 ``ol_predec``  2,889    597    425       1,867   21%
-``ol_ras``     249      108    0         141     43%
+``ol_ras``     501      218    38        245     44%
 ``ol_sc_loop`` 1,551    1,046  12        493     67%
 ``ol_tage``    1,540    578    20        942     38%
 ``ol_ubtb``    394      11     0         383     3%
@@ -149,6 +151,15 @@ Setting                  Value        Reason
 ``HOLD_SLACK_MARGIN``    20 ps        The repair before routing works on estimated parasitics and
                                       left -4.8 ps of WC hold slack in a trial layout
 ======================== ============ ==============================================================
+
+``ol_tage`` places its macros with its own script, ``syn/ol_tage/macro_placement.tcl``, instead of
+the macro placer. The 14 macros stand in seven columns of two, away from every edge of the core.
+A macro blocks M2 to M4 and has all its pins on one long side, so the two columns of a table pair
+stand back to back with their pins facing open channels, and the gap between the two macros of a
+column and the strips above and below the columns carry the horizontal routes. The macro placer
+had put the macros against the left and bottom edges with 4 um channels between them, and global
+routing overflowed where the ports and macro pins behind them had to escape. Rows are cut 2 um
+around every macro by the platform's tap cell script, so the halos hold with either placement.
 
 The top uses the platform's block power grid (``BLOCKS_grid_strategy.tcl``), which the platform
 selects when ``BLOCKS`` is set, and a halo of 4 um around each block. Its corner libraries name
@@ -243,11 +254,12 @@ No unit has met every check yet. Each figure below comes from ``make pnr-unit-<u
 ``make pnr-table``, and names the revision it ran on. Cells are standard cells without fill and
 tap cells, and times are the wall time of the target.
 
-============= =========== ===== ====== ======== ====== ====== ========= ======= ======= ======== === ======= ======
-Unit          Revision    Cells Macros Core um2 Util % WC WNS WC TNS    WC hold BC hold Unrouted DRC Peak GB Time s
-============= =========== ===== ====== ======== ====== ====== ========= ======= ======= ======== === ======= ======
-``ol_ittage`` ``da73f73`` 3,558 3      8,147    31.9   -442.1 -16,406.3 45.7    47.4    0        0   3.9     2,908
-============= =========== ===== ====== ======== ====== ====== ========= ======= ======= ======== === ======= ======
+============= =========== ====== ====== ======== ====== ======== ========== ======= ======= ======== === ======= ======
+Unit          Revision    Cells  Macros Core um2 Util % WC WNS   WC TNS     WC hold BC hold Unrouted DRC Peak GB Time s
+============= =========== ====== ====== ======== ====== ======== ========== ======= ======= ======== === ======= ======
+``ol_ittage`` ``da73f73`` 3,558  3      8,147    31.9   -442.1   -16,406.3  45.7    47.4    0        0   3.9     2,908
+``ol_tage``   ``230ad5d`` 11,655 14     20,594   32.7   -1,410.9 -419,017.0 -47.7   -10.8   0        0   7.5     6,407
+============= =========== ====== ====== ======== ====== ======== ========== ======= ======= ======== === ======= ======
 
 Slacks are in picoseconds. The 141 failing endpoints of ``ol_ittage`` are all paths from a port
 to a port, from ``upd_req_i`` to ``write_count_o``, ``read_count_o`` and ``wr_valid_o``. Its
@@ -255,6 +267,32 @@ budgets then gave half of the slack to each boundary, which leaves a unit that p
 straight through with none, and the count outputs took the default budget. The budgets were
 changed to the proportional rule above after this run. Paths between registers and macros inside
 the unit have 1,574.7 ps of slack at WC.
+
+``ol_tage`` on ``230ad5d`` is its third layout, after the two trial layouts listed below. It ran
+on the budgets of ``c6cdc33``, before the halfway limit, with the macro placement script and 30%
+core utilization. Global routing finished with no overflow at 11.6% average use, and detailed
+routing left no violation. Every failing endpoint starts at the update request ports
+``tage_upd_req_i`` and ``upd_req_i``. At WC, 321 of them are output ports (worst -1,410.9 ps, at
+``tage_read_count_o``) and 926 are registers and macro pins (worst -508.5 ps). The outputs are the
+training write fields that the unit passes straight from the request (``tage_wr_data_o``,
+``wr_pred_o`` and their neighbours) and the read and write counts, which it computes from the
+request and the grant. None of these outputs could be timed in the whole design, so they take the
+default 750 ps output delay, while the request bits were given boundaries up to 2,370 ps. The hold
+violations (-47.7 ps at WC, -10.8 ps at BC) lie on paths from the same inputs, where the repair
+adds no delay because setup already fails. Paths between registers and macros have 1,975.9 ps of
+slack at WC. Timed before placement on the netlist of this layout, the budgets of ``88156d6``
+still fail its port-to-port paths by 608.2 ps, so these outputs need a budget of their own (for
+example timed on the net of the input they are wired to, with an allowance for the wire through
+the block) or a register in the RTL.
+
+``ol_ubtb`` on ``88156d6``, with the budgets of ``c6cdc33``, was stopped at the start of detailed
+routing after 74 minutes, when the machine had 2 GB of memory left. After global routing it had no
+overflow at 28.4% average use, no hold violation and -125.9 ps of WC setup slack at 32 endpoints,
+all of them ``valid_q`` registers reached from ``inval_valid_i``. The boundary of that input was
+2,390 ps, which left 110 ps for about 300 ps of logic, and the halfway limit was added for this
+case. The budgets of ``88156d6`` move it to 1,900 ps, but the path from ``pending_set_i`` to the
+untimed output ``lookup_stale_o`` still fails by 169.4 ps before placement, for the same reason as
+the outputs of ``ol_tage``.
 
 Earlier trial layouts that found the flow settings above:
 
@@ -272,9 +310,8 @@ Earlier trial layouts that found the flow settings above:
   synthesis its worst setup slack was -752.8 ps, on the path to the ``tage_read_count_o`` port, and
   its worst hold slack -45.1 ps.
 
-``ol_ubtb`` and ``ol_hist`` were started on ``c6cdc33`` with the proportional budgets.
-``ol_backend_reg`` stays flat in the top and has no layout of its own, and ``ol_predec`` and
-``ol_lpbuf`` have not been started.
+``ol_hist`` was started on ``c6cdc33`` with the proportional budgets. ``ol_backend_reg`` stays
+flat in the top and has no layout of its own, and ``ol_predec`` has not been started.
 
 The gate-level check (``make gate``) of ``ol_ctl`` on the netlist of ``make synth-units
 SYNTH_UNITS=ol_ctl`` (13,016 cells, 421.3 ps WC setup slack and 32.1 ps BC hold slack before
@@ -299,6 +336,13 @@ Known limits
 - Less than half of the unit port bits are timed in the whole design (table above). The others
   take the strictest budget of their port or the default, so a path between two units can still
   fail when the top is timed with the block models.
+- An untimed output takes the default 750 ps output delay even where the unit drives it from an
+  input, by a wire or through logic. A late input then leaves such a port-to-port path almost no
+  time (``ol_tage``, ``ol_ubtb``).
+- The budgets are measured on the flat netlist, in which ABC restructures logic across units. A
+  unit's own netlist can need more time after a port than the flat one shows. Before placement,
+  ``ol_lpbuf``'s paths from ``flush_i`` to its entry registers fail their budgets of ``88156d6`` by
+  733.5 ps, and ``ol_ras``'s paths from ``flush_i`` by 109.0 ps with ideal clocks.
 - The insertion delay added to every budget is one figure for all units. A unit whose clock tree
   is much deeper or shallower than 100 ps (BC) to 200 ps (WC) sees its port paths as too loose or
   too tight by the difference.
