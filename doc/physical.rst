@@ -279,7 +279,7 @@ training write fields that the unit passes straight from the request (``tage_wr_
 request and the grant. None of these outputs could be timed in the whole design, so they take the
 default 750 ps output delay, while the request bits were given boundaries up to 2,370 ps. The hold
 violations (-47.7 ps at WC, -10.8 ps at BC) lie on paths from the same inputs, where the repair
-adds no delay because setup already fails. Paths between registers and macros have 1,975.9 ps of
+cannot add delay without making the failing setup paths worse. Paths between registers and macros have 1,975.9 ps of
 slack at WC. Timed before placement on the netlist of this layout, the budgets of ``88156d6``
 still fail its port-to-port paths by 608.2 ps, so these outputs need a budget of their own (for
 example timed on the net of the input they are wired to, with an allowance for the wire through
