@@ -268,22 +268,21 @@ straight through with none, and the count outputs took the default budget. The b
 changed to the proportional rule above after this run. Paths between registers and macros inside
 the unit have 1,574.7 ps of slack at WC.
 
-``ol_tage`` on ``230ad5d`` is its third layout, after the two trial layouts listed below. It ran
-on the budgets of ``c6cdc33``, before the halfway limit, with the macro placement script and 30%
-core utilization. Global routing finished with no overflow at 11.6% average use, and detailed
-routing left no violation. Every failing endpoint starts at the update request ports
-``tage_upd_req_i`` and ``upd_req_i``. At WC, 321 of them are output ports (worst -1,410.9 ps, at
-``tage_read_count_o``) and 926 are registers and macro pins (worst -508.5 ps). The outputs are the
-training write fields that the unit passes straight from the request (``tage_wr_data_o``,
-``wr_pred_o`` and their neighbours) and the read and write counts, which it computes from the
-request and the grant. None of these outputs could be timed in the whole design, so they take the
-default 750 ps output delay, while the request bits were given boundaries up to 2,370 ps. The hold
-violations (-47.7 ps at WC, -10.8 ps at BC) lie on paths from the same inputs, where the repair
-cannot add delay without making the failing setup paths worse. Paths between registers and macros have 1,975.9 ps of
-slack at WC. Timed before placement on the netlist of this layout, the budgets of ``88156d6``
-still fail its port-to-port paths by 608.2 ps, so these outputs need a budget of their own (for
-example timed on the net of the input they are wired to, with an allowance for the wire through
-the block) or a register in the RTL.
+``ol_tage`` on ``230ad5d`` is its third layout, after the two trial layouts listed below. It ran on
+the budgets of ``c6cdc33``, before the halfway limit, with the macro placement script and 30% core
+utilization. Global routing finished with no overflow at 11.6% average use, and detailed routing
+left no violation. Every failing endpoint starts at the update request ports ``tage_upd_req_i`` and
+``upd_req_i``. At WC, 321 of them are output ports (worst -1,410.9 ps, at ``tage_read_count_o``) and
+926 are registers and macro pins (worst -508.5 ps). The outputs are the training write fields that
+the unit passes straight from the request (``tage_wr_data_o``, ``wr_pred_o`` and their neighbours)
+and the read and write counts, which it computes from the request and the grant. None of these
+outputs could be timed in the whole design, so they take the default 750 ps output delay, while the
+request bits were given boundaries up to 2,370 ps. The hold violations (-47.7 ps at WC, -10.8 ps at
+BC) lie on paths from the same inputs, where the repair cannot add delay without making the failing
+setup paths worse. Paths between registers and macros have 1,975.9 ps of slack at WC. Timed before
+placement on the netlist of this layout, the budgets of ``88156d6`` still fail its port-to-port
+paths by 608.2 ps, so these outputs need a budget of their own (for example timed on the net of the
+input they are wired to, with an allowance for the wire through the block) or a register in the RTL.
 
 ``ol_ubtb`` on ``88156d6``, with the budgets of ``c6cdc33``, was stopped at the start of detailed
 routing after 74 minutes, when the machine had 2 GB of memory left. After global routing it had no
