@@ -120,8 +120,10 @@ design, before placement and with ideal clocks.
 Many unit outputs leave the unit through logic that ABC merges with the logic of the next unit, or
 through a register whose output net is renamed, so their boundary has no net of its own in the
 flat netlist. The budgets of the committed SDCs come from a ``make synth`` netlist of the whole
-design, with the following share of port bits timed. Clock ports are not counted. The budgets and
-rows of ``ol_ctl``, ``ol_hist``, ``ol_ittage`` and ``ol_pred`` come from the netlist of ``88156d6``.
+design, with the following share of port bits timed. Clock ports are not counted. The committed
+budgets of every unit come from the netlist of ``88156d6`` (259.5 ps of WC setup slack and
+-1.9 ps of BC hold slack before placement). The layouts below name the revision of the budgets
+they ran with.
 
 ============== ======== ====== ========= ======= =======
 Unit           Bits     Timed  From port Default Timed
@@ -134,7 +136,7 @@ Unit           Bits     Timed  From port Default Timed
 ``ol_lpbuf``   2,143    606    0         1,537   28%
 ``ol_pred``    4,153    1,580  253       2,320   38%
 ``ol_predec``  2,889    597    425       1,867   21%
-``ol_ras``     249      108    0         141     43%
+``ol_ras``     501      218    38        245     44%
 ``ol_sc_loop`` 1,551    1,046  12        493     67%
 ``ol_tage``    1,540    578    20        942     38%
 ``ol_ubtb``    394      11     0         383     3%
@@ -166,6 +168,15 @@ Setting                  Value        Reason
 ``HOLD_SLACK_MARGIN``    20 ps        The repair before routing works on estimated parasitics and
                                       left -4.8 ps of WC hold slack in a trial layout
 ======================== ============ ==============================================================
+
+``ol_tage`` places its macros with its own script, ``syn/ol_tage/macro_placement.tcl``, instead of
+the macro placer. The 14 macros stand in seven columns of two, away from every edge of the core.
+A macro blocks M2 to M4 and has all its pins on one long side, so the two columns of a table pair
+stand back to back with their pins facing open channels, and the gap between the two macros of a
+column and the strips above and below the columns carry the horizontal routes. The macro placer
+had put the macros against the left and bottom edges with 4 um channels between them, and global
+routing overflowed where the ports and macro pins behind them had to escape. Rows are cut 2 um
+around every macro by the platform's tap cell script, so the halos hold with either placement.
 
 The top uses the platform's block power grid (``BLOCKS_grid_strategy.tcl``), which the platform
 selects when ``BLOCKS`` is set, and a halo of 4 um around each block. Its corner libraries name
@@ -269,6 +280,7 @@ Unit          Revision    Cells  Macros Core um2 Util % WC WNS   WC TNS     WC h
 ``ol_ittage`` ``88156d6`` 3,476  3      8,147    31.9   -1,098.3 -180,968.8 40.4    32.4    0        0   4.0     3,622
 ``ol_ctl``    ``88156d6`` 15,838 0      5,050    44.2   -829.5   -6,150.9   -31.3   26.8    0        0   5.3     5,696
 ``ol_ittage`` ``ea7f9fe`` 3,477  3      8,147    31.5   30.8     0.0        30.2    32.9    0        0   3.5     1,744
+``ol_tage``   ``230ad5d`` 11,655 14     20,594   32.7   -1,410.9 -419,017.0 -47.7   -10.8   0        0   7.5     6,407
 ============= =========== ====== ====== ======== ====== ======== ========== ======= ======= ======== === ======= ======
 
 ``ol_ittage`` on ``ea7f9fe`` meets every check. Its worst WC setup paths are the write data that
@@ -296,6 +308,39 @@ paths that start at an input port:
   ``access_q`` registers, 4 endpoints that the hold repair left unfixed, because the same paths
   fail setup. Paths between registers have 1,175.9 ps of slack.
 
+``ol_tage`` on ``230ad5d`` is its third layout, after the two trial layouts listed below. It ran on
+the budgets of ``c6cdc33``, before the halfway limit, with the macro placement script and 30% core
+utilization. Global routing finished with no overflow at 11.6% average use, and detailed routing
+left no violation. Every failing endpoint starts at the update request ports ``tage_upd_req_i`` and
+``upd_req_i``. At WC, 321 of them are output ports (worst -1,410.9 ps, at ``tage_read_count_o``) and
+926 are registers and macro pins (worst -508.5 ps). The outputs are the training write fields that
+the unit passes straight from the request (``tage_wr_data_o``, ``wr_pred_o`` and their neighbours)
+and the read and write counts, which it computes from the request and the grant. None of these
+outputs could be timed in the whole design, so they take the default 750 ps output delay, while the
+request bits were given boundaries up to 2,370 ps. The hold violations (-47.7 ps at WC, -10.8 ps at
+BC) lie on paths from the same inputs, where the repair cannot add delay without making the failing
+setup paths worse. Paths between registers and macros have 1,975.9 ps of slack at WC. Timed before
+placement on the netlist of this layout, the budgets of ``88156d6`` still fail its port-to-port
+paths by 608.2 ps, so these outputs need a budget of their own (for example timed on the net of the
+input they are wired to, with an allowance for the wire through the block) or a register in the RTL.
+
+``ol_ubtb`` on ``88156d6``, with the budgets of ``c6cdc33``, was stopped at the start of detailed
+routing after 74 minutes, when the machine had 2 GB of memory left. After global routing it had no
+overflow at 28.4% average use, no hold violation and -125.9 ps of WC setup slack at 32 endpoints,
+all of them ``valid_q`` registers reached from ``inval_valid_i``. The boundary of that input was
+2,390 ps, which left 110 ps for about 300 ps of logic, and a halfway limit (no boundary later
+than halfway from its arrival to the end of the period) was tried for this case on ``1f62c6f``.
+The committed rule pads both sides of each boundary instead, which gave ``ol_ittage`` its passing
+layout, and the layouts of ``07c15f0`` ran with the halfway limit. The budgets of ``88156d6`` move it to 1,900 ps, but the path from ``pending_set_i`` to the
+untimed output ``lookup_stale_o`` still fails by 169.4 ps before placement, for the same reason as
+the outputs of ``ol_tage``.
+
+``ol_ras`` and ``ol_lpbuf`` were started on ``07c15f0`` with the budgets of ``88156d6``. ``ol_ras``
+reached detailed routing. After global routing it had no overflow at 30.3% average use, no hold
+violation and -53.6 ps of WC setup slack at 38 endpoints, all of them paths from registers to the
+untimed output ``restore_pc_o``. Its clock tree reaches about 300 ps at WC, 100 ps more than the
+insertion delay that the budgets allow for. ``ol_lpbuf`` reached detailed placement.
+
 Earlier trial layouts that found the flow settings above:
 
 - ``ol_ittage`` on ``b433f3b`` with the pin layers of ``e8378dd`` not yet committed, the former
@@ -312,9 +357,7 @@ Earlier trial layouts that found the flow settings above:
   synthesis its worst setup slack was -752.8 ps, on the path to the ``tage_read_count_o`` port, and
   its worst hold slack -45.1 ps.
 
-``ol_ubtb`` was started on ``c6cdc33`` with the proportional budgets. ``ol_backend_reg`` stays
-flat in the top and has no layout of its own, and ``ol_predec`` and ``ol_lpbuf`` have not been
-started.
+``ol_backend_reg`` stays flat in the top and has no layout of its own.
 
 The gate-level check (``make gate``) of ``ol_ctl`` on the netlist of ``make synth-units
 SYNTH_UNITS=ol_ctl`` (13,016 cells, 421.3 ps WC setup slack and 32.1 ps BC hold slack before
@@ -347,6 +390,13 @@ Known limits
 - The synthesis of a unit sees every input at the clock edge and can put a late input at the far
   end of a deep cone. ``flush_i[101]`` of ``ol_hist`` has 152 ps after its boundary in the whole
   design and 677 ps, through 15 cells, to ``ghist_o[15]`` in the unit's netlist before placement.
+- An untimed output takes at most half of what the unit's latest input boundary leaves of the
+  period. A port-to-port path with more logic than that share still fails, as it did with the
+  uncapped default in ``ol_tage`` and ``ol_ubtb``.
+- The budgets are measured on the flat netlist, in which ABC restructures logic across units. A
+  unit's own netlist can need more time after a port than the flat one shows. Before placement,
+  ``ol_lpbuf``'s paths from ``flush_i`` to its entry registers fail their budgets of ``88156d6`` by
+  733.5 ps, and ``ol_ras``'s paths from ``flush_i`` by 109.0 ps with ideal clocks.
 - The insertion delay added to every budget is one figure for all units. A unit whose clock tree
   is much deeper or shallower than 100 ps (BC) to 200 ps (WC) sees its port paths as too loose or
   too tight by the difference.
