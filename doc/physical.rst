@@ -123,25 +123,25 @@ flat netlist. The budgets of the committed SDCs come from a ``make synth`` netli
 design, with the following share of port bits timed. Clock ports are not counted. The committed
 budgets of every unit come from the netlist of ``88156d6`` (259.5 ps of WC setup slack and
 -1.9 ps of BC hold slack before placement). The layouts below name the revision of the budgets
-they ran with.
+they ran with. The Capped column counts the untimed bits whose budget one of the two caps cut.
 
-============== ======== ====== ========= ======= =======
-Unit           Bits     Timed  From port Default Timed
-============== ======== ====== ========= ======= =======
-``ol_btb``     839      151    31        657     18%
-``ol_ctl``     383      180    56        147     47%
-``ol_ftq``     2,724    1,792  335       597     66%
-``ol_hist``    923      364    0         559     39%
-``ol_ittage``  958      469    6         483     49%
-``ol_lpbuf``   2,143    606    0         1,537   28%
-``ol_pred``    4,153    1,580  253       2,320   38%
-``ol_predec``  2,889    597    425       1,867   21%
-``ol_ras``     501      218    38        245     44%
-``ol_sc_loop`` 1,551    1,046  12        493     67%
-``ol_tage``    1,540    578    20        942     38%
-``ol_ubtb``    394      11     0         383     3%
-``ol_update``  2,809    1,347  474       988     48%
-============== ======== ====== ========= ======= =======
+============== ======== ====== ========= ======= ======= =======
+Unit           Bits     Timed  From port Default Capped  Timed
+============== ======== ====== ========= ======= ======= =======
+``ol_btb``     839      169    31        639     623     20%
+``ol_ctl``     383      180    56        147     117     47%
+``ol_ftq``     2,724    1,831  302       591     525     67%
+``ol_hist``    923      364    0         559     271     39%
+``ol_ittage``  958      469    6         483     461     49%
+``ol_lpbuf``   2,143    606    0         1,537   277     28%
+``ol_pred``    4,153    1,580  253       2,320   1,490   38%
+``ol_predec``  2,889    598    430       1,861   1,696   21%
+``ol_ras``     501      218    38        245     114     44%
+``ol_sc_loop`` 1,551    1,046  12        493     157     67%
+``ol_tage``    1,540    578    20        942     896     38%
+``ol_ubtb``    394      11     0         383     165     3%
+``ol_update``  2,809    1,365  474       970     505     49%
+============== ======== ====== ========= ======= ======= =======
 
 Flow settings
 -------------
