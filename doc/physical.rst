@@ -259,8 +259,8 @@ Each figure below comes from ``make pnr-unit-<unit>`` with ``JOBS=2`` on a machi
 other jobs (wall times are long for that reason), read by ``make pnr-table``, and names the
 revision it ran on. Cells are standard cells without fill and tap cells, slacks are in
 picoseconds, and times are the wall time of the target. The runs on ``88156d6`` used the
-proportional budgets committed before it, and the runs on ``ea7f9fe`` used the padded rule and
-caps above, with budgets made from the ``make synth`` netlist of ``88156d6``.
+proportional budgets committed before it, and the runs on ``ea7f9fe`` and later used the padded
+rule and caps above, with budgets made from the ``make synth`` netlist of ``88156d6``.
 
 ============= =========== ====== ====== ======== ====== ======== ========== ======= ======= ======== === ======= ======
 Unit          Revision    Cells  Macros Core um2 Util % WC WNS   WC TNS     WC hold BC hold Unrouted DRC Peak GB Time s
@@ -311,6 +311,23 @@ Earlier trial layouts that found the flow settings above:
   (351 overflows over M2 to M5 at 13.6% average use, 2,546 s, 0.9 GB peak). After clock tree
   synthesis its worst setup slack was -752.8 ps, on the path to the ``tage_read_count_o`` port, and
   its worst hold slack -45.1 ps.
+
+Two layouts on the padded budgets were still running when these results were taken, and
+``ol_pred`` was not started:
+
+- ``ol_ctl`` on ``304b21b`` (the budgets of ``ea7f9fe``) was in detailed routing. After global
+  routing its worst WC setup slack was -160.6 ps (-539.5 ps TNS), and the failing paths are the 6
+  from ``access_i`` to ``clk_en_o`` whose budgets leave between -35 ps and 25 ps for a path through
+  an input buffer, one gate and an output buffer (see Known limits). One hold endpoint, an
+  ``access_q`` register behind ``access_i``, was still failing.
+- ``ol_hist`` on ``ea7f9fe`` was in the setup repair of clock tree synthesis, at -848 ps over
+  1,045 endpoints (-957.1 ps WNS and -818,668.8 ps TNS after detailed placement). In the unit's
+  netlist before placement every failing path starts at ``flush_i``, which reaches ``ghist_o``,
+  ``cur_o`` and the history ring through about 680 ps of logic from an input delay of up to
+  2,580 ps. The flush valid bit has 152 ps after its boundary in the whole design, so the rule
+  places that boundary late (see Known limits).
+- ``ol_pred`` has its budgets from the netlist of ``88156d6`` and has not been laid out on the
+  current RTL.
 
 ``ol_ubtb`` was started on ``c6cdc33`` with the proportional budgets. ``ol_backend_reg`` stays
 flat in the top and has no layout of its own, and ``ol_predec`` and ``ol_lpbuf`` have not been
