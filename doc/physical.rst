@@ -317,8 +317,8 @@ Two layouts on the padded budgets were still running when these results were tak
 
 - ``ol_ctl`` on ``304b21b`` (the budgets of ``ea7f9fe``) was in detailed routing. After global
   routing its worst WC setup slack was -160.6 ps (-539.5 ps TNS), and the failing paths are the 6
-  from ``access_i`` to ``clk_en_o`` whose budgets leave between -35 ps and 25 ps for a path through
-  an input buffer, one gate and an output buffer (see Known limits). One hold endpoint, an
+  from ``access_i`` to ``clk_en_o`` whose budgets leave between -35 ps and 90 ps for a path through
+  an input buffer, one to three gates and an output buffer (see Known limits). One hold endpoint, an
   ``access_q`` register behind ``access_i``, was still failing.
 - ``ol_hist`` on ``ea7f9fe`` was in the setup repair of clock tree synthesis, at -848 ps over
   1,045 endpoints (-957.1 ps WNS and -818,668.8 ps TNS after detailed placement). In the unit's
