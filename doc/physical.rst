@@ -320,8 +320,8 @@ Two layouts on the padded budgets were still running when these results were tak
   from ``access_i`` to ``clk_en_o`` whose budgets leave between -35 ps and 90 ps for a path through
   an input buffer, one to three gates and an output buffer (see Known limits). One hold endpoint, an
   ``access_q`` register behind ``access_i``, was still failing.
-- ``ol_hist`` on ``ea7f9fe`` was in the setup repair of clock tree synthesis, at -848 ps over
-  1,045 endpoints (-957.1 ps WNS and -818,668.8 ps TNS after detailed placement). In the unit's
+- ``ol_hist`` on ``ea7f9fe`` was stopped after 80 minutes in the setup repair of clock tree
+  synthesis, at -848 ps over 1,045 endpoints (-957.1 ps WNS and -818,668.8 ps TNS after detailed placement). In the unit's
   netlist before placement every failing path starts at ``flush_i``, which reaches ``ghist_o``,
   ``cur_o`` and the history ring through about 680 ps of logic from an input delay of up to
   2,580 ps. The flush valid bit has 152 ps after its boundary in the whole design, so the rule
