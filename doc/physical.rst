@@ -293,11 +293,14 @@ case. The budgets of ``88156d6`` move it to 1,900 ps, but the path from ``pendin
 untimed output ``lookup_stale_o`` still fails by 169.4 ps before placement, for the same reason as
 the outputs of ``ol_tage``.
 
-``ol_ras`` and ``ol_lpbuf`` were started on ``07c15f0`` with the budgets of ``88156d6``. ``ol_ras``
-reached detailed routing. After global routing it had no overflow at 30.3% average use, no hold
-violation and -53.6 ps of WC setup slack at 38 endpoints, all of them paths from registers to the
-untimed output ``restore_pc_o``. Its clock tree reaches about 300 ps at WC, 100 ps more than the
-insertion delay that the budgets allow for. ``ol_lpbuf`` reached detailed placement.
+``ol_ras`` and ``ol_lpbuf`` were started on ``07c15f0`` with the budgets of ``88156d6`` and had not
+finished at the end of the session. ``ol_ras`` was in the first pass of detailed routing after
+69 minutes. After global routing it had no overflow at 30.3% average use, no hold violation and
+-53.6 ps of WC setup slack at 38 endpoints, all of them paths from registers to the untimed output
+``restore_pc_o``. Its clock tree reaches about 300 ps at WC, 100 ps more than the insertion delay
+that the budgets allow for. ``ol_lpbuf`` was in the setup repair of clock tree synthesis after
+51 minutes, with -432.7 ps left at 285 endpoints, the worst at ``shown_q`` on the path from
+``flush_i`` that fails its budget before placement (see Known limits).
 
 Earlier trial layouts that found the flow settings above:
 
