@@ -324,14 +324,19 @@ cells and 3,043 failing endpoints by up to -136.7 ps on paths from the old S4 ov
   back-end ports through the redirect flush adder to the flush output, and `ol_btb` by -220.6 ps
   from `rd_pc_i` to `read_count_o`. Both come from the 750 ps port delays on both ends of a unit
   run. No endpoint on these paths fails in `make synth` of the whole design.
-- `make pnr` does not pass. No unit has met every check yet and the top has not been laid out.
-  `ol_ittage` routed with no unrouted net and no routing violation, but misses setup by -442.1 ps
-  at WC on paths that pass straight through the unit under the first budget rule (+294.5 ps setup
-  and -4.8 ps WC hold with the blanket delays). `ol_tage` stopped in global routing with 351
-  overflows after two attempts. `ol_hist` and `ol_ubtb` were still running and `ol_predec` and
-  `ol_lpbuf` were not started. `make budgets` can time only about 40% of the unit port bits,
-  because synthesis renames most unit boundary nets, and the others take the strictest budget of
-  their port or the blanket delays. See `doc/physical.rst`.
+- `make pnr` does not pass, and the top has not been laid out. Of the units, only `ol_ittage`
+  meets every check (on `ea7f9fe`, 30.8 ps WC setup, 30.2 ps WC and 32.9 ps BC hold, no unrouted
+  net, no DRC violation, 3.5 GB, 1,744 s). `ol_tage` routed cleanly on its third layout after a
+  macro placement of its own but misses setup by -1,410.9 ps and hold by -47.7 ps (WC) and -10.8 ps
+  (BC), all on paths from its update request ports, on budgets made before the current rule.
+  `ol_ctl` routed cleanly on the earlier budgets and missed setup by -829.5 ps on `access_i` to
+  `clk_en_o`, and its second layout did not finish (-160.6 ps after global routing). `ol_hist`,
+  `ol_ubtb`, `ol_ras` and `ol_lpbuf` were started and did not finish, and `ol_pred`, `ol_predec`,
+  `ol_btb`, `ol_ftq`, `ol_sc_loop` and `ol_update` have not been laid out. Every miss so far is on a
+  path from an input port: `make budgets` times only about 40% of the unit port bits on the
+  whole-design netlist, where synthesis merges logic across units, so a unit's own netlist can
+  need more time after a port than its budget leaves. See `doc/physical.rst`, Results and Known
+  limits.
 - `make gate` passed on `ol_ctl` and `ol_tage` (reset from unknown state with every control output
   known, and each unit test with identical output on RTL and netlist). The whole-design netlist
   has not been simulated, because Icarus took more than 5 GB to compile it, and no top-level test
