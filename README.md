@@ -51,7 +51,7 @@ These run in the top-level tests today.
   training, so filtering changes neither a prediction nor training.
 - 512-set, 4-way BTB with 12-bit partial tags, seven branch kinds, 20-bit target offsets, a
   16-entry region table for far targets and pseudo-LRU replacement. Way prediction reads only the
-  most recently used valid way, reads no way of an empty set, and on a way miss reads the other
+  most recently used way if it is valid and otherwise the lowest valid way, reads no way of an empty set, and on a way miss reads the other
   valid ways in a second S2 cycle.
 - TAGE direction prediction: an 8,192-entry bimodal base with shared hysteresis and six
   1,024-entry tagged tables with histories of 8 to 256 bits, 9- to 12-bit tags, 3-bit counters,
@@ -88,8 +88,8 @@ These run in the top-level tests today.
   hold bounds the wait of an update whose row is never read.
 - Queue storage in one-read, one-write register files: the FTQ keeps the fields that only fetch,
   the view or retirement read in files read a cycle ahead, each with a read enable, and each array
-  of the update engine keeps its queued updates in its own file with only the five oldest in
-  flops.
+  of the update engine keeps its queued updates in its own file, with the oldest four in flops and
+  the fifth in flops or in the file's read data.
 - CSR port with per-structure enables, flush commands and 64-bit event counters. The C header is
   `include/ol_bpu_regs.h`.
 - Clock gating: `ol_ctl` opens the clock of each structure (micro-BTB, BTB, direction tables,
@@ -349,6 +349,11 @@ cells and 3,043 failing endpoints by up to -136.7 ps on paths from the old S4 ov
   added 2,158 cells and 183 flops to `ol_ftq` and `ol_predec` (`make synth-units`), so it was not
   adopted while the clock is met without it. The read enables cost 2,190 cells and 85 ps on the
   unit port-to-port path of `ol_ftq`.
+- Two units differ from the requirements' unit list in method, as the architecture defines them.
+  The global history keeps its 256 used bits in a 512-bit ring, so that a restore can reach back
+  across every block in flight. The return stack records per block its top pointer and, for a
+  push, the position and pushed value, instead of the overwritten entry, and is restored exactly
+  in one cycle from the surviving records.
 - Clock gating is coarser than one gate per array: the bimodal and tagged tables share one gate,
   and so do the BTB arrays and flops.
 - The progress bound is proved only for waits that start within the first two possible cycles of
