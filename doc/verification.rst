@@ -1087,32 +1087,31 @@ behind an exclusion does not pass. You find the report in ``build/coverage/repor
 uncovered lines and branch arms in ``build/coverage/uncovered.txt`` and annotated sources in
 ``build/coverage/annotated``.
 
-The last run (``make coverage`` in ``.ci/run``, 8 jobs, 873 s on the loaded machine) passed with
-97.6% of lines (3,446 of 3,530) and 98.2% of branches (1,234 of 1,256). The figures by unit below
-come from the run before it, on the revision before the timing structure and the BTB and
-loop-record rewrite. In both runs every group passed instrumented and gave its data, both SymbiYosys tasks
-passed, and 38 of the 40 cover points were hit with the other two excluded.
+The last run (``make coverage`` in ``.ci/run`` on ``bf1255f``, 8 jobs, 1,292 s) passed with
+97.7% of lines (3,450 of 3,530) and 98.3% of branches (1,235 of 1,256). Every group passed
+instrumented and gave its data, both SymbiYosys tasks passed, and 38 of the 40 cover points were
+hit with the other two excluded. The figures by unit below come from that run.
 
 ================ ======================= =======================
 Unit             Lines                   Branches
 ================ ======================= =======================
 ``ol_ubtb``      100% (96 of 96)         100% (27 of 27)
-``ol_btb``       100% (242 of 242)       98.7% (77 of 78)
+``ol_btb``       100% (288 of 288)       98.9% (93 of 94)
 ``ol_tage``      100% (113 of 113)       100% (42 of 42)
-``ol_loop``      100% (274 of 274)       98.7% (78 of 79)
+``ol_loop``      100% (351 of 351)       98.9% (94 of 95)
 ``ol_sc``        100% (41 of 41)         100% (26 of 26)
 ``ol_ittage``    100% (69 of 69)         100% (24 of 24)
-``ol_ras``       100% (189 of 189)       100% (89 of 89)
+``ol_ras``       100% (215 of 215)       100% (97 of 97)
 ``ol_hist``      100% (82 of 82)         100% (24 of 24)
-``ol_pred``      99.1% (313 of 316)      99.1% (113 of 114)
-``ol_ftq``       100% (442 of 442)       100% (166 of 166)
+``ol_pred``      99.1% (336 of 339)      99.1% (116 of 117)
+``ol_ftq``       100% (506 of 506)       100% (206 of 206)
 ``ol_predec``    100% (345 of 345)       99.4% (155 of 156)
-``ol_lpbuf``     100% (108 of 108)       97.3% (36 of 37)
-``ol_update``    100% (443 of 443)       100% (159 of 159)
-``ol_ctl``       98.4% (243 of 247)      98.9% (92 of 93)
-``ol_pkg``       37.1% (39 of 105)       32.0% (8 of 25)
+``ol_lpbuf``     100% (108 of 108)       100% (37 of 37)
+``ol_update``    100% (500 of 500)       100% (173 of 173)
+``ol_ctl``       100% (247 of 247)       100% (93 of 93)
+``ol_pkg``       33.6% (39 of 116)       32.0% (8 of 25)
 Other files      100% (114 of 114)       100% (20 of 20)
-Total            97.7% (3,153 of 3,226)  98.0% (1,136 of 1,159)
+Total            97.7% (3,450 of 3,530)  98.3% (1,235 of 1,256)
 ================ ======================= =======================
 
 Both totals meet the target. The other files are ``ol_bpu``, ``ol_backend_reg``, the RAM,
@@ -1129,10 +1128,9 @@ measured, and ``dv/coverage/exclusions`` says the same.
 
 Outside ``ol_pkg`` the run left these places uncovered:
 
-* ``ol_ctl_counters`` lines 99 to 102 clear the event counters, which no run does.
-* ``ol_pred_lpbuf`` lines 244 to 246 are the default arm of the loop-buffer state machine.
-* One branch arm each in ``ol_btb_region`` (line 100), ``ol_loop`` (line 411), ``ol_predec``
-  (line 552) and ``ol_lpbuf`` (line 254).
+* ``ol_pred_lpbuf`` lines 269 to 271 are the default arm of the loop-buffer state machine.
+* One branch arm each in ``ol_btb_region`` (line 86), ``ol_loop`` (line 535) and ``ol_predec``
+  (line 552).
 
 Micro-BTB S3 invalidation
 ^^^^^^^^^^^^^^^^^^^^^^^^^

@@ -60,9 +60,11 @@ for spec in "$@"; do
     wait -n
   done
   token=""
+  # A read that times out keeps what it has read, so a slot that arrives as the time runs out is
+  # taken, not lost.
   while [[ -n $job_server && $(jobs -rp | wc -l) -gt 0 ]]; do
-    read -r -t 0.2 -n 1 token <&3 && break
-    token=""
+    read -r -t 0.2 -n 1 token <&3 || true
+    [[ -z $token ]] || break
   done
   if [[ -n $token ]]; then
     { run_case "$index" "$spec"; printf '%s' "$token" >&3; } &

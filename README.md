@@ -220,8 +220,8 @@ which `make formal` proves) and 2 are waived with reasons (m017, m018). None is 
 m059 were drawn from the rewritten FTQ files and m060 to m065 from the rewritten `ol_ras`,
 `ol_loop`, `ol_pred` and `ol_btb`. m055 is killed by the FTQ unit test's replayed-block scenario.
 
-Coverage (`make coverage`, part of CI): 97.6% of lines (3,446 of 3,530) and 98.2% of branches
-(1,234 of 1,256), against the 90% goal, with every exclusion's reason in `dv/coverage/exclusions`. 38 of 40 cover points are hit.
+Coverage (`make coverage`, part of CI): 97.7% of lines (3,450 of 3,530) and 98.3% of branches
+(1,235 of 1,256), against the 90% goal, with every exclusion's reason in `dv/coverage/exclusions`. 38 of 40 cover points are hit.
 `StraddlingBranch_C` is excluded because a 32-bit slot at position 15 is never stored, and
 `UbtbS3Inval_C` (a micro-BTB entry invalidated at S3 on a BTB miss) is excluded because a
 SymbiYosys induction on `ol_ubtb` under the micro-BTB's inclusion rules proves it unreachable.
@@ -366,15 +366,17 @@ cells and 3,043 failing endpoints by up to -136.7 ps on paths from the old S4 ov
 - The waived mutants m017 and m018 change reset values that no legal input can observe. Where a
   row's old text stands more than once in its file, the run edits the copy nearest the recorded
   line (m001 and m003, m009 and m014, m022 and m025, m058).
-- The local `.ci/run` on a clean clone with an empty `HOME`, with coverage in it, took 44 minutes
-  against the 30-minute aim: lint 60 s, test 645 s, elab 16 s, formal 135 s, mutants 877 s and
-  coverage 873 s, with other builds still loading the machine. Its mutant stage failed on row
-  m036, whose test no longer reached its line after the loop-record rewrite. The row now names
-  `test-unit-ras`, which kills it, and the six rows drawn after that run were killed or proved in
-  runs of their own. Later commits change only documents and the mutant table.
+- The local `.ci/run` on a clean clone of `bf1255f` with an empty `HOME` passed in 58.5 minutes,
+  against the 30-minute aim: lint 48 s, test 1,076 s, elab 14 s, formal 147 s, mutants 928 s and
+  coverage 1,292 s, on a machine that other builds loaded for its first half. The stages run one
+  after another, `make coverage` runs every test again instrumented, and the case runner of
+  `dv/tb/run_cases.sh` lost job slots when a slot arrived as its poll timed out, so the coverage
+  stage ran its harness cases nearly one at a time. That runner is fixed after the run. A flow that
+  runs the stages side by side and decides the test verdict on the instrumented runs was built
+  and not adopted, because its only full run, on a loaded machine, failed three stages.
 - `ol_bpu` has 988 lines without comments and blank lines, nearly all of them declarations
   and one port connection per line, and was not split.
 - Verilator puts no line counters in a package function that it inlines into an RTL module, so
-  the `ol_pkg` figure of `make coverage` (37.1% of lines) counts only the calls made by the TAGE
+  the `ol_pkg` figure of `make coverage` (33.6% of lines) counts only the calls made by the TAGE
   testbench. `predict_block` and the hashes therefore show as uncovered, and the totals include
   them as measured.
