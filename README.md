@@ -257,8 +257,7 @@ the BTB's read ports of its valid and pseudo-LRU state and expanding only the hi
 loop-record restore that needs no search of the surviving records. The per-unit layout budgets of
 `make budgets` replace the blanket port delays for `make pnr`.
 
-`make synth` of the whole design (revision `88156d6`, the RTL of this release but for the
-changes listed below it) gives 382,154 standard cells and 80 macros, against 473,049 cells and 54
+`make synth` of the whole design (revision `88156d6`, whose RTL is that of this revision) gives 382,154 standard cells and 80 macros, against 473,049 cells and 54
 macros at the start of this work (19% fewer cells). At WC the worst setup slack is 259.5 ps with
 no failing endpoint, on a CSR counter read of `ol_ctl`, then 278.0 ps from the registered back-end
 redirect into the return-stack view. At BC the worst hold slack is -1.9 ps, on 380 endpoints, every
