@@ -952,6 +952,21 @@ module tb_update;
     return upd;
   endfunction
 
+  // Build a commit update whose two slots find no tagged table to allocate in
+  function automatic ol_update_t no_allocation_update();
+    ol_update_t upd;
+    upd = random_update(UPD_COMMIT);
+    upd.cond_valid = 2'b11;
+    upd.meta.tage_read = 1'b1;
+    upd.meta.tage.hit = '0;
+    upd.meta.bim_pred = ~upd.cond_taken;
+    for (int t = 0; t < TageTables; t++) begin
+      upd.meta.tage.u[0][t] = 2'd1 + 2'($urandom_range(2));
+      upd.meta.tage.u[1][t] = 2'd1 + 2'($urandom_range(2));
+    end
+    return upd;
+  endfunction
+
   task automatic idle_inputs();
     commit_valid = 1'b0;
     decode_valid = 1'b0;
@@ -1165,17 +1180,9 @@ module tb_update;
     for (int i = 0; i < 600; i++) begin
       repeat (3) @(negedge clk);
       idle_inputs();
-      upd = random_update(UPD_COMMIT);
-      upd.cond_valid = 2'b11;
-      upd.meta.tage_read = 1'b1;
-      upd.meta.tage.hit = '0;
-      upd.meta.bim_pred = ~upd.cond_taken;
-      for (int t = 0; t < TageTables; t++) begin
-        upd.meta.tage.u[0][t] = 2'd1 + 2'($urandom_range(2));
-        upd.meta.tage.u[1][t] = 2'd1 + 2'($urandom_range(2));
-      end
+      upd = no_allocation_update();
       commit_valid = 1'b1;
-      commit_upd   = upd;
+      commit_upd = upd;
       @(negedge clk);
       idle_inputs();
     end
@@ -1236,20 +1243,12 @@ module tb_update;
       while (aging_wraps == wraps_before && cycles < 4000) begin
         @(negedge clk);
         idle_inputs();
-        upd = random_update(UPD_COMMIT);
+        upd = no_allocation_update();
         upd.new_valid = 1'b0;
         upd.ind_valid = 1'b0;
         upd.meta.sc.used = '0;
-        upd.cond_valid = 2'b11;
-        upd.meta.tage_read = 1'b1;
-        upd.meta.tage.hit = '0;
-        upd.meta.bim_pred = ~upd.cond_taken;
-        for (int t = 0; t < TageTables; t++) begin
-          upd.meta.tage.u[0][t] = 2'd1 + 2'($urandom_range(2));
-          upd.meta.tage.u[1][t] = 2'd1 + 2'($urandom_range(2));
-        end
         commit_valid = 1'b1;
-        commit_upd   = upd;
+        commit_upd = upd;
         @(negedge clk);
         idle_inputs();
         cycles += 2;
