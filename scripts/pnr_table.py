@@ -20,6 +20,8 @@ REPORT_LINES = [
     ("path_head", r"Slack/ps\s+From unit\s+To unit\s+Startpoint -> endpoint"),
     ("path", r"-?[\d.]+\s+\S+\s+\S+\s+\S+ -> \S+"),
     ("unit_fail", r"\S+\s+\d+ endpoints, worst\s+-?[\d.]+ ps"),
+    ("hold_title", r"Failing hold endpoints by unit, \d+ in all"),
+    ("hold_fail", r"\S+\s+\d+ endpoints,\s+\d+ on macro pins, worst\s+-?[\d.]+ ps"),
     ("unit_head", r"Unit\s+Registers\s+Macros\s+Macro um2"),
     ("unit_row", r"\S+\s+\d+\s+\d+\s+[\d.]+"),
     ("cells", r"Standard cells (?P<cells>\d+) of [\d.]+ um2, macros (?P<macros>\d+) of [\d.]+ um2"),
