@@ -1,0 +1,268 @@
+Measured results
+================
+
+This document holds the figures that the README sums up against the targets of the requirements.
+Each figure names the make target that measured it, so you can repeat it. ``make perf`` and
+``make test-filter`` run inside ``make test``, ``make formal``, ``make mutants`` and
+``make coverage`` run in CI, and ``make perf-bound``, ``make synth``, ``make synth-units`` and the
+layout targets run outside CI. The layout and gate-level figures are in the Results and Gate-level
+check sections of the physical design document, and the time of a CI run is in the Continuous
+integration section of the verification document.
+
+Throughput, accuracy and returns
+--------------------------------
+
+``make perf`` runs every program once on seed 1, at full size, with every feature enabled unless
+the table names a setting. The throughput runs (``perf_ipc`` on ``straight``, ``shortloop``,
+``lockloop`` and ``ubtbloop``) have the fetch model always hitting and decode always ready. The
+Steady column counts only cycles more than 40 after the last back-end redirect. Accuracy counts
+the conditional branches after a 50,000-instruction warmup, with the misses in brackets. Returns
+are counted over all returns and over the returns that a 32-entry stack can hold. Drops are
+updates lost at a full update queue.
+
+========================== ===== ====== ===================== ======= ==================== ==============
+Program                    IPC   Steady Conditional accuracy  Returns Returns within 32    Updates
+                                                                      levels               dropped
+========================== ===== ====== ===================== ======= ==================== ==============
+straight                   3.93  3.94   No conditionals       100%    100%                 0 of 6
+shortloop                  2.42  3.66   95.36% (152)          100%    100%                 3 of 12,296
+ubtbloop, loop buffer off  3.91  3.97   100.00% (2)           100%    100%                 230 of 56,176
+lockloop                   3.99  4.00   99.99% (1)            100%    100%                 0 of 2,187
+interp                     0.77  0.98   98.51% (225)          100%    100%                 0 of 32,623
+tree                       0.67  1.25   83.70% (6,134)        100%    100%                 0 of 33,914
+sort                       0.54  1.12   83.28% (8,796)        100%    100%                 5 of 48,325
+fir                        2.10  2.21   99.45% (133)          100%    100%                 0 of 13,913
+hash                       1.00  1.49   92.01% (3,062)        100%    100%                 0 of 32,558
+loops                      2.04  2.19   99.83% (48)           100%    100%                 0 of 25,674
+recurse                    1.76  1.92   99.98% (1)            98.45%  100% (9,600 returns) 0 of 9,986
+dense                      1.09  1.71   97.45% (333)          100%    100%                 0 of 15,856
+straddle                   2.19  2.22   99.90% (1)            100%    100%                 0 of 2,418
+callret                    0.84  0.84   No conditionals       100%    100%                 0 of 1,032
+qmac                       2.22  2.25   100.00% (1)           100%    100%                 0 of 4,535
+========================== ===== ====== ===================== ======= ==================== ==============
+
+IPC is the instructions per cycle delivered to decode. ``make perf`` compares the accuracy target
+with the ``perf`` runs at ``CTRL`` 0x3FF only, so the accuracy of the four throughput runs is
+printed and not compared. ``shortloop`` runs each of its 96 loops once. ``ubtbloop`` delivers
+4.00 instructions per cycle after the warmup, which is the figure compared with the target for
+loops resident in the micro-BTB. ``lockloop`` delivers 4.00 instructions per cycle while the loop
+buffer delivers, and 86.7% of its instructions come from the loop buffer.
+
+For each program ``make perf`` also lists the ten conditional branches with the most misses after
+the warmup, with their function and source line.
+
+Accuracy bound
+--------------
+
+``make perf-bound`` runs the model's predictor code over each program's committed path, trained
+at once, at the design's sizes and at an idealized size (six 64K-entry tables, 16-bit tags and
+histories up to 640 bits). You run ``make perf`` first, because the target prints its figures
+beside the trace runs. The programs below the accuracy target give these figures. The figures
+of every program, and the configurations that you can name, are in the Accuracy bound section
+of the verification document.
+
+========= ============== ============= ============= ================================================
+Program   ``make perf``   Trace run,    Trace run,    Worst branches
+                          design sizes  idealized
+========= ============== ============= ============= ================================================
+tree      83.70%         83.62%        84.03%        ``find`` (tree.c:74), the left or right step
+                                                     on a random key, 42.9% of the misses, then the
+                                                     key compares of ``insert`` and ``height``
+sort      83.28%         83.21%        83.81%        The partition scans of ``quick_sort``
+                                                     (sort.c:33 to 38) and the swap compare of
+                                                     ``bubble_sort`` (sort.c:56) on random data
+hash      92.01%         92.04%        92.02%        The probe loop of ``probe`` (hash.c:39 and 40),
+                                                     whose chain length follows random keys
+========= ============== ============= ============= ================================================
+
+These three programs lose less than 0.6 point to the design's sizes, and their worst branches
+compare random keys and data. Candidate changes measured in the trace run (allocating in two
+tables, an adaptive use-alt-on-new counter, other hashes, a fixed corrector threshold, more rows)
+each move them by less than 0.6 point. Allocating in two tables raised dense by 4.2 points in the
+trace run, and it is not built. The trace run is 1.8 points worse than the design on dense and
+0.4 on loops, for a reason not yet found, so it is no bound for those two programs.
+
+Array reads
+-----------
+
+``make perf`` divides the sum of the ``*_READS`` counters by ``COMMIT_INSNS`` on the fixed-point
+loop kernels, with every feature enabled (``CTRL`` 0x3FF) and with the loop buffer and lookup
+filtering off (``CTRL`` 0x27F). Misses are conditional misses after the warmup.
+
+======= ====================== ====================== =========== =================
+Program Reads, 0x27F           Reads, 0x3FF           Fewer reads Misses, 0x27F and
+                                                                  0x3FF
+======= ====================== ====================== =========== =================
+qmac    2.374                  0.432                  81.8%       1 and 1
+fir     2.393                  0.992                  58.6%       135 and 133
+======= ====================== ====================== =========== =================
+
+The target asks for the same misses in both settings. On fir the setting with the loop buffer
+and filtering on has two misses fewer. Replayed blocks leave the tagged tables untrained, which
+is why the counts differ. Two changes were tried. Queuing the updates of replayed blocks was
+measured and not adopted, because reads rose and no miss was saved (finding L9 of the design
+review document gives its figures). Holding off a lock while a back-end redirect is pending is
+built, and it took fir from 138 to 133 misses.
+
+Way prediction lowers the BTB reads per predicted block from 3.963 to 0.008 on ``straight`` and
+from 1.353 to 0.011 on ``dense`` (``CTRL`` 0x1FF against 0x3FF), with no way miss.
+``make test-filter`` runs 21 programs with lookup filtering on and off, with way prediction off
+and on, and all 42 pairs give the same stream, misses, S1 cycles and training writes.
+
+Verification
+------------
+
+Simulation
+^^^^^^^^^^
+
+In ``make test`` the reference model matches every prediction, override, flush, update, training
+write, silent completion, loop count, corrector threshold, loop-buffer replay and way-miss hold
+bit for bit, and the delivered stream equals the recorded path, in 68 random runs (17 programs,
+4 seeds) and 66 directed runs. Six directed runs fail as known issues and do not fail the target:
+``loop_trip`` on ``loopexit_short``, ``lpbuf_mid_redirect`` on ``qmac_short``, ``lpbuf_fencei``
+on ``lpfence_short``, ``lpbuf_loop_override`` on ``lockloop_short`` and on ``qmac_short``, and
+``tage_flush_aging`` on ``aging_short``. In runs without fetch faults the model also requires
+every replayed block of a kept capture to be served. The unit tests of ``ol_btb``, ``ol_ftq``,
+``ol_ittage``, ``ol_pred_lpbuf``, ``ol_lpbuf``, ``ol_pred_s2``, ``ol_predec``, ``ol_ras`` with
+``ol_hist``, ``ol_update``, ``ol_tage``, ``ol_sc_loop``, the boundary registers and the context
+reclaim pass, and so does the model's own self-test.
+
+Formal proofs
+^^^^^^^^^^^^^
+
+``make formal`` passes its 26 SymbiYosys tasks. Ten are complete by induction, thirteen are
+bounded and three reach cover points. They prove:
+
+- the update queue's ordering, drop rule and completion rules, complete by induction at a queue
+  of 4;
+- the FTQ at 4 entries, complete by induction: allocation and retirement in order, each entry
+  retired once and only when final, the count and pointers consistent, the flush priority of back
+  end, decode, S4 and S3, and fetch requests and responses in order, once per block;
+- that a retiring FTQ entry gives its update exactly when it needs one, bounded at 10 cycles from
+  reset at 4 entries;
+- the 24-entry instruction buffer (order, count, nothing lost or duplicated, flush), complete by
+  induction, with 3-bit block IDs and a one-bit payload in place of the instruction data, which
+  the buffer moves without reading;
+- the loop records' ``S3SlotFree_A`` at full size, complete by induction, under order rules of the
+  FTQ and the prediction pipeline that every top-level test asserts and no proof covers;
+- the progress bound of 22 cycles for each array of the update engine, bounded at 28 cycles from
+  reset.
+
+The Formal proofs section of the verification document lists every task with its method and time.
+
+Planted test bugs
+^^^^^^^^^^^^^^^^^
+
+``make mutants`` runs the deliberate one-line test bugs of ``dv/mutants/mutants.tsv``. Of the 57
+rows, 49 are killed, 6 are equivalent and 2 are waived, and none is open.
+
+=================== ======================================================================
+Rows                Result
+=================== ======================================================================
+m020                Equivalent, by a Yosys induction of the current ``ol_ras`` against its
+                    mutant
+m043, m048 and m051 Equivalent, by SymbiYosys proofs from reset
+m059                Equivalent, by eqy
+m062                Equivalent, by a SymbiYosys proof from reset under ``S3SlotFree_A``,
+                    which ``make formal`` proves
+m017 and m018       Waived, because they change reset values that no legal input can
+                    observe
+=================== ======================================================================
+
+Rows m054 to m059 were drawn from the rewritten FTQ files and m060 to m065 from the rewritten
+``ol_ras``, ``ol_loop``, ``ol_pred`` and ``ol_btb``. m055 is killed by the FTQ unit test's
+replayed-block scenario. Where a row's old text stands more than once in its file, the run edits
+the copy nearest the recorded line (m001 and m003, m009 and m014, m022 and m025, m058).
+
+Coverage
+^^^^^^^^
+
+``make coverage`` gives 97.7% of lines (3,450 of 3,530) and 98.3% of branches (1,235 of 1,256),
+against the goal of 90%, with the reason of every exclusion in ``dv/coverage/exclusions``. 38 of
+the 40 cover points are hit. ``StraddlingBranch_C`` is excluded because a 32-bit slot at position
+15 is never stored, and ``UbtbS3Inval_C`` (a micro-BTB entry invalidated at S3 on a BTB miss) is
+excluded because a SymbiYosys induction on ``ol_ubtb`` under the micro-BTB's inclusion rules
+proves it unreachable. ``DecodeRule4_C`` is hit by the ``decode_last_parcel`` case on the
+``falsehit`` program. The totals count the ``ol_pkg`` functions as measured, although Verilator
+counts only the calls that the testbenches make. The Coverage section of the verification
+document gives the figures by unit and the uncovered places.
+
+Synthesis
+---------
+
+Units
+^^^^^
+
+``make synth-units`` synthesizes each unit alone on ASAP7 at a 2,500 ps clock, and times setup at
+the slow corner (WC) and hold at the fast corner (BC), before placement with ideal clocks. Each
+unit takes the constraints of the whole design, so the 750 ps port delays apply to the unit's own
+ports, and All paths includes unit input to unit output paths that in the whole design run
+through neighbouring units. The cells are standard cells, without the macros.
+
+============== ====== ====== ====== ============ =================== ========
+Unit           Cells  Cells  Macros WC setup,    WC setup, registers BC hold
+               before now    now    all paths    and macros
+============== ====== ====== ====== ============ =================== ========
+``ol_update``  89,475 48,426 18     339.6 ps     1,023.3 ps          5.0 ps
+``ol_ftq``     63,165 32,962 23     -464.5 ps    845.8 ps            36.4 ps
+``ol_btb``     67,801 47,906 16     -220.6 ps    1,145.7 ps          38.0 ps
+``ol_sc_loop`` 39,968 39,579 1      251.6 ps     1,086.5 ps          37.3 ps
+``ol_ras``     38,203 39,099 0      224.6 ps     901.8 ps            38.7 ps
+``ol_pred``    12,042 26,766 0      142.4 ps     1,531.2 ps          36.3 ps
+``ol_ctl``     12,988 13,305 0      580.6 ps     1,596.1 ps          32.1 ps
+============== ====== ====== ====== ============ =================== ========
+
+Cells before is the revision before the register-file storage, the BTB and loop-record rework
+and the timing structure, and an earlier revision for ``ol_ras``, ``ol_pred`` and ``ol_ctl``. Each
+unit was measured on its own changes. The other units were not measured again. On an earlier
+revision they gave ``ol_lpbuf`` 40,261, ``ol_predec`` 26,303, ``ol_ubtb`` 25,639, ``ol_hist``
+18,076, ``ol_tage`` 7,683, ``ol_ittage`` 2,558 and ``ol_backend_reg`` 801 cells, every one below
+50,000.
+
+The failing paths of ``ol_ftq`` and ``ol_btb`` are port to port, and they come from the 750 ps
+port delays on both ends of a unit run. In ``ol_ftq`` the path runs from the back-end ports
+through the redirect flush adder to the flush output, and in ``ol_btb`` from ``rd_pc_i`` to
+``read_count_o``. No endpoint on these paths fails in ``make synth`` of the whole design. The
+per-unit budgets of ``make budgets`` replace the blanket port delays for ``make pnr``.
+
+The area came down by moving flop queues into register files (``ol_update``, ``ol_ftq``), by
+cutting the BTB's read ports of its valid and pseudo-LRU state and expanding only the hit way,
+and by a loop-record restore that needs no search of the surviving records.
+
+Whole design
+^^^^^^^^^^^^
+
+``make synth`` of the whole design on revision ``88156d6``, whose RTL is that of this revision,
+gives 382,154 standard cells and 80 macros, against 473,049 cells and 54 macros before the
+register-file storage and timing rework (19% fewer cells). The run took 5,838 s on a loaded
+machine.
+
+========================= ========= ===============================================================
+Check                     Slack     Worst path
+========================= ========= ===============================================================
+WC setup                  259.5 ps  A CSR counter read of ``ol_ctl``, with no failing endpoint. The
+                                    next is 278.0 ps, from the registered back-end redirect into
+                                    the return-stack view
+BC hold                   -1.9 ps   380 endpoints, every one an input pin of an FTQ register file
+                                    driven straight by a register. The worst is a write address
+                                    from the back-end resolution register
+========================= ========= ===============================================================
+
+The macro models give a flat hold time of 50 ps, against the register's clock-to-output delay of
+48.1 ps with ideal clocks. No delay is added in the RTL, because the margin depends on the clock
+arrival that clock tree synthesis gives the macro, so the hold of these pins is left to the
+flow's hold repair after clock tree synthesis, which ``make pnr`` checks. ``make synth-units``
+shows 5.0 ps of hold slack in ``ol_update`` for the same kind of pin.
+
+Two earlier runs measured the parts of the rework alone. The earlier override decisions and
+return-stack restore gave 470,597 cells and three failing CSR read endpoints of ``ol_ctl`` at
+-47.0 ps. The register-file storage alone gave 398,725 cells and 3,043 failing endpoints by up to
+-136.7 ps, on paths from the old S4 override compare.
+
+The FTQ register files take their read addresses from the flush select, and an S3 or S4 override
+reaches the read enable of the view files through predecode's load. In ``make synth`` these pins
+keep 321.6 ps (view read enables) and 620.7 ps (start-file read addresses) of setup slack at WC. A
+restructure that takes both off these paths was built and passed the unit and top-level tests,
+but it added 2,158 cells and 183 flops to ``ol_ftq`` and ``ol_predec`` (``make synth-units``), so
+it was not adopted while the clock is met without it. The read enables cost 2,190 cells and 85 ps
+on the unit port-to-port path of ``ol_ftq``.
