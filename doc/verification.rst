@@ -372,7 +372,8 @@ cycle 11619, and is due to be marked as captured. Replayed blocks take part in r
 block, so the specification allows a replayed block in a capture, and the failure is counted as
 the design's. ``tage_flush_aging`` fails because no aging write is made, neither on aging_short nor
 on the full aging (3,453,457 cycles), so the aging count never wraps in these runs. The flush of a
-running pass is tested in ``test-unit-update`` instead. The ``perf`` figures are in the README.
+running pass is tested in ``test-unit-update`` instead. The ``perf`` figures are in the Measured
+results document.
 
 Loop buffer and lookup filtering
 --------------------------------
@@ -1348,8 +1349,8 @@ any stage fails. It passes with an empty ``HOME``, because the compiler cache si
 The instrumented runs check exactly what the plain runs check, but they are not a replacement for
 them, so ``make test`` still runs every plain test.
 
-One ``.ci/run`` on a fresh clone with an empty ``HOME`` gave the times below, with ``JOBS`` at its
-default of 8 on the 8-core machine while other builds still loaded it. The whole run took 44
+An earlier ``.ci/run`` on a fresh clone with an empty ``HOME`` gave the times below, with ``JOBS``
+at its default of 8 on the 8-core machine while other builds still loaded it. The whole run took 44
 minutes, over the half-hour aim. The mutant stage failed on row m036 alone, whose test no longer
 reached its line after the loop-record rewrite. The row now names ``test-unit-ras``, which kills
 it.
@@ -1366,4 +1367,25 @@ Package install     done       4 s
 ``make coverage``   Pass       873 s
 Total                          2,610 s
 =================== ========== ===========
+
+The last ``.ci/run``, on a clean clone of ``bf1255f`` with an empty ``HOME``, passed in 58.5
+minutes, against the half-hour aim, on a machine that other builds loaded for its first half.
+
+=================== ========== ===========
+Stage               Result     Time
+=================== ========== ===========
+``make lint``       Pass       48 s
+``make test``       Pass       1,076 s
+``make elab``       Pass       14 s
+``make formal``     Pass       147 s
+``make mutants``    Pass       928 s
+``make coverage``   Pass       1,292 s
+=================== ========== ===========
+
+The stages run one after another, and ``make coverage`` runs every test again instrumented. In
+that run the case runner of ``dv/tb/run_cases.sh`` lost every job slot that a poll read as it
+timed out, so the coverage stage ran its harness cases nearly one at a time. The runner
+was fixed after the run. A flow that runs the stages side by side and decides the test verdict on
+the instrumented runs was built and not adopted, because its only full run, on a loaded machine,
+failed three stages.
 
