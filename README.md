@@ -75,8 +75,8 @@ stream with the recorded path.
 - A 32-entry return stack, restored exactly in one cycle from per-block records after any
   redirect or override (`make test-unit-ras`, `consecutive_redirects`).
 - A global history ring, path history and the folded histories of six TAGE and three indirect
-  tables, with a checkpoint per block and a one-cycle restore (the model's history check at every
-  S1).
+  tables, with a checkpoint per block and a one-cycle restore (`make test-unit-ras`, and the
+  model's history check at every S1).
 - The main prediction overrides the micro-BTB at S3 at a cost of two bubbles, and the corrector
   and indirect tables override at S4 at a cost of three (`s3_override`, `callret_s4`,
   `s4_meets_redirect`).
@@ -122,7 +122,7 @@ and `doc/results.rst` gives the figures of every program and run.
 | Target (requirements) | Measured | Make target | Status |
 | --- | --- | --- | --- |
 | At least 3.5 instructions per cycle to decode on straight-line code, with the fetch model hitting | 3.93 on straight (3.94 away from redirects), also with way prediction | `make perf` | met |
-| At least 3.5 instructions per cycle on loops resident in the micro-BTB | ubtbloop with the loop buffer off, 4.00 after the warmup. shortloop, whose 96 loops each run once, 3.66 away from redirects. With the loop buffer locked, lockloop 4.00 while the loop buffer delivers | `make perf` | met |
+| At least 3.5 instructions per cycle on loops resident in the micro-BTB | ubtbloop with the loop buffer off, 4.00 after the warmup (3.91 over the run). shortloop, whose 96 loops each run once, 3.66 away from redirects. With the loop buffer locked, lockloop 4.00 while the loop buffer delivers | `make perf` | met |
 | Conditional accuracy of at least 96% on each workload after a 50,000-instruction warmup, with misses printed per program | Met on 9 of the 13 programs with conditional branches. Below it are tree 83.70%, sort 83.28%, hash 92.01%, and shortloop 95.36% in its throughput run, which `make perf` prints without comparing | `make perf` | not met |
 | At least 99% correct return targets on recursion within 32 levels | 100% of 9,600 returns on recurse | `make perf` | met |
 | Array reads per retired instruction at least 30% lower on the fixed-point loop kernels than with the loop buffer and lookup filtering disabled, at unchanged accuracy | qmac 81.8% fewer, with 1 and 1 misses. fir 58.6% fewer, with 133 misses against 135 | `make perf` | met on qmac, not met on fir |
@@ -178,16 +178,17 @@ Each line gives the issue and its reason, and the section named holds the detail
   because no top-level program reaches a TAGE aging pass (the aging count grows only when an
   update finds no tagged table to allocate in). Finding T4 is covered by the aging flush phase of
   `make test-unit-update`. See Tests in `doc/verification.rst`.
-- Review finding L9 is not adopted, so a branch first taken inside a replayed block reaches the
-  BTB only after the lock ends, because a replayed block's update is never queued. See L9 in
-  `doc/design_review.rst`.
+- Review finding L9 is not adopted. A replayed block's update is never queued, so a branch first
+  taken inside a replayed block reaches the BTB only after the lock ends. Queuing those updates
+  raised reads on fir and saved no miss. See L9 in `doc/design_review.rst`.
 - The drop rule of the update queue is checked only by `make formal` and `make test-unit-update`,
   because the reference model takes the drop decisions from the trace instead of making them. See
   Reference model in `doc/verification.rst`.
 - `make synth` misses hold at BC by 1.9 ps before clock tree synthesis, on input pins of the FTQ
   register files driven straight by a register. No delay is added in the RTL, because the margin
-  depends on the clock arrival at the macro, so the flow's hold repair in `make pnr` takes it. See
-  Whole design in `doc/results.rst`.
+  depends on the clock arrival at the macro, and the hold of these pins is left to the flow's
+  repair after clock tree synthesis, which `make pnr` checks. See Whole design in
+  `doc/results.rst`.
 - `make synth-units` fails port-to-port paths at WC in `ol_ftq` (-464.5 ps) and `ol_btb`
   (-220.6 ps), because a unit run puts the 750 ps port delays on both ends of a path. No endpoint
   on them fails in `make synth`. See Units in `doc/results.rst`.
@@ -228,8 +229,8 @@ Each line gives the issue and its reason, and the section named holds the detail
   picks lines from every logic line with an applicable operator, so the requirement that half of
   the rows are control logic is not shown.
 - `.ci/run` on a clean clone of `bf1255f` took 58.5 minutes against the 30-minute aim, because its
-  stages run one after another, `make coverage` runs every test again instrumented, and the case runner lost job slots
-  in that run. See Continuous integration in `doc/verification.rst`.
+  stages run one after another, `make coverage` runs every test again instrumented, and the case
+  runner lost job slots in that run. See Continuous integration in `doc/verification.rst`.
 - `ol_bpu` has 988 lines without comments and blank lines, past the split at about 600 lines of
   logic, and is not split, because nearly all of them are declarations and one port connection per
   line.
