@@ -2,10 +2,10 @@ Measured results
 ================
 
 This document holds the figures that the README sums up against the targets of the requirements.
-Each figure names the make target that measured it, so you can repeat it. ``make perf`` and
-``make test-filter`` run inside ``make test``, ``make formal``, ``make mutants`` and
-``make coverage`` run in CI, and ``make perf-bound``, ``make synth``, ``make synth-units`` and the
-layout targets run outside CI. The layout and gate-level figures are in the Results and Gate-level
+Each figure names the make target that measured it, and you can repeat it with that target.
+``make perf`` and ``make test-filter`` run inside ``make test``, and ``make formal``,
+``make mutants`` and ``make coverage`` also run in CI. ``make perf-bound``, ``make synth``,
+``make synth-units`` and the layout targets run outside CI. The layout and gate-level figures are in the Results and Gate-level
 check sections of the physical design document, and the time of a CI run is in the Continuous
 integration section of the verification document.
 
@@ -57,9 +57,9 @@ Accuracy bound
 ``make perf-bound`` runs the model's predictor code over each program's committed path, trained
 at once, at the design's sizes and at an idealized size (six 64K-entry tables, 16-bit tags and
 histories up to 640 bits). You run ``make perf`` first, because the target prints its figures
-beside the trace runs. The programs below the accuracy target give these figures. The figures
-of every program, and the configurations that you can name, are in the Accuracy bound section
-of the verification document.
+beside the trace runs. The ``perf`` runs below the accuracy target give these figures. The
+figures of every program, and the configurations that you can name, are in the Accuracy bound
+section of the verification document.
 
 ========= ============== ============= ============= ================================================
 Program   ``make perf``   Trace run,    Trace run,    Worst branches
