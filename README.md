@@ -91,7 +91,8 @@ stream with the recorded path.
   loop branch, including blocks that end in a straddling 32-bit instruction, and replays it to the
   trip count with no fetch, BTB or TAGE read. Every redirect, `fence.i`, a `FLUSH` command and a
   cleared enable end the lock, and no lock is taken while a back-end redirect is pending
-  (`make test-unit-lpbuf`, the `lpbuf_*` cases, lockloop in `make perf`).
+  (`make test-unit-lpbuf`, `lpbuf_trip_exit`, `lpbuf_back_to_back`, `lpbuf_straddle_cut`,
+  `lpbuf_ctrl_end`, `lpbuf_loop_end`, lockloop in `make perf`).
 - Predecode with RVC boundary tracking, 32-bit instructions that straddle blocks, the first
   faulting parcel of a fetch error, and decode redirects for partial-tag false hits and for
   unpredicted jumps, calls and returns (`make test-unit-predec`, `fetch_fault_page`,
