@@ -296,8 +296,10 @@ def main():
         if full and row["test"] == "perf_ipc" and name in IPC_PROGRAMS and steady < IPC_TARGET:
             problems.append(f"{name}: {steady:.2f} instructions per cycle away from redirects, "
                             f"target {IPC_TARGET}")
-        if full and row["test"] == "perf" and cond_acc is not None and cond_acc < COND_TARGET:
-            unmet.append(f"{name}: conditional accuracy {cond_acc:.2f}% after the warmup, "
+        # Compare the accuracy of every run that has conditional branches, throughput runs included
+        if full and cond_acc is not None and cond_acc < COND_TARGET:
+            run = "" if row["test"] == "perf" else f" in its {row['test']} run"
+            unmet.append(f"{name}: conditional accuracy {cond_acc:.2f}% after the warmup{run}, "
                          f"target {COND_TARGET}%")
         if full and row["test"] == "perf" and name in RETURN_PROGRAMS and (ret_acc is None or ret_acc < RETURN_TARGET):
             text = "n/a" if ret_acc is None else f"{ret_acc:.2f}%"
