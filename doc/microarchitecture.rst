@@ -1229,6 +1229,78 @@ The FTQ and its register files run on the free clock. Instead of a gated clock, 
 file has a read enable that is set only when its reader can use the row in the next cycle, as
 given in Fetch target queue storage.
 
+Storage
+-------
+
+The predictor state is what training leaves for later predictions: the trained tables with their
+valid, tag, counter, useful, hysteresis, pseudo-LRU and confidence bits. The speculative and queue
+state describes blocks and updates in flight, and it holds nothing that a later prediction needs
+once they have retired and trained. The table counts both from the sizes in ``ol_pkg`` and the
+storage of each unit, with every array at the word width and depth that its unit gives
+``ol_sram_sp`` or ``ol_regfile``. A KiB is 8,192 bits.
+
+=========================================== ============ ======================================= =====
+Structure                                   Entries      Bits per entry                          KiB
+=========================================== ============ ======================================= =====
+Micro-BTB                                   32           157, and a 31-bit pseudo-LRU tree       0.62
+BTB ways                                    2,048        89                                      22.25
+BTB valid bits and pseudo-LRU               512 sets     7                                       0.44
+Region table                                16           23, and a 4-bit fill pointer            0.05
+Bimodal                                     8,192        1.25                                    1.25
+Tagged tables                               6 x 1,024    17, and a 10-bit aging count            12.75
+Loop predictor                              32           41                                      0.16
+Corrector                                   1,024        8, and a 6-bit threshold                1.00
+Indirect tables                             3 x 256      43                                      4.03
+Return stack, committed values              32           42                                      0.16
+Context map                                 16           35                                      0.07
+**Predictor state**                                      350,419 in all                          42.78
+FTQ                                         32           1,090                                   4.26
+Update queue                                16           about 908, over the lists of all        1.77
+                                                         arrays
+History ring and checkpoints                32           271, and 783 bits of ring and current   1.15
+                                                         folds
+Loop records and speculative counts         32 and 32    30 and 10                               0.16
+Return-stack records                        32           55, and 220 bits of top pointer and     0.24
+                                                         registered top values
+Instruction buffer                          24           123                                     0.36
+Loop buffer                                 64 parcels,  16 per parcel, 11 per block, and 231    0.36
+                                            8 blocks     per block record of the sequencer
+Predecode response queue                    4            267                                     0.13
+**Speculative and queue state**                          69,095 in all                           8.43
+=========================================== ============ ======================================= =====
+
+The BTB ways, bimodal, tagged tables, corrector and indirect tables are macros, and the rest are
+flops, except that the FTQ, update queue and checkpoints keep most of their fields in register
+files. A BTB way holds the 12-bit tag, the context ID, the 5-bit length and two 34-bit slots. A
+micro-BTB entry holds its key (start and context ID), the BTB set and way it copies, the block
+description with 38-bit targets, two 2-bit counters and a valid bit. A region entry holds 18
+upper target bits, the context ID and the live bit. A bimodal entry has its own prediction bit
+and shares a hysteresis bit with three others. A tagged entry holds a 12-bit tag field, the 3-bit
+counter and the 2-bit useful count. A loop entry holds valid, a 14-bit tag, slot, direction, the
+10-bit trip and iteration counts, 2-bit confidence and 2-bit age. An indirect entry holds valid, a
+10-bit tag, the context ID, a 25-bit target, 2-bit confidence and a useful bit. A return-stack
+value carries the context ID that pushed it, and a context-map entry holds a valid bit, the
+18-bit privilege and ASID key and its row of the 16 by 16 age matrix.
+
+Tagged tables 1 to 5 use 9, 9, 10, 10 and 11 bits of their 12-bit tag field and keep the rest at
+zero. Without these 11,264 bits the predictor state is 339,155 bits (41.40 KiB). The macros hold
+more than the state they store, because a BTB way uses 89 bits of a 96-bit pair of words, an
+indirect entry 43 of 64 bits and the hysteresis row 8 of 32 bits. The 34 predictor macros have
+374,784 bits for 338,176 bits of array state.
+
+The FTQ row counts the fields of an entry as synthesized. The fifth start-address file
+(``view_next_start_o``) is read only by an assertion in ``ol_predec``, so elaboration and synthesis
+remove it, while simulation keeps its 1,216 bits.
+
+You can check the totals with a Yosys elaboration of ``ol_bpu`` (``read_slang`` with
+``--ignore-assertions``, then ``proc`` and ``memory -nomap``), which lists every memory and
+register with its width. Summed over the storage named in the table it gives 350,419 bits of
+predictor state. For the second group it gives 69,095 bits once the FTQ pointers and the eight
+rows that it adds to the 24-entry instruction buffer are left out. Those rows are never written,
+and synthesis removes them. The whole-design netlist of ``make synth`` has the 34 predictor macros
+(16 for the BTB, 12 for the tagged tables, two for the bimodal, one for the corrector and three
+for the indirect tables) and 46 register-file macros for the FTQ, update queue and checkpoints.
+
 Synthesis and timing
 --------------------
 
