@@ -42,10 +42,11 @@ qmac                       2.22  2.25   100.00% (1)           100%    100%      
 ========================== ===== ====== ===================== ======= ==================== ==============
 
 IPC is the instructions per cycle delivered to decode. ``make perf`` compares the accuracy target
-with the ``perf`` runs at ``CTRL`` 0x3FF only, so the accuracy of the four throughput runs is
-printed and not compared. ``shortloop`` runs each of its 96 loops once. ``ubtbloop`` delivers
-4.00 instructions per cycle after the warmup, which is the figure compared with the target for
-loops resident in the micro-BTB. ``lockloop`` delivers 4.00 instructions per cycle while the loop
+with every run at ``CTRL`` 0x3FF that has conditional branches after the warmup, the throughput
+runs included. A run below it is listed as a target not met, which fails the target only with
+``PERF_STRICT=1``. ``shortloop`` runs each of its 96 loops once. ``ubtbloop`` delivers 4.00
+instructions per cycle after the warmup, which is the figure compared with the target for loops
+resident in the micro-BTB. ``lockloop`` delivers 4.00 instructions per cycle while the loop
 buffer delivers, and 86.7% of its instructions come from the loop buffer.
 
 For each program ``make perf`` also lists the ten conditional branches with the most misses after
@@ -57,9 +58,9 @@ Accuracy bound
 ``make perf-bound`` runs the model's predictor code over each program's committed path, trained
 at once, at the design's sizes and at an idealized size (six 64K-entry tables, 16-bit tags and
 histories up to 640 bits). You run ``make perf`` first, because the target prints its figures
-beside the trace runs. The ``perf`` runs below the accuracy target give these figures. The
-figures of every program, and the configurations that you can name, are in the Accuracy bound
-section of the verification document.
+beside the trace runs. The runs below the accuracy target give these figures. The figures of
+every program, and the configurations that you can name, are in the Accuracy bound section of the
+verification document.
 
 ========= ============== ============= ============= ================================================
 Program   ``make perf``   Trace run,    Trace run,    Worst branches
@@ -73,14 +74,41 @@ sort      83.28%         83.21%        83.81%        The partition scans of ``qu
                                                      ``bubble_sort`` (sort.c:56) on random data
 hash      92.01%         92.04%        92.02%        The probe loop of ``probe`` (hash.c:39 and 40),
                                                      whose chain length follows random keys
+shortloop 95.36%         96.88%        96.88%        The closing branches of its loops
+                                                     (shortloop.S:52), 6 misses in 128 runs each
 ========= ============== ============= ============= ================================================
 
-These three programs lose less than 0.6 point to the design's sizes, and their worst branches
+Tree, sort and hash lose less than 0.6 point to the design's sizes, and their worst branches
 compare random keys and data. Candidate changes measured in the trace run (allocating in two
 tables, an adaptive use-alt-on-new counter, other hashes, a fixed corrector threshold, more rows)
 each move them by less than 0.6 point. Allocating in two tables raised dense by 4.2 points in the
 trace run, and it is not built. The trace run is 1.8 points worse than the design on dense and
 0.4 on loops, for a reason not yet found, so it is no bound for those two programs.
+
+``shortloop`` is measured in its throughput run and runs each of its 96 loops of 128 iterations
+once, so its misses are cold misses. After the warmup it runs 25 whole loops, the exit of the loop
+in progress at the warmup and a final result check, which give its 152 misses. Counted by
+iteration (in a run of the harness changed to print every miss, a change that is not kept), the
+closing branch of each of the 25 loops misses on iterations 1 to 5 and on iteration 128. The
+trace run, which trains at once, misses on iterations 1, 2, 3 and 128:
+
+- Iterations 1 and 2 are the first runs of the branch in the two blocks that hold it, the block
+  that enters the loop and the block at the loop head, and the BTB holds neither yet.
+- Iteration 3 meets the bimodal counter at its reset value, weakly not taken.
+- Iteration 128 is the exit, which the loop predictor cannot learn from one run of the loop.
+
+The design also misses iterations 4 and 5, which costs 50 misses or 1.5 points, because it trains
+at commit and the next iteration is predicted before the mispredicted block retires. In the debug
+trace of the first loop after the warmup (the ``perf_ipc`` run on seed 1 with
+``+debug_from=21180`` and ``+debug_to=21340``), the back-end redirect of iteration 2 arrives in
+cycle 21272, S1 predicts iteration 3 from the loop head in cycle 21275, and the block of
+iteration 2 retires in cycle 21276. The BTB allocation made from iteration 2 therefore lands after
+iteration 3 has been predicted, iteration 3 still finds no slot, and the first bimodal training
+comes from iteration 4. Its update in turn lands after iteration 5 has been predicted. A trace run
+that trains two blocks after the prediction gives the same 95.36% (152 misses), which you can
+repeat with ``make perf-bound BOUND_PROGRAMS=shortloop BOUND_CONFIGS="design ideal design+delay=2"``.
+Removing these two misses would take training from the back-end redirect instead of from commit,
+which the design does not do.
 
 Array reads
 -----------
