@@ -124,12 +124,12 @@ and `doc/results.rst` gives the figures of every program and run.
 | --- | --- | --- | --- |
 | At least 3.5 instructions per cycle to decode on straight-line code, with the fetch model hitting | 3.93 on straight (3.94 away from redirects), also with way prediction | `make perf` | met |
 | At least 3.5 instructions per cycle on loops resident in the micro-BTB | ubtbloop with the loop buffer off, 4.00 after the warmup (3.91 over the run). shortloop, whose 96 loops each run once, 3.66 away from redirects. With the loop buffer locked, lockloop 4.00 while the loop buffer delivers | `make perf` | met |
-| Conditional accuracy of at least 96% on each workload after a 50,000-instruction warmup, with misses printed per program | Met on 9 of the 13 programs with conditional branches. Below it are tree 83.70%, sort 83.28%, hash 92.01%, and shortloop 95.36% in its throughput run, which `make perf` prints without comparing | `make perf` | not met |
+| Conditional accuracy of at least 96% on each workload after a 50,000-instruction warmup, with misses printed per program | Met on 9 of the 13 programs with conditional branches. Below it are tree 83.70%, sort 83.28%, hash 92.01%, and shortloop 95.36% in its throughput run | `make perf` | not met |
 | At least 99% correct return targets on recursion within 32 levels | 100% of 9,600 returns on recurse | `make perf` | met |
 | Array reads per retired instruction at least 30% lower on the fixed-point loop kernels than with the loop buffer and lookup filtering disabled, at unchanged accuracy | qmac 81.8% fewer, with 1 and 1 misses. fir 58.6% fewer, with 133 misses against 135 | `make perf` | met on qmac, not met on fir |
 | Way prediction in the BTB, read as fewer BTB reads per block | straight 3.963 to 0.008, dense 1.353 to 0.011, no way miss | `make perf` | met |
 | One core clock near 400 MHz, with the full-size design synthesized and timed | 382,154 cells and 80 macros. WC setup 259.5 ps with no failing endpoint, BC hold -1.9 ps on 380 endpoints before clock tree synthesis | `make synth` | setup met, hold not met |
-| About 40 KiB of predictor state | No run measures it | none | not measured |
+| About 40 KiB of predictor state | 42.78 KiB (350,419 bits) of trained tables with their valid, tag, counter, useful, hysteresis, pseudo-LRU and confidence bits, 41.40 KiB without the upper tag bits that tagged tables 1 to 5 store as zero. Speculative and queue state adds 8.43 KiB | none, counted in Storage of `doc/microarchitecture.rst` and checked on a Yosys elaboration | 7% above the guide figure |
 | `make pnr` on each block, whole or, past 40,000 cells, at reduced sizes or unit by unit: every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners, with minimum and maximum delays on all ports | Unit by unit. `ol_ittage` meets every check, `ol_tage` and `ol_ctl` route cleanly and miss timing, four units did not finish, six were not laid out, and the top was not laid out | `make pnr-unit-<unit>`, `make pnr-table` | not met |
 | The synthesized netlist passes one top-level test and leaves reset from X in Icarus with every control output known | `ol_ctl` and `ol_tage` pass the reset check and their unit tests on the netlist. The whole-design netlist has not been simulated | `make gate` | not met |
 | Lint with Verilator `-Wall` and slang, every waiver with a reason | Pass | `make lint` | met |
@@ -149,10 +149,11 @@ Each line gives the issue and its reason, and the section named holds the detail
 - Conditional accuracy is below 96% on tree, sort and hash, because their worst branches compare
   random keys and data, and an idealized trace run gains less than 0.6 point on them. See
   Accuracy bound in `doc/results.rst`.
-- shortloop gives 95.36% conditional accuracy in its throughput run, below the 96% target. The
-  trace run gives it 96.88%, and the cause of the difference has not been analysed. `make perf`
-  prints the figure without comparing it, because it compares accuracy only in its `perf` runs.
-  See Accuracy bound in `doc/verification.rst`.
+- shortloop gives 95.36% conditional accuracy in its throughput run, below the 96% target,
+  because each of its 96 loops runs once. Every loop misses its first three iterations and its
+  exit cold, as the trace run does (96.88%), and also iterations 4 and 5, because training at
+  commit lands after the next iteration has been predicted. See Accuracy bound in
+  `doc/results.rst`.
 - The access target is not met on fir, which has two conditional misses fewer with the loop
   buffer and filtering on, because replayed blocks leave the tagged tables untrained. See Array
   reads in `doc/results.rst`.
@@ -238,8 +239,10 @@ Each line gives the issue and its reason, and the section named holds the detail
 - `make coverage` counts `ol_pkg` at 33.6% of lines and includes it in the totals as measured,
   because Verilator puts no line counters in a package function that it inlines, so only the
   testbenches' own calls count. See Coverage in `doc/verification.rst`.
-- The predictor state has no measured figure against the requirements' 40 KiB, because no make
-  target counts the state bits.
+- Predictor state is 42.78 KiB against the requirements' guide figure of about 40 KiB. Every
+  tagged table stores a 12-bit tag field, where tables 1 to 5 use 9 to 11 bits (1.38 KiB), and
+  the structures at the field widths the design uses come to 41.40 KiB. See Storage in
+  `doc/microarchitecture.rst`.
 
 ## Using it
 
