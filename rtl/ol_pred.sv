@@ -544,6 +544,7 @@ module ol_pred
       .s2_desc_o     (s2_replay_desc),
       .s3_valid_i    (s3_valid_q),
       .s3_alive_i    (s3_alive),
+      .s3_replay_i   (s3_q.replay),
       .s3_desc_len_i (s3_q.desc.len),
       .s3_pred_i     (s3_pred),
       .s3_loop_used_i(loop_used),

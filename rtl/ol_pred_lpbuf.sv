@@ -30,6 +30,7 @@ module ol_pred_lpbuf
     // S3 block and its loop predictor result
     input  logic           s3_valid_i,
     input  logic           s3_alive_i,
+    input  logic           s3_replay_i,
     input  blk_len_t       s3_desc_len_i,
     input  ol_pred_t       s3_pred_i,
     input  logic           s3_loop_used_i,
@@ -208,6 +209,13 @@ module ol_pred_lpbuf
   assign stop = !enable_i || clear_i || flush_other;
   assign lock_iter = count_up(s3_loop_i.iter);
 
+  // Arm only on a block predicted from the arrays
+  // A lock can end while replayed blocks are still in S1 to S3. The blocks behind a replayed block
+  // may already have fired as replays, and a capture armed there would record them.
+  logic arm;
+
+  assign arm = !stop && s3_alive_i && !s3_replay_i && eligible;
+
   // Step to the next recorded block, and decide whether it is replayed
   // The closing block is not replayed once its count before reaches the trip count, so that the
   // exit comes from the arrays.
@@ -230,7 +238,7 @@ module ol_pred_lpbuf
     end else begin
       case (state_q)
         LP_IDLE: begin
-          if (!stop && s3_alive_i && eligible) begin
+          if (arm) begin
             state_q <= LP_CAPTURE;
             armed_q <= slot_addr;
             count_q <= '0;
@@ -343,6 +351,9 @@ module ol_pred_lpbuf
       clear_i |=> state_q == LP_IDLE && !replay_q);
   NoLockWhilePending_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni) redirect_pending_q |-> !s3_lock_o);
+  NoArmByReplay_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_q == LP_IDLE && s3_alive_i && s3_replay_i |=> state_q == LP_IDLE);
   NoArmWhilePending_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       state_q == LP_IDLE && redirect_pending_q |=> state_q == LP_IDLE);

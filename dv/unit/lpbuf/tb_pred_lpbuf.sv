@@ -23,6 +23,7 @@ module tb_pred_lpbuf;
   logic s1_fire;
   lpbuf_blk_t s2_index;
   logic s3_valid;
+  logic s3_replay;
   blk_len_t s3_desc_len;
   ol_pred_t s3_pred;
   logic s3_loop_used;
@@ -108,6 +109,7 @@ module tb_pred_lpbuf;
       .s2_desc_o     (s2_desc),
       .s3_valid_i    (s3_valid),
       .s3_alive_i    (s3_alive),
+      .s3_replay_i   (s3_replay),
       .s3_desc_len_i (s3_desc_len),
       .s3_pred_i     (s3_pred),
       .s3_loop_used_i(s3_loop_used),
@@ -288,6 +290,50 @@ module tb_pred_lpbuf;
     at_s1(1'b1, lpbuf_blk_t'(0), replay_a, {what, ": replayed A"});
   endtask
 
+  // End the lock by a CTRL write in the S2 cycle of a replayed closing block
+  // The replayed closing block and the replayed block behind it reach S3 after the lock ended and
+  // must neither arm nor be captured. With loop_on the loop predictor still gives the closing
+  // branch to the blocks fired after the lock ended, which arm and lock again.
+  task automatic end_lock_at_replay(logic [63:0] ctrl, logic loop_on, string what);
+    lock_and_keep(what);
+    at_s1(1'b1, lpbuf_blk_t'(1), replay_b, {what, ": replayed B fires"});
+
+    // Accept the write while replayed A is at S3 and replayed B at S2
+    s3_replay = 1'b1;
+    fork
+      csr_write(AddrCtrl, ctrl);
+      at_s1(1'b1, lpbuf_blk_t'(0), replay_a, {what, ": replayed A fires in the write cycle"});
+      at_s3(block_a, LenA, 1'b0, '0, 1'b0, 1'b0, '0, {what, ": replayed A at S3"});
+    join
+
+    // Present the replayed blocks at S3 while S1 predicts from the arrays
+    fork
+      at_s1(1'b0, '0, '0, {what, ": B fires from the arrays"});
+      at_s3(block_b, DescLenB, 1'b1, loop_entry(loop_count_t'(3), loop_count_t'(60)), 1'b0, 1'b0,
+            '0, {what, ": replayed B does not arm"});
+    join
+    fork
+      at_s1(1'b0, '0, '0, {what, ": A fires from the arrays"});
+      at_s3(block_a, LenA, 1'b0, '0, 1'b0, 1'b0, '0, {what, ": replayed A is not captured"});
+    join
+    s3_replay = 1'b0;
+
+    // Run the blocks fired after the lock ended
+    if (loop_on) begin
+      at_s3(block_b, DescLenB, 1'b1, loop_entry(loop_count_t'(4), loop_count_t'(60)), 1'b0, 1'b0,
+            '0, {what, ": B from the arrays arms"});
+      at_s3(block_a, LenA, 1'b0, '0, 1'b0, 1'b1, lpbuf_blk_t'(0), {what, ": A is captured"});
+      at_s3(block_b, DescLenB, 1'b1, loop_entry(loop_count_t'(5), loop_count_t'(60)), 1'b1, 1'b1,
+            lpbuf_blk_t'(1), {what, ": B locks again"});
+      at_s1(1'b1, lpbuf_blk_t'(0), replay_a, {what, ": replayed A of the new lock"});
+    end else begin
+      at_s3(block_b, DescLenB, 1'b0, '0, 1'b0, 1'b0, '0, {what, ": B with no loop entry"});
+      at_s3(block_a, LenA, 1'b0, '0, 1'b0, 1'b0, '0, {what, ": A is not captured"});
+      at_s3(block_b, DescLenB, 1'b0, '0, 1'b0, 1'b0, '0, {what, ": B ends the run"});
+    end
+    csr_write(AddrCtrl, 64'h3ff);
+  endtask
+
   // Capture and lock on the two-block loop, then replay to the trip count
   task automatic lock_and_replay(loop_count_t iter, loop_count_t trip);
     at_s3(block_a, LenA, 1'b0, '0, 1'b0, 1'b0, '0, "first A");
@@ -317,6 +363,7 @@ module tb_pred_lpbuf;
     s1_fire = 1'b0;
     s2_index = '0;
     s3_valid = 1'b0;
+    s3_replay = 1'b0;
     s3_pred = '0;
     s3_desc_len = '0;
     s3_loop_used = 1'b0;
@@ -465,6 +512,12 @@ module tb_pred_lpbuf;
     csr_write(AddrCtrl, 64'h3fb);
     at_s1(1'b0, '0, '0, "after CTRL.TAGE cleared");
     csr_write(AddrCtrl, 64'h3ff);
+
+    $display("tb_pred_lpbuf: a replayed closing block at S3 after CTRL.LOOP cleared does not arm");
+    end_lock_at_replay(64'h3ef, 1'b0, "CTRL.LOOP cleared");
+
+    $display("tb_pred_lpbuf: after CTRL.TAGE cleared only the blocks fired later arm");
+    end_lock_at_replay(64'h3fb, 1'b1, "CTRL.TAGE cleared");
 
     if (errors == 0) begin
       $display("PASS tb_pred_lpbuf: %0d checks", checks);
