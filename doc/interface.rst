@@ -48,7 +48,8 @@ fetched again at the start of the next block.
 
 A block that the loop buffer replays is delivered from the loop buffer's own storage. It gets no
 fetch request and no prefetch hint, and it is otherwise handled like any other block at every
-port.
+port. A replayed block never starts a new loop-buffer capture, even when the lock ends while the
+block is still being predicted, so the next capture starts only at a block that was not replayed.
 
 Parameters
 ----------

@@ -1112,8 +1112,10 @@ replayed blocks would leave the tagged tables untrained while the entry is wrong
 
 The sequencer in ``ol_pred`` has three states.
 
-* Idle. An eligible closing block X at S3 arms the sequencer with X's closing slot address, the
-  target and X's loop entry.
+* Idle. An eligible closing block X at S3 that was not fired as a replay arms the sequencer with
+  X's closing slot address, the target and X's loop entry. A replayed block never arms it, because
+  a lock can end while replayed blocks are still in S1 to S3, and the blocks behind a replayed
+  block may already have fired as replays.
 * Capture. Every following block at S3 is recorded with its start and S3 description, up to 8
   blocks, and its FTQ entry is marked as captured with its index in the capture. A taken block that
   ends the capture is recorded and marked too. When the block

@@ -536,6 +536,10 @@ S3 override of a replayed block                 Lock ends
 ``CTRL.LPBUF`` clear                            Never arms
 Taken on the exit of an entry that continues    Not a closing branch
 on not taken
+``CTRL`` write clearing ``LOOP`` or ``TAGE``    Lock ends, the replayed closing block does not
+in the S2 cycle of a replayed closing block     arm and the replayed block behind it is not
+                                                captured. With ``TAGE`` cleared the closing
+                                                block fired after the lock arms and locks again
 =============================================== ===============================================
 
 The top-level loop buffer runs compare every replay with the model. The harness summary gives the
@@ -1128,7 +1132,7 @@ measured, and ``dv/coverage/exclusions`` says the same.
 
 Outside ``ol_pkg`` the run left these places uncovered:
 
-* ``ol_pred_lpbuf`` lines 269 to 271 are the default arm of the loop-buffer state machine.
+* ``ol_pred_lpbuf`` lines 277 to 279 are the default arm of the loop-buffer state machine.
 * One branch arm each in ``ol_btb_region`` (line 86), ``ol_loop`` (line 535) and ``ol_predec``
   (line 552).
 
