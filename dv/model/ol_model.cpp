@@ -1270,6 +1270,9 @@ void OlModelImpl::end_sequencer(const char* why) {
 
 // Arm on an eligible closing block, record every later block at S3, and lock on the block that
 // comes back to the armed closing slot. Every block at S3 extends or restarts the run.
+//
+// A replayed block never arms, because the blocks behind it may already have fired as replays
+// and would then reach S3 during the capture.
 void OlModelImpl::sequencer_s3(Block& block, bool lock, Sequencer at_start) {
   const Pred& pred = block.s3;
   if (lock) {
@@ -1287,7 +1290,7 @@ void OlModelImpl::sequencer_s3(Block& block, bool lock, Sequencer at_start) {
       recording_.push_back(Recorded{block.start, block.desc, 0});
       if (pred.taken) end_sequencer("taken block that does not lock");
     }
-  } else if (at_start == Sequencer::kIdle && (ctrl_ & kCtrlLpbuf) &&
+  } else if (at_start == Sequencer::kIdle && (ctrl_ & kCtrlLpbuf) && !block.replay &&
              eligible(block, pred, block.meta)) {
     sequencer_ = Sequencer::kCapture;
     closing_pc_ = pc_add(block.start, pred.slot[pred.tslot].pos);

@@ -1694,7 +1694,8 @@ enum class LoopVariant {
   kFilterOff,
   kFlushed,
   kEmptyFlush,
-  kLoopOffInS2
+  kLoopOffInS2,
+  kRasOffInS2
 };
 
 // Block 0 misses the micro-BTB, its S3 overrides with the loop entry and arms the sequencer.
@@ -1741,16 +1742,20 @@ Script loop_buffer_scenario(LoopVariant variant) {
   loop_final(script, 7, 1, true);
 
   // With trip count 4, clearing CTRL.LPBUF in cycle 7 ends the lock, so the arrays predict block
-  // 3 on, and block 4 exits. Setting CTRL.TAGE, clearing CTRL.FILTER and CTRL.WAYPRED, or a
-  // FLUSH write with no bit set keeps the lock instead, and block 3 is replayed.
-  if (variant == LoopVariant::kUnlocked || variant == LoopVariant::kTageOn ||
-      variant == LoopVariant::kFilterOff || variant == LoopVariant::kEmptyFlush) {
-    const bool unlocked = variant == LoopVariant::kUnlocked;
+  // 3 on, and block 4 exits. Clearing CTRL.RAS ends it the same way, and block 2, replayed,
+  // arms nothing at its S3, so block 3 arms the sequencer and block 4 exits before a lock.
+  // Setting CTRL.TAGE, clearing CTRL.FILTER and CTRL.WAYPRED, or a FLUSH write with no bit set
+  // keeps the lock instead, and block 3 is replayed.
+  if (variant == LoopVariant::kUnlocked || variant == LoopVariant::kRasOff ||
+      variant == LoopVariant::kTageOn || variant == LoopVariant::kFilterOff ||
+      variant == LoopVariant::kEmptyFlush) {
+    const bool unlocked = variant == LoopVariant::kUnlocked || variant == LoopVariant::kRasOff;
     Inputs& in7 = script[7].in;
     in7.csr_fire = true;
     in7.csr.write = true;
     in7.csr.addr = 0x000;
     in7.csr.wdata = unlocked ? kLoopCtrl & ~uint64_t(0x80) : kLoopCtrl | 0x4;
+    if (variant == LoopVariant::kRasOff) in7.csr.wdata = kLoopCtrl & ~uint64_t(0x40);
     if (variant == LoopVariant::kFilterOff) in7.csr.wdata = kLoopCtrl & ~uint64_t(0x300);
     if (variant == LoopVariant::kEmptyFlush) {
       in7.csr.addr = 0x008;
@@ -1817,31 +1822,35 @@ Script loop_buffer_scenario(LoopVariant variant) {
     return script;
   }
 
-  // Clearing CTRL.RAS in cycle 7 ends the lock too. Block 2, replayed, arms the sequencer again,
-  // and block 3 locks at count 4, which is the trip count, so block 4 comes from the arrays.
-  if (variant == LoopVariant::kRasOff) {
-    Inputs& in7 = script[7].in;
-    in7.csr_fire = true;
-    in7.csr.write = true;
-    in7.csr.addr = 0x000;
-    in7.csr.wdata = kLoopCtrl & ~uint64_t(0x40);
-    s1(script, 8, 3, kLoop, kLoop, 7, 0x2A, true, 1, 1);
+  // Clearing CTRL.RAS in cycle 8, the S2 cycle of replayed block 2, ends the lock after S1 has
+  // fired block 3 as a replay too. Neither replayed block arms the sequencer at its S3, so block
+  // 4, the first from the arrays, arms it, and block 5 locks at count 6 against trip count 8.
+  if (variant == LoopVariant::kRasOffInS2) {
+    Inputs& in8 = script[8].in;
+    in8.csr_fire = true;
+    in8.csr.write = true;
+    in8.csr.addr = 0x000;
+    in8.csr.wdata = kLoopCtrl & ~uint64_t(0x40);
+    s1(script, 8, 3, kLoop, kLoop, 7, 0x2A, false, 1, 1);
+    script[8].trace.s1_replay = true;
     s1(script, 9, 4, kLoop, kLoop, 0xF, 0xAA, true, 1, 1);
-    loop_override(script, 10, 3, true);
+    s1(script, 10, 5, kLoop, kLoop, 0x1F, 0x2AA, true, 1, 1);
     loop_final(script, 10, 2, true);
-    s1(script, 11, 4, kLoop, kLoop, 0xF, 0xAA, true, 1, 1);
+    s1(script, 11, 6, kLoop, kLoop, 0x3F, 0xAAA, true, 1, 1);
     loop_final(script, 11, 3, true);
-    s1(script, 12, 5, kLoop, kLoop, 0x1F, 0x2AA, true, 1, 1);
-    loop_override(script, 13, 4, false);
-    s1(script, 14, 5, add(kLoop, 8), add(kLoop, 24), 0x1E, 0xAA);
-    loop_final(script, 14, 4, false);
-    final_pred(script, 17, 5, add(kLoop, 8));
-    for (uint64_t cycle = 4; cycle <= 13; cycle++) {
-      const int count = cycle < 7 ? 1 : cycle < 10 ? 2 : cycle < 11 ? 3 : 4;
+    loop_override(script, 12, 5, true);
+    loop_final(script, 12, 4, true);
+    s1(script, 13, 6, kLoop, kLoop, 0x3F, 0xAAA, false, 1, 1);
+    script[13].trace.s1_replay = true;
+    loop_final(script, 13, 5, true);
+    loop_final(script, 16, 6, true);
+    for (uint64_t cycle = 4; cycle <= kLastCycle; cycle++) {
+      const int count = cycle < 7 ? 1 : cycle < 10 ? 2 : cycle < 13 ? cycle - 7 : cycle < 16 ? 6 : 7;
       script[cycle].trace.loop_spec[0] = uint16_t(count);
     }
     return script;
   }
+
   s1(script, 8, 3, kLoop, kLoop, 7, 0x2A, true, 1, 1);
   s1(script, 9, 4, kLoop, kLoop, 0xF, 0xAA, true, 1, 1);
   loop_final(script, 10, 2, true);
@@ -2459,12 +2468,32 @@ int loop_buffer_cases() {
          c.trace.s1_replay = true;
          c.trace.s1_ubtb_hit = false;
        }},
-      {"lock again missing", 10, [](Cycle& c) { c.trace.flush = ol::Flush{}; }},
+      {"lock on a capture armed by a replayed block", 10,
+       [](Cycle& c) {
+         Script lock;
+         loop_override(lock, 0, 3, true);
+         c.trace.flush = lock[0].trace.flush;
+       }},
   };
   failures += run_mutants(
       "scenario with CTRL.RAS cleared while locked",
       [] { return loop_buffer_scenario(LoopVariant::kRasOff); }, nullptr, ras_off_mutants,
       kLoop, kBlockChecks, preload_loop(4));
+  const std::vector<Mutant> ras_off_in_s2_mutants = {
+      {"replayed closing block armed a capture", 10,
+       [](Cycle& c) {
+         Script lock;
+         loop_override(lock, 0, 3, true);
+         c.trace.flush = lock[0].trace.flush;
+       }},
+      {"lock missing after the first block from the arrays", 12,
+       [](Cycle& c) { c.trace.flush = ol::Flush{}; }},
+      {"block after the new lock not replayed", 13, [](Cycle& c) { c.trace.s1_replay = false; }},
+  };
+  failures += run_mutants(
+      "scenario with CTRL.RAS cleared in the S2 cycle of a replayed closing block",
+      [] { return loop_buffer_scenario(LoopVariant::kRasOffInS2); }, nullptr,
+      ras_off_in_s2_mutants, kLoop, kBlockChecks, preload_loop(8));
   const std::vector<Mutant> tage_on_mutants = {
       {"lock ended by a CTRL write that clears no bit", 8,
        [](Cycle& c) {
