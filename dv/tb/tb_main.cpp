@@ -172,6 +172,9 @@ void default_knobs(Knobs& knobs) {
   knobs.set_default("min_lpbuf_refused", 0);
   knobs.set_default("min_lpbuf_overridden", 0);
   knobs.set_default("min_decode_over_closing", 0);
+  knobs.set_default("min_lpbuf_closing_s2", 0);
+  knobs.set_default("min_lpbuf_closing_s2_behind", 0);
+  knobs.set_default("lpbuf_end_bit", 4);
   knobs.set_default("lock_end_slack", 2);
   knobs.set_default("ctrl_always", 0);
 
@@ -373,6 +376,11 @@ bool apply_test(const std::string& test, Knobs& knobs) {
         {"min_lpbuf_ctrl_ends", 10},
         {"min_lpbuf_overridden", 1},
         {"min_lpbuf_refused", 1}}},
+      {"lpbuf_closing_s2",
+       {{"lpbuf_csr_end", 7},
+        {"min_lpbuf_locks", 10},
+        {"min_lpbuf_closing_s2", 10},
+        {"min_lpbuf_closing_s2_behind", 5}}},
       {"lpbuf_straddle_cut",
        {{"irq_straddle", 3}, {"min_lpbuf_locks", 10}, {"min_straddle_cuts_in_replay", 5}}},
       {"lpbuf_flush_waiting",
@@ -520,6 +528,8 @@ struct ReplayStats {
   uint64_t flush_ends = 0;
   uint64_t ctrl_ends = 0;
   uint64_t unsettled_ends = 0;
+  uint64_t closing_s2 = 0;
+  uint64_t closing_s2_behind = 0;
 };
 
 // A CSR write that must end the lock in place when it is accepted
@@ -699,6 +709,7 @@ class Harness {
   bool replaying_ = false;
   uint64_t replayed_since_reset_ = 0;
   uint64_t lock_pc_ = 0;
+  uint64_t closing_pc_ = 0;
   uint64_t exited_lock_pc_ = 0;
   bool exited_at_trip_ = false;
   uint64_t blocks_predicted_ = 0;
@@ -738,6 +749,12 @@ class Harness {
   uint64_t lock_end_after_ = 1;
   uint64_t lpbuf_flush_at_ = 0;
   uint64_t waiting_flushes_ = 0;
+
+  // CTRL writes that clear a bit while a replayed closing block is at S2
+  uint64_t closing_s1_cycle_ = ~uint64_t(0);
+  bool closing_next_ = false;
+  uint64_t closing_s2_write_ = ~uint64_t(0);
+
   uint64_t aging_writes_ = 0;
   uint64_t aging_writes_at_flush_ = 0;
   uint64_t last_aging_write_ = 0;
@@ -1090,6 +1107,16 @@ void Harness::observe_trace(const ol::Trace& trace) {
   check_hint(trace);
   if (context_checked()) contexts_check_.observe(now, trace, failure_);
 
+  // Count a CTRL write that cleared a bit with a replayed closing block at S2, when no flush
+  // removed the block in the write cycle, and whether S1 fired a replayed block behind it
+  if (closing_s2_write_ == now) {
+    if (!trace.flush.valid) {
+      replay_.closing_s2++;
+      replay_.closing_s2_behind += trace.s1_valid && trace.s1_replay;
+    }
+    closing_s2_write_ = ~uint64_t(0);
+  }
+
   // Count the flushes that meet a block in S4 or a back-end redirect
   if (trace.flush.valid && trace.flush.src == ol::kSrcDecode) {
     for (const Block& block : blocks_.live()) decode_with_s4_ += s1_cycles_[block.id & 63] + 3 == now;
@@ -1273,6 +1300,7 @@ void Harness::observe_replay_flush(const ol::Trace& trace, const std::vector<Blo
   }
   for (const Block& block : removed) replayed_[block.id & 63] = exit_block_[block.id & 63] = false;
   replaying_ = false;
+  closing_next_ = false;
 }
 
 // Count locks, replayed blocks and exits at the trip count, where S1 leaves the replay with no
@@ -1299,6 +1327,7 @@ void Harness::observe_replay_s1(const ol::Trace& trace) {
 
   replayed_[id] = trace.s1_replay;
   exit_block_[id] = false;
+  closing_next_ = false;
   if (trace.s1_replay) {
     replay_.replayed_blocks++;
     replayed_since_reset_++;
@@ -1310,6 +1339,7 @@ void Harness::observe_replay_s1(const ol::Trace& trace) {
       lock_served_.push_back(false);
       replayed_in_lock_ = 0;
       lock_pc_ = from_port(trace.s1_pc);
+      closing_pc_ = last_s3_flush_cycle_ + 1 == now ? last_s3_flush_start_ : 0;
       if (exited_at_trip_ && lock_pc_ != exited_lock_pc_) {
         replay_.back_to_back++;
         back_to_back_locks_.emplace_back(exited_lock_, lock_serial_);
@@ -1319,6 +1349,15 @@ void Harness::observe_replay_s1(const ol::Trace& trace) {
     lock_of_[id] = lock_serial_;
     replayed_in_lock_++;
     replaying_ = true;
+
+    // The closing block goes back to the first recorded block, and the block before it falls
+    // through to the closing block (or is the closing block of a one-block loop)
+    const uint64_t next = from_port(trace.s1_next);
+    if (next == lock_pc_) {
+      closing_pc_ = from_port(trace.s1_pc);
+      closing_s1_cycle_ = now;
+    }
+    closing_next_ = closing_pc_ != 0 && next == closing_pc_;
   } else if (replaying_) {
     replay_.trip_exits++;
     trip_exit_locks_.push_back(lock_serial_);
@@ -1344,6 +1383,7 @@ void Harness::note_lock_end(const ol::CsrReq& request) {
   const bool flush = request.addr == kFlush && (request.wdata & 0x3ff) != 0;
   const bool clears = request.addr == kCtrl && (ctrl_now_ & ~request.wdata & 0xff) != 0;
   if (request.addr == kCtrl) ctrl_now_ = request.wdata & 0x3ff;
+  if (clears && closing_s1_cycle_ + 1 == cycle_) closing_s2_write_ = cycle_;
   if (!(flush || clears) || !replaying_ || lock_end_.pending) return;
   lock_end_.pending = true;
   lock_end_.flush = flush;
@@ -1356,7 +1396,7 @@ void Harness::note_lock_end(const ol::CsrReq& request) {
 // bit (2), do both in turn (3) or do both for the loop predictor (4), and set the bit again 64
 // cycles later. Mode 5 holds decode so that replayed blocks wait in the FTQ, and flushes the loop
 // buffer 24 cycles into the hold. Mode 6 clears CTRL.LOOP for three cycles after 1 to 12 replayed
-// blocks of a lock.
+// blocks of a lock. Mode 7 does the same in the S2 cycle of a replayed closing block.
 void Harness::maybe_end_lock() {
   if (knobs_["lpbuf_csr_end"] <= 0 || !csr_.idle() || flush_busy_) return;
   if (lpbuf_flush_at_ != 0) {
@@ -1383,6 +1423,27 @@ void Harness::maybe_end_lock() {
     return;
   }
   const int64_t mode = knobs_["lpbuf_csr_end"];
+
+  // Clear one CTRL bit, CTRL.LOOP unless the test names another, for three cycles so that the
+  // write is taken in the S2 cycle of a replayed closing block. The trace runs a cycle behind, so
+  // the write is queued in the cycle in which the closing block is due at S1: the block before it
+  // has fired, and the FTQ has a free entry at the start of the cycle.
+  if (mode == 7) {
+    if (lock_end_.pending || !replaying_ || replayed_in_lock_ < lock_end_after_) return;
+    if (!closing_next_ || blocks_.size() >= size_t(ol::kFtqEntries)) return;
+    closing_next_ = false;
+    lock_end_after_ = uint64_t(rng_.range(1, 12));
+    CsrDriver::Op clear;
+    clear.write = true;
+    clear.addr = kCtrl;
+    clear.wdata = uint64_t(knobs_["ctrl"]) & ~(uint64_t(1) << knobs_["lpbuf_end_bit"]);
+    clear.done = [this](uint64_t cycle, uint64_t, bool err) {
+      if (err) failure_.fail(cycle, "ctl", "CTRL write at a replayed closing block returned err");
+    };
+    csr_.push(clear);
+    ctrl_restore_at_ = cycle_ + 3;
+    return;
+  }
   const uint64_t replays_before_end = mode == 6 ? lock_end_after_ : 8;
   if (lock_end_.pending || !replaying_ || !served(lock_serial_) || replayed_in_lock_ < replays_before_end) return;
   if (cycle_ < dec_hold_until_ + 64) return;
@@ -2225,6 +2286,10 @@ bool Harness::report() {
             "decode redirects that remove a closing block of an earlier lock in its S3 cycle");
     require("min_straddle_cuts_in_replay", straddle_cuts_in_replay_,
             "cuts before a 32-bit instruction at parcel 15 of a replayed block");
+    require("min_lpbuf_closing_s2", replay_.closing_s2,
+            "CTRL writes clearing a bit with a replayed closing block at S2");
+    require("min_lpbuf_closing_s2_behind", replay_.closing_s2_behind,
+            "CTRL writes clearing a bit with a replayed closing block at S2 and a replayed block at S1");
   }
   if (pass && !(knobs_["ctrl"] >> 9 & 1) && way_holds_ > 0) {
     problems.push_back(std::to_string(way_holds_) + " way misses while CTRL.WAYPRED was clear");
@@ -2315,6 +2380,8 @@ bool Harness::report() {
        " (" + std::to_string(replay_.unsettled_ends) + " ended by a flush first), loop-buffer flushes with 8 or more " +
        "replayed blocks waiting " + std::to_string(waiting_flushes_) + " (at most " + std::to_string(most_waiting_) + "), " +
        "decode redirects over a closing block at S3 " + std::to_string(decode_over_closing_) + ", " +
+       "CTRL clears with a replayed closing block at S2 " + std::to_string(replay_.closing_s2) + " (" +
+       std::to_string(replay_.closing_s2_behind) + " with a replayed block at S1), " +
        std::to_string(replay_.locked_insns) + " instructions in " + std::to_string(replay_.locked_cycles) +
        " cycles of replay delivery");
   if (model_.available()) line("  model checks: " + model_.summary());

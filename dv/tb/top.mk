@@ -106,7 +106,6 @@ KNOWN_ISSUE_CASES := \
   lpbuf_mid_redirect/qmac_short/2 \
   lpbuf_fencei/lpfence_short/1 \
   lpbuf_loop_override/lockloop_short/1 \
-  lpbuf_loop_override/qmac_short/1 \
   tage_flush_aging/aging_short/1
 
 # Run cases given as test/program/seed[/+knob=value...], $(JOBS) at a time, and print the totals
@@ -254,6 +253,15 @@ test-top-directed: $(call PROG_OUTPUTS,lockloop)
 TOP_DIRECTED_CASES += \
   lpbuf_loop_override/lockloop_short/1 \
   lpbuf_loop_override/qmac_short/1
+
+# CTRL.LOOP, or CTRL.RAS on the second line, cleared for three cycles in the S2 cycle of a replayed
+# closing block, some of them with the next block already fired as a replay. The FTQ stays full
+# while lockloop replays, so S1 fires there only after a retire and seldom right behind the
+# closing block, and that line needs no write with a replayed block behind.
+TOP_DIRECTED_CASES += \
+  lpbuf_closing_s2/qmac_short/1 \
+  lpbuf_closing_s2/qmac_short/2/+lpbuf_end_bit=6 \
+  lpbuf_closing_s2/lockloop_short/1/+min_lpbuf_closing_s2_behind=0
 
 # COUNT_CLEAR writes 254 to 260 cycles apart, so that some meet the carry of CYCLES into its high
 # part, each followed by reads of CYCLES and COMMIT_INSNS
