@@ -309,9 +309,14 @@ flush phase                   tagged entry useful, each ended by a discard and a
                               and ``FILTER`` and ``WAYPRED`` leave it
 ``lpbuf_loop_end``            A ``LOOP`` flush and a ``CTRL.LOOP`` clear end the   Pass
                               lock, at least twice each, on the full lockloop
-``lpbuf_loop_override``       ``CTRL.LOOP`` cleared for three cycles at a random   Known
+``lpbuf_loop_override``       ``CTRL.LOOP`` cleared for three cycles at a random   Pass
                               point of a served replay, so that replayed blocks
-                              reach S3 with the bit clear and are overridden
+                              reach S3 with the bit clear and are overridden, on
+                              qmac_short (on lockloop_short: Known)
+``lpbuf_closing_s2``          ``CTRL.LOOP``, or ``CTRL.RAS``, cleared for three    Pass
+                              cycles in the S2 cycle of a replayed closing block,
+                              at least 10 times, and on qmac_short at least 5
+                              times with a replayed block already at S1
 ``lpbuf_flush_waiting``       ``LPBUF`` flushes while decode is held and at least  Pass
                               8 replayed blocks wait in the FTQ, each of which
                               decode must then redirect
@@ -350,8 +355,11 @@ block's loop direction, because the bit is sampled when the search is launched. 
 ``+irq_after_block=0`` meets such a write in the S2 cycle of block 21, which keeps loop ``used``
 in its final metadata, and the model agrees with the design through that run.
 
-The results are those of ``make test`` on the current sources. Six cases are listed as known
-issues, so ``test-top-directed`` reports them without failing. ``loop_trip`` on
+The results are those of ``make test`` on the current sources, except for the loop-buffer rows
+changed with the rule that a replayed block never arms the sequencer (``lpbuf_loop_override`` and
+``lpbuf_closing_s2``), which come from ``make test-top-directed`` on every ``lpbuf_*`` and
+``loop_*`` case. Five cases are listed as known issues, so ``test-top-directed`` reports them
+without failing. ``loop_trip`` on
 ``loopexit_short`` runs one loop branch with two trip counts in turn, which the specified loop
 predictor cannot follow. Since a closing block is not eligible while a back-end redirect is
 pending, ``lpbuf_mid_redirect`` on ``qmac_short`` reaches 9 served locks where it needs 10, and
@@ -360,17 +368,30 @@ pending, ``lpbuf_mid_redirect`` on ``qmac_short`` reaches 9 served locks where i
 on the full qmac and on fencelock.
 
 ``lpbuf_loop_override`` agrees with the model through the whole run on lockloop_short, seed 1,
-and overrides 12 replayed blocks, but no replayed block is decode-redirected where the test needs
+and overrides 14 replayed blocks, but no replayed block is decode-redirected where the test needs
 one. The loop of lockloop closes at parcels 14 and 15 of a full block, so an override that
 reverses the closing branch leaves the block's length, and the replayed block is still served.
-On qmac_short, seed 1, the model agrees with the design until an assertion of ``ol_ftq``
-(``ReplayMarkAlone_A``) fails in cycle 11619. The ``CTRL`` write 0x3EF is accepted in cycle 11617,
-the S2 cycle of replayed block 29, and ends the lock at the end of that cycle. In the model,
-block 29 keeps its loop direction, reaches S3 in cycle 11618 as an eligible closing block and arms
-the sequencer. Block 30, which S1 fired from the lock in cycle 11617, is the next block at S3, in
-cycle 11619, and is due to be marked as captured. Replayed blocks take part in runs like any other
-block, so the specification allows a replayed block in a capture, and the failure is counted as
-the design's. ``tage_flush_aging`` fails because no aging write is made, neither on aging_short nor
+On qmac_short, seed 1, the ``CTRL`` write 0x3EF was once accepted in cycle 11617, the S2 cycle of
+replayed block 29. Block 29 kept its loop direction and armed the sequencer at S3, and block 30,
+which S1 had already fired from the lock, reached S3 while the capture recorded, so the assertion
+``ReplayMarkAlone_A`` of ``ol_ftq`` failed in cycle 11619. Since a replayed block never arms the
+sequencer (Loop buffer section of the microarchitecture specification), the case passes.
+
+``lpbuf_closing_s2`` places such a write on purpose. The harness knows the closing block of the
+lock from the replayed blocks at S1, and queues the write in the cycle in which the closing block
+is due at S1, that is, after the block before it has fired and while the FTQ has a free entry.
+The write clears ``CTRL.LOOP`` (``CTRL.RAS`` with ``+lpbuf_end_bit=6``) for three cycles, after 1
+to 12 replayed blocks of a lock. With ``CTRL.RAS`` cleared, the replayed block behind the closing
+block keeps its loop direction and comes back to the armed closing slot, so a capture armed by the
+replayed closing block would lock on it. A run needs at least 10 such writes, and on qmac_short at
+least 5 with a replayed block at S1 in the write cycle (``min_lpbuf_closing_s2``,
+``min_lpbuf_closing_s2_behind``). The runs give 40 (8 with a replayed block behind) on qmac_short,
+seed 1, 223 (21) on qmac_short, seed 2, with ``CTRL.RAS``, and 80 (1) on lockloop_short, seed 1,
+whose FTQ stays full while it replays, so S1 fires only after a retire and seldom right behind the
+closing block. With the design and the model from before the rule, the two qmac_short runs stop on
+``ReplayMarkAlone_A`` in cycles 5802 and 4652.
+
+``tage_flush_aging`` fails because no aging write is made, neither on aging_short nor
 on the full aging (3,453,457 cycles), so the aging count never wraps in these runs. The flush of a
 running pass is tested in ``test-unit-update`` instead. The ``perf`` figures are in the README.
 
@@ -407,6 +428,10 @@ Decode redirect over a      A decode redirect removes, two cycles after its S1, 
 closing block               start is that of a block whose S3 override took an earlier lock
 Reset while locked          ``reset_in_replay`` asserts reset while locked, after that many
                             replayed blocks
+Clear at a replayed closing A ``CTRL`` write that clears one of bits 0 to 7 is accepted in the
+block                       cycle after S1 fired a replayed closing block, and no flush comes
+                            in that cycle. It counts as one with a replayed block behind when
+                            S1 fires a replayed block in that cycle
 =========================== ==================================================================
 
 ``make test-filter`` runs every program as two pairs on the same seed, with ``CTRL`` at 0x1FF and
