@@ -359,8 +359,7 @@ The results are those of ``make test`` on the current sources, except for the lo
 changed with the rule that a replayed block never arms the sequencer (``lpbuf_loop_override`` and
 ``lpbuf_closing_s2``), which come from ``make test-top-directed`` on every ``lpbuf_*`` and
 ``loop_*`` case. Five cases are listed as known issues, so ``test-top-directed`` reports them
-without failing. ``loop_trip`` on
-``loopexit_short`` runs one loop branch with two trip counts in turn, which the specified loop
+without failing. ``loop_trip`` on ``loopexit_short`` runs one loop branch with two trip counts in turn, which the specified loop
 predictor cannot follow. Since a closing block is not eligible while a back-end redirect is
 pending, ``lpbuf_mid_redirect`` on ``qmac_short`` reaches 9 served locks where it needs 10, and
 ``lpbuf_fencei`` on ``lpfence`` sees no ``fence.i`` over a served replay, because each of its
@@ -385,10 +384,10 @@ to 12 replayed blocks of a lock. With ``CTRL.RAS`` cleared, the replayed block b
 block keeps its loop direction and comes back to the armed closing slot, so a capture armed by the
 replayed closing block would lock on it. A run needs at least 10 such writes, and on qmac_short at
 least 5 with a replayed block at S1 in the write cycle (``min_lpbuf_closing_s2``,
-``min_lpbuf_closing_s2_behind``). The runs give 40 (8 with a replayed block behind) on qmac_short,
-seed 1, 223 (21) on qmac_short, seed 2, with ``CTRL.RAS``, and 80 (1) on lockloop_short, seed 1,
-whose FTQ stays full while it replays, so S1 fires only after a retire and seldom right behind the
-closing block. With the design and the model from before the rule, the two qmac_short runs stop on
+``min_lpbuf_closing_s2_behind``). ``make test-top-directed`` gives 40 (8 with a replayed block
+behind) on qmac_short, seed 1, 223 (21) on qmac_short, seed 2, with ``CTRL.RAS``, and 80 (1) on
+lockloop_short, seed 1, whose FTQ stays full while it replays, so S1 fires only after a retire and
+seldom right behind the closing block. With the design and the model from before the rule, the two qmac_short runs stop on
 ``ReplayMarkAlone_A`` in cycles 5802 and 4652.
 
 ``tage_flush_aging`` fails because no aging write is made, neither on aging_short nor
