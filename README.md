@@ -168,14 +168,11 @@ Each line gives the issue and its reason, and the section named holds the detail
 - `lpbuf_fencei` on `lpfence_short` sees no `fence.i` over a served replay, because each `fence.i`
   there follows a mispredicted branch of its block, and no lock is taken while that redirect is
   pending. It passes on fencelock. See Tests in `doc/verification.rst`.
-- `lpbuf_loop_override` on `qmac_short`, seed 1, stops at cycle 11619 on the design's assertion
-  `ReplayMarkAlone_A` in `ol_ftq`, a design failure. A `CTRL.LOOP` clear in the S2 cycle of a
-  replayed closing block ends the lock while that block still arms a capture, so S3 would mark the
-  next replayed block as captured. See Tests in `doc/verification.rst`.
-- `lpbuf_loop_override` on `lockloop_short` fails only on its own minimum of one decode-redirected
-  replayed block, because that loop closes at the end of a full block, so reversing its branch
-  keeps the block's length and the block is still served. Review finding L3 has no other passing
-  test. See L3 in `doc/design_review.rst`.
+- `lpbuf_loop_override` on `lockloop_short`, seed 1, agrees with the model through the whole run
+  but fails its own minimum of one decode-redirected replayed block, because that loop closes at
+  the end of a full block, so an override that reverses its closing branch keeps the block's
+  length and the block is still served. The same test passes on `qmac_short`. See Tests in
+  `doc/verification.rst`.
 - `tage_flush_aging` on `aging_short` fails and `tage_aging` passes without an aging write,
   because no top-level program reaches a TAGE aging pass (the aging count grows only when an
   update finds no tagged table to allocate in). Finding T4 is covered by the aging flush phase of
