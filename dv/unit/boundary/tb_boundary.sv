@@ -110,6 +110,31 @@ module tb_boundary;
     end
   end
 
+  // Record the instructions delivered of the first block
+  logic first_seen;
+  ftq_id_t first_id;
+  logic [BlockParcels-1:0] first_delivered;
+  logic [BlockParcels-1:0] first_last;
+
+  always @(posedge clk) begin
+    if (!rst_ni) begin
+      first_seen <= 1'b0;
+      first_delivered <= '0;
+      first_last <= '0;
+    end else if (dec_valid[0]) begin
+      ftq_id_t id;
+      id = first_seen ? first_id : dec[0].id;
+      first_seen <= 1'b1;
+      first_id   <= id;
+      for (int i = 0; i < DecodeWidth; i++) begin
+        if (dec_valid[i] && dec[i].id == id) begin
+          first_delivered[dec[i].off] <= 1'b1;
+          first_last[dec[i].off] <= dec[i].last;
+        end
+      end
+    end
+  end
+
   // Measure each redirect from its acceptance
   int  accepted_at;
   int  flush_at;
@@ -150,7 +175,86 @@ module tb_boundary;
     end
   endtask
 
+  // Commit lanes of the first block, from offset first, one lane per c.nop
+  task automatic put_commits(int first, int lanes);
+    commit_valid = '0;
+    commit = '0;
+    for (int l = 0; l < lanes; l++) begin
+      commit_valid[l] = 1'b1;
+      commit[l].id = first_id;
+      commit[l].off = parcel_t'(first + l);
+      commit[l].rvc = 1'b1;
+      commit[l].last = first_last[first+l];
+    end
+  endtask
+
+  // Offer a back-end redirect that keeps the named c.nop of the first block
+  task automatic put_redirect(int off);
+    redir = '0;
+    redir.id = first_id;
+    redir.off = parcel_t'(off);
+    redir.rvc = 1'b1;
+    redir.kind = BR_NONE;
+    redir.target = pc_t'(64'h9000_0000 >> 1);
+    redir.cause = CAUSE_SERIAL;
+    redir.ctx = '{priv: PrivMachine, asid: '0};
+    redir_valid = 1'b1;
+  endtask
+
+  // Break one back-end rule once and expect the named assertion to stop the run
+  // Each lane and redirect is accepted in the cycle it is offered, because every ready output is
+  // high after the reset sweep.
+  task automatic break_rule(string illegal);
+    while (first_delivered != '1 && cycle < TimeoutCycles) begin
+      @(negedge clk);
+    end
+    if (first_delivered != '1) begin
+      $display("illegal %s: the first block was not delivered whole", illegal);
+      $fatal(1);
+    end
+    $display("illegal %s: block %0d delivered, committing from offset 0", illegal, first_id);
+    if (!redir_ready || !commit_ready) begin
+      $display("illegal %s: a back-end port is not ready", illegal);
+      $fatal(1);
+    end
+
+    // Commit offsets 0 to 7
+    put_commits(0, CommitWidth);
+    @(negedge clk);
+    put_commits(CommitWidth, CommitWidth);
+    @(negedge clk);
+
+    if (illegal == "redirect_committed") begin
+      // Redirect at offset 2, which committed two cycles ago
+      commit_valid = '0;
+      @(negedge clk);
+      put_redirect(2);
+      $display("illegal %s: redirect of committed offset 2 offered at cycle %0d", illegal, cycle);
+    end else if (illegal == "commit_removed") begin
+      // Commit offsets 8 to 15 beside a redirect that keeps offset 13 and removes 14 and 15
+      put_commits(2 * CommitWidth, CommitWidth);
+      @(negedge clk);
+      put_commits(3 * CommitWidth, CommitWidth);
+      put_redirect(13);
+      $display("illegal %s: commit of offsets 12 to 15 with a redirect at 13 offered at cycle %0d",
+               illegal, cycle);
+    end else begin
+      $display("illegal %s: unknown case", illegal);
+      $fatal(1);
+    end
+    @(negedge clk);
+    redir_valid  = 1'b0;
+    commit_valid = '0;
+
+    // Run on, because a passing assertion lets the run reach its end
+    repeat (20) @(negedge clk);
+    $display("illegal %s: no assertion stopped the run", illegal);
+    $fatal(1);
+  endtask
+
   initial begin
+    string illegal;
+
     reset_pc = pc_t'(64'h8000_0000 >> 1);
     redir_valid = 1'b0;
     redir = '0;
@@ -165,6 +269,11 @@ module tb_boundary;
     rst_ni = 1'b0;
     repeat (3) @(negedge clk);
     rst_ni = 1'b1;
+
+    // Run one illegal case alone when asked
+    if ($value$plusargs("illegal=%s", illegal)) begin
+      break_rule(illegal);
+    end
 
     // Redirect at a delivered instruction after a varying delay
     for (int k = 0; k < Redirects; k++) begin
