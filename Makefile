@@ -66,6 +66,7 @@ help:
 	@echo "  formal   SymbiYosys proofs of the update queue, its progress bound and the FTQ, tasks of dv/formal/*.sby"
 	@echo "  synth    ASAP7 synthesis of $(TOP) and timing at the WC and BC corners"
 	@echo "  synth-units  ASAP7 synthesis and timing of each unit of SYNTH_UNITS alone, cells by unit"
+	@echo "  synth-paths  worst paths from the registers and macros of PATHS_FROM, on the netlist of make synth"
 	@echo "  pnr      ASAP7 layout: each unit of PNR_UNITS hardened, then the top (hours, outside CI)"
 	@echo "  pnr-unit-<unit>  harden one unit from syn/<unit>/config.mk"
 	@echo "  pnr-table  table of the layout reports under $(PNR_DIR)"
@@ -274,6 +275,29 @@ budgets: flow-home
 	  cp $(BUDGET_DIR)/units/$$unit.txt syn/$$unit/budget.txt; \
 	done; \
 	echo "budgets: wrote syn/<unit>/constraint.sdc and budget.txt for $(PNR_UNITS)"
+
+# Time the paths from named registers and macros on the netlist of make synth
+# PATHS_FROM holds Tcl regular expressions of instance names, for example
+# PATHS_FROM='^u_sc_loop[.]u_sc[.]thr_o'. PATHS_SYNTH names the WORK_HOME of another make synth run.
+PATHS_DIR := $(BUILD_DIR)/paths
+PATHS_SYNTH ?= $(SYNTH_DIR)/flow
+PATHS_SOURCE = $(PATHS_SYNTH)/results/asap7/$(TOP)/base
+PATHS_RESULTS = $(PATHS_DIR)/results/asap7/$(TOP)/base
+
+.PHONY: synth-paths
+synth-paths: flow-home
+	@test -n "$(PATHS_FROM)" || { echo "error: PATHS_FROM must name registers or macros" >&2; exit 1; }; \
+	for file in 1_synth.odb 1_synth.sdc; do \
+	  test -f $(PATHS_SOURCE)/$$file || { echo "error: $(PATHS_SOURCE)/$$file is missing, run make synth" >&2; exit 1; }; \
+	done; \
+	mkdir -p $(PATHS_RESULTS); \
+	cp $(PATHS_SOURCE)/1_synth.odb $(PATHS_SOURCE)/1_synth.sdc $(PATHS_RESULTS)/; \
+	echo "synth-paths: timing the paths from $(PATHS_FROM), log in $(PATHS_DIR)/paths.log"; \
+	$(ORFS) WORK_HOME=$(abspath $(PATHS_DIR)) DESIGN_NAME=$(TOP) run RUN_SCRIPT=$(CURDIR)/syn/paths.tcl \
+	  RUN_LOG_NAME_STEM=paths PATHS_FROM='$(PATHS_FROM)' PATHS_REPORT=$(abspath $(PATHS_DIR))/report.txt \
+	  > $(PATHS_DIR)/paths.log 2>&1 || \
+	  { tail -n 20 $(PATHS_DIR)/paths.log >&2; echo "synth-paths: timing failed" >&2; exit 1; }; \
+	cat $(PATHS_DIR)/report.txt
 
 # Tabulate the flow reports of every layout
 PNR_TABLE ?= $(PNR_UNITS) ol_bpu
