@@ -47,7 +47,7 @@ events it must reach (in brackets), and a row whose case no test reaches says so
    * - 9. The corrector sum and threshold do not fit in S4 at 2.5 ns.
      - Medium
      - The corrector read starts in S2 and its sum is registered in S3.
-     - ``sc_reversal`` and ``s4_meets_redirect`` for the function. The timing has no covering run on this revision, because ``make synth`` of the whole design has not been run on it
+     - ``sc_reversal`` and ``s4_meets_redirect`` for the function. ``make synth-paths`` on the netlist of ``make synth`` of 88156d6, whose RTL is this revision's, for the timing: at WC the worst setup path from the corrector read data into the S3 sum register (the corrector fields of the S4 stage register, ``s4_q`` bits 701 to 715 in that netlist) has 1,962.7 ps of slack, and the worst path through the S4 threshold compare has 424.2 ps, from the threshold register through the S4 override into the loop predictor's speculative counts (451.9 ps from the sum register). The ``make synth`` report lists only the five worst paths of the design, none of them through the corrector
    * - 10. 18-bit context tags exceed the state budget.
      - Medium
      - A 16-entry context map gives 4-bit context IDs.
@@ -127,7 +127,7 @@ events it must reach (in brackets), and a row whose case no test reaches says so
    * - P4. A commit lane of a block that a same-cycle redirect removes, and a redirect that names an instruction already committed, pass the port assertions.
      - Low
      - ``ol_ftq`` asserts both rules at its registered back-end ports. A commit lane taken with a back-end redirect must name an instruction older than the redirected one, or that instruction itself without ``cut_before`` (``CommitNotRemoved_A``), and a back-end redirect must name an instruction at or after the commit progress (``RedirectNotCommitted_A``).
-     - Assertions on in ``test-unit-boundary``, ``test-top-smoke`` and ``test-top``. Every test makes only legal traffic, so no run shows either assertion fire
+     - ``test-unit-boundary`` breaks each rule once after legal commits of one block: a commit of offsets 12 to 15 beside a redirect that keeps offset 13, and a redirect of offset 2 after offsets 0 to 7 have committed. Each run passes only when its first error is the named assertion, which stops it, and the same runs with assertions off are rejected. Both assertions are also on in ``test-top-smoke`` and ``test-top``, which make only legal traffic
 
 Lookup filtering, way prediction and the loop buffer
 ----------------------------------------------------

@@ -242,6 +242,15 @@ Test                          Purpose                                           
 ``context_reclaim``           More contexts than context IDs, so IDs are reclaimed Pass
 ``reset_mid_traffic``         Reset in mid-traffic, then the program again         Pass
 ``reset_first_access``        Transfers offered in the first cycle after the sweep Pass
+``test-unit-boundary``        Eight back-end redirects on ``ol_bpu``, each with    Pass
+                              its flush at r + 1, S1 at r + 2 and first fetch
+                              request by r + 3
+``test-unit-boundary``,       A commit lane of an instruction that a same-cycle    Pass
+illegal traffic               redirect removes, and a redirect of a committed
+                              instruction, each in a run of its own that must
+                              stop first on ``CommitNotRemoved_A`` or
+                              ``RedirectNotCommitted_A``. Both runs with
+                              assertions off must be rejected
 ``isolation_user``            The same code trained under one user ASID and run    Pass
                               under another, switched at every ``ecall``, with a
                               return that pops an entry of the old context
