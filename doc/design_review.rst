@@ -127,7 +127,7 @@ events it must reach (in brackets), and a row whose case no test reaches says so
    * - P4. A commit lane of a block that a same-cycle redirect removes, and a redirect that names an instruction already committed, pass the port assertions.
      - Low
      - ``ol_ftq`` asserts both rules at its registered back-end ports. A commit lane taken with a back-end redirect must name an instruction older than the redirected one, or that instruction itself without ``cut_before`` (``CommitNotRemoved_A``), and a back-end redirect must name an instruction at or after the commit progress (``RedirectNotCommitted_A``).
-     - ``test-unit-boundary`` breaks each rule once after legal commits of one block: a commit of offsets 12 to 15 beside a redirect that keeps offset 13, and a redirect of offset 2 after offsets 0 to 7 have committed. Each run passes only when its first error is the named assertion, which stops it, and the same runs with assertions off are rejected. Both assertions are also on in ``test-top-smoke`` and ``test-top``, which make only legal traffic
+     - ``test-unit-boundary`` breaks each rule once after legal commits: a commit of the last two instructions of a block and the first two of the next block beside a redirect that keeps the last instruction, so the next block's lanes are removed, and a redirect of offset 2 after offsets 0 to 7 have committed. Each run passes only when its first error is the named assertion, which stops it, and the same runs with assertions off are rejected. Both assertions are also on in ``test-top-smoke`` and ``test-top``, which make only legal traffic
 
 Lookup filtering, way prediction and the loop buffer
 ----------------------------------------------------

@@ -245,8 +245,8 @@ Test                          Purpose                                           
 ``test-unit-boundary``        Eight back-end redirects on ``ol_bpu``, each with    Pass
                               its flush at r + 1, S1 at r + 2 and first fetch
                               request by r + 3
-``test-unit-boundary``,       A commit lane of an instruction that a same-cycle    Pass
-illegal traffic               redirect removes, and a redirect of a committed
+``test-unit-boundary``,       Commit lanes of a block that a same-cycle redirect   Pass
+illegal traffic               removes, and a redirect of a committed
                               instruction, each in a run of its own that must
                               stop first on ``CommitNotRemoved_A`` or
                               ``RedirectNotCommitted_A``. Both runs with

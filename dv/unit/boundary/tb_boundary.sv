@@ -110,26 +110,28 @@ module tb_boundary;
     end
   end
 
-  // Record the instructions delivered of the first block
+  // Record the instructions delivered of the first two blocks
   logic first_seen;
   ftq_id_t first_id;
-  logic [BlockParcels-1:0] first_delivered;
-  logic [BlockParcels-1:0] first_last;
+  logic [1:0][BlockParcels-1:0] delivered;
+  logic [1:0][BlockParcels-1:0] delivered_last;
 
   always @(posedge clk) begin
     if (!rst_ni) begin
       first_seen <= 1'b0;
-      first_delivered <= '0;
-      first_last <= '0;
+      delivered <= '0;
+      delivered_last <= '0;
     end else if (dec_valid[0]) begin
       ftq_id_t id;
       id = first_seen ? first_id : dec[0].id;
       first_seen <= 1'b1;
       first_id   <= id;
       for (int i = 0; i < DecodeWidth; i++) begin
-        if (dec_valid[i] && dec[i].id == id) begin
-          first_delivered[dec[i].off] <= 1'b1;
-          first_last[dec[i].off] <= dec[i].last;
+        for (int b = 0; b < 2; b++) begin
+          if (dec_valid[i] && dec[i].id == id + ftq_id_t'(b)) begin
+            delivered[b][dec[i].off] <= 1'b1;
+            delivered_last[b][dec[i].off] <= dec[i].last;
+          end
         end
       end
     end
@@ -175,16 +177,20 @@ module tb_boundary;
     end
   endtask
 
-  // Commit lanes of the first block, from offset first, one lane per c.nop
-  task automatic put_commits(int first, int lanes);
+  // Commit lanes of the first two blocks in program order, one lane per c.nop
+  task automatic put_commits(int block, int first, int lanes);
     commit_valid = '0;
     commit = '0;
     for (int l = 0; l < lanes; l++) begin
+      int b;
+      int off;
+      b = block + (first + l) / BlockParcels;
+      off = (first + l) % BlockParcels;
       commit_valid[l] = 1'b1;
-      commit[l].id = first_id;
-      commit[l].off = parcel_t'(first + l);
+      commit[l].id = first_id + ftq_id_t'(b);
+      commit[l].off = parcel_t'(off);
       commit[l].rvc = 1'b1;
-      commit[l].last = first_last[first+l];
+      commit[l].last = delivered_last[b][off];
     end
   endtask
 
@@ -205,39 +211,45 @@ module tb_boundary;
   // Each lane and redirect is accepted in the cycle it is offered, because every ready output is
   // high after the reset sweep.
   task automatic break_rule(string illegal);
-    while (first_delivered != '1 && cycle < TimeoutCycles) begin
+    while (delivered != '1 && cycle < TimeoutCycles) begin
       @(negedge clk);
     end
-    if (first_delivered != '1) begin
-      $display("illegal %s: the first block was not delivered whole", illegal);
+    if (delivered != '1) begin
+      $display("illegal %s: the first two blocks were not delivered whole", illegal);
       $fatal(1);
     end
-    $display("illegal %s: block %0d delivered, committing from offset 0", illegal, first_id);
+    $display("illegal %s: blocks %0d and %0d delivered, committing from offset 0", illegal,
+             first_id, first_id + ftq_id_t'(1));
     if (!redir_ready || !commit_ready) begin
       $display("illegal %s: a back-end port is not ready", illegal);
       $fatal(1);
     end
 
-    // Commit offsets 0 to 7
-    put_commits(0, CommitWidth);
+    // Commit offsets 0 to 7 of the first block
+    put_commits(0, 0, CommitWidth);
     @(negedge clk);
-    put_commits(CommitWidth, CommitWidth);
+    put_commits(0, CommitWidth, CommitWidth);
     @(negedge clk);
 
     if (illegal == "redirect_committed") begin
-      // Redirect at offset 2, which committed two cycles ago
+      // Redirect at offset 2, which has committed
       commit_valid = '0;
       @(negedge clk);
       put_redirect(2);
       $display("illegal %s: redirect of committed offset 2 offered at cycle %0d", illegal, cycle);
     end else if (illegal == "commit_removed") begin
-      // Commit offsets 8 to 15 beside a redirect that keeps offset 13 and removes 14 and 15
-      put_commits(2 * CommitWidth, CommitWidth);
+      // Commit up to offset 13
+      put_commits(0, 2 * CommitWidth, CommitWidth);
       @(negedge clk);
-      put_commits(3 * CommitWidth, CommitWidth);
-      put_redirect(13);
-      $display("illegal %s: commit of offsets 12 to 15 with a redirect at 13 offered at cycle %0d",
-               illegal, cycle);
+      put_commits(0, 3 * CommitWidth, 2);
+      @(negedge clk);
+
+      // Commit offsets 14 and 15 and the first two of the next block beside a redirect at 15
+      put_commits(0, 14, CommitWidth);
+      put_redirect(15);
+      $display(
+          "illegal %s: commit of the next block with a redirect at offset 15 offered at cycle %0d",
+          illegal, cycle);
     end else begin
       $display("illegal %s: unknown case", illegal);
       $fatal(1);
@@ -246,7 +258,7 @@ module tb_boundary;
     redir_valid  = 1'b0;
     commit_valid = '0;
 
-    // Run on, because a passing assertion lets the run reach its end
+    // Fail the run if no assertion stopped it
     repeat (20) @(negedge clk);
     $display("illegal %s: no assertion stopped the run", illegal);
     $fatal(1);
