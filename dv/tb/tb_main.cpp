@@ -150,6 +150,7 @@ void default_knobs(Knobs& knobs) {
   knobs.set_default("min_decode_with_s4", 0);
   knobs.set_default("min_s4_with_backend", 0);
   knobs.set_default("min_tage_writes", 0);
+  knobs.set_default("min_aging_writes", 0);
   knobs.set_default("min_cuts_before_cond", 0);
   knobs.set_default("min_decode_last_parcel", 0);
   knobs.set_default("max_cond_miss_warm", -1);
@@ -2195,6 +2196,7 @@ bool Harness::report() {
     require("min_restores_at_retire_clear", restores_at_retire_[0],
             "loop-count restores in the retire cycle of the older record with CTRL.LOOP clear");
     require("min_tage_writes", counters_.count(0x138) ? counters_[0x138] : 0, "tagged-table writes (TAGE_WRITES)");
+    require("min_aging_writes", aging_writes_, "aging writes of the tagged tables");
     if (knobs_["max_cond_miss_warm"] >= 0 && stats.cond_mispredicted_warm > uint64_t(knobs_["max_cond_miss_warm"])) {
       problems.push_back("conditional misses after the warmup: " + std::to_string(stats.cond_mispredicted_warm) +
                          ", the test allows " + std::to_string(knobs_["max_cond_miss_warm"]));

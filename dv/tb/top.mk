@@ -274,3 +274,12 @@ TOP_DIRECTED_CASES += lpbuf_straddle_cut/lpstraddle/1
 TOP_DIRECTED_CASES += \
   random/qmac_short/1/+min_decode_over_closing=1 \
   random/qmac_short/3/+min_decode_over_closing=1
+
+# Tagged-table aging: branches that only the 256-bit table predicts, more than it holds, so that
+# allocations fail often enough for aging passes in a short run
+$(eval $(call PROG_RULES,agefill))
+.SECONDARY: $(call PROG_OUTPUTS,agefill agefill_short)
+test-top-directed: $(call PROG_OUTPUTS,agefill_short)
+TOP_DIRECTED_CASES += \
+  tage_aging/agefill_short/1/+min_aging_writes=500 \
+  tage_flush_aging/agefill_short/1
