@@ -95,7 +95,7 @@ events it must reach (in brackets), and a row whose case no test reaches says so
    * - T4. The aging pass writes back a row captured before a tagged-table flush and undoes the flush.
      - Medium
      - A tagged-table sweep ends the aging pass and clears the aging count.
-     - The aging flush phase of ``test-unit-update`` (four rounds, each with 28 to 71 aging writes before a tagged-table sweep, and no tagged write and no uncleared entry after it). No top-level run reaches an aging pass (``tage_aging`` on aging_short and ``tage_flush_aging`` on aging make no aging write), so ``tage_flush_aging`` fails as a known issue
+     - The aging flush phase of ``test-unit-update`` (four rounds, each with 28 to 71 aging writes before a tagged-table sweep, and no tagged write and no uncleared entry after it). ``tage_flush_aging`` on agefill_short (two ``TAGE`` flushes, in cycles 856,603 and 1,714,861, each two cycles after an aging write, the model comparing every tagged-table write after them) and ``tage_aging`` on agefill_short (at least 500 aging writes, 1,267 in the run), both in ``test-top-directed``. On aging_short neither reaches an aging pass, so ``tage_flush_aging`` there fails as a known issue
    * - T5. A prediction read returns a row in the cycle a training write changes it, and a younger update that captures it writes the old value back.
      - Medium
      - A row returned in the cycle of a write to it is patched with the written data.

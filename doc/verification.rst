@@ -277,6 +277,11 @@ illegal traffic               removes, and a redirect of a committed
                               pass is tested by ``test-unit-update`` below
 ``tage_flush_aging``          A ``TAGE`` flush right after an aging write, twice,  Known
                               so that the flush ends a running aging pass
+``tage_aging`` on agefill     Branches that only the 256-bit tagged table          Pass
+                              predicts, in more contexts than it holds, with at
+                              least 500 aging writes
+``tage_flush_aging`` on       As ``tage_flush_aging`` above, on agefill            Pass
+agefill
 ``test-unit-update``, aging   Four aging passes started from reset with every      Pass
 flush phase                   tagged entry useful, each ended by a discard and a
                               256-row sweep of the tagged tables after 20 to 100
@@ -379,9 +384,21 @@ block 29 keeps its loop direction, reaches S3 in cycle 11618 as an eligible clos
 the sequencer. Block 30, which S1 fired from the lock in cycle 11617, is the next block at S3, in
 cycle 11619, and is due to be marked as captured. Replayed blocks take part in runs like any other
 block, so the specification allows a replayed block in a capture, and the failure is counted as
-the design's. ``tage_flush_aging`` fails because no aging write is made, neither on aging_short nor
-on the full aging (3,453,457 cycles), so the aging count never wraps in these runs. The flush of a
-running pass is tested in ``test-unit-update`` instead. The ``perf`` figures are in the README.
+the design's. ``tage_flush_aging`` on aging_short fails because no aging write is made, neither
+there nor on the full aging (3,453,457 cycles), so the aging count never wraps in these runs. Its
+random outcomes leave no tagged entry useful for long, so an allocation always finds a table with
+``u`` at 0. The ``perf`` figures are in the README.
+
+agefill is written to make allocations fail. Each round branches on four random bits, pushes 132
+history bits that never change, and branches on the same four bits again. Each copy finds its
+source between 128 and 256 history bits back, so only the 256-bit table can predict it, and an
+entry there that predicts it while the shorter tables guess wrong becomes useful. Its contexts
+(the four bits of the round and the copies of the last round) number 256 per copy, 1,024 in all,
+which overfill the table, so a copy that misses often finds a useful entry in its row and the
+aging count grows. On agefill_short (6,000 rounds) ``tage_aging`` makes 1,267 aging writes in
+1,997,271 cycles, and ``tage_flush_aging`` flushes the tagged tables two cycles after an aging
+write in cycles 856,603 and 1,714,861. The two cases took 620 s side by side in
+``test-top-directed`` with ``JOBS=2`` on a shared machine.
 
 Loop buffer and lookup filtering
 --------------------------------
