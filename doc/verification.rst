@@ -397,8 +397,8 @@ entry there that predicts it while the shorter tables guess wrong becomes useful
 which overfill the table, so a copy that misses often finds a useful entry in its row and the
 aging count grows. On agefill_short (6,000 rounds) ``tage_aging`` makes 1,267 aging writes in
 1,997,271 cycles, and ``tage_flush_aging`` flushes the tagged tables two cycles after an aging
-write in cycles 856,603 and 1,714,861. The two cases took 620 s side by side in
-``test-top-directed`` with ``JOBS=2`` on a shared machine.
+write in cycles 856,603 and 1,714,861. They are the longest directed cases. In one run
+of ``test-top-directed`` with ``JOBS=2`` (744 s) they took 401 s and 392 s.
 
 Loop buffer and lookup filtering
 --------------------------------
