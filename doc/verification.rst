@@ -274,7 +274,8 @@ illegal traffic               removes, and a redirect of a committed
                               indirect-table hits and the BTB fallback
 ``tage_aging``                Random branches with at least 1,024 tagged-table     Pass
                               writes. The run makes no aging write, so the aging
-                              pass is tested by ``test-unit-update`` below
+                              pass is tested on agefill and by
+                              ``test-unit-update`` below
 ``tage_flush_aging``          A ``TAGE`` flush right after an aging write, twice,  Known
                               so that the flush ends a running aging pass
 ``tage_aging`` on agefill     Branches that only the 256-bit tagged table          Pass
