@@ -47,7 +47,7 @@ events it must reach (in brackets), and a row whose case no test reaches says so
    * - 9. The corrector sum and threshold do not fit in S4 at 2.5 ns.
      - Medium
      - The corrector read starts in S2 and its sum is registered in S3.
-     - ``sc_reversal`` and ``s4_meets_redirect`` for the function. The timing has no covering run on this revision, because ``make synth`` of the whole design has not been run on it
+     - ``sc_reversal`` and ``s4_meets_redirect`` for the function. For the timing, ``make synth-paths`` on the netlist of ``make synth`` of 88156d6, whose RTL is this revision's, gives 1,962.7 ps of WC setup slack on the worst path from the corrector read data into the S3 sum register (the corrector fields of the S4 stage register, ``s4_q`` bits 701 to 715 in that netlist), and 424.2 ps on the worst path through the S4 threshold compare, from the threshold register through the S4 override into the loop predictor's speculative counts (451.9 ps from the sum register). ``PATHS_FROM`` named ``^u_sc_loop[.]u_sc[.]u_bias[.]``, ``^u_sc_loop[.]u_sc[.]thr_o`` and ``^u_pred[.]u_s4[.]s4_q[[]7(0[1-9]|1[0-5])[]]``. The ``make synth`` report lists only the five worst paths of the design, none of them through the corrector
    * - 10. 18-bit context tags exceed the state budget.
      - Medium
      - A 16-entry context map gives 4-bit context IDs.
@@ -95,7 +95,7 @@ events it must reach (in brackets), and a row whose case no test reaches says so
    * - T4. The aging pass writes back a row captured before a tagged-table flush and undoes the flush.
      - Medium
      - A tagged-table sweep ends the aging pass and clears the aging count.
-     - The aging flush phase of ``test-unit-update`` (four rounds, each with 28 to 71 aging writes before a tagged-table sweep, and no tagged write and no uncleared entry after it). No top-level run reaches an aging pass (``tage_aging`` on aging_short and ``tage_flush_aging`` on aging make no aging write), so ``tage_flush_aging`` fails as a known issue
+     - The aging flush phase of ``test-unit-update`` (four rounds, each with 28 to 71 aging writes before a tagged-table sweep, and no tagged write and no uncleared entry after it). ``tage_flush_aging`` on agefill_short (two ``TAGE`` flushes, in cycles 856,603 and 1,714,861, each two cycles after an aging write, the model comparing every tagged-table write after them) and ``tage_aging`` on agefill_short (at least 500 aging writes, 1,267 in the run), both in ``test-top-directed``. On aging_short neither reaches an aging pass, so ``tage_flush_aging`` there fails as a known issue
    * - T5. A prediction read returns a row in the cycle a training write changes it, and a younger update that captures it writes the old value back.
      - Medium
      - A row returned in the cycle of a write to it is patched with the written data.
@@ -127,7 +127,7 @@ events it must reach (in brackets), and a row whose case no test reaches says so
    * - P4. A commit lane of a block that a same-cycle redirect removes, and a redirect that names an instruction already committed, pass the port assertions.
      - Low
      - ``ol_ftq`` asserts both rules at its registered back-end ports. A commit lane taken with a back-end redirect must name an instruction older than the redirected one, or that instruction itself without ``cut_before`` (``CommitNotRemoved_A``), and a back-end redirect must name an instruction at or after the commit progress (``RedirectNotCommitted_A``).
-     - Assertions on in ``test-unit-boundary``, ``test-top-smoke`` and ``test-top``. Every test makes only legal traffic, so no run shows either assertion fire
+     - ``test-unit-boundary`` breaks each rule once after legal commits: a commit of the last two instructions of a block and the first two of the next block beside a redirect that keeps the last instruction, so the next block's lanes are removed, and a redirect of offset 2 after offsets 0 to 7 have committed. Each run passes only when its first error is the named assertion, which stops it, and the same runs with assertions off are rejected. Both assertions are also on in ``test-top-smoke`` and ``test-top``, which make only legal traffic
 
 Lookup filtering, way prediction and the loop buffer
 ----------------------------------------------------

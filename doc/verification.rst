@@ -242,6 +242,15 @@ Test                          Purpose                                           
 ``context_reclaim``           More contexts than context IDs, so IDs are reclaimed Pass
 ``reset_mid_traffic``         Reset in mid-traffic, then the program again         Pass
 ``reset_first_access``        Transfers offered in the first cycle after the sweep Pass
+``test-unit-boundary``        Eight back-end redirects on ``ol_bpu``, each with    Pass
+                              its flush at r + 1, S1 at r + 2 and first fetch
+                              request by r + 3
+``test-unit-boundary``,       Commit lanes of a block that a same-cycle redirect   Pass
+illegal traffic               removes, and a redirect of a committed
+                              instruction, each in a run of its own that must
+                              stop first on ``CommitNotRemoved_A`` or
+                              ``RedirectNotCommitted_A``. Both runs with
+                              assertions off must be rejected
 ``isolation_user``            The same code trained under one user ASID and run    Pass
                               under another, switched at every ``ecall``, with a
                               return that pops an entry of the old context
@@ -265,9 +274,15 @@ Test                          Purpose                                           
                               indirect-table hits and the BTB fallback
 ``tage_aging``                Random branches with at least 1,024 tagged-table     Pass
                               writes. The run makes no aging write, so the aging
-                              pass is tested by ``test-unit-update`` below
+                              pass is tested on agefill and by
+                              ``test-unit-update`` below
 ``tage_flush_aging``          A ``TAGE`` flush right after an aging write, twice,  Known
                               so that the flush ends a running aging pass
+``tage_aging`` on agefill     Branches that only the 256-bit tagged table          Pass
+                              predicts, in more contexts than it holds, with at
+                              least 500 aging writes
+``tage_flush_aging`` on       As ``tage_flush_aging`` above, on agefill            Pass
+agefill
 ``test-unit-update``, aging   Four aging passes started from reset with every      Pass
 flush phase                   tagged entry useful, each ended by a discard and a
                               256-row sweep of the tagged tables after 20 to 100
@@ -390,10 +405,22 @@ lockloop_short, seed 1, whose FTQ stays full while it replays, so S1 fires only 
 seldom right behind the closing block. With the design and the model from before the rule, the two qmac_short runs stop on
 ``ReplayMarkAlone_A`` in cycles 5802 and 4652.
 
-``tage_flush_aging`` fails because no aging write is made, neither on aging_short nor
-on the full aging (3,453,457 cycles), so the aging count never wraps in these runs. The flush of a
-running pass is tested in ``test-unit-update`` instead. The ``perf`` figures are in the Measured
-results document.
+``tage_flush_aging`` on aging_short fails because no aging write is made, neither there nor on
+the full aging (3,453,457 cycles), so the aging count never wraps in these runs. Its random
+outcomes leave no tagged entry useful for long, so an allocation always finds a table with ``u``
+at 0. The flush of a running pass is also tested in ``test-unit-update``. The ``perf`` figures are
+in the Measured results document.
+
+agefill is written to make allocations fail. Each round branches on four random bits, pushes 132
+history bits that never change, and branches on the same four bits again. Each copy finds its
+source between 128 and 256 history bits back, so only the 256-bit table can predict it, and an
+entry there that predicts it while the shorter tables guess wrong becomes useful. Its contexts
+(the four bits of the round and the copies of the last round) number 256 per copy, 1,024 in all,
+which overfill the table, so a copy that misses often finds a useful entry in its row and the
+aging count grows. On agefill_short (6,000 rounds) ``tage_aging`` makes 1,267 aging writes in
+1,997,271 cycles, and ``tage_flush_aging`` flushes the tagged tables two cycles after an aging
+write in cycles 856,603 and 1,714,861. They are the longest directed cases. In one run
+of ``test-top-directed`` with ``JOBS=2`` (744 s) they took 401 s and 392 s.
 
 Loop buffer and lookup filtering
 --------------------------------

@@ -110,6 +110,33 @@ module tb_boundary;
     end
   end
 
+  // Record the instructions delivered of the first two blocks
+  logic first_seen;
+  ftq_id_t first_id;
+  logic [1:0][BlockParcels-1:0] delivered;
+  logic [1:0][BlockParcels-1:0] delivered_last;
+
+  always @(posedge clk) begin
+    if (!rst_ni) begin
+      first_seen <= 1'b0;
+      delivered <= '0;
+      delivered_last <= '0;
+    end else if (dec_valid[0]) begin
+      ftq_id_t id;
+      id = first_seen ? first_id : dec[0].id;
+      first_seen <= 1'b1;
+      first_id   <= id;
+      for (int i = 0; i < DecodeWidth; i++) begin
+        for (int b = 0; b < 2; b++) begin
+          if (dec_valid[i] && dec[i].id == id + ftq_id_t'(b)) begin
+            delivered[b][dec[i].off] <= 1'b1;
+            delivered_last[b][dec[i].off] <= dec[i].last;
+          end
+        end
+      end
+    end
+  end
+
   // Measure each redirect from its acceptance
   int  accepted_at;
   int  flush_at;
@@ -150,7 +177,96 @@ module tb_boundary;
     end
   endtask
 
+  // Commit lanes of the first two blocks in program order, one lane per c.nop
+  task automatic put_commits(int block, int first, int lanes);
+    commit_valid = '0;
+    commit = '0;
+    for (int l = 0; l < lanes; l++) begin
+      int b;
+      int off;
+      b = block + (first + l) / BlockParcels;
+      off = (first + l) % BlockParcels;
+      commit_valid[l] = 1'b1;
+      commit[l].id = first_id + ftq_id_t'(b);
+      commit[l].off = parcel_t'(off);
+      commit[l].rvc = 1'b1;
+      commit[l].last = delivered_last[b][off];
+    end
+  endtask
+
+  // Offer a back-end redirect that keeps the named c.nop of the first block
+  task automatic put_redirect(int off);
+    redir = '0;
+    redir.id = first_id;
+    redir.off = parcel_t'(off);
+    redir.rvc = 1'b1;
+    redir.kind = BR_NONE;
+    redir.target = pc_t'(64'h9000_0000 >> 1);
+    redir.cause = CAUSE_SERIAL;
+    redir.ctx = '{priv: PrivMachine, asid: '0};
+    redir_valid = 1'b1;
+  endtask
+
+  // Break one back-end rule once and expect the named assertion to stop the run
+  // Each lane and redirect is accepted in the cycle it is offered, because every ready output is
+  // high after the reset sweep.
+  task automatic break_rule(string illegal);
+    while (delivered != '1 && cycle < TimeoutCycles) begin
+      @(negedge clk);
+    end
+    if (delivered != '1) begin
+      $display("illegal %s: the first two blocks were not delivered whole", illegal);
+      $fatal(1);
+    end
+    $display("illegal %s: blocks %0d and %0d delivered, committing from offset 0", illegal,
+             first_id, first_id + ftq_id_t'(1));
+    if (!redir_ready || !commit_ready) begin
+      $display("illegal %s: a back-end port is not ready", illegal);
+      $fatal(1);
+    end
+
+    // Commit offsets 0 to 7 of the first block
+    put_commits(0, 0, CommitWidth);
+    @(negedge clk);
+    put_commits(0, CommitWidth, CommitWidth);
+    @(negedge clk);
+
+    if (illegal == "redirect_committed") begin
+      // Redirect at offset 2, which has committed
+      commit_valid = '0;
+      @(negedge clk);
+      put_redirect(2);
+      $display("illegal %s: redirect of committed offset 2 offered at cycle %0d", illegal, cycle);
+    end else if (illegal == "commit_removed") begin
+      // Commit up to offset 13
+      put_commits(0, 2 * CommitWidth, CommitWidth);
+      @(negedge clk);
+      put_commits(0, 3 * CommitWidth, 2);
+      @(negedge clk);
+
+      // Commit offsets 14 and 15 and the first two of the next block beside a redirect at 15
+      put_commits(0, 14, CommitWidth);
+      put_redirect(15);
+      $display(
+          "illegal %s: commit of the next block with a redirect at offset 15 offered at cycle %0d",
+          illegal, cycle);
+    end else begin
+      $display("illegal %s: unknown case", illegal);
+      $fatal(1);
+    end
+    @(negedge clk);
+    redir_valid  = 1'b0;
+    commit_valid = '0;
+
+    // Fail the run if no assertion stopped it
+    repeat (20) @(negedge clk);
+    $display("illegal %s: no assertion stopped the run", illegal);
+    $fatal(1);
+  endtask
+
   initial begin
+    string illegal;
+
     reset_pc = pc_t'(64'h8000_0000 >> 1);
     redir_valid = 1'b0;
     redir = '0;
@@ -165,6 +281,11 @@ module tb_boundary;
     rst_ni = 1'b0;
     repeat (3) @(negedge clk);
     rst_ni = 1'b1;
+
+    // Run one illegal case alone when asked
+    if ($value$plusargs("illegal=%s", illegal)) begin
+      break_rule(illegal);
+    end
 
     // Redirect at a delivered instruction after a varying delay
     for (int k = 0; k < Redirects; k++) begin
