@@ -160,7 +160,7 @@ these.
    * - L3. Two runs of one inner loop, the first shorter than the trip count. Its mispredicted exit retires while the second run is locked, which sets ``trip`` with confidence 0, or invalidates the entry under the new rule when the short run had zero iterations. The next replayed closing block finds the entry not confident at S3, takes TAGE direction 0 and is overridden to not taken. It keeps its replayed mark and sent no fetch request, but its new length runs past the closing branch, where the loop buffer holds no instruction, and its direction is not the one the arrays would give. Clearing ``CTRL.LOOP`` or a ``LOOP`` flush while locked leads to the same override.
      - High
      - A replayed block is served only when its final length equals that of its captured block. When an S3 override reverses its closing branch, the block is not served and raises the decode redirect that removes it whole, so S1 predicts it again from the arrays and it is fetched.
-     - No passing test. ``random`` on fir_short seeds 1 and 2 overrides no replayed block. ``lpbuf_loop_override`` clears ``CTRL.LOOP`` inside served replays and fails as a known issue: on lockloop_short no replayed block is decode-redirected (the loop closes at the end of a full block, so reversing it keeps the block's length), and on qmac_short the design's assertion ``ReplayMarkAlone_A`` fails in cycle 11619, where a replayed block reaches S3 while a capture armed by the closing block before it records (a design failure, see the known issues). ``lpbuf_loop_end`` ends locks by a ``LOOP`` flush and a ``CTRL.LOOP`` clear without an override
+     - ``lpbuf_loop_override`` on qmac_short, seed 1 (6 replayed blocks overridden and 6 decode-redirected), and ``lpbuf_closing_s2`` on qmac_short, seed 1 (8 and 8), in ``make test-top-directed``. On lockloop_short ``lpbuf_loop_override`` fails its minimum as a known issue, because that loop closes at the end of a full block, so reversing it keeps the block's length. Before a replayed block was barred from arming the sequencer, the qmac_short run stopped on ``ReplayMarkAlone_A`` in cycle 11619.
    * - L4. Decode holds ``dec_ready_i`` low while 20 replayed blocks wait in the FTQ. A ``FLUSH`` write naming ``LPBUF`` drains only S2 to S4 and clears the loop buffer in cycle d + 1. The waiting blocks sent no fetch request, so their instructions are gone and the delivered stream stops.
      - High
      - A ``LPBUF`` flush drops the capture. Every replayed block still in flight is then not served and raises the decode redirect that removes it whole and refetches it, so no instruction is lost.

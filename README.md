@@ -133,7 +133,7 @@ and `doc/results.rst` gives the figures of every program and run.
 | `make pnr` on each block, whole or, past 40,000 cells, at reduced sizes or unit by unit: every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners, with minimum and maximum delays on all ports | Unit by unit. `ol_ittage` meets every check, `ol_tage` and `ol_ctl` route cleanly and miss timing, four units did not finish, six were not laid out, and the top was not laid out | `make pnr-unit-<unit>`, `make pnr-table` | not met |
 | The synthesized netlist passes one top-level test and leaves reset from X in Icarus with every control output known | `ol_ctl` and `ol_tage` pass the reset check and their unit tests on the netlist. The whole-design netlist has not been simulated | `make gate` | not met |
 | Lint with Verilator `-Wall` and slang, every waiver with a reason | Pass | `make lint` | met |
-| Self-checking unit and top-level tests, directed and random on fixed seeds | Pass. 68 random and 66 directed runs match the model, and six directed runs fail as known issues | `make test` | met |
+| Self-checking unit and top-level tests, directed and random on fixed seeds | Pass. 68 random runs and 66 of 71 directed runs match the model and reach their minimums, and five directed runs fail as known issues | `make test` | met |
 | Yosys finds no unintended latch, combinational loop, undriven or multiply driven net | Pass | `make elab` | met |
 | The delivered stream equals the recorded path, histories, loop counts and the return stack equal the model after every redirect, and every FTQ entry is updated once or discarded | Checked in every top-level run. The FTQ rule is proved complete at 4 entries | `make test`, `make formal` | met |
 | 90% of lines and branches covered, every exclusion with a reason | 97.7% of lines and 98.3% of branches | `make coverage` | met |
@@ -173,10 +173,11 @@ Each line gives the issue and its reason, and the section named holds the detail
   the end of a full block, so an override that reverses its closing branch keeps the block's
   length and the block is still served. The same test passes on `qmac_short`. See Tests in
   `doc/verification.rst`.
-- `tage_flush_aging` on `aging_short` fails and `tage_aging` passes without an aging write,
-  because no top-level program reaches a TAGE aging pass (the aging count grows only when an
-  update finds no tagged table to allocate in). Finding T4 is covered by the aging flush phase of
-  `make test-unit-update`. See Tests in `doc/verification.rst`.
+- `tage_flush_aging` on `aging_short` fails, because its random branches leave no tagged entry
+  useful for long, so every allocation finds a table with `u` at 0 and the aging count never
+  wraps. On `agefill_short`, written to overfill the 256-bit table, `tage_flush_aging` passes and
+  `tage_aging` makes 1,267 aging writes (`make test-top-directed`). See Tests in
+  `doc/verification.rst`.
 - Review finding L9 is not adopted. A replayed block's update is never queued, so a branch first
   taken inside a replayed block reaches the BTB only after the lock ends. Queuing those updates
   raised reads on fir and saved no miss. See L9 in `doc/design_review.rst`.
@@ -251,6 +252,7 @@ Each line gives the issue and its reason, and the section named holds the detail
 | `make test-filter` | Every program with lookup filtering on and off, which must differ only in the read counters |
 | `make synth` | ASAP7 synthesis of the whole design and timing at the WC and BC corners |
 | `make synth-units` | The same synthesis and timing for each unit alone, with standard cells by unit |
+| `make synth-paths` | Worst setup paths from the registers and macros that `PATHS_FROM` names (Tcl regular expressions), on the netlist of `make synth` |
 | `make budgets` | Port budgets of each unit from the whole-design netlist of `make synth` |
 | `make pnr` | Stock OpenROAD flow. The design is past 40,000 cells, so each unit is hardened alone from its own configuration and budgets, and then the top is laid out with the units as blocks (hours, outside CI) |
 | `make gate` | Gate-level check of synthesized units against their RTL, and reset from unknown state in Icarus (outside CI) |
