@@ -1331,7 +1331,7 @@ Unit           Cells  Macros WC setup, all paths WC setup, registers and macros 
 ``ol_btb``     47,906 16     -220.6 ps           1,145.7 ps                     38.0 ps
 ``ol_sc_loop`` 39,579 1      251.6 ps            1,086.5 ps                     37.3 ps
 ``ol_ctl``     13,305 0      580.6 ps            1,596.1 ps                     32.1 ps
-``ol_pred``    26,766 0      142.4 ps            1,531.2 ps                     36.3 ps
+``ol_pred``    26,791 0      218.3 ps            1,614.1 ps                     35.8 ps
 ``ol_ras``     39,099 0      224.6 ps            901.8 ps                       38.7 ps
 ============== ====== ====== =================== ============================== ==========
 

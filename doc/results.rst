@@ -237,13 +237,13 @@ Unit           Cells  Cells  Macros WC setup,    WC setup, registers BC hold
 ``ol_btb``     67,801 47,906 16     -220.6 ps    1,145.7 ps          38.0 ps
 ``ol_sc_loop`` 39,968 39,579 1      251.6 ps     1,086.5 ps          37.3 ps
 ``ol_ras``     38,203 39,099 0      224.6 ps     901.8 ps            38.7 ps
-``ol_pred``    12,042 26,766 0      142.4 ps     1,531.2 ps          36.3 ps
+``ol_pred``    12,042 26,791 0      218.3 ps     1,614.1 ps          35.8 ps
 ``ol_ctl``     12,988 13,305 0      580.6 ps     1,596.1 ps          32.1 ps
 ============== ====== ====== ====== ============ =================== ========
 
 Cells before is the revision before the register-file storage, the BTB and loop-record rework
 and the timing structure, and an earlier revision for ``ol_ras``, ``ol_pred`` and ``ol_ctl``. Each
-unit was measured on its own changes. The other units were not measured again. On an earlier
+unit was measured on its own changes, and ``ol_pred`` again after the loop-buffer sequencer took the S3 replay flag. The other units were not measured again. On an earlier
 revision they gave ``ol_lpbuf`` 40,261, ``ol_predec`` 26,303, ``ol_ubtb`` 25,639, ``ol_hist``
 18,076, ``ol_tage`` 7,683, ``ol_ittage`` 2,558 and ``ol_backend_reg`` 801 cells, every one below
 50,000.
