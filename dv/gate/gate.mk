@@ -19,11 +19,25 @@ GATE_tage_DATA := rsp_o upd_rsp_o[47:0] tage_upd_rsp_o[42:0] tage_upd_rsp_o[87:4
   tage_upd_rsp_o[132:90] tage_upd_rsp_o[177:135] tage_upd_rsp_o[222:180] tage_upd_rsp_o[267:225] \
   wr_row_o wr_pred_o wr_hyst_o tage_wr_row_o tage_wr_data_o
 
+GATE_ittage_MODULE := ol_ittage
+GATE_ittage_TB := tb_ittage
+GATE_ittage_RTL = $(ITTAGE_UNIT_SOURCES)
+GATE_ittage_SOURCES = $(filter-out rtl/ol_sram_sp.sv rtl/ol_ittage.sv,$(ITTAGE_UNIT_SOURCES))
+GATE_ittage_DATA := upd_rsp_o[42:0] upd_rsp_o[95:53] upd_rsp_o[148:106]
+
 # The whole design takes the reset check only, on the netlist of make synth, because its
 # flattened netlist is too large for the harness build
 GATE_bpu_MODULE := ol_bpu
 GATE_bpu_NETLIST ?= $(SYNTH_DIR)/flow/results/asap7/ol_bpu/base/1_2_yosys.v
 GATE_bpu_DATA := fetch_req_o prefetch_o dec_o csr_rsp_o trace_o
+
+# Build settings
+# The flattened netlist is one module of plain logic, so gcc at -O2 spends most of the check on
+# its few huge functions. The netlist view is split into small functions and files and built at
+# GATE_NETLIST_OPT, and the RTL view at the unit test's own level.
+GATE_RTL_OPT ?= -O0
+GATE_NETLIST_OPT ?= -O0
+GATE_NETLIST_FLAGS ?= --output-split 5000 --output-split-cfuncs 500
 
 GATE_DIR := $(BUILD_DIR)/gate
 GATE_CELLS := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
@@ -50,11 +64,14 @@ gate-%: flow-home
 	  $(MAKE) --no-print-directory synth-units SYNTH_UNITS=$$module; \
 	fi; \
 	echo "gate: $$module netlist $$netlist"; \
+	phase() { now=$$(date +%s); echo "gate: $$1 took $$(( now - mark )) s"; mark=$$now; }; \
+	start=$$(date +%s); mark=$$start; \
 	dv/gate/reset_tb.py $$netlist $$module $$dir/tb_reset.v --data "$(GATE_$*_DATA)"; \
 	iverilog -g2012 -o $$dir/reset.vvp -s tb_reset $$dir/tb_reset.v $$netlist \
 	  $(GATE_CELL_MODELS) $(GATE_MACRO_MODELS) > $$dir/reset_build.log 2>&1 || \
 	  { tail -n 20 $$dir/reset_build.log >&2; echo "gate: Icarus build failed" >&2; exit 1; }; \
 	vvp -n $$dir/reset.vvp | tee $$dir/reset.log; \
+	phase "reset check in Icarus"; \
 	grep -q "^gate reset: PASSED" $$dir/reset.log || { echo "gate: $$module FAILED the reset check" >&2; exit 1; }; \
 	if [ -z "$(GATE_$*_TB)" ]; then echo "gate: $$module has no unit test on its netlist, reset check only"; exit 0; fi; \
 	echo "gate: flattening $$module onto the cell functions"; \
@@ -62,15 +79,20 @@ gate-%: flow-home
 	  GATE_NETLIST=$$netlist GATE_MODULE=$$module GATE_OUTPUT=$$dir/$$module.v \
 	  yosys -q -l $$dir/yosys.log -c dv/gate/netlist.tcl || \
 	  { tail -n 20 $$dir/yosys.log >&2; echo "gate: Yosys failed" >&2; exit 1; }; \
+	phase "flattening in Yosys"; \
 	for view in rtl gate; do \
 	  if [ $$view = rtl ]; then sources="$(GATE_$*_RTL)"; \
-	  else sources="$$dir/$$module.v $(GATE_$*_SOURCES)"; fi; \
-	  echo "gate: $(GATE_$*_TB) on the $$view of $$module"; \
-	  $(call verilate,$$dir/$$view,$(GATE_$*_TB),--binary --timing -Wno-fatal $$sources) \
+	    flags="-CFLAGS $(or $(GATE_$*_RTL_OPT),$(GATE_RTL_OPT))"; \
+	  else sources="$$dir/$$module.v $(GATE_MACRO_MODELS) $(GATE_$*_SOURCES)"; \
+	    flags="-CFLAGS $(or $(GATE_$*_NETLIST_OPT),$(GATE_NETLIST_OPT)) $(GATE_NETLIST_FLAGS)"; fi; \
+	  echo "gate: $(GATE_$*_TB) on the $$view of $$module, $$flags"; \
+	  $(call verilate,$$dir/$$view,$(GATE_$*_TB),--binary --timing -Wno-fatal $$flags $$sources) \
 	    > $$dir/$$view.build.log 2>&1 || \
 	    { tail -n 20 $$dir/$$view.build.log >&2; echo "gate: $$view build failed" >&2; exit 1; }; \
+	  phase "$$view build"; \
 	  if $$dir/$$view/V$(GATE_$*_TB) $(SIM_RUN_FLAGS) > $$dir/$$view.log 2>&1; then \
 	    echo "gate: $$view run passed"; else echo "gate: $$view run FAILED"; touch $$dir/$$view.failed; fi; \
+	  phase "$$view run"; \
 	  grep -vE "^- |^\[[0-9]" $$dir/$$view.log > $$dir/$$view.cmp || true; \
 	  tail -n 1 $$dir/$$view.cmp; \
 	done; \
@@ -78,4 +100,4 @@ gate-%: flow-home
 	if [ -f $$dir/gate.failed ]; then echo "gate: $(GATE_$*_TB) fails on the netlist of $$module" >&2; exit 1; fi; \
 	if ! diff -q $$dir/rtl.cmp $$dir/gate.cmp > /dev/null; then \
 	  diff $$dir/rtl.cmp $$dir/gate.cmp | head -n 20; echo "gate: $$module netlist and RTL runs differ" >&2; exit 1; fi; \
-	echo "gate: $$module passed, netlist and RTL runs match"
+	echo "gate: $$module passed, netlist and RTL runs match, in $$(( $$(date +%s) - start )) s"

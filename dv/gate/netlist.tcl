@@ -7,16 +7,17 @@ set netlist $::env(GATE_NETLIST)
 set module $::env(GATE_MODULE)
 set output $::env(GATE_OUTPUT)
 
-# Read the cell functions and the macro models
+# Read the cell functions, and the macro models as black boxes
+# The macro models stay instances, and Verilator compiles them as written. Flattened, the loop
+# that clears a whole array on an unknown access became one write port per row.
 foreach file $liberty_files {
   read_liberty -ignore_miss_func $file
 }
 foreach file $::env(GATE_MACRO_MODELS) {
-  read_verilog $file
+  read_verilog -lib $file
 }
-yosys proc
 
-# Flatten the unit onto plain logic
+# Flatten the unit onto plain logic around the macros
 read_verilog $netlist
 hierarchy -check -top $module
 flatten
