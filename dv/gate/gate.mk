@@ -25,6 +25,46 @@ GATE_ittage_RTL = $(ITTAGE_UNIT_SOURCES)
 GATE_ittage_SOURCES = $(filter-out rtl/ol_sram_sp.sv rtl/ol_ittage.sv,$(ITTAGE_UNIT_SOURCES))
 GATE_ittage_DATA := upd_rsp_o[42:0] upd_rsp_o[95:53] upd_rsp_o[148:106]
 
+# The return stack test drives ol_hist and ol_ras together, so each of them runs on its netlist
+# beside the RTL of the other
+GATE_hist_MODULE := ol_hist
+GATE_hist_TB := tb_ras
+GATE_hist_RTL = $(RAS_UNIT_SOURCES)
+GATE_hist_SOURCES = $(filter-out rtl/ol_regfile.sv rtl/ol_hist.sv,$(RAS_UNIT_SOURCES))
+GATE_hist_DATA :=
+GATE_hist_RTL_OPT := -O1
+GATE_hist_NETLIST_OPT := -O1
+
+GATE_ras_MODULE := ol_ras
+GATE_ras_TB := tb_ras
+GATE_ras_RTL = $(RAS_UNIT_SOURCES)
+GATE_ras_SOURCES = $(filter-out rtl/ol_ras.sv,$(RAS_UNIT_SOURCES))
+GATE_ras_DATA :=
+GATE_ras_RTL_OPT := -O1
+GATE_ras_NETLIST_OPT := -O1
+
+# The context test reads the entries of ol_ubtb and the loop test the loop table of ol_sc_loop
+# by hierarchical name, which their netlists do not keep, so these two take the reset check only
+GATE_ubtb_MODULE := ol_ubtb
+GATE_ubtb_DATA :=
+
+GATE_sc_loop_MODULE := ol_sc_loop
+GATE_sc_loop_DATA :=
+
+GATE_lpbuf_MODULE := ol_lpbuf
+GATE_lpbuf_TB := tb_lpbuf_store
+GATE_lpbuf_RTL = $(LPBUF_STORE_SOURCES)
+GATE_lpbuf_SOURCES = $(filter-out rtl/ol_lpbuf.sv,$(LPBUF_STORE_SOURCES))
+GATE_lpbuf_DATA :=
+
+# Every data output of predecode is the payload of its own valid output. The predecode test
+# drives ol_predec beside the RTL of ol_lpbuf.
+GATE_predec_MODULE := ol_predec
+GATE_predec_TB := tb_predec
+GATE_predec_RTL = $(PREDEC_UNIT_SOURCES)
+GATE_predec_SOURCES = $(filter-out rtl/ol_predec%,$(PREDEC_UNIT_SOURCES))
+GATE_predec_DATA := dec_redir_o upd_o cap_len_o cap_ok_o cap_parcels_o rep_len_o out_o
+
 # The whole design takes the reset check only, on the netlist of make synth, because its
 # flattened netlist is too large for the harness build
 GATE_bpu_MODULE := ol_bpu

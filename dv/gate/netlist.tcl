@@ -13,9 +13,12 @@ set output $::env(GATE_OUTPUT)
 foreach file $liberty_files {
   read_liberty -ignore_miss_func $file
 }
+logger -nowarn {Latch inferred for signal `\\ICGx1_ASAP7_75t_R}
+read_verilog [file join [file dirname [info script]] icg.v]
 foreach file $::env(GATE_MACRO_MODELS) {
   read_verilog -lib $file
 }
+yosys proc
 
 # Flatten the unit onto plain logic around the macros
 read_verilog $netlist

@@ -43,6 +43,7 @@ def main():
     parser.add_argument("--data", default="",
                         help="outputs that may stay unknown, by name or as name[high:low]")
     parser.add_argument("--cycles", type=int, default=16, help="cycles checked after reset")
+    parser.add_argument("--reset-cycles", type=int, default=4, help="cycles in reset")
     args = parser.parse_args()
 
     ports = read_ports(args.netlist, args.module)
@@ -80,26 +81,47 @@ def main():
 
     lines = ["`timescale 1ns / 1ps", "", "module tb_reset;", "",
              "  reg clk = 1'b0;", "  reg rst_n = 1'b0;", "  integer cycle;", "  integer errors = 0;",
-             "", "  always #5 clk = ~clk;", ""]
+             "  integer known_from = -1;", "", "  always #5 clk = ~clk;", ""]
     for name, width in inputs:
         lines.append(f"  reg [{width - 1}:0] {name} = {width}'d0;")
     for name, width in outputs:
         lines.append(f"  wire [{width - 1}:0] {name};")
+    known = " &&\n      ".join(f"(^{control_value(name, width)} !== 1'bx)" for name, width in controls)
+    known = known or "1'b1"
+    lines += ["", f"  wire controls_known = {known};"]
     lines += ["", f"  {args.module} dut ("]
     connections = [f"      .{name}(clk)" for name in clocks]
     connections += [f"      .{name}(rst_n)" for name in resets]
     connections += [f"      .{name}({name})" for name, _ in inputs + outputs]
     lines.append(",\n".join(connections))
+    # Check every control output, before the first clock edge and after reset
+    def checks(indent, when, *arguments):
+        block = []
+        for name, width in controls:
+            block += [f"{indent}if (^{control_value(name, width)} === 1'bx) begin",
+                      f"{indent}  $display(\"gate reset: {when}: {name} = %b\", "
+                      + ", ".join(arguments + (name,)) + ");",
+                      f"{indent}  errors = errors + 1;", f"{indent}end"]
+        return block
+
     lines += ["  );", "", "  initial begin",
               "    $display(\"gate reset: %0d control outputs of " + args.module
-              + " checked for %0d cycles after reset\", " + f"{len(controls)}, {args.cycles});",
-              "    repeat (4) @(posedge clk);", "    @(negedge clk) rst_n = 1'b1;",
+              + " checked in reset before the first clock edge and for %0d cycles after reset\", "
+              + f"{len(controls)}, {args.cycles});",
+              "    #2;"]
+    lines += checks("    ", "in reset before the first clock edge")
+    lines += [f"    for (cycle = 0; cycle < {args.reset_cycles}; cycle = cycle + 1) begin",
+              "      @(negedge clk);",
+              "      if (!controls_known) known_from = -1;",
+              "      else if (known_from < 0) known_from = cycle;", "    end",
+              "    if (known_from < 0) $display(\"gate reset: control outputs unknown at the end of "
+              "reset\");",
+              "    else $display(\"gate reset: control outputs known from reset cycle %0d of "
+              + str(args.reset_cycles) + "\", known_from);",
+              "    rst_n = 1'b1;",
               f"    for (cycle = 0; cycle < {args.cycles}; cycle = cycle + 1) begin",
               "      @(negedge clk);"]
-    for name, width in controls:
-        lines += [f"      if (^{control_value(name, width)} === 1'bx) begin",
-                  f"        $display(\"gate reset: cycle %0d: {name} = %b\", cycle, {name});",
-                  "        errors = errors + 1;", "      end"]
+    lines += checks("      ", "cycle %0d after reset", "cycle")
     for name, _ in outputs:
         if name in data_bits:
             lines += [f"      if (cycle == {args.cycles - 1} && ^{name} === 1'bx)",
