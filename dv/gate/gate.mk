@@ -79,6 +79,10 @@ GATE_RTL_OPT ?= -O0
 GATE_NETLIST_OPT ?= -O0
 GATE_NETLIST_FLAGS ?= --output-split 5000 --output-split-cfuncs 500
 
+# Each seed starts the registers of both views from other random values. The unit tests seed
+# their own stimulus, so it is the same for every seed.
+GATE_SEEDS ?= 1 2
+
 GATE_DIR := $(BUILD_DIR)/gate
 GATE_CELLS := $(FLOW_HOME)/platforms/asap7/verilog/stdcell
 GATE_CELL_MODELS = $(wildcard $(GATE_CELLS)/*RVT*.v) $(GATE_CELLS)/empty.v
@@ -130,14 +134,21 @@ gate-%: flow-home
 	    > $$dir/$$view.build.log 2>&1 || \
 	    { tail -n 20 $$dir/$$view.build.log >&2; echo "gate: $$view build failed" >&2; exit 1; }; \
 	  phase "$$view build"; \
-	  if $$dir/$$view/V$(GATE_$*_TB) $(SIM_RUN_FLAGS) > $$dir/$$view.log 2>&1; then \
-	    echo "gate: $$view run passed"; else echo "gate: $$view run FAILED"; touch $$dir/$$view.failed; fi; \
-	  phase "$$view run"; \
-	  grep -vE "^- |^\[[0-9]" $$dir/$$view.log > $$dir/$$view.cmp || true; \
-	  tail -n 1 $$dir/$$view.cmp; \
 	done; \
-	if [ -f $$dir/rtl.failed ]; then echo "gate: $(GATE_$*_TB) fails on the RTL" >&2; exit 1; fi; \
-	if [ -f $$dir/gate.failed ]; then echo "gate: $(GATE_$*_TB) fails on the netlist of $$module" >&2; exit 1; fi; \
-	if ! diff -q $$dir/rtl.cmp $$dir/gate.cmp > /dev/null; then \
-	  diff $$dir/rtl.cmp $$dir/gate.cmp | head -n 20; echo "gate: $$module netlist and RTL runs differ" >&2; exit 1; fi; \
+	for seed in $(GATE_SEEDS); do \
+	  for view in rtl gate; do \
+	    log=$$dir/$$view.seed$$seed; \
+	    if $$dir/$$view/V$(GATE_$*_TB) +verilator+rand+reset+2 +verilator+seed+$$seed > $$log.log 2>&1; then \
+	      echo "gate: $$view run with seed $$seed passed"; \
+	    else echo "gate: $$view run with seed $$seed FAILED"; touch $$dir/$$view.failed; fi; \
+	    phase "$$view run"; \
+	    grep -vE "^- |^\[[0-9]" $$log.log > $$log.cmp || true; \
+	    tail -n 1 $$log.cmp; \
+	  done; \
+	  if [ -f $$dir/rtl.failed ]; then echo "gate: $(GATE_$*_TB) fails on the RTL" >&2; exit 1; fi; \
+	  if [ -f $$dir/gate.failed ]; then echo "gate: $(GATE_$*_TB) fails on the netlist of $$module" >&2; exit 1; fi; \
+	  if ! diff -q $$dir/rtl.seed$$seed.cmp $$dir/gate.seed$$seed.cmp > /dev/null; then \
+	    diff $$dir/rtl.seed$$seed.cmp $$dir/gate.seed$$seed.cmp | head -n 20; \
+	    echo "gate: $$module netlist and RTL runs with seed $$seed differ" >&2; exit 1; fi; \
+	done; \
 	echo "gate: $$module passed, netlist and RTL runs match, in $$(( $$(date +%s) - start )) s"
