@@ -2,8 +2,9 @@
 
 # Units
 # Each unit of GATE_UNITS names its module, the unit testbench that drives it, the sources of
-# that testbench with the unit's RTL left out, and the outputs that may stay unknown after reset
-GATE_UNITS ?= ctl
+# that testbench with the unit's RTL left out, and the outputs that may stay unknown after reset.
+# A unit without a testbench takes the reset check only.
+GATE_UNITS ?= ittage hist ras ubtb predec sc_loop lpbuf ctl tage
 GATE_ctl_MODULE := ol_ctl
 GATE_ctl_TB := tb_ctx
 GATE_ctl_RTL = $(CTX_UNIT_SOURCES)
@@ -49,7 +50,7 @@ GATE_ubtb_MODULE := ol_ubtb
 GATE_ubtb_DATA :=
 
 GATE_sc_loop_MODULE := ol_sc_loop
-GATE_sc_loop_DATA :=
+GATE_sc_loop_DATA := sc_upd_rsp_o[31:0]
 
 GATE_lpbuf_MODULE := ol_lpbuf
 GATE_lpbuf_TB := tb_lpbuf_store
@@ -57,7 +58,8 @@ GATE_lpbuf_RTL = $(LPBUF_STORE_SOURCES)
 GATE_lpbuf_SOURCES = $(filter-out rtl/ol_lpbuf.sv,$(LPBUF_STORE_SOURCES))
 GATE_lpbuf_DATA :=
 
-# Every data output of predecode is the payload of its own valid output. The predecode test
+# The data outputs of predecode are the payloads of its valid outputs and the length of the
+# replayed block, which the loop buffer compares only while it holds a loop. The predecode test
 # drives ol_predec beside the RTL of ol_lpbuf.
 GATE_predec_MODULE := ol_predec
 GATE_predec_TB := tb_predec
