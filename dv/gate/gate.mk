@@ -52,11 +52,13 @@ GATE_ubtb_DATA :=
 GATE_sc_loop_MODULE := ol_sc_loop
 GATE_sc_loop_DATA := sc_upd_rsp_o[31:0]
 
+# The loop buffer's data outputs are the stored parcels it loads and the payload of its valid
+# outputs to decode
 GATE_lpbuf_MODULE := ol_lpbuf
 GATE_lpbuf_TB := tb_lpbuf_store
 GATE_lpbuf_RTL = $(LPBUF_STORE_SOURCES)
 GATE_lpbuf_SOURCES = $(filter-out rtl/ol_lpbuf.sv,$(LPBUF_STORE_SOURCES))
-GATE_lpbuf_DATA :=
+GATE_lpbuf_DATA := rep_load_data_o dec_o
 
 # The data outputs of predecode are the payloads of its valid outputs and the length of the
 # replayed block, which the loop buffer compares only while it holds a loop. The predecode test
