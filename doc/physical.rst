@@ -235,33 +235,61 @@ Gate-level check
 ----------------
 
 ``make gate`` (outside CI) simulates the netlist of ``make synth-units`` for every unit of
-``GATE_UNITS``, which defaults to ``ctl``, and ``make gate-<unit>`` checks one unit. The whole
-design (``bpu``) takes the reset check only, on the netlist of ``make synth``. It runs two checks on each unit:
+``GATE_UNITS``, which defaults to every unit in the table below except ``bpu``, and
+``make gate-<unit>`` checks one unit. A unit without a netlist is synthesized first. Each unit
+goes through two checks:
 
 #. An Icarus testbench, written by ``dv/gate/reset_tb.py`` from the netlist's ports, starts every
-   register from unknown, holds the inputs at zero, resets the unit and checks for 16 cycles after
-   reset that every control output is known. The outputs listed as data outputs of the unit in
-   ``dv/gate/gate.mk`` are only printed. The cell models are the RVT files and ``empty.v`` of the
-   platform's ``verilog/stdcell`` folder.
+   register from unknown and holds the inputs at zero with reset asserted. It checks that every
+   control output is known before the first clock edge, which fails a register that lost its
+   asynchronous reset, then runs four clock cycles in reset and checks every control output in
+   each of the 16 cycles after reset. The data outputs listed in ``dv/gate/gate.mk`` are only
+   printed. The cell models are the RVT files and ``empty.v`` of the platform's
+   ``verilog/stdcell`` folder.
 #. Yosys maps the netlist onto the cell functions of the Liberty files and flattens it, and the
-   unit's own testbench runs on it in Verilator. The same testbench runs on the RTL with the same
-   seed, and the two runs must pass and print the same lines.
+   unit testbench runs on it in Verilator. The same testbench runs on the RTL, and the two runs
+   must pass and print the same lines. Both views run with seeds 1 and 2 (``GATE_SEEDS``), which
+   start their registers from other random values. A register that synthesis left without its
+   reset value then starts differently in the two views. A unit testbench that also drives a
+   neighbouring unit runs with that unit's RTL beside the netlist.
 
 The SRAM and register-file macros have their own models in ``dv/gate/models``, because the
 platform's Verilog for them is a black box or has other ports. A read returns the row one clock
 after it is requested. The output is unknown after a cycle without a read, after a write to the
 SRAM and after a register-file read of the row written in the same cycle, so that a design that
-relies on any of these fails the check.
+relies on any of these fails the check. Yosys keeps the macros as instances, and Verilator
+compiles the models as written. The clock gate cell has no function in the Liberty files, so
+``dv/gate/icg.v`` models it as a latch and an AND gate.
 
-=========== ============ ============= ===================================================
-Unit        Module       Testbench     Data outputs allowed to stay unknown after reset
-=========== ============ ============= ===================================================
-``ctl``     ``ol_ctl``   ``tb_ctx``    ``csr_rsp_o``, ``reclaim_ctx_o``
-``tage``    ``ol_tage``  ``tb_tage``   Read data and rows of every response and write port,
-                                       but not the grant and read-valid bits
-``bpu``     ``ol_bpu``   None          ``fetch_req_o``, ``prefetch_o``, ``dec_o``,
-                                       ``csr_rsp_o``, ``trace_o``
-=========== ============ ============= ===================================================
+The netlist view is built at ``-O0`` with small functions and files (``GATE_NETLIST_OPT`` and
+``GATE_NETLIST_FLAGS``), and each phase prints its time.
+
+=========== ============== ================== ==================== =================================
+Unit        Module         Testbench          RTL beside it        Data outputs allowed to stay
+                                                                   unknown after reset
+=========== ============== ================== ==================== =================================
+``ctl``     ``ol_ctl``     ``tb_ctx``         ``ol_btb``,          ``csr_rsp_o``, ``reclaim_ctx_o``
+                                              ``ol_ubtb``,
+                                              ``ol_ras``
+``tage``    ``ol_tage``    ``tb_tage``        None                 Read data and rows of every
+                                                                   response and write port, but not
+                                                                   the grant and read-valid bits
+``ittage``  ``ol_ittage``  ``tb_ittage``      None                 Read data of ``upd_rsp_o``
+``hist``    ``ol_hist``    ``tb_ras``         ``ol_ras``           None
+``ras``     ``ol_ras``     ``tb_ras``         ``ol_hist``          None
+``predec``  ``ol_predec``  ``tb_predec``      ``ol_lpbuf``         The payload of each valid output,
+                                                                   and ``rep_len_o``
+``lpbuf``   ``ol_lpbuf``   ``tb_lpbuf_store`` None                 ``rep_load_data_o``, ``dec_o``
+``ubtb``    ``ol_ubtb``    None               None                 None
+``sc_loop`` ``ol_sc_loop`` None               None                 Read data of ``sc_upd_rsp_o``
+``bpu``     ``ol_bpu``     None               None                 ``fetch_req_o``, ``prefetch_o``,
+                                                                   ``dec_o``, ``csr_rsp_o``,
+                                                                   ``trace_o``
+=========== ============== ================== ==================== =================================
+
+``tb_ctx`` reads the entries of ``ol_ubtb`` and ``tb_sc_loop`` reads the loop table of
+``ol_sc_loop`` by hierarchical name. Their netlists do not keep these registers, so both units
+take the reset check only.
 
 Results
 -------
@@ -380,17 +408,45 @@ Of the layouts on the padded budgets, these did not finish in the time given to 
 ``ol_backend_reg`` stays flat in the top and has no layout of its own. ``ol_predec``, ``ol_btb``,
 ``ol_ftq``, ``ol_sc_loop`` and ``ol_update`` have not been laid out.
 
-The gate-level check (``make gate``) of ``ol_ctl`` on the netlist of ``make synth-units
-SYNTH_UNITS=ol_ctl`` (13,016 cells, 421.3 ps WC setup slack and 32.1 ps BC hold slack before
-placement) passed: its 12 control outputs were known in each of the 16 cycles after reset in
-Icarus, and ``tb_ctx`` passed its 647 checks on the RTL and on the netlist, with identical output.
-The run took 7.6 minutes. ``make gate-tage`` on the netlist of ``make synth-units
-SYNTH_UNITS=ol_tage`` (7,852 cells and 14 macros, 253.8 ps WC setup slack and 38.2 ps BC hold slack
-before placement) passed as well: its 9 control outputs were known after reset, and ``tb_tage``
-passed its 12 seeded runs on the RTL and on the netlist with the macro models, with identical
-output. Most of its run time (about 100 minutes on the shared machine) is the Verilator build of
-the flattened netlist. The reset check of the whole design was stopped while Icarus was
-compiling the 470,000-cell netlist, at 5 GB of memory, and has not run.
+``make gate`` ran on the RTL of ``7372a46`` with the gate scripts of ``c132996``, each unit on
+its netlist of ``make synth-units`` from that RTL. Every unit passed. Every control output was
+known before the first clock edge in reset and in each of the 16 cycles after reset, and each
+unit testbench printed the same lines on the RTL and on the netlist with seeds 1 and 2. The time
+is the wall time of ``make gate-<unit>`` on the shared machine, with the netlist present.
+
+=========== ======== ====== ======== ====================================== ========
+Unit        Cells    Macros Control  Unit testbench, at each seed           Time s
+                            outputs
+=========== ======== ====== ======== ====================================== ========
+``ittage``  2,566    3      7        ``tb_ittage``, 10 runs passed          31
+``hist``    18,116   6      2        ``tb_ras``, 12 runs passed             288
+``ras``     38,239   0      3        ``tb_ras``, 12 runs passed             318
+``ubtb``    27,057   0      6        Reset check only                       10
+``predec``  28,844   0      12       ``tb_predec``, 22 runs passed          114
+``sc_loop`` 39,579   1      12       Reset check only                       16
+``lpbuf``   60,786   0      4        ``tb_lpbuf_store``, 6 checks passed    349
+``ctl``     13,305   0      12       ``tb_ctx``, 647 checks passed          332
+``tage``    7,852    14     9        ``tb_tage``, 12 runs passed            310
+=========== ======== ====== ======== ====================================== ========
+
+``ittage``, ``hist``, ``ras`` and ``predec`` took these times with the C++ objects of an earlier
+run of the same netlist in the compiler cache. Their first runs, with seed 1 only, took 50, 302,
+560 and 564 s. In every first run the longest phase was the Verilator build of the netlist, from
+36 s (``ol_ittage``) to 398 s (``ol_ras``). ``hist`` and ``ras`` build both views at ``-O1``,
+because ``tb_ras`` runs about ten times longer without optimization.
+
+Before the macro models were kept as instances, Yosys flattened them with the cells, and the loop
+of each model that clears its array on an unknown access became one write port per row. The
+flattened ``ol_tage`` was then 18.4 MB of Verilog, from which Verilator wrote 275 MB of C++,
+against 3.5 MB and 10.9 MB now, and ``make gate-tage`` took about 100 minutes on the RTL of an
+earlier revision, against 310 s (112 s for the netlist build) now. ``ol_ittage`` took 99 s to
+build and 181 s to run its netlist then, and 36 s and 5 s now.
+
+A netlist of ``ol_ittage`` with the asynchronous reset of one read-valid register tied off was
+run to see that the check catches a dropped reset. The reset check in its earlier form passed it,
+because the first clock edge in reset cleared the register, and ``tb_ittage`` failed on the
+netlist in its test of a reset in mid-traffic. The reset check now also samples the outputs
+before that edge, and it fails the same netlist.
 
 Known limits
 ------------
