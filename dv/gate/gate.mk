@@ -69,16 +69,18 @@ GATE_predec_RTL = $(PREDEC_UNIT_SOURCES)
 GATE_predec_SOURCES = $(filter-out rtl/ol_predec%,$(PREDEC_UNIT_SOURCES))
 GATE_predec_DATA := dec_redir_o upd_o cap_len_o cap_ok_o cap_parcels_o rep_len_o out_o
 
-# The whole design takes the reset check only, on the netlist of make synth, because its
-# flattened netlist is too large for the harness build
+# The whole design takes the reset check only, on the netlist of make synth. Icarus compiles it
+# in less than 6 GB only once Yosys has flattened it onto the cell functions without its internal
+# net names, where the platform's cell models needed more than 5 GB. Its unit test harness would
+# not build on the flattened netlist in that memory.
 GATE_bpu_MODULE := ol_bpu
+GATE_bpu_WHOLE := 1
 GATE_bpu_NETLIST ?= $(SYNTH_DIR)/flow/results/asap7/ol_bpu/base/1_2_yosys.v
 GATE_bpu_DATA := fetch_req_o prefetch_o dec_o csr_rsp_o trace_o
 
 # Build settings
-# The flattened netlist is one module of plain logic, so gcc at -O2 spends most of the check on
-# its few huge functions. The netlist view is split into small functions and files and built at
-# GATE_NETLIST_OPT, and the RTL view at the unit test's own level.
+# The netlist view is built with its code split into small functions and files, so that the
+# compiler never sees one huge function. The RTL view is built at the level of its unit test.
 GATE_RTL_OPT ?= -O0
 GATE_NETLIST_OPT ?= -O0
 GATE_NETLIST_FLAGS ?= --output-split 5000 --output-split-cfuncs 500
@@ -114,20 +116,25 @@ gate-%: flow-home
 	echo "gate: $$module netlist $$netlist"; \
 	phase() { now=$$(date +%s); echo "gate: $$1 took $$(( now - mark )) s"; mark=$$now; }; \
 	start=$$(date +%s); mark=$$start; \
+	flatten() { \
+	  echo "gate: flattening $$module onto the cell functions"; \
+	  TMPDIR=/tmp GATE_LIBERTY="$(GATE_LIBERTY)" GATE_MACRO_MODELS="$(GATE_MACRO_MODELS)" \
+	    GATE_NETLIST=$$netlist GATE_MODULE=$$module GATE_OUTPUT=$$dir/$$module.v GATE_WHOLE=$$1 \
+	    yosys -q -l $$dir/yosys.log -c dv/gate/netlist.tcl || \
+	    { tail -n 20 $$dir/yosys.log >&2; echo "gate: Yosys failed" >&2; exit 1; }; \
+	  phase "flattening in Yosys"; \
+	}; \
+	reset_sources="$$netlist $(GATE_CELL_MODELS) $(GATE_MACRO_MODELS)"; \
+	if [ -n "$(GATE_$*_WHOLE)" ]; then flatten 1; reset_sources="$$dir/$$module.v $(GATE_MACRO_MODELS)"; fi; \
 	dv/gate/reset_tb.py $$netlist $$module $$dir/tb_reset.v --data "$(GATE_$*_DATA)"; \
-	iverilog -g2012 -o $$dir/reset.vvp -s tb_reset $$dir/tb_reset.v $$netlist \
-	  $(GATE_CELL_MODELS) $(GATE_MACRO_MODELS) > $$dir/reset_build.log 2>&1 || \
+	iverilog -g2012 -o $$dir/reset.vvp -s tb_reset $$dir/tb_reset.v $$reset_sources \
+	  > $$dir/reset_build.log 2>&1 || \
 	  { tail -n 20 $$dir/reset_build.log >&2; echo "gate: Icarus build failed" >&2; exit 1; }; \
 	vvp -n $$dir/reset.vvp | tee $$dir/reset.log; \
 	phase "reset check in Icarus"; \
 	grep -q "^gate reset: PASSED" $$dir/reset.log || { echo "gate: $$module FAILED the reset check" >&2; exit 1; }; \
 	if [ -z "$(GATE_$*_TB)" ]; then echo "gate: $$module has no unit test on its netlist, reset check only"; exit 0; fi; \
-	echo "gate: flattening $$module onto the cell functions"; \
-	TMPDIR=/tmp GATE_LIBERTY="$(GATE_LIBERTY)" GATE_MACRO_MODELS="$(GATE_MACRO_MODELS)" \
-	  GATE_NETLIST=$$netlist GATE_MODULE=$$module GATE_OUTPUT=$$dir/$$module.v \
-	  yosys -q -l $$dir/yosys.log -c dv/gate/netlist.tcl || \
-	  { tail -n 20 $$dir/yosys.log >&2; echo "gate: Yosys failed" >&2; exit 1; }; \
-	phase "flattening in Yosys"; \
+	flatten 0; \
 	for view in rtl gate; do \
 	  if [ $$view = rtl ]; then sources="$(GATE_$*_RTL)"; \
 	    flags="-CFLAGS $(or $(GATE_$*_RTL_OPT),$(GATE_RTL_OPT))"; \

@@ -24,6 +24,14 @@ yosys proc
 read_verilog $netlist
 hierarchy -check -top $module
 flatten
-opt_clean
-check -assert
+
+# Check the netlist of a unit, and drop the internal net names of the whole design
+# The check of the whole design needs more than 6 GB, and Icarus compiles it in less than 6 GB
+# only without those names.
+if {[info exists ::env(GATE_WHOLE)] && $::env(GATE_WHOLE)} {
+  opt_clean -purge
+} else {
+  opt_clean
+  check -assert
+}
 write_verilog -noattr $output
