@@ -69,10 +69,10 @@ GATE_predec_RTL = $(PREDEC_UNIT_SOURCES)
 GATE_predec_SOURCES = $(filter-out rtl/ol_predec%,$(PREDEC_UNIT_SOURCES))
 GATE_predec_DATA := dec_redir_o upd_o cap_len_o cap_ok_o cap_parcels_o rep_len_o out_o
 
-# The whole design takes the reset check only, on the netlist of make synth. Icarus compiles it
-# in less than 6 GB only once Yosys has flattened it onto the cell functions without its internal
-# net names, where the platform's cell models needed more than 5 GB. Its unit test harness would
-# not build on the flattened netlist in that memory.
+# The whole design takes the reset check only, on the netlist of make synth. Yosys flattens it
+# onto the cell functions first, because Icarus with the platform's cell models needs more than
+# 5 GB for it. Icarus then elaborates it in about 3 GB, but its code generator looks every net up
+# among the million nets of the one flat module, and it did not finish in 15 minutes.
 GATE_bpu_MODULE := ol_bpu
 GATE_bpu_WHOLE := 1
 GATE_bpu_NETLIST ?= $(SYNTH_DIR)/flow/results/asap7/ol_bpu/base/1_2_yosys.v

@@ -26,8 +26,8 @@ hierarchy -check -top $module
 flatten
 
 # Check the netlist of a unit, and drop the internal net names of the whole design
-# The check of the whole design needs more than 6 GB, and Icarus compiles it in less than 6 GB
-# only without those names.
+# The check of the whole design needs more than 6 GB, and with its net names Icarus needs more
+# than 6 GB for it.
 if {[info exists ::env(GATE_WHOLE)] && $::env(GATE_WHOLE)} {
   opt_clean -purge
 } else {
