@@ -448,6 +448,22 @@ because the first clock edge in reset cleared the register, and ``tb_ittage`` fa
 netlist in its test of a reset in mid-traffic. The reset check now also samples the outputs
 before that edge, and it fails the same netlist.
 
+The reset check of the whole design (``make gate-bpu``) has not run to its end. Its input was the
+netlist of ``make synth`` on the RTL of ``88156d6`` (about 470,000 cells and 54 macros), and every
+attempt was limited to 6 GB:
+
+- With the platform's cell models, the Icarus build was stopped at 5 GB.
+- Yosys flattened the netlist onto the cell functions in 182 s, to 75 MB of Verilog with about
+  one million nets in one module. Icarus elaborated it in 3.1 GB, but its code generator finds
+  each net by a linear search of the module's nets, and the build was stopped after 15 minutes.
+- With the internal net names kept, the Yosys netlist check ran out of memory, and without the
+  check Icarus ran out of memory after 399 s.
+
+Verilator was not tried on the whole design in the time available. It has no unknown value, so
+it could only compare runs from two random initial states. The whole design is therefore checked
+unit by unit, and ``ol_btb``, ``ol_ftq``, ``ol_update``, ``ol_pred`` and ``ol_backend_reg`` have no
+gate-level check yet. No netlist has run the smoke programs or any other top-level test.
+
 Known limits
 ------------
 
@@ -477,5 +493,7 @@ Known limits
 - The insertion delay added to every budget is one figure for all units. A unit whose clock tree
   is much deeper or shallower than 100 ps (BC) to 200 ps (WC) sees its port paths as too loose or
   too tight by the difference.
-- The gate-level check runs unit by unit. The whole design takes about 79 minutes to synthesize,
-  and no top-level test runs on its netlist yet.
+- The gate-level check runs unit by unit, and ``ol_ubtb`` and ``ol_sc_loop`` take its reset
+  check only. The reset check of the whole design does not finish in Icarus, no netlist runs a
+  top-level test, and ``ol_btb``, ``ol_ftq``, ``ol_update``, ``ol_pred`` and ``ol_backend_reg``
+  have no gate-level check (see Results).
