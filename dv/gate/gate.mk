@@ -69,6 +69,29 @@ GATE_predec_RTL = $(PREDEC_UNIT_SOURCES)
 GATE_predec_SOURCES = $(filter-out rtl/ol_predec%,$(PREDEC_UNIT_SOURCES))
 GATE_predec_DATA := dec_redir_o upd_o cap_len_o cap_ok_o cap_parcels_o rep_len_o out_o
 
+# The update queue checkers are bound to internal signals of ol_update, so the netlist view runs
+# the update test without them. The region table key is used only with a BTB write.
+GATE_update_MODULE := ol_update
+GATE_update_TB := tb_update
+GATE_update_RTL = $(UPDATE_UNIT_SOURCES)
+GATE_update_SOURCES = $(filter-out rtl/ol_regfile.sv rtl/ol_update% dv/formal/%,$(UPDATE_UNIT_SOURCES))
+GATE_update_DATA := region_upper_o region_ctx_o
+
+# The BTB and FTQ tests read internal registers by hierarchical name, and ol_pred and
+# ol_backend_reg have no unit test of their own, so these four take the reset check only
+GATE_btb_MODULE := ol_btb
+GATE_btb_DATA :=
+
+GATE_ftq_MODULE := ol_ftq
+GATE_ftq_DATA :=
+
+GATE_pred_MODULE := ol_pred
+GATE_pred_DATA :=
+
+# The data outputs of the back-end register stage are the payloads of its valid outputs
+GATE_backend_reg_MODULE := ol_backend_reg
+GATE_backend_reg_DATA := redir_o resolve_o commit_o
+
 # The whole design takes the reset check only, on the netlist of make synth. Yosys flattens it
 # onto the cell functions first, because Icarus with the platform's cell models needs more than
 # 5 GB for it. Icarus then elaborates it in about 3 GB, but its code generator looks every net up
