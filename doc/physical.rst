@@ -264,32 +264,43 @@ compiles the models as written. The clock gate cell has no function in the Liber
 The netlist view is built at ``-O0`` with small functions and files (``GATE_NETLIST_OPT`` and
 ``GATE_NETLIST_FLAGS``), and each phase prints its time.
 
-=========== ============== ================== ==================== =================================
-Unit        Module         Testbench          RTL beside it        Data outputs allowed to stay
-                                                                   unknown after reset
-=========== ============== ================== ==================== =================================
-``ctl``     ``ol_ctl``     ``tb_ctx``         ``ol_btb``,          ``csr_rsp_o``, ``reclaim_ctx_o``
-                                              ``ol_ubtb``,
-                                              ``ol_ras``
-``tage``    ``ol_tage``    ``tb_tage``        None                 Read data and rows of every
-                                                                   response and write port, but not
-                                                                   the grant and read-valid bits
-``ittage``  ``ol_ittage``  ``tb_ittage``      None                 Read data of ``upd_rsp_o``
-``hist``    ``ol_hist``    ``tb_ras``         ``ol_ras``           None
-``ras``     ``ol_ras``     ``tb_ras``         ``ol_hist``          None
-``predec``  ``ol_predec``  ``tb_predec``      ``ol_lpbuf``         The payload of each valid output,
-                                                                   and ``rep_len_o``
-``lpbuf``   ``ol_lpbuf``   ``tb_lpbuf_store`` None                 ``rep_load_data_o``, ``dec_o``
-``ubtb``    ``ol_ubtb``    None               None                 None
-``sc_loop`` ``ol_sc_loop`` None               None                 Read data of ``sc_upd_rsp_o``
-``bpu``     ``ol_bpu``     None               None                 ``fetch_req_o``, ``prefetch_o``,
-                                                                   ``dec_o``, ``csr_rsp_o``,
-                                                                   ``trace_o``
-=========== ============== ================== ==================== =================================
+=============== ================== ================== ============== ===============================
+Unit            Module             Testbench          RTL beside it  Data outputs allowed to stay
+                                                                     unknown after reset
+=============== ================== ================== ============== ===============================
+``ctl``         ``ol_ctl``         ``tb_ctx``         ``ol_btb``,    ``csr_rsp_o``,
+                                                      ``ol_ubtb``,   ``reclaim_ctx_o``
+                                                      ``ol_ras``
+``tage``        ``ol_tage``        ``tb_tage``        None           Read data and rows of every
+                                                                     response and write port, but
+                                                                     not the grant and read-valid
+                                                                     bits
+``ittage``      ``ol_ittage``      ``tb_ittage``      None           Read data of ``upd_rsp_o``
+``hist``        ``ol_hist``        ``tb_ras``         ``ol_ras``     None
+``ras``         ``ol_ras``         ``tb_ras``         ``ol_hist``    None
+``predec``      ``ol_predec``      ``tb_predec``      ``ol_lpbuf``   The payload of each valid
+                                                                     output, and ``rep_len_o``
+``lpbuf``       ``ol_lpbuf``       ``tb_lpbuf_store`` None           ``rep_load_data_o``, ``dec_o``
+``update``      ``ol_update``      ``tb_update``      None           ``region_upper_o``,
+                                                                     ``region_ctx_o``
+``ubtb``        ``ol_ubtb``        None               None           None
+``sc_loop``     ``ol_sc_loop``     None               None           Read data of ``sc_upd_rsp_o``
+``btb``         ``ol_btb``         None               None           None
+``ftq``         ``ol_ftq``         None               None           None
+``pred``        ``ol_pred``        None               None           None
+``backend_reg`` ``ol_backend_reg`` None               None           ``redir_o``, ``resolve_o``,
+                                                                     ``commit_o``
+``bpu``         ``ol_bpu``         None               None           ``fetch_req_o``,
+                                                                     ``prefetch_o``, ``dec_o``,
+                                                                     ``csr_rsp_o``, ``trace_o``
+=============== ================== ================== ============== ===============================
 
-``tb_ctx`` reads the entries of ``ol_ubtb`` and ``tb_sc_loop`` reads the loop table of
-``ol_sc_loop`` by hierarchical name. Their netlists do not keep these registers, so both units
-take the reset check only.
+``tb_ctx``, ``tb_sc_loop``, ``tb_btb`` and ``tb_ftq`` read internal registers of ``ol_ubtb``,
+``ol_sc_loop``, ``ol_btb`` and ``ol_ftq`` by hierarchical name, which the netlists do not keep,
+and ``ol_pred`` and ``ol_backend_reg`` have no unit testbench. These six units take the reset
+check only. On the netlist of ``ol_update``, ``tb_update`` runs without its queue checkers,
+because they are bound to internal signals, and the summary line that they print on the RTL is
+left out of the comparison (``GATE_update_IGNORE``).
 
 Results
 -------

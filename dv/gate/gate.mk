@@ -4,7 +4,7 @@
 # Each unit of GATE_UNITS names its module, the unit testbench that drives it, the sources of
 # that testbench with the unit's RTL left out, and the outputs that may stay unknown after reset.
 # A unit without a testbench takes the reset check only.
-GATE_UNITS ?= ittage hist ras ubtb predec sc_loop lpbuf ctl tage
+GATE_UNITS ?= ittage hist ras ubtb predec sc_loop lpbuf ctl tage update backend_reg btb pred ftq
 GATE_ctl_MODULE := ol_ctl
 GATE_ctl_TB := tb_ctx
 GATE_ctl_RTL = $(CTX_UNIT_SOURCES)
@@ -70,12 +70,14 @@ GATE_predec_SOURCES = $(filter-out rtl/ol_predec%,$(PREDEC_UNIT_SOURCES))
 GATE_predec_DATA := dec_redir_o upd_o cap_len_o cap_ok_o cap_parcels_o rep_len_o out_o
 
 # The update queue checkers are bound to internal signals of ol_update, so the netlist view runs
-# the update test without them. The region table key is used only with a BTB write.
+# the update test without them and the line that they print is left out of the comparison. The
+# region table key is used only with a BTB write.
 GATE_update_MODULE := ol_update
 GATE_update_TB := tb_update
 GATE_update_RTL = $(UPDATE_UNIT_SOURCES)
 GATE_update_SOURCES = $(filter-out rtl/ol_regfile.sv rtl/ol_update% dv/formal/%,$(UPDATE_UNIT_SOURCES))
 GATE_update_DATA := region_upper_o region_ctx_o
+GATE_update_IGNORE := ^checker:
 
 # The BTB and FTQ tests read internal registers by hierarchical name, and ol_pred and
 # ol_backend_reg have no unit test of their own, so these four take the reset check only
@@ -176,7 +178,7 @@ gate-%: flow-home
 	      echo "gate: $$view run with seed $$seed passed"; \
 	    else echo "gate: $$view run with seed $$seed FAILED"; touch $$dir/$$view.failed; fi; \
 	    phase "$$view run"; \
-	    grep -vE "^- |^\[[0-9]" $$log.log > $$log.cmp || true; \
+	    grep -vE "^- |^\[[0-9]$(if $(GATE_$*_IGNORE),|$(GATE_$*_IGNORE))" $$log.log > $$log.cmp || true; \
 	    tail -n 1 $$log.cmp; \
 	  done; \
 	  if [ -f $$dir/rtl.failed ]; then echo "gate: $(GATE_$*_TB) fails on the RTL" >&2; exit 1; fi; \
