@@ -425,24 +425,28 @@ known before the first clock edge in reset and in each of the 16 cycles after re
 unit testbench printed the same lines on the RTL and on the netlist with seeds 1 and 2. The time
 is the wall time of ``make gate-<unit>`` on the shared machine, with the netlist present.
 
-=========== ======== ====== ======== ====================================== ========
-Unit        Cells    Macros Control  Unit testbench, at each seed           Time s
-                            outputs
-=========== ======== ====== ======== ====================================== ========
-``ittage``  2,566    3      7        ``tb_ittage``, 10 runs passed          31
-``hist``    18,116   6      2        ``tb_ras``, 12 runs passed             288
-``ras``     38,239   0      3        ``tb_ras``, 12 runs passed             318
-``ubtb``    27,057   0      6        Reset check only                       10
-``predec``  28,844   0      12       ``tb_predec``, 22 runs passed          114
-``sc_loop`` 39,579   1      12       Reset check only                       16
-``lpbuf``   60,786   0      4        ``tb_lpbuf_store``, 6 checks passed    349
-``ctl``     13,305   0      12       ``tb_ctx``, 647 checks passed          332
-``tage``    7,852    14     9        ``tb_tage``, 12 runs passed            310
-=========== ======== ====== ======== ====================================== ========
+=============== ======== ====== ======== ======================================== ======
+Unit            Cells    Macros Control  Unit testbench, at each seed             Time s
+                                outputs
+=============== ======== ====== ======== ======================================== ======
+``ittage``      2,566    3      7        ``tb_ittage``, 10 runs passed            31
+``hist``        18,116   6      2        ``tb_ras``, 12 runs passed               288
+``ras``         38,239   0      3        ``tb_ras``, 12 runs passed               318
+``ubtb``        27,057   0      6        Reset check only                         10
+``predec``      28,844   0      12       ``tb_predec``, 22 runs passed            114
+``sc_loop``     39,579   1      12       Reset check only                         16
+``lpbuf``       60,786   0      4        ``tb_lpbuf_store``, 6 checks passed      349
+``ctl``         13,305   0      12       ``tb_ctx``, 647 checks passed            332
+``tage``        7,852    14     9        ``tb_tage``, 12 runs passed              310
+``update``      48,426   18     14       ``tb_update``, 2,234,043 and 2,237,373   251
+                                         checks passed
+``backend_reg`` 801      0      6        Reset check only                         1
+=============== ======== ====== ======== ======================================== ======
 
-``ittage``, ``hist``, ``ras`` and ``predec`` took these times with the C++ objects of an earlier
-run of the same netlist in the compiler cache. Their first runs, with seed 1 only, took 50, 302,
-560 and 564 s. In every first run the longest phase was the Verilator build of the netlist, from
+``ittage``, ``hist``, ``ras``, ``predec`` and ``update`` took these times with the C++ objects
+of an earlier run of the same netlist in the compiler cache. The first runs of the first four,
+with seed 1 only, took 50, 302, 560 and 564 s, and the first netlist build of ``ol_update`` took
+147 s. In every first run the longest phase was the Verilator build of the netlist, from
 36 s (``ol_ittage``) to 398 s (``ol_ras``). ``hist`` and ``ras`` build both views at ``-O1``,
 because ``tb_ras`` runs about ten times longer without optimization.
 

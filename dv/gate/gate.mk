@@ -110,8 +110,8 @@ GATE_RTL_OPT ?= -O0
 GATE_NETLIST_OPT ?= -O0
 GATE_NETLIST_FLAGS ?= --output-split 5000 --output-split-cfuncs 500
 
-# Each seed starts the registers of both views from other random values. The unit tests seed
-# their own stimulus, so it is the same for every seed.
+# Each seed starts the registers of both views from other random values. Most unit tests seed
+# their own stimulus, which is then the same for every seed.
 GATE_SEEDS ?= 1 2
 
 GATE_DIR := $(BUILD_DIR)/gate
