@@ -70,7 +70,8 @@ help:
 	@echo "  pnr-unit-<unit>  harden one unit from syn/<unit>/config.mk"
 	@echo "  pnr-table  table of the layout reports under $(PNR_DIR)"
 	@echo "  budgets  port budgets of each unit of PNR_UNITS from the netlist of make synth"
-	@echo "  gate     gate-level simulation of synthesized units against their RTL (outside CI)"
+	@echo "  gate     reset check and unit test of each synthesized unit of GATE_UNITS against its RTL (outside CI)"
+	@echo "  gate-<unit>  the same for one unit, gate-bpu the reset check of the netlist of make synth"
 	@echo "  clean    remove $(BUILD_DIR)/"
 
 $(FILELIST):
