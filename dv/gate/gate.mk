@@ -80,9 +80,10 @@ GATE_update_DATA := region_upper_o region_ctx_o
 GATE_update_IGNORE := ^checker:
 
 # The BTB and FTQ tests read internal registers by hierarchical name, and ol_pred and
-# ol_backend_reg have no unit test of their own, so these four take the reset check only
+# ol_backend_reg have no unit test of their own, so these four take the reset check only. The
+# BTB's training response carries the entries read from the array between its set and valid bits.
 GATE_btb_MODULE := ol_btb
-GATE_btb_DATA :=
+GATE_btb_DATA := upd_rsp_o[359:4]
 
 GATE_ftq_MODULE := ol_ftq
 GATE_ftq_DATA :=
