@@ -285,7 +285,7 @@ Unit            Module             Testbench          RTL beside it  Data output
                                                                      ``region_ctx_o``
 ``ubtb``        ``ol_ubtb``        None               None           None
 ``sc_loop``     ``ol_sc_loop``     None               None           Read data of ``sc_upd_rsp_o``
-``btb``         ``ol_btb``         None               None           None
+``btb``         ``ol_btb``         None               None           Entries read by ``upd_rsp_o``
 ``ftq``         ``ol_ftq``         None               None           None
 ``pred``        ``ol_pred``        None               None           None
 ``backend_reg`` ``ol_backend_reg`` None               None           ``redir_o``, ``resolve_o``,
