@@ -419,34 +419,44 @@ Of the layouts on the padded budgets, these did not finish in the time given to 
 ``ol_backend_reg`` stays flat in the top and has no layout of its own. ``ol_predec``, ``ol_btb``,
 ``ol_ftq``, ``ol_sc_loop`` and ``ol_update`` have not been laid out.
 
-``make gate`` ran on the RTL of ``7372a46`` with the gate scripts of ``c132996``, each unit on
-its netlist of ``make synth-units`` from that RTL. Every unit passed. Every control output was
-known before the first clock edge in reset and in each of the 16 cycles after reset, and each
-unit testbench printed the same lines on the RTL and on the netlist with seeds 1 and 2. The time
-is the wall time of ``make gate-<unit>`` on the shared machine, with the netlist present.
+``make gate`` ran once on ``9ddceb5`` (the RTL of ``7372a46``), over every unit of the table
+below from ``ittage`` to ``backend_reg``, each on its netlist of ``make synth-units`` from that
+RTL. It passed in 1,149 s. Every control output was known before the first clock edge in reset
+and in each of the 16 cycles after reset, and each unit testbench printed the same lines on the
+RTL and on the netlist with seeds 1 and 2. ``make gate-btb`` and ``make gate-ftq`` then passed
+on ``c720fe0``, whose changes from ``9ddceb5`` are their data outputs and ``ol_pred``'s removal
+from the default units. ``make gate-pred`` fails, because the payload outputs of ``ol_pred`` (its
+read addresses, stage identifiers and predictions towards the other units) are not yet listed
+as data outputs. Whether any of its 36 unknown outputs is a control output has not been
+checked.
 
-=============== ======== ====== ======== ======================================== ======
-Unit            Cells    Macros Control  Unit testbench, at each seed             Time s
-                                outputs
-=============== ======== ====== ======== ======================================== ======
-``ittage``      2,566    3      7        ``tb_ittage``, 10 runs passed            31
-``hist``        18,116   6      2        ``tb_ras``, 12 runs passed               288
-``ras``         38,239   0      3        ``tb_ras``, 12 runs passed               318
-``ubtb``        27,057   0      6        Reset check only                         10
-``predec``      28,844   0      12       ``tb_predec``, 22 runs passed            114
-``sc_loop``     39,579   1      12       Reset check only                         16
-``lpbuf``       60,786   0      4        ``tb_lpbuf_store``, 6 checks passed      349
-``ctl``         13,305   0      12       ``tb_ctx``, 647 checks passed            332
-``tage``        7,852    14     9        ``tb_tage``, 12 runs passed              310
-``update``      48,426   18     14       ``tb_update``, 2,234,043 and 2,237,373   251
-                                         checks passed
-``backend_reg`` 801      0      6        Reset check only                         1
-=============== ======== ====== ======== ======================================== ======
+=============== ======= ====== ======== ===================================== ====== ======
+Unit            Cells   Macros Control  Result at each seed                   Time s First
+                               outputs                                               run s
+=============== ======= ====== ======== ===================================== ====== ======
+``ittage``      2,566   3      7        ``tb_ittage``, 10 runs passed         12     50
+``hist``        18,116  6      2        ``tb_ras``, 12 runs passed            108    302
+``ras``         38,239  0      3        ``tb_ras``, 12 runs passed            225    560
+``ubtb``        27,057  0      6        Reset check only                      5      10
+``predec``      28,844  0      12       ``tb_predec``, 22 runs passed         189    564
+``sc_loop``     39,579  1      12       Reset check only                      11     16
+``lpbuf``       60,786  0      4        ``tb_lpbuf_store``, 6 checks passed   135    349
+``ctl``         13,305  0      12       ``tb_ctx``, 647 checks passed         156    332
+``tage``        7,852   14     9        ``tb_tage``, 12 runs passed           76     310
+``update``      48,426  18     14       ``tb_update``, 2,234,043 and          231
+                                        2,237,373 checks passed
+``backend_reg`` 801     0      6        Reset check only                      1      1
+``btb``         47,906  16     12       Reset check only                      22     22
+``ftq``         33,121  23     23       Reset check only                      9      9
+``pred``        26,766  0      71       Reset check fails on its payload      6      6
+                                        outputs
+=============== ======= ====== ======== ===================================== ====== ======
 
-``ittage``, ``hist``, ``ras``, ``predec`` and ``update`` took these times with the C++ objects
-of an earlier run of the same netlist in the compiler cache. The first runs of the first four,
-with seed 1 only, took 50, 302, 560 and 564 s, and the first netlist build of ``ol_update`` took
-147 s. In every first run the longest phase was the Verilator build of the netlist, from
+The time is the wall time of ``make gate-<unit>`` on the shared machine, with the netlist present
+and, for the units with a testbench, the C++ objects of earlier runs in the compiler cache. The
+first run is the first one with the current build settings. The first runs of ``ittage``,
+``hist``, ``ras`` and ``predec`` had seed 1 only, and the first netlist build of ``ol_update``
+took 147 s. In every first run the longest phase was the Verilator build of the netlist, from
 36 s (``ol_ittage``) to 398 s (``ol_ras``). ``hist`` and ``ras`` build both views at ``-O1``,
 because ``tb_ras`` runs about ten times longer without optimization.
 
