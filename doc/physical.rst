@@ -235,9 +235,10 @@ Gate-level check
 ----------------
 
 ``make gate`` (outside CI) simulates the netlist of ``make synth-units`` for every unit of
-``GATE_UNITS``, which defaults to every unit in the table below except ``bpu``, and
-``make gate-<unit>`` checks one unit. A unit without a netlist is synthesized first. Each unit
-goes through two checks:
+``GATE_UNITS``, which defaults to every unit in the table below except ``pred`` and ``bpu``, and
+``make gate-<unit>`` checks one unit. A unit without a netlist is synthesized first.
+``make gate-bpu`` runs the reset check alone on the netlist of ``make synth``, which Yosys
+flattens onto the cell functions first. Each unit goes through two checks:
 
 #. An Icarus testbench, written by ``dv/gate/reset_tb.py`` from the netlist's ports, starts every
    register from unknown and holds the inputs at zero with reset asserted. It checks that every
@@ -486,8 +487,8 @@ attempt was limited to 6 GB:
 
 Verilator was not tried on the whole design in the time available. It has no unknown value, so
 it could only compare runs from two random initial states. The whole design is therefore checked
-unit by unit, and ``ol_btb``, ``ol_ftq``, ``ol_update``, ``ol_pred`` and ``ol_backend_reg`` have no
-gate-level check yet. No netlist has run the smoke programs or any other top-level test.
+unit by unit, with the results above. No netlist has run the smoke programs or any other
+top-level test.
 
 Known limits
 ------------
@@ -518,7 +519,7 @@ Known limits
 - The insertion delay added to every budget is one figure for all units. A unit whose clock tree
   is much deeper or shallower than 100 ps (BC) to 200 ps (WC) sees its port paths as too loose or
   too tight by the difference.
-- The gate-level check runs unit by unit, and ``ol_ubtb`` and ``ol_sc_loop`` take its reset
-  check only. The reset check of the whole design does not finish in Icarus, no netlist runs a
-  top-level test, and ``ol_btb``, ``ol_ftq``, ``ol_update``, ``ol_pred`` and ``ol_backend_reg``
-  have no gate-level check (see Results).
+- The gate-level check runs unit by unit. ``ol_ubtb``, ``ol_sc_loop``, ``ol_btb``, ``ol_ftq``
+  and ``ol_backend_reg`` take its reset check only, and the reset check of ``ol_pred`` fails on
+  payload outputs that are not yet listed as data outputs. The reset check of the whole design
+  does not finish in Icarus, and no netlist runs a top-level test (see Results).
