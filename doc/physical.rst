@@ -478,7 +478,7 @@ The reset check of the whole design (``make gate-bpu``) has not run to its end. 
 netlist of ``make synth`` on the RTL of ``88156d6`` (about 470,000 cells and 54 macros), and every
 attempt was limited to 6 GB:
 
-- With the platform's cell models, the Icarus build was stopped at 5 GB.
+- An earlier run of the Icarus build with the platform's cell models was stopped at 5 GB.
 - Yosys flattened the netlist onto the cell functions in 182 s, to 75 MB of Verilog with about
   one million nets in one module. Icarus elaborated it in 3.1 GB, but its code generator finds
   each net by a linear search of the module's nets, and the build was stopped after 15 minutes.
