@@ -243,10 +243,11 @@ Unit           Cells  Cells  Macros WC setup,    WC setup, registers BC hold
 
 Cells before is the revision before the register-file storage, the BTB and loop-record rework
 and the timing structure, and an earlier revision for ``ol_ras``, ``ol_pred`` and ``ol_ctl``. Each
-unit was measured on its own changes, and ``ol_pred`` again after the loop-buffer sequencer took the S3 replay flag. The other units were not measured again. On an earlier
-revision they gave ``ol_lpbuf`` 40,261, ``ol_predec`` 26,303, ``ol_ubtb`` 25,639, ``ol_hist``
-18,076, ``ol_tage`` 7,683, ``ol_ittage`` 2,558 and ``ol_backend_reg`` 801 cells, every one below
-50,000.
+unit was measured on its own changes, and ``ol_pred`` again after the loop-buffer sequencer took the S3 replay flag. The other units were measured by ``make synth-units`` on ``7372a46`` (the RTL of ``88156d6``), as
+the netlists of the gate-level check: ``ol_lpbuf`` 60,786, ``ol_ubtb`` 27,057, ``ol_predec``
+28,844, ``ol_hist`` 18,116, ``ol_tage`` 7,852, ``ol_ittage`` 2,566 and ``ol_backend_reg`` 801
+cells. ``ol_lpbuf`` is above 50,000 cells. An earlier revision gave it 40,261, and that figure
+was quoted here until the gate-level check measured it again.
 
 The failing paths of ``ol_ftq`` and ``ol_btb`` are port to port, and they come from the 750 ps
 port delays on both ends of a unit run. In ``ol_ftq`` the path runs from the back-end ports

@@ -131,7 +131,7 @@ and `doc/results.rst` gives the figures of every program and run.
 | One core clock near 400 MHz, with the full-size design synthesized and timed | 382,154 cells and 80 macros. WC setup 259.5 ps with no failing endpoint, BC hold -1.9 ps on 380 endpoints before clock tree synthesis | `make synth` | setup met, hold not met |
 | About 40 KiB of predictor state | 42.78 KiB (350,419 bits) of trained tables with their valid, tag, counter, useful, hysteresis, pseudo-LRU and confidence bits, 41.40 KiB without the upper tag bits that tagged tables 1 to 5 store as zero. Speculative and queue state adds 8.43 KiB | none, counted in Storage of `doc/microarchitecture.rst` and checked on a Yosys elaboration | 7% above the guide figure |
 | `make pnr` on each block, whole or, past 40,000 cells, at reduced sizes or unit by unit: every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners, with minimum and maximum delays on all ports | Unit by unit. `ol_ittage` meets every check, `ol_tage` and `ol_ctl` route cleanly and miss timing, four units did not finish, six were not laid out, and the top was not laid out | `make pnr-unit-<unit>`, `make pnr-table` | not met |
-| The synthesized netlist passes one top-level test and leaves reset from X in Icarus with every control output known | `ol_ctl` and `ol_tage` pass the reset check and their unit tests on the netlist. The whole-design netlist has not been simulated | `make gate` | not met |
+| The synthesized netlist passes one top-level test and leaves reset from X in Icarus with every control output known | Unit by unit: every control output of 13 units known from reset in Icarus, and 8 unit testbenches give the same output on netlist and RTL with two seeds. `ol_pred` fails the reset check on unsorted payload outputs. The whole-design netlist did not finish compiling in 6 GB, and no netlist has run a top-level test | `make gate` | not met |
 | Lint with Verilator `-Wall` and slang, every waiver with a reason | Pass | `make lint` | met |
 | Self-checking unit and top-level tests, directed and random on fixed seeds | Pass. 68 random runs and 66 of 71 directed runs match the model and reach their minimums, and five directed runs fail as known issues | `make test` | met |
 | Yosys finds no unintended latch, combinational loop, undriven or multiply driven net | Pass | `make elab` | met |
@@ -189,6 +189,10 @@ Each line gives the issue and its reason, and the section named holds the detail
   depends on the clock arrival at the macro, and the hold of these pins is left to the flow's
   repair after clock tree synthesis, which `make pnr` checks. See Whole design in
   `doc/results.rst`.
+- `ol_lpbuf` is the largest unit at 60,786 cells in `make synth-units` (on `7372a46`), above
+  50,000, because its 24-instruction buffer and 64-parcel loop storage are flops. An earlier
+  figure of 40,261 cells from an older revision had been quoted for it. See Units in
+  `doc/results.rst`.
 - `make synth-units` fails port-to-port paths at WC in `ol_ftq` (-464.5 ps) and `ol_btb`
   (-220.6 ps), because a unit run puts the 750 ps port delays on both ends of a path. No endpoint
   on them fails in `make synth`. See Units in `doc/results.rst`.
@@ -196,9 +200,13 @@ Each line gives the issue and its reason, and the section named holds the detail
   an input port, because `make budgets` times only about 40% of the unit port bits on the
   whole-design netlist, where synthesis merges logic across units. See Results and Known limits in
   `doc/physical.rst`.
-- `make gate` has passed on `ol_ctl` and `ol_tage` only, and no top-level test has run on a
-  netlist, because Icarus took more than 5 GB to compile the whole-design netlist. See Gate-level
-  check in `doc/physical.rst`.
+- No netlist has run a top-level test, and the whole design has no reset check, because Icarus's
+  code generator stalled on the flattened netlist of `make synth` within 6 GB. `make gate` checks
+  unit by unit instead: 13 units leave reset with every control output known, and the testbenches
+  of `ol_ittage`, `ol_hist`, `ol_ras`, `ol_predec`, `ol_lpbuf`, `ol_ctl`, `ol_tage` and `ol_update`
+  print the same output on netlist and RTL. See Gate-level check in `doc/physical.rst`.
+- `make gate-pred` fails, because 36 outputs of `ol_pred` stay unknown in reset and have not been
+  sorted into payload and control outputs. See Gate-level check in `doc/physical.rst`.
 - The FTQ register files take their read addresses from the flush select, and an S3 or S4 override
   reaches the read enable of the view files. A restructure that takes both off these paths passed
   the tests and is not adopted, because it adds cells and flops while the clock is met without it.
@@ -255,7 +263,7 @@ Each line gives the issue and its reason, and the section named holds the detail
 | `make synth-paths` | Worst setup paths from the registers and macros that `PATHS_FROM` names (Tcl regular expressions), on the netlist of `make synth` |
 | `make budgets` | Port budgets of each unit from the whole-design netlist of `make synth` |
 | `make pnr` | Stock OpenROAD flow. The design is past 40,000 cells, so each unit is hardened alone from its own configuration and budgets, and then the top is laid out with the units as blocks (hours, outside CI) |
-| `make gate` | Gate-level check of synthesized units against their RTL, and reset from unknown state in Icarus (outside CI) |
+| `make gate` | Reset check from unknown state in Icarus and unit test against the RTL in Verilator, for each synthesized unit (outside CI); `make gate-<unit>` for one unit |
 | `make programs` | Builds the test programs and records their committed paths |
 
 The test command is `make lint test elab formal mutants coverage`. The tools are Verilator 5.052,
