@@ -190,8 +190,9 @@ Each line gives the issue and its reason, and the section named holds the detail
   repair after clock tree synthesis, which `make pnr` checks. See Whole design in
   `doc/results.rst`.
 - `ol_lpbuf` is the largest unit at 60,786 cells in `make synth-units` (on `7372a46`), above
-  50,000, because its 24-instruction buffer and 64-parcel loop storage are flops. An earlier
-  figure of 40,261 cells from an older revision had been quoted for it. See Units in
+  50,000. Its netlist has 4,064 flops, and most of the other cells are AND-OR gates, which points
+  at the multiplexers around its instruction and loop storage; the size was not analysed further
+  and no area work was done on it. An earlier figure of 40,261 cells from an older revision had been quoted for it. See Units in
   `doc/results.rst`.
 - `make synth-units` fails port-to-port paths at WC in `ol_ftq` (-464.5 ps) and `ol_btb`
   (-220.6 ps), because a unit run puts the 750 ps port delays on both ends of a path. No endpoint
