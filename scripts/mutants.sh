@@ -1,11 +1,13 @@
 #!/usr/bin/env bash
 # Mutant draw and run
 #   scripts/mutants.sh draw N UNIT...   append N rows drawn from rtl/ol_<unit>.sv
-#   scripts/mutants.sh run              run every row that names a test target
-#   scripts/mutants.sh prove ID         prove row ID equivalent with eqy or SymbiYosys
-# MUTANT_JOBS rows run at a time (half the cores by default), each stopped after MUTANT_TIMEOUT s.
-# MUTANT_ROWS, a list of row IDs, limits run to those rows. A row's test is a make target, which
-# may be followed by variable settings such as TOP_SMOKE_CASES=... that narrow it.
+#   scripts/mutants.sh run              run every row that names a test target, and prove every
+#                                       equivalent row again
+#   scripts/mutants.sh prove ID         prove row ID equivalent with eqy, SymbiYosys or Yosys
+# MUTANT_JOBS rows and proofs run at a time (half the cores by default). A row is stopped after
+# MUTANT_TIMEOUT s and a proof after MUTANT_PROOF_TIMEOUT s. MUTANT_ROWS, a list of row IDs,
+# limits run to those rows. A row's test is a make target, which may be followed by variable
+# settings such as TOP_SMOKE_CASES=... that narrow it.
 set -euo pipefail
 
 root=$(cd "$(dirname "$0")/.." && pwd)
@@ -13,6 +15,7 @@ table=$root/dv/mutants/mutants.tsv
 work=$root/build/mutants
 filelist=${FILELIST:-rtl/ol_bpu.f}
 timeout_seconds=${MUTANT_TIMEOUT:-1200}
+proof_timeout_seconds=${MUTANT_PROOF_TIMEOUT:-2400}
 parallel=${MUTANT_JOBS:-$(($(nproc) / 2))}
 [[ $parallel -ge 1 ]] || parallel=1
 mkdir -p "$work"
@@ -102,10 +105,17 @@ throttle() {
   done
 }
 
-# Check that a module still builds with the simulation warning set
+# Check that a module still builds with the simulation warning set: builds TREE MODULE [FLAG...]
 builds() {
-  (cd "$1" && verilator --lint-only rtl/lint/waivers.vlt -f "$filelist" --top-module "$2")
+  local tree=$1 module=$2
+  shift 2
+  (cd "$tree" && verilator --lint-only "$@" rtl/lint/waivers.vlt -f "$filelist" --top-module "$module")
 }
+
+# Lint warnings stay warnings in a mutated copy, both in its build check and in its test builds.
+# A fault such as a wider constant trips a width rule, which make lint enforces on the design but
+# which does not stop the copy from building and running its test.
+copy_lint=-Wno-fatal
 
 draw() {
   local count=$1
@@ -142,9 +152,10 @@ draw() {
 
 # Prove one row equivalent with its configuration dv/mutants/eqy/ID.eqy, ID.sby for a proof
 # from reset with SymbiYosys, or ID.ys for a Yosys equivalence script, which read the file lists
-# gold.f of the work tree and gate.f of the mutated copy
+# gold.f of the unmutated copy and gate.f of the mutated copy: prove ID [SOURCE TREE]
 prove() {
-  local id=$1 dir=$work/$1-eqy tool=eqy config=$root/dv/mutants/eqy/$1.eqy row file line old new
+  local id=$1 source=${2:-$root} dir=$work/$1-eqy tool=eqy config=$root/dv/mutants/eqy/$1.eqy
+  local row file line old new
   if [[ -f $root/dv/mutants/eqy/$1.sby ]]; then
     tool=sby
     config=$root/dv/mutants/eqy/$1.sby
@@ -157,8 +168,8 @@ prove() {
   [[ -f $config ]] || { echo "mutants: $config is missing" >&2; exit 1; }
   IFS=$'\t' read -r _ file line old new _ <<< "$row"
   echo "mutants: proving $id equivalent with $tool, work folder $dir"
-  copy_tree "$root" "$dir/gold"
-  copy_tree "$root" "$dir/gate"
+  copy_tree "$source" "$dir/gold"
+  copy_tree "$source" "$dir/gate"
   apply "$line" "$old" "$new" "$dir/gate/$file"
   sed 's|^|gold/|' "$dir/gold/$filelist" > "$dir/gold.f"
   sed 's|^|gate/|' "$dir/gate/$filelist" > "$dir/gate.f"
@@ -176,9 +187,10 @@ run_row() {
   copy_tree "$work/baseline" "$copy"
   if ! apply "$line" "$old" "$new" "$copy/$file" 2> "$log"; then
     result=line-gone
-  elif ! builds "$copy" "$(basename "$file" .sv)" >> "$log" 2>&1; then
+  elif ! builds "$copy" "$(basename "$file" .sv)" "$copy_lint" >> "$log" 2>&1; then
     result=no-build
-  elif timeout "$timeout_seconds" make -C "$copy" JOBS=2 $target < /dev/null >> "$log" 2>&1; then
+  elif timeout "$timeout_seconds" make -C "$copy" JOBS=2 VERILATOR="verilator $copy_lint" $target \
+    < /dev/null >> "$log" 2>&1; then
     result=survived
   elif [[ $? -eq 124 ]]; then
     result=timeout
@@ -190,10 +202,8 @@ run_row() {
   echo "$result" > "$work/$id.result"
 
   # Keep a waiver, an open survivor's reason or an equivalence proof, else write the result
-  if [[ $status == waived* || ($status == open* && $result == survived) ]]; then
-    echo "mutants: $id $file:$line $target $result, $status"
-  elif [[ $status == equivalent* ]]; then
-    echo "mutants: $id $file:$line $target $result, $status (proof not repeated, see prove $id)"
+  if [[ $status == waived* || $status == equivalent* || ($status == open* && $result == survived) ]]; then
+    echo "mutants: $id $file:$line $target $result, ${status%%:*}"
   else
     echo "mutants: $id $file:$line $target $result"
     status=$result
@@ -205,6 +215,20 @@ run_row() {
     cp "$work/table.tsv" "$table"
   ) 9> "$work/table.lock"
   rm -rf "$copy"
+}
+
+# Prove one equivalent row again on the baseline and record proved, failed or timeout
+prove_row() {
+  local id=$1 log=$work/$1-proof.log result
+  if timeout "$proof_timeout_seconds" "$root/scripts/mutants.sh" prove "$id" "$work/baseline" < /dev/null > "$log" 2>&1; then
+    result=proved
+  elif [[ $? -eq 124 ]]; then
+    result=timeout
+  else
+    result=failed
+  fi
+  echo "$result" > "$work/$id.proof"
+  echo "mutants: $id proof $result, log in $log"
 }
 
 run() {
@@ -245,40 +269,68 @@ run() {
     exit 1
   fi
 
-  # Run the rows in parallel, those on the top-level harness first as they take longest
+  # Run the proofs and rows in one pool, proofs first and then the rows on the top-level harness,
+  # as they take longest
   local id file line old new status
-  rm -f "$work"/m*.result
-  awk -F'\t' '$6 !~ /^test-unit-/' <<< "$rows" > "$work/order.tsv"
-  awk -F'\t' '$6 ~ /^test-unit-/' <<< "$rows" >> "$work/order.tsv"
-  while IFS=$'\t' read -r id file line old new target status; do
+  rm -f "$work"/m*.result "$work"/m*.proof
+  awk -F'\t' '$7 ~ /^equivalent/ { print "prove\t" $0 }' <<< "$rows" > "$work/order.tsv"
+  awk -F'\t' '$6 !~ /^test-unit-/ { print "test\t" $0 }' <<< "$rows" >> "$work/order.tsv"
+  awk -F'\t' '$6 ~ /^test-unit-/ { print "test\t" $0 }' <<< "$rows" >> "$work/order.tsv"
+  local kind
+  while IFS=$'\t' read -r kind id file line old new target status; do
     throttle
-    run_row "$id" "$file" "$line" "$old" "$new" "$target" "$status" &
+    if [[ $kind == prove ]]; then
+      prove_row "$id" &
+    else
+      run_row "$id" "$file" "$line" "$old" "$new" "$target" "$status" &
+    fi
   done < "$work/order.tsv"
   wait
 
-  # Count kills, open survivors (known issues with no test or proof yet), and rows left that are
-  # not surviving waived, equivalent or open mutants
-  local result failed=0 killed=0 open=0 total=0
+  # Count the rows. An equivalent row counts only when its test passes on it and its proof passes
+  # in this run. A waived or open row must survive, or is counted killed. Every other result fails.
+  local result proof failed=0 killed=0 equivalent=0 waived=0 open=0 total=0
   while IFS=$'\t' read -r id file line old new target status; do
     total=$((total + 1))
     result=$(cat "$work/$id.result" 2> /dev/null || echo missing)
-    if [[ $result == killed ]]; then
+    proof=$(cat "$work/$id.proof" 2> /dev/null || echo missing)
+    if [[ $status == equivalent* ]]; then
+      if [[ $result == survived && $proof == proved ]]; then
+        equivalent=$((equivalent + 1))
+      else
+        failed=$((failed + 1))
+        echo "mutants: $id is marked equivalent, but its test gave $result and its proof $proof"
+      fi
+    elif [[ $result == killed ]]; then
       killed=$((killed + 1))
+      [[ $status == waived* || $status == open* ]] &&
+        echo "mutants: $id is killed, so its ${status%%:*} status can go"
+    elif [[ $result == survived && $status == waived* ]]; then
+      waived=$((waived + 1))
     elif [[ $result == survived && $status == open* ]]; then
       open=$((open + 1))
       echo "mutants: $id survives with no test or proof yet, a known issue"
-    elif [[ $result != survived || ($status != waived* && $status != equivalent*) ]]; then
+    else
       failed=$((failed + 1))
+      echo "mutants: $id gave $result and is neither killed nor a waived, equivalent or open survivor"
     fi
   done <<< "$rows"
-  echo "mutants: $killed of $total killed, $open open survivors listed as known issues," \
-    "$failed neither killed nor surviving as waived, equivalent or open"
+
+  # Hold the waivers to the two that the whole table may carry
+  local waivers
+  waivers=$(awk -F'\t' '$1 ~ /^m[0-9]+$/ && $7 ~ /^waived/' "$table" | wc -l)
+  if [[ $waivers -gt 2 ]]; then
+    echo "mutants: the table waives $waivers rows, more than the two allowed"
+    failed=$((failed + 1))
+  fi
+  echo "mutants: $total rows: $killed killed, $equivalent equivalent (proved in this run)," \
+    "$waived waived, $open open, $failed failed"
   [[ $failed -eq 0 ]]
 }
 
 case ${1:-} in
   draw) [[ $# -ge 3 ]] || { echo "usage: $0 draw N UNIT..." >&2; exit 2; }; shift; draw "$@" ;;
   run) run ;;
-  prove) [[ $# -eq 2 ]] || { echo "usage: $0 prove ID" >&2; exit 2; }; prove "$2" ;;
+  prove) [[ $# -eq 2 || $# -eq 3 ]] || { echo "usage: $0 prove ID" >&2; exit 2; }; shift; prove "$@" ;;
   *) echo "usage: $0 draw N UNIT... | run | prove ID" >&2; exit 2 ;;
 esac
