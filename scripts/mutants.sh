@@ -152,7 +152,8 @@ draw() {
 
 # Prove one row equivalent with its configuration dv/mutants/eqy/ID.eqy, ID.sby for a proof
 # from reset with SymbiYosys, or ID.ys for a Yosys equivalence script, which read the file lists
-# gold.f of the unmutated copy and gate.f of the mutated copy: prove ID [SOURCE TREE]
+# gold.f of the unmutated copy and gate.f of the mutated copy: prove ID [SOURCE TREE]. A proof that
+# assumes something of the rest of the design has ID.env.ys, which proves that on the unmutated copy.
 prove() {
   local id=$1 source=${2:-$root} dir=$work/$1-eqy tool=eqy config=$root/dv/mutants/eqy/$1.eqy
   local row file line old new
@@ -173,6 +174,13 @@ prove() {
   apply "$line" "$old" "$new" "$dir/gate/$file"
   sed 's|^|gold/|' "$dir/gold/$filelist" > "$dir/gold.f"
   sed 's|^|gate/|' "$dir/gate/$filelist" > "$dir/gate.f"
+
+  # Prove first what the proof assumes of the rest of the design, with ID.env.ys on gold.f
+  if [[ -f $root/dv/mutants/eqy/$id.env.ys ]]; then
+    (cd "$dir" && TMPDIR=/tmp TERM=xterm yosys -q -l environment.log "$root/dv/mutants/eqy/$id.env.ys")
+    echo "mutants: $id assumption proved on the unmutated design, log in $dir/environment.log"
+  fi
+
   if [[ $tool == yosys ]]; then
     (cd "$dir" && TMPDIR=/tmp TERM=xterm yosys -q -l proof.log "$config")
     echo "mutants: $id proved equivalent, log in $dir/proof.log"

@@ -1,0 +1,1 @@
+m017.env.ys
