@@ -1214,11 +1214,110 @@ Planted test bugs
 Each row gives the file, the line, the old and new text, the test target that must fail on the
 fault and the result. ``make mutants`` applies every row to its own copy of the sources under
 ``build/mutants`` and runs the row's target there, after checking that each target passes without
-a fault. A row whose old text is no longer in its file is reported as line gone, and such a row
-leaves the table, as does one that does not build. ``scripts/mutants.sh draw N UNIT...`` appends
-rows drawn with ``shuf`` from the files of the named units, and ``scripts/mutants.sh prove ID``
-runs the eqy, SymbiYosys or Yosys proof of a row in ``dv/mutants/eqy``. ``make mutants`` does
-not repeat these proofs. It runs an equivalent row's test and expects the row to survive it.
+a fault. Where a row's old text stands more than once in its file, the run edits the copy nearest
+the recorded line. In a mutated copy, Verilator warnings are not fatal (``-Wno-fatal``), both in
+the build check of the mutated module and in the test builds, because a fault can break a lint
+rule such as a width rule and still build. ``make lint`` keeps every rule fatal on the design
+itself. A row whose old text is no longer in its file gives line gone, and a row that does not
+build gives no build. Neither is a kill, and either fails the run.
+
+A row that survives its test must be killed by a new or extended test, proved equivalent by a
+tool, or waived with its reason, and at most two rows of the whole table may be waived. Every
+equivalent row names its proof in ``dv/mutants/eqy``: an eqy configuration (``.eqy``), a
+SymbiYosys proof from reset (``.sby``) or a Yosys equivalence script (``.ys``). Each proof reads
+an unmutated copy and a mutated copy of the sources. ``make mutants`` runs every such proof again,
+in the same pool as the rows, and counts a row as equivalent only when its test passes on the
+mutant and its proof passes in that run. A proof that fails, has no configuration or runs past
+``MUTANT_PROOF_TIMEOUT`` (2,400 s by default) fails the run, as does a row test that runs past
+``MUTANT_TIMEOUT`` (1,200 s), a table that waives more than two rows, or any other result. A
+survivor with neither a test nor a proof yet is marked open. It stands in the README's known
+issues and does not fail the run. The run ends with one line of counts, for example::
+
+   mutants: 59 rows: 50 killed, 9 equivalent (proved in this run), 0 waived, 0 open, 0 failed
+
+``MUTANT_JOBS`` sets how many rows and proofs run at a time (half the cores by default), and
+``MUTANT_ROWS`` limits the run to the rows you name. ``scripts/mutants.sh prove ID`` runs the
+proof of one row alone, and ``scripts/mutants.sh draw N UNIT...`` appends rows drawn with ``shuf``
+from the files of the named units.
+
+====== ========================= ======================= ======================================
+Row    Unit and fault            Proof                   What the proof covers
+====== ========================= ======================= ======================================
+m017   ``ol_ras``, retire defer  ``m017.sby``,           From reset, with the first cycle after
+       flag reset value          SymbiYosys, and         a reset idle, which ``m017.env.ys``
+                                 ``m017.env.ys``, Yosys  proves on ``ol_bpu``
+m018   ``ol_ras``, pending       ``m018.sby``,           The same, with ``m018.env.ys``
+       restore flag reset value  SymbiYosys, and
+                                 ``m018.env.ys``, Yosys
+m020   ``ol_ras``, fill compare  ``m020.ys``, Yosys      Every state, all registers and named
+       ``<`` to ``<=``           ``equiv_simple``        signals except ``fill``
+m043   ``ol_ctl``, micro-BTB     ``m043.sby``,           From reset, every register except
+       enable reset value        SymbiYosys              ``ubtb_on_q``
+m044   ``ol_lpbuf``, ring wrap   ``m044.ys``, Yosys      Every state, all registers and named
+       constant one bit wider    ``equiv_simple``        signals
+m048   ``ol_pred_lpbuf``, run    ``m048.sby``,           From reset, the two saturated run
+       length saturation         SymbiYosys              lengths paired
+m051   ``ol_tage_table``, S2     ``m051.sby``,           From reset, the data outputs compared
+       bypass reset value        SymbiYosys              only while they carry data
+m059   ``ol_ftq_fetch``, kill    ``m059.eqy``, eqy       Every state, the two ages unmatched
+       rewind ``<`` to ``<=``
+m062   ``ol_loop``, S3 record    ``m062.sby``,           From reset, under ``S3SlotFree_A`` as
+       link ``<`` to ``<=``      SymbiYosys              an assumption
+====== ========================= ======================= ======================================
+
+m017 and m018 were waived until the proofs above replaced the waivers, and no row is waived now.
+Their faults set a flag of ``ol_ras`` at reset. In the first cycle after a reset, m017 then retires
+record 0, and m018 restores the reset pointer and values. Neither changes anything unless an S3
+operation, a redirect, an override, a flush or a retire reaches ``ol_ras`` in that cycle. Each
+SymbiYosys proof compares ``ol_ras`` with its mutant from reset, with that cycle assumed idle and
+every register compared (the flag itself outside reset and the cycle after it), and closes by
+two-step induction with Bitwuzla. Without the assumption, the same miter fails at step 2, so the
+assumption is needed. ``m017.env.ys`` proves the assumption on the whole unmutated design. It holds
+the reset low, so that every register with a reset shows its reset value, and leaves every other
+register, every memory read and every input of ``ol_bpu`` free. The reset reaches no logic but the
+register resets, so this covers the first cycle after a reset. No S3 operation, redirect, override,
+flush or retire reaches ``ol_ras`` there. ``m018.env.ys`` is a link to the same script, and
+``scripts/mutants.sh prove`` runs it before the proof of either row.
+
+Table history
+^^^^^^^^^^^^^
+
+The requirements let a row leave the table when it does not build or its line is gone, and the
+history of ``dv/mutants/mutants.tsv`` shows eight rows that left. Six of them were killed before
+they left. m002, m010 and m013 left with the old training engine of ``ol_update``, m011 when the
+one-hot head read of the FTQ replaced its line, m046 when the filtered-read rule rewrote its line
+in ``ol_pred_s2``, and m012 (the TAGE clock enable) with the clock-gating change of ``ol_ctl``. They
+were not survivors, so they stay out.
+
+m006 and m044 were survivors when they left, and both came back at the end of the table with their
+original IDs and faults. m006 turned the OR of the loop predictor's clock enable with its busy mask
+(``clk_en_o.loop = enable_o.loop || busy_mask.loop;``) into an AND. It was marked equivalent by an
+eqy proof while that enable drove nothing, and it left with the clock-gating change, which made the
+enable one field of the vector assignment of ``clk_en_o`` in ``ol_ctl`` (line 412) and gave it a
+real clock gate. The row now keeps that line and appends a second statement that sets the loop
+field to the AND of its access and settle term with its busy mask, so that no other field changes.
+The loop predictor then takes a clock edge only in a cycle that is both accessed and busy with a
+sweep, and ``reset_first_access`` on ``loops_short`` (seed 2) kills it. The reference model finds
+the speculative count of loop entry 0 wrong at cycle 419.
+
+m044 widens the wrap constant of ``ring_add`` in ``ol_lpbuf`` (line 69, unchanged) from six to
+seven bits. It left because the build check stopped on Verilator's ``WIDTHTRUNC`` warning, which
+is a lint rule and not a build error. With warnings not fatal in mutated copies, it builds and
+survives ``test-unit-predec``. The difference is truncated to the six bits of ``sum``, which hold
+the same value at either width, and ``m044.ys`` proves every register and named signal of
+``ol_lpbuf`` equivalent (9,051 points).
+
+Two rows had their fault text rewritten, each to keep the same fault where its logic moved. m036
+was drawn on the age compare of a loop record against a flushed block in ``ol_loop``
+(``younger[i] = record_q[i].wrap == flush_i.id[FtqIdxBits];``). That compare moved into the
+package function ``ftq_id_younger`` of ``ol_pkg``, so the row moved to the compare of that function
+(``return id[FtqIdxBits] == flushed[FtqIdxBits];``) with the same ``==`` to ``!=`` fault. It now runs
+``test-unit-ras``, because only the return stack still calls the function. The old and new text of
+m029 follow the rename of ``flush_i.whole`` to ``flush_whole`` in ``ol_ras``, with the same fault.
+Other rows were given a new test target, either a cheaper test that kills them (m001, m003, m015,
+m023, m024, m038, m041 and m045) or a test that kills them where the first one did not, or did not
+from every initial state (m042, m049, m053 and m055). The line numbers of the rows follow the
+files. No row was redrawn, because every draw appended rows with new IDs.
 
 The rows below were drawn from the FTQ and update files after their storage was moved into
 register files. Every earlier row was applied to the rewritten files first, and each old text was
@@ -1230,15 +1329,15 @@ were run again with the same results, and the proof of m059 was repeated.
 ====== ==================== ====================================== ==================== ==========
 Row    File and line        Fault                                  Test                 Result
 ====== ==================== ====================================== ==================== ==========
-m054   ``ol_ftq_fetch`` 98  Fetch request offered only at the tail ``test-unit-ftq``    Killed
-m055   ``ol_ftq_fetch`` 95  Replayed block skipped only at the     ``test-unit-ftq``    Killed
+m054   ``ol_ftq_fetch`` 105 Fetch request offered only at the tail ``test-unit-ftq``    Killed
+m055   ``ol_ftq_fetch`` 102 Replayed block skipped only at the     ``test-unit-ftq``    Killed
                             tail
-m056   ``ol_ftq_fetch`` 79  Fetch block removed when no flush      ``test-unit-ftq``    Killed
+m056   ``ol_ftq_fetch`` 86  Fetch block removed when no flush      ``test-unit-ftq``    Killed
                             names it
-m057   ``ol_ftq_fetch`` 75  First block a flush removes is kept    ``test-unit-ftq``    Killed
+m057   ``ol_ftq_fetch`` 82  First block a flush removes is kept    ``test-unit-ftq``    Killed
 m058   ``ol_ftq_outcome``   Resolved indirect target not given to  ``test-unit-ftq``    Killed
-       476                  the indirect tables
-m059   ``ol_ftq_fetch`` 110 Kill rewind compares ages with ``<=``  ``test-unit-ftq``    Equivalent
+       500                  the indirect tables
+m059   ``ol_ftq_fetch`` 117 Kill rewind compares ages with ``<=``  ``test-unit-ftq``    Equivalent
 ====== ==================== ====================================== ==================== ==========
 
 m055 is killed by the ``replayed_blocks`` scenario of ``make test-unit-ftq``, which marks about a
@@ -1253,8 +1352,8 @@ after they were rewritten for timing. Every earlier row was applied to a copy of
 files without a build first, and each old text was still found, so no row left the table. The
 six new rows were run, each against the narrowest target that checks its line. The ten earlier
 rows in the rewritten files (m017 to m020, m023, m024, m029, m037, m040 and m050) were run again
-on them. m017 and m018 survive as waived and m020 as equivalent, whose proof was not repeated, and
-the other seven are killed.
+on them. m017 and m018 survived as waived and m020 as equivalent, whose proof that run did not
+repeat, and the other seven were killed.
 
 ====== ==================== ====================================== ====================== ==========
 Row    File and line        Fault                                  Test                   Result
@@ -1312,7 +1411,8 @@ microarchitecture specification. With every register started at zero
 values.
 
 ``MUTANT_ROWS="m020 m055 m062" MUTANT_JOBS=2 make mutants`` ran the three rows against their
-unit tests in 8 minutes. m055 was killed, and m020 and m062 survived as equivalent rows.
+unit tests in 8 minutes. m055 was killed, and m020 and m062 survived as equivalent rows. That run
+did not yet repeat their proofs.
 
 Running
 -------
