@@ -13,4 +13,4 @@ async2sync
 opt_clean
 
 # Check the valid bits, bit 101 being the valid field of ol_flush_t
-sat -set rst_ni 0 -prove u_ras.s3_valid_i 0 -prove u_ras.backend_valid_i 0 -prove u_ras.decode_valid_i 0 -prove u_ras.retire_valid_i 0 -prove u_ras.flush_i[101] 0 -prove u_ras.ovr_s4_i[101] 0 -verify
+sat -seq 1 -set rst_ni 0 -prove u_ras.s3_valid_i 0 -prove u_ras.backend_valid_i 0 -prove u_ras.decode_valid_i 0 -prove u_ras.retire_valid_i 0 -prove u_ras.flush_i[101] 0 -prove u_ras.ovr_s4_i[101] 0 -verify
