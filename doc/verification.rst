@@ -1231,7 +1231,12 @@ mutant and its proof passes in that run. A proof that fails, has no configuratio
 ``MUTANT_PROOF_TIMEOUT`` (2,400 s by default) fails the run, as does a row test that runs past
 ``MUTANT_TIMEOUT`` (1,200 s), a table that waives more than two rows, or any other result. A
 survivor with neither a test nor a proof yet is marked open. It stands in the README's known
-issues and does not fail the run. The run ends with one line of counts, for example::
+issues and does not fail the run. The run ends with one line of counts.
+
+``make mutants JOBS=2``, with the default of four rows or proofs at a time, ran the whole table in
+2,910 s on the shared 8-core machine while other builds kept its load average between 15 and 20.
+The baseline took 8 minutes and the proofs took from 13 s (m059) to 19 minutes (m018, 5 minutes
+of them for ``m018.env.ys``). It ended with::
 
    mutants: 59 rows: 50 killed, 9 equivalent (proved in this run), 0 waived, 0 open, 0 failed
 
@@ -1305,7 +1310,8 @@ seven bits. It left because the build check stopped on Verilator's ``WIDTHTRUNC`
 is a lint rule and not a build error. With warnings not fatal in mutated copies, it builds and
 survives ``test-unit-predec``. The difference is truncated to the six bits of ``sum``, which hold
 the same value at either width, and ``m044.ys`` proves every register and named signal of
-``ol_lpbuf`` equivalent (9,051 points).
+``ol_lpbuf`` equivalent (9,051 points). Run on a copy whose wrap subtracts ``Entries - 1`` instead,
+which is not equivalent, the same script fails.
 
 Two rows had their fault text rewritten, each to keep the same fault where its logic moved. m036
 was drawn on the age compare of a loop record against a flushed block in ``ol_loop``
