@@ -182,23 +182,27 @@ The Formal proofs section of the verification document lists every task with its
 Planted test bugs
 ^^^^^^^^^^^^^^^^^
 
-``make mutants`` runs the deliberate one-line test bugs of ``dv/mutants/mutants.tsv``. Of the 57
-rows, 49 are killed, 6 are equivalent and 2 are waived, and none is open.
+``make mutants`` runs the deliberate one-line test bugs of ``dv/mutants/mutants.tsv`` and repeats
+the proof of every equivalent row in the same run. Of the 59 rows, 50 are killed and 9 are proved
+equivalent, and none is waived or open. 52 rows are in control logic and 7 in data paths, as the
+Planted test bugs section of the verification document sorts them.
 
 =================== ======================================================================
-Rows                Result
+Rows                Proof
 =================== ======================================================================
-m020                Equivalent, by a Yosys induction of the current ``ol_ras`` against its
-                    mutant
-m043, m048 and m051 Equivalent, by SymbiYosys proofs from reset
-m059                Equivalent, by eqy
-m062                Equivalent, by a SymbiYosys proof from reset under ``S3SlotFree_A``,
-                    which ``make formal`` proves
-m017 and m018       Waived, because they change reset values that no legal input can
-                    observe
+m017 and m018       SymbiYosys proofs of ``ol_ras`` from reset with the first cycle after a
+                    reset idle, which a Yosys check of the whole design proves
+m020 and m044       Yosys equivalence of ``ol_ras`` and ``ol_lpbuf`` against the mutant
+m043, m048 and m051 SymbiYosys proofs from reset
+m059                eqy
+m062                SymbiYosys proof from reset under ``S3SlotFree_A``, which ``make formal``
+                    proves only under order rules of the FTQ and the prediction pipeline
+                    that every top-level test asserts and no proof covers
 =================== ======================================================================
 
-Rows m054 to m059 were drawn from the rewritten FTQ files and m060 to m065 from the rewritten
+m006 and m044 had left the table as survivors and are back with their original faults. m006 sits
+on the line that now sets the loop predictor's clock enable and is killed by
+``reset_first_access`` on ``loops_short``, and m044 is proved. Rows m054 to m059 were drawn from the rewritten FTQ files and m060 to m065 from the rewritten
 ``ol_ras``, ``ol_loop``, ``ol_pred`` and ``ol_btb``. m055 is killed by the FTQ unit test's
 replayed-block scenario. Where a row's old text stands more than once in its file, the run edits
 the copy nearest the recorded line (m001 and m003, m009 and m014, m022 and m025, m058).

@@ -1340,6 +1340,18 @@ register resets, so this covers the first cycle after a reset. No S3 operation, 
 flush or retire reaches ``ol_ras`` there. ``m018.env.ys`` is a link to the same script, and
 ``scripts/mutants.sh prove`` runs it before the proof of either row.
 
+Control logic and data paths
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+A row is in control logic when its line decides a valid, ready, grant, enable, select, state
+change or compare, and in a data path when it computes a value that is stored or passed on (a
+field, count, index, target or write data). The draw script picks any logic line with an
+applicable operator and does not sort them, so the rows were sorted by reading their old text.
+Seven of the 59 rows are in data paths: m007 (the taken slot written into a prediction record),
+m032 (the useful bit of an indirect-table write), m044 (the ring index wrap), m048 (the run length
+saturation value), m049 (the count of instructions popped), m053 (the indirect-table sweep write
+data) and m060 (the restored return-stack top). The other 52 are in control logic.
+
 Table history
 ^^^^^^^^^^^^^
 

@@ -139,7 +139,7 @@ and `doc/results.rst` gives the figures of every program and run.
 | 90% of lines and branches covered, every exclusion with a reason | 97.7% of lines and 98.3% of branches | `make coverage` | met |
 | The test plan's cover points | 38 of 40 hit, 2 excluded with reasons | `make coverage` | met |
 | SymbiYosys proofs at small sizes, a bounded proof stating its depth, each property also run as concurrent SVA | 26 tasks pass: 10 complete by induction, 13 bounded and 3 cover tasks | `make formal` | met |
-| 30 one-line RTL faults, half in control logic, each survivor killed by a new test or proved equivalent, at most two waived | 57 rows: 49 killed, 6 equivalent, 2 waived, none open. The table does not record which rows are control logic | `make mutants` | met, except the control-logic share, which is not shown |
+| 30 one-line RTL faults, half in control logic, each survivor killed by a new test or proved equivalent, at most two waived | 59 rows, 52 of them in control logic: 50 killed and 9 proved equivalent by proofs that every run repeats, none waived or open | `make mutants` | met |
 | CI aims at ten minutes for lint, test and elab, and half an hour with formal, mutants and coverage | 58.5 minutes on `bf1255f`, of which `make test` took 1,076 s | `.ci/run` | not met |
 
 ## Known issues
@@ -231,12 +231,10 @@ Each line gives the issue and its reason, and the section named holds the detail
   the back-end rules exclude. See Fetch target queue in `doc/verification.rst`.
 - The instruction-buffer proof runs with 3-bit block IDs, because the shipped 6-bit IDs took
   309 s, past the task limit of `make formal`. See Instruction buffer in `doc/verification.rst`.
-- Mutants m017 and m018 are waived, because they change reset values that no legal input can
-  observe. Four groups of rows whose old text stands more than once are applied at the copy
-  nearest the recorded line. See Planted test bugs in `doc/results.rst`.
-- The mutant table does not record whether a row is in control logic, because the draw script
-  picks lines from every logic line with an applicable operator, so the requirement that half of
-  the rows are control logic is not shown.
+- Four groups of mutant rows whose old text stands more than once in their file are applied at
+  the copy nearest the recorded line, and m062's proof rests on `S3SlotFree_A`, which is proved
+  only under order rules that the top-level tests assert. See Planted test bugs in
+  `doc/verification.rst`.
 - `.ci/run` on a clean clone of `bf1255f` took 58.5 minutes against the 30-minute aim, because its
   stages run one after another, `make coverage` runs every test again instrumented, and the case
   runner lost job slots in that run. See Continuous integration in `doc/verification.rst`.
@@ -255,7 +253,7 @@ Each line gives the issue and its reason, and the section named holds the detail
 
 | Command | What it does |
 | --- | --- |
-| `make lint test elab formal mutants coverage` | The checks that CI runs: Verilator `-Wall` and slang, unit and top-level tests, Yosys elaboration, the SymbiYosys proofs, the planted test bugs of `dv/mutants/mutants.tsv` (each applied to a copy and run against its test), and line, branch and cover-point coverage against its goals |
+| `make lint test elab formal mutants coverage` | The checks that CI runs: Verilator `-Wall` and slang, unit and top-level tests, Yosys elaboration, the SymbiYosys proofs, the planted test bugs of `dv/mutants/mutants.tsv` (each applied to a copy and run against its test, and the proofs of the equivalent rows run again), and line, branch and cover-point coverage against its goals |
 | `make perf` | Throughput, accuracy, the worst conditional branches and array reads of the full programs, printed against the targets |
 | `make perf-bound` | Accuracy of a trace-driven run of the predictor algorithms at the design's sizes and at an idealized size, beside the `make perf` figures (outside CI) |
 | `make test-filter` | Every program with lookup filtering on and off, which must differ only in the read counters |
