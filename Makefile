@@ -68,6 +68,7 @@ help:
 	@echo "  synth-units  ASAP7 synthesis and timing of each unit of SYNTH_UNITS alone, cells by unit"
 	@echo "  pnr      ASAP7 layout: each unit of PNR_UNITS hardened, then the top (hours, outside CI)"
 	@echo "  pnr-unit-<unit>  harden one unit from syn/<unit>/config.mk"
+	@echo "  pnr-synth-<unit>  time one unit's synthesized netlist against its port budgets"
 	@echo "  pnr-table  table of the layout reports under $(PNR_DIR)"
 	@echo "  budgets  port budgets of each unit of PNR_UNITS from the netlist of make synth"
 	@echo "  gate     gate-level simulation of synthesized units against their RTL (outside CI)"
@@ -216,6 +217,27 @@ pnr-unit-%: $(FILELIST) flow-home
 	cat $$report; \
 	if [ $$status -ne 0 ]; then tail -n 5 $$log; echo "pnr: $$unit FAILED" >&2; exit 1; fi; \
 	echo "pnr: $$unit passed"
+
+# Time a unit's synthesized netlist against its budgets, before placement
+# It has its own WORK_HOME, so that it can run beside a layout of the same unit.
+PNR_SYNTH_DIR := $(BUILD_DIR)/pnr_synth
+PNR_SYNTH_FLOW = TERM=$(FLOW_TERM) TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+  RTL_FILELIST=$(abspath $(FILELIST)) NUM_CORES=$(JOBS) WORK_HOME=$(abspath $(PNR_SYNTH_DIR))
+
+pnr-synth-%: $(FILELIST) flow-home
+	@mkdir -p $(PNR_SYNTH_DIR); unit=$*; log=$(PNR_SYNTH_DIR)/$$unit.log; report=$(PNR_SYNTH_DIR)/$$unit.txt; \
+	test -f syn/$$unit/config.mk || { echo "error: syn/$$unit/config.mk is missing" >&2; exit 1; }; \
+	rm -rf $(PNR_SYNTH_DIR)/*/asap7/ol_bpu_$$unit $$report; \
+	echo "pnr-synth: $$unit from syn/$$unit/config.mk, revision $$(git describe --always --dirty), log in $$log"; \
+	$(PNR_SYNTH_FLOW) DESIGN_CONFIG=$(CURDIR)/syn/$$unit/config.mk synth \
+	  > $$log 2>&1 || { tail -n 20 $$log >&2; echo "pnr-synth: $$unit synthesis failed" >&2; exit 1; }; \
+	echo "pnr-synth: timing $$unit against syn/$$unit/constraint.sdc"; \
+	$(PNR_SYNTH_FLOW) DESIGN_CONFIG=$(CURDIR)/syn/$$unit/config.mk \
+	  $(ORFS_TIMING) TIMING_STAGE=synth TIMING_REPORT=$(abspath $$report) >> $$log 2>&1 || \
+	  { tail -n 20 $$log >&2; echo "pnr-synth: $$unit timing failed" >&2; exit 1; }; \
+	cat $$report; \
+	$(call check_report,$$report); \
+	echo "pnr-synth: report in $$report, worst paths in $(PNR_SYNTH_DIR)/$${unit}_paths.rpt"
 
 # Lay out the top with the hardened units as blocks
 pnr-top: $(FILELIST) flow-home

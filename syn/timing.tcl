@@ -90,6 +90,37 @@ proc print_hold_failures {out paths} {
   }
 }
 
+# Name a bus or register array by its pin or port name without bit indices
+# A numbered cell or net keeps its number, because it has no name to group by.
+proc bus_of {pin} {
+  regsub {\$_[A-Za-z0-9_]+_/[A-Za-z0-9]+$} $pin {} pin
+  regsub -all {\\} $pin {} pin
+  regsub -all {\[[0-9]+\]} $pin {} pin
+  return $pin
+}
+
+# List failing paths grouped by startpoint and endpoint bus, worst group first
+proc print_path_groups {out title paths limit} {
+  set groups {}
+  foreach path $paths {
+    lassign $path slack from to
+    set key "[bus_of $from] -> [bus_of $to]"
+    if {![dict exists $groups $key]} {
+      dict set groups $key [list 0 $slack]
+    }
+    dict set groups $key [list [expr {[lindex [dict get $groups $key] 0] + 1}] \
+      [lindex [dict get $groups $key] 1]]
+  }
+  set keys [dict keys $groups]
+  puts $out ""
+  puts $out [format "  %s, %d groups, the worst %d listed" $title [llength $keys] \
+    [expr {min($limit, [llength $keys])}]]
+  foreach key [lrange $keys 0 [expr {$limit - 1}]] {
+    lassign [dict get $groups $key] count worst
+    puts $out [format "  %6d endpoints, worst %8.1f ps, %s" $count $worst $key]
+  }
+}
+
 # Collect the register and macro pins for paths inside the design
 set memories [get_cells -hierarchical -filter is_memory]
 set launch_pins [concat [all_registers -clock_pins] \
@@ -138,8 +169,12 @@ foreach corner $corners {
         [dict get $by_unit $unit,worst]]
     }
   }
+  if {[llength $failing] > 0} {
+    print_path_groups $out "Failing setup endpoints by start and end bus" $failing 12
+  }
   if {[llength $failing_hold] > 0} {
     print_hold_failures $out $failing_hold
+    print_path_groups $out "Failing hold endpoints by start and end bus" $failing_hold 12
   }
   puts "timing: $corner worst setup slack [format %.1f $worst_setup] ps"
   if {$worst_setup < 0 || $worst_hold < 0} {
