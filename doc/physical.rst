@@ -196,6 +196,8 @@ Command                       What it does
 ``make synth``                Synthesizes and times the whole design (needed by ``make budgets``)
 ``make budgets``              Writes ``syn/<unit>/constraint.sdc`` and ``budget.txt`` for every unit
                               of ``PNR_UNITS`` from the netlist of ``make synth``
+``make pnr-synth-<unit>``     Synthesizes one unit as its layout does and times the netlist
+                              against its budgets before placement, in ``build/pnr_synth``
 ``make pnr-unit-<unit>``      Hardens one unit to a routed block with its abstract, times it at
                               both corners and writes ``build/pnr/<unit>.txt``
 ``make pnr-top``              Lays out ``ol_bpu`` with the hardened units as blocks
@@ -207,7 +209,9 @@ Command                       What it does
 A layout passes when it has no unrouted net, no violation left by detailed routing, and
 non-negative worst setup and hold slack at both corners after routing, with propagated clocks
 and extracted parasitics. ``syn/timing.tcl`` writes these figures, and the layout fails
-when any is missed. Hold is repaired by the flow during clock tree synthesis and after routing,
+when any is missed. The report also groups the failing setup and hold endpoints of each corner by
+the bus or register array at each end of their worst path (``flush_i -> rsp_q``, for example) and
+lists the 12 worst groups. Hold is repaired by the flow during clock tree synthesis and after routing,
 and no hold path is waived.
 
 ``scripts/pnr_table.py`` reads, for every layout, the timing report, the revision the layout ran
@@ -360,8 +364,7 @@ Earlier trial layouts that found the flow settings above:
   synthesis its worst setup slack was -752.8 ps, on the path to the ``tage_read_count_o`` port, and
   its worst hold slack -45.1 ps.
 
-Of the layouts on the padded budgets, these did not finish in the time given to them, and
-``ol_pred`` was not started:
+Of the layouts on the padded budgets, these did not finish in the time given to them:
 
 - ``ol_ctl`` on ``304b21b`` (the budgets of ``ea7f9fe``) was in detailed routing. After global
   routing its worst WC setup slack was -160.6 ps (-539.5 ps TNS), and the failing paths are the 6
@@ -374,11 +377,81 @@ Of the layouts on the padded budgets, these did not finish in the time given to 
   ``cur_o`` and the history ring through about 680 ps of logic from an input delay of up to
   2,580 ps. The flush valid bit has 152 ps after its boundary in the whole design, so the rule
   places that boundary late (see Known limits).
-- ``ol_pred`` has its budgets from the netlist of ``88156d6`` and has not been laid out on the
-  current RTL.
 
-``ol_backend_reg`` stays flat in the top and has no layout of its own. ``ol_predec``, ``ol_btb``,
-``ol_ftq``, ``ol_sc_loop`` and ``ol_update`` have not been laid out.
+``ol_backend_reg`` stays flat in the top and has no layout of its own. ``ol_btb``, ``ol_ftq``,
+``ol_sc_loop`` and ``ol_update`` have not been laid out.
+
+Every unit was also timed against its budgets before placement with ``make pnr-synth-<unit>`` on
+``768da55`` (the unit RTL of ``88156d6`` and the budgets of ``d0be1e2``). The netlist is the one
+that the layout of the unit starts from, timed with ideal clocks and no wires. Each input delay
+includes the 200 ps WC insertion delay allowed for the neighbouring block's clock tree, and the
+unit's own clock tree gives about as much back to a register or macro that captures the input.
+A path from an input to a register can therefore fail by up to about 200 ps here and still meet
+its budget after routing. A path from an input to an output port gains nothing from the clock
+tree and loses the delay of its port buffers and wires, so it fails after routing by at least
+what it fails by here. The Outputs and Registers columns give the worst WC slack at output ports
+and at register and macro pins.
+
+============== ====== ====== ======== ========= ======= ========= ====== ===================================
+Unit           Cells  Macros WC WNS   Endpoints Outputs Registers BC WNS Worst start and end at WC
+============== ====== ====== ======== ========= ======= ========= ====== ===================================
+``ol_ittage``  2,566  3      89.8     0                           116.1
+``ol_tage``    7,852  14     -70.7    56        -70.7   -8.0      28.2   ``tage_upd_req_i``,
+                                                                         ``tage_read_count_o``
+``ol_ctl``     13,305 0      -112.6   5         -112.6  -73.3     -69.7  ``access_i``, ``clk_en_o``
+``ol_hist``    18,116 6      -714.8   1,060     -714.8  -691.7    -359.8 ``flush_i``, ``ghist_o``
+``ol_pred``    26,766 0      -832.6   2,583     -832.6  -296.9    -682.6 ``sc_thr_i``, ``ftq_final_meta_o``
+``ol_ubtb``    27,057 0      -199.6   32                -199.6    -40.0  ``inval_valid_i``, ``valid_q``
+``ol_predec``  28,844 0      -677.6   2,074     -512.2  -677.6    -239.2 ``flush_i``, ``rsp_q``
+``ol_ftq``     33,121 23     -541.8   2,787     -478.0  -541.8    -241.3 ``alloc_pred_i``, ``contiguous_q``
+``ol_ras``     38,239 0      -367.3   2,556             -367.3    -211.4 ``retire_valid_i``, ``committed_q``
+``ol_sc_loop`` 39,579 1      -1,092.7 2,623     -253.0  -1,092.7  -438.0 ``retire_valid_i``,
+                                                                         ``u_loop.record_q``
+``ol_btb``     47,906 16     -888.8   4,815     -888.8  -380.2    -513.9 ``upd_req_i``, ``wr_way_o``
+``ol_update``  48,426 18     -1,127.1 3,862     -353.9  -1,127.1  -488.0 ``commit_i``, ``head_q``
+``ol_lpbuf``   60,786 0      -874.2   2,960             -874.2    -319.4 ``flush_i``, ``shown_q``
+============== ====== ====== ======== ========= ======= ========= ====== ===================================
+
+Only ``ol_ittage`` meets its budgets before placement. By the rule above, these port paths cannot
+meet their budgets in a layout of this revision:
+
+- From an input to an output port: ``tage_upd_req_i`` to ``tage_read_count_o`` and
+  ``tage_write_count_o`` in ``ol_tage``, ``access_i`` to ``clk_en_o`` in ``ol_ctl``, ``flush_i``
+  to ``ghist_o`` in ``ol_hist``, ``flush_i`` to ``view_next_id_o`` and ``cap_valid_o`` in
+  ``ol_predec``, ``ready_i`` to ``flush_o`` (-478.0 ps) and ``ovr_s3_i`` to ``fetch_req_valid_o``
+  and ``fetch_kill_o`` in ``ol_ftq``, ``retire_valid_i`` to ``loop_write_count_o`` in
+  ``ol_sc_loop``, ``upd_req_i`` to ``wr_way_o`` (-888.8 ps) and ``read_count_o`` (-272.5 ps) in
+  ``ol_btb``, and ``sweep_i`` to ``btb_req_o`` (-353.9 ps) and ``commit_i`` to ``commit_drop_o``
+  and ``decode_drop_o`` in ``ol_update``. The 41 such endpoints of ``ol_pred`` are described with
+  its layout below.
+- From an input to registers, by more than the insertion delay: ``flush_i`` in ``ol_hist``
+  (-691.7 ps at ``cur_o`` and the history ring), ``ol_pred`` (-296.9 ps at the loop buffer's
+  records), ``ol_predec`` (-677.6 ps at ``rsp_q``), ``ol_lpbuf`` (-874.2 ps at ``shown_q``,
+  -466.1 ps at 2,928 ``entry_q`` bits) and ``ol_ras`` (-357.0 ps at ``cur_view``),
+  ``retire_valid_i`` in ``ol_ras`` (-367.3 ps at 1,344 ``committed_q`` bits) and ``ol_sc_loop``
+  (-1,092.7 ps at the loop records and -656.3 ps at 1,312 loop table bits), ``alloc_pred_i`` and
+  ``alloc_valid_i`` in ``ol_ftq`` (-541.8 ps at ``contiguous_q``, -479.2 ps at 1,376 ``pred_q``
+  bits), ``upd_req_i`` in ``ol_btb`` (-380.2 ps at the SRAM chip enables, -354.3 ps at 1,536
+  replacement bits) and ``commit_i`` in ``ol_update`` (-1,127.1 ps at ``head_q``, -778.6 ps in
+  the TAGE update port).
+- ``ol_ubtb`` fails on its 32 paths from ``inval_valid_i`` to ``valid_q`` by 199.6 ps, exactly the
+  insertion delay, so it meets its budget only if its clock tree reaches these registers no
+  earlier than the WC allowance and its input wire is short.
+
+Most of the register paths start at a late valid or flush bit (``flush_i``, ``retire_valid_i``,
+``commit_i``, ``alloc_valid_i``, ``alloc_pred_i`` and ``inval_valid_i``), whose input delay with
+the insertion delay is 2,240 ps to 2,455 ps, while the unit's synthesis, which sees every input
+at the clock edge, puts 295 ps to 1,240 ps of logic behind it. ``upd_req_i`` of ``ol_btb`` has an
+input delay of 1,675 ps and 1,146 ps of logic to the replacement bits. A port-to-port
+path fails where its input and output boundaries are placed on different worst paths of the whole
+design and leave it less time than its logic (see Known limits). Hold fails before placement only at
+output ports, from registers whose output ports have a negative minimum output delay and, in
+``ol_ftq``, on the two paths from ``redir_i`` to ``flush_o`` (-43.1 ps at BC). In ``ol_pred`` and
+``ol_predec`` the hold repair of clock tree synthesis brought every hold path to the 20 ps margin.
+
+``ol_lpbuf`` comes out of the flow's synthesis with 60,786 cells, above the size that one block
+can be routed in on this machine, against the 40,261 cells of ``make synth-units`` on an earlier
+revision.
 
 The gate-level check (``make gate``) of ``ol_ctl`` on the netlist of ``make synth-units
 SYNTH_UNITS=ol_ctl`` (13,016 cells, 421.3 ps WC setup slack and 32.1 ps BC hold slack before
