@@ -178,6 +178,15 @@ had put the macros against the left and bottom edges with 4 um channels between 
 routing overflowed where the ports and macro pins behind them had to escape. Rows are cut 2 um
 around every macro by the platform's tap cell script, so the halos hold with either placement.
 
+``ol_pred`` and ``ol_hist`` set ``TNS_END_PERCENT`` to 5, so that the setup repair of floorplan,
+clock tree synthesis and global routing works on the worst 5% of the failing endpoints instead of
+all of them. Their port paths fail their budgets before placement by far more than resizing and
+buffering recover. The ``ol_pred`` layout of ``7372a46`` spent 40 minutes in the three
+repairs, on up to 3,136 endpoints, and none of them improved the worst slack by more than 23 ps.
+The ``ol_hist`` layout of ``ea7f9fe`` was stopped after 80 minutes in the repair of clock tree
+synthesis. Hold repair is unchanged, and the timing report still lists every failing path. No
+layout has run with this setting yet.
+
 The top uses the platform's block power grid (``BLOCKS_grid_strategy.tcl``), which the platform
 selects when ``BLOCKS`` is set, and a halo of 4 um around each block. Its corner libraries name
 the WC and BC timing models of every block explicitly. The flow's block rule expects a
