@@ -386,6 +386,24 @@ Of the layouts on the padded budgets, these did not finish in the time given to 
   ``cur_o`` and the history ring through about 680 ps of logic from an input delay of up to
   2,580 ps. The flush valid bit has 152 ps after its boundary in the whole design, so the rule
   places that boundary late (see Known limits).
+- ``ol_pred`` on ``7372a46`` (the budgets of ``d0be1e2``) was stopped 76 minutes after it
+  started, 2 minutes into the first pass of detailed routing, when the available memory of the
+  machine fell to 3.0 GB while ``ol_predec`` was routing at 8.6 GB. After global routing it had
+  no overflow at 29.7% average use, 33.8 ps of estimated WC hold slack and -926.4 ps of WC setup
+  slack (-808.7 ns TNS) at 3,168 endpoints. Its detailed routing was started again from that
+  global routing on ``eb1e4f3``, whose only change for the unit is ``TNS_END_PERCENT``, which no
+  step after global routing reads. It was stopped 20% into the first pass at 6.0 GB, when the
+  available memory fell to 2.5 GB, and there was no time left to route it after ``ol_predec``.
+  The failing paths are those of its netlist before placement. Two paths from ``sc_thr_i`` to
+  ``ftq_final_meta_o`` and eight to ``ftq_final_pred_o`` fail by up to 832.6 ps before placement,
+  because the input boundary of ``sc_thr_i[2]`` (930 ps) and the output boundary of
+  ``ftq_final_meta_o[100]`` (385 ps) are placed on different paths of the whole design and leave
+  -545 ps for 288 ps of logic. The 25 bits from ``hist_cur_i`` to ``dir_rd_ckpt_o`` pass through
+  one buffer, but ``hist_cur_i`` could not be timed and takes the default 750 ps, while
+  ``dir_rd_ckpt_o`` was timed at 310 ps. ``flush_i[101]`` reaches ``ftq_final_valid_o`` through
+  192 ps of logic, from an input boundary at 2,115 ps to an output boundary at 1,880 ps. Behind ``flush_i`` there are also
+  2,541 failing register endpoints in the loop buffer and the second stage, with up to 477 ps of
+  logic after an input delay of up to 2,315 ps.
 
 ``ol_backend_reg`` stays flat in the top and has no layout of its own. ``ol_btb``, ``ol_ftq``,
 ``ol_sc_loop`` and ``ol_update`` have not been laid out.
