@@ -386,6 +386,15 @@ Of the layouts on the padded budgets, these did not finish in the time given to 
   ``cur_o`` and the history ring through about 680 ps of logic from an input delay of up to
   2,580 ps. The flush valid bit has 152 ps after its boundary in the whole design, so the rule
   places that boundary late (see Known limits).
+- ``ol_predec`` on ``7372a46`` (the budgets of ``d0be1e2``) was in the fourth pass of detailed
+  routing 135 minutes after it started, with 1,631 violations left after the third pass and a
+  peak of 9.6 GB. The first three passes took 29, 31 and 22 minutes. After global routing it had
+  no overflow at 28.0% average use, 31.7 ps of estimated WC hold slack and -513.8 ps of WC setup
+  slack (-725.5 ns TNS) at 2,071 endpoints, the worst at ``rsp_q``. Every failing path starts at
+  ``flush_i``, as before placement. The worst bits are ``flush_i[87]`` (the whole-block flag),
+  whose input delay of 2,280 ps with the insertion delay is followed by 868 ps of logic that
+  compares the queued block IDs with the flushed one, counts the kept responses and decodes the
+  write index of ``rsp_q``, and ``flush_i[101]`` (the valid bit) to ``view_next_id_o``.
 - ``ol_pred`` on ``7372a46`` (the budgets of ``d0be1e2``) was stopped 76 minutes after it
   started, 2 minutes into the first pass of detailed routing, when the available memory of the
   machine fell to 3.0 GB while ``ol_predec`` was routing at 8.6 GB. After global routing it had
@@ -406,7 +415,8 @@ Of the layouts on the padded budgets, these did not finish in the time given to 
   logic after an input delay of up to 2,315 ps.
 
 ``ol_backend_reg`` stays flat in the top and has no layout of its own. ``ol_btb``, ``ol_ftq``,
-``ol_sc_loop`` and ``ol_update`` have not been laid out.
+``ol_sc_loop`` and ``ol_update`` have not been laid out, and ``ol_ubtb`` and ``ol_ras`` have not
+been laid out on the budgets of ``d0be1e2``.
 
 Every unit was also timed against its budgets before placement with ``make pnr-synth-<unit>`` on
 ``768da55`` (the unit RTL of ``88156d6`` and the budgets of ``d0be1e2``). The netlist is the one
