@@ -294,6 +294,7 @@ Unit          Revision    Cells  Macros Core um2 Util % WC WNS   WC TNS     WC h
 ``ol_ctl``    ``88156d6`` 15,838 0      5,050    44.2   -829.5   -6,150.9   -31.3   26.8    0        0   5.3     5,696
 ``ol_ittage`` ``ea7f9fe`` 3,477  3      8,147    31.5   30.8     0.0        30.2    32.9    0        0   3.5     1,744
 ``ol_tage``   ``230ad5d`` 11,655 14     20,594   32.7   -1,410.9 -419,017.0 -47.7   -10.8   0        0   7.5     6,407
+``ol_predec`` ``7372a46`` 29,710 0      9,416    37.4   -513.1   -732,446.3 65.1    5.1     0        0   9.3     9,066
 ============= =========== ====== ====== ======== ====== ======== ========== ======= ======= ======== === ======= ======
 
 ``ol_ittage`` on ``ea7f9fe`` meets every check. Its worst WC setup paths are the write data that
@@ -336,6 +337,21 @@ setup paths worse. Paths between registers and macros have 1,975.9 ps of slack a
 placement on the netlist of this layout, the budgets of ``88156d6`` still fail its port-to-port
 paths by 608.2 ps, so these outputs need a budget of their own (for example timed on the net of the
 input they are wired to, with an allowance for the wire through the block) or a register in the RTL.
+
+``ol_predec`` on ``7372a46``, with the budgets of ``d0be1e2``, routed with no unrouted net and no
+DRC violation, and its hold slack is positive at both corners, but it misses setup at both corners.
+Global routing left no overflow at 28.0% average use, and detailed routing took 105 minutes at
+up to 9.3 GB, in passes of 29, 31 and 22 minutes that left 10,453, 1,814 and 1,631 violations,
+then short passes down to none. At WC, 2,061 register endpoints (worst -513.1 ps) and 7 output
+ports (worst -491.5 ps, ``view_next_id_o``) fail, and paths between registers have 249.7 ps of
+slack. At BC the worst setup slack is -222.0 ps, from ``flush_i[101]`` to ``view_next_id_o[5]``.
+The twelve worst groups of failing endpoints all start at ``flush_i``, as did every failing path
+before placement, and the figures are close to those before placement. ``flush_i[87]`` (the
+whole-block flag) has an input delay of 2,280 ps with the insertion delay and is followed by
+868 ps of logic in the synthesized netlist, which compares the queued block IDs with the flushed
+one, counts the kept responses and decodes the write index of ``rsp_q``, so the 1,044 bits of
+``rsp_q`` and the 24 of ``rsp_id_q`` fail by about 500 ps. The unit cannot pass with these budgets
+and this netlist, whatever the layout does.
 
 ``ol_ubtb`` on ``88156d6``, with the budgets of ``c6cdc33``, was stopped at the start of detailed
 routing after 74 minutes, when the machine had 2 GB of memory left. After global routing it had no
@@ -386,15 +402,6 @@ Of the layouts on the padded budgets, these did not finish in the time given to 
   ``cur_o`` and the history ring through about 680 ps of logic from an input delay of up to
   2,580 ps. The flush valid bit has 152 ps after its boundary in the whole design, so the rule
   places that boundary late (see Known limits).
-- ``ol_predec`` on ``7372a46`` (the budgets of ``d0be1e2``) was in the fourth pass of detailed
-  routing 135 minutes after it started, with 1,631 violations left after the third pass and a
-  peak of 9.6 GB. The first three passes took 29, 31 and 22 minutes. After global routing it had
-  no overflow at 28.0% average use, 31.7 ps of estimated WC hold slack and -513.8 ps of WC setup
-  slack (-725.5 ns TNS) at 2,071 endpoints, the worst at ``rsp_q``. Every failing path starts at
-  ``flush_i``, as before placement. The worst bits are ``flush_i[87]`` (the whole-block flag),
-  whose input delay of 2,280 ps with the insertion delay is followed by 868 ps of logic that
-  compares the queued block IDs with the flushed one, counts the kept responses and decodes the
-  write index of ``rsp_q``, and ``flush_i[101]`` (the valid bit) to ``view_next_id_o``.
 - ``ol_pred`` on ``7372a46`` (the budgets of ``d0be1e2``) was stopped 76 minutes after it
   started, 2 minutes into the first pass of detailed routing, when the available memory of the
   machine fell to 3.0 GB while ``ol_predec`` was routing at 8.6 GB. After global routing it had
