@@ -218,10 +218,10 @@ Command                       What it does
 A layout passes when it has no unrouted net, no violation left by detailed routing, and
 non-negative worst setup and hold slack at both corners after routing, with propagated clocks
 and extracted parasitics. ``syn/timing.tcl`` writes these figures, and the layout fails
-when any is missed. The report also groups the failing setup and hold endpoints of each corner by
-the bus or register array at each end of their worst path (``flush_i -> rsp_q``, for example) and
-lists the 12 worst groups. Hold is repaired by the flow during clock tree synthesis and after routing,
-and no hold path is waived.
+when any is missed. The report also groups the failing setup and hold endpoints of each corner
+by the bus or register array at each end of their worst path (``flush_i -> rsp_q``, for example)
+and lists the 12 worst groups. Hold is repaired by the flow during clock tree synthesis and after
+routing, and no hold path is waived.
 
 ``scripts/pnr_table.py`` reads, for every layout, the timing report, the revision the layout ran
 on, the flow's final metrics and the log of every step. It fails on a missing report, a missing
@@ -417,9 +417,9 @@ Of the layouts on the padded budgets, these did not finish in the time given to 
   -545 ps for 288 ps of logic. The 25 bits from ``hist_cur_i`` to ``dir_rd_ckpt_o`` pass through
   one buffer, but ``hist_cur_i`` could not be timed and takes the default 750 ps, while
   ``dir_rd_ckpt_o`` was timed at 310 ps. ``flush_i[101]`` reaches ``ftq_final_valid_o`` through
-  192 ps of logic, from an input boundary at 2,115 ps to an output boundary at 1,880 ps. Behind ``flush_i`` there are also
-  2,541 failing register endpoints in the loop buffer and the second stage, with up to 477 ps of
-  logic after an input delay of up to 2,315 ps.
+  192 ps of logic, from an input boundary at 2,115 ps to an output boundary at 1,880 ps. Behind
+  ``flush_i`` there are also 2,541 failing register endpoints in the loop buffer and the second
+  stage, with up to 477 ps of logic after an input delay of up to 2,315 ps.
 
 ``ol_backend_reg`` stays flat in the top and has no layout of its own. ``ol_btb``, ``ol_ftq``,
 ``ol_sc_loop`` and ``ol_update`` have not been laid out, and ``ol_ubtb`` and ``ol_ras`` have not
@@ -467,7 +467,7 @@ meet their budgets in a layout of this revision:
   ``ol_sc_loop``, ``upd_req_i`` to ``wr_way_o`` (-888.8 ps) and ``read_count_o`` (-272.5 ps) in
   ``ol_btb``, and ``sweep_i`` to ``btb_req_o`` (-353.9 ps) and ``commit_i`` to ``commit_drop_o``
   and ``decode_drop_o`` in ``ol_update``. The 41 such endpoints of ``ol_pred`` are described with
-  its layout below.
+  its layout above.
 - From an input to registers, by more than the insertion delay: ``flush_i`` in ``ol_hist``
   (-691.7 ps at ``cur_o`` and the history ring), ``ol_pred`` (-296.9 ps at the loop buffer's
   records), ``ol_predec`` (-677.6 ps at ``rsp_q``), ``ol_lpbuf`` (-874.2 ps at ``shown_q``,
@@ -478,7 +478,7 @@ meet their budgets in a layout of this revision:
   bits), ``upd_req_i`` in ``ol_btb`` (-380.2 ps at the SRAM chip enables, -354.3 ps at 1,536
   replacement bits) and ``commit_i`` in ``ol_update`` (-1,127.1 ps at ``head_q``, -778.6 ps in
   the TAGE update port).
-- ``ol_ubtb`` fails on its 32 paths from ``inval_valid_i`` to ``valid_q`` by 199.6 ps, exactly the
+- ``ol_ubtb`` fails on its 32 paths from ``inval_valid_i`` to ``valid_q`` by 199.6 ps, about the
   insertion delay, so it meets its budget only if its clock tree reaches these registers no
   earlier than the WC allowance and its input wire is short.
 
@@ -486,10 +486,10 @@ Most of the register paths start at a late valid or flush bit (``flush_i``, ``re
 ``commit_i``, ``alloc_valid_i``, ``alloc_pred_i`` and ``inval_valid_i``), whose input delay with
 the insertion delay is 2,240 ps to 2,455 ps, while the unit's synthesis, which sees every input
 at the clock edge, puts 295 ps to 1,240 ps of logic behind it. ``upd_req_i`` of ``ol_btb`` has an
-input delay of 1,675 ps and 1,146 ps of logic to the replacement bits. A port-to-port
-path fails where its input and output boundaries are placed on different worst paths of the whole
-design and leave it less time than its logic (see Known limits). Hold fails before placement only at
-output ports, from registers whose output ports have a negative minimum output delay and, in
+input delay of 1,675 ps and 1,146 ps of logic to the replacement bits. A port-to-port path fails
+where its input and output boundaries are placed on different worst paths of the whole design and
+leave it less time than its logic (see Known limits). Hold fails before placement only at output
+ports, from registers whose output ports have a negative minimum output delay and, in
 ``ol_ftq``, on the two paths from ``redir_i`` to ``flush_o`` (-43.1 ps at BC). In ``ol_pred`` and
 ``ol_predec`` the hold repair of clock tree synthesis brought every hold path to the 20 ps margin.
 
