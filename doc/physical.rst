@@ -178,6 +178,15 @@ had put the macros against the left and bottom edges with 4 um channels between 
 routing overflowed where the ports and macro pins behind them had to escape. Rows are cut 2 um
 around every macro by the platform's tap cell script, so the halos hold with either placement.
 
+``ol_pred`` and ``ol_hist`` set ``TNS_END_PERCENT`` to 5, so that the setup repair of floorplan,
+clock tree synthesis and global routing works on the worst 5% of the failing endpoints instead of
+all of them. Their port paths fail their budgets before placement by far more than resizing and
+buffering recover. The ``ol_pred`` layout of ``7372a46`` spent 40 minutes in the three
+repairs, on up to 3,136 endpoints, and none of them improved the worst slack by more than 23 ps.
+The ``ol_hist`` layout of ``ea7f9fe`` was stopped after 80 minutes in the repair of clock tree
+synthesis. Hold repair is unchanged, and the timing report still lists every failing path. No
+layout has run with this setting yet.
+
 The top uses the platform's block power grid (``BLOCKS_grid_strategy.tcl``), which the platform
 selects when ``BLOCKS`` is set, and a halo of 4 um around each block. Its corner libraries name
 the WC and BC timing models of every block explicitly. The flow's block rule expects a
@@ -196,6 +205,8 @@ Command                       What it does
 ``make synth``                Synthesizes and times the whole design (needed by ``make budgets``)
 ``make budgets``              Writes ``syn/<unit>/constraint.sdc`` and ``budget.txt`` for every unit
                               of ``PNR_UNITS`` from the netlist of ``make synth``
+``make pnr-synth-<unit>``     Synthesizes one unit as its layout does and times the netlist
+                              against its budgets before placement, in ``build/pnr_synth``
 ``make pnr-unit-<unit>``      Hardens one unit to a routed block with its abstract, times it at
                               both corners and writes ``build/pnr/<unit>.txt``
 ``make pnr-top``              Lays out ``ol_bpu`` with the hardened units as blocks
@@ -207,8 +218,10 @@ Command                       What it does
 A layout passes when it has no unrouted net, no violation left by detailed routing, and
 non-negative worst setup and hold slack at both corners after routing, with propagated clocks
 and extracted parasitics. ``syn/timing.tcl`` writes these figures, and the layout fails
-when any is missed. Hold is repaired by the flow during clock tree synthesis and after routing,
-and no hold path is waived.
+when any is missed. The report also groups the failing setup and hold endpoints of each corner
+by the bus or register array at each end of their worst path (``flush_i -> rsp_q``, for example)
+and lists the 12 worst groups. Hold is repaired by the flow during clock tree synthesis and after
+routing, and no hold path is waived.
 
 ``scripts/pnr_table.py`` reads, for every layout, the timing report, the revision the layout ran
 on, the flow's final metrics and the log of every step. It fails on a missing report, a missing
@@ -321,6 +334,7 @@ Unit          Revision    Cells  Macros Core um2 Util % WC WNS   WC TNS     WC h
 ``ol_ctl``    ``88156d6`` 15,838 0      5,050    44.2   -829.5   -6,150.9   -31.3   26.8    0        0   5.3     5,696
 ``ol_ittage`` ``ea7f9fe`` 3,477  3      8,147    31.5   30.8     0.0        30.2    32.9    0        0   3.5     1,744
 ``ol_tage``   ``230ad5d`` 11,655 14     20,594   32.7   -1,410.9 -419,017.0 -47.7   -10.8   0        0   7.5     6,407
+``ol_predec`` ``7372a46`` 29,710 0      9,416    37.4   -513.1   -732,446.3 65.1    5.1     0        0   9.3     9,066
 ============= =========== ====== ====== ======== ====== ======== ========== ======= ======= ======== === ======= ======
 
 ``ol_ittage`` on ``ea7f9fe`` meets every check. Its worst WC setup paths are the write data that
@@ -364,6 +378,21 @@ placement on the netlist of this layout, the budgets of ``88156d6`` still fail i
 paths by 608.2 ps, so these outputs need a budget of their own (for example timed on the net of the
 input they are wired to, with an allowance for the wire through the block) or a register in the RTL.
 
+``ol_predec`` on ``7372a46``, with the budgets of ``d0be1e2``, routed with no unrouted net and no
+DRC violation, and its hold slack is positive at both corners, but it misses setup at both corners.
+Global routing left no overflow at 28.0% average use, and detailed routing took 105 minutes at
+up to 9.3 GB, in passes of 29, 31 and 22 minutes that left 10,453, 1,814 and 1,631 violations,
+then short passes down to none. At WC, 2,061 register endpoints (worst -513.1 ps) and 7 output
+ports (worst -491.5 ps, ``view_next_id_o``) fail, and paths between registers have 249.7 ps of
+slack. At BC the worst setup slack is -222.0 ps, from ``flush_i[101]`` to ``view_next_id_o[5]``.
+The twelve worst groups of failing endpoints all start at ``flush_i``, as did every failing path
+before placement, and the figures are close to those before placement. ``flush_i[87]`` (the
+whole-block flag) has an input delay of 2,280 ps with the insertion delay and is followed by
+868 ps of logic in the synthesized netlist, which compares the queued block IDs with the flushed
+one, counts the kept responses and decodes the write index of ``rsp_q``, so the 1,044 bits of
+``rsp_q`` and the 24 of ``rsp_id_q`` fail by about 500 ps. The unit cannot pass with these budgets
+and this netlist, whatever the layout does.
+
 ``ol_ubtb`` on ``88156d6``, with the budgets of ``c6cdc33``, was stopped at the start of detailed
 routing after 74 minutes, when the machine had 2 GB of memory left. After global routing it had no
 overflow at 28.4% average use, no hold violation and -125.9 ps of WC setup slack at 32 endpoints,
@@ -400,8 +429,7 @@ Earlier trial layouts that found the flow settings above:
   synthesis its worst setup slack was -752.8 ps, on the path to the ``tage_read_count_o`` port, and
   its worst hold slack -45.1 ps.
 
-Of the layouts on the padded budgets, these did not finish in the time given to them, and
-``ol_pred`` was not started:
+Of the layouts on the padded budgets, these did not finish in the time given to them:
 
 - ``ol_ctl`` on ``304b21b`` (the budgets of ``ea7f9fe``) was in detailed routing. After global
   routing its worst WC setup slack was -160.6 ps (-539.5 ps TNS), and the failing paths are the 6
@@ -414,11 +442,100 @@ Of the layouts on the padded budgets, these did not finish in the time given to 
   ``cur_o`` and the history ring through about 680 ps of logic from an input delay of up to
   2,580 ps. The flush valid bit has 152 ps after its boundary in the whole design, so the rule
   places that boundary late (see Known limits).
-- ``ol_pred`` has its budgets from the netlist of ``88156d6`` and has not been laid out on the
-  current RTL.
+- ``ol_pred`` on ``7372a46`` (the budgets of ``d0be1e2``) was stopped 76 minutes after it
+  started, 2 minutes into the first pass of detailed routing, when the available memory of the
+  machine fell to 3.0 GB while ``ol_predec`` was routing at 8.6 GB. After global routing it had
+  no overflow at 29.7% average use, 33.8 ps of estimated WC hold slack and -926.4 ps of WC setup
+  slack (-808.7 ns TNS) at 3,168 endpoints. Its detailed routing was started again from that
+  global routing on ``eb1e4f3``, whose only change for the unit is ``TNS_END_PERCENT``, which no
+  step after global routing reads. It was stopped 20% into the first pass at 6.0 GB, when the
+  available memory fell to 2.5 GB, and there was no time left to route it after ``ol_predec``.
+  The failing paths are those of its netlist before placement. Two paths from ``sc_thr_i`` to
+  ``ftq_final_meta_o`` and eight to ``ftq_final_pred_o`` fail by up to 832.6 ps before placement,
+  because the input boundary of ``sc_thr_i[2]`` (930 ps) and the output boundary of
+  ``ftq_final_meta_o[100]`` (385 ps) are placed on different paths of the whole design and leave
+  -545 ps for 288 ps of logic. The 25 bits from ``hist_cur_i`` to ``dir_rd_ckpt_o`` pass through
+  one buffer, but ``hist_cur_i`` could not be timed and takes the default 750 ps, while
+  ``dir_rd_ckpt_o`` was timed at 310 ps. ``flush_i[101]`` reaches ``ftq_final_valid_o`` through
+  192 ps of logic, from an input boundary at 2,115 ps to an output boundary at 1,880 ps. Behind
+  ``flush_i`` there are also 2,541 failing register endpoints in the loop buffer and the second
+  stage, with up to 477 ps of logic after an input delay of up to 2,315 ps.
 
-``ol_backend_reg`` stays flat in the top and has no layout of its own. ``ol_predec``, ``ol_btb``,
-``ol_ftq``, ``ol_sc_loop`` and ``ol_update`` have not been laid out.
+``ol_backend_reg`` stays flat in the top and has no layout of its own. ``ol_btb``, ``ol_ftq``,
+``ol_sc_loop`` and ``ol_update`` have not been laid out, and ``ol_ubtb`` and ``ol_ras`` have not
+been laid out on the budgets of ``d0be1e2``.
+
+Every unit was also timed against its budgets before placement with ``make pnr-synth-<unit>`` on
+``768da55`` (the unit RTL of ``88156d6`` and the budgets of ``d0be1e2``). The netlist is the one
+that the layout of the unit starts from, timed with ideal clocks and no wires. Each input delay
+includes the 200 ps WC insertion delay allowed for the neighbouring block's clock tree, and the
+unit's own clock tree gives about as much back to a register or macro that captures the input.
+A path from an input to a register can therefore fail by up to about 200 ps here and still meet
+its budget after routing. A path from an input to an output port gains nothing from the clock
+tree and loses the delay of its port buffers and wires, so it fails after routing by at least
+what it fails by here. The Outputs and Registers columns give the worst WC slack at output ports
+and at register and macro pins.
+
+============== ====== ====== ======== ========= ======= ========= ====== ===================================
+Unit           Cells  Macros WC WNS   Endpoints Outputs Registers BC WNS Worst start and end at WC
+============== ====== ====== ======== ========= ======= ========= ====== ===================================
+``ol_ittage``  2,566  3      89.8     0                           116.1
+``ol_tage``    7,852  14     -70.7    56        -70.7   -8.0      28.2   ``tage_upd_req_i``,
+                                                                         ``tage_read_count_o``
+``ol_ctl``     13,305 0      -112.6   5         -112.6  -73.3     -69.7  ``access_i``, ``clk_en_o``
+``ol_hist``    18,116 6      -714.8   1,060     -714.8  -691.7    -359.8 ``flush_i``, ``ghist_o``
+``ol_pred``    26,766 0      -832.6   2,583     -832.6  -296.9    -682.6 ``sc_thr_i``, ``ftq_final_meta_o``
+``ol_ubtb``    27,057 0      -199.6   32                -199.6    -40.0  ``inval_valid_i``, ``valid_q``
+``ol_predec``  28,844 0      -677.6   2,074     -512.2  -677.6    -239.2 ``flush_i``, ``rsp_q``
+``ol_ftq``     33,121 23     -541.8   2,787     -478.0  -541.8    -241.3 ``alloc_pred_i``, ``contiguous_q``
+``ol_ras``     38,239 0      -367.3   2,556             -367.3    -211.4 ``retire_valid_i``, ``committed_q``
+``ol_sc_loop`` 39,579 1      -1,092.7 2,623     -253.0  -1,092.7  -438.0 ``retire_valid_i``,
+                                                                         ``u_loop.record_q``
+``ol_btb``     47,906 16     -888.8   4,815     -888.8  -380.2    -513.9 ``upd_req_i``, ``wr_way_o``
+``ol_update``  48,426 18     -1,127.1 3,862     -353.9  -1,127.1  -488.0 ``commit_i``, ``head_q``
+``ol_lpbuf``   60,786 0      -874.2   2,960             -874.2    -319.4 ``flush_i``, ``shown_q``
+============== ====== ====== ======== ========= ======= ========= ====== ===================================
+
+Only ``ol_ittage`` meets its budgets before placement. By the rule above, these port paths cannot
+meet their budgets in a layout of this revision:
+
+- From an input to an output port: ``tage_upd_req_i`` to ``tage_read_count_o`` and
+  ``tage_write_count_o`` in ``ol_tage``, ``access_i`` to ``clk_en_o`` in ``ol_ctl``, ``flush_i``
+  to ``ghist_o`` in ``ol_hist``, ``flush_i`` to ``view_next_id_o`` and ``cap_valid_o`` in
+  ``ol_predec``, ``ready_i`` to ``flush_o`` (-478.0 ps) and ``ovr_s3_i`` to ``fetch_req_valid_o``
+  and ``fetch_kill_o`` in ``ol_ftq``, ``retire_valid_i`` to ``loop_write_count_o`` in
+  ``ol_sc_loop``, ``upd_req_i`` to ``wr_way_o`` (-888.8 ps) and ``read_count_o`` (-272.5 ps) in
+  ``ol_btb``, and ``sweep_i`` to ``btb_req_o`` (-353.9 ps) and ``commit_i`` to ``commit_drop_o``
+  and ``decode_drop_o`` in ``ol_update``. The 41 such endpoints of ``ol_pred`` are described with
+  its layout above.
+- From an input to registers, by more than the insertion delay: ``flush_i`` in ``ol_hist``
+  (-691.7 ps at ``cur_o`` and the history ring), ``ol_pred`` (-296.9 ps at the loop buffer's
+  records), ``ol_predec`` (-677.6 ps at ``rsp_q``), ``ol_lpbuf`` (-874.2 ps at ``shown_q``,
+  -466.1 ps at 2,928 ``entry_q`` bits) and ``ol_ras`` (-357.0 ps at ``cur_view``),
+  ``retire_valid_i`` in ``ol_ras`` (-367.3 ps at 1,344 ``committed_q`` bits) and ``ol_sc_loop``
+  (-1,092.7 ps at the loop records and -656.3 ps at 1,312 loop table bits), ``alloc_pred_i`` and
+  ``alloc_valid_i`` in ``ol_ftq`` (-541.8 ps at ``contiguous_q``, -479.2 ps at 1,376 ``pred_q``
+  bits), ``upd_req_i`` in ``ol_btb`` (-380.2 ps at the SRAM chip enables, -354.3 ps at 1,536
+  replacement bits) and ``commit_i`` in ``ol_update`` (-1,127.1 ps at ``head_q``, -778.6 ps in
+  the TAGE update port).
+- ``ol_ubtb`` fails on its 32 paths from ``inval_valid_i`` to ``valid_q`` by 199.6 ps, about the
+  insertion delay, so it meets its budget only if its clock tree reaches these registers no
+  earlier than the WC allowance and its input wire is short.
+
+Most of the register paths start at a late valid or flush bit (``flush_i``, ``retire_valid_i``,
+``commit_i``, ``alloc_valid_i``, ``alloc_pred_i`` and ``inval_valid_i``), whose input delay with
+the insertion delay is 2,240 ps to 2,455 ps, while the unit's synthesis, which sees every input
+at the clock edge, puts 295 ps to 1,240 ps of logic behind it. ``upd_req_i`` of ``ol_btb`` has an
+input delay of 1,675 ps and 1,146 ps of logic to the replacement bits. A port-to-port path fails
+where its input and output boundaries are placed on different worst paths of the whole design and
+leave it less time than its logic (see Known limits). Hold fails before placement only at output
+ports, from registers whose output ports have a negative minimum output delay and, in
+``ol_ftq``, on the two paths from ``redir_i`` to ``flush_o`` (-43.1 ps at BC). In ``ol_pred`` and
+``ol_predec`` the hold repair of clock tree synthesis brought every hold path to the 20 ps margin.
+
+``ol_lpbuf`` comes out of the flow's synthesis with 60,786 cells, above the size that one block
+can be routed in on this machine, against the 40,261 cells of ``make synth-units`` on an earlier
+revision.
 
 ``make gate`` ran once on ``9ddceb5`` (the RTL of ``7372a46``), over every unit of the table
 below from ``ittage`` to ``backend_reg``, each on its netlist of ``make synth-units`` from that
