@@ -47,7 +47,7 @@ events it must reach (in brackets), and a row whose case no test reaches says so
    * - 9. The corrector sum and threshold do not fit in S4 at 2.5 ns.
      - Medium
      - The corrector read starts in S2 and its sum is registered in S3.
-     - ``sc_reversal`` and ``s4_meets_redirect`` for the function. For the timing, ``make synth-paths`` on the netlist of ``make synth`` of 88156d6, whose RTL is this revision's, gives 1,962.7 ps of WC setup slack on the worst path from the corrector read data into the S3 sum register (the corrector fields of the S4 stage register, ``s4_q`` bits 701 to 715 in that netlist), and 424.2 ps on the worst path through the S4 threshold compare, from the threshold register through the S4 override into the loop predictor's speculative counts (451.9 ps from the sum register). ``PATHS_FROM`` named ``^u_sc_loop[.]u_sc[.]u_bias[.]``, ``^u_sc_loop[.]u_sc[.]thr_o`` and ``^u_pred[.]u_s4[.]s4_q[[]7(0[1-9]|1[0-5])[]]``. The ``make synth`` report lists only the five worst paths of the design, none of them through the corrector
+     - ``sc_reversal`` and ``s4_meets_redirect`` for the function. For the timing, ``make synth-paths`` on the netlist of ``make synth`` of 88156d6, whose RTL differs from this revision's only in the loop-buffer sequencer's arming rule, gives 1,962.7 ps of WC setup slack on the worst path from the corrector read data into the S3 sum register (the corrector fields of the S4 stage register, ``s4_q`` bits 701 to 715 in that netlist), and 424.2 ps on the worst path through the S4 threshold compare, from the threshold register through the S4 override into the loop predictor's speculative counts (451.9 ps from the sum register). ``PATHS_FROM`` named ``^u_sc_loop[.]u_sc[.]u_bias[.]``, ``^u_sc_loop[.]u_sc[.]thr_o`` and ``^u_pred[.]u_s4[.]s4_q[[]7(0[1-9]|1[0-5])[]]``. The ``make synth`` report lists only the five worst paths of the design, none of them through the corrector
    * - 10. 18-bit context tags exceed the state budget.
      - Medium
      - A 16-entry context map gives 4-bit context IDs.

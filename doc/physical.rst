@@ -592,7 +592,7 @@ netlist in its test of a reset in mid-traffic. The reset check now also samples 
 before that edge, and it fails the same netlist.
 
 The reset check of the whole design (``make gate-bpu``) has not run to its end. Its input was the
-netlist of ``make synth`` on the RTL of ``88156d6`` (about 470,000 cells and 54 macros), and every
+netlist of ``make synth`` on the RTL of ``88156d6`` (382,154 cells and 80 macros), and every
 attempt was limited to 6 GB:
 
 - An earlier run of the Icarus build with the platform's cell models was stopped at 5 GB.

@@ -266,20 +266,22 @@ and by a loop-record restore that needs no search of the surviving records.
 Whole design
 ^^^^^^^^^^^^
 
-``make synth`` of the whole design on revision ``88156d6``, whose RTL is that of this revision,
-gives 382,154 standard cells and 80 macros, against 473,049 cells and 54 macros before the
-register-file storage and timing rework (19% fewer cells). The run took 5,838 s on a loaded
-machine.
+``make synth`` of the whole design on revision ``f473bb0``, whose RTL is that of this revision,
+gives 381,488 standard cells and 80 macros, against 473,049 cells and 54 macros before the
+register-file storage and timing rework (19% fewer cells). The run took 6,164 s on a loaded
+machine. The run on ``88156d6``, before the loop-buffer sequencer took the S3 replay flag, gave
+382,154 cells, 259.5 ps of WC setup slack on a CSR counter read of ``ol_ctl`` and the same hold
+figure.
 
 ========================= ========= ===============================================================
 Check                     Slack     Worst path
 ========================= ========= ===============================================================
-WC setup                  259.5 ps  A CSR counter read of ``ol_ctl``, with no failing endpoint. The
-                                    next is 278.0 ps, from the registered back-end redirect into
-                                    the return-stack view
+WC setup                  294.6 ps  From a predecode keep register into the read enables of the FTQ
+                                    view and next-start register files, with no failing endpoint.
+                                    The first path from a port is 303.5 ps, from ``dec_ready_i``
+                                    into the loop buffer
 BC hold                   -1.9 ps   380 endpoints, every one an input pin of an FTQ register file
-                                    driven straight by a register. The worst is a write address
-                                    from the back-end resolution register
+                                    driven straight by a register
 ========================= ========= ===============================================================
 
 The macro models give a flat hold time of 50 ps, against the register's clock-to-output delay of

@@ -128,7 +128,7 @@ and `doc/results.rst` gives the figures of every program and run.
 | At least 99% correct return targets on recursion within 32 levels | 100% of 9,600 returns on recurse | `make perf` | met |
 | Array reads per retired instruction at least 30% lower on the fixed-point loop kernels than with the loop buffer and lookup filtering disabled, at unchanged accuracy | qmac 81.8% fewer, with 1 and 1 misses. fir 58.6% fewer, with 133 misses against 135 | `make perf` | met on qmac, not met on fir |
 | Way prediction in the BTB, read as fewer BTB reads per block | straight 3.963 to 0.008, dense 1.353 to 0.011, no way miss | `make perf` | met |
-| One core clock near 400 MHz, with the full-size design synthesized and timed | 382,154 cells and 80 macros. WC setup 259.5 ps with no failing endpoint, BC hold -1.9 ps on 380 endpoints before clock tree synthesis | `make synth` | setup met, hold not met |
+| One core clock near 400 MHz, with the full-size design synthesized and timed | 381,488 cells and 80 macros on `f473bb0`. WC setup 294.6 ps with no failing endpoint, BC hold -1.9 ps on 380 endpoints before clock tree synthesis | `make synth` | setup met, hold not met |
 | About 40 KiB of predictor state | 42.78 KiB (350,419 bits) of trained tables with their valid, tag, counter, useful, hysteresis, pseudo-LRU and confidence bits, 41.40 KiB without the upper tag bits that tagged tables 1 to 5 store as zero. Speculative and queue state adds 8.43 KiB | none, counted in Storage of `doc/microarchitecture.rst` and checked on a Yosys elaboration | 7% above the guide figure |
 | `make pnr` on each block, whole or, past 40,000 cells, at reduced sizes or unit by unit: every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners, with minimum and maximum delays on all ports | Unit by unit. `ol_ittage` meets every check, `ol_tage` and `ol_ctl` route cleanly and miss timing, four units did not finish, six were not laid out, and the top was not laid out | `make pnr-unit-<unit>`, `make pnr-table` | not met |
 | The synthesized netlist passes one top-level test and leaves reset from X in Icarus with every control output known | Unit by unit: every control output of 13 units known from reset in Icarus, and 8 unit testbenches give the same output on netlist and RTL with two seeds. `ol_pred` fails the reset check on unsorted payload outputs. The whole-design netlist did not finish compiling in 6 GB, and no netlist has run a top-level test | `make gate` | not met |
