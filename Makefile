@@ -190,20 +190,48 @@ synth-units: $(FILELIST) flow-home
 # top is laid out with those units as blocks and every other unit flat. The flow's block rule
 # names a <unit>_typ.lib that the abstract does not write when corners are defined, so it is
 # linked to the unit's WC model once the unit is done.
-PNR_DIR := $(BUILD_DIR)/pnr
+# Trial blocks
+# PNR_BLOCK_STAGE=floorplan or place stops every unit at that stage and makes its abstract from
+# there, so that the top can be tried before the units are routed. The flow places the pins of a
+# unit only after a global placement without them, so a floorplan block is taken from that step
+# (3_2_place_iop), which has its macros, power grid and pins but no placed cells. Trial blocks
+# have no GDS, so the top then stops after routing and its final report, before the GDS merge.
+# They get their own folder so that they never mix with routed blocks.
+PNR_BLOCK_STAGE ?=
+PNR_BLOCK_STEM = $(PNR_BLOCK_STEM_$(PNR_BLOCK_STAGE))
+PNR_BLOCK_STEM_floorplan = 3_2_place_iop
+PNR_BLOCK_STEM_place = 3_place
+PNR_DIR := $(BUILD_DIR)/$(if $(PNR_BLOCK_STAGE),pnr-trial,pnr)
 PNR_UNITS ?= ol_ctl ol_pred ol_ubtb ol_btb ol_tage ol_sc_loop ol_ittage ol_ras ol_hist ol_ftq \
   ol_predec ol_lpbuf ol_update
 PNR_FLOW = TERM=$(FLOW_TERM) TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   RTL_FILELIST=$(abspath $(FILELIST)) NUM_CORES=$(JOBS) WORK_HOME=$(abspath $(PNR_DIR))
 PNR_RESULTS = $(PNR_DIR)/results/asap7/$(1)/base
 
-.PHONY: pnr pnr-top pnr-table
+.PHONY: pnr pnr-top pnr-table pnr-stage
 
-# Harden one unit and time its routed layout
-pnr-unit-%: $(FILELIST) flow-home
+pnr-stage:
+	@test -z "$(PNR_BLOCK_STAGE)" -o -n "$(PNR_BLOCK_STEM)" || \
+	  { echo "error: PNR_BLOCK_STAGE must be floorplan, place or empty, not $(PNR_BLOCK_STAGE)" >&2; exit 1; }
+
+# Harden one unit and time its routed layout, or stop it at the trial stage and make its abstract
+pnr-unit-%: $(FILELIST) flow-home pnr-stage
 	@mkdir -p $(PNR_DIR); unit=$*; log=$(PNR_DIR)/$$unit.log; report=$(PNR_DIR)/$$unit.txt; \
 	test -f syn/$$unit/config.mk || { echo "error: syn/$$unit/config.mk is missing" >&2; exit 1; }; \
-	rm -f $$report; start=$$(date +%s); \
+	rm -f $$report $(PNR_DIR)/$$unit.stage; start=$$(date +%s); \
+	if [ -n "$(PNR_BLOCK_STAGE)" ]; then \
+	  echo "pnr: $$unit from syn/$$unit/config.mk to its $(PNR_BLOCK_STAGE) ($(PNR_BLOCK_STEM)), revision $$(git describe --always --dirty), log in $$log"; \
+	  git describe --always --dirty > $(PNR_DIR)/$$unit.revision; \
+	  $(PNR_FLOW) DESIGN_CONFIG=$(CURDIR)/syn/$$unit/config.mk $(PNR_BLOCK_STEM) > $$log 2>&1 && \
+	  echo "pnr: abstract of $$unit from $(PNR_BLOCK_STEM)" && \
+	  $(PNR_FLOW) DESIGN_CONFIG=$(CURDIR)/syn/$$unit/config.mk do-generate_abstract \
+	    ABSTRACT_SOURCE=$(PNR_BLOCK_STEM) >> $$log 2>&1 || \
+	    { tail -n 5 $$log; echo "pnr: $$unit FAILED" >&2; exit 1; }; \
+	  ln -sf $${unit}_WC.lib $(call PNR_RESULTS,ol_bpu_$$unit)/$${unit}_typ.lib; \
+	  echo "$(PNR_BLOCK_STAGE)" > $(PNR_DIR)/$$unit.stage; \
+	  echo "pnr: $$unit abstract written in $$(( $$(date +%s) - start )) s, not timed"; \
+	  exit 0; \
+	fi; \
 	echo "pnr: $$unit from syn/$$unit/config.mk to a routed block, revision $$(git describe --always --dirty), log in $$log"; \
 	git describe --always --dirty > $(PNR_DIR)/$$unit.revision; \
 	if $(PNR_FLOW) DESIGN_CONFIG=$(CURDIR)/syn/$$unit/config.mk generate_abstract > $$log 2>&1; then \
@@ -218,19 +246,29 @@ pnr-unit-%: $(FILELIST) flow-home
 	echo "pnr: $$unit passed"
 
 # Lay out the top with the hardened units as blocks
-pnr-top: $(FILELIST) flow-home
+# A trial top stops before the GDS merge, which needs the GDS of every block, so it runs through
+# routing and the final report (extraction) only. Every block must come from the same stage.
+PNR_TOP_GOALS = $(if $(PNR_BLOCK_STAGE),route $(abspath $(PNR_DIR))/logs/asap7/ol_bpu/base/6_report.log \
+  $(call PNR_RESULTS,ol_bpu)/6_final.sdc)
+
+pnr-top: $(FILELIST) flow-home pnr-stage
 	@mkdir -p $(PNR_DIR); log=$(PNR_DIR)/ol_bpu.log; report=$(PNR_DIR)/ol_bpu.txt; \
 	for unit in $(PNR_UNITS); do \
 	  test -f $(call PNR_RESULTS,ol_bpu_$$unit)/$${unit}_typ.lib || \
 	    { echo "error: $$unit is not hardened, run make pnr-unit-$$unit" >&2; exit 1; }; \
+	  stage=$$(cat $(PNR_DIR)/$$unit.stage 2>/dev/null || true); \
+	  test "$$stage" = "$(PNR_BLOCK_STAGE)" || \
+	    { echo "error: $$unit in $(PNR_DIR) is a $${stage:-routed} block, not $(or $(PNR_BLOCK_STAGE),routed)" >&2; exit 1; }; \
 	done; \
 	rm -f $$report; start=$$(date +%s); \
-	echo "pnr: ol_bpu with blocks $(PNR_UNITS), revision $$(git describe --always --dirty), log in $$log"; \
+	echo "pnr: ol_bpu with $(or $(PNR_BLOCK_STAGE),routed) blocks $(PNR_UNITS), revision $$(git describe --always --dirty), log in $$log"; \
 	git describe --always --dirty > $(PNR_DIR)/ol_bpu.revision; \
 	status=0; \
-	$(PNR_FLOW) DESIGN_CONFIG=$(CURDIR)/syn/config.mk HARDENED_UNITS="$(PNR_UNITS)" > $$log 2>&1 || status=1; \
+	$(PNR_FLOW) DESIGN_CONFIG=$(CURDIR)/syn/config.mk HARDENED_UNITS="$(PNR_UNITS)" $(PNR_TOP_GOALS) > $$log 2>&1 || status=1; \
 	$(PNR_FLOW) DESIGN_CONFIG=$(CURDIR)/syn/config.mk HARDENED_UNITS="$(PNR_UNITS)" $(ORFS_TIMING) \
 	  TIMING_STAGE=final TIMING_REPORT=$(abspath $$report) >> $$log 2>&1 || status=1; \
+	if [ -n "$(PNR_BLOCK_STAGE)" ]; then \
+	  echo "Trial with $(PNR_BLOCK_STAGE) blocks, stopped before the GDS merge" >> $$report; fi; \
 	echo "Run time $$(( $$(date +%s) - start )) s" >> $$report; \
 	cat $$report; \
 	if [ $$status -ne 0 ]; then tail -n 5 $$log; echo "pnr: ol_bpu FAILED" >&2; exit 1; fi; \

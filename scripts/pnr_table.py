@@ -27,6 +27,7 @@ REPORT_LINES = [
     ("cells", r"Standard cells (?P<cells>\d+) of [\d.]+ um2, macros (?P<macros>\d+) of [\d.]+ um2"),
     ("route", r"Unrouted nets (?P<unrouted>\d+), router DRC violations (?P<drc>\d+)"),
     ("result", r"Result: (?P<result>.+)"),
+    ("trial", r"Trial with (?P<trial>floorplan|place) blocks, stopped before the GDS merge"),
     ("time", r"Run time (?P<time>\d+) s"),
 ]
 REQUIRED = ["design", "setup", "tns", "hold", "cells", "route", "result", "time"]
@@ -99,6 +100,15 @@ def read_flow(work, nickname):
     return data["finish__design__core__area"], data["finish__design__instance__utilization"], peak
 
 
+# Say whether the layout met every check, and mark a top laid out with trial blocks
+# A trial top has unrouted blocks whose insides are not timed, so it never reads as met alone.
+def result_text(report):
+    result = "met" if report["result"] == "every check met" else "not met"
+    if "trial" in report:
+        result = f"trial with {report['trial']} blocks, {result} at the top"
+    return result
+
+
 def main():
     parser = argparse.ArgumentParser(description=__doc__)
     parser.add_argument("work", type=Path, help="WORK_HOME of the layouts (build/pnr)")
@@ -120,7 +130,7 @@ def main():
                      f"{core:.0f}", f"{100 * utilization:.1f}", report["WC_setup"],
                      report["WC_tns"], report["WC_hold"], report["BC_hold"], report["unrouted"], report["drc"],
                      f"{peak / 1024 / 1024:.1f}", report["time"],
-                     "met" if report["result"] == "every check met" else "not met"))
+                     result_text(report)))
 
     widths = [max(len(str(row[column])) for row in rows + [header]) for column in range(len(header))]
     for row in [header] + rows:
