@@ -196,7 +196,10 @@ synth-units: $(FILELIST) flow-home
 # unit only after a global placement without them, so a floorplan block is taken from that step
 # (3_2_place_iop), which has its macros, power grid and pins but no placed cells. Trial blocks
 # have no GDS, so the top then stops after routing and its final report, before the GDS merge.
-# They get their own folder so that they never mix with routed blocks.
+# They get their own folder so that they never mix with routed blocks. The setup repair of the
+# floorplan step is skipped for them (the flow removes the synthesis buffers instead), because it
+# ran for more than ten minutes on the port paths of ol_hist that fail their budgets, and a trial
+# block is not expected to meet timing.
 PNR_BLOCK_STAGE ?=
 PNR_BLOCK_STEM = $(PNR_BLOCK_STEM_$(PNR_BLOCK_STAGE))
 PNR_BLOCK_STEM_floorplan = 3_2_place_iop
@@ -222,7 +225,7 @@ pnr-unit-%: $(FILELIST) flow-home pnr-stage
 	if [ -n "$(PNR_BLOCK_STAGE)" ]; then \
 	  echo "pnr: $$unit from syn/$$unit/config.mk to its $(PNR_BLOCK_STAGE) ($(PNR_BLOCK_STEM)), revision $$(git describe --always --dirty), log in $$log"; \
 	  git describe --always --dirty > $(PNR_DIR)/$$unit.revision; \
-	  $(PNR_FLOW) DESIGN_CONFIG=$(CURDIR)/syn/$$unit/config.mk $(PNR_BLOCK_STEM) > $$log 2>&1 && \
+	  $(PNR_FLOW) DESIGN_CONFIG=$(CURDIR)/syn/$$unit/config.mk REMOVE_ABC_BUFFERS=1 $(PNR_BLOCK_STEM) > $$log 2>&1 && \
 	  echo "pnr: abstract of $$unit from $(PNR_BLOCK_STEM)" && \
 	  $(PNR_FLOW) DESIGN_CONFIG=$(CURDIR)/syn/$$unit/config.mk do-generate_abstract \
 	    ABSTRACT_SOURCE=$(PNR_BLOCK_STEM) >> $$log 2>&1 || \
