@@ -33,6 +33,12 @@ ifeq ($(DESIGN_NAME),ol_bpu)
     export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(MACRO_LIBS) $(addsuffix _BC.lib,$(BLOCK_RESULTS))
     export GDS_ALLOW_EMPTY = fake.*
 
+    # Pack the blocks
+    # The utilization counts the area of every block, and the top holds little logic besides
+    # them, so the 25% of a flat macro design would spread the blocks over four times their
+    # area and lengthen every path between them.
+    export CORE_UTILIZATION = 55
+
     # Route over the blocks on M6 and M7
     # Each block routes on M2 to M5 and takes its power from the M6 stripes of the top, so
     # the top places its macro halo and power grid from the platform's block strategy.
