@@ -252,7 +252,7 @@ pnr-unit-%: $(FILELIST) flow-home pnr-stage
 # A trial top stops before the GDS merge, which needs the GDS of every block, so it runs through
 # routing and the final report (extraction) only. Every block must come from the same stage.
 PNR_TOP_GOALS = $(if $(PNR_BLOCK_STAGE),route $(abspath $(PNR_DIR))/logs/asap7/ol_bpu/base/6_report.log \
-  $(call PNR_RESULTS,ol_bpu)/6_final.sdc)
+  $(abspath $(call PNR_RESULTS,ol_bpu))/6_final.sdc)
 
 pnr-top: $(FILELIST) flow-home pnr-stage
 	@mkdir -p $(PNR_DIR); log=$(PNR_DIR)/ol_bpu.log; report=$(PNR_DIR)/ol_bpu.txt; \
