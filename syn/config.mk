@@ -28,6 +28,12 @@ export IO_PLACER_V = M5 M7
 ifeq ($(DESIGN_NAME),ol_bpu)
   ifneq ($(HARDENED_UNITS),)
     BLOCKS = $(HARDENED_UNITS)
+
+    # Leave out the RTL of every block
+    # Slang cannot black-box a module with type parameters, which every unit that takes a request
+    # or response struct has. Without its source, an instance binds to the block's Liberty cell,
+    # and the parameters that ol_bpu passes to it are ignored with a warning.
+    export VERILOG_FILES := $(filter-out $(foreach unit,$(BLOCKS),%/$(unit).sv),$(VERILOG_FILES))
     BLOCK_RESULTS = $(foreach unit,$(BLOCKS),$(WORK_HOME)/results/$(PLATFORM)/$(DESIGN_NICKNAME)_$(unit)/$(FLOW_VARIANT)/$(unit))
     export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(MACRO_LIBS) $(addsuffix _WC.lib,$(BLOCK_RESULTS))
     export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(MACRO_LIBS) $(addsuffix _BC.lib,$(BLOCK_RESULTS))
