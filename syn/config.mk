@@ -49,5 +49,6 @@ ifeq ($(DESIGN_NAME),ol_bpu)
     # Each block routes on M2 to M5 and takes its power from the M6 stripes of the top, so
     # the top places its macro halo and power grid from the platform's block strategy.
     export MACRO_PLACE_HALO = 4 4
+    export MACRO_PLACEMENT_TCL = $(SYN_DIR)/top_macro_placement.tcl
   endif
 endif
