@@ -50,5 +50,11 @@ ifeq ($(DESIGN_NAME),ol_bpu)
     # the top places its macro halo and power grid from the platform's block strategy.
     export MACRO_PLACE_HALO = 4 4
     export MACRO_PLACEMENT_TCL = $(SYN_DIR)/top_macro_placement.tcl
+
+    # Place without timing
+    # The timing-driven global placement of the top stopped on an internal logger error of
+    # OpenROAD while it rebuffered an output of ol_pred, after it had inserted 54,878 buffers on
+    # the long nets between the blocks.
+    export GPL_TIMING_DRIVEN = 0
   endif
 endif
