@@ -392,14 +392,124 @@ output. Most of its run time (about 100 minutes on the shared machine) is the Ve
 the flattened netlist. The reset check of the whole design was stopped while Icarus was
 compiling the 470,000-cell netlist, at 5 GB of memory, and has not run.
 
+Top trial
+---------
+
+You can lay out the top before its units are routed, with blocks taken from an early stage of
+each unit's own flow. Set ``PNR_BLOCK_STAGE`` to ``floorplan`` or ``place`` on
+``make pnr-unit-<unit>``, ``make pnr-top`` and ``make pnr``. Each unit then runs only to that
+stage, and its abstract (LEF and WC and BC timing models) is written from there with the flow's
+``ABSTRACT_SOURCE``. The results go to ``build/pnr-trial`` instead of ``build/pnr``, and
+``make pnr-top`` refuses a block that was made at another stage, so trial and routed blocks never
+mix.
+
+============= ================== ==================================================================
+Stage         Abstract from      Contents of the block
+============= ================== ==================================================================
+``floorplan`` ``3_2_place_iop``  Macros, power grid and pins. The flow places the pins only after
+                                 a first global placement, so the block is taken just after that
+``place``     ``3_place``        Placed and resized cells, no clock tree
+============= ================== ==================================================================
+
+The timing model of a trial block is written with ideal clocks and placement parasitics. The
+block is not timed alone, so ``make pnr-unit-<unit>`` writes no report for it. The setup repair
+of the floorplan step is skipped for trial blocks, because it ran for more than ten minutes on
+``ol_hist``, whose port paths fail their budgets. The flow removes the synthesis buffers instead.
+
+A trial top stops after routing and the flow's final report, which extracts the parasitics,
+because the GDS merge needs the GDS of every block. It is timed there by ``syn/timing.tcl`` as a
+routed top would be, and its report ends with a line that names the stage of its blocks.
+``make pnr-table PNR_DIR=build/pnr-trial PNR_TABLE=ol_bpu`` reads it, and the Result column of a
+trial row says that the blocks were trial blocks. A missing report or section, or a line that the
+script cannot read, still fails the table.
+
+The top with blocks differs from a flat run in three settings of ``syn/config.mk``, all of which
+the first trial needed:
+
+- The RTL file of every block is left out of the top's synthesis, and each instance binds to the
+  block's Liberty cell. Slang refuses to black-box a module with type parameters, which every
+  unit with a request or response struct has. The parameters that ``ol_bpu`` passes to a block
+  are then ignored with a warning.
+- The core is sized at 55% utilization. The utilization counts the area of every block, and the
+  25% of a flat run with macros would spread the blocks over four times their own area.
+- ``syn/top_macro_placement.tcl`` places the blocks in rows, largest first, and shares the free
+  width and height evenly as channels between them. The macro placer stopped after about eight minutes
+  at 55% utilization because it found no balanced partitioning of the 13 blocks.
+
+The first trial ran every unit of ``PNR_UNITS`` to its floorplan block with ``JOBS=2``, on the
+RTL of ``7372a46`` (the revisions up to ``d80e2e3`` changed only the flow files). No unit step
+took more than 0.83 GB. The units ran two to four at a time on the shared machine, and took
+between 143 s (``ol_ittage``) and 41 minutes (``ol_sc_loop``, most of it in ABC), much of it in
+the writing of the two timing models. The blocks range from 75.2 um (``ol_ctl``) to 244.1 um
+(``ol_btb``) square.
+
+``make pnr-top PNR_BLOCK_STAGE=floorplan JOBS=2`` then ran four times, each run going on from
+the results of the one before. The first stopped in the macro placer and the second in
+timing-driven global placement, which led to the block placement script and
+``GPL_TIMING_DRIVEN = 0``. The third, on ``5b81c8d``, stopped in clock tree synthesis, when the
+setup repair that follows it failed with an internal error of OpenROAD (``RSZ-2008``, no wire
+step while it rebuffered a long net). The fourth, on the same revision with
+``SKIP_CTS_REPAIR_TIMING=1 SKIP_INCREMENTAL_REPAIR=1``, built the clock tree in 78 s and was
+still in the first of up to 30 extra iterations of global routing, which remove overflow, when
+it was stopped after 20 minutes to keep to the time given to the trial. The figures below come
+from the flow's metrics and logs of these runs, as ``make pnr-table`` has no report to read
+before the final report of a routed top.
+
+======================================== ====================================================
+Figure                                   Value
+======================================== ====================================================
+Standard cells in the floorplan           10,530 and 13 blocks (7,294 cells after synthesis,
+                                         3,238 tie cells added in the floorplan)
+Core area                                435,584 um2, of which the blocks take 238,179 um2
+Utilization                              55.1%
+Buffers added in placement               4,489 on the block and top ports, and 12,030 on
+                                         2,553 long nets by the repair after placement
+WC setup after placement                 -187,999 ps worst, -125,585,000 ps total
+WC hold after placement                  14.4 ps
+Clock tree                               Path depth 13 to 14, 589 um average wire to a sink
+Peak memory                              2.7 GB, in global placement, up to clock tree synthesis
+======================================== ====================================================
+
+The setup figures are not a timing result of the top. A block taken from its floorplan has not
+been buffered, so every port that fans out inside the block is one unbuffered net in its timing
+model. The ``clear_i`` input of ``ol_btb`` loads its driver with 2,374 fF and its ``rst_ni`` with
+3,875 fF, and ``ol_ctl``'s ``clk_i`` with 1,036 fF. The repair after placement cannot buffer
+inside a block, so the worst paths end at such pins. After clock tree synthesis in the third run
+the worst endpoint was ``clear_i`` of ``ol_btb`` (-181,225 ps), which ``clear_o`` of ``ol_ctl``
+drives. ``rst_ni`` of the top drives
+3,241 pins, most of them the trace registers of ``ol_bpu``, and is not buffered until placement.
+The whole design, synthesized flat, has 259.5 ps of WC setup slack before placement (see Port
+budgets), so these numbers measure the missing buffers and not the paths between the blocks.
+
+The trial showed that the following parts of the top flow work: synthesis of the top with every
+unit as a Liberty cell, the block placement with channels of at least 15 um, the platform's block
+power grid (M5 and M6 stripes and an M5 and M6 ring in the top, and a grid for every block that
+joins the M6 stripes to its M5 pins) and the pin placement and placement of the top. A separate
+OpenROAD query of the floorplan database found between 442 (``ol_ctl``) and 4,648 (``ol_btb``)
+vias of each supply net inside every block. The power grid step also removed 144 via stacks
+between M2 and M5 next to the blocks, with a warning. It does not show the following:
+
+- Routing across the blocks and pin access at the block edges. Pin access of the 22,611 pins
+  finished, and the first pass of global routing on M2 to M7 left overflow, but its size was not
+  reported before the run was stopped.
+- Timing between the blocks. Blocks taken after placement (``PNR_BLOCK_STAGE=place``), whose
+  inputs and outputs are buffered by the flow, are needed for that.
+- Timing inside the blocks, which are not routed and have no clock tree.
+
 Known limits
 ------------
 
-- The top has not been laid out yet. ``ol_update``, ``ol_ftq`` and ``ol_btb`` are above the size
-  that one block of this flow routes, and the units that are being retimed will be hardened again
-  after that work, so ``make pnr-top`` is untested. Its block power grid, the routing of the top
-  across the blocks on M6 and M7 and the synthesis of the top with the blocks as black boxes are
-  checked only as flow settings.
+- The top has been laid out only with trial blocks from the units' floorplans (see Top trial).
+  Its synthesis with the blocks as Liberty cells, the block placement, its power grid and its
+  placement ran, but routing across the blocks on M6 and M7, pin access at the block edges and
+  timing between the blocks have not. ``ol_update``, ``ol_ftq`` and ``ol_btb`` are above the
+  size that one block of this flow routes, and the units that are being retimed will be hardened
+  again after that work, so ``make pnr-top`` has not run with routed blocks.
+- The setup repair of OpenROAD stops with an internal error on the top with floorplan blocks, in
+  timing-driven global placement (a logger error) and after clock tree synthesis
+  (``RSZ-2008``). Both happened while it rebuffered long nets between the blocks, whose driving
+  pins have no buffer in a floorplan block. The top is placed without timing, and the trial top
+  passed clock tree synthesis with ``SKIP_CTS_REPAIR_TIMING=1`` and ``SKIP_INCREMENTAL_REPAIR=1``.
 - Less than half of the unit port bits are timed in the whole design (table above). The others
   take the strictest budget of their port, the default or a cap, so a path between two units can
   still fail when the top is timed with the block models.
