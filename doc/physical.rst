@@ -451,14 +451,14 @@ setup repair that follows it failed with an internal error of OpenROAD (``RSZ-20
 step while it rebuffered a long net). The fourth, on the same revision with
 ``SKIP_CTS_REPAIR_TIMING=1 SKIP_INCREMENTAL_REPAIR=1``, built the clock tree in 78 s and was
 still in the first of up to 30 extra iterations of global routing, which remove overflow, when
-it was stopped after 20 minutes to keep to the time given to the trial. The figures below come
-from the flow's metrics and logs of these runs, as ``make pnr-table`` has no report to read
-before the final report of a routed top.
+it was stopped after 14 minutes, 12 of them in global routing, to keep to the time given to the
+trial. The figures below come from the flow's metrics and logs of these runs, as
+``make pnr-table`` has no report to read before the final report of a routed top.
 
 ======================================== ====================================================
 Figure                                   Value
 ======================================== ====================================================
-Standard cells in the floorplan           10,530 and 13 blocks (7,294 cells after synthesis,
+Standard cells in the floorplan          10,530 and 13 blocks (7,294 cells after synthesis,
                                          3,238 tie cells added in the floorplan)
 Core area                                435,584 um2, of which the blocks take 238,179 um2
 Utilization                              55.1%
@@ -467,7 +467,9 @@ Buffers added in placement               4,489 on the block and top ports, and 1
 WC setup after placement                 -187,999 ps worst, -125,585,000 ps total
 WC hold after placement                  14.4 ps
 Clock tree                               Path depth 13 to 14, 589 um average wire to a sink
-Peak memory                              2.7 GB, in global placement, up to clock tree synthesis
+Peak memory                              2.7 GB of the steps up to clock tree synthesis (global
+                                         placement), and 4.1 GB resident in global routing
+                                         when it was stopped
 ======================================== ====================================================
 
 The setup figures are not a timing result of the top. A block taken from its floorplan has not
