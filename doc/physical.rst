@@ -17,10 +17,10 @@ utilization and includes the shared settings of ``syn/unit.mk``, and its own con
 configuration ``syn/config.mk``, builds each block and its abstract (LEF and a timing model for each
 corner), places the blocks in the top as macros and merges their GDS at the end.
 
-The cell counts below come from ``make synth-units``. ``ol_update``, ``ol_ftq``, ``ol_btb``,
-``ol_sc_loop``, ``ol_ras``, ``ol_pred`` and ``ol_ctl`` were measured on this revision's own
-changes, the others on an earlier revision. Every unit is below the 50,000 cells that one block of
-this flow can be expected to route in the memory of one machine.
+The cell counts below come from ``make synth-units`` on ``7372a46``, whose unit RTL is that of
+``88156d6``, run as the netlists of the gate-level check. Every unit but ``ol_lpbuf`` (60,786
+cells) is below the 50,000 cells that one block of this flow can be expected to route in the
+memory of one machine.
 
 ================== ======== ====== ========= ====================================================
 Unit               Cells    Macros Layout    Reason
@@ -28,18 +28,18 @@ Unit               Cells    Macros Layout    Reason
 ``ol_backend_reg`` 801      0      Flat      One register stage on the back-end ports that fans
                                              out to four units. As a block it would add a
                                              boundary on both sides of that stage
-``ol_ittage``      2,558    3      Block     Macros stay inside their unit
-``ol_tage``        7,683    14     Block     Macros stay inside their unit
+``ol_ittage``      2,566    3      Block     Macros stay inside their unit
+``ol_tage``        7,852    14     Block     Macros stay inside their unit
 ``ol_ctl``         13,305   0      Block
 ``ol_pred``        26,766   0      Block
-``ol_hist``        18,076   6      Block     Macros stay inside their unit
-``ol_ubtb``        25,639   0      Block
-``ol_predec``      26,303   0      Block
-``ol_ras``         39,099   0      Block
+``ol_hist``        18,116   6      Block     Macros stay inside their unit
+``ol_ubtb``        27,057   0      Block
+``ol_predec``      28,844   0      Block
+``ol_ras``         38,239   0      Block
 ``ol_sc_loop``     39,579   1      Block     Macro stays inside the unit
-``ol_lpbuf``       40,261   0      Block
+``ol_lpbuf``       60,786   0      Block
 ``ol_btb``         47,906   16     Block     Macros stay inside their unit
-``ol_ftq``         32,962   23     Block     Macros stay inside their unit
+``ol_ftq``         33,121   23     Block     Macros stay inside their unit
 ``ol_update``      48,426   18     Block     Macros stay inside their unit
 ================== ======== ====== ========= ====================================================
 

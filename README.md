@@ -130,7 +130,7 @@ and `doc/results.rst` gives the figures of every program and run.
 | Way prediction in the BTB, read as fewer BTB reads per block | straight 3.963 to 0.008, dense 1.353 to 0.011, no way miss | `make perf` | met |
 | One core clock near 400 MHz, with the full-size design synthesized and timed | 381,488 cells and 80 macros on `f473bb0`. WC setup 294.6 ps with no failing endpoint, BC hold -1.9 ps on 380 endpoints before clock tree synthesis | `make synth` | setup met, hold not met |
 | About 40 KiB of predictor state | 42.78 KiB (350,419 bits) of trained tables with their valid, tag, counter, useful, hysteresis, pseudo-LRU and confidence bits, 41.40 KiB without the upper tag bits that tagged tables 1 to 5 store as zero. Speculative and queue state adds 8.43 KiB | none, counted in Storage of `doc/microarchitecture.rst` and checked on a Yosys elaboration | 7% above the guide figure |
-| `make pnr` on each block, whole or, past 40,000 cells, at reduced sizes or unit by unit: every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners, with minimum and maximum delays on all ports | Unit by unit. `ol_ittage` meets every check, `ol_tage` and `ol_ctl` route cleanly and miss timing, four units did not finish, six were not laid out, and the top was not laid out | `make pnr-unit-<unit>`, `make pnr-table` | not met |
+| `make pnr` on each block, whole or, past 40,000 cells, at reduced sizes or unit by unit: every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners, with minimum and maximum delays on all ports | Unit by unit. `ol_ittage` meets every check. `ol_tage`, `ol_ctl` and `ol_predec` route with no unrouted net and no DRC violation and miss setup (best -513.1 ps on `ol_predec`). Every unit but `ol_ittage` fails its port budgets before placement (`make pnr-synth-<unit>`). The top ran only as a trial with floorplan blocks, up to global routing | `make pnr-unit-<unit>`, `make pnr-top`, `make pnr-table` | not met |
 | The synthesized netlist passes one top-level test and leaves reset from X in Icarus with every control output known | Unit by unit: every control output of 13 units known from reset in Icarus, and 8 unit testbenches give the same output on netlist and RTL with two seeds. `ol_pred` fails the reset check on unsorted payload outputs. The whole-design netlist did not finish compiling in 6 GB, and no netlist has run a top-level test | `make gate` | not met |
 | Lint with Verilator `-Wall` and slang, every waiver with a reason | Pass | `make lint` | met |
 | Self-checking unit and top-level tests, directed and random on fixed seeds | Pass. 68 random runs and 66 of 71 directed runs match the model and reach their minimums, and five directed runs fail as known issues | `make test` | met |
@@ -197,9 +197,26 @@ Each line gives the issue and its reason, and the section named holds the detail
 - `make synth-units` fails port-to-port paths at WC in `ol_ftq` (-464.5 ps) and `ol_btb`
   (-220.6 ps), because a unit run puts the 750 ps port delays on both ends of a path. No endpoint
   on them fails in `make synth`. See Units in `doc/results.rst`.
-- `make pnr` does not pass, and the top has not been laid out. Every miss so far is on a path from
-  an input port, because `make budgets` times only about 40% of the unit port bits on the
-  whole-design netlist, where synthesis merges logic across units. See Results and Known limits in
+- `make pnr` does not pass, after attempts over three sessions. Only `ol_ittage` meets every check
+  (on `ea7f9fe`). `ol_predec` (on `7372a46`) routes with no unrouted net, no DRC violation and
+  positive hold, and misses WC setup by 513.1 ps on its paths from `flush_i`. `ol_tage` and `ol_ctl`
+  route cleanly and miss setup on port-to-port paths. `ol_pred`, `ol_hist`, `ol_ubtb`, `ol_ras` and
+  `ol_lpbuf` were stopped unfinished (memory or time), and `ol_btb`, `ol_ftq`, `ol_sc_loop` and
+  `ol_update` were never laid out. The cause is the budgets: timed before placement with
+  `make pnr-synth-<unit>`, every unit but `ol_ittage` fails them, from -70.7 ps (`ol_tage`) to
+  -1,127.1 ps (`ol_update`), on paths from its ports, because the budgets are measured on the
+  whole-design netlist, where late flush and valid inputs arrive 2,240 to 2,455 ps into the period,
+  while each unit's own synthesis puts up to 1.24 ns of logic behind them. Registered unit
+  boundaries or budgets measured on unit netlists are needed. See Results and Known limits in
+  `doc/physical.rst`.
+- The top has been laid out only as a trial, with blocks made from each unit's floorplan
+  (`make pnr-top PNR_BLOCK_STAGE=floorplan`), and only up to global routing, which was stopped
+  unfinished: 10,530 standard cells and 13 blocks in a 435,584 um2 core at 55.1%. Its timing says
+  nothing about paths between blocks, because floorplan blocks have unbuffered ports. OpenROAD's
+  setup repair crashes on this top (an internal logger error in timing-driven placement and
+  RSZ-2008 after clock tree synthesis), so it is placed without timing and with
+  `SKIP_CTS_REPAIR_TIMING=1 SKIP_INCREMENTAL_REPAIR=1`, and the macro placer cannot place the 13
+  blocks, so `syn/top_macro_placement.tcl` places them in rows. See Top trial in
   `doc/physical.rst`.
 - No netlist has run a top-level test, and the whole design has no reset check, because Icarus's
   code generator stalled on the flattened netlist of `make synth` within 6 GB. `make gate` checks
