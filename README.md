@@ -279,6 +279,8 @@ Each line gives the issue and its reason, and the section named holds the detail
 | `make synth-paths` | Worst setup paths from the registers and macros that `PATHS_FROM` names (Tcl regular expressions), on the netlist of `make synth` |
 | `make budgets` | Port budgets of each unit from the whole-design netlist of `make synth` |
 | `make pnr` | Stock OpenROAD flow. The design is past 40,000 cells, so each unit is hardened alone from its own configuration and budgets, and then the top is laid out with the units as blocks (hours, outside CI) |
+| `make pnr-synth-<unit>` | Timing of a unit's flow netlist against its port budgets, before placement |
+| `make pnr-top PNR_BLOCK_STAGE=floorplan` | Trial layout of the top with blocks made from each unit's floorplan or placement, in `build/pnr-trial`, stopped after routing |
 | `make gate` | Reset check from unknown state in Icarus and unit test against the RTL in Verilator, for each synthesized unit (outside CI); `make gate-<unit>` for one unit |
 | `make programs` | Builds the test programs and records their committed paths |
 
