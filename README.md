@@ -197,7 +197,7 @@ Each line gives the issue and its reason, and the section named holds the detail
 - `make synth-units` fails port-to-port paths at WC in `ol_ftq` (-464.5 ps) and `ol_btb`
   (-220.6 ps), because a unit run puts the 750 ps port delays on both ends of a path. No endpoint
   on them fails in `make synth`. See Units in `doc/results.rst`.
-- `make pnr` does not pass, after attempts over three sessions. Only `ol_ittage` meets every check
+- `make pnr` does not pass. Only `ol_ittage` meets every check
   (on `ea7f9fe`). `ol_predec` (on `7372a46`) routes with no unrouted net, no DRC violation and
   positive hold, and misses WC setup by 513.1 ps on its paths from `flush_i`. `ol_tage` and `ol_ctl`
   route cleanly and miss setup on port-to-port paths. `ol_pred`, `ol_hist`, `ol_ubtb`, `ol_ras` and
