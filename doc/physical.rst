@@ -405,7 +405,7 @@ untimed output ``lookup_stale_o`` still fails by 169.4 ps before placement, for 
 the outputs of ``ol_tage``.
 
 ``ol_ras`` and ``ol_lpbuf`` were started on ``07c15f0`` with the budgets of ``88156d6`` and had not
-finished at the end of the session. ``ol_ras`` was in the first pass of detailed routing after
+finished when they were stopped. ``ol_ras`` was in the first pass of detailed routing after
 69 minutes. After global routing it had no overflow at 30.3% average use, no hold violation and
 -53.6 ps of WC setup slack at 38 endpoints, all of them paths from registers to the untimed output
 ``restore_pc_o``. Its clock tree reaches about 300 ps at WC, 100 ps more than the insertion delay
