@@ -39,6 +39,11 @@ commit.
 
 ## Release 1.0
 
+Release 1.0 has every feature of the requirements, and no data corruption or hang is known. It
+does not meet two release checks of the requirements: `make pnr` does not pass, and no synthesized
+netlist of the whole design has run a top-level test or the reset check. Both stand in the known
+issues with the other missed targets.
+
 Each feature below names the tests or runs that show it. Every top-level run also compares each
 prediction, flush and training write with the reference model, bit for bit, and the delivered
 stream with the recorded path.
