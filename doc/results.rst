@@ -210,7 +210,7 @@ the copy nearest the recorded line (m001 and m003, m009 and m014, m022 and m025,
 Coverage
 ^^^^^^^^
 
-``make coverage`` gives 97.7% of lines (3,450 of 3,530) and 98.3% of branches (1,235 of 1,256),
+``make coverage`` gives 97.7% of lines (3,450 of 3,530) and 98.2% of branches (1,234 of 1,256),
 against the goal of 90%, with the reason of every exclusion in ``dv/coverage/exclusions``. 38 of
 the 40 cover points are hit. ``StraddlingBranch_C`` is excluded because a 32-bit slot at position
 15 is never stored, and ``UbtbS3Inval_C`` (a micro-BTB entry invalidated at S3 on a BTB miss) is

@@ -1143,10 +1143,11 @@ behind an exclusion does not pass. You find the report in ``build/coverage/repor
 uncovered lines and branch arms in ``build/coverage/uncovered.txt`` and annotated sources in
 ``build/coverage/annotated``.
 
-The last run (``make coverage`` in ``.ci/run`` on ``bf1255f``, 8 jobs, 1,292 s) passed with
-97.7% of lines (3,450 of 3,530) and 98.3% of branches (1,235 of 1,256). Every group passed
+The last run (``make coverage`` on a clean clone of ``ce097f0``, 8 jobs, 607 s) passed with
+97.7% of lines (3,450 of 3,530) and 98.2% of branches (1,234 of 1,256). The table by unit below
+is from the run on ``bf1255f``, which gave 98.3% of branches (1,235 of 1,256). Every group passed
 instrumented and gave its data, both SymbiYosys tasks passed, and 38 of the 40 cover points were
-hit with the other two excluded. The figures by unit below come from that run.
+hit with the other two excluded.
 
 ================ ======================= =======================
 Unit             Lines                   Branches
@@ -1541,7 +1542,25 @@ Package install     done       4 s
 Total                          2,610 s
 =================== ========== ===========
 
-The last ``.ci/run``, on a clean clone of ``bf1255f`` with an empty ``HOME``, passed in 58.5
+CI took 1,939 s (32.3 minutes) on ``7372a46``. The last local ``.ci/run``, on a clean clone of
+``ce097f0`` with an empty ``HOME``, ran while unit layouts loaded the machine and gave the times
+below. Its coverage stage failed because a dry run (``make -n coverage``) in the same clone,
+which still runs the recipe since it calls make, deleted the coverage data folder while the
+harness group ran. ``make coverage`` alone was then run again in that clone and passed.
+
+=================== ========== ===========
+Stage               Result     Time
+=================== ========== ===========
+``make lint``       Pass       54 s
+``make test``       Pass       751 s
+``make elab``       Pass       14 s
+``make formal``     Pass       120 s
+``make mutants``    Pass       1,257 s
+``make coverage``   Pass       607 s (run again alone)
+Total                          2,803 s
+=================== ========== ===========
+
+An earlier ``.ci/run``, on a clean clone of ``bf1255f`` with an empty ``HOME``, passed in 58.5
 minutes, against the half-hour aim, on a machine that other builds loaded for its first half.
 
 =================== ========== ===========

@@ -141,11 +141,11 @@ and `doc/results.rst` gives the figures of every program and run.
 | Self-checking unit and top-level tests, directed and random on fixed seeds | Pass. 68 random runs and 66 of 71 directed runs match the model and reach their minimums, and five directed runs fail as known issues | `make test` | met |
 | Yosys finds no unintended latch, combinational loop, undriven or multiply driven net | Pass | `make elab` | met |
 | The delivered stream equals the recorded path, histories, loop counts and the return stack equal the model after every redirect, and every FTQ entry is updated once or discarded | Checked in every top-level run. The FTQ rule is proved complete at 4 entries | `make test`, `make formal` | met |
-| 90% of lines and branches covered, every exclusion with a reason | 97.7% of lines and 98.3% of branches | `make coverage` | met |
+| 90% of lines and branches covered, every exclusion with a reason | 97.7% of lines and 98.2% of branches | `make coverage` | met |
 | The test plan's cover points | 38 of 40 hit, 2 excluded with reasons | `make coverage` | met |
 | SymbiYosys proofs at small sizes, a bounded proof stating its depth, each property also run as concurrent SVA | 26 tasks pass: 10 complete by induction, 13 bounded and 3 cover tasks | `make formal` | met |
 | 30 one-line RTL faults, half in control logic, each survivor killed by a new test or proved equivalent, at most two waived | 59 rows, 52 of them in control logic: 50 killed and 9 proved equivalent by proofs that every run repeats, none waived or open | `make mutants` | met |
-| CI aims at ten minutes for lint, test and elab, and half an hour with formal, mutants and coverage | 58.5 minutes on `bf1255f`, of which `make test` took 1,076 s | `.ci/run` | not met |
+| CI aims at ten minutes for lint, test and elab, and half an hour with formal, mutants and coverage | 32.3 minutes (1,939 s) in CI on `7372a46`. Local `.ci/run` of `ce097f0`, which repeats the mutant proofs, 46.7 minutes over its passing stages, of which lint, test and elab took 13.7 minutes and `make mutants` 1,257 s | `.ci/run` | not met |
 
 ## Known issues
 
@@ -257,9 +257,12 @@ Each line gives the issue and its reason, and the section named holds the detail
   the copy nearest the recorded line, and m062's proof rests on `S3SlotFree_A`, which is proved
   only under order rules that the top-level tests assert. See Planted test bugs in
   `doc/verification.rst`.
-- `.ci/run` on a clean clone of `bf1255f` took 58.5 minutes against the 30-minute aim, because its
-  stages run one after another, `make coverage` runs every test again instrumented, and the case
-  runner lost job slots in that run. See Continuous integration in `doc/verification.rst`.
+- CI misses its time aims. It took 32.3 minutes in CI on `7372a46`, and a local `.ci/run` of
+  `ce097f0` took 46.7 minutes over its stages on a machine loaded by layouts, because the stages
+  run one after another, `make coverage` runs every test again instrumented, `make mutants` now
+  repeats nine equivalence proofs (up to 19 minutes each on a loaded machine), and two aging cases
+  take about 400 s each. Lint, test and elab took 13.7 minutes against the ten-minute aim. See
+  Continuous integration in `doc/verification.rst`.
 - `ol_bpu` has 988 lines without comments and blank lines, past the split at about 600 lines of
   logic, and is not split, because nearly all of them are declarations and one port connection per
   line.
