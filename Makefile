@@ -210,8 +210,9 @@ PNR_BLOCK_STEM_place = 3_place
 PNR_DIR := $(BUILD_DIR)/$(if $(PNR_BLOCK_STAGE),pnr-trial,pnr)
 PNR_UNITS ?= ol_ctl ol_pred ol_ubtb ol_btb ol_tage ol_sc_loop ol_ittage ol_ras ol_hist ol_ftq \
   ol_predec ol_lpbuf ol_update
-PNR_FLOW = TERM=$(FLOW_TERM) TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
-  RTL_FILELIST=$(abspath $(FILELIST)) NUM_CORES=$(JOBS) WORK_HOME=$(abspath $(PNR_DIR))
+unit_flow = TERM=$(FLOW_TERM) TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+  RTL_FILELIST=$(abspath $(FILELIST)) NUM_CORES=$(JOBS) WORK_HOME=$(abspath $(1))
+PNR_FLOW = $(call unit_flow,$(PNR_DIR))
 PNR_RESULTS = $(PNR_DIR)/results/asap7/$(1)/base
 
 .PHONY: pnr pnr-top pnr-table pnr-stage
@@ -254,8 +255,7 @@ pnr-unit-%: $(FILELIST) flow-home pnr-stage
 # Time a unit's synthesized netlist against its budgets, before placement
 # It has its own WORK_HOME, so that it can run beside a layout of the same unit.
 PNR_SYNTH_DIR := $(BUILD_DIR)/pnr_synth
-PNR_SYNTH_FLOW = TERM=$(FLOW_TERM) TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
-  RTL_FILELIST=$(abspath $(FILELIST)) NUM_CORES=$(JOBS) WORK_HOME=$(abspath $(PNR_SYNTH_DIR))
+PNR_SYNTH_FLOW = $(call unit_flow,$(PNR_SYNTH_DIR))
 
 pnr-synth-%: $(FILELIST) flow-home
 	@mkdir -p $(PNR_SYNTH_DIR); unit=$*; log=$(PNR_SYNTH_DIR)/$$unit.log; report=$(PNR_SYNTH_DIR)/$$unit.txt; \
