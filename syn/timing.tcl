@@ -101,23 +101,23 @@ proc bus_of {pin} {
 
 # List failing paths grouped by startpoint and endpoint bus, worst group first
 proc print_path_groups {out title paths limit} {
-  set groups {}
+  set counts {}
+  set worst {}
   foreach path $paths {
     lassign $path slack from to
     set key "[bus_of $from] -> [bus_of $to]"
-    if {![dict exists $groups $key]} {
-      dict set groups $key [list 0 $slack]
+    dict incr counts $key
+    if {![dict exists $worst $key]} {
+      dict set worst $key $slack
     }
-    dict set groups $key [list [expr {[lindex [dict get $groups $key] 0] + 1}] \
-      [lindex [dict get $groups $key] 1]]
   }
-  set keys [dict keys $groups]
+  set keys [dict keys $counts]
   puts $out ""
   puts $out [format "  %s, %d groups, the worst %d listed" $title [llength $keys] \
     [expr {min($limit, [llength $keys])}]]
   foreach key [lrange $keys 0 [expr {$limit - 1}]] {
-    lassign [dict get $groups $key] count worst
-    puts $out [format "  %6d endpoints, worst %8.1f ps, %s" $count $worst $key]
+    puts $out [format "  %6d endpoints, worst %8.1f ps, %s" [dict get $counts $key] \
+      [dict get $worst $key] $key]
   }
 }
 
