@@ -11,7 +11,7 @@ Units
 =================== ========================================================================
 Unit                Contents
 =================== ========================================================================
-``ol_bpu``          Top level, connects the units by name, clock gates
+``ol_bpu``          Top level, connects the units by name
 ``ol_pred``         Prediction stages S1 and S3, next-block selection, stalls, overrides
 ``ol_pred_s2``      Stage S2 inside ``ol_pred``: S2 description, way-miss hold, S2 reads
 ``ol_pred_s4``      Stage S4 inside ``ol_pred``: corrector reversal, indirect target, override
@@ -1188,8 +1188,11 @@ instructions that decode takes from replayed blocks.
 Clock gating
 ------------
 
-``ol_ctl`` drives one clock enable per structure through ``ol_clock_gate``. A structure's clock
-runs in a cycle only when the structure is read, written, swept, cleared or has state to update
+``ol_ctl`` drives one clock enable per structure, and each unit that holds a gated structure
+places its own ``ol_clock_gate`` on the free clock ``clk_i`` with that enable (``clk_en_i``, or
+``loop_clk_en_i`` and ``sc_clk_en_i`` in ``ol_sc_loop`` and ``store_clk_en_i`` in the loop
+buffer). Every register and macro of a unit therefore hangs from the one clock pin of the unit. A
+structure's clock runs in a cycle only when the structure is read, written, swept, cleared or has state to update
 in that cycle. A disabled structure, a structure not read because of a filter or the loop buffer,
 and the loop buffer storage outside a capture are therefore not clocked. Gating never changes
 what a structure holds or returns.

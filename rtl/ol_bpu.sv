@@ -329,80 +329,6 @@ module ol_bpu
     access.lpbuf = lpbuf_cap_valid;
   end
 
-  // Gated clocks
-  logic clk_ubtb;
-  logic clk_btb;
-  logic clk_tage;
-  logic clk_sc;
-  logic clk_loop;
-  logic clk_ittage;
-  logic clk_ras;
-  logic clk_lpbuf;
-
-  // Run the micro-BTB on lookups, S3 writes, invalidations and clears
-  ol_clock_gate u_cg_ubtb (
-      .clk_i    (clk_i),
-      .en_i     (clk_en.ubtb),
-      .test_en_i(1'b0),
-      .clk_o    (clk_ubtb)
-  );
-
-  // Run the BTB on prediction and training accesses, the pseudo-LRU touch after a read, and sweeps
-  ol_clock_gate u_cg_btb (
-      .clk_i    (clk_i),
-      .en_i     (clk_en.btb),
-      .test_en_i(1'b0),
-      .clk_o    (clk_btb)
-  );
-
-  // Run the bimodal and tagged tables on prediction and training accesses, and sweeps
-  ol_clock_gate u_cg_tage (
-      .clk_i    (clk_i),
-      .en_i     (clk_en.tage),
-      .test_en_i(1'b0),
-      .clk_o    (clk_tage)
-  );
-
-  // Run the corrector on reads, training, threshold updates and sweeps
-  ol_clock_gate u_cg_sc (
-      .clk_i    (clk_i),
-      .en_i     (clk_en.sc),
-      .test_en_i(1'b0),
-      .clk_o    (clk_sc)
-  );
-
-  // Run the loop predictor on lookups, records, flushes and retires, even while it is off
-  ol_clock_gate u_cg_loop (
-      .clk_i    (clk_i),
-      .en_i     (clk_en.loop),
-      .test_en_i(1'b0),
-      .clk_o    (clk_loop)
-  );
-
-  // Run the indirect tables on prediction and training accesses, and sweeps
-  ol_clock_gate u_cg_ittage (
-      .clk_i    (clk_i),
-      .en_i     (clk_en.ittage),
-      .test_en_i(1'b0),
-      .clk_o    (clk_ittage)
-  );
-
-  // Run the return stack on records, flushes, retires and reclaims, even while it is off
-  ol_clock_gate u_cg_ras (
-      .clk_i    (clk_i),
-      .en_i     (clk_en.ras),
-      .test_en_i(1'b0),
-      .clk_o    (clk_ras)
-  );
-
-  // Run the loop storage on captured blocks only
-  ol_clock_gate u_cg_lpbuf (
-      .clk_i    (clk_i),
-      .en_i     (clk_en.lpbuf),
-      .test_en_i(1'b0),
-      .clk_o    (clk_lpbuf)
-  );
-
   // Control and registers
   ol_ctl #(
       .Cfg      (Cfg),
@@ -550,7 +476,8 @@ module ol_bpu
   ol_ubtb #(
       .Cfg(Cfg)
   ) u_ubtb (
-      .clk_i           (clk_ubtb),
+      .clk_i           (clk_i),
+      .clk_en_i        (clk_en.ubtb),
       .rst_ni          (rst_ni),
       .enable_i        (enable.ubtb && enable.btb),
       .clear_i         (clear.ubtb || clear.btb || flush.fencei),
@@ -586,7 +513,8 @@ module ol_bpu
   ol_btb #(
       .Cfg(Cfg)
   ) u_btb (
-      .clk_i         (clk_btb),
+      .clk_i         (clk_i),
+      .clk_en_i      (clk_en.btb),
       .rst_ni        (rst_ni),
       .enable_i      (enable.btb),
       .waypred_i     (enable.waypred),
@@ -625,7 +553,8 @@ module ol_bpu
   ol_tage #(
       .Cfg(Cfg)
   ) u_tage (
-      .clk_i             (clk_tage),
+      .clk_i             (clk_i),
+      .clk_en_i          (clk_en.tage),
       .rst_ni            (rst_ni),
       .enable_i          (enable.tage),
       .filter_i          (enable.filter),
@@ -657,8 +586,9 @@ module ol_bpu
   ol_sc_loop #(
       .Cfg(Cfg)
   ) u_sc_loop (
-      .loop_clk_i(clk_loop),
-      .sc_clk_i(clk_sc),
+      .clk_i(clk_i),
+      .loop_clk_en_i(clk_en.loop),
+      .sc_clk_en_i(clk_en.sc),
       .rst_ni(rst_ni),
       .loop_enable_i(enable.loop),
       .sc_enable_i(enable.sc),
@@ -698,7 +628,8 @@ module ol_bpu
   ol_ittage #(
       .Cfg(Cfg)
   ) u_ittage (
-      .clk_i(clk_ittage),
+      .clk_i(clk_i),
+      .clk_en_i(clk_en.ittage),
       .rst_ni(rst_ni),
       .enable_i(enable.ittage),
       .filter_i(enable.filter),
@@ -723,7 +654,8 @@ module ol_bpu
       .Cfg       (Cfg),
       .redirect_t(redirect_t)
   ) u_ras (
-      .clk_i          (clk_ras),
+      .clk_i          (clk_i),
+      .clk_en_i       (clk_en.ras),
       .rst_ni         (rst_ni),
       .enable_i       (enable.ras),
       .clear_i        (clear.ras),
@@ -927,7 +859,7 @@ module ol_bpu
       .decode_t(decode_t)
   ) u_lpbuf (
       .clk_i           (clk_i),
-      .clk_store_i     (clk_lpbuf),
+      .store_clk_en_i  (clk_en.lpbuf),
       .rst_ni          (rst_ni),
       .enable_i        (enable.lpbuf),
       .clear_i         (clear.lpbuf || flush.fencei),

@@ -8,6 +8,7 @@ module ol_btb
     parameter type upd_rsp_t = ol_btb_upd_rsp_t
 ) (
     input logic clk_i,
+    input logic clk_en_i,
     input logic rst_ni,
 
     // Controls
@@ -58,6 +59,16 @@ module ol_btb
     output logic       [3:0] read_count_o,
     output logic             write_o
 );
+
+  // Gate the clock
+  logic clk_gated;
+
+  ol_clock_gate u_clock_gate (
+      .clk_i    (clk_i),
+      .en_i     (clk_en_i),
+      .test_en_i(1'b0),
+      .clk_o    (clk_gated)
+  );
 
   localparam int unsigned Sets = Cfg.btb_sets;
   localparam int unsigned Ways = Cfg.btb_ways;
@@ -340,7 +351,7 @@ module ol_btb
           .Depth(Rows),
           .Width(EntryBits)
       ) u_sram (
-          .clk_i  (clk_i),
+          .clk_i  (clk_gated),
           .req_i  (sram_req[h][w]),
           .we_i   (sram_we[h][w]),
           .addr_i (sram_addr[h]),
@@ -353,7 +364,7 @@ module ol_btb
   // Register the S1 read that S2 compares
   // A filtered read is neither compared nor able to make a second read, so it leaves the stage
   // empty and reserves no half.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge clk_gated or negedge rst_ni) begin
     if (!rst_ni) begin
       s2_valid_q <= 1'b0;
       s2_tag_q <= '0;
@@ -380,7 +391,7 @@ module ol_btb
   // until its next read, and a write leaves it too. Only a training write bypassed into the first
   // read is kept here. A flush of the block in its first S2 cycle ends the way miss, and the read
   // still counts.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge clk_gated or negedge rst_ni) begin
     if (!rst_ni) begin
       s2_again_q <= 1'b0;
       kept_bypass_q <= 1'b0;
@@ -455,7 +466,7 @@ module ol_btb
   ol_btb_region #(
       .Cfg(Cfg)
   ) u_region (
-      .clk_i         (clk_i),
+      .clk_i         (clk_gated),
       .rst_ni        (rst_ni),
       .clear_i       (clear_i),
       .reclaim_i     (reclaim_i),
@@ -585,7 +596,7 @@ module ol_btb
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge clk_gated or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q <= '0;
       plru_q  <= '0;
@@ -638,7 +649,7 @@ module ol_btb
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge clk_gated or negedge rst_ni) begin
     if (!rst_ni) begin
       s2_valid_ways_q <= '0;
       report_valid_q  <= '0;
@@ -660,7 +671,7 @@ module ol_btb
 
   // Report training reads and prediction reads of whole rows, a training read ahead of a
   // prediction read of the other half
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge clk_gated or negedge rst_ni) begin
     if (!rst_ni) begin
       report_q       <= 1'b0;
       report_join_q  <= 1'b0;
@@ -726,21 +737,21 @@ module ol_btb
 `ifndef SYNTHESIS
   // Assertions
   NoGrantOnPredHalf_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_gated) disable iff (!rst_ni)
       rd_claim && upd_req_i.valid && upd_rsp_o.gnt && !upd_same_set |->
       upd_half != rd_set[BtbSetBits-1]);
 
   NoGrantOnSecondHalf_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_gated) disable iff (!rst_ni)
       second_may && upd_req_i.valid && upd_rsp_o.gnt && !upd_second_set |->
       upd_half != s2_set_q[BtbSetBits-1]);
 
   SharedHalfIsBypass_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_gated) disable iff (!rst_ni)
       ((pred_half_en | second_half_en) & train_half_en) != '0 |-> train_bypass);
 
   BypassServesRead_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_gated) disable iff (!rst_ni)
       train_bypass |=> (s2_valid_q || report_join_q) && s2_entry[$past(
       write_way
   )] == $past(
@@ -748,36 +759,36 @@ module ol_btb
   ));
 
   SweepHolds_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_gated) disable iff (!rst_ni)
       sweep_active |-> !rd_fire && !upd_rsp_o.gnt);
 
   ReadDataNextCycle_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_gated) disable iff (!rst_ni)
       train_read |=> upd_rsp_o.rdata_valid && upd_rsp_o.rdata_set == $past(
       upd_req_i.set
   ));
 
   PredReadReported_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_gated) disable iff (!rst_ni)
       rd_claim && rd_complete && !train_read |=>
       upd_rsp_o.rdata_valid && upd_rsp_o.rdata_set == s2_set_q);
 
   SecondReadReported_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_gated) disable iff (!rst_ni)
       way_miss && !train_read |=> upd_rsp_o.rdata_valid && report_join_q &&
       upd_rsp_o.rdata_set == s2_set_q);
 
   ReadDataOnlyAfterRead_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) upd_rsp_o.rdata_valid |-> $past(
+  assert property (@(posedge clk_gated) disable iff (!rst_ni) upd_rsp_o.rdata_valid |-> $past(
       train_read || rd_claim || way_miss
   ));
 
   SweepNoWrite_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_gated) disable iff (!rst_ni)
       sweep_active && sweep_i.ctx_only |-> sram_we == '0);
 
   SweepClearsId_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_gated) disable iff (!rst_ni)
       sweep_check && !clear_i |=> (valid_q[{1'b0, $past(
       sweep_i.row
   )}] & $past(
@@ -789,87 +800,87 @@ module ol_btb
   )) == '0);
 
   CopiesMatchState_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_gated) disable iff (!rst_ni)
       s2_valid_ways_q == valid_q[s2_set_q] && report_valid_q == valid_q[report_set_q]);
 
   TouchWithoutRead_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) touch_valid_i |-> !s2_valid_q);
+  assert property (@(posedge clk_gated) disable iff (!rst_ni) touch_valid_i |-> !s2_valid_q);
 
   OneHitWayUsed_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(s2_way_sel));
+  assert property (@(posedge clk_gated) disable iff (!rst_ni) $onehot0(s2_way_sel));
 
   HitWayIsHit_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) s2_hit |-> s2_way_hit[s2_hit_way]);
+  assert property (@(posedge clk_gated) disable iff (!rst_ni) s2_hit |-> s2_way_hit[s2_hit_way]);
 
   AllocFreeFirst_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_gated) disable iff (!rst_ni)
       train_write && upd_req_i.alloc && free_found |-> !upd_valid_ways[write_way]);
 
   OneWayWritten_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !sweep_whole |-> $onehot0(sram_we));
+  assert property (@(posedge clk_gated) disable iff (!rst_ni) !sweep_whole |-> $onehot0(sram_we));
 
   WriteSetsValid_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) train_write && !clear_i |=> valid_q[$past(
+  assert property (@(posedge clk_gated) disable iff (!rst_ni) train_write && !clear_i |=> valid_q[$past(
       upd_req_i.set
   )][$past(
       write_way
   )]);
 
   SlotOrder_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_gated) disable iff (!rst_ni)
       rsp_o.desc.slot[1].valid |-> rsp_o.desc.slot[0].valid);
 
   PredictedWayIsValid_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rd_launch && waypred_i |-> $onehot(
+  assert property (@(posedge clk_gated) disable iff (!rst_ni) rd_launch && waypred_i |-> $onehot(
       rd_read_ways
   ) && (rd_read_ways & rd_valid_ways) != '0);
 
   HoldStopsS1_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) way_hold_o |-> !rd_valid_i);
+  assert property (@(posedge clk_gated) disable iff (!rst_ni) way_hold_o |-> !rd_valid_i);
 
   SecondReadOfOtherWays_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_gated) disable iff (!rst_ni)
       way_miss |-> (s2_other_ways_q & s2_read_ways_q) == '0 && !rsp_o.hit);
 
   SecondCycleAfterMiss_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) s2_again_q |-> $past(
+  assert property (@(posedge clk_gated) disable iff (!rst_ni) s2_again_q |-> $past(
       way_miss
   ) && !s2_valid_q);
 
   OneReadPerHalf_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (pred_half_en & second_half_en) == '0);
+  assert property (@(posedge clk_gated) disable iff (!rst_ni) (pred_half_en & second_half_en) == '0);
 
   // Filtered reads
   FilteredWayPredicted_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_gated) disable iff (!rst_ni)
       rd_launch && rd_filtered_i && waypred_i |-> rd_read_ways == way_mask_t'(1) << rd_way_i);
 
   FilteredWayValid_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_gated) disable iff (!rst_ni)
       rd_fire && rd_filtered_i |-> rd_valid_ways[rd_way_i]);
 
   FilteredYields_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_gated) disable iff (!rst_ni)
       rd_fire && rd_filtered_i && !second_may |-> upd_rsp_o.gnt);
 
   FilteredSkipped_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_gated) disable iff (!rst_ni)
       rd_fire && rd_filtered_i && (filter_i || train_any) |-> pred_half_en == '0);
 
   FilteredMadeWhenFree_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_gated) disable iff (!rst_ni)
       rd_launch && rd_filtered_i && !filter_i && !train_any |-> pred_half_en != '0);
 
   FilteredNotReported_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_gated) disable iff (!rst_ni)
       rd_fire && rd_filtered_i && !train_read |=> !upd_rsp_o.rdata_valid);
 
   FilteredNoSecondRead_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_gated) disable iff (!rst_ni)
       rd_fire && rd_filtered_i |=> !second_may && !way_miss && !rsp_o.hit);
 
   MissIsEmpty_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_gated) disable iff (!rst_ni)
       !rsp_o.hit |-> rsp_o.desc.len == blk_len_t'(BlockParcels) && rsp_o.desc.slot == '0);
 `endif
 

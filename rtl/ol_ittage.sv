@@ -8,6 +8,7 @@ module ol_ittage
     parameter type itt_rsp_t = ol_itt_upd_rsp_t
 ) (
     input logic clk_i,
+    input logic clk_en_i,
     input logic rst_ni,
 
     // Controls
@@ -34,6 +35,16 @@ module ol_ittage
     output logic       [             1:0] read_count_o,
     output logic       [             1:0] write_count_o
 );
+
+  // Gate the clock
+  logic clk_gated;
+
+  ol_clock_gate u_clock_gate (
+      .clk_i    (clk_i),
+      .en_i     (clk_en_i),
+      .test_en_i(1'b0),
+      .clk_o    (clk_gated)
+  );
 
   localparam int unsigned Tables = Cfg.ittage_tables;
   localparam int unsigned Rows = Cfg.ittage_entries;
@@ -135,7 +146,7 @@ module ol_ittage
         .Depth(Rows),
         .Width(EntryBits)
     ) u_macro (
-        .clk_i  (clk_i),
+        .clk_i  (clk_gated),
         .req_i  (macro_req),
         .we_i   (macro_we),
         .addr_i (macro_row),
@@ -144,7 +155,7 @@ module ol_ittage
     );
 
     // Return the written row to a prediction read merged with a write
-    always_ff @(posedge clk_i or negedge rst_ni) begin
+    always_ff @(posedge clk_gated or negedge rst_ni) begin
       if (!rst_ni) begin
         bypass_valid_q <= 1'b0;
       end else if (macro_req && (!macro_we || merge_write[j])) begin
@@ -152,7 +163,7 @@ module ol_ittage
       end
     end
 
-    always_ff @(posedge clk_i) begin
+    always_ff @(posedge clk_gated) begin
       if (merge_write[j]) begin
         bypass_q <= upd_req_i[j].wdata;
       end
@@ -161,7 +172,7 @@ module ol_ittage
     assign rdata[j] = bypass_valid_q ? bypass_q : macro_rdata;
 
     // Return every prediction and training read to the port
-    always_ff @(posedge clk_i or negedge rst_ni) begin
+    always_ff @(posedge clk_gated or negedge rst_ni) begin
       if (!rst_ni) begin
         rdata_valid_q <= 1'b0;
         rdata_row_q   <= '0;
@@ -190,7 +201,7 @@ module ol_ittage
   itt_row_t [Tables-1:0] s3_row_q;
   itt_tag_t [Tables-1:0] s3_tag_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge clk_gated or negedge rst_ni) begin
     if (!rst_ni) begin
       s3_valid_q <= 1'b0;
     end else begin
@@ -198,7 +209,7 @@ module ol_ittage
     end
   end
 
-  always_ff @(posedge clk_i) begin
+  always_ff @(posedge clk_gated) begin
     if (pred_used) begin
       s3_upper_q <= rd_pc_i[VaddrBits-1:UpperLsb];
       s3_ctx_q   <= rd_ctx_i;
@@ -256,20 +267,20 @@ module ol_ittage
 
   // Port priority
   NoReadInSweep_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) sweep_on |-> !(rd_valid_i && enable_i));
+  assert property (@(posedge clk_gated) disable iff (!rst_ni) sweep_on |-> !(rd_valid_i && enable_i));
 
   NoGrantInSweep_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) sweep_on |-> gnt == '0);
+  assert property (@(posedge clk_gated) disable iff (!rst_ni) sweep_on |-> gnt == '0);
 
   NoTrainingReadUnderPrediction_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) pred_used |-> train_read == '0);
+  assert property (@(posedge clk_gated) disable iff (!rst_ni) pred_used |-> train_read == '0);
 
   MergeSameRow_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (merge_write & ~row_match) == '0);
+  assert property (@(posedge clk_gated) disable iff (!rst_ni) (merge_write & ~row_match) == '0);
 
   // Context sweep
   ContextWriteAfterRead_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ctx_write |-> $past(
+  assert property (@(posedge clk_gated) disable iff (!rst_ni) ctx_write |-> $past(
       ctx_read
   ) && $past(
       sweep_i.row
@@ -277,35 +288,35 @@ module ol_ittage
 
   // Read data returns
   ReadReturns_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) pred_used |=> rdata_valid == '1);
+  assert property (@(posedge clk_gated) disable iff (!rst_ni) pred_used |=> rdata_valid == '1);
 
   FilteredNotReturned_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_gated) disable iff (!rst_ni)
       pred_read && rd_filtered_i |=> (rdata_valid & ~$past(
       train_read
   )) == '0 && !rsp_o.meta.read && !rsp_o.hit);
 
   FilteredYields_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) pred_read && rd_filtered_i |-> gnt == '1);
+  assert property (@(posedge clk_gated) disable iff (!rst_ni) pred_read && rd_filtered_i |-> gnt == '1);
 
   FilteredSkipped_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_gated) disable iff (!rst_ni)
       pred_read && rd_filtered_i |-> (pred_made & (train_read | train_write)) == '0 &&
       (filter_i -> pred_made == '0));
 
   FilteredMadeWhenFree_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_gated) disable iff (!rst_ni)
       pred_open |-> (pred_made | train_read | train_write) == '1);
 
   TrainingReadReturns_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) train_read != '0 |=> (rdata_valid & $past(
+  assert property (@(posedge clk_gated) disable iff (!rst_ni) train_read != '0 |=> (rdata_valid & $past(
       train_read
   )) == $past(
       train_read
   ));
 
   ControlKnown_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(
+  assert property (@(posedge clk_gated) disable iff (!rst_ni) !$isunknown(
       {rsp_o.hit, rsp_o.meta.read, rsp_o.meta.hit, gnt, wr_valid_o, read_count_o, write_count_o}
   ));
 `endif

@@ -7,7 +7,7 @@ module ol_lpbuf
     parameter type decode_t = ol_decode_t
 ) (
     input logic clk_i,
-    input logic clk_store_i,
+    input logic store_clk_en_i,
     input logic rst_ni,
 
     // Controls
@@ -47,6 +47,16 @@ module ol_lpbuf
     // Counted events
     output logic [2:0] ev_lpbuf_insns_o
 );
+
+  // Gate the loop storage clock
+  logic clk_store;
+
+  ol_clock_gate u_store_clock_gate (
+      .clk_i    (clk_i),
+      .en_i     (store_clk_en_i),
+      .test_en_i(1'b0),
+      .clk_o    (clk_store)
+  );
 
   localparam int unsigned Entries = Cfg.ibuf_insns;
   localparam int unsigned InLanes = Cfg.predec_width;
@@ -261,7 +271,7 @@ module ol_lpbuf
 
   // Write the parcels of the block at its place in the body
   // The storage runs on its own gated clock, which is open only in capture cycles.
-  always_ff @(posedge clk_store_i) begin
+  always_ff @(posedge clk_store) begin
     if (cap_valid_i && cap_fits) begin
       block_off_q[cap_index_i] <= body_idx_t'(cap_base);
       block_len_q[cap_index_i] <= cap_len_i;

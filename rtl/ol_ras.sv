@@ -7,6 +7,7 @@ module ol_ras
     parameter type redirect_t = ol_redirect_t
 ) (
     input logic clk_i,
+    input logic clk_en_i,
     input logic rst_ni,
 
     // Controls
@@ -46,6 +47,16 @@ module ol_ras
     input logic    retire_valid_i,
     input ftq_id_t retire_id_i
 );
+
+  // Gate the clock
+  logic clk_gated;
+
+  ol_clock_gate u_clock_gate (
+      .clk_i    (clk_i),
+      .en_i     (clk_en_i),
+      .test_en_i(1'b0),
+      .clk_o    (clk_gated)
+  );
 
   localparam int unsigned Entries = Cfg.ras_entries;
   localparam int unsigned Records = Cfg.ftq_entries;
@@ -408,7 +419,7 @@ module ol_ras
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge clk_gated or negedge rst_ni) begin
     if (!rst_ni) begin
       record_q <= '0;
     end else begin
@@ -455,7 +466,7 @@ module ol_ras
   end
 
   // Write committed pushes
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge clk_gated or negedge rst_ni) begin
     if (!rst_ni) begin
       committed_q <= '0;
     end else if (clear_i) begin
@@ -482,7 +493,7 @@ module ol_ras
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge clk_gated or negedge rst_ni) begin
     if (!rst_ni) begin
       top_ptr_q <= '0;
       top_q     <= '0;
@@ -516,7 +527,7 @@ module ol_ras
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge clk_gated or negedge rst_ni) begin
     if (!rst_ni) begin
       anchor_q <= '0;
     end else begin
@@ -525,7 +536,7 @@ module ol_ras
   end
 
   // Hold a redirect for its restore
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge clk_gated or negedge rst_ni) begin
     if (!rst_ni) begin
       pend_q            <= 1'b0;
       cleared_restore_q <= 1'b0;
@@ -546,7 +557,7 @@ module ol_ras
   end
 
   // Delay a retire that meets a redirect of its own block
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge clk_gated or negedge rst_ni) begin
     if (!rst_ni) begin
       defer_q     <= 1'b0;
       defer_idx_q <= '0;
@@ -583,54 +594,54 @@ module ol_ras
 
   // The sources taken here are the ones the flush broadcast carries
   FlushSourceMatches_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_gated) disable iff (!rst_ni)
                    flush_i.valid == (flush_valid || flush_i.src == SRC_S3) &&
                    (!flush_backend || flush_i.src == SRC_BACKEND) &&
                    (!flush_decode || flush_i.src == SRC_DECODE) &&
                    (!flush_s4 || flush_i.src == SRC_S4));
   FlushFieldsMatch_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_gated) disable iff (!rst_ni)
                    flush_valid |-> flush_i.id == flush_id && flush_i.whole == flush_whole &&
                    (flush_whole || !enable_i || flush_i.ras_op == flush_op) &&
                    flush_i.ras_push == flush_push);
   // A block that passes S3 unseen must have no operation
   S3OverrideIsS3Operation_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_gated) disable iff (!rst_ni)
                    flush_i.valid && flush_i.src == SRC_S3 |->
                    s3_valid_i ? s3_id_i == flush_i.id && s3_op_i == flush_i.ras_op &&
                    s3_push_i == flush_i.ras_push : flush_i.ras_op == RAS_NONE);
   NoS3InRestore_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) s3_valid_i |-> !pend_q);
+  assert property (@(posedge clk_gated) disable iff (!rst_ni) s3_valid_i |-> !pend_q);
   NoOverrideInRestore_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) flush_s4 |-> !pend_q);
+  assert property (@(posedge clk_gated) disable iff (!rst_ni) flush_s4 |-> !pend_q);
   NoRetireWhileDeferred_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) defer_q |-> !retire_valid_i);
+  assert property (@(posedge clk_gated) disable iff (!rst_ni) defer_q |-> !retire_valid_i);
   RetireMatchesRecord_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_gated) disable iff (!rst_ni)
                    retire_valid_i && record_q[retire_id_i[FtqIdxBits-1:0]].valid
                    |-> record_q[retire_id_i[FtqIdxBits-1:0]].wrap == retire_id_i[FtqIdxBits]);
   RedirectRecorded_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_gated) disable iff (!rst_ni)
                    flush_redirect && flush_recorded |-> record_q[flush_idx].valid &&
                    record_q[flush_idx].wrap == flush_id[FtqIdxBits]);
   RedirectInRestoreRecorded_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_gated) disable iff (!rst_ni)
                    flush_redirect && pend_q |-> flush_recorded);
   S3AfterAnchor_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) s3_fire |-> at_or_after(
+  assert property (@(posedge clk_gated) disable iff (!rst_ni) s3_fire |-> at_or_after(
       s3_id_i, anchor_q
   ));
   S4RecordMatches_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_gated) disable iff (!rst_ni)
                    flush_s4 && flush_recorded
                    |-> record_q[flush_idx].valid && record_q[flush_idx].ptr == prev_q.ptr);
   S3NotRecorded_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_gated) disable iff (!rst_ni)
                    s3_fire |-> !record_q[s3_id_i[FtqIdxBits-1:0]].valid);
   ReclaimWithoutS3_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) reclaim_i |-> !s3_valid_i);
+  assert property (@(posedge clk_gated) disable iff (!rst_ni) reclaim_i |-> !s3_valid_i);
   ReclaimNotCurrent_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) reclaim_i |-> reclaim_ctx_i != ctx_i);
+  assert property (@(posedge clk_gated) disable iff (!rst_ni) reclaim_i |-> reclaim_ctx_i != ctx_i);
 `endif
 
 endmodule

@@ -7,8 +7,9 @@ module ol_sc_loop
     parameter type sc_req_t = ol_sc_upd_req_t,
     parameter type sc_rsp_t = ol_sc_upd_rsp_t
 ) (
-    input logic loop_clk_i,
-    input logic sc_clk_i,
+    input logic clk_i,
+    input logic loop_clk_en_i,
+    input logic sc_clk_en_i,
     input logic rst_ni,
 
     // Controls
@@ -60,10 +61,28 @@ module ol_sc_loop
     output logic                          sc_write_o
 );
 
+  // Gate the loop predictor and corrector clocks
+  logic loop_clk;
+  logic sc_clk;
+
+  ol_clock_gate u_loop_clock_gate (
+      .clk_i    (clk_i),
+      .en_i     (loop_clk_en_i),
+      .test_en_i(1'b0),
+      .clk_o    (loop_clk)
+  );
+
+  ol_clock_gate u_sc_clock_gate (
+      .clk_i    (clk_i),
+      .en_i     (sc_clk_en_i),
+      .test_en_i(1'b0),
+      .clk_o    (sc_clk)
+  );
+
   ol_loop #(
       .Cfg(Cfg)
   ) u_loop (
-      .clk_i         (loop_clk_i),
+      .clk_i         (loop_clk),
       .rst_ni        (rst_ni),
       .enable_i      (loop_enable_i),
       .clear_i       (loop_clear_i),
@@ -88,7 +107,7 @@ module ol_sc_loop
       .sc_req_t(sc_req_t),
       .sc_rsp_t(sc_rsp_t)
   ) u_sc (
-      .clk_i         (sc_clk_i),
+      .clk_i         (sc_clk),
       .rst_ni        (rst_ni),
       .enable_i      (sc_enable_i),
       .filter_i      (sc_filter_i),

@@ -10,6 +10,7 @@ module ol_tage
     parameter type tage_rsp_t = ol_tage_upd_rsp_t
 ) (
     input logic clk_i,
+    input logic clk_en_i,
     input logic rst_ni,
 
     // Controls
@@ -44,6 +45,16 @@ module ol_tage
     output logic       [               3:0] tage_read_count_o,
     output logic       [               2:0] tage_write_count_o
 );
+
+  // Gate the clock
+  logic clk_gated;
+
+  ol_clock_gate u_clock_gate (
+      .clk_i    (clk_i),
+      .en_i     (clk_en_i),
+      .test_en_i(1'b0),
+      .clk_o    (clk_gated)
+  );
 
   localparam int unsigned BimRows = Cfg.sram_rows;
   localparam int unsigned PredBits = Cfg.bim_entries / Cfg.sram_rows;
@@ -126,7 +137,7 @@ module ol_tage
       .Depth(BimRows),
       .Width(PredBits)
   ) u_bim_pred (
-      .clk_i  (clk_i),
+      .clk_i  (clk_gated),
       .req_i  (bim_req),
       .we_i   (bim_we),
       .addr_i (bim_row),
@@ -138,7 +149,7 @@ module ol_tage
       .Depth(BimRows),
       .Width(HystBits)
   ) u_bim_hyst (
-      .clk_i  (clk_i),
+      .clk_i  (clk_gated),
       .req_i  (bim_req),
       .we_i   (bim_we),
       .addr_i (bim_row),
@@ -155,7 +166,7 @@ module ol_tage
   logic bim_rsp_valid_q;
   sram_row_t bim_rsp_row_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge clk_gated or negedge rst_ni) begin
     if (!rst_ni) begin
       s2_valid_q <= 1'b0;
       s2_sel_q <= '0;
@@ -231,7 +242,7 @@ module ol_tage
         .tage_req_t(tage_req_t),
         .tage_rsp_t(tage_rsp_t)
     ) u_table (
-        .clk_i        (clk_i),
+        .clk_i        (clk_gated),
         .rst_ni       (rst_ni),
         .enable_i     (enable_i),
         .filter_i     (filter_i),
@@ -323,36 +334,36 @@ module ol_tage
 `ifndef SYNTHESIS
   // Assertions
   NoReadInSweep_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_gated) disable iff (!rst_ni)
                    sweep_write |-> !(rd_valid_i && enable_i));
   NoGrantInSweep_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) sweep_write |-> !upd_rsp_o.gnt);
+  assert property (@(posedge clk_gated) disable iff (!rst_ni) sweep_write |-> !upd_rsp_o.gnt);
   BimOneAccess_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+  assert property (@(posedge clk_gated) disable iff (!rst_ni) $onehot0(
       {sweep_write, bim_pred_made && !bim_train_write, bim_train_read, bim_train_write}
   ));
   BimNoReadBesideTraining_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_gated) disable iff (!rst_ni)
                    pred_used && upd_req_i.valid && upd_rsp_o.gnt |->
                    upd_req_i.write && bim_same_row);
   BimReadData_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) pred_used || bim_train_read |=>
+  assert property (@(posedge clk_gated) disable iff (!rst_ni) pred_used || bim_train_read |=>
                    upd_rsp_o.rdata_valid);
   BimReadDataOnlyAfterRead_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !(pred_used || bim_train_read) |=>
+  assert property (@(posedge clk_gated) disable iff (!rst_ni) !(pred_used || bim_train_read) |=>
                    !upd_rsp_o.rdata_valid);
   FilteredBimYields_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_gated) disable iff (!rst_ni)
                    pred_read && rd_filtered_i |-> upd_rsp_o.gnt);
   FilteredBimMacrosOff_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_gated) disable iff (!rst_ni)
                    pred_read && rd_filtered_i && (filter_i || upd_req_i.valid) |->
                    !bim_req || bim_we || bim_train_read);
   FilteredBimMadeWhenFree_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_gated) disable iff (!rst_ni)
                    pred_open && !upd_req_i.valid |-> bim_req);
   FilteredBimNoResult_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_gated) disable iff (!rst_ni)
                    pred_read && rd_filtered_i |=> rsp_o == '0);
 `endif
 

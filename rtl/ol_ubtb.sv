@@ -6,6 +6,7 @@ module ol_ubtb
     parameter ol_cfg_t Cfg = OL_CFG
 ) (
     input logic clk_i,
+    input logic clk_en_i,
     input logic rst_ni,
 
     // Controls
@@ -49,6 +50,16 @@ module ol_ubtb
     output logic read_o,
     output logic write_o
 );
+
+  // Gate the clock
+  logic clk_gated;
+
+  ol_clock_gate u_clock_gate (
+      .clk_i    (clk_i),
+      .en_i     (clk_en_i),
+      .test_en_i(1'b0),
+      .clk_o    (clk_gated)
+  );
 
   localparam int unsigned Entries = Cfg.ubtb_entries;
   localparam int unsigned IdxBits = $clog2(Entries);
@@ -268,7 +279,7 @@ module ol_ubtb
   end
 
   // Update valid bits and tree
-  always_ff @(posedge clk_i or negedge rst_ni) begin
+  always_ff @(posedge clk_gated or negedge rst_ni) begin
     if (!rst_ni) begin
       valid_q <= '0;
       plru_q  <= '0;
@@ -279,7 +290,7 @@ module ol_ubtb
   end
 
   // Write entry payload, qualified by its valid bit
-  always_ff @(posedge clk_i) begin
+  always_ff @(posedge clk_gated) begin
     for (int i = 0; i < Entries; i++) begin
       if (write_sel[i]) begin
         entry_q[i] <= write_entry;
@@ -293,46 +304,46 @@ module ol_ubtb
 `ifndef SYNTHESIS
   // Assertions
   LookupOneHit_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(lookup_match));
+  assert property (@(posedge clk_gated) disable iff (!rst_ni) $onehot0(lookup_match));
 
   S3KeyOneHit_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(s3_match));
+  assert property (@(posedge clk_gated) disable iff (!rst_ni) $onehot0(s3_match));
 
   NoWriteWhenDisabled_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !enable_i |-> !write_o);
+  assert property (@(posedge clk_gated) disable iff (!rst_ni) !enable_i |-> !write_o);
 
   DisabledEmpty_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !enable_i |=> valid_q == '0);
+  assert property (@(posedge clk_gated) disable iff (!rst_ni) !enable_i |=> valid_q == '0);
 
   ClearEmpty_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) clear_i |=> valid_q == '0);
+  assert property (@(posedge clk_gated) disable iff (!rst_ni) clear_i |=> valid_q == '0);
 
   WriteLands_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_gated) disable iff (!rst_ni)
       s3_write && !(inval_valid_i && inval_new_match) && !region_write_i |=> valid_q[$past(
       fill_idx
   )]);
 
   FillFreeFirst_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_gated) disable iff (!rst_ni)
       s3_write && !s3_present && free_found |-> !valid_q[fill_idx]);
 
   HitIsValid_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) lookup_hit_o |-> valid_q[lookup_idx_o]);
+  assert property (@(posedge clk_gated) disable iff (!rst_ni) lookup_hit_o |-> valid_q[lookup_idx_o]);
 
   NoFillInReclaim_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) reclaim_i |-> !s3_write);
+  assert property (@(posedge clk_gated) disable iff (!rst_ni) reclaim_i |-> !s3_write);
 
   WrittenSetGone_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) inval_valid_i |=> (valid_q & $past(
+  assert property (@(posedge clk_gated) disable iff (!rst_ni) inval_valid_i |=> (valid_q & $past(
       inval_match
   )) == '0);
 
   RegionWriteEmpties_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) region_write_i |=> valid_q == '0);
+  assert property (@(posedge clk_gated) disable iff (!rst_ni) region_write_i |=> valid_q == '0);
 
   ReclaimedIdGone_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) reclaim_i |=> (valid_q & $past(
+  assert property (@(posedge clk_gated) disable iff (!rst_ni) reclaim_i |=> (valid_q & $past(
       ctx_match
   )) == '0);
 `endif

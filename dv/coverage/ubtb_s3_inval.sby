@@ -18,12 +18,13 @@ timeout 900
 smtbmc yices
 
 [script]
-prove: read_slang -D SYNTHESIS -D UBTB_PROVE ol_pkg.sv ol_ubtb.sv ubtb_s3_inval.sv --top ubtb_s3_inval
-reach: read_slang -D SYNTHESIS ol_pkg.sv ol_ubtb.sv ubtb_s3_inval.sv --top ubtb_s3_inval
+prove: read_slang -D SYNTHESIS -D UBTB_PROVE ol_pkg.sv ol_clock_gate.sv ol_ubtb.sv ubtb_s3_inval.sv --top ubtb_s3_inval
+reach: read_slang -D SYNTHESIS ol_pkg.sv ol_clock_gate.sv ol_ubtb.sv ubtb_s3_inval.sv --top ubtb_s3_inval
 prep -flatten -top ubtb_s3_inval
 cutpoint w:dut.plru_q
 
 [files]
 ../../rtl/ol_pkg.sv
+../formal/ol_clock_gate.sv
 ../../rtl/ol_ubtb.sv
 ubtb_s3_inval.sv

@@ -194,6 +194,7 @@ module ubtb_s3_inval
 
   ol_ubtb dut (
       .clk_i           (clk_i),
+      .clk_en_i        (1'b1),
       .rst_ni          (rst_ni),
       .enable_i        (ubtb_bit_i && btb_bit_i),
       .clear_i         (clear_i),

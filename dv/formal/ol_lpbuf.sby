@@ -16,7 +16,7 @@ timeout 900
 smtbmc bitwuzla
 
 [script]
-read_slang -D FORMAL -D SYNTHESIS ol_pkg.sv ol_lpbuf.sv ol_lpbuf_checker.sv ol_lpbuf_formal.sv --top ol_lpbuf_formal
+read_slang -D FORMAL -D SYNTHESIS ol_pkg.sv ol_clock_gate.sv ol_lpbuf.sv ol_lpbuf_checker.sv ol_lpbuf_formal.sv --top ol_lpbuf_formal
 prep -flatten -top ol_lpbuf_formal
 memory_map
 opt
@@ -25,6 +25,7 @@ opt_clean
 
 [files]
 ol_pkg.sv ${OL_FORMAL_FTQ_PKG}
+../../rtl/ol_clock_gate.sv
 ../../rtl/ol_lpbuf.sv
 ol_lpbuf_checker.sv
 ol_lpbuf_formal.sv

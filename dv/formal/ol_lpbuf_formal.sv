@@ -65,7 +65,7 @@ module ol_lpbuf_formal
       .decode_t(decode_t)
   ) dut (
       .clk_i           (clk_i),
-      .clk_store_i     (clk_i),
+      .store_clk_en_i  (1'b1),
       .rst_ni          (rst_ni),
       .enable_i        (enable_i),
       .clear_i         (clear_i),

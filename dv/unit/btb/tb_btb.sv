@@ -117,7 +117,7 @@ module tb_btb;
   logic access;
   logic access_q;
   logic access_prev_q;
-  logic gated_clk;
+  logic clk_en;
 
   assign access = clear || sweep.valid || (rd_valid && enable && !(rd_filtered && filter)) ||
       touch_valid_in || (upd_req.valid && upd_rsp.gnt);
@@ -127,15 +127,11 @@ module tb_btb;
     access_prev_q <= access_q;
   end
 
-  ol_clock_gate u_gate (
-      .clk_i    (clk),
-      .en_i     (access || access_q || access_prev_q || !rst_n),
-      .test_en_i(1'b0),
-      .clk_o    (gated_clk)
-  );
+  assign clk_en = access || access_q || access_prev_q || !rst_n;
 
   ol_btb dut (
-      .clk_i         (gated_clk),
+      .clk_i         (clk),
+      .clk_en_i      (clk_en),
       .rst_ni        (rst_n),
       .enable_i      (enable),
       .waypred_i     (waypred),

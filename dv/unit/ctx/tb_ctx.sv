@@ -113,6 +113,7 @@ module tb_ctx;
 
   ol_btb u_btb (
       .clk_i         (clk),
+      .clk_en_i      (1'b1),
       .rst_ni        (rst_n),
       .enable_i      (enable.btb),
       .waypred_i     (enable.waypred),
@@ -149,6 +150,7 @@ module tb_ctx;
 
   ol_ubtb u_ubtb (
       .clk_i           (clk),
+      .clk_en_i        (1'b1),
       .rst_ni          (rst_n),
       .enable_i        (enable.ubtb && enable.btb),
       .clear_i         (clear.ubtb || clear.btb),
@@ -181,6 +183,7 @@ module tb_ctx;
 
   ol_ras u_ras (
       .clk_i          (clk),
+      .clk_en_i       (1'b1),
       .rst_ni         (rst_n),
       .enable_i       (enable.ras),
       .clear_i        (clear.ras),

@@ -63,6 +63,7 @@ module tb_ittage;
 
   ol_ittage dut (
       .clk_i        (clk),
+      .clk_en_i     (1'b1),
       .rst_ni       (rst_n),
       .enable_i     (enable),
       .filter_i     (filter),

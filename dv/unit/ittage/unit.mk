@@ -1,6 +1,6 @@
 # Indirect tables unit test
 ITTAGE_UNIT_DIR := $(BUILD_DIR)/unit/ittage
-ITTAGE_UNIT_SOURCES := rtl/ol_pkg.sv rtl/ol_sram_sp.sv rtl/ol_ittage.sv dv/unit/ittage/tb_ittage.sv
+ITTAGE_UNIT_SOURCES := rtl/ol_pkg.sv rtl/ol_sram_sp.sv rtl/ol_clock_gate.sv rtl/ol_ittage.sv dv/unit/ittage/tb_ittage.sv
 
 TEST_TARGETS += test-unit-ittage
 .PHONY: test-unit-ittage

@@ -29,7 +29,7 @@ module tb_lpbuf_store;
 
   ol_lpbuf u_dut (
       .clk_i           (clk),
-      .clk_store_i     (clk),
+      .store_clk_en_i  (1'b1),
       .rst_ni          (rst_n),
       .enable_i        (1'b1),
       .clear_i         (1'b0),

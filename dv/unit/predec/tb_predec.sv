@@ -132,7 +132,7 @@ module tb_predec;
 
   ol_lpbuf u_lpbuf (
       .clk_i           (clk),
-      .clk_store_i     (clk),
+      .store_clk_en_i  (1'b1),
       .rst_ni          (rst_n),
       .enable_i        (1'b1),
       .clear_i         (clear),

@@ -79,6 +79,7 @@ module tb_ras;
 
   ol_ras u_ras (
       .clk_i          (clk),
+      .clk_en_i       (1'b1),
       .rst_ni         (rst_n),
       .enable_i       (enable),
       .clear_i        (ras_clear),

@@ -1,6 +1,6 @@
 # Return stack and history restore unit test
 RAS_UNIT_DIR := $(BUILD_DIR)/unit/ras
-RAS_UNIT_SOURCES := rtl/ol_pkg.sv rtl/ol_regfile.sv rtl/ol_ras.sv rtl/ol_hist.sv dv/unit/ras/tb_ras.sv
+RAS_UNIT_SOURCES := rtl/ol_pkg.sv rtl/ol_regfile.sv rtl/ol_clock_gate.sv rtl/ol_ras.sv rtl/ol_hist.sv dv/unit/ras/tb_ras.sv
 
 TEST_TARGETS += test-unit-ras
 .PHONY: test-unit-ras

@@ -86,8 +86,9 @@ module tb_sc_loop;
   logic sc_write;
 
   ol_sc_loop u_sc_loop (
-      .loop_clk_i        (clk),
-      .sc_clk_i          (clk),
+      .clk_i             (clk),
+      .loop_clk_en_i     (1'b1),
+      .sc_clk_en_i       (1'b1),
       .rst_ni            (rst_n),
       .loop_enable_i     (loop_enable),
       .sc_enable_i       (sc_enable),

@@ -1,6 +1,6 @@
 # Loop predictor and corrector unit test
 SC_LOOP_UNIT_DIR := $(BUILD_DIR)/unit/sc_loop
-SC_LOOP_UNIT_SOURCES := rtl/ol_pkg.sv rtl/ol_sram_sp.sv rtl/ol_loop.sv rtl/ol_sc.sv rtl/ol_sc_loop.sv \
+SC_LOOP_UNIT_SOURCES := rtl/ol_pkg.sv rtl/ol_sram_sp.sv rtl/ol_clock_gate.sv rtl/ol_loop.sv rtl/ol_sc.sv rtl/ol_sc_loop.sv \
   dv/unit/sc_loop/tb_sc_loop.sv
 
 TEST_TARGETS += test-unit-sc-loop

@@ -72,6 +72,7 @@ module tb_tage;
 
   ol_tage dut (
       .clk_i             (clk),
+      .clk_en_i          (1'b1),
       .rst_ni            (rst_n),
       .enable_i          (enable),
       .filter_i          (filter),
