@@ -77,6 +77,7 @@ module ol_bpu
 
   // Flush broadcast
   ol_flush_t flush;
+  ol_flush_t redir_flush;
   ol_flush_t ovr_s3;
   ol_flush_t ovr_s4;
   pc_t ras_restore_pc;
@@ -765,6 +766,7 @@ module ol_bpu
       .redir_valid_i     (backend_redir_valid),
       .redir_i           (backend_redir),
       .ras_restore_pc_i  (ras_restore_pc),
+      .redir_flush_o     (redir_flush),
       .flush_o           (flush),
       .resolve_valid_i   (backend_resolve_valid),
       .resolve_i         (backend_resolve),
@@ -818,6 +820,9 @@ module ol_bpu
   ) u_predec (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
+      .redir_flush_i    (redir_flush),
+      .ovr_s4_i         (ovr_s4),
+      .ovr_s3_i         (ovr_s3),
       .flush_i          (flush),
       .ras_restore_pc_i (ras_restore_pc),
       .rsp_valid_i      (fetch_rsp_valid_i && !fetch_kill_o && ready),

@@ -46,6 +46,7 @@ module ol_ftq
     input  logic      redir_valid_i,
     input  redirect_t redir_i,
     input  pc_t       ras_restore_pc_i,
+    output ol_flush_t redir_flush_o,
     output ol_flush_t flush_o,
 
     // Resolutions and commit
@@ -236,6 +237,14 @@ module ol_ftq
       .cond_o    (redir_cond),
       .slot_hit_o(redir_slot_hit)
   );
+
+  // Offer the redirect flush apart, valid when taken
+  // Receivers that restore pick it, S4 or S3 themselves, so its fields need not wait for the
+  // override decisions.
+  always_comb begin
+    redir_flush_o = redir_flush;
+    redir_flush_o.valid = redir_take;
+  end
 
   // Broadcast the flush
   always_comb begin

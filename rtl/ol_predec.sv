@@ -11,9 +11,13 @@ module ol_predec
     input logic clk_i,
     input logic rst_ni,
 
-    // Flush broadcast
-    // Predecode reads only the block, cut and source of a flush.
+    // Flush sources and the flush broadcast
+    // Predecode reads only the block, whole flag and source of a flush. The broadcast is read by
+    // the assertions alone, because its select waits for the late override decisions.
     /* verilator lint_off UNUSEDSIGNAL */
+    input ol_flush_t redir_flush_i,
+    input ol_flush_t ovr_s4_i,
+    input ol_flush_t ovr_s3_i,
     input ol_flush_t flush_i,
     /* verilator lint_on UNUSEDSIGNAL */
     input pc_t       ras_restore_pc_i,
@@ -107,9 +111,33 @@ module ol_predec
     return rvc ? pc_t'(1) : pc_t'(2);
   endfunction
 
-  // Flush of our own redirect
+  // Select the flush source in the order of the FTQ
+  // Every compare below is made once per source from early inputs, and the late override valids
+  // only pick among the results, to keep the S3 and S4 decisions off the queue and ID logic.
+  localparam int unsigned Sources = 3;
+
+  ol_flush_t [Sources-1:0] source;
+  logic [Sources-1:0] pick;
+  logic flush_valid;
   logic flush_decode;
-  assign flush_decode = flush_i.valid && flush_i.src == SRC_DECODE;
+
+  assign source = {ovr_s3_i, ovr_s4_i, redir_flush_i};
+  assign pick[0] = redir_flush_i.valid;
+  assign pick[1] = !redir_flush_i.valid && ovr_s4_i.valid;
+  assign pick[2] = !redir_flush_i.valid && !ovr_s4_i.valid && ovr_s3_i.valid;
+  assign flush_valid = pick != '0;
+  assign flush_decode = redir_flush_i.valid && redir_flush_i.src == SRC_DECODE;
+
+  // Removal of a block by the picked flush
+  function automatic logic removed_by(ftq_id_t a, logic [Sources-1:0] picked,
+                                      ol_flush_t [Sources-1:0] flushes);
+    logic hit;
+    hit = 1'b0;
+    for (int s = 0; s < Sources; s++) begin
+      hit = hit | (picked[s] && removed(a, 1'b1, flushes[s].id, flushes[s].whole));
+    end
+    return hit;
+  endfunction
 
   // Response queue
 
@@ -117,12 +145,16 @@ module ol_predec
   ftq_id_t rsp_id_q[RspEntries];
   rsp_idx_t rsp_head_q;
   rsp_count_t rsp_count_q;
+  rsp_count_t rsp_count_d;
+  logic rsp_write;
   logic rsp_push;
   logic rsp_pop;
+  logic rsp_pop_early;
   logic rsp_head_valid;
   fetch_rsp_t rsp_head;
   ftq_id_t rsp_head_id;
-  rsp_count_t rsp_kept;
+  rsp_count_t [Sources-1:0] rsp_kept;
+  logic [Sources-1:0] rsp_push_by;
   rsp_idx_t rsp_write_idx;
 
   assign rsp_ready_o = rsp_count_q != rsp_count_t'(RspEntries);
@@ -130,25 +162,38 @@ module ol_predec
   assign rsp_head = rsp_q[rsp_head_q];
   assign rsp_head_id = rsp_id_q[rsp_head_q];
 
-  // Drop a response offered in a flush cycle for a removed block
-  assign rsp_push = rsp_valid_i && rsp_ready_o && !removed(
-      rsp_id_i, flush_i.valid, flush_i.id, flush_i.whole
-  );
+  // Write every offered response behind the queued ones
+  // A response is younger than every queued one, so a flush that keeps it keeps the whole queue
+  // and its slot is the same with or without a flush. One that the flush removes lands in a free
+  // slot and is not counted.
+  assign rsp_write = rsp_valid_i && rsp_ready_o;
+  assign rsp_write_idx = rsp_head_q + rsp_idx_t'(rsp_count_q);
+  assign rsp_push = rsp_write && !removed_by(rsp_id_i, pick, source);
 
-  // Count the responses a flush keeps, a prefix in block order
+  // Count the responses each flush source keeps, a prefix in block order
   always_comb begin
-    rsp_kept = '0;
-    for (int unsigned e = 0; e < RspEntries; e++) begin
-      if (rsp_count_t'(e) < rsp_count_q && !removed(
-              rsp_id_q[rsp_head_q+rsp_idx_t'(e)], flush_i.valid, flush_i.id, flush_i.whole
-          )) begin
-        rsp_kept = rsp_kept + rsp_count_t'(1);
+    for (int s = 0; s < Sources; s++) begin
+      rsp_kept[s] = '0;
+      rsp_push_by[s] = rsp_write && !removed(rsp_id_i, 1'b1, source[s].id, source[s].whole);
+      for (int unsigned e = 0; e < RspEntries; e++) begin
+        if (rsp_count_t'(e) < rsp_count_q && !removed(
+                rsp_id_q[rsp_head_q+rsp_idx_t'(e)], 1'b1, source[s].id, source[s].whole
+            )) begin
+          rsp_kept[s] = rsp_kept[s] + rsp_count_t'(1);
+        end
       end
     end
   end
 
-  assign rsp_write_idx = flush_i.valid ? rsp_head_q + rsp_idx_t'(rsp_kept) :
-                                         rsp_head_q + rsp_idx_t'(rsp_count_q);
+  // Pick the count last
+  always_comb begin
+    rsp_count_d = rsp_count_q - rsp_count_t'(rsp_pop_early) + rsp_count_t'(rsp_write);
+    for (int s = 0; s < Sources; s++) begin
+      if (pick[s]) begin
+        rsp_count_d = rsp_kept[s] + rsp_count_t'(rsp_push_by[s]);
+      end
+    end
+  end
 
   // Update queue pointers
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -156,18 +201,16 @@ module ol_predec
       rsp_head_q  <= '0;
       rsp_count_q <= '0;
     end else begin
-      if (flush_i.valid) begin
-        rsp_count_q <= rsp_kept + rsp_count_t'(rsp_push);
-      end else begin
-        rsp_head_q  <= rsp_head_q + rsp_idx_t'(rsp_pop);
-        rsp_count_q <= rsp_count_q - rsp_count_t'(rsp_pop) + rsp_count_t'(rsp_push);
+      rsp_count_q <= rsp_count_d;
+      if (!flush_valid) begin
+        rsp_head_q <= rsp_head_q + rsp_idx_t'(rsp_pop_early);
       end
     end
   end
 
   // Store responses
   always_ff @(posedge clk_i) begin
-    if (rsp_push) begin
+    if (rsp_write) begin
       rsp_q[rsp_write_idx] <= rsp_i;
       rsp_id_q[rsp_write_idx] <= rsp_id_i;
     end
@@ -183,21 +226,27 @@ module ol_predec
   ol_lpbuf_mark_t b_mark_q;
   logic [Parcels:0][15:0] b_rep_parcels_q;
   logic b_load;
+  logic b_load_early;
   logic b_to_c;
+  logic b_to_c_early;
   logic c_free;
+  ftq_id_t [Sources-1:0] load_restart;
 
   assign view_id_o = load_id_q;
-  assign b_load = view_final_i && (!b_valid_q || b_to_c) && !flush_i.valid;
+  assign b_load_early = view_final_i && (!b_valid_q || b_to_c_early);
+  assign b_load = b_load_early && !flush_valid;
 
   // Step to the next block, or back to the first one a flush keeps
   always_comb begin
-    load_id_d = load_id_q;
-    if (flush_i.valid) begin
-      if (removed(load_id_q, flush_i.valid, flush_i.id, flush_i.whole)) begin
-        load_id_d = flush_i.whole ? flush_i.id : flush_i.id + ftq_id_t'(1);
+    load_id_d = b_load_early ? load_id_q + ftq_id_t'(1) : load_id_q;
+    for (int s = 0; s < Sources; s++) begin
+      load_restart[s] = load_id_q;
+      if (removed(load_id_q, 1'b1, source[s].id, source[s].whole)) begin
+        load_restart[s] = source[s].whole ? source[s].id : source[s].id + ftq_id_t'(1);
       end
-    end else if (b_load) begin
-      load_id_d = load_id_q + ftq_id_t'(1);
+      if (pick[s]) begin
+        load_id_d = load_restart[s];
+      end
     end
   end
 
@@ -217,8 +266,8 @@ module ol_predec
       b_valid_q <= 1'b0;
       b_id_q    <= '0;
       b_mark_q  <= '0;
-    end else if (flush_i.valid) begin
-      if (removed(b_id_q, flush_i.valid, flush_i.id, flush_i.whole)) begin
+    end else if (flush_valid) begin
+      if (removed_by(b_id_q, pick, source)) begin
         b_valid_q <= 1'b0;
       end
     end else if (b_load) begin
@@ -384,8 +433,9 @@ module ol_predec
   assign c_finish = c_valid_q && rem_next == '0 &&
       (c_redir_q == REDIR_NONE || c_redir_q == REDIR_DONE);
   assign c_free = !c_valid_q || c_finish;
-  assign b_to_c = b_valid_q && (rsp_head_valid || b_mark_q.replay) && c_free && !flush_i.valid &&
-      !fault_hold_q;
+  assign b_to_c_early = b_valid_q && (rsp_head_valid || b_mark_q.replay) && c_free && !fault_hold_q;
+  assign b_to_c = b_to_c_early && !flush_valid;
+  assign rsp_pop_early = b_to_c_early && !b_mark_q.replay;
   assign rsp_pop = b_to_c && !b_mark_q.replay;
 
   // Write a captured block into the loop storage as it is taken for delivery
@@ -406,17 +456,24 @@ module ol_predec
   assign replay_unkept = b_mark_q.replay && !rep_served_i;
 
   // Flush outcome for the block in delivery
-  assign c_kill = c_valid_q && (removed(
-      c_id_q, flush_i.valid, flush_i.id, flush_i.whole
-  ) || (flush_i.valid && c_id_q == flush_i.id && !flush_decode));
-  assign c_ack = flush_decode && c_valid_q && c_redir_q == REDIR_RAISE && !c_kill;
+  logic [Sources-1:0] c_kill_by;
+
+  always_comb begin
+    for (int s = 0; s < Sources; s++) begin
+      c_kill_by[s] = removed(c_id_q, 1'b1, source[s].id, source[s].whole) ||
+          (c_id_q == source[s].id && !(s == 0 && flush_decode));
+    end
+  end
+
+  assign c_kill = c_valid_q && (pick & c_kill_by) != '0;
+  assign c_ack  = flush_decode && c_valid_q && c_redir_q == REDIR_RAISE && !c_kill;
 
   // Keep the carry over the removal of an unserved replay, which restarts at its own start, so
   // the block fetched in its place also starts at parcel 1
   logic carry_stays;
   logic carry_drop;
   assign carry_stays = flush_decode && c_valid_q && c_rule_q == RULE_UNKEPT;
-  assign carry_drop = removed(carry_id_q, flush_i.valid, flush_i.id, flush_i.whole) && !carry_stays;
+  assign carry_drop  = removed_by(carry_id_q, pick, source) && !carry_stays;
 
   // Second half of a straddling instruction, and the redirect payload
 
@@ -432,7 +489,7 @@ module ol_predec
   pc_t named_pc;
   pc_t named_add;
 
-  assign strad_check = c_valid_q && c_strad_wait_q && rsp_head_valid && !flush_i.valid;
+  assign strad_check = c_valid_q && c_strad_wait_q && rsp_head_valid && !flush_valid;
   assign check_word = c_redir_q == REDIR_LOAD ? c_word[c_named_off_q] :
                                                 {rsp_head.parcels[0], c_parcel_q[strad_off]};
 
@@ -485,7 +542,7 @@ module ol_predec
       upd_valid_q <= c_ack && (c_rule_q == RULE_JAL || c_rule_q == RULE_RET);
 
       // Remember a straddle into the next block
-      if (c_finish && !flush_i.valid) begin
+      if (c_finish && !flush_valid) begin
         carry_q    <= carry_out;
         carry_id_q <= c_id_q + ftq_id_t'(1);
       end else if (carry_drop) begin
@@ -526,7 +583,7 @@ module ol_predec
         c_redir_q      <= scan_named ? REDIR_LOAD : REDIR_NONE;
       end else if (c_valid_q) begin
         c_rem_q <= rem_next;
-        if (c_finish && !flush_i.valid) begin
+        if (c_finish && !flush_valid) begin
           c_valid_q <= 1'b0;
         end
 
@@ -563,12 +620,20 @@ module ol_predec
   // Stop taking blocks behind a delivered fault until a flush names its block or an older one.
   // The boundaries past the fault are unknown, and the trap or an older redirect removes every
   // younger block anyway.
+  logic [Sources-1:0] fault_release;
+
+  always_comb begin
+    for (int s = 0; s < Sources; s++) begin
+      fault_release[s] = !younger(source[s].id, fault_id_q);
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       fault_hold_q <= 1'b0;
       fault_id_q   <= '0;
-    end else if (flush_i.valid) begin
-      if (!younger(flush_i.id, fault_id_q)) fault_hold_q <= 1'b0;
+    end else if (flush_valid) begin
+      if ((pick & fault_release) != '0) fault_hold_q <= 1'b0;
     end else if (b_to_c && scan_last == LAST_FAULT) begin
       fault_hold_q <= 1'b1;
       fault_id_q   <= b_id_q;
@@ -661,6 +726,10 @@ module ol_predec
   ReplayUnchecked_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       b_to_c && b_mark_q.replay && rep_served_i |-> !scan_named && !scan_fault_kept);
+  // A flush that keeps an arriving response keeps every queued one
+  RspFlushKeepsQueue_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      rsp_push && flush_valid |-> rsp_count_d == rsp_count_q + rsp_count_t'(1));
   StradNextResponse_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       strad_check |-> rsp_head_id == c_id_q + ftq_id_t'(1));
@@ -670,6 +739,19 @@ module ol_predec
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       view_final_i && view_next_valid_i && !flush_i.valid |->
       view_next_start_i == view_pred_i.next);
+
+  // The local source pick gives the FTQ's flush
+  ol_flush_t flush_picked;
+
+  always_comb begin
+    flush_picked = '0;
+    for (int s = 0; s < Sources; s++) begin
+      if (pick[s]) flush_picked = source[s];
+    end
+  end
+
+  FlushPickAgrees_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) flush_picked == flush_i);
 
   // A latched final block is never named by a flush
   FlushSparesLatched_A :

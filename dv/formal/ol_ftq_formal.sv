@@ -95,6 +95,7 @@ module ol_ftq_formal
       .redir_valid_i     (redir_valid_i),
       .redir_i           (redir_i),
       .ras_restore_pc_i  (ras_restore_pc_i),
+      .redir_flush_o     (),
       .flush_o           (flush),
       .resolve_valid_i   (resolve_valid_i),
       .resolve_i         (resolve_i),

@@ -120,6 +120,7 @@ module tb_ftq;
       .redir_valid_i     (redir_valid),
       .redir_i           (redir),
       .ras_restore_pc_i  (ras_restore_pc),
+      .redir_flush_o     (),
       .flush_o           (flush),
       .resolve_valid_i   (resolve_valid),
       .resolve_i         (resolve),

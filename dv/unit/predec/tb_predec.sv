@@ -52,6 +52,9 @@ module tb_predec;
   logic clk;
   logic rst_n;
   ol_flush_t flush;
+  ol_flush_t redir_flush;
+  ol_flush_t ovr_s4;
+  ol_flush_t ovr_s3;
   pc_t ras_pc;
   logic rsp_valid;
   logic rsp_ready;
@@ -95,6 +98,9 @@ module tb_predec;
   ol_predec u_predec (
       .clk_i            (clk),
       .rst_ni           (rst_n),
+      .redir_flush_i    (redir_flush),
+      .ovr_s4_i         (ovr_s4),
+      .ovr_s3_i         (ovr_s3),
       .flush_i          (flush),
       .ras_restore_pc_i (ras_pc),
       .rsp_valid_i      (rsp_valid),
@@ -175,6 +181,16 @@ module tb_predec;
 
   function automatic bit chance(int unsigned percent);
     return rnd(100) < percent;
+  endfunction
+
+  // Draw the losing overrides from a stream of their own, so the other draws stay as they were
+  longint unsigned loser_rng = 64'h2545_F491_4F6C_DD1D;
+
+  function automatic int unsigned loser_rnd(int unsigned n);
+    loser_rng = loser_rng ^ (loser_rng << 13);
+    loser_rng = loser_rng ^ (loser_rng >> 7);
+    loser_rng = loser_rng ^ (loser_rng << 17);
+    return int'((loser_rng >> 11) % longint'(n));
   endfunction
 
   function automatic longint unsigned mix(longint unsigned x);
@@ -1080,6 +1096,28 @@ module tb_predec;
       flush.id = override_id;
     end
 
+    // Split the flush into its sources, with an override that loses the select now and then
+    redir_flush = '0;
+    ovr_s4 = '0;
+    ovr_s3 = '0;
+    if (flush.valid && (flush.src == SRC_BACKEND || flush.src == SRC_DECODE)) begin
+      redir_flush = flush;
+    end else if (flush.valid && flush.src == SRC_S4) begin
+      ovr_s4 = flush;
+    end else if (flush.valid) begin
+      ovr_s3 = flush;
+    end
+    if (flush.valid && flush.src != SRC_S3 && loser_rnd(100) < 30) begin
+      ovr_s3.valid = 1'b1;
+      ovr_s3.src = SRC_S3;
+      ovr_s3.id = ftq_id_t'(loser_rnd(Ids));
+    end
+    if (redir_flush.valid && loser_rnd(100) < 30) begin
+      ovr_s4.valid = 1'b1;
+      ovr_s4.src = SRC_S4;
+      ovr_s4.id = ftq_id_t'(loser_rnd(Ids));
+    end
+
     // A clear of the loop buffer never drops instructions
     clear = !stream && !replay_mode && chance(2);
 
@@ -1290,6 +1328,9 @@ module tb_predec;
     @(negedge clk);
     rst_n = 1'b0;
     flush = '0;
+    redir_flush = '0;
+    ovr_s4 = '0;
+    ovr_s3 = '0;
     rsp_valid = 1'b0;
     dec_ready = 1'b0;
     clear = 1'b0;
@@ -1688,6 +1729,9 @@ module tb_predec;
     view_mark = '0;
     rst_n = 1'b0;
     flush = '0;
+    redir_flush = '0;
+    ovr_s4 = '0;
+    ovr_s3 = '0;
     ras_pc = '0;
     rsp_valid = 1'b0;
     rsp = '0;
