@@ -697,6 +697,9 @@ module ol_bpu
       .path_bits_i       (hist_path_bits),
       .redir_read_valid_i(redir_valid_i && redir_ready_o),
       .redir_read_id_i   (redir_i.id),
+      .redir_flush_i     (redir_flush),
+      .ovr_s4_i          (ovr_s4),
+      .ovr_s3_i          (ovr_s3),
       .flush_i           (flush),
       .stage_ckpt_i      (hist_stage_ckpt)
   );

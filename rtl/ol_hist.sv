@@ -33,12 +33,16 @@ module ol_hist
     input ftq_id_t redir_read_id_i,
     /* verilator lint_on UNUSEDSIGNAL */
 
-    // Restore from a stage copy or from the checkpoint array
-    // Only the history fields of a flush are used here
+    // Flush sources, the flush broadcast and the overridden block's checkpoint
+    // Only the history fields of a flush are used here. The broadcast and the head of the stage
+    // checkpoint are read by the assertions alone, because both wait for the override decisions.
     /* verilator lint_off UNUSEDSIGNAL */
+    input ol_flush_t redir_flush_i,
+    input ol_flush_t ovr_s4_i,
+    input ol_flush_t ovr_s3_i,
     input ol_flush_t flush_i,
-    /* verilator lint_on UNUSEDSIGNAL */
     input ol_ckpt_t  stage_ckpt_i
+    /* verilator lint_on UNUSEDSIGNAL */
 );
 
   localparam int unsigned RingBits = Cfg.ghist_ring_bits;
@@ -46,6 +50,8 @@ module ol_hist
   localparam int unsigned CkptBits = $bits(ol_ckpt_t);
   localparam int unsigned FoldMax = TageTagMax;
   localparam int unsigned PushMax = 2;
+  localparam int unsigned Lengths = 6;
+  localparam int unsigned StageLagMax = 7;
 
   typedef logic [FoldMax-1:0] fold_t;
   typedef logic [$clog2(FoldMax)-1:0] fold_bit_t;
@@ -74,6 +80,32 @@ module ol_hist
   localparam fold_pos_t TageTagBOut = tage_out_pos(2);
   localparam itt_pos_t IttIdxOut = itt_out_pos(IttageIdxBits);
   localparam itt_pos_t IttTagOut = itt_out_pos(IttageTagBits);
+
+  // History lengths of every table, each of them one of the six TAGE lengths
+  typedef int unsigned length_pos_t[TageTables];
+  typedef int unsigned itt_length_pos_t[IttageTables];
+
+  function automatic length_pos_t tage_length_pos();
+    length_pos_t pos;
+    for (int t = 0; t < TageTables; t++) begin
+      pos[t] = t;
+    end
+    return pos;
+  endfunction
+
+  function automatic itt_length_pos_t itt_length_pos();
+    itt_length_pos_t pos;
+    for (int t = 0; t < IttageTables; t++) begin
+      pos[t] = 0;
+      for (int l = 0; l < TageTables; l++) begin
+        if (TageHistLen[l] == IttageHistLen[t]) pos[t] = l;
+      end
+    end
+    return pos;
+  endfunction
+
+  localparam length_pos_t TageLength = tage_length_pos();
+  localparam itt_length_pos_t IttLength = itt_length_pos();
 
   // Bits pushed in one cycle
   typedef struct packed {
@@ -105,70 +137,188 @@ module ol_hist
   push_t restore_push_q;
   ol_ckpt_t ckpt_rdata;
 
-  // Flush decode
+  // Push of a flush, nothing for a block removed whole
+  /* verilator lint_off UNUSEDSIGNAL */
+  function automatic push_t flush_push(ol_flush_t flush);
+    push_t result;
+    result.cnt = flush.whole ? 2'd0 : flush.hist_cnt;
+    result.bits = flush.hist_bits;
+    result.path_push = flush.path_push && !flush.whole;
+    result.path_bits = flush.path_bits;
+    return result;
+  endfunction
+  /* verilator lint_on UNUSEDSIGNAL */
+
+  // Decode the flush sources
+  // The redirect flush and the checkpoint read are early, so the state, push, leaving bits and
+  // ring writes of every other case are prepared first, and the late override valids only pick
+  // the stage case at the end.
+  logic flush_valid;
   logic flush_stage;
   logic flush_backend;
   logic flush_decode;
+  logic from_ckpt;
   logic push_fire;
-  push_t flush_push;
+  ol_flush_t stage_flush;
 
-  assign flush_stage = flush_i.valid && (flush_i.src == SRC_S3 || flush_i.src == SRC_S4);
-  assign flush_backend = flush_i.valid && flush_i.src == SRC_BACKEND;
-  assign flush_decode = flush_i.valid && flush_i.src == SRC_DECODE;
-  assign push_fire = push_valid_i && !flush_i.valid && !restore_q && !clear_i;
-  // Push nothing for a block removed whole
-  assign flush_push = '{
-          cnt: flush_i.whole ? 2'd0 : flush_i.hist_cnt,
-          bits: flush_i.hist_bits,
-          path_push: flush_i.path_push && !flush_i.whole,
-          path_bits: flush_i.path_bits
-      };
+  assign flush_valid = redir_flush_i.valid || ovr_s4_i.valid || ovr_s3_i.valid;
+  assign flush_backend = redir_flush_i.valid && redir_flush_i.src == SRC_BACKEND;
+  assign flush_decode = redir_flush_i.valid && redir_flush_i.src == SRC_DECODE;
+  assign flush_stage = !redir_flush_i.valid && (ovr_s4_i.valid || ovr_s3_i.valid);
+  assign stage_flush = ovr_s4_i.valid ? ovr_s4_i : ovr_s3_i;
+  assign from_ckpt = flush_backend || restore_q;
+  assign push_fire = push_valid_i && !flush_valid && !restore_q && !clear_i;
 
-  // Select the state to push onto
-  ol_ckpt_t base;
-  push_t push;
+  // Keep the head of every block's checkpoint
+  // The heads of the blocks in S3 and S4 are read by their IDs, which are early, whereas the
+  // stage checkpoint waits for the override select.
+  ghist_ptr_t head_q[CkptEntries];
 
-  always_comb begin
-    base = cur_q;
-    push = '{cnt: push_cnt_i, bits: push_bits_i, path_push: path_push_i, path_bits: path_bits_i};
-    if (flush_stage) begin
-      base = stage_ckpt_i;
-      push = flush_push;
-    end else if (flush_backend) begin
-      base = ckpt_rdata;
-      push = flush_push;
-    end else if (restore_q) begin
-      base = ckpt_rdata;
-      push = restore_push_q;
-    end else if (!push_fire) begin
-      push = '0;
+  always_ff @(posedge clk_i) begin
+    if (push_fire) begin
+      head_q[push_id_i[FtqIdxBits-1:0]] <= cur_q.head;
     end
   end
 
   // Rotate the ring so that its top bit is the newest one before the push
-  // One log shifter serves every window and the trace output, instead of a wide mux per bit.
+  // One log shifter serves the current windows and the trace output, and a second one the
+  // checkpoint read, of which only the leaving bits are kept.
+  function automatic logic [RingBits-1:0] rotate(logic [RingBits-1:0] ring, ghist_ptr_t head);
+    logic [RingBits-1:0] rotated;
+    rotated = ring;
+    for (int b = 0; b < GhistPtrBits; b++) begin
+      if (head[b]) begin
+        rotated = (rotated >> (1 << b)) | (rotated << (RingBits - (1 << b)));
+      end
+    end
+    return rotated;
+  endfunction
+
   logic [RingBits-1:0] window;
+  logic [RingBits-1:0] ckpt_window;
+
+  assign window = rotate(ring_q, cur_q.head);
+  assign ckpt_window = rotate(ring_q, ckpt_rdata.head);
+
+  // Read the bits that leave each window, by history length
+  // An overridden block's checkpoint lies at most three blocks of two bits behind the current
+  // head, so its leaving bits are read from the current window at that lag.
+  ghist_ptr_t [1:0] stage_head;
+  ghist_ptr_t [1:0] stage_lag;
+  logic [PushMax-1:0][Lengths-1:0] cur_out;
+  logic [PushMax-1:0][Lengths-1:0] ckpt_out;
+  logic [1:0][PushMax-1:0][Lengths-1:0] stage_out;
+
+  assign stage_head[0] = head_q[ovr_s4_i.id[FtqIdxBits-1:0]];
+  assign stage_head[1] = head_q[ovr_s3_i.id[FtqIdxBits-1:0]];
 
   always_comb begin
-    window = ring_q;
-    for (int b = 0; b < GhistPtrBits; b++) begin
-      if (base.head[b]) begin
-        window = (window >> (1 << b)) | (window << (RingBits - (1 << b)));
+    for (int g = 0; g < 2; g++) begin
+      stage_lag[g] = cur_q.head - stage_head[g];
+    end
+    for (int p = 0; p < PushMax; p++) begin
+      for (int l = 0; l < Lengths; l++) begin
+        cur_out[p][l]  = window[RingBits-TageHistLen[l]+p];
+        ckpt_out[p][l] = ckpt_window[RingBits-TageHistLen[l]+p];
+        for (int g = 0; g < 2; g++) begin
+          stage_out[g][p][l] = 1'b0;
+          for (int d = 0; d < StageLagMax; d++) begin
+            if (stage_lag[g] == ghist_ptr_t'(d)) begin
+              stage_out[g][p][l] = window[RingBits-TageHistLen[l]+p-d];
+            end
+          end
+        end
       end
     end
   end
 
-  // Read the bits that leave each window
-  logic [PushMax-1:0][  TageTables-1:0] tage_out;
+  // Prepare every case but the stage flush
+  ol_ckpt_t early_base;
+  push_t early_push;
+  logic [PushMax-1:0][Lengths-1:0] early_out;
+
+  always_comb begin
+    early_base = from_ckpt ? ckpt_rdata : cur_q;
+    early_out  = from_ckpt ? ckpt_out : cur_out;
+    early_push = '0;
+    if (flush_backend) begin
+      early_push = flush_push(redir_flush_i);
+    end else if (restore_q) begin
+      early_push = restore_push_q;
+    end else if (push_fire) begin
+      early_push = '{
+          cnt: push_cnt_i,
+          bits: push_bits_i,
+          path_push: path_push_i,
+          path_bits: path_bits_i
+      };
+    end
+  end
+
+  // Decode the write position and the head after each push count, for each case
+  function automatic logic [RingBits-1:0] position(ghist_ptr_t head);
+    logic [RingBits-1:0] hot;
+    hot = '0;
+    hot[head] = 1'b1;
+    return hot;
+  endfunction
+
+  typedef ghist_ptr_t [PushMax:0] heads_t;
+
+  function automatic heads_t advance(ghist_ptr_t head);
+    heads_t heads;
+    for (int k = 0; k <= PushMax; k++) begin
+      heads[k] = head + ghist_ptr_t'(k);
+    end
+    return heads;
+  endfunction
+
+  logic [RingBits-1:0] early_at;
+  logic [1:0][RingBits-1:0] stage_at;
+  heads_t early_heads;
+  heads_t [1:0] stage_heads;
+
+  assign early_at = position(early_base.head);
+  assign early_heads = advance(early_base.head);
+
+  always_comb begin
+    for (int g = 0; g < 2; g++) begin
+      stage_at[g] = position(stage_head[g]);
+      stage_heads[g] = advance(stage_head[g]);
+    end
+  end
+
+  // Pick the stage flush last
+  ol_ckpt_t base;
+  ghist_ptr_t base_head;
+  logic [RingBits-1:0] base_at;
+  heads_t base_heads;
+  push_t push;
+  logic [PushMax-1:0][Lengths-1:0] leave;
+  logic [PushMax-1:0][TageTables-1:0] tage_out;
   logic [PushMax-1:0][IttageTables-1:0] itt_out;
 
   always_comb begin
+    base = early_base;
+    base_head = early_base.head;
+    base_at = early_at;
+    base_heads = early_heads;
+    push = early_push;
+    leave = early_out;
+    if (flush_stage) begin
+      base = stage_ckpt_i;
+      base_head = ovr_s4_i.valid ? stage_head[0] : stage_head[1];
+      base_at = ovr_s4_i.valid ? stage_at[0] : stage_at[1];
+      base_heads = ovr_s4_i.valid ? stage_heads[0] : stage_heads[1];
+      push = flush_push(stage_flush);
+      leave = ovr_s4_i.valid ? stage_out[0] : stage_out[1];
+    end
     for (int p = 0; p < PushMax; p++) begin
       for (int t = 0; t < TageTables; t++) begin
-        tage_out[p][t] = window[RingBits-TageHistLen[t]+p];
+        tage_out[p][t] = leave[p][TageLength[t]];
       end
       for (int t = 0; t < IttageTables; t++) begin
-        itt_out[p][t] = window[RingBits-IttageHistLen[t]+p];
+        itt_out[p][t] = leave[p][IttLength[t]];
       end
     end
   end
@@ -179,10 +329,17 @@ module ol_hist
 
   always_comb begin
     next = base;
-    ring_next = ring_q;
+    next.head = base_heads[push.cnt>2'(PushMax)?PushMax : int'(push.cnt)];
+    for (int i = 0; i < RingBits; i++) begin
+      ring_next[i] = ring_q[i];
+      for (int p = 0; p < PushMax; p++) begin
+        if (push.cnt > 2'(p) && base_at[(i+RingBits-p)%RingBits]) begin
+          ring_next[i] = push.bits[p];
+        end
+      end
+    end
     for (int p = 0; p < PushMax; p++) begin
       if (push.cnt > 2'(p)) begin
-        ring_next[next.head] = push.bits[p];
         for (int t = 0; t < TageTables; t++) begin
           next.tage_idx[t] = TageIdxBits'(fold_push(fold_t'(next.tage_idx[t]), TageIdxBits,
                                                     TageIdxOut[t], push.bits[p], tage_out[p][t]));
@@ -202,7 +359,6 @@ module ol_hist
           next.itt_tag[t] = IttageTagBits'(fold_push(fold_t'(next.itt_tag[t]), IttageTagBits,
                                                      IttTagOut[t], push.bits[p], itt_out[p][t]));
         end
-        next.head = next.head + ghist_ptr_t'(1);
       end
     end
     if (push.path_push) begin
@@ -232,7 +388,7 @@ module ol_hist
     end else begin
       restore_q <= flush_decode && !clear_i;
       if (flush_decode) begin
-        restore_push_q <= flush_push;
+        restore_push_q <= flush_push(redir_flush_i);
       end
     end
   end
@@ -246,7 +402,7 @@ module ol_hist
 
   assign ckpt_re = redir_read_valid_i || flush_decode;
   assign ckpt_raddr = redir_read_valid_i ? redir_read_id_i[FtqIdxBits-1:0] :
-      flush_i.id[FtqIdxBits-1:0];
+      redir_flush_i.id[FtqIdxBits-1:0];
 
   ol_regfile #(
       .Depth(CkptEntries),
@@ -267,6 +423,11 @@ module ol_hist
   if (RingBits != GhistRingBits || CkptEntries != FtqEntries) begin : gen_size_check
     $error("ol_hist needs the package ring and FTQ sizes");
   end
+  for (genvar t = 0; t < IttageTables; t++) begin : gen_length_check
+    if (TageHistLen[IttLength[t]] != IttageHistLen[t]) begin : gen_missing
+      $error("ol_hist needs every ITTAGE history length among the TAGE ones");
+    end
+  end
 
   // Outputs
   assign cur_o = cur_q;
@@ -280,6 +441,17 @@ module ol_hist
 
 `ifndef SYNTHESIS
   // Assertions
+  FlushSourcesAgree_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   flush_i.valid == flush_valid &&
+      (flush_backend || flush_decode ? flush_i == redir_flush_i : 1'b1) &&
+      (flush_stage ? flush_i == stage_flush : 1'b1));
+  StageHeadAgrees_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   flush_stage |-> base_head == stage_ckpt_i.head);
+  StageLagBound_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   flush_stage |-> stage_lag[ovr_s4_i.valid ? 0 : 1] < ghist_ptr_t'(StageLagMax));
   NoPushInFlush_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni) push_valid_i |-> !flush_i.valid);
   NoPushInRestore_A :

@@ -58,6 +58,8 @@ module tb_ras;
   logic decode_valid;
   ol_redirect_t decode_redir;
   ol_flush_t ovr_s4;
+  ol_flush_t ovr_s3;
+  ol_flush_t redir_flush;
   logic retire_valid;
   ftq_id_t retire_id;
   logic push_valid;
@@ -103,6 +105,12 @@ module tb_ras;
       .retire_id_i    (retire_id)
   );
 
+  // The history takes the redirect flush and the S3 override apart, as the queue and the
+  // prediction pipeline offer them
+  assign redir_flush = flush.valid && (flush.src == SRC_BACKEND || flush.src == SRC_DECODE) ?
+      flush : '0;
+  assign ovr_s3 = flush.valid && flush.src == SRC_S3 ? flush : '0;
+
   ol_hist u_hist (
       .clk_i             (clk),
       .rst_ni            (rst_n),
@@ -117,6 +125,9 @@ module tb_ras;
       .path_bits_i       (path_bits),
       .redir_read_valid_i(redir_read_valid),
       .redir_read_id_i   (redir_read_id),
+      .redir_flush_i     (redir_flush),
+      .ovr_s4_i          (ovr_s4),
+      .ovr_s3_i          (ovr_s3),
       .flush_i           (flush),
       .stage_ckpt_i      (stage_ckpt)
   );
