@@ -159,6 +159,7 @@ module ol_hist
   logic flush_decode;
   logic from_ckpt;
   logic push_fire;
+  logic push_early;
   ol_flush_t stage_flush;
 
   assign flush_valid = redir_flush_i.valid || ovr_s4_i.valid || ovr_s3_i.valid;
@@ -168,6 +169,7 @@ module ol_hist
   assign stage_flush = ovr_s4_i.valid ? ovr_s4_i : ovr_s3_i;
   assign from_ckpt = flush_backend || restore_q;
   assign push_fire = push_valid_i && !flush_valid && !restore_q && !clear_i;
+  assign push_early = push_valid_i && !redir_flush_i.valid && !restore_q && !clear_i;
 
   // Keep the head of every block's checkpoint
   // The heads of the blocks in S3 and S4 are read by their IDs, which are early, whereas the
@@ -245,7 +247,7 @@ module ol_hist
       early_push = flush_push(redir_flush_i);
     end else if (restore_q) begin
       early_push = restore_push_q;
-    end else if (push_fire) begin
+    end else if (push_early) begin
       early_push = '{
           cnt: push_cnt_i,
           bits: push_bits_i,
@@ -288,31 +290,18 @@ module ol_hist
     end
   end
 
-  // Pick the stage flush last
-  ol_ckpt_t base;
-  ghist_ptr_t base_head;
-  logic [RingBits-1:0] base_at;
-  heads_t base_heads;
-  push_t push;
-  logic [PushMax-1:0][Lengths-1:0] leave;
-  logic [PushMax-1:0][TageTables-1:0] tage_out;
-  logic [PushMax-1:0][IttageTables-1:0] itt_out;
+  // Push up to two bits onto a state, oldest first
+  typedef struct packed {
+    logic [RingBits-1:0] ring;
+    ol_ckpt_t            ckpt;
+  } state_t;
 
-  always_comb begin
-    base = early_base;
-    base_head = early_base.head;
-    base_at = early_at;
-    base_heads = early_heads;
-    push = early_push;
-    leave = early_out;
-    if (flush_stage) begin
-      base = stage_ckpt_i;
-      base_head = ovr_s4_i.valid ? stage_head[0] : stage_head[1];
-      base_at = ovr_s4_i.valid ? stage_at[0] : stage_at[1];
-      base_heads = ovr_s4_i.valid ? stage_heads[0] : stage_heads[1];
-      push = flush_push(stage_flush);
-      leave = ovr_s4_i.valid ? stage_out[0] : stage_out[1];
-    end
+  function automatic state_t apply(logic [RingBits-1:0] ring, ol_ckpt_t base,
+                                   logic [RingBits-1:0] at, heads_t heads, push_t push,
+                                   logic [PushMax-1:0][Lengths-1:0] leave);
+    state_t result;
+    logic [PushMax-1:0][TageTables-1:0] tage_out;
+    logic [PushMax-1:0][IttageTables-1:0] itt_out;
     for (int p = 0; p < PushMax; p++) begin
       for (int t = 0; t < TageTables; t++) begin
         tage_out[p][t] = leave[p][TageLength[t]];
@@ -321,48 +310,89 @@ module ol_hist
         itt_out[p][t] = leave[p][IttLength[t]];
       end
     end
-  end
-
-  // Push up to two bits, oldest first
-  ol_ckpt_t next;
-  logic [RingBits-1:0] ring_next;
-
-  always_comb begin
-    next = base;
-    next.head = base_heads[push.cnt>2'(PushMax)?PushMax : int'(push.cnt)];
+    result.ckpt = base;
+    result.ckpt.head = heads[push.cnt>2'(PushMax)?PushMax : int'(push.cnt)];
     for (int i = 0; i < RingBits; i++) begin
-      ring_next[i] = ring_q[i];
+      result.ring[i] = ring[i];
       for (int p = 0; p < PushMax; p++) begin
-        if (push.cnt > 2'(p) && base_at[(i+RingBits-p)%RingBits]) begin
-          ring_next[i] = push.bits[p];
+        if (push.cnt > 2'(p) && at[(i+RingBits-p)%RingBits]) begin
+          result.ring[i] = push.bits[p];
         end
       end
     end
     for (int p = 0; p < PushMax; p++) begin
       if (push.cnt > 2'(p)) begin
         for (int t = 0; t < TageTables; t++) begin
-          next.tage_idx[t] = TageIdxBits'(fold_push(fold_t'(next.tage_idx[t]), TageIdxBits,
-                                                    TageIdxOut[t], push.bits[p], tage_out[p][t]));
-          next.tage_tag_a[t] = fold_push(next.tage_tag_a[t], TageTagBits[t], TageTagAOut[t],
-                                         push.bits[p], tage_out[p][t]);
-          next.tage_tag_b[t] = (TageTagMax - 1)'(fold_push(
-            fold_t'(next.tage_tag_b[t]),
-            TageTagBits[t] - 1,
-            TageTagBOut[t],
-            push.bits[p],
-            tage_out[p][t]
+          result.ckpt.tage_idx[t] = TageIdxBits'(fold_push(
+              fold_t'(result.ckpt.tage_idx[t]),
+              TageIdxBits,
+              TageIdxOut[t],
+              push.bits[p],
+              tage_out[p][t]
+          ));
+          result.ckpt.tage_tag_a[t] = fold_push(
+              result.ckpt.tage_tag_a[t],
+              TageTagBits[t],
+              TageTagAOut[t],
+              push.bits[p],
+              tage_out[p][t]
+          );
+          result.ckpt.tage_tag_b[t] = (TageTagMax - 1)'(fold_push(
+              fold_t'(result.ckpt.tage_tag_b[t]),
+              TageTagBits[t] - 1,
+              TageTagBOut[t],
+              push.bits[p],
+              tage_out[p][t]
           ));
         end
         for (int t = 0; t < IttageTables; t++) begin
-          next.itt_idx[t] = IttageIdxBits'(fold_push(fold_t'(next.itt_idx[t]), IttageIdxBits,
-                                                     IttIdxOut[t], push.bits[p], itt_out[p][t]));
-          next.itt_tag[t] = IttageTagBits'(fold_push(fold_t'(next.itt_tag[t]), IttageTagBits,
-                                                     IttTagOut[t], push.bits[p], itt_out[p][t]));
+          result.ckpt.itt_idx[t] = IttageIdxBits'(fold_push(
+              fold_t'(result.ckpt.itt_idx[t]),
+              IttageIdxBits,
+              IttIdxOut[t],
+              push.bits[p],
+              itt_out[p][t]
+          ));
+          result.ckpt.itt_tag[t] = IttageTagBits'(fold_push(
+              fold_t'(result.ckpt.itt_tag[t]),
+              IttageTagBits,
+              IttTagOut[t],
+              push.bits[p],
+              itt_out[p][t]
+          ));
         end
       end
     end
     if (push.path_push) begin
-      next.path = {base.path[PathBits-3:0], push.path_bits};
+      result.ckpt.path = {base.path[PathBits-3:0], push.path_bits};
+    end
+    return result;
+  endfunction
+
+  // Form the next state of every case, then pick the stage override last
+  state_t early_next;
+  state_t [1:0] stage_next;
+  ghist_ptr_t base_head;
+  ol_ckpt_t next;
+  logic [RingBits-1:0] ring_next;
+
+  assign early_next = apply(ring_q, early_base, early_at, early_heads, early_push, early_out);
+  assign stage_next[0] = apply(
+      ring_q, stage_ckpt_i, stage_at[0], stage_heads[0], flush_push(ovr_s4_i), stage_out[0]
+  );
+  assign stage_next[1] = apply(
+      ring_q, stage_ckpt_i, stage_at[1], stage_heads[1], flush_push(ovr_s3_i), stage_out[1]
+  );
+
+  always_comb begin
+    {ring_next, next} = early_next;
+    base_head = early_base.head;
+    if (flush_stage && ovr_s4_i.valid) begin
+      {ring_next, next} = stage_next[0];
+      base_head = stage_head[0];
+    end else if (flush_stage) begin
+      {ring_next, next} = stage_next[1];
+      base_head = stage_head[1];
     end
   end
 
