@@ -1400,6 +1400,27 @@ outrank the overrides directly.
   cycle, is formed from the registered redirect alone, and the flush broadcast gives only the
   address that a redirected call pushes. ``restore_pc_o`` is the value a decode redirect pops,
   in the cycle after it.
+* ``ol_ftq`` offers the flush of a back-end or decode redirect on its own (``redir_flush``,
+  valid when the redirect is taken), formed from the registered redirect and the queue's flops.
+  ``ol_predec`` and ``ol_hist`` pick among it, the S4 override and the S3 override in the FTQ's
+  order themselves, and read the flush broadcast only in assertions that check the pick against
+  it.
+* ``ol_predec`` compares every held block ID (response queue, view, latched and delivered block,
+  carry, fault hold) with the ID of each of the three sources, and the override valids only pick
+  a result. A response on the port is written behind the queued ones whether or not a flush
+  removes it, because responses arrive in block order: a flush that keeps the response keeps the
+  whole queue, and one that removes it leaves the slot uncounted. Only the count waits for the
+  pick.
+* ``ol_hist`` forms three next states (ring, head, path and folds) and picks one last: the state
+  of the cases that do not depend on an override (S1 push, back-end restore, decode restore, no
+  change) and the state of an S4 and of an S3 override. The back-end and decode restores rotate
+  the ring by the checkpoint head read in the cycle before. ``ol_hist`` keeps the head of each
+  block's checkpoint in a table of its own, written at S1, so the heads of the blocks in S3 and
+  S4 come from their IDs rather than from the stage checkpoint. The checkpoint of a block in S3
+  or S4 lies at most six bits behind the current head (three blocks of two bits), so the bits
+  that leave its fold windows are read from the current window at that lag. The stage checkpoint
+  from ``ol_pred`` feeds only the folds and the path. ``ghist_o`` is rotated by the current head
+  alone, which is the history S1 sees whenever it fires.
 * Each 64-bit event counter adds its events into an 8-bit low part, whose carry reaches the
   56-bit high part in the next cycle. A read returns the high part with a carry still on its way
   already added, so it gives the value of a single 64-bit counter, and the CSR address only drives

@@ -173,11 +173,12 @@ module ol_hist
 
   // Keep the head of every block's checkpoint
   // The heads of the blocks in S3 and S4 are read by their IDs, which are early, whereas the
-  // stage checkpoint waits for the override select.
+  // stage checkpoint waits for the override select. The write leaves out the override valids,
+  // because S1 never fires in a flush cycle.
   ghist_ptr_t head_q[CkptEntries];
 
   always_ff @(posedge clk_i) begin
-    if (push_fire) begin
+    if (push_early) begin
       head_q[push_id_i[FtqIdxBits-1:0]] <= cur_q.head;
     end
   end
