@@ -134,7 +134,7 @@ REPORT_SECTIONS := "Corner WC" "Corner BC" "worst setup slack" "worst hold slack
 check_report = for section in $(REPORT_SECTIONS); do \
   grep -q "$$section" $(1) || { echo "error: $(1) has no \"$$section\" section" >&2; exit 1; }; done
 SYNTH_UNITS ?= ol_ctl ol_pred ol_ubtb ol_btb ol_tage ol_sc_loop ol_ittage ol_ras ol_hist \
-  ol_backend_reg ol_ftq ol_predec ol_lpbuf ol_update
+  ol_backend_reg ol_ftq ol_predec ol_ibuf ol_lpbuf ol_update
 
 .PHONY: synth synth-units flow-home
 
@@ -209,7 +209,7 @@ PNR_BLOCK_STEM_floorplan = 3_2_place_iop
 PNR_BLOCK_STEM_place = 3_place
 PNR_DIR := $(BUILD_DIR)/$(if $(PNR_BLOCK_STAGE),pnr-trial,pnr)
 PNR_UNITS ?= ol_ctl ol_pred ol_ubtb ol_btb ol_tage ol_sc_loop ol_ittage ol_ras ol_hist ol_ftq \
-  ol_predec ol_lpbuf ol_update
+  ol_predec ol_ibuf ol_lpbuf ol_update
 unit_flow = TERM=$(FLOW_TERM) TMPDIR=/tmp $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
   RTL_FILELIST=$(abspath $(FILELIST)) NUM_CORES=$(JOBS) WORK_HOME=$(abspath $(1))
 PNR_FLOW = $(call unit_flow,$(PNR_DIR))

@@ -27,6 +27,7 @@ rtl/ol_predec_insn.sv
 rtl/ol_predec_scan.sv
 rtl/ol_predec_lanes.sv
 rtl/ol_predec.sv
+rtl/ol_ibuf.sv
 rtl/ol_lpbuf.sv
 rtl/ol_update_port.sv
 rtl/ol_update_btb.sv

@@ -247,6 +247,7 @@ module ol_bpu
   ol_update_t decode_upd;
   logic [PredecWidth-1:0] predec_valid;
   logic predec_ready;
+  logic ibuf_space;
   decode_t [PredecWidth-1:0] predec_out;
   logic predec_replay;
 
@@ -853,30 +854,44 @@ module ol_bpu
       .out_replay_o     (predec_replay)
   );
 
-  // Instruction buffer and decode port
+  // Loop buffer storage
   ol_lpbuf #(
-      .Cfg     (Cfg),
-      .decode_t(decode_t)
+      .Cfg(Cfg)
   ) u_lpbuf (
+      .clk_i          (clk_i),
+      .store_clk_en_i (clk_en.lpbuf),
+      .rst_ni         (rst_ni),
+      .enable_i       (enable.lpbuf),
+      .clear_i        (clear.lpbuf || flush.fencei),
+      .cap_valid_i    (lpbuf_cap_valid),
+      .cap_index_i    (lpbuf_cap_index),
+      .cap_len_i      (lpbuf_cap_len),
+      .cap_ok_i       (lpbuf_cap_ok),
+      .cap_parcels_i  (lpbuf_cap_parcels),
+      .rep_index_i    (lpbuf_rep_index),
+      .rep_len_i      (lpbuf_rep_len),
+      .rep_served_o   (lpbuf_rep_served),
+      .rep_load_idx_i (lpbuf_rep_load_idx),
+      .rep_load_data_o(lpbuf_rep_load_data)
+  );
+
+  // Hold predecode in a flush cycle here, so the flush does not pass through the buffer
+  assign predec_ready = ibuf_space && !flush.valid;
+
+  // Instruction buffer and decode port
+  ol_ibuf #(
+      .Cfg       (Cfg),
+      .redirect_t(redirect_t),
+      .decode_t  (decode_t)
+  ) u_ibuf (
       .clk_i           (clk_i),
-      .store_clk_en_i  (clk_en.lpbuf),
       .rst_ni          (rst_ni),
-      .enable_i        (enable.lpbuf),
-      .clear_i         (clear.lpbuf || flush.fencei),
       .flush_i         (flush),
+      .backend_valid_i (backend_take),
+      .backend_redir_i (backend_redir),
       .head_i          (ftq_head),
-      .cap_valid_i     (lpbuf_cap_valid),
-      .cap_index_i     (lpbuf_cap_index),
-      .cap_len_i       (lpbuf_cap_len),
-      .cap_ok_i        (lpbuf_cap_ok),
-      .cap_parcels_i   (lpbuf_cap_parcels),
-      .rep_index_i     (lpbuf_rep_index),
-      .rep_len_i       (lpbuf_rep_len),
-      .rep_served_o    (lpbuf_rep_served),
-      .rep_load_idx_i  (lpbuf_rep_load_idx),
-      .rep_load_data_o (lpbuf_rep_load_data),
       .in_valid_i      (predec_valid),
-      .in_ready_o      (predec_ready),
+      .in_ready_o      (ibuf_space),
       .in_i            (predec_out),
       .in_replay_i     (predec_replay),
       .dec_valid_o     (dec_valid_o),

@@ -24,7 +24,7 @@ export SYNTH_ARGS = -noabc -nofsm
 
 # Memory limit
 # The flow's default of 4,096 bits holds. Every larger array sits behind ol_sram_sp or ol_regfile,
-# and the flop arrays stay below it (the largest, in ol_lpbuf, has 3,904 bits).
+# and the flop arrays stay below it (the largest, in ol_ibuf, has 3,904 bits).
 
 # Adders
 # Adders are left to ABC instead of the platform's full-adder cells, whose ripple chains cost the

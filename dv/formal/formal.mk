@@ -6,12 +6,12 @@ FORMAL_JOBS ?= $(JOBS)
 
 # Tasks as <file in dv/formal without .sby>:<task>, listed in this order in the summary
 FORMAL_RUNS := ol_update:rules ol_update:queue ol_update:btb ol_update:bim ol_update:sc \
-  ol_update:tage ol_update:itt ol_ftq:ftq ol_ftq:ftq_cover ol_ftq:ftq_need ol_lpbuf:ibuf ol_lpbuf:ibuf_cover \
+  ol_update:tage ol_update:itt ol_ftq:ftq ol_ftq:ftq_cover ol_ftq:ftq_need ol_ibuf:ibuf ol_ibuf:ibuf_cover \
   ol_loop:slot_free ol_loop:slot_free_cover \
   $(addprefix ol_progress:progress_,btb bim sc tage0 tage1 tage2 tage3 tage4 tage5 itt0 itt1 itt2)
 
 # Start the longest tasks first, so that the short ones fill the other jobs around them
-FORMAL_LONG := ol_lpbuf:ibuf ol_loop:slot_free_cover ol_loop:slot_free ol_update:tage ol_ftq:ftq_need
+FORMAL_LONG := ol_ibuf:ibuf ol_loop:slot_free_cover ol_loop:slot_free ol_update:tage ol_ftq:ftq_need
 FORMAL_TASKS := $(addprefix formal-task/,$(subst :,/,$(FORMAL_LONG) \
   $(filter-out $(FORMAL_LONG),$(FORMAL_RUNS))))
 

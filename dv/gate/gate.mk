@@ -4,7 +4,7 @@
 # Each unit of GATE_UNITS names its module, the unit testbench that drives it, the sources of
 # that testbench with the unit's RTL left out, and the outputs that may stay unknown after reset.
 # A unit without a testbench takes the reset check only.
-GATE_UNITS ?= ittage hist ras ubtb predec sc_loop lpbuf ctl tage update backend_reg btb ftq
+GATE_UNITS ?= ittage hist ras ubtb predec sc_loop lpbuf ibuf ctl tage update backend_reg btb ftq
 GATE_ctl_MODULE := ol_ctl
 GATE_ctl_TB := tb_ctx
 GATE_ctl_RTL = $(CTX_UNIT_SOURCES)
@@ -52,17 +52,24 @@ GATE_ubtb_DATA :=
 GATE_sc_loop_MODULE := ol_sc_loop
 GATE_sc_loop_DATA := sc_upd_rsp_o[31:0]
 
-# The loop buffer's data outputs are the stored parcels it loads and the payload of its valid
-# outputs to decode
+# The loop buffer's data outputs are the stored parcels it loads
 GATE_lpbuf_MODULE := ol_lpbuf
 GATE_lpbuf_TB := tb_lpbuf_store
 GATE_lpbuf_RTL = $(LPBUF_STORE_SOURCES)
 GATE_lpbuf_SOURCES = $(filter-out rtl/ol_lpbuf.sv,$(LPBUF_STORE_SOURCES))
-GATE_lpbuf_DATA := rep_load_data_o dec_o
+GATE_lpbuf_DATA := rep_load_data_o
+
+# The instruction buffer runs the predecode test beside the RTL of the other units, and its data
+# outputs are the payloads of its lanes to decode
+GATE_ibuf_MODULE := ol_ibuf
+GATE_ibuf_TB := tb_predec
+GATE_ibuf_RTL = $(PREDEC_UNIT_SOURCES)
+GATE_ibuf_SOURCES = $(filter-out rtl/ol_ibuf.sv,$(PREDEC_UNIT_SOURCES))
+GATE_ibuf_DATA := dec_o
 
 # The data outputs of predecode are the payloads of its valid outputs and the length of the
 # replayed block, which the loop buffer compares only while it holds a loop. The predecode test
-# drives ol_predec beside the RTL of ol_lpbuf.
+# drives ol_predec beside the RTL of ol_ibuf and ol_lpbuf.
 GATE_predec_MODULE := ol_predec
 GATE_predec_TB := tb_predec
 GATE_predec_RTL = $(PREDEC_UNIT_SOURCES)

@@ -10,7 +10,7 @@ HARNESS_CPP := $(addprefix dv/tb/,tb_main.cpp tb_backend.cpp tb_fetch.cpp tb_pro
   tb_stub.cpp tb_model.cpp)
 HARNESS_HDRS := $(wildcard dv/tb/*.h)
 HARNESS_CHECKERS := dv/formal/ol_ftq_checker.sv dv/formal/ol_ftq_bind.sv \
-  dv/formal/ol_lpbuf_checker.sv dv/formal/ol_lpbuf_bind.sv dv/formal/ol_loop_rules.sv \
+  dv/formal/ol_ibuf_checker.sv dv/formal/ol_ibuf_bind.sv dv/formal/ol_loop_rules.sv \
   dv/formal/ol_loop_bind.sv
 HARNESS_RTL := $(shell cat $(FILELIST) 2>/dev/null) $(HARNESS_CHECKERS) dv/tb/tb_top.sv
 HARNESS_SEEDS ?= 1 2 3 4

@@ -22,37 +22,23 @@ module tb_lpbuf_store;
 
   // Responses
   load_t rep_load_data;
-  logic in_ready;
-  logic [DecodeWidth-1:0] dec_valid;
-  ol_decode_t [DecodeWidth-1:0] dec;
-  logic [2:0] ev_insns;
 
   ol_lpbuf u_dut (
-      .clk_i           (clk),
-      .store_clk_en_i  (1'b1),
-      .rst_ni          (rst_n),
-      .enable_i        (1'b1),
-      .clear_i         (1'b0),
-      .flush_i         ('0),
-      .head_i          ('0),
-      .cap_valid_i     (cap_valid),
-      .cap_index_i     (cap_index),
-      .cap_len_i       (Len),
-      .cap_ok_i        (1'b1),
-      .cap_parcels_i   (cap_parcels),
-      .rep_index_i     ('0),
-      .rep_len_i       (Len),
-      .rep_served_o    (),
-      .rep_load_idx_i  (rep_load_idx),
-      .rep_load_data_o (rep_load_data),
-      .in_valid_i      ('0),
-      .in_ready_o      (in_ready),
-      .in_i            ('0),
-      .in_replay_i     (1'b0),
-      .dec_valid_o     (dec_valid),
-      .dec_ready_i     (1'b1),
-      .dec_o           (dec),
-      .ev_lpbuf_insns_o(ev_insns)
+      .clk_i          (clk),
+      .store_clk_en_i (1'b1),
+      .rst_ni         (rst_n),
+      .enable_i       (1'b1),
+      .clear_i        (1'b0),
+      .cap_valid_i    (cap_valid),
+      .cap_index_i    (cap_index),
+      .cap_len_i      (Len),
+      .cap_ok_i       (1'b1),
+      .cap_parcels_i  (cap_parcels),
+      .rep_index_i    ('0),
+      .rep_len_i      (Len),
+      .rep_served_o   (),
+      .rep_load_idx_i (rep_load_idx),
+      .rep_load_data_o(rep_load_data)
   );
 
   int unsigned errors = 0;

@@ -70,8 +70,11 @@ module tb_predec;
   ol_update_t upd;
   logic [PredecWidth-1:0] pd_valid;
   logic pd_ready;
+  logic ibuf_space;
   ol_decode_t [PredecWidth-1:0] pd_out;
   logic clear;
+  logic backend_valid;
+  ol_redirect_t backend_redir;
   ftq_id_t head_id;
   logic [DecodeWidth-1:0] dec_valid;
   logic dec_ready;
@@ -131,25 +134,35 @@ module tb_predec;
   );
 
   ol_lpbuf u_lpbuf (
+      .clk_i          (clk),
+      .store_clk_en_i (1'b1),
+      .rst_ni         (rst_n),
+      .enable_i       (1'b1),
+      .clear_i        (clear),
+      .cap_valid_i    (cap_valid),
+      .cap_index_i    (cap_index),
+      .cap_len_i      (cap_len),
+      .cap_ok_i       (cap_ok),
+      .cap_parcels_i  (cap_parcels),
+      .rep_index_i    (rep_index),
+      .rep_len_i      (rep_len),
+      .rep_served_o   (rep_served),
+      .rep_load_idx_i (rep_load_idx),
+      .rep_load_data_o(rep_load_data)
+  );
+
+  // Predecode is held in a flush cycle outside the buffer, as in the top
+  assign pd_ready = ibuf_space && !flush.valid;
+
+  ol_ibuf u_ibuf (
       .clk_i           (clk),
-      .store_clk_en_i  (1'b1),
       .rst_ni          (rst_n),
-      .enable_i        (1'b1),
-      .clear_i         (clear),
       .flush_i         (flush),
+      .backend_valid_i (backend_valid),
+      .backend_redir_i (backend_redir),
       .head_i          (head_id),
-      .cap_valid_i     (cap_valid),
-      .cap_index_i     (cap_index),
-      .cap_len_i       (cap_len),
-      .cap_ok_i        (cap_ok),
-      .cap_parcels_i   (cap_parcels),
-      .rep_index_i     (rep_index),
-      .rep_len_i       (rep_len),
-      .rep_served_o    (rep_served),
-      .rep_load_idx_i  (rep_load_idx),
-      .rep_load_data_o (rep_load_data),
       .in_valid_i      (pd_valid),
-      .in_ready_o      (pd_ready),
+      .in_ready_o      (ibuf_space),
       .in_i            (pd_out),
       .in_replay_i     (pd_replay),
       .dec_valid_o     (dec_valid),
@@ -1009,6 +1022,8 @@ module tb_predec;
     flush = '0;
     clear = 1'b0;
     backend = 1'b0;
+    backend_valid = 1'b0;
+    backend_redir = '0;
     decode_ack = 1'b0;
     override = 1'b0;
 
@@ -1065,6 +1080,11 @@ module tb_predec;
                                blk_len_t'(named.off) + (named.rvc ? blk_len_t'(1) : blk_len_t'(2));
       flush.whole = cut_before && named.off == '0;
       flush.next = region_pc();
+      backend_valid = 1'b1;
+      backend_redir.id = named.id;
+      backend_redir.off = named.off;
+      backend_redir.rvc = named.rvc;
+      backend_redir.cut_before = cut_before;
     end else if (decode_ack) begin
       flush.valid = 1'b1;
       flush.src = SRC_DECODE;
@@ -1290,6 +1310,8 @@ module tb_predec;
     @(negedge clk);
     rst_n = 1'b0;
     flush = '0;
+    backend_valid = 1'b0;
+    backend_redir = '0;
     rsp_valid = 1'b0;
     dec_ready = 1'b0;
     clear = 1'b0;
@@ -1688,6 +1710,8 @@ module tb_predec;
     view_mark = '0;
     rst_n = 1'b0;
     flush = '0;
+    backend_valid = 1'b0;
+    backend_redir = '0;
     ras_pc = '0;
     rsp_valid = 1'b0;
     rsp = '0;

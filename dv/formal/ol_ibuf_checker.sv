@@ -1,6 +1,6 @@
 // Instruction buffer checker
 
-module ol_lpbuf_checker
+module ol_ibuf_checker
   import ol_pkg::*;
 #(
     parameter int unsigned Entries = 24,

@@ -16,8 +16,8 @@ timeout 900
 smtbmc bitwuzla
 
 [script]
-read_slang -D FORMAL -D SYNTHESIS ol_pkg.sv ol_clock_gate.sv ol_lpbuf.sv ol_lpbuf_checker.sv ol_lpbuf_formal.sv --top ol_lpbuf_formal
-prep -flatten -top ol_lpbuf_formal
+read_slang -D FORMAL -D SYNTHESIS ol_pkg.sv ol_ibuf.sv ol_ibuf_checker.sv ol_ibuf_formal.sv --top ol_ibuf_formal
+prep -flatten -top ol_ibuf_formal
 memory_map
 opt
 wreduce
@@ -25,7 +25,6 @@ opt_clean
 
 [files]
 ol_pkg.sv ${OL_FORMAL_FTQ_PKG}
-../../rtl/ol_clock_gate.sv
-../../rtl/ol_lpbuf.sv
-ol_lpbuf_checker.sv
-ol_lpbuf_formal.sv
+../../rtl/ol_ibuf.sv
+ol_ibuf_checker.sv
+ol_ibuf_formal.sv

@@ -1,6 +1,6 @@
 // Instruction buffer proof harness
 
-module ol_lpbuf_formal
+module ol_ibuf_formal
   import ol_pkg::*;
 #(
     // The buffer reads only the block ID and offset of an instruction and moves the rest whole,
@@ -15,19 +15,10 @@ module ol_lpbuf_formal
     input logic clk_i,
     input logic rst_ni,
 
-    input logic      enable_i,
-    input logic      clear_i,
-    input ol_flush_t flush_i,
-    input ftq_id_t   head_i,
-
-    input logic                                cap_valid_i,
-    input lpbuf_blk_t                          cap_index_i,
-    input blk_len_t                            cap_len_i,
-    input logic                                cap_ok_i,
-    input logic       [BlockParcels-1:0][15:0] cap_parcels_i,
-    input lpbuf_blk_t                          rep_index_i,
-    input blk_len_t                            rep_len_i,
-    input lpbuf_blk_t                          rep_load_idx_i,
+    input ol_flush_t    flush_i,
+    input logic         backend_valid_i,
+    input ol_redirect_t backend_redir_i,
+    input ftq_id_t      head_i,
 
     input logic    [PredecWidth-1:0] in_valid_i,
     input decode_t [PredecWidth-1:0] in_i,
@@ -52,35 +43,22 @@ module ol_lpbuf_formal
   localparam int unsigned IdxBits = $clog2(Entries);
   localparam int unsigned CountBits = $clog2(Entries + 1);
 
-  logic rep_served;
-  logic [BlockParcels:0][15:0] rep_load_data;
   logic in_ready;
   logic [DecodeWidth-1:0] dec_valid;
   decode_t [DecodeWidth-1:0] dec;
   logic [2:0] lpbuf_insns;
 
-  // The loop storage clock is the core clock, open in every cycle
-  ol_lpbuf #(
-      .Cfg     (Cfg),
-      .decode_t(decode_t)
+  ol_ibuf #(
+      .Cfg       (Cfg),
+      .redirect_t(ol_redirect_t),
+      .decode_t  (decode_t)
   ) dut (
       .clk_i           (clk_i),
-      .store_clk_en_i  (1'b1),
       .rst_ni          (rst_ni),
-      .enable_i        (enable_i),
-      .clear_i         (clear_i),
       .flush_i         (flush_i),
+      .backend_valid_i (backend_valid_i),
+      .backend_redir_i (backend_redir_i),
       .head_i          (head_i),
-      .cap_valid_i     (cap_valid_i),
-      .cap_index_i     (cap_index_i),
-      .cap_len_i       (cap_len_i),
-      .cap_ok_i        (cap_ok_i),
-      .cap_parcels_i   (cap_parcels_i),
-      .rep_index_i     (rep_index_i),
-      .rep_len_i       (rep_len_i),
-      .rep_served_o    (rep_served),
-      .rep_load_idx_i  (rep_load_idx_i),
-      .rep_load_data_o (rep_load_data),
       .in_valid_i      (in_valid_i),
       .in_ready_o      (in_ready),
       .in_i            (in_i),
@@ -92,7 +70,7 @@ module ol_lpbuf_formal
   );
 
   // Check the buffer with the payload type of this proof
-  ol_lpbuf_checker #(
+  ol_ibuf_checker #(
       .Entries (Entries),
       .InLanes (PredecWidth),
       .OutLanes(DecodeWidth),
@@ -103,7 +81,7 @@ module ol_lpbuf_formal
       .flush_i    (flush_i),
       .head_i     (head_i),
       .in_valid_i (in_valid_i),
-      .in_ready_o (in_ready),
+      .in_ready_o (in_ready && !flush_i.valid),
       .in_i       (in_i),
       .dec_valid_o(dec_valid),
       .dec_ready_i(dec_ready_i),
@@ -149,6 +127,24 @@ module ol_lpbuf_formal
     end
     if (in_valid_i[0] && count != '0) assume (precedes(youngest, in_i[0]));
     if (flush_i.valid) assume (age_of(flush_i.id) < ftq_id_t'(FtqEntries));
+  end
+
+  // Flush a back-end redirect as the FTQ forms it
+  // Decode redirects and overrides name blocks that predecode still holds, so their flushes
+  // reach no buffered instruction. The buffer checks both rules in simulation.
+  blk_len_t backend_cut;
+
+  assign backend_cut = backend_redir_i.cut_before ? blk_len_t'(backend_redir_i.off) :
+      blk_len_t'(backend_redir_i.off) + insn_parcels(
+      backend_redir_i.rvc
+  );
+
+  always_comb begin
+    if (backend_valid_i) begin
+      assume (flush_i.valid && flush_i.id == backend_redir_i.id && flush_i.cut == backend_cut &&
+              flush_i.whole == (backend_redir_i.cut_before && backend_redir_i.off == '0));
+    end
+    if (flush_i.valid && !backend_valid_i) assume (u_checker.removed == '0);
   end
 
   // Retire blocks one at a time and never one with an instruction still in the buffer
@@ -213,8 +209,8 @@ module ol_lpbuf_formal
   FourLanes_C :
   cover property (@(posedge clk_i) rst_ni && dec_ready_i && dec_valid == '1);
 
-  // Leave the loop storage outputs open
-  logic unused_outputs;
-  assign unused_outputs = ^{rep_served, rep_load_data, lpbuf_insns};
+  // Leave the event output open
+  logic unused_events;
+  assign unused_events = ^lpbuf_insns;
 
 endmodule

@@ -1,6 +1,6 @@
 // Instruction buffer checker binding
 
-bind ol_lpbuf ol_lpbuf_checker #(
+bind ol_ibuf ol_ibuf_checker #(
     .Entries (Entries),
     .InLanes (InLanes),
     .OutLanes(OutLanes)
@@ -10,7 +10,7 @@ bind ol_lpbuf ol_lpbuf_checker #(
     .flush_i    (flush_i),
     .head_i     (head_i),
     .in_valid_i (in_valid_i),
-    .in_ready_o (in_ready_o),
+    .in_ready_o (in_ready_o && !flush_i.valid),
     .in_i       (in_i),
     .dec_valid_o(dec_valid_o),
     .dec_ready_i(dec_ready_i),
