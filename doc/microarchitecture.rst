@@ -31,7 +31,8 @@ Unit                Contents
 ``ol_backend_reg``  Registers of the back-end redirect, resolution and commit ports
 ``ol_predec``       Response alignment, instruction boundaries (``ol_predec_scan``,
                     ``ol_predec_insn``), decode-time checks, lanes (``ol_predec_lanes``)
-``ol_lpbuf``        Instruction buffer, decode port and the loop buffer storage
+``ol_ibuf``         24-instruction buffer and decode port
+``ol_lpbuf``        Loop buffer storage and the read of replayed blocks
 ``ol_update``       Update queue and the training writes, one engine per array
                     (``ol_update_btb``, ``ol_update_bim``, ``ol_update_tage``,
                     ``ol_update_sc``, ``ol_update_itt``), each with its own list of queued
@@ -1400,6 +1401,17 @@ outrank the overrides directly.
   cycle, is formed from the registered redirect alone, and the flush broadcast gives only the
   address that a redirected call pushes. ``restore_pc_o`` is the value a decode redirect pops,
   in the cycle after it.
+* ``ol_ibuf`` takes the flush only as the last select of its occupancy and shown-lane registers.
+  Only a back-end redirect can remove buffered instructions, because predecode holds each block
+  until it is final and delivers nothing past an instruction that it names. The buffer therefore
+  marks the removed instructions from the registered back-end redirect (the redirect of
+  ``ol_backend_reg`` and ``backend_take``), and prepares the next occupancy and shown lanes both
+  for a flush and for a cycle without one. Its ready output leaves the flush out, and
+  ``ol_bpu`` masks it with the flush on the way to predecode, so the flush does not pass through
+  the buffer. A beat offered in a flush cycle is still written behind the occupancy, where it is
+  never shown and is written over by the next beat. Assertions check that the registered
+  redirect is the flush of its cycle and that the instructions it removes are those that the
+  flush itself names.
 * Each 64-bit event counter adds its events into an 8-bit low part, whose carry reaches the
   56-bit high part in the next cycle. A read returns the high part with a carry still on its way
   already added, so it gives the value of a single 64-bit counter, and the CSR address only drives

@@ -292,9 +292,11 @@ Unit            Module             Testbench          RTL beside it  Data output
 ``ittage``      ``ol_ittage``      ``tb_ittage``      None           Read data of ``upd_rsp_o``
 ``hist``        ``ol_hist``        ``tb_ras``         ``ol_ras``     None
 ``ras``         ``ol_ras``         ``tb_ras``         ``ol_hist``    None
-``predec``      ``ol_predec``      ``tb_predec``      ``ol_lpbuf``   The payload of each valid
-                                                                     output, and ``rep_len_o``
-``lpbuf``       ``ol_lpbuf``       ``tb_lpbuf_store`` None           ``rep_load_data_o``, ``dec_o``
+``predec``      ``ol_predec``      ``tb_predec``      ``ol_ibuf``,   The payload of each valid
+                                                      ``ol_lpbuf``   output, and ``rep_len_o``
+``lpbuf``       ``ol_lpbuf``       ``tb_lpbuf_store`` None           ``rep_load_data_o``
+``ibuf``        ``ol_ibuf``        ``tb_predec``      ``ol_predec``, ``dec_o``
+                                                      ``ol_lpbuf``
 ``update``      ``ol_update``      ``tb_update``      None           ``region_upper_o``,
                                                                      ``region_ctx_o``
 ``ubtb``        ``ol_ubtb``        None               None           None

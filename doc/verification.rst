@@ -1017,8 +1017,8 @@ retirement names the oldest block, which is final, and that no flush of its cycl
 Instruction buffer
 ^^^^^^^^^^^^^^^^^^
 
-A checker of the 24-instruction buffer (``dv/formal/ol_lpbuf_checker.sv``, bound into
-``ol_lpbuf`` by ``dv/formal/ol_lpbuf_bind.sv``) keeps the expected contents as a ring filled by
+A checker of the 24-instruction buffer (``dv/formal/ol_ibuf_checker.sv``, bound into
+``ol_ibuf`` by ``dv/formal/ol_ibuf_bind.sv``) keeps the expected contents as a ring filled by
 the accepted input lanes, emptied by the lanes decode takes, and cut by every flush, which
 removes each instruction not taken in its cycle whose block is younger than the flushed block
 or which lies in that block at or past the cut (all of it with ``whole``).
@@ -1041,8 +1041,8 @@ FlushRemovesSuffix     A flush removes only the youngest instructions
 The checker runs as concurrent SVA, with the full decode fields, in every top-level test
 (``make test-top-smoke``, ``make test-top`` and the others built from ``dv/tb/top.mk``).
 
-The proof (``dv/formal/ol_lpbuf.sby``, harness ``dv/formal/ol_lpbuf_formal.sv``) runs on
-``ol_lpbuf`` at its full size of 24 instructions, with two reductions of the data that it moves:
+The proof (``dv/formal/ol_ibuf.sby``, harness ``dv/formal/ol_ibuf_formal.sv``) runs on
+``ol_ibuf`` at its full size of 24 instructions, with two reductions of the data that it moves:
 
 * The instruction type is a proof type of block ID, offset and one payload bit. The buffer reads
   only the block ID and offset of an instruction and moves the rest whole, so one bit is enough to
@@ -1058,12 +1058,18 @@ The harness assumes these port rules:
 * every input lane and every flush names a block in flight (its age from ``head_i`` is below the
   number of FTQ entries);
 * ``head_i`` advances by at most one block per cycle and never past a block that still has an
-  instruction in the buffer.
+  instruction in the buffer;
+* a valid registered back-end redirect comes with a flush of its block, with the cut and
+  ``whole`` flag that ``ol_ftq_redirect`` forms from it;
+* a flush without a back-end redirect removes no buffered instruction, because decode redirects
+  and overrides name blocks that predecode still holds. ``DropDecodesAgree_A`` in ``ol_ibuf``
+  checks this in every simulation.
 
-Decode backpressure, the flush cut and ``whole`` flag, the loop-buffer inputs, the enable and the
-clear are otherwise free. Task ``ibuf`` proves every property of the table above by induction of
+Decode backpressure and the fields of the back-end redirect are otherwise free. The checker sees
+a beat as accepted when the ready output is set in a cycle without a flush, as predecode does
+through the mask in ``ol_bpu``. Task ``ibuf`` proves every property of the table above by induction of
 depth 1, which is complete. The induction rests on lemmas that tie the checker's ring to
-``head_q``, ``count_q``, ``entry_q``, ``drop`` and ``drop_count`` of ``ol_lpbuf``, keep
+``head_q``, ``count_q``, ``entry_q``, ``drop`` and ``drop_count`` of ``ol_ibuf``, keep
 ``shown_q`` at 4 or below, and keep the expected instructions in program order and in flight.
 Task ``ibuf_cover`` reaches, within 6 cycles of reset, a full buffer, a flush that removes part of
 the buffer and a transfer of four lanes, which shows that the assumptions leave them open.
@@ -1080,8 +1086,9 @@ proof, because with ``opt -fast`` alone one run of the step passed the 300-secon
 hand with the shipped 6-bit block IDs and the one-bit payload also passed by induction, in 309
 seconds, which is past the time limit of ``make formal``.
 
-Three faults were planted by hand in copies of ``rtl/ol_lpbuf.sv``, and none of them passes this
-harness. A flush that spares the first instruction behind the lanes decode takes, and a ready
+Three faults were planted by hand in copies of the instruction buffer, while it was still part
+of ``rtl/ol_lpbuf.sv`` and before the flush drop was formed from the back-end redirect, and none
+of them passed the harness of that time. A flush that spares the first instruction behind the lanes decode takes, and a ready
 that admits a beat with room for 7 instructions only, each fail a bounded check of 8 cycles from
 reset. A ring index that wraps one entry late first shows after more than 8 cycles, and it fails
 the induction step of task ``ibuf``. These runs are not part of ``make formal``.

@@ -4,18 +4,18 @@
 # compute the same next state from every state. Every register and named signal is matched by
 # name, and equiv_simple proves each matched point from the matched points of its own cone.
 
-read_slang --ignore-assertions -f gold.f --top ol_lpbuf
-prep -flatten -top ol_lpbuf
+read_slang --ignore-assertions -f gold.f --top ol_ibuf
+prep -flatten -top ol_ibuf
 async2sync
 opt_clean
-rename ol_lpbuf gold
+rename ol_ibuf gold
 design -stash gold
 
-read_slang --ignore-assertions -f gate.f --top ol_lpbuf
-prep -flatten -top ol_lpbuf
+read_slang --ignore-assertions -f gate.f --top ol_ibuf
+prep -flatten -top ol_ibuf
 async2sync
 opt_clean
-rename ol_lpbuf gate
+rename ol_ibuf gate
 design -stash gate
 
 design -copy-from gold -as gold gold
