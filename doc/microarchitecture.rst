@@ -1342,6 +1342,22 @@ Unit           Cells  Macros WC setup, all paths WC setup, registers and macros 
 The negative figures of ``ol_ftq`` and ``ol_btb`` are unit input to unit output paths timed
 against 1,000 ps.
 
+The instruction buffer and the loop buffer storage were one unit of 60,590 cells, above the
+50,000 cells of a block, and are now two. ``make synth-units SYNTH_UNITS="ol_ibuf ol_lpbuf"``
+gives these figures.
+
+============== ====== ====== =================== ============================== ==========
+Unit           Cells  Macros WC setup, all paths WC setup, registers and macros BC hold
+============== ====== ====== =================== ============================== ==========
+``ol_ibuf``    40,716 0      567.3 ps            1,219.6 ps                     51.1 ps
+``ol_lpbuf``   21,086 0      237.7 ps            1,739.3 ps                     39.0 ps
+============== ====== ====== =================== ============================== ==========
+
+No path runs between the two units. The logic behind ``flush_i``, read from these netlists
+with ``report_checks`` in OpenSTA at WC, is 177 ps into ``count_q`` and 309 ps into ``shown_q``
+of ``ol_ibuf``, against 1,131 ps and 1,187 ps in the single unit before. ``flush_i`` no longer
+reaches the entry registers or the ready output.
+
 ``make synth`` of the whole design, on the revision before this timing structure, gives 473,049
 standard cells and 54 macros. Its worst setup slack is 15.0 ps at WC with no failing endpoint, on
 the path from the S4 override decision through the FTQ's flush select into the return-stack

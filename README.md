@@ -33,7 +33,8 @@ commit.
   fetch response --> ol_predec: boundaries, straddling, decode redirects
                          |
                          v
-                     ol_lpbuf: 24-instruction buffer and 64-parcel loop buffer --> decode
+                     ol_ibuf: 24-instruction buffer --> decode
+                     ol_lpbuf: 64-parcel loop buffer storage, read for replayed blocks
   ol_ctl: CSR registers, enables, flush and reset sweeps, contexts, counters, clock enables
 ```
 
@@ -194,11 +195,10 @@ Each line gives the issue and its reason, and the section named holds the detail
   depends on the clock arrival at the macro, and the hold of these pins is left to the flow's
   repair after clock tree synthesis, which `make pnr` checks. See Whole design in
   `doc/results.rst`.
-- `ol_lpbuf` is the largest unit at 60,786 cells in `make synth-units` (on `7372a46`), above
-  50,000. Its netlist has 4,064 flops, and most of the other cells are AND-OR gates, which points
-  at the multiplexers around its instruction and loop storage; the size was not analysed further
-  and no area work was done on it. An earlier figure of 40,261 cells from an older revision had been quoted for it. See Units in
-  `doc/results.rst`.
+- `ol_lpbuf` was the largest unit at 60,786 cells in `make synth-units` (on `7372a46`), above
+  50,000. It is now split into the instruction buffer `ol_ibuf` (40,716 cells) and the loop
+  buffer storage `ol_lpbuf` (21,086 cells), and no area work was done on either. See Synthesis
+  and timing in `doc/microarchitecture.rst`.
 - `make synth-units` fails port-to-port paths at WC in `ol_ftq` (-464.5 ps) and `ol_btb`
   (-220.6 ps), because a unit run puts the 750 ps port delays on both ends of a path. No endpoint
   on them fails in `make synth`. See Units in `doc/results.rst`.
