@@ -192,7 +192,7 @@ Rows                Proof
 =================== ======================================================================
 m017 and m018       SymbiYosys proofs of ``ol_ras`` from reset with the first cycle after a
                     reset idle, which a Yosys check of the whole design proves
-m020 and m044       Yosys equivalence of ``ol_ras`` and ``ol_lpbuf`` against the mutant
+m020 and m044       Yosys equivalence of ``ol_ras`` and ``ol_ibuf`` against the mutant
 m043, m048 and m051 SymbiYosys proofs from reset
 m059                eqy
 m062                SymbiYosys proof from reset under ``S3SlotFree_A``, which ``make formal``

@@ -1322,7 +1322,7 @@ m020   ``ol_ras``, fill compare  ``m020.ys``, Yosys      Every state, all regist
        ``<`` to ``<=``           ``equiv_simple``        signals except ``fill``
 m043   ``ol_ctl``, micro-BTB     ``m043.sby``,           From reset, every register except
        enable reset value        SymbiYosys              ``ubtb_on_q``
-m044   ``ol_lpbuf``, ring wrap   ``m044.ys``, Yosys      Every state, all registers and named
+m044   ``ol_ibuf``, ring wrap    ``m044.ys``, Yosys      Every state, all registers and named
        constant one bit wider    ``equiv_simple``        signals
 m048   ``ol_pred_lpbuf``, run    ``m048.sby``,           From reset, the two saturated run
        length saturation         SymbiYosys              lengths paired
@@ -1381,12 +1381,12 @@ The loop predictor then takes a clock edge only in a cycle that is both accessed
 sweep, and ``reset_first_access`` on ``loops_short`` (seed 2) kills it. The reference model finds
 the speculative count of loop entry 0 wrong at cycle 419.
 
-m044 widens the wrap constant of ``ring_add`` in ``ol_lpbuf`` (line 69, unchanged) from six to
-seven bits. It left because the build check stopped on Verilator's ``WIDTHTRUNC`` warning, which
+m044 widens the wrap constant of ``ring_add`` in the instruction buffer from six to seven bits.
+The buffer has since moved from ``ol_lpbuf`` into ``ol_ibuf``, where the line is unchanged. It left because the build check stopped on Verilator's ``WIDTHTRUNC`` warning, which
 is a lint rule and not a build error. With warnings not fatal in mutated copies, it builds and
 survives ``test-unit-predec``. The difference is truncated to the six bits of ``sum``, which hold
 the same value at either width, and ``m044.ys`` proves every register and named signal of
-``ol_lpbuf`` equivalent (9,051 points). Run on a copy whose wrap subtracts ``Entries - 1`` instead,
+``ol_lpbuf`` equivalent (9,051 points), and of ``ol_ibuf`` after the move (6,603 points). Run on a copy whose wrap subtracts ``Entries - 1`` instead,
 which is not equivalent, the same script fails.
 
 Two rows had their fault text rewritten, each to keep the same fault where its logic moved. m036
