@@ -31,7 +31,8 @@ Unit                Contents
 ``ol_backend_reg``  Registers of the back-end redirect, resolution and commit ports
 ``ol_predec``       Response alignment, instruction boundaries (``ol_predec_scan``,
                     ``ol_predec_insn``), decode-time checks, lanes (``ol_predec_lanes``)
-``ol_lpbuf``        Instruction buffer, decode port and the loop buffer storage
+``ol_ibuf``         24-instruction buffer and decode port
+``ol_lpbuf``        Loop buffer storage and the read of replayed blocks
 ``ol_update``       Update queue and the training writes, one engine per array
                     (``ol_update_btb``, ``ol_update_bim``, ``ol_update_tage``,
                     ``ol_update_sc``, ``ol_update_itt``), each with its own list of queued
@@ -1341,6 +1342,22 @@ Unit           Cells  Macros WC setup, all paths WC setup, registers and macros 
 The negative figures of ``ol_ftq`` and ``ol_btb`` are unit input to unit output paths timed
 against 1,000 ps.
 
+The instruction buffer and the loop buffer storage were one unit of 60,590 cells, above the
+50,000 cells of a block, and are now two. ``make synth-units SYNTH_UNITS="ol_ibuf ol_lpbuf"``
+gives these figures.
+
+============== ====== ====== =================== ============================== ==========
+Unit           Cells  Macros WC setup, all paths WC setup, registers and macros BC hold
+============== ====== ====== =================== ============================== ==========
+``ol_ibuf``    40,716 0      567.3 ps            1,219.6 ps                     51.1 ps
+``ol_lpbuf``   21,086 0      237.7 ps            1,739.3 ps                     39.0 ps
+============== ====== ====== =================== ============================== ==========
+
+No path runs between the two units. The logic behind ``flush_i``, read from these netlists
+with ``report_checks`` in OpenSTA at WC, is 177 ps into ``count_q`` and 309 ps into ``shown_q``
+of ``ol_ibuf``, against 1,131 ps and 1,187 ps in the single unit before. ``flush_i`` no longer
+reaches the entry registers or the ready output.
+
 ``make synth`` of the whole design, on the revision before this timing structure, gives 473,049
 standard cells and 54 macros. Its worst setup slack is 15.0 ps at WC with no failing endpoint, on
 the path from the S4 override decision through the FTQ's flush select into the return-stack
@@ -1421,6 +1438,17 @@ outrank the overrides directly.
   that leave its fold windows are read from the current window at that lag. The stage checkpoint
   from ``ol_pred`` feeds only the folds and the path. ``ghist_o`` is rotated by the current head
   alone, which is the history S1 sees whenever it fires.
+* ``ol_ibuf`` takes the flush only as the last select of its occupancy and shown-lane registers.
+  Only a back-end redirect can remove buffered instructions, because predecode holds each block
+  until it is final and delivers nothing past an instruction that it names. The buffer therefore
+  marks the removed instructions from the registered back-end redirect (the redirect of
+  ``ol_backend_reg`` and ``backend_take``), and prepares the next occupancy and shown lanes both
+  for a flush and for a cycle without one. Its ready output leaves the flush out, and
+  ``ol_bpu`` masks it with the flush on the way to predecode, so the flush does not pass through
+  the buffer. A beat offered in a flush cycle is still written behind the occupancy, where it is
+  never shown and is written over by the next beat. Assertions check that the registered
+  redirect is the flush of its cycle and that the instructions it removes are those that the
+  flush itself names.
 * Each 64-bit event counter adds its events into an 8-bit low part, whose carry reaches the
   56-bit high part in the next cycle. A read returns the high part with a carry still on its way
   already added, so it gives the value of a single 64-bit counter, and the CSR address only drives
