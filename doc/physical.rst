@@ -248,7 +248,7 @@ Gate-level check
 ----------------
 
 ``make gate`` (outside CI) simulates the netlist of ``make synth-units`` for every unit of
-``GATE_UNITS``, which defaults to every unit in the table below except ``pred`` and ``bpu``, and
+``GATE_UNITS``, which defaults to every unit in the table below except ``bpu``, and
 ``make gate-<unit>`` checks one unit. A unit without a netlist is synthesized first.
 ``make gate-bpu`` runs the reset check alone on the netlist of ``make synth``, which Yosys
 flattens onto the cell functions first. Each unit goes through two checks:
@@ -301,7 +301,10 @@ Unit            Module             Testbench          RTL beside it  Data output
 ``sc_loop``     ``ol_sc_loop``     None               None           Read data of ``sc_upd_rsp_o``
 ``btb``         ``ol_btb``         None               None           Entries read by ``upd_rsp_o``
 ``ftq``         ``ol_ftq``         None               None           None
-``pred``        ``ol_pred``        None               None           None
+``pred``        ``ol_pred``        None               None           The payload of each valid
+                                                                     output, the override fields
+                                                                     below their valid bits and
+                                                                     ``hist_stage_ckpt_o``
 ``backend_reg`` ``ol_backend_reg`` None               None           ``redir_o``, ``resolve_o``,
                                                                      ``commit_o``
 ``bpu``         ``ol_bpu``         None               None           ``fetch_req_o``,

@@ -4,7 +4,7 @@
 # Each unit of GATE_UNITS names its module, the unit testbench that drives it, the sources of
 # that testbench with the unit's RTL left out, and the outputs that may stay unknown after reset.
 # A unit without a testbench takes the reset check only.
-GATE_UNITS ?= ittage hist ras ubtb predec sc_loop lpbuf ctl tage update backend_reg btb ftq
+GATE_UNITS ?= ittage hist ras ubtb predec sc_loop lpbuf ctl tage update backend_reg btb ftq pred
 GATE_ctl_MODULE := ol_ctl
 GATE_ctl_TB := tb_ctx
 GATE_ctl_RTL = $(CTX_UNIT_SOURCES)
@@ -90,10 +90,17 @@ GATE_ftq_MODULE := ol_ftq
 GATE_ftq_DATA := fetch_req_o prefetch_o view_pred_o view_mark_o view_ctx_o view_next_start_o \
   upd_replay_o upd_o
 
-# The payload outputs of ol_pred are not listed yet, so its reset check fails on them and the
-# unit is left out of GATE_UNITS
+# The data outputs of ol_pred are the payloads of its valid outputs. The S1 read addresses and
+# allocation are unknown in reset until the first clock edge. The flush fields below the valid bit
+# of each override, and the stage checkpoint, are read only with an override. The filter mark of
+# the indirect-table read is part of that read and qualified by its valid bit.
 GATE_pred_MODULE := ol_pred
-GATE_pred_DATA :=
+GATE_pred_DATA := ubtb_lookup_pc_o btb_rd_pc_o dir_rd_pc_o ftq_alloc_pred_o trace_s1_pc_o \
+  trace_s1_next_o ovr_s3_o[100:0] ovr_s4_o[100:0] hist_stage_ckpt_o ubtb_s3_pc_o ubtb_s3_ctx_o \
+  ubtb_s3_btb_hit_o ubtb_s3_set_o ubtb_s3_way_o ubtb_s3_desc_o ubtb_s3_dir_o btb_touch_set_o \
+  btb_touch_way_o loop_rd_pc_o loop_s3_id_o loop_s3_pred_o sc_rd_pc_o itt_rd_filtered_o itt_rd_pc_o \
+  itt_rd_ckpt_o itt_rd_ctx_o ras_s3_id_o ras_s3_op_o ras_s3_push_o ftq_s3_id_o ftq_s3_pred_o \
+  ftq_final_id_o ftq_final_pred_o ftq_final_meta_o trace_final_ras_ptr_o trace_final_ras_top_o
 
 # The data outputs of the back-end register stage are the payloads of its valid outputs
 GATE_backend_reg_MODULE := ol_backend_reg
