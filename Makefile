@@ -73,7 +73,9 @@ help:
 	@echo "  pnr-table  table of the layout reports under $(PNR_DIR)"
 	@echo "  budgets  port budgets of each unit of PNR_UNITS from the netlist of make synth"
 	@echo "  gate     reset check and unit test of each synthesized unit of GATE_UNITS against its RTL (outside CI)"
-	@echo "  gate-<unit>  the same for one unit, gate-bpu the reset check of the netlist of make synth"
+	@echo "  gate-<unit>  the same for one unit"
+	@echo "  gate-top  one harness case on the netlist of the whole design, blocks under the top, against the RTL"
+	@echo "  gate-bpu  reset check of that netlist in Icarus"
 	@echo "  clean    remove $(BUILD_DIR)/"
 
 $(FILELIST):

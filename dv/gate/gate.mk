@@ -106,14 +106,24 @@ GATE_pred_DATA := ubtb_lookup_pc_o btb_rd_pc_o dir_rd_pc_o ftq_alloc_pred_o trac
 GATE_backend_reg_MODULE := ol_backend_reg
 GATE_backend_reg_DATA := redir_o resolve_o commit_o
 
-# The whole design takes the reset check only, on the netlist of make synth. Yosys flattens it
-# onto the cell functions first, because Icarus with the platform's cell models needs more than
-# 5 GB for it. Icarus then elaborates it in about 3 GB, but its code generator looks every net up
-# among the million nets of the one flat module, and it did not finish in 15 minutes.
+# The whole design takes the reset check only, on the netlist that gate-top runs. Its outputs to
+# fetch, decode and the CSR port are payloads of their valid outputs, and a trace field is defined
+# only with its valid bit.
 GATE_bpu_MODULE := ol_bpu
-GATE_bpu_WHOLE := 1
-GATE_bpu_NETLIST ?= $(SYNTH_DIR)/flow/results/asap7/ol_bpu/base/1_2_yosys.v
 GATE_bpu_DATA := fetch_req_o prefetch_o dec_o csr_rsp_o trace_o
+
+# Netlist of the whole design
+# The top holds the glue of ol_bpu with one instance of each block's own netlist, so every block
+# keeps its ports. By default the blocks are the units of make synth-units and the glue is
+# elaborated from the RTL by Yosys, unmapped. GATE_TOP_NETLIST names a hierarchical netlist of the
+# top from the layout flow instead, and GATE_TOP_BLOCK_NETLIST then gives the path of each block
+# netlist with % for the block's module, for the blocks listed in GATE_TOP_UNITS.
+GATE_TOP_UNITS ?= $(SYNTH_UNITS)
+GATE_TOP_NETLIST ?=
+GATE_TOP_BLOCK_NETLIST ?= $(UNITS_DIR)/results/asap7/%/base/1_2_yosys.v
+
+# One harness case, test/program/seed[/+knob=value...], run on the netlist and on the RTL
+GATE_TOP_CASE ?= random/callret_short/1
 
 # Build settings
 # The netlist view is built with its code split into small functions and files, so that the
@@ -141,12 +151,10 @@ gate: $(addprefix gate-,$(GATE_UNITS))
 # Verilator against the same test on the RTL
 gate-%: flow-home
 	@unit=$*; module=$(GATE_$*_MODULE); dir=$(GATE_DIR)/$$unit; \
-	netlist=$(or $(GATE_$*_NETLIST),$(UNITS_DIR)/results/asap7/$(GATE_$*_MODULE)/base/1_2_yosys.v); \
+	netlist=$(UNITS_DIR)/results/asap7/$(GATE_$*_MODULE)/base/1_2_yosys.v; \
 	test -n "$$module" || { echo "error: gate unit $$unit is not defined in dv/gate/gate.mk" >&2; exit 1; }; \
 	mkdir -p $$dir; rm -f $$dir/*.failed; \
-	if [ ! -f $$netlist ] && [ -n "$(GATE_$*_NETLIST)" ]; then \
-	  echo "error: $$netlist is missing, run make synth" >&2; exit 1; \
-	elif [ ! -f $$netlist ]; then \
+	if [ ! -f $$netlist ]; then \
 	  echo "gate: no netlist of $$module, running make synth-units SYNTH_UNITS=$$module"; \
 	  $(MAKE) --no-print-directory synth-units SYNTH_UNITS=$$module; \
 	fi; \
@@ -156,22 +164,20 @@ gate-%: flow-home
 	flatten() { \
 	  echo "gate: flattening $$module onto the cell functions"; \
 	  TMPDIR=/tmp GATE_LIBERTY="$(GATE_LIBERTY)" GATE_MACRO_MODELS="$(GATE_MACRO_MODELS)" \
-	    GATE_NETLIST=$$netlist GATE_MODULE=$$module GATE_OUTPUT=$$dir/$$module.v GATE_WHOLE=$$1 \
+	    GATE_NETLIST=$$netlist GATE_MODULE=$$module GATE_OUTPUT=$$dir/$$module.v \
 	    yosys -q -l $$dir/yosys.log -c dv/gate/netlist.tcl || \
 	    { tail -n 20 $$dir/yosys.log >&2; echo "gate: Yosys failed" >&2; exit 1; }; \
 	  phase "flattening in Yosys"; \
 	}; \
-	reset_sources="$$netlist $(GATE_CELL_MODELS) $(GATE_MACRO_MODELS)"; \
-	if [ -n "$(GATE_$*_WHOLE)" ]; then flatten 1; reset_sources="$$dir/$$module.v $(GATE_MACRO_MODELS)"; fi; \
 	dv/gate/reset_tb.py $$netlist $$module $$dir/tb_reset.v --data "$(GATE_$*_DATA)"; \
-	iverilog -g2012 -o $$dir/reset.vvp -s tb_reset $$dir/tb_reset.v $$reset_sources \
+	iverilog -g2012 -o $$dir/reset.vvp -s tb_reset $$dir/tb_reset.v $$netlist $(GATE_CELL_MODELS) $(GATE_MACRO_MODELS) \
 	  > $$dir/reset_build.log 2>&1 || \
 	  { tail -n 20 $$dir/reset_build.log >&2; echo "gate: Icarus build failed" >&2; exit 1; }; \
 	vvp -n $$dir/reset.vvp | tee $$dir/reset.log; \
 	phase "reset check in Icarus"; \
 	grep -q "^gate reset: PASSED" $$dir/reset.log || { echo "gate: $$module FAILED the reset check" >&2; exit 1; }; \
 	if [ -z "$(GATE_$*_TB)" ]; then echo "gate: $$module has no unit test on its netlist, reset check only"; exit 0; fi; \
-	flatten 0; \
+	flatten; \
 	for view in rtl gate; do \
 	  if [ $$view = rtl ]; then sources="$(GATE_$*_RTL)"; \
 	    flags="-CFLAGS $(or $(GATE_$*_RTL_OPT),$(GATE_RTL_OPT))"; \
@@ -200,3 +206,92 @@ gate-%: flow-home
 	    echo "gate: $$module netlist and RTL runs with seed $$seed differ" >&2; exit 1; fi; \
 	done; \
 	echo "gate: $$module passed, netlist and RTL runs match, in $$(( $$(date +%s) - start )) s"
+
+GATE_TOP_DIR := $(GATE_DIR)/top
+GATE_TOP_BLOCKS = $(foreach unit,$(GATE_TOP_UNITS),$(GATE_TOP_DIR)/$(unit).v)
+GATE_TOP_SOURCES = $(GATE_TOP_DIR)/$(TOP).v $(GATE_TOP_BLOCKS) $(GATE_MACRO_MODELS)
+GATE_TOP_GLUE = $(filter-out $(foreach unit,$(GATE_TOP_UNITS),%/$(unit).sv),$(shell cat $(FILELIST)))
+GATE_TOP_PROGRAM = $(word 2,$(subst /, ,$(GATE_TOP_CASE)))
+
+.PHONY: gate-netlist gate-top gate-bpu
+
+# Flatten each block onto the cell functions, then write the top around them
+gate-netlist: $(FILELIST) flow-home
+	@dir=$(GATE_TOP_DIR); mkdir -p $$dir; start=$$(date +%s); cells=0; \
+	flatten() { \
+	  TMPDIR=/tmp GATE_LIBERTY="$(GATE_LIBERTY)" GATE_MACRO_MODELS="$(GATE_MACRO_MODELS)" env "$$@" \
+	    yosys -q -l $$dir/$$module.log -c dv/gate/netlist.tcl || \
+	    { tail -n 20 $$dir/$$module.log >&2; echo "gate-netlist: Yosys failed on $$module" >&2; exit 1; }; \
+	}; \
+	for module in $(GATE_TOP_UNITS); do \
+	  netlist=$(subst %,$$module,$(GATE_TOP_BLOCK_NETLIST)); \
+	  if [ ! -f $$netlist ] && [ -z "$(GATE_TOP_NETLIST)" ]; then \
+	    echo "gate-netlist: no netlist of $$module, running make synth-units SYNTH_UNITS=$$module"; \
+	    $(MAKE) --no-print-directory synth-units SYNTH_UNITS=$$module; \
+	  fi; \
+	  test -f $$netlist || { echo "error: block netlist $$netlist is missing" >&2; exit 1; }; \
+	  stat=$$(dirname $$netlist | sed 's|/results/|/reports/|')/synth_stat.txt; \
+	  count=$$(awk '/ cells$$/ { print $$1; exit }' $$stat 2>/dev/null || true); \
+	  cells=$$(( cells + $${count:-0} )); \
+	  if [ $$dir/$$module.v -nt $$netlist ] && [ $$dir/$$module.v -nt dv/gate/netlist.tcl ]; then \
+	    echo "gate-netlist: $$module ($${count:-unknown} cells) already flattened"; continue; \
+	  fi; \
+	  echo "gate-netlist: flattening $$module ($${count:-unknown} cells) from $$netlist"; \
+	  flatten GATE_NETLIST=$$netlist GATE_MODULE=$$module GATE_OUTPUT=$$dir/$$module.v; \
+	done; \
+	module=$(TOP); \
+	if [ -n "$(GATE_TOP_NETLIST)" ]; then \
+	  test -f "$(GATE_TOP_NETLIST)" || { echo "error: $(GATE_TOP_NETLIST) is missing" >&2; exit 1; }; \
+	  echo "gate-netlist: $(TOP) from $(GATE_TOP_NETLIST)"; \
+	  flatten GATE_NETLIST=$(GATE_TOP_NETLIST) GATE_BLOCKS="$(GATE_TOP_BLOCKS)" GATE_MODULE=$(TOP) \
+	    GATE_OUTPUT=$$dir/$(TOP).v; \
+	else \
+	  echo "gate-netlist: $(TOP) from its RTL glue"; \
+	  flatten GATE_GLUE="$(GATE_TOP_GLUE)" GATE_BLOCKS="$(GATE_TOP_BLOCKS)" GATE_MODULE=$(TOP) \
+	    GATE_OUTPUT=$$dir/$(TOP).v; \
+	fi; \
+	echo "gate-netlist: $(words $(GATE_TOP_UNITS)) blocks with $$cells cells under $(TOP) in $$(( $$(date +%s) - start )) s"
+
+# Run one harness case on the netlist and on the RTL
+# Synthesis keeps no internal names, so the netlist harness leaves out the checkers that the RTL
+# harness binds into ol_ftq, ol_lpbuf and ol_loop, and the units' own assertions are gone. It checks
+# the ports and the trace port against the model as the RTL harness does, and both runs must pass
+# and print the same verdict, statistics and model checks.
+gate-top: gate-netlist $(HARNESS_BIN) $(call PROG_OUTPUTS,$(GATE_TOP_PROGRAM))
+	@dir=$(GATE_TOP_DIR); start=$$(date +%s); \
+	echo "gate-top: building the harness on the netlist, log in $$dir/build.log"; \
+	$(call verilate,$$dir/obj,tb_top,--cc --exe -Wno-fatal -CFLAGS $(GATE_NETLIST_OPT) \
+	  $(GATE_NETLIST_FLAGS) -CFLAGS -DOL_NETLIST $(filter %_pkg.sv,$(shell cat $(FILELIST))) \
+	  $(GATE_TOP_SOURCES) dv/tb/tb_top.sv $(abspath $(HARNESS_CPP)) $(HARNESS_MODEL_FLAGS) \
+	  -CFLAGS -std=c++17 -CFLAGS -I$(abspath dv/tb) -CFLAGS -I$(abspath dv/model)) \
+	  > $$dir/build.log 2>&1 || \
+	  { tail -n 20 $$dir/build.log >&2; echo "gate-top: harness build failed" >&2; exit 1; }; \
+	echo "gate-top: build took $$(( $$(date +%s) - start )) s"; \
+	IFS=/ read -r test program seed extra <<< "$(GATE_TOP_CASE)"; \
+	status=0; \
+	for view in netlist rtl; do \
+	  if [ $$view = rtl ]; then binary=$(HARNESS_BIN); else binary=$$dir/obj/Vtb_top; fi; \
+	  log=$$dir/$$view.log; mark=$$(date +%s); \
+	  echo "gate-top: $$test on $$program, seed $$seed $${extra//\// } on the $$view"; \
+	  $$binary +test=$$test +program=$(PROG_BUILD)/$$program +seed=$$seed $${extra//\// } \
+	    +verilator+rand+reset+2 +verilator+seed+$$seed > $$log 2>&1 || status=1; \
+	  grep -E '^(PASS|FAIL) ' $$log || { echo "FAIL: no verdict, see $$log"; status=1; }; \
+	  echo "gate-top: $$view run took $$(( $$(date +%s) - mark )) s"; \
+	  grep -E '^(PASS|FAIL) |^perf: |^  model checks: ' $$log > $$dir/$$view.cmp || true; \
+	done; \
+	if [ $$status -ne 0 ]; then echo "gate-top: FAILED, logs in $$dir" >&2; exit 1; fi; \
+	if ! diff $$dir/rtl.cmp $$dir/netlist.cmp > $$dir/diff.txt; then \
+	  head -n 20 $$dir/diff.txt; echo "gate-top: netlist and RTL runs differ" >&2; exit 1; fi; \
+	echo "gate-top: passed, netlist and RTL runs match, in $$(( $$(date +%s) - start )) s"
+
+# Reset the whole netlist from unknown state in Icarus
+gate-bpu: gate-netlist
+	@dir=$(GATE_TOP_DIR); start=$$(date +%s); \
+	dv/gate/reset_tb.py $$dir/$(TOP).v $(TOP) $$dir/tb_reset.v --data "$(GATE_bpu_DATA)"; \
+	iverilog -g2012 -o $$dir/reset.vvp -s tb_reset $$dir/tb_reset.v $(GATE_TOP_SOURCES) \
+	  > $$dir/reset_build.log 2>&1 || \
+	  { tail -n 20 $$dir/reset_build.log >&2; echo "gate-bpu: Icarus build failed" >&2; exit 1; }; \
+	echo "gate-bpu: Icarus build took $$(( $$(date +%s) - start )) s"; \
+	vvp -n $$dir/reset.vvp | tee $$dir/reset.log; \
+	echo "gate-bpu: reset check took $$(( $$(date +%s) - start )) s"; \
+	grep -q "^gate reset: PASSED" $$dir/reset.log || { echo "gate-bpu: $(TOP) FAILED the reset check" >&2; exit 1; }

@@ -2,6 +2,7 @@
 
 #include <verilated.h>
 
+#include <cstdio>
 #include <vector>
 
 #include "Vtb_top.h"
@@ -111,6 +112,10 @@ class RtlDut : public Dut {
     context_->fatalOnError(false);
     top_.reset(new Vtb_top(context_.get(), "top"));
     top_->clk_i = 0;
+#ifdef OL_NETLIST
+    // Say so in the log, because this build has none of the checkers bound into the RTL
+    std::printf("harness: synthesized netlist, checked at its ports and trace port only\n");
+#endif
   }
 
   const DutOutputs& evaluate(const DutInputs& in) override {
