@@ -249,9 +249,8 @@ Gate-level check
 
 ``make gate`` (outside CI) simulates the netlist of ``make synth-units`` for every unit of
 ``GATE_UNITS``, which defaults to every unit in the table below except ``bpu``, and
-``make gate-<unit>`` checks one unit. A unit without a netlist is synthesized first.
-``make gate-bpu`` runs the reset check alone on the netlist of ``make synth``, which Yosys
-flattens onto the cell functions first. Each unit goes through two checks:
+``make gate-<unit>`` checks one unit. A unit without a netlist is synthesized first. Each unit
+goes through two checks:
 
 #. An Icarus testbench, written by ``dv/gate/reset_tb.py`` from the netlist's ports, starts every
    register from unknown and holds the inputs at zero with reset asserted. It checks that every
@@ -318,6 +317,43 @@ and ``ol_pred`` and ``ol_backend_reg`` have no unit testbench. These six units t
 check only. On the netlist of ``ol_update``, ``tb_update`` runs without its queue checkers,
 because they are bound to internal signals, and the summary line that they print on the RTL is
 left out of the comparison (``GATE_update_IGNORE``).
+
+Whole design
+^^^^^^^^^^^^
+
+``make gate-top`` and ``make gate-bpu`` (outside CI) run a netlist of the whole design in which
+every block is an instance of its own netlist, so every block pin keeps its name. Both first run
+``make gate-netlist``, which writes it to ``build/gate/top``. Yosys flattens each block onto the
+cell functions as above and writes the top around the blocks. By default the blocks are the units
+of ``SYNTH_UNITS`` from ``make synth-units``, and the top is the glue of ``ol_bpu`` (the clock
+gates, the logic between the units and the trace register), elaborated by Yosys from the RTL
+without the units and left unmapped. To run the hierarchical netlist of the layout flow instead,
+you set ``GATE_TOP_NETLIST`` to its top, ``GATE_TOP_BLOCK_NETLIST`` to the path of a block netlist
+with ``%`` for the block's module, and ``GATE_TOP_UNITS`` to the blocks::
+
+   make gate-top GATE_TOP_NETLIST=<top netlist> \
+     GATE_TOP_BLOCK_NETLIST=<results>/ol_bpu_%/base/1_synth.v GATE_TOP_UNITS="ol_ctl ol_pred ..."
+
+``make gate-top`` builds the top-level harness on that netlist and runs one case on it
+(``GATE_TOP_CASE``, by default ``random/callret_short/1``: random back-end timing, fetch faults,
+interrupts and context switches). The same case then runs on the RTL harness. Both runs must pass,
+and their verdicts, statistics and model check counts must be equal. The C++ harness reads only
+the ports of ``ol_bpu``, the trace port among them, so every check that it makes also runs on the
+netlist: the delivered stream against the recorded path, and the fetch requests, decode lanes and
+trace against the reference model, which covers the histories, loop counts and return stack after
+every redirect. Synthesis keeps no internal names, so the netlist run leaves out these checks of
+the RTL harness:
+
+* the FTQ checker, bound into ``ol_ftq`` (``dv/formal/ol_ftq_checker.sv``);
+* the instruction buffer checker, bound into ``ol_lpbuf`` (``dv/formal/ol_lpbuf_checker.sv``);
+* the loop predictor record order rules, bound into ``ol_loop`` (``dv/formal/ol_loop_rules.sv``);
+* the concurrent assertions of every unit and of ``ol_bpu``, the back-end rules among them,
+  because synthesis and the elaboration of the glue drop them.
+
+``make gate-bpu`` runs the reset check above on the same netlist in Icarus. The data outputs are
+``fetch_req_o``, ``prefetch_o``, ``dec_o``, ``csr_rsp_o`` and all of ``trace_o``, because the
+check cannot yet tell the trace's valid bits from its fields. The netlist run of ``make gate-top``
+reads those valid bits in every cycle against the model.
 
 Results
 -------
@@ -546,10 +582,13 @@ RTL. It passed in 1,149 s. Every control output was known before the first clock
 and in each of the 16 cycles after reset, and each unit testbench printed the same lines on the
 RTL and on the netlist with seeds 1 and 2. ``make gate-btb`` and ``make gate-ftq`` then passed
 on ``c720fe0``, whose changes from ``9ddceb5`` are their data outputs and ``ol_pred``'s removal
-from the default units. ``make gate-pred`` fails, because the payload outputs of ``ol_pred`` (its
-read addresses, stage identifiers and predictions towards the other units) are not yet listed
-as data outputs. Whether any of its 36 unknown outputs is a control output has not been
-checked.
+from the default units. ``make gate-pred`` passed on the RTL of ``5cf5c35``. Of its 36 outputs
+that are unknown in reset or after it, the six S1 outputs (the micro-BTB, BTB and direction read
+addresses, the allocated prediction and the S1 trace address and next address) are unknown only
+in reset before the first clock edge. Each of the 36 is the payload of a valid output of the same
+interface, or the fields below the valid bit of an override (``ovr_s3_o[100:0]`` and
+``ovr_s4_o[100:0]``), or the stage checkpoint that the history loads on an override. Every other
+output, 37 in all with the two override valid bits, is known in every cycle checked.
 
 =============== ======= ====== ======== ===================================== ====== ======
 Unit            Cells   Macros Control  Result at each seed                   Time s First
@@ -569,8 +608,7 @@ Unit            Cells   Macros Control  Result at each seed                   Ti
 ``backend_reg`` 801     0      6        Reset check only                      1      1
 ``btb``         47,906  16     12       Reset check only                      22     22
 ``ftq``         33,121  23     23       Reset check only                      9      9
-``pred``        26,766  0      71       Reset check fails on its payload      6      6
-                                        outputs
+``pred``        26,791  0      37       Reset check only                      7      7
 =============== ======= ====== ======== ===================================== ====== ======
 
 The time is the wall time of ``make gate-<unit>`` on the shared machine, with the netlist present
