@@ -334,10 +334,10 @@ with ``%`` for the block's module, and ``GATE_TOP_UNITS`` to the blocks::
    make gate-top GATE_TOP_NETLIST=<top netlist> \
      GATE_TOP_BLOCK_NETLIST=<results>/ol_bpu_%/base/1_synth.v GATE_TOP_UNITS="ol_ctl ol_pred ..."
 
-``make gate-top`` builds the top-level harness on that netlist and runs one case on it
-(``GATE_TOP_CASE``, by default ``random/callret_short/1``: random back-end timing, fetch faults,
-interrupts and context switches). The same case then runs on the RTL harness. Both runs must pass,
-and their verdicts, statistics and model check counts must be equal. The C++ harness reads only
+``make gate-top`` builds the top-level harness on that netlist and runs the cases of
+``GATE_TOP_CASES`` on it, by default the one case ``random/callret_short/1`` (random back-end
+timing, fetch faults, interrupts and context switches). Each case then runs on the RTL harness.
+Both runs must pass, and their verdicts, statistics and model check counts must be equal. The C++ harness reads only
 the ports of ``ol_bpu``, the trace port among them, so every check that it makes also runs on the
 netlist: the delivered stream against the recorded path, and the fetch requests, decode lanes and
 trace against the reference model, which covers the histories, loop counts and return stack after
@@ -350,7 +350,11 @@ the RTL harness:
 * the concurrent assertions of every unit and of ``ol_bpu``, the back-end rules among them,
   because synthesis and the elaboration of the glue drop them.
 
-``make gate-bpu`` runs the reset check above on the same netlist in Icarus. The data outputs are
+``make gate-bpu`` runs the reset check above in Icarus on the same top and blocks, for 300 cycles
+after reset so that it passes the reset sweep. It reads each block netlist as the flow wrote it,
+on the platform's cell models. Flattened onto the cell functions, every register of a block is a
+process in the block's scope, and Icarus's code generator looks up the target of each process
+among all the nets of that scope, which did not finish in 7 minutes. The data outputs are
 ``fetch_req_o``, ``prefetch_o``, ``dec_o``, ``csr_rsp_o`` and all of ``trace_o``, because the
 check cannot yet tell the trace's valid bits from its fields. The netlist run of ``make gate-top``
 reads those valid bits in every cycle against the model.

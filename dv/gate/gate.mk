@@ -106,11 +106,12 @@ GATE_pred_DATA := ubtb_lookup_pc_o btb_rd_pc_o dir_rd_pc_o ftq_alloc_pred_o trac
 GATE_backend_reg_MODULE := ol_backend_reg
 GATE_backend_reg_DATA := redir_o resolve_o commit_o
 
-# The whole design takes the reset check only, on the netlist that gate-top runs. Its outputs to
-# fetch, decode and the CSR port are payloads of their valid outputs, and a trace field is defined
-# only with its valid bit.
+# The whole design takes the reset check only, on the netlist that gate-top runs, and for long
+# enough to pass the reset sweep of 256 cycles. Its outputs to fetch, decode and the CSR port are
+# payloads of their valid outputs, and a trace field is defined only with its valid bit.
 GATE_bpu_MODULE := ol_bpu
 GATE_bpu_DATA := fetch_req_o prefetch_o dec_o csr_rsp_o trace_o
+GATE_bpu_CYCLES := 300
 
 # Netlist of the whole design
 # The top holds the glue of ol_bpu with one instance of each block's own netlist, so every block
@@ -122,8 +123,8 @@ GATE_TOP_UNITS ?= $(SYNTH_UNITS)
 GATE_TOP_NETLIST ?=
 GATE_TOP_BLOCK_NETLIST ?= $(UNITS_DIR)/results/asap7/%/base/1_2_yosys.v
 
-# One harness case, test/program/seed[/+knob=value...], run on the netlist and on the RTL
-GATE_TOP_CASE ?= random/callret_short/1
+# Harness cases, each test/program/seed[/+knob=value...], run on the netlist and on the RTL
+GATE_TOP_CASES ?= random/callret_short/1
 
 # Build settings
 # The netlist view is built with its code split into small functions and files, so that the
@@ -210,8 +211,10 @@ gate-%: flow-home
 GATE_TOP_DIR := $(GATE_DIR)/top
 GATE_TOP_BLOCKS = $(foreach unit,$(GATE_TOP_UNITS),$(GATE_TOP_DIR)/$(unit).v)
 GATE_TOP_SOURCES = $(GATE_TOP_DIR)/$(TOP).v $(GATE_TOP_BLOCKS) $(GATE_MACRO_MODELS)
+GATE_TOP_CELL_SOURCES = $(GATE_TOP_DIR)/$(TOP).v $(GATE_MACRO_MODELS) $(GATE_CELL_MODELS) \
+  $(foreach unit,$(GATE_TOP_UNITS),$(subst %,$(unit),$(GATE_TOP_BLOCK_NETLIST)))
 GATE_TOP_GLUE = $(filter-out $(foreach unit,$(GATE_TOP_UNITS),%/$(unit).sv),$(shell cat $(FILELIST)))
-GATE_TOP_PROGRAM = $(word 2,$(subst /, ,$(GATE_TOP_CASE)))
+GATE_TOP_PROGRAMS = $(sort $(foreach case,$(GATE_TOP_CASES),$(word 2,$(subst /, ,$(case)))))
 
 .PHONY: gate-netlist gate-top gate-bpu
 
@@ -252,12 +255,12 @@ gate-netlist: $(FILELIST) flow-home
 	fi; \
 	echo "gate-netlist: $(words $(GATE_TOP_UNITS)) blocks with $$cells cells under $(TOP) in $$(( $$(date +%s) - start )) s"
 
-# Run one harness case on the netlist and on the RTL
+# Run the harness cases on the netlist and on the RTL
 # Synthesis keeps no internal names, so the netlist harness leaves out the checkers that the RTL
 # harness binds into ol_ftq, ol_lpbuf and ol_loop, and the units' own assertions are gone. It checks
 # the ports and the trace port against the model as the RTL harness does, and both runs must pass
 # and print the same verdict, statistics and model checks.
-gate-top: gate-netlist $(HARNESS_BIN) $(call PROG_OUTPUTS,$(GATE_TOP_PROGRAM))
+gate-top: gate-netlist $(HARNESS_BIN) $(call PROG_OUTPUTS,$(GATE_TOP_PROGRAMS))
 	@dir=$(GATE_TOP_DIR); start=$$(date +%s); \
 	echo "gate-top: building the harness on the netlist, log in $$dir/build.log"; \
 	$(call verilate,$$dir/obj,tb_top,--cc --exe -Wno-fatal -CFLAGS $(GATE_NETLIST_OPT) \
@@ -267,28 +270,37 @@ gate-top: gate-netlist $(HARNESS_BIN) $(call PROG_OUTPUTS,$(GATE_TOP_PROGRAM))
 	  > $$dir/build.log 2>&1 || \
 	  { tail -n 20 $$dir/build.log >&2; echo "gate-top: harness build failed" >&2; exit 1; }; \
 	echo "gate-top: build took $$(( $$(date +%s) - start )) s"; \
-	IFS=/ read -r test program seed extra <<< "$(GATE_TOP_CASE)"; \
-	status=0; \
-	for view in netlist rtl; do \
-	  if [ $$view = rtl ]; then binary=$(HARNESS_BIN); else binary=$$dir/obj/Vtb_top; fi; \
-	  log=$$dir/$$view.log; mark=$$(date +%s); \
-	  echo "gate-top: $$test on $$program, seed $$seed $${extra//\// } on the $$view"; \
-	  $$binary +test=$$test +program=$(PROG_BUILD)/$$program +seed=$$seed $${extra//\// } \
-	    +verilator+rand+reset+2 +verilator+seed+$$seed > $$log 2>&1 || status=1; \
-	  grep -E '^(PASS|FAIL) ' $$log || { echo "FAIL: no verdict, see $$log"; status=1; }; \
-	  echo "gate-top: $$view run took $$(( $$(date +%s) - mark )) s"; \
-	  grep -E '^(PASS|FAIL) |^perf: |^  model checks: ' $$log > $$dir/$$view.cmp || true; \
+	failed=0; index=0; \
+	for spec in $(GATE_TOP_CASES); do \
+	  index=$$(( index + 1 )); status=0; \
+	  IFS=/ read -r test program seed extra <<< "$$spec"; \
+	  for view in netlist rtl; do \
+	    if [ $$view = rtl ]; then binary=$(HARNESS_BIN); else binary=$$dir/obj/Vtb_top; fi; \
+	    log=$$dir/$$view-$$index.log; mark=$$(date +%s); \
+	    echo "gate-top: $$test on $$program, seed $$seed $${extra//\// } on the $$view"; \
+	    $$binary +test=$$test +program=$(PROG_BUILD)/$$program +seed=$$seed $${extra//\// } \
+	      +verilator+rand+reset+2 +verilator+seed+$$seed > $$log 2>&1 || status=1; \
+	    grep -E '^(PASS|FAIL) ' $$log || { echo "FAIL: no verdict, see $$log"; status=1; }; \
+	    echo "gate-top: $$view run took $$(( $$(date +%s) - mark )) s"; \
+	    grep -E '^(PASS|FAIL) |^perf: |^  model checks: ' $$log > $$log.cmp || true; \
+	  done; \
+	  if [ $$status -eq 0 ] && ! diff $$dir/rtl-$$index.log.cmp $$dir/netlist-$$index.log.cmp; then \
+	    echo "gate-top: netlist and RTL runs of $$spec differ"; status=1; fi; \
+	  failed=$$(( failed + status )); \
 	done; \
-	if [ $$status -ne 0 ]; then echo "gate-top: FAILED, logs in $$dir" >&2; exit 1; fi; \
-	if ! diff $$dir/rtl.cmp $$dir/netlist.cmp > $$dir/diff.txt; then \
-	  head -n 20 $$dir/diff.txt; echo "gate-top: netlist and RTL runs differ" >&2; exit 1; fi; \
-	echo "gate-top: passed, netlist and RTL runs match, in $$(( $$(date +%s) - start )) s"
+	if [ $$failed -ne 0 ]; then echo "gate-top: $$failed of $$index cases FAILED, logs in $$dir" >&2; exit 1; fi; \
+	echo "gate-top: $$index cases passed, netlist and RTL runs match, in $$(( $$(date +%s) - start )) s"
 
 # Reset the whole netlist from unknown state in Icarus
+# The blocks are read as the flow wrote them, on the platform's cell models. Flattened onto the
+# cell functions, every register of a block is a process in the block's own scope, and Icarus's
+# code generator looks up the target of each process among all nets of that scope, which did not
+# finish in 7 minutes.
 gate-bpu: gate-netlist
 	@dir=$(GATE_TOP_DIR); start=$$(date +%s); \
-	dv/gate/reset_tb.py $$dir/$(TOP).v $(TOP) $$dir/tb_reset.v --data "$(GATE_bpu_DATA)"; \
-	iverilog -g2012 -o $$dir/reset.vvp -s tb_reset $$dir/tb_reset.v $(GATE_TOP_SOURCES) \
+	dv/gate/reset_tb.py $$dir/$(TOP).v $(TOP) $$dir/tb_reset.v --data "$(GATE_bpu_DATA)" \
+	  --cycles $(GATE_bpu_CYCLES); \
+	iverilog -g2012 -o $$dir/reset.vvp -s tb_reset $$dir/tb_reset.v $(GATE_TOP_CELL_SOURCES) \
 	  > $$dir/reset_build.log 2>&1 || \
 	  { tail -n 20 $$dir/reset_build.log >&2; echo "gate-bpu: Icarus build failed" >&2; exit 1; }; \
 	echo "gate-bpu: Icarus build took $$(( $$(date +%s) - start )) s"; \

@@ -136,7 +136,7 @@ and `doc/results.rst` gives the figures of every program and run.
 | One core clock near 400 MHz, with the full-size design synthesized and timed | 381,488 cells and 80 macros on `f473bb0`. WC setup 294.6 ps with no failing endpoint, BC hold -1.9 ps on 380 endpoints before clock tree synthesis | `make synth` | setup met, hold not met |
 | About 40 KiB of predictor state | 42.78 KiB (350,419 bits) of trained tables with their valid, tag, counter, useful, hysteresis, pseudo-LRU and confidence bits, 41.40 KiB without the upper tag bits that tagged tables 1 to 5 store as zero. Speculative and queue state adds 8.43 KiB | none, counted in Storage of `doc/microarchitecture.rst` and checked on a Yosys elaboration | 7% above the guide figure |
 | `make pnr` on each block, whole or, past 40,000 cells, at reduced sizes or unit by unit: every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners, with minimum and maximum delays on all ports | Unit by unit. `ol_ittage` meets every check. `ol_tage`, `ol_ctl` and `ol_predec` route with no unrouted net and no DRC violation and miss setup (best -513.1 ps on `ol_predec`). Every unit but `ol_ittage` fails its port budgets before placement (`make pnr-synth-<unit>`). The top ran only as a trial with floorplan blocks, up to global routing | `make pnr-unit-<unit>`, `make pnr-top`, `make pnr-table` | not met |
-| The synthesized netlist passes one top-level test and leaves reset from X in Icarus with every control output known | Unit by unit: every control output of 13 units known from reset in Icarus, and 8 unit testbenches give the same output on netlist and RTL with two seeds. `ol_pred` fails the reset check on unsorted payload outputs. The whole-design netlist did not finish compiling in 6 GB, and no netlist has run a top-level test | `make gate` | not met |
+| The synthesized netlist passes one top-level test and leaves reset from X in Icarus with every control output known | On a netlist of the whole design with the 14 units' own netlists of `make synth-units` as blocks (393,389 standard cells and 81 macros) under the glue of `ol_bpu`: `random/callret_short/1` passes against the model and prints the same lines as the RTL, and so do the 18 smoke cases. Every control output is known in reset and in each of the 300 cycles after it in Icarus. The layout flow's hierarchical netlist has not run | `make gate-top`, `make gate-bpu` | met on the netlists of `make synth-units` |
 | Lint with Verilator `-Wall` and slang, every waiver with a reason | Pass | `make lint` | met |
 | Self-checking unit and top-level tests, directed and random on fixed seeds | Pass. 68 random runs and 66 of 71 directed runs match the model and reach their minimums, and five directed runs fail as known issues | `make test` | met |
 | Yosys finds no unintended latch, combinational loop, undriven or multiply driven net | Pass | `make elab` | met |
@@ -223,13 +223,12 @@ Each line gives the issue and its reason, and the section named holds the detail
   `SKIP_CTS_REPAIR_TIMING=1 SKIP_INCREMENTAL_REPAIR=1`, and the macro placer cannot place the 13
   blocks, so `syn/top_macro_placement.tcl` places them in rows. See Top trial in
   `doc/physical.rst`.
-- No netlist has run a top-level test, and the whole design has no reset check, because Icarus's
-  code generator stalled on the flattened netlist of `make synth` within 6 GB. `make gate` checks
-  unit by unit instead: 13 units leave reset with every control output known, and the testbenches
-  of `ol_ittage`, `ol_hist`, `ol_ras`, `ol_predec`, `ol_lpbuf`, `ol_ctl`, `ol_tage` and `ol_update`
-  print the same output on netlist and RTL. See Gate-level check in `doc/physical.rst`.
-- `make gate-pred` fails, because 36 outputs of `ol_pred` stay unknown in reset and have not been
-  sorted into payload and control outputs. See Gate-level check in `doc/physical.rst`.
+- The gate-level run of the whole design (`make gate-top`, `make gate-bpu`) has run only with the
+  units' netlists of `make synth-units` as blocks, under a glue of `ol_bpu` that Yosys elaborates
+  from the RTL and leaves unmapped. The hierarchical netlist of the layout flow has not run
+  (`GATE_TOP_NETLIST`). On the netlist the harness runs without the checkers bound into `ol_ftq`,
+  `ol_lpbuf` and `ol_loop` and without the design's own assertions, and the whole-design reset
+  check takes all of `trace_o` as data. See Gate-level check in `doc/physical.rst`.
 - The FTQ register files take their read addresses from the flush select, and an S3 or S4 override
   reaches the read enable of the view files. A restructure that takes both off these paths passed
   the tests and is not adopted, because it adds cells and flops while the clock is met without it.
@@ -290,6 +289,8 @@ Each line gives the issue and its reason, and the section named holds the detail
 | `make pnr-synth-<unit>` | Timing of a unit's flow netlist against its port budgets, before placement |
 | `make pnr-top PNR_BLOCK_STAGE=floorplan` | Trial layout of the top with blocks made from each unit's floorplan or placement, in `build/pnr-trial`, stopped after routing |
 | `make gate` | Reset check from unknown state in Icarus and unit test against the RTL in Verilator, for each synthesized unit (outside CI); `make gate-<unit>` for one unit |
+| `make gate-top` | The harness cases of `GATE_TOP_CASES` on a netlist of the whole design with each unit's netlist as a block, against the model and the RTL run (outside CI) |
+| `make gate-bpu` | Reset check from unknown state in Icarus of that netlist (outside CI) |
 | `make programs` | Builds the test programs and records their committed paths |
 
 The test command is `make lint test elab formal mutants coverage`. The tools are Verilator 5.052,
