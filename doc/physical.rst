@@ -332,17 +332,18 @@ you set ``GATE_TOP_NETLIST`` to its top, ``GATE_TOP_BLOCK_NETLIST`` to the path 
 with ``%`` for the block's module, and ``GATE_TOP_UNITS`` to the blocks::
 
    make gate-top GATE_TOP_NETLIST=<top netlist> \
-     GATE_TOP_BLOCK_NETLIST=<results>/ol_bpu_%/base/1_synth.v GATE_TOP_UNITS="ol_ctl ol_pred ..."
+     GATE_TOP_BLOCK_NETLIST=build/pnr/results/asap7/ol_bpu_%/base/1_2_yosys.v \
+     GATE_TOP_UNITS="ol_ctl ol_pred ..."
 
 ``make gate-top`` builds the top-level harness on that netlist and runs the cases of
 ``GATE_TOP_CASES`` on it, by default the one case ``random/callret_short/1`` (random back-end
 timing, fetch faults, interrupts and context switches). Each case then runs on the RTL harness.
-Both runs must pass, and their verdicts, statistics and model check counts must be equal. The C++ harness reads only
-the ports of ``ol_bpu``, the trace port among them, so every check that it makes also runs on the
-netlist: the delivered stream against the recorded path, and the fetch requests, decode lanes and
-trace against the reference model, which covers the histories, loop counts and return stack after
-every redirect. Synthesis keeps no internal names, so the netlist run leaves out these checks of
-the RTL harness:
+Both runs must pass, and their verdicts, statistics and model check counts must be equal. The
+C++ harness reads only the ports of ``ol_bpu``, the trace port among them, so every check that it
+makes also runs on the netlist: the delivered stream against the recorded path, and the fetch
+requests, decode lanes and trace against the reference model, which covers the histories, loop
+counts and return stack after every redirect. Synthesis keeps no internal names, so the netlist
+run leaves out these checks of the RTL harness:
 
 * the FTQ checker, bound into ``ol_ftq`` (``dv/formal/ol_ftq_checker.sv``);
 * the instruction buffer checker, bound into ``ol_lpbuf`` (``dv/formal/ol_lpbuf_checker.sv``);
@@ -636,21 +637,35 @@ because the first clock edge in reset cleared the register, and ``tb_ittage`` fa
 netlist in its test of a reset in mid-traffic. The reset check now also samples the outputs
 before that edge, and it fails the same netlist.
 
-The reset check of the whole design (``make gate-bpu``) has not run to its end. Its input was the
-netlist of ``make synth`` on the RTL of ``88156d6`` (382,154 cells and 80 macros), and every
-attempt was limited to 6 GB:
+``make gate-top`` and ``make gate-bpu`` ran on the RTL of ``5cf5c35``, with the 14 units of
+``SYNTH_UNITS`` from ``make synth-units`` of that RTL as blocks (393,389 standard cells and 81
+macros) and ``JOBS=2``. Flattening the blocks the first time took about 30 s each, and
+``make gate-netlist`` then took 57 s to 109 s, most of it to read the block netlists for the
+glue, with a peak of 2.4 GB in Yosys.
 
-- An earlier run of the Icarus build with the platform's cell models was stopped at 5 GB.
-- Yosys flattened the netlist onto the cell functions in 182 s, to 75 MB of Verilog with about
-  one million nets in one module. Icarus elaborated it in 3.1 GB, but its code generator finds
-  each net by a linear search of the module's nets, and the build was stopped after 15 minutes.
-- With the internal net names kept, the Yosys netlist check ran out of memory, and without the
-  check Icarus ran out of memory after 399 s.
+============================ ======================================== ====== ====== =======
+Run                          Result                                   Build  Run s  Peak GB
+                                                                      s
+============================ ======================================== ====== ====== =======
+``make gate-top``            ``random/callret_short/1`` passed in     1,207  5      5.7
+                             3,689 cycles, the same lines as the RTL
+``make gate-top`` with the   Each passed and printed the same lines   see    754    see
+18 cases of                  as the RTL                               below         below
+``TOP_SMOKE_CASES``
+``make gate-bpu``            Every control output known in reset and  67     139    4.3
+                             in each of the 300 cycles after it
+============================ ======================================== ====== ====== =======
 
-Verilator was not tried on the whole design in the time available. It has no unknown value, so
-it could only compare runs from two random initial states. The whole design is therefore checked
-unit by unit, with the results above. No netlist has run the smoke programs or any other
-top-level test.
+The build is the Verilator build of the netlist harness, or the Icarus build, and its peak memory
+is the build's (Verilator 5.7 GB, Icarus 4.3 GB). The netlist harness runs about ten times slower
+than the RTL harness (5 s against 1 s for the default case, 56 s against 6 s for
+``older_redirect/interp_short/1``). After the 300 cycles of the reset check, ``fetch_req_o`` and
+``prefetch_o`` were known as well, and 182 bits of ``trace_o`` were still unknown.
+
+Before the blocks were read on the cell models, Icarus ran the same check on the flattened blocks
+that ``make gate-top`` uses, and its code generator was stopped after 7 minutes in the lookup
+described above, with 3.2 GB in use. The flat netlist of ``make synth`` had stopped in the same
+place after 15 minutes.
 
 Top trial
 ---------
@@ -793,7 +808,9 @@ Known limits
 - The insertion delay added to every budget is one figure for all units. A unit whose clock tree
   is much deeper or shallower than 100 ps (BC) to 200 ps (WC) sees its port paths as too loose or
   too tight by the difference.
-- The gate-level check runs unit by unit. ``ol_ubtb``, ``ol_sc_loop``, ``ol_btb``, ``ol_ftq``
-  and ``ol_backend_reg`` take its reset check only, and the reset check of ``ol_pred`` fails on
-  payload outputs that are not yet listed as data outputs. The reset check of the whole design
-  does not finish in Icarus, and no netlist runs a top-level test (see Results).
+- The gate-level check of each unit gives ``ol_pred``, ``ol_ubtb``, ``ol_sc_loop``, ``ol_btb``,
+  ``ol_ftq`` and ``ol_backend_reg`` the reset check only. The whole design has run as a netlist
+  only with the units' netlists of ``make synth-units`` as blocks, under a glue elaborated from the
+  RTL, and not yet as the hierarchical netlist of the layout flow. The netlist harness runs without
+  the bound checkers and the design's own assertions, and the reset check of the whole design
+  takes all of ``trace_o`` as data (see Gate-level check).

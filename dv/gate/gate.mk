@@ -305,5 +305,5 @@ gate-bpu: gate-netlist
 	  { tail -n 20 $$dir/reset_build.log >&2; echo "gate-bpu: Icarus build failed" >&2; exit 1; }; \
 	echo "gate-bpu: Icarus build took $$(( $$(date +%s) - start )) s"; \
 	vvp -n $$dir/reset.vvp | tee $$dir/reset.log; \
-	echo "gate-bpu: reset check took $$(( $$(date +%s) - start )) s"; \
+	echo "gate-bpu: Icarus build and run took $$(( $$(date +%s) - start )) s"; \
 	grep -q "^gate reset: PASSED" $$dir/reset.log || { echo "gate-bpu: $(TOP) FAILED the reset check" >&2; exit 1; }
