@@ -649,18 +649,21 @@ Run                          Result                                   Build  Run
 ============================ ======================================== ====== ====== =======
 ``make gate-top``            ``random/callret_short/1`` passed in     1,207  5      5.7
                              3,689 cycles, the same lines as the RTL
-``make gate-top`` with the   Each passed and printed the same lines   see    754    see
-18 cases of                  as the RTL                               below         below
+``make gate-top`` with the   Each passed and printed the same lines   0      595    2.4
+18 cases of                  as the RTL, 594,795 cycles in all
 ``TOP_SMOKE_CASES``
 ``make gate-bpu``            Every control output known in reset and  67     139    4.3
                              in each of the 300 cycles after it
 ============================ ======================================== ====== ====== =======
 
-The build is the Verilator build of the netlist harness, or the Icarus build, and its peak memory
-is the build's (Verilator 5.7 GB, Icarus 4.3 GB). The netlist harness runs about ten times slower
-than the RTL harness (5 s against 1 s for the default case, 56 s against 6 s for
-``older_redirect/interp_short/1``). After the 300 cycles of the reset check, ``fetch_req_o`` and
-``prefetch_o`` were known as well, and 182 bits of ``trace_o`` were still unknown.
+The build is the Verilator build of the netlist harness or the Icarus build, and the run is the
+sum of the netlist runs. The peak memory is that of the whole target, which is the Verilator or
+Icarus build where there is one and otherwise Yosys in ``make gate-netlist``. The second
+``make gate-top`` found its Verilator output up to date. The netlist harness runs about ten times
+slower than the RTL harness (595 s against 56 s for the 18 cases). No fault was planted in the
+whole-design netlist to show that these runs catch one. After the 300 cycles of the reset check,
+``fetch_req_o`` and ``prefetch_o`` were known as well, and 182 bits of ``trace_o`` were still
+unknown.
 
 Before the blocks were read on the cell models, Icarus ran the same check on the flattened blocks
 that ``make gate-top`` uses, and its code generator was stopped after 7 minutes in the lookup
