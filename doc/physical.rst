@@ -248,10 +248,9 @@ Gate-level check
 ----------------
 
 ``make gate`` (outside CI) simulates the netlist of ``make synth-units`` for every unit of
-``GATE_UNITS``, which defaults to every unit in the table below except ``pred`` and ``bpu``, and
-``make gate-<unit>`` checks one unit. A unit without a netlist is synthesized first.
-``make gate-bpu`` runs the reset check alone on the netlist of ``make synth``, which Yosys
-flattens onto the cell functions first. Each unit goes through two checks:
+``GATE_UNITS``, which defaults to every unit in the table below except ``bpu``, and
+``make gate-<unit>`` checks one unit. A unit without a netlist is synthesized first. Each unit
+goes through two checks:
 
 #. An Icarus testbench, written by ``dv/gate/reset_tb.py`` from the netlist's ports, starts every
    register from unknown and holds the inputs at zero with reset asserted. It checks that every
@@ -303,7 +302,10 @@ Unit            Module             Testbench          RTL beside it  Data output
 ``sc_loop``     ``ol_sc_loop``     None               None           Read data of ``sc_upd_rsp_o``
 ``btb``         ``ol_btb``         None               None           Entries read by ``upd_rsp_o``
 ``ftq``         ``ol_ftq``         None               None           None
-``pred``        ``ol_pred``        None               None           None
+``pred``        ``ol_pred``        None               None           The payload of each valid
+                                                                     output, the override fields
+                                                                     below their valid bits and
+                                                                     ``hist_stage_ckpt_o``
 ``backend_reg`` ``ol_backend_reg`` None               None           ``redir_o``, ``resolve_o``,
                                                                      ``commit_o``
 ``bpu``         ``ol_bpu``         None               None           ``fetch_req_o``,
@@ -317,6 +319,48 @@ and ``ol_pred`` and ``ol_backend_reg`` have no unit testbench. These six units t
 check only. On the netlist of ``ol_update``, ``tb_update`` runs without its queue checkers,
 because they are bound to internal signals, and the summary line that they print on the RTL is
 left out of the comparison (``GATE_update_IGNORE``).
+
+Whole design
+^^^^^^^^^^^^
+
+``make gate-top`` and ``make gate-bpu`` (outside CI) run a netlist of the whole design in which
+every block is an instance of its own netlist, so every block pin keeps its name. Both first run
+``make gate-netlist``, which writes it to ``build/gate/top``. Yosys flattens each block onto the
+cell functions as above and writes the top around the blocks. By default the blocks are the units
+of ``SYNTH_UNITS`` from ``make synth-units``, and the top is the glue of ``ol_bpu`` (the clock
+gates, the logic between the units and the trace register), elaborated by Yosys from the RTL
+without the units and left unmapped. To run the hierarchical netlist of the layout flow instead,
+you set ``GATE_TOP_NETLIST`` to its top, ``GATE_TOP_BLOCK_NETLIST`` to the path of a block netlist
+with ``%`` for the block's module, and ``GATE_TOP_UNITS`` to the blocks::
+
+   make gate-top GATE_TOP_NETLIST=<top netlist> \
+     GATE_TOP_BLOCK_NETLIST=build/pnr/results/asap7/ol_bpu_%/base/1_2_yosys.v \
+     GATE_TOP_UNITS="ol_ctl ol_pred ..."
+
+``make gate-top`` builds the top-level harness on that netlist and runs the cases of
+``GATE_TOP_CASES`` on it, by default the one case ``random/callret_short/1`` (random back-end
+timing, fetch faults, interrupts and context switches). Each case then runs on the RTL harness.
+Both runs must pass, and their verdicts, statistics and model check counts must be equal. The
+C++ harness reads only the ports of ``ol_bpu``, the trace port among them, so every check that it
+makes also runs on the netlist: the delivered stream against the recorded path, and the fetch
+requests, decode lanes and trace against the reference model, which covers the histories, loop
+counts and return stack after every redirect. Synthesis keeps no internal names, so the netlist
+run leaves out these checks of the RTL harness:
+
+* the FTQ checker, bound into ``ol_ftq`` (``dv/formal/ol_ftq_checker.sv``);
+* the instruction buffer checker, bound into ``ol_lpbuf`` (``dv/formal/ol_lpbuf_checker.sv``);
+* the loop predictor record order rules, bound into ``ol_loop`` (``dv/formal/ol_loop_rules.sv``);
+* the concurrent assertions of every unit and of ``ol_bpu``, the back-end rules among them,
+  because synthesis and the elaboration of the glue drop them.
+
+``make gate-bpu`` runs the reset check above in Icarus on the same top and blocks, for 300 cycles
+after reset so that it passes the reset sweep. It reads each block netlist as the flow wrote it,
+on the platform's cell models. Flattened onto the cell functions, every register of a block is a
+process in the block's scope, and Icarus's code generator looks up the target of each process
+among all the nets of that scope, which did not finish in 7 minutes. The data outputs are
+``fetch_req_o``, ``prefetch_o``, ``dec_o``, ``csr_rsp_o`` and all of ``trace_o``, because the
+check cannot yet tell the trace's valid bits from its fields. The netlist run of ``make gate-top``
+reads those valid bits in every cycle against the model.
 
 Results
 -------
@@ -545,10 +589,13 @@ RTL. It passed in 1,149 s. Every control output was known before the first clock
 and in each of the 16 cycles after reset, and each unit testbench printed the same lines on the
 RTL and on the netlist with seeds 1 and 2. ``make gate-btb`` and ``make gate-ftq`` then passed
 on ``c720fe0``, whose changes from ``9ddceb5`` are their data outputs and ``ol_pred``'s removal
-from the default units. ``make gate-pred`` fails, because the payload outputs of ``ol_pred`` (its
-read addresses, stage identifiers and predictions towards the other units) are not yet listed
-as data outputs. Whether any of its 36 unknown outputs is a control output has not been
-checked.
+from the default units. ``make gate-pred`` passed on the RTL of ``5cf5c35``. Of its 36 outputs
+that are unknown in reset or after it, the six S1 outputs (the micro-BTB, BTB and direction read
+addresses, the allocated prediction and the S1 trace address and next address) are unknown only
+in reset before the first clock edge. Each of the 36 is the payload of a valid output of the same
+interface, or the fields below the valid bit of an override (``ovr_s3_o[100:0]`` and
+``ovr_s4_o[100:0]``), or the stage checkpoint that the history loads on an override. Every other
+output, 37 in all with the two override valid bits, is known in every cycle checked.
 
 =============== ======= ====== ======== ===================================== ====== ======
 Unit            Cells   Macros Control  Result at each seed                   Time s First
@@ -568,8 +615,7 @@ Unit            Cells   Macros Control  Result at each seed                   Ti
 ``backend_reg`` 801     0      6        Reset check only                      1      1
 ``btb``         47,906  16     12       Reset check only                      22     22
 ``ftq``         33,121  23     23       Reset check only                      9      9
-``pred``        26,766  0      71       Reset check fails on its payload      6      6
-                                        outputs
+``pred``        26,791  0      37       Reset check only                      7      7
 =============== ======= ====== ======== ===================================== ====== ======
 
 The time is the wall time of ``make gate-<unit>`` on the shared machine, with the netlist present
@@ -593,21 +639,38 @@ because the first clock edge in reset cleared the register, and ``tb_ittage`` fa
 netlist in its test of a reset in mid-traffic. The reset check now also samples the outputs
 before that edge, and it fails the same netlist.
 
-The reset check of the whole design (``make gate-bpu``) has not run to its end. Its input was the
-netlist of ``make synth`` on the RTL of ``88156d6`` (382,154 cells and 80 macros), and every
-attempt was limited to 6 GB:
+``make gate-top`` and ``make gate-bpu`` ran on the RTL of ``5cf5c35``, with the 14 units of
+``SYNTH_UNITS`` from ``make synth-units`` of that RTL as blocks (393,389 standard cells and 81
+macros) and ``JOBS=2``. Flattening the blocks the first time took about 30 s each, and
+``make gate-netlist`` then took 57 s to 109 s, most of it to read the block netlists for the
+glue, with a peak of 2.4 GB in Yosys.
 
-- An earlier run of the Icarus build with the platform's cell models was stopped at 5 GB.
-- Yosys flattened the netlist onto the cell functions in 182 s, to 75 MB of Verilog with about
-  one million nets in one module. Icarus elaborated it in 3.1 GB, but its code generator finds
-  each net by a linear search of the module's nets, and the build was stopped after 15 minutes.
-- With the internal net names kept, the Yosys netlist check ran out of memory, and without the
-  check Icarus ran out of memory after 399 s.
+============================ ======================================== ====== ====== =======
+Run                          Result                                   Build  Run s  Peak GB
+                                                                      s
+============================ ======================================== ====== ====== =======
+``make gate-top``            ``random/callret_short/1`` passed in     1,207  5      5.7
+                             3,689 cycles, the same lines as the RTL
+``make gate-top`` with the   Each passed and printed the same lines   0      595    2.4
+18 cases of                  as the RTL, 594,795 cycles in all
+``TOP_SMOKE_CASES``
+``make gate-bpu``            Every control output known in reset and  67     139    4.3
+                             in each of the 300 cycles after it
+============================ ======================================== ====== ====== =======
 
-Verilator was not tried on the whole design in the time available. It has no unknown value, so
-it could only compare runs from two random initial states. The whole design is therefore checked
-unit by unit, with the results above. No netlist has run the smoke programs or any other
-top-level test.
+The build is the Verilator build of the netlist harness or the Icarus build, and the run is the
+sum of the netlist runs. The peak memory is that of the whole target, which is the Verilator or
+Icarus build where there is one and otherwise Yosys in ``make gate-netlist``. The second
+``make gate-top`` found its Verilator output up to date. The netlist harness runs about ten times
+slower than the RTL harness (595 s against 56 s for the 18 cases). No fault was planted in the
+whole-design netlist to show that these runs catch one. After the 300 cycles of the reset check,
+``fetch_req_o`` and ``prefetch_o`` were known as well, and 182 bits of ``trace_o`` were still
+unknown.
+
+Before the blocks were read on the cell models, Icarus ran the same check on the flattened blocks
+that ``make gate-top`` uses, and its code generator was stopped after 7 minutes in the lookup
+described above, with 3.2 GB in use. The flat netlist of ``make synth`` had stopped in the same
+place after 15 minutes.
 
 Top trial
 ---------
@@ -750,7 +813,9 @@ Known limits
 - The insertion delay added to every budget is one figure for all units. A unit whose clock tree
   is much deeper or shallower than 100 ps (BC) to 200 ps (WC) sees its port paths as too loose or
   too tight by the difference.
-- The gate-level check runs unit by unit. ``ol_ubtb``, ``ol_sc_loop``, ``ol_btb``, ``ol_ftq``
-  and ``ol_backend_reg`` take its reset check only, and the reset check of ``ol_pred`` fails on
-  payload outputs that are not yet listed as data outputs. The reset check of the whole design
-  does not finish in Icarus, and no netlist runs a top-level test (see Results).
+- The gate-level check of each unit gives ``ol_pred``, ``ol_ubtb``, ``ol_sc_loop``, ``ol_btb``,
+  ``ol_ftq`` and ``ol_backend_reg`` the reset check only. The whole design has run as a netlist
+  only with the units' netlists of ``make synth-units`` as blocks, under a glue elaborated from the
+  RTL, and not yet as the hierarchical netlist of the layout flow. The netlist harness runs without
+  the bound checkers and the design's own assertions, and the reset check of the whole design
+  takes all of ``trace_o`` as data (see Gate-level check).
