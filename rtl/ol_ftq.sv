@@ -204,7 +204,9 @@ module ol_ftq
   assign s3_take = !backend_take && !dec_redir_valid_i && !ovr_s4_i.valid && ovr_s3_i.valid;
   assign redir_take = backend_take || decode_take;
 
-  // Form the redirect flush from the named block's final prediction
+  // Form the flush of each redirect source from its own entry read
+  // Each source reads its named block and forms its flush from registered inputs alone, so the
+  // ready input and the decode valid only select between two prepared results.
   // The cause and context of a redirect are read by the flush formation and by ol_ctl
   /* verilator lint_off UNUSEDSIGNAL */
   redirect_t redir;
@@ -217,26 +219,61 @@ module ol_ftq
   logic redir_cond;
   logic [1:0] redir_slot_hit;
   ol_flush_t redir_flush;
+  ftq_idx_t backend_idx;
+  ftq_idx_t decode_idx;
+  ol_flush_t backend_flush;
+  ol_flush_t decode_flush;
+  blk_len_t [1:0] source_cut;
+  logic [1:0] source_whole;
+  logic [1:0] source_taken;
+  logic [1:0] source_cond;
+  logic [1:0][1:0] source_slot_hit;
 
   assign redir = backend_take ? redir_i : dec_redir_i;
   assign redir_idx = idx_of(redir.id);
   assign redir_len = pred_q[redir_idx].len;
+  assign backend_idx = idx_of(redir_i.id);
+  assign decode_idx = idx_of(dec_redir_i.id);
 
   ol_ftq_redirect #(
       .redirect_t(redirect_t)
-  ) u_redirect (
-      .redir_i   (redir),
-      .backend_i (backend_take),
-      .ras_i     (dec_redir_ras_i),
-      .start_i   (pred_q[redir_idx].start),
-      .slots_i   (slot_q[redir_idx]),
-      .flush_o   (redir_flush),
-      .cut_o     (redir_cut),
-      .whole_o   (redir_whole),
-      .taken_o   (redir_taken),
-      .cond_o    (redir_cond),
-      .slot_hit_o(redir_slot_hit)
+  ) u_backend_redirect (
+      .redir_i   (redir_i),
+      .backend_i (1'b1),
+      .ras_i     (1'b0),
+      .start_i   (pred_q[backend_idx].start),
+      .slots_i   (slot_q[backend_idx]),
+      .flush_o   (backend_flush),
+      .cut_o     (source_cut[0]),
+      .whole_o   (source_whole[0]),
+      .taken_o   (source_taken[0]),
+      .cond_o    (source_cond[0]),
+      .slot_hit_o(source_slot_hit[0])
   );
+
+  ol_ftq_redirect #(
+      .redirect_t(redirect_t)
+  ) u_decode_redirect (
+      .redir_i   (dec_redir_i),
+      .backend_i (1'b0),
+      .ras_i     (dec_redir_ras_i),
+      .start_i   (pred_q[decode_idx].start),
+      .slots_i   (slot_q[decode_idx]),
+      .flush_o   (decode_flush),
+      .cut_o     (source_cut[1]),
+      .whole_o   (source_whole[1]),
+      .taken_o   (source_taken[1]),
+      .cond_o    (source_cond[1]),
+      .slot_hit_o(source_slot_hit[1])
+  );
+
+  // Pick the redirect that is taken
+  assign redir_flush = backend_take ? backend_flush : decode_flush;
+  assign redir_cut = backend_take ? source_cut[0] : source_cut[1];
+  assign redir_whole = backend_take ? source_whole[0] : source_whole[1];
+  assign redir_taken = backend_take ? source_taken[0] : source_taken[1];
+  assign redir_cond = backend_take ? source_cond[0] : source_cond[1];
+  assign redir_slot_hit = backend_take ? source_slot_hit[0] : source_slot_hit[1];
 
   // Offer the redirect flush apart, valid when taken
   // Receivers that restore pick it, S4 or S3 themselves, so its fields need not wait for the
@@ -247,17 +284,24 @@ module ol_ftq
   end
 
   // Broadcast the flush
+  // The S3 override valid arrives last, so it selects only between its own flush and the flush
+  // of the earlier sources, which is empty when none of them is taken.
+  ol_flush_t early_flush;
+  logic early_take;
+
+  assign early_take = redir_take || ovr_s4_i.valid;
+
   always_comb begin
     if (redir_take) begin
-      flush_o = redir_flush;
-    end else if (s4_take) begin
-      flush_o = ovr_s4_i;
-    end else if (s3_take) begin
-      flush_o = ovr_s3_i;
+      early_flush = redir_flush;
+    end else if (ovr_s4_i.valid) begin
+      early_flush = ovr_s4_i;
     end else begin
-      flush_o = '0;
+      early_flush = '0;
     end
   end
+
+  assign flush_o = !early_take && ovr_s3_i.valid ? ovr_s3_i : early_flush;
 
   assign flush_take = flush_o.valid;
   assign flush_tail = flush_o.whole ? flush_o.id : flush_o.id + ftq_id_t'(1);
@@ -408,7 +452,10 @@ module ol_ftq
   end
 
   // Give every flush source its own tail for the fetch pointers
+  // The fetch pointers take the S3 override valid apart, as the last term of the kill and the
+  // request valid.
   logic [3:0] source_take;
+  logic [3:0] fetch_take;
   ftq_id_t [3:0] source_tail;
 
   always_comb begin
@@ -416,6 +463,8 @@ module ol_ftq
     source_take[SRC_DECODE] = decode_take;
     source_take[SRC_S4] = s4_take;
     source_take[SRC_S3] = s3_take;
+    fetch_take = source_take;
+    fetch_take[SRC_S3] = !backend_take && !dec_redir_valid_i && !ovr_s4_i.valid;
     source_tail[SRC_BACKEND] = redir_i.id + ftq_id_t'(!(redir_i.cut_before && redir_i.off == '0));
     source_tail[SRC_DECODE] = dec_redir_i.id + ftq_id_t'(!(dec_redir_i.cut_before &&
                                                               dec_redir_i.off == '0));
@@ -452,7 +501,8 @@ module ol_ftq
       .head_i            (head_q),
       .tail_i            (tail_q),
       .replay_i          (replay_mask),
-      .flush_take_i      (source_take),
+      .flush_take_i      (fetch_take),
+      .late_valid_i      (ovr_s3_i.valid),
       .flush_tail_i      (source_tail),
       .alloc_request_i   (alloc_request),
       .req_forward_i     (start_forward_q[StartFetch]),
@@ -656,11 +706,21 @@ module ol_ftq
   assign view_wdata = '{start: final_pred_i.start, slot: final_pred_i.slot};
 
   // Read while the announced block is final
-  // A final write to it in this cycle reaches both view outputs through forwarding.
-  ftq_id_t view_announced_age;
+  // A final write to it in this cycle reaches both view outputs through forwarding. The live final
+  // rows are marked from registers for each wrap bit of an ID, so the announced ID only picks a
+  // mark on its way to the read enable.
+  logic [1:0][Entries-1:0] view_readable;
 
-  assign view_announced_age = view_next_id_i - head_q;
-  assign view_read = view_announced_age < used && final_q[idx_of(view_next_id_i)];
+  always_comb begin
+    for (int e = 0; e < Entries; e++) begin
+      logic wrap;
+      wrap = head_q[FtqIdxBits] ^ (ftq_idx_t'(e) < head_idx);
+      view_readable[0][e] = live_mask[e] && final_q[e] && !wrap;
+      view_readable[1][e] = live_mask[e] && final_q[e] && wrap;
+    end
+  end
+
+  assign view_read = view_readable[view_next_id_i[FtqIdxBits]][idx_of(view_next_id_i)];
 
   ol_regfile #(
       .Depth(Entries),
@@ -802,6 +862,52 @@ module ol_ftq
 
   // Assertions
 `ifndef SYNTHESIS
+  ol_flush_t picked_flush;
+  ol_flush_t ordered_flush;
+  blk_len_t picked_cut;
+  logic picked_whole;
+  logic picked_taken;
+  logic picked_cond;
+  logic [1:0] picked_slot_hit;
+
+  // Form the redirect flush again from the picked redirect
+  ol_ftq_redirect #(
+      .redirect_t(redirect_t)
+  ) u_picked_redirect (
+      .redir_i   (redir),
+      .backend_i (backend_take),
+      .ras_i     (dec_redir_ras_i),
+      .start_i   (pred_q[redir_idx].start),
+      .slots_i   (slot_q[redir_idx]),
+      .flush_o   (picked_flush),
+      .cut_o     (picked_cut),
+      .whole_o   (picked_whole),
+      .taken_o   (picked_taken),
+      .cond_o    (picked_cond),
+      .slot_hit_o(picked_slot_hit)
+  );
+
+  // Order the sources as the flush priority does
+  always_comb begin
+    if (redir_take) begin
+      ordered_flush = redir_flush;
+    end else if (s4_take) begin
+      ordered_flush = ovr_s4_i;
+    end else if (s3_take) begin
+      ordered_flush = ovr_s3_i;
+    end else begin
+      ordered_flush = '0;
+    end
+  end
+
+  RedirectPick_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      redir_take |-> redir_flush == picked_flush && redir_cut == picked_cut &&
+      redir_whole == picked_whole && redir_taken == picked_taken && redir_cond == picked_cond &&
+      redir_slot_hit == picked_slot_hit);
+  FlushOrder_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) flush_o == ordered_flush);
+
   ftq_id_t redir_age;
   ftq_id_t flush_age;
   ftq_id_t rsp_age;
@@ -970,6 +1076,12 @@ module ol_ftq
   ViewRead_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       view_final_o |-> view_row.start == pred_q[view_idx].start);
+  ViewReadDecode_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) view_read == (age_of(
+      view_next_id_i, head_q
+  ) < used && final_q[idx_of(
+      view_next_id_i
+  )]));
   ViewReadEnabled_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       view_final_o && !view_forwarded |-> view_read_q);

@@ -7,11 +7,13 @@ module ol_ftq_fetch
     input logic rst_ni,
 
     // Queue state and the flush taken from each source, one-hot
+    // The S3 override is taken when its bit and the late valid are both asserted.
     input logic                     ready_i,
     input ftq_id_t                  head_i,
     input ftq_id_t                  tail_i,
     input logic    [FtqEntries-1:0] replay_i,
     input logic    [           3:0] flush_take_i,
+    input logic                     late_valid_i,
     input ftq_id_t [           3:0] flush_tail_i,
 
     // A block that needs a request may be allocated, and the request row came from forwarding
@@ -58,23 +60,34 @@ module ol_ftq_fetch
   assign prefetch_age = prefetch_q - head_i;
 
   // Select the flush
+  logic [3:0] flush_take;
+  logic [3:0] early_take;
   logic flush_valid;
   ftq_id_t flush_tail;
   ftq_id_t flush_tail_age;
 
   always_comb begin
+    early_take = flush_take_i;
+    early_take[SRC_S3] = 1'b0;
+    flush_take = flush_take_i;
+    flush_take[SRC_S3] = flush_take_i[SRC_S3] && late_valid_i;
+  end
+
+  always_comb begin
     flush_tail = '0;
     for (int k = 0; k < 4; k++) begin
-      flush_tail |= flush_tail_i[k] & {$bits(ftq_id_t) {flush_take_i[k]}};
+      flush_tail |= flush_tail_i[k] & {$bits(ftq_id_t) {flush_take[k]}};
     end
   end
-  assign flush_valid = flush_take_i != '0;
+  assign flush_valid = flush_take != '0;
   assign flush_tail_age = flush_tail - head_i;
 
   // Decide removal per source from its early block ID, so that a late override valid only selects
   // the result on its way to the fetch port
   logic [3:0] source_removes;
   logic [3:0] source_passes;
+  logic early_removed;
+  logic late_removes;
   logic fetch_removed;
 
   always_comb begin
@@ -83,10 +96,19 @@ module ol_ftq_fetch
       source_passes[k]  = fetch_age > flush_tail_i[k] - head_i;
     end
   end
-  assign fetch_removed = (flush_take_i & source_removes) != '0;
+  assign early_removed = (early_take & source_removes) != '0;
+  assign late_removes  = flush_take_i[SRC_S3] && source_removes[SRC_S3];
+  assign fetch_removed = early_removed || (late_valid_i && late_removes);
 
   // Kill when a flush removes a block with an unanswered request
-  assign kill_o = (flush_take_i & source_passes) != '0 && rsp_q != fetch_q;
+  logic waiting;
+  logic early_kill;
+  logic late_kill;
+
+  assign waiting = rsp_q != fetch_q;
+  assign early_kill = (early_take & source_passes) != '0 && waiting;
+  assign late_kill = flush_take_i[SRC_S3] && source_passes[SRC_S3] && waiting;
+  assign kill_o = early_kill || (late_valid_i && late_kill);
 
   // Offer the oldest block not yet requested
   logic req_fire;
@@ -102,7 +124,11 @@ module ol_ftq_fetch
   assign fetch_skip = ready_i && fetch_q != tail_i && !fetch_removed && fetch_replay &&
       rsp_q == fetch_q;
 
-  assign req_valid_o = ready_i && fetch_q != tail_i && !fetch_removed && !fetch_replay;
+  // Let the S3 override valid only mask a request prepared without it
+  logic req_early;
+
+  assign req_early = ready_i && fetch_q != tail_i && !early_removed && !fetch_replay;
+  assign req_valid_o = req_early && !(late_valid_i && late_removes);
   assign req_id_o = fetch_q;
   assign req_fire = req_valid_o && req_ready_i;
   assign rsp_id_o = rsp_q;
@@ -198,6 +224,15 @@ module ol_ftq_fetch
 `ifndef SYNTHESIS
   FlushOneHot_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(flush_take_i));
+  LateTakeAlone_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      flush_take_i[SRC_S3] |-> early_take == '0);
+  KillSplit_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      kill_o == ((flush_take & source_passes) != '0 && waiting));
+  RequestSplit_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      req_valid_o == (ready_i && fetch_q != tail_i && !fetch_removed && !fetch_replay));
   ReqStable_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       req_valid_o && !req_ready_i |=> fetch_removed || (req_valid_o && $stable(
