@@ -1417,8 +1417,18 @@ outrank the overrides directly.
   cycle, is formed from the registered redirect alone, and the flush broadcast gives only the
   address that a redirected call pushes. ``restore_pc_o`` is the value a decode redirect pops,
   in the cycle after it.
-* ``ol_ftq`` offers the flush of a back-end or decode redirect on its own (``redir_flush``,
-  valid when the redirect is taken), formed from the registered redirect and the queue's flops.
+* ``ol_ftq`` forms the flush of the back-end redirect and that of the decode redirect apart, each
+  from its own redirect and its own read of the named entry, and ``ready_i`` only picks one of
+  the two. It offers the picked flush on its own (``redir_flush``, valid when the redirect is
+  taken). The flush broadcast takes the S3 override valid last, as the select between the S3
+  flush and the flush of the earlier sources, which is empty when none of them is taken.
+  Assertions check the picked flush against one formed from the picked redirect, and the
+  broadcast against the flush priority.
+* The fetch pointers of ``ol_ftq`` prepare the kill and the request valid without the S3
+  override, and its valid then only adds the S3 kill or masks the request. The read enable of the
+  next-address and view register files marks every live final row for each wrap bit from
+  registers, so the announced block ID from predecode only picks a mark. An assertion checks the
+  pick against the age compare it replaces.
   ``ol_predec`` and ``ol_hist`` pick among it, the S4 override and the S3 override in the FTQ's
   order themselves, and read the flush broadcast only in assertions that check the pick against
   it.
