@@ -223,6 +223,9 @@ module ol_ftq
   ftq_idx_t decode_idx;
   ol_flush_t backend_flush;
   ol_flush_t decode_flush;
+  localparam int unsigned FlushBits = $bits(ol_flush_t);
+  logic [FlushBits-1:0] backend_gated;
+  logic [FlushBits-1:0] decode_gated;
   blk_len_t [1:0] source_cut;
   logic [1:0] source_whole;
   logic [1:0] source_taken;
@@ -268,7 +271,11 @@ module ol_ftq
   );
 
   // Pick the redirect that is taken
-  assign redir_flush = backend_take ? backend_flush : decode_flush;
+  // The flush is picked by gating and OR rather than a multiplexer, because synthesis otherwise
+  // shares the two formations behind a multiplexed entry read and puts the pick in front of it.
+  assign backend_gated = backend_flush & {FlushBits{backend_take}};
+  assign decode_gated = decode_flush & {FlushBits{!backend_take}};
+  assign redir_flush = ol_flush_t'(backend_gated | decode_gated);
   assign redir_cut = backend_take ? source_cut[0] : source_cut[1];
   assign redir_whole = backend_take ? source_whole[0] : source_whole[1];
   assign redir_taken = backend_take ? source_taken[0] : source_taken[1];
