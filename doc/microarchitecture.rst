@@ -1448,6 +1448,14 @@ outrank the overrides directly.
   that leave its fold windows are read from the current window at that lag. The stage checkpoint
   from ``ol_pred`` feeds only the folds and the path. ``ghist_o`` is rotated by the current head
   alone, which is the history S1 sees whenever it fires.
+* ``ol_sc_loop`` takes the redirect flush and both overrides apart. An S3 override names the
+  block in S3, which is younger than every loop record and has no record of its own, so it
+  removes and restores nothing. Its valid therefore only picks which settled S3 record is
+  written: the one for the S3 prediction, for an earlier flush that keeps the block, or for the
+  S3 override. Every other record, restore and count term is formed from the redirect and S4
+  flushes. The link of a new S3 record to the youngest kept record of its entry is found with
+  and without the retiring record, and the retire valid picks one. Assertions check the local
+  pick against the flush broadcast and the link against the search it replaces.
 * ``ol_ibuf`` takes the flush only as the last select of its occupancy and shown-lane registers.
   Only a back-end redirect can remove buffered instructions, because predecode holds each block
   until it is final and delivers nothing past an instruction that it names. The buffer therefore

@@ -24,7 +24,11 @@ module ol_loop
     /* verilator lint_off UNUSEDSIGNAL */
     input ol_pred_t s3_pred_i,
 
-    // Record rewrite or removal
+    // Record rewrite or removal by each flush source, and the flush broadcast
+    // The broadcast is read only by assertions, which check the local pick against it.
+    input ol_flush_t redir_flush_i,
+    input ol_flush_t ovr_s4_i,
+    input ol_flush_t ovr_s3_i,
     input ol_flush_t flush_i,
 
     // Retire and training
@@ -206,13 +210,32 @@ module ol_loop
     end
   end
 
+  // Pick the flush of the sources ahead of the S3 override
+  // An S3 override names the block in S3, which is younger than every record and has none of its
+  // own, so it removes and restores nothing. Its late valid therefore only picks the settled S3
+  // record, and every other flush term is formed from the redirect and S4 flushes.
+  ol_flush_t flush;
+  logic s3_override;
+
+  always_comb begin
+    if (redir_flush_i.valid) begin
+      flush = redir_flush_i;
+    end else if (ovr_s4_i.valid) begin
+      flush = ovr_s4_i;
+    end else begin
+      flush = '0;
+    end
+  end
+
+  assign s3_override = !flush.valid && ovr_s3_i.valid;
+
   // Decode the flush and the retire
   ftq_idx_t flush_idx;
   logic flush_keeps;
   ftq_idx_t retire_idx;
 
-  assign flush_idx   = flush_i.id[FtqIdxBits-1:0];
-  assign flush_keeps = flush_i.valid && !flush_i.whole;
+  assign flush_idx   = flush.id[FtqIdxBits-1:0];
+  assign flush_keeps = flush.valid && !flush.whole;
   assign retire_idx  = retire_id_i[FtqIdxBits-1:0];
 
   // Place every record against the flushed block
@@ -228,8 +251,8 @@ module ol_loop
   always_comb begin
     for (int i = 0; i < Records; i++) begin
       flush_above[i] = ftq_idx_t'(i) > flush_idx;
-      younger[i] = flush_above[i] ? record_q[i].wrap == flush_i.id[FtqIdxBits] :
-          !flush_at[i] && record_q[i].wrap != flush_i.id[FtqIdxBits];
+      younger[i] = flush_above[i] ? record_q[i].wrap == flush.id[FtqIdxBits] :
+          !flush_at[i] && record_q[i].wrap != flush.id[FtqIdxBits];
       at_flush[i] = flush_at[i] || younger[i];
     end
   end
@@ -260,28 +283,43 @@ module ol_loop
 
   // Link the S3 record to the youngest kept record of its entry
   // Every record is older than the block in S3, so the youngest one is the first found going down
-  // from the block's index and wrapping once.
-  logic [Records-1:0] s3_names;
+  // from the block's index and wrapping once. The link is found both with the retiring record and
+  // without it, so that the late retire valid only picks one.
+  logic [1:0][Records-1:0] s3_names;
+  logic [1:0][Records-1:0] s3_older;
+  logic [1:0][Records-1:0] s3_prior_pick;
   logic [Records-1:0] s3_below;
-  logic [Records-1:0] s3_older;
-  logic [Records-1:0] s3_prior_pick;
+  logic [1:0] s3_prior_found;
+  ftq_id_t [1:0] s3_prior_ids;
+  logic s3_prior_valid;
   ftq_id_t s3_prior_id;
 
   always_comb begin
     for (int i = 0; i < Records; i++) begin
-      s3_names[i] = live[i] && record_q[i].idx == s3_idx_q;
       s3_below[i] = ftq_idx_t'(i) < s3_id_i[FtqIdxBits-1:0];
     end
-    s3_older = s3_names & s3_below;
-    s3_prior_pick = highest_bit(s3_older != '0 ? s3_older : s3_names);
-    s3_prior_id = '0;
-    for (int i = 0; i < Records; i++) begin
-      s3_prior_id = s3_prior_id | (s3_prior_pick[i] ? {record_q[i].wrap, ftq_idx_t'(i)} : '0);
+    for (int r = 0; r < 2; r++) begin
+      for (int i = 0; i < Records; i++) begin
+        s3_names[r][i] = record_q[i].valid && record_q[i].kept && record_q[i].idx == s3_idx_q &&
+            !(r == 1 && retire_idx == ftq_idx_t'(i));
+      end
+      s3_older[r] = s3_names[r] & s3_below;
+      s3_prior_pick[r] = highest_bit(s3_older[r] != '0 ? s3_older[r] : s3_names[r]);
+      s3_prior_found[r] = s3_names[r] != '0;
+      s3_prior_ids[r] = '0;
+      for (int i = 0; i < Records; i++) begin
+        s3_prior_ids[r] = s3_prior_ids[r] |
+            (s3_prior_pick[r][i] ? {record_q[i].wrap, ftq_idx_t'(i)} : '0);
+      end
     end
   end
 
+  assign s3_prior_valid = retire_valid_i ? s3_prior_found[1] : s3_prior_found[0];
+  assign s3_prior_id = retire_valid_i ? s3_prior_ids[1] : s3_prior_ids[0];
+
   // Form the S3 record
-  // An S3 override of the block in S3 settles its new record from the flush instead.
+  // An override of the block in S3 settles its new record from the flush instead. The record is
+  // settled for the S3 prediction, an earlier flush and the S3 override, and picked last.
   logic s3_slot_valid;
   br_kind_t s3_slot_kind;
   parcel_t s3_slot_pos;
@@ -289,12 +327,15 @@ module ol_loop
   logic s3_fire;
   loop_record_t s3_record;
   settled_t s3_settled;
+  settled_t s3_pred_settled;
+  settled_t s3_flush_settled;
+  settled_t s3_override_settled;
 
   assign s3_slot_valid = s3_pred_i.slot[s3_slot_q].valid;
   assign s3_slot_kind = s3_pred_i.slot[s3_slot_q].kind;
   assign s3_slot_pos = s3_pred_i.slot[s3_slot_q].pos;
-  assign s3_takes_flush = flush_keeps && flush_i.id == s3_id_i;
-  assign s3_fire = s3_valid_i && (!flush_i.valid || s3_takes_flush);
+  assign s3_takes_flush = flush_keeps && flush.id == s3_id_i;
+  assign s3_fire = s3_valid_i && (!flush.valid || s3_takes_flush);
 
   always_comb begin
     s3_record = '0;
@@ -305,32 +346,47 @@ module ol_loop
     s3_record.conds_before = s3_slot_q && s3_pred_i.slot[0].valid &&
         s3_pred_i.slot[0].kind == BR_COND;
     s3_record.count_before = s3_spec_q;
-    s3_record.prior_valid = s3_names != '0;
+    s3_record.prior_valid = s3_prior_valid;
     s3_record.prior_id = s3_prior_id;
-    if (s3_takes_flush) begin
-      s3_settled = settle(
-        s3_record.pos,
-        s3_record.conds_before,
-        count_up(
-          s3_record.count_before
-        ),
-        flush_i.cut,
-        flush_i.hist_cnt,
-        flush_i.hist_bits,
-        s3_dir_q
-      );
+    s3_flush_settled = settle(
+      s3_record.pos,
+      s3_record.conds_before,
+      count_up(
+        s3_record.count_before
+      ),
+      flush.cut,
+      flush.hist_cnt,
+      flush.hist_bits,
+      s3_dir_q
+    );
+    s3_override_settled = settle(
+      s3_record.pos,
+      s3_record.conds_before,
+      count_up(
+        s3_record.count_before
+      ),
+      ovr_s3_i.cut,
+      ovr_s3_i.hist_cnt,
+      ovr_s3_i.hist_bits,
+      s3_dir_q
+    );
+    s3_pred_settled = settle(
+      s3_record.pos,
+      s3_record.conds_before,
+      count_up(
+        s3_record.count_before
+      ),
+      s3_pred_i.len,
+      s3_pred_i.hist_cnt,
+      s3_pred_i.hist_bits,
+      s3_dir_q
+    );
+    if (s3_override) begin
+      s3_settled = s3_override_settled;
+    end else if (s3_takes_flush) begin
+      s3_settled = s3_flush_settled;
     end else begin
-      s3_settled = settle(
-        s3_record.pos,
-        s3_record.conds_before,
-        count_up(
-          s3_record.count_before
-        ),
-        s3_pred_i.len,
-        s3_pred_i.hist_cnt,
-        s3_pred_i.hist_bits,
-        s3_dir_q
-      );
+      s3_settled = s3_pred_settled;
     end
     s3_record.kept = s3_settled.kept;
   end
@@ -371,9 +427,9 @@ module ol_loop
       flush_pos,
       flush_conds_before,
       flush_next,
-      flush_i.cut,
-      flush_i.hist_cnt,
-      flush_i.hist_bits,
+      flush.cut,
+      flush.hist_cnt,
+      flush.hist_bits,
       flush_dir
     );
   end
@@ -408,22 +464,25 @@ module ol_loop
 
   always_comb begin
     for (int i = 0; i < Records; i++) begin
-      removed[i] = flush_i.valid && (younger[i] || (flush_i.whole && flush_at[i]));
+      removed[i] = flush.valid && (younger[i] || (flush.whole && flush_at[i]));
       removed[i] = removed[i] || (retire_valid_i && ftq_idx_t'(i) == retire_idx);
     end
   end
 
-  // A flush rewrite changes only the kept bit of its record.
+  // A flush rewrite changes only the kept bit of its record. A retire clears the links to it as the
+  // records held them, because a new S3 record never links to the retiring one.
   always_comb begin
     record_d = record_q;
     for (int i = 0; i < Records; i++) begin
       if (s3_fire && s3_id_i[FtqIdxBits-1:0] == ftq_idx_t'(i)) begin
         record_d[i] = s3_record;
-      end else if (flush_keeps && flush_at[i]) begin
-        record_d[i].kept = flush_settled.kept;
-      end
-      if (retire_valid_i && record_d[i].prior_id == retire_id_i) begin
-        record_d[i].prior_valid = 1'b0;
+      end else begin
+        if (flush_keeps && flush_at[i]) begin
+          record_d[i].kept = flush_settled.kept;
+        end
+        if (retire_valid_i && record_q[i].prior_id == retire_id_i) begin
+          record_d[i].prior_valid = 1'b0;
+        end
       end
       if (removed[i]) begin
         record_d[i].valid = 1'b0;
@@ -589,7 +648,7 @@ module ol_loop
     for (int e = 0; e < Entries; e++) begin
       if (write_counts && write_entry == loop_idx_t'(e)) begin
         spec_d[e] = write_after;
-      end else if (flush_i.valid && restored[e]) begin
+      end else if (flush.valid && restored[e]) begin
         spec_d[e] = restored_prior[e] ? restored_count[e] : table_d[e].iter;
       end else if (named[e]) begin
         spec_d[e] = spec_q[e];
@@ -648,7 +707,7 @@ module ol_loop
     if (write_counts && write_entry == rd_idx) begin
       rd_spec = write_after;
       rd_at_trip = write_after == rd_trip;
-    end else if (flush_i.valid && rd_restored) begin
+    end else if (flush.valid && rd_restored) begin
       rd_spec = rd_restored_prior ? rd_restored_count : rd_iter;
       rd_at_trip = rd_restored_prior ? rd_restored_at_trip : rd_iter == rd_trip;
     end else if (rd_named) begin
@@ -775,6 +834,39 @@ module ol_loop
     end
   end
 
+  // Link the S3 record by the definition
+  logic [Records-1:0] link_names;
+  logic [Records-1:0] link_pick;
+  ftq_id_t link_id;
+
+  always_comb begin
+    for (int i = 0; i < Records; i++) begin
+      link_names[i] = live[i] && record_q[i].idx == s3_idx_q;
+    end
+    link_pick = highest_bit((link_names & s3_below) != '0 ? link_names & s3_below : link_names);
+    link_id   = '0;
+    for (int i = 0; i < Records; i++) begin
+      link_id = link_id | (link_pick[i] ? {record_q[i].wrap, ftq_idx_t'(i)} : '0);
+    end
+  end
+
+  // Form the broadcast from the local pick, and place the records against an S3 override
+  ol_flush_t picked_flush;
+  logic [Records-1:0] record_valid;
+  logic [Records-1:0] override_younger;
+
+  assign picked_flush = flush.valid ? flush : s3_override ? ovr_s3_i : '0;
+
+  always_comb begin
+    for (int i = 0; i < Records; i++) begin
+      record_valid[i] = record_q[i].valid;
+      override_younger[i] = ftq_idx_t'(i) > ovr_s3_i.id[FtqIdxBits-1:0] ?
+          record_q[i].wrap == ovr_s3_i.id[FtqIdxBits] :
+          ftq_idx_t'(i) != ovr_s3_i.id[FtqIdxBits-1:0] &&
+          record_q[i].wrap != ovr_s3_i.id[FtqIdxBits];
+    end
+  end
+
   // Assertions
   for (genvar i = 0; i < Records; i++) begin : gen_record_checks
     RecordInFlight_A :
@@ -803,11 +895,23 @@ module ol_loop
                    s3_valid_i && !flush_i.valid |-> !record_q[s3_id_i[FtqIdxBits-1:0]].valid);
   S3OverrideInS3_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   flush_i.valid && flush_i.src == SRC_S3 |-> s3_takes_flush && s3_valid_i);
+                   s3_override |-> s3_valid_i && ovr_s3_i.id == s3_id_i && !ovr_s3_i.whole);
+  S3OverrideRemovesNone_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   s3_override |-> (override_younger & record_valid) == '0 &&
+                   !record_q[s3_id_i[FtqIdxBits-1:0]].valid);
+  S3LinkPick_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   s3_prior_valid == (link_names != '0) && s3_prior_id == link_id);
+  LinkNotRetiring_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   s3_fire && retire_valid_i && s3_prior_valid |-> s3_prior_id != retire_id_i);
+  FlushPick_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) picked_flush == flush_i);
   FlushRecordMatches_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   flush_i.valid && record_q[flush_idx].valid |->
-                   record_q[flush_idx].wrap == flush_i.id[FtqIdxBits]);
+                   flush.valid && record_q[flush_idx].valid |->
+                   record_q[flush_idx].wrap == flush.id[FtqIdxBits]);
   RetireRecordMatches_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
                    retire_valid_i && record_q[retire_idx].valid |->

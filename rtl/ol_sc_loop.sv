@@ -30,7 +30,10 @@ module ol_sc_loop
     input ftq_id_t  loop_s3_id_i,
     input ol_pred_t loop_s3_pred_i,
 
-    // Record rewrite or removal
+    // Record rewrite or removal by each flush source, and the flush broadcast
+    input ol_flush_t redir_flush_i,
+    input ol_flush_t ovr_s4_i,
+    input ol_flush_t ovr_s3_i,
     input ol_flush_t flush_i,
 
     // Retire and training
@@ -92,6 +95,9 @@ module ol_sc_loop
       .s3_valid_i    (loop_s3_valid_i),
       .s3_id_i       (loop_s3_id_i),
       .s3_pred_i     (loop_s3_pred_i),
+      .redir_flush_i (redir_flush_i),
+      .ovr_s4_i      (ovr_s4_i),
+      .ovr_s3_i      (ovr_s3_i),
       .flush_i       (flush_i),
       .retire_valid_i(retire_valid_i),
       .retire_id_i   (retire_id_i),

@@ -31,6 +31,16 @@ module ol_loop_formal
   logic read;
   logic [LoopIdxBits:0] write_count;
 
+  // Offer the broadcast flush on the port of its source
+  ol_flush_t redir_flush;
+  ol_flush_t ovr_s4;
+  ol_flush_t ovr_s3;
+
+  assign redir_flush = flush_i.valid && (flush_i.src == SRC_BACKEND || flush_i.src == SRC_DECODE) ?
+      flush_i : '0;
+  assign ovr_s4 = flush_i.valid && flush_i.src == SRC_S4 ? flush_i : '0;
+  assign ovr_s3 = flush_i.valid && flush_i.src == SRC_S3 ? flush_i : '0;
+
   ol_loop dut (
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
@@ -42,6 +52,9 @@ module ol_loop_formal
       .s3_valid_i    (s3_valid_i),
       .s3_id_i       (s3_id_i),
       .s3_pred_i     (s3_pred_i),
+      .redir_flush_i (redir_flush),
+      .ovr_s4_i      (ovr_s4),
+      .ovr_s3_i      (ovr_s3),
       .flush_i       (flush_i),
       .retire_valid_i(retire_valid_i),
       .retire_id_i   (retire_id_i),
@@ -115,7 +128,7 @@ module ol_loop_formal
   cover property (@(posedge clk_i) rst_ni && dut.s3_fire && $countones(valid_records) >= 2);
 
   S3OverrideWrite_C :
-  cover property (@(posedge clk_i) rst_ni && dut.s3_fire && dut.s3_takes_flush && valid_records != '0);
+  cover property (@(posedge clk_i) rst_ni && dut.s3_fire && dut.s3_override && valid_records != '0);
 
   S3WithRetire_C :
   cover property (@(posedge clk_i) rst_ni && dut.s3_fire && retire_valid_i && valid_records != '0);

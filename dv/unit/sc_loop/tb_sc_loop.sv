@@ -61,6 +61,9 @@ module tb_sc_loop;
   ftq_id_t loop_s3_id;
   ol_pred_t loop_s3_pred;
   ol_flush_t flush;
+  ol_flush_t redir_flush;
+  ol_flush_t ovr_s4;
+  ol_flush_t ovr_s3;
   logic retire_valid;
   ftq_id_t retire_id;
   logic commit_upd_valid;
@@ -102,6 +105,9 @@ module tb_sc_loop;
       .loop_s3_valid_i   (loop_s3_valid),
       .loop_s3_id_i      (loop_s3_id),
       .loop_s3_pred_i    (loop_s3_pred),
+      .redir_flush_i     (redir_flush),
+      .ovr_s4_i          (ovr_s4),
+      .ovr_s3_i          (ovr_s3),
       .flush_i           (flush),
       .retire_valid_i    (retire_valid),
       .retire_id_i       (retire_id),
@@ -392,6 +398,9 @@ module tb_sc_loop;
     loop_s3_id = '0;
     loop_s3_pred = '0;
     flush = '0;
+    redir_flush = '0;
+    ovr_s4 = '0;
+    ovr_s3 = '0;
     retire_valid = 1'b0;
     retire_id = '0;
     commit_upd_valid = 1'b0;
@@ -815,6 +824,24 @@ module tb_sc_loop;
       end
       if (!flush.valid && s3_pos >= 0 && chance(prof.s3_override)) begin
         flush = override_flush(SRC_S3, live[s3_pos], blocks[idx_of(live[s3_pos])].pred);
+      end
+
+      // Offer the flush on the port of its source, beside overrides that it outranks
+      redir_flush = '0;
+      ovr_s4 = '0;
+      ovr_s3 = '0;
+      if (flush.valid) begin
+        case (flush.src)
+          SRC_BACKEND, SRC_DECODE: redir_flush = flush;
+          SRC_S4: ovr_s4 = flush;
+          default: ovr_s3 = flush;
+        endcase
+        if (flush.src != SRC_S4 && flush.src != SRC_S3 && s4_pos >= 0 && chance(25)) begin
+          ovr_s4 = override_flush(SRC_S4, live[s4_pos], blocks[idx_of(live[s4_pos])].pred);
+        end
+        if (flush.src != SRC_S3 && s3_pos >= 0 && chance(25)) begin
+          ovr_s3 = override_flush(SRC_S3, live[s3_pos], blocks[idx_of(live[s3_pos])].pred);
+        end
       end
 
       // Retire the oldest block once final and resolved
