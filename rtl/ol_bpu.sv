@@ -413,7 +413,6 @@ module ol_bpu
       .dir_rd_valid_o       (dir_rd_valid),
       .dir_rd_filtered_o    (dir_rd_filtered),
       .dir_rd_pc_o          (dir_rd_pc),
-      .dir_rd_ckpt_o        (dir_rd_ckpt),
       .dir_rsp_i            (dir_rsp),
       .loop_rd_valid_o      (loop_rd_valid),
       .loop_rd_pc_o         (loop_rd_pc),
@@ -471,6 +470,9 @@ module ol_bpu
       .trace_final_ras_ptr_o(trace_final_ras_ptr),
       .trace_final_ras_top_o(trace_final_ras_top)
   );
+
+  // Take the S1 checkpoint for the direction read straight from the history
+  assign dir_rd_ckpt = hist_cur;
 
   // Micro-BTB
   ol_ubtb #(

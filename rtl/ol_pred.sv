@@ -64,7 +64,6 @@ module ol_pred
     output logic        dir_rd_valid_o,
     output logic        dir_rd_filtered_o,
     output pc_t         dir_rd_pc_o,
-    output ol_ckpt_t    dir_rd_ckpt_o,
     input  ol_dir_rsp_t dir_rsp_i,
 
     // Loop predictor
@@ -160,6 +159,7 @@ module ol_pred
   pc_t s1_pc_q;
   logic ubtb_use;
   logic s1_hit;
+  logic s1_load;
   logic s1_fire;
   ol_pred_t s1_hit_pred;
   ol_pred_t s1_miss_pred;
@@ -171,9 +171,11 @@ module ol_pred
   assign ubtb_use = enable_i.ubtb && enable_i.btb;
 
   // Fire condition, kept off the lookup path
-  // A way miss in S2 holds S1, which puts the S2 tag compare on this path.
-  assign s1_fire = !boot_q && !hold_i && ftq_alloc_ready_i && !flush_i.valid && !restart_wait_q &&
-      !btb_way_hold_i;
+  // A way miss in S2 holds S1, which puts the S2 tag compare on this path. The S2 registers load
+  // without the flush term, which arrives late from the FTQ, and a flushed block never becomes
+  // valid there.
+  assign s1_load = !boot_q && !hold_i && ftq_alloc_ready_i && !restart_wait_q && !btb_way_hold_i;
+  assign s1_fire = s1_load && !flush_i.valid;
 
   // Predict from the loop buffer recording, the micro-BTB entry or sequentially
   // A replayed block makes no lookup, so the hit output is ignored for it.
@@ -257,7 +259,6 @@ module ol_pred
   assign dir_rd_valid_o = s1_fire && enable_i.tage && !s1_replay;
   assign dir_rd_filtered_o = s1_skip_dir;
   assign dir_rd_pc_o = s1_pc_q;
-  assign dir_rd_ckpt_o = hist_cur_i;
 
   assign hist_push_valid_o = s1_fire;
   assign hist_push_id_o = ftq_alloc_id_i;
@@ -323,7 +324,7 @@ module ol_pred
       .rst_ni            (rst_ni),
       .enable_i          (enable_i),
       .flush_valid_i     (flush_i.valid),
-      .s1_fire_i         (s1_fire),
+      .s1_load_i         (s1_load),
       .s1_block_i        (s2_d),
       .btb_rsp_i         (btb_rsp_i),
       .btb_way_hold_i    (btb_way_hold_i),
@@ -564,7 +565,7 @@ module ol_pred
   ) u_s4 (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .flush_i        (flush_i),
+      .flush_front_i  (flush_front),
       .s3_load_i      (s3_valid_q),
       .s3_valid_i     (s3_alive),
       .s3_id_i        (s3_q.id),
@@ -593,7 +594,9 @@ module ol_pred
   );
 
   // Restore history from the overriding stage
-  assign hist_stage_ckpt_o = flush_i.src == SRC_S4 ? s4_ckpt : s3_q.ckpt;
+  // The S4 request picks the checkpoint instead of the flush source, which comes back late from
+  // the FTQ. The two agree whenever an override is the flush taken.
+  assign hist_stage_ckpt_o = ovr_s4_o.valid ? s4_ckpt : s3_q.ckpt;
 
   // Report an empty pipeline
   assign idle_o = !s2_valid && !s3_valid_q && !s4_valid;
@@ -674,6 +677,14 @@ module ol_pred
       s2_valid && !s3_valid_q && s4_valid |-> s2_id == s4_id + ftq_id_t'(1));
 
   // Early flush decisions
+  FlushSources_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      flush_i.valid == (flush_front_i || ovr_s4_o.valid || ovr_s3_o.valid));
+
+  StageCheckpointMatches_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      flush_s3 || flush_s4 |-> hist_stage_ckpt_o == (flush_s4 ? s4_ckpt : s3_q.ckpt));
+
   FrontFlushMatches_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       flush_front_i == (flush_i.valid && (flush_i.src == SRC_BACKEND || flush_i.src == SRC_DECODE)));

@@ -143,18 +143,27 @@ module ol_pred_lpbuf
       slot_body_start[s3_pred_i.tslot] && run_blocks <= block_count_t'(Blocks) &&
       slot_body_fits[s3_pred_i.tslot];
 
+  // Start a new run after a flush
+  // The run fields load from every S3 block, because a new run ignores them. That keeps the late
+  // flush on the one new-run flag.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      run_new_q     <= 1'b1;
+      run_new_q <= 1'b1;
+    end else if (flush_other) begin
+      run_new_q <= 1'b1;
+    end else if (s3_alive_i) begin
+      run_new_q <= s3_pred_i.taken;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
       run_clean_q   <= 1'b0;
       run_start_q   <= '0;
       run_blocks_q  <= '0;
       run_parcels_q <= '0;
       prev_next_q   <= '0;
-    end else if (flush_other) begin
-      run_new_q <= 1'b1;
-    end else if (s3_alive_i) begin
-      run_new_q   <= s3_pred_i.taken;
+    end else if (s3_valid_i) begin
       run_clean_q <= run_clean_before && s3_pred_i.hist_cnt == 2'd0;
       run_start_q <= run_start;
       prev_next_q <= s3_pred_i.next;
@@ -211,7 +220,8 @@ module ol_pred_lpbuf
 
   // Arm only on a block predicted from the arrays
   // A lock can end while replayed blocks are still in S1 to S3. The blocks behind a replayed block
-  // may already have fired as replays, and a capture armed there would record them.
+  // may already have fired as replays, and a capture armed there would record them. The armed
+  // address loads from every S3 block while idle, which keeps the flush off its enable.
   logic arm;
 
   assign arm = !stop && s3_alive_i && !s3_replay_i && eligible;
@@ -238,9 +248,11 @@ module ol_pred_lpbuf
     end else begin
       case (state_q)
         LP_IDLE: begin
+          if (s3_valid_i) begin
+            armed_q <= slot_addr;
+          end
           if (arm) begin
             state_q <= LP_CAPTURE;
-            armed_q <= slot_addr;
             count_q <= '0;
           end
         end
@@ -250,7 +262,7 @@ module ol_pred_lpbuf
           end else if (s3_alive_i) begin
             if (!recording) begin
               state_q <= LP_IDLE;
-            end else if (s3_lock_o && flush_s3) begin
+            end else if (s3_lock_o) begin
               state_q  <= LP_LOCKED;
               last_q   <= lpbuf_blk_t'(count_q);
               ptr_q    <= '0;
@@ -283,8 +295,14 @@ module ol_pred_lpbuf
   end
 
   // Record each captured block with the directions of its replay
+  // Every S3 block in a capture is written, because a block that does not survive comes with a
+  // flush that ends the capture. This keeps the late flush off the enables of the recording.
+  logic record_write;
+
+  assign record_write = s3_valid_i && recording && enable_i && !clear_i;
+
   always_ff @(posedge clk_i) begin
-    if (s3_alive_i && recording && !stop) begin
+    if (record_write) begin
       rec_pred_q[lpbuf_blk_t'(count_q)] <= s3_pred_i;
       rec_pred_q[lpbuf_blk_t'(count_q)].dir <= s3_pred_i.taken ? 2'(1 << s3_pred_i.tslot) : 2'b00;
       rec_len_q[lpbuf_blk_t'(count_q)] <= s3_desc_len_i;
@@ -339,6 +357,13 @@ module ol_pred_lpbuf
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       s3_valid_i |-> slot_armed[s3_pred_i.tslot] == (slot_addr == armed_q));
 
+  // The S3 override of a lock is the flush taken, and a block that does not survive ends the capture
+  LockIsFlush_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      state_q == LP_CAPTURE && s3_alive_i && s3_lock_o |-> flush_s3);
+  LostBlockEndsCapture_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      record_write && !s3_alive_i |-> flush_other);
   LockTakenAlone_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       state_q == LP_CAPTURE && s3_lock_o && flush_s3 |=> state_q == LP_LOCKED);

@@ -12,8 +12,8 @@ module ol_pred_s2
     input ol_enable_t enable_i,
     input logic       flush_valid_i,
 
-    // Block from S1
-    input logic         s1_fire_i,
+    // Block from S1, loaded even when a flush of this cycle drops it
+    input logic         s1_load_i,
     input ol_s2_stage_t s1_block_i,
 
     // Array results
@@ -78,7 +78,7 @@ module ol_pred_s2
 
   // Register the block at S1
   always_ff @(posedge clk_i) begin
-    if (s1_fire_i) begin
+    if (s1_load_i) begin
       s2_q <= s1_block_i;
     end
   end
@@ -106,10 +106,10 @@ module ol_pred_s2
       written_q  <= 1'b0;
       s3_valid_q <= 1'b0;
     end else begin
-      valid_q    <= s1_fire_i || (hold && !flush_valid_i);
+      valid_q    <= (s1_load_i || hold) && !flush_valid_i;
       second_q   <= hold && !flush_valid_i;
       s3_valid_q <= last && !flush_valid_i;
-      if (s1_fire_i) begin
+      if (s1_load_i) begin
         written_q <= s1_written;
       end else if (valid_q) begin
         written_q <= s2_written;
@@ -258,7 +258,7 @@ module ol_pred_s2
   assert property (@(posedge clk_i) disable iff (!rst_ni) btb_way_hold_i |-> valid_q);
 
   HoldStopsS1_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) btb_way_hold_i |-> !s1_fire_i);
+  assert property (@(posedge clk_i) disable iff (!rst_ni) btb_way_hold_i |-> !s1_load_i);
 
   HoldOnce_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni) second_q |-> !btb_way_hold_i);

@@ -8,8 +8,8 @@ module ol_pred_s4
     input logic clk_i,
     input logic rst_ni,
 
-    // Flush broadcast
-    input ol_flush_t flush_i,
+    // Back-end or decode flush of this cycle
+    input logic flush_front_i,
 
     // S3 result, loaded for every block in S3 and kept valid for a surviving one
     input logic           s3_load_i,
@@ -60,11 +60,6 @@ module ol_pred_s4
     pc_t           ras_top;
   } s4_stage_t;
 
-  // Flush classes
-  logic flush_front;
-
-  assign flush_front = flush_i.valid && (flush_i.src == SRC_BACKEND || flush_i.src == SRC_DECODE);
-
   // Capture the S3 result
   logic s4_valid_q;
   s4_stage_t s4_q;
@@ -100,50 +95,86 @@ module ol_pred_s4
     end
   end
 
-  // Reverse the slots the corrector overrules
+  // Compare each slot's corrector magnitude with the threshold
+  logic [1:0] may_reverse;
+  logic [1:0] over_thr;
   logic [1:0] reversed;
   logic [1:0] s4_dir;
 
   always_comb begin
     for (int s = 0; s < 2; s++) begin
-      reversed[s] = s4_q.sc_used[s] && s4_q.sc_dir[s] != s4_q.meta.tage_dir[s] &&
-          s4_q.sc_mag[s] >= sc_thr_i;
+      may_reverse[s] = s4_q.sc_used[s] && s4_q.sc_dir[s] != s4_q.meta.tage_dir[s];
+      over_thr[s] = s4_q.sc_mag[s] >= sc_thr_i;
     end
   end
 
-  assign s4_dir = s4_q.pred.dir ^ reversed;
+  assign reversed = may_reverse & over_thr;
+  assign s4_dir   = s4_q.pred.dir ^ reversed;
 
-  // Predict again with the S3 description and return-stack top
+  // Predict again for every way the block can end
+  // The threshold comes from another unit late in the cycle, so each ending (fall-through, slot 1
+  // taken, slot 0 taken) is formed from the stage registers, with the indirect target of a taken
+  // indirect slot, and the compare results only pick one at the end.
+  localparam logic [1:0] EndDirs[3] = '{2'b00, 2'b10, 2'b01};
+
   blk_desc_t s4_desc;
-  ol_pred_t s4_pred;
-  logic indirect_taken;
-  logic itt_used;
-  ol_pred_t final_pred;
+  ol_pred_t [2:0] end_pred;
+  logic [2:0] end_indirect;
+  logic [2:0] end_itt_used;
+  pc_t [2:0] end_itt_target;
 
   always_comb begin
     s4_desc.len  = s4_q.desc_len;
     s4_desc.slot = s4_q.pred.slot;
   end
 
-  assign s4_pred = predict_block(s4_q.pred.start, s4_desc, s4_dir, s4_q.ras_top);
-
-  // Take the indirect target for a taken indirect slot
-  assign indirect_taken = s4_pred.taken && is_indirect(s4_pred.slot[s4_pred.tslot].kind);
-  assign itt_used = indirect_taken && s4_q.itt_hit;
-
   always_comb begin
-    final_pred = s4_pred;
-    if (itt_used) begin
-      final_pred.next = s4_q.itt_target;
+    for (int e = 0; e < 3; e++) begin
+      end_pred[e] = predict_block(s4_q.pred.start, s4_desc, EndDirs[e], s4_q.ras_top);
+      end_indirect[e] = end_pred[e].taken && is_indirect(end_pred[e].slot[end_pred[e].tslot].kind);
+      end_itt_used[e] = end_indirect[e] && s4_q.itt_hit;
+      if (end_itt_used[e]) begin
+        end_pred[e].next = s4_q.itt_target;
+      end
+      end_itt_target[e] = end_indirect[e] ? end_pred[e].next : '0;
     end
   end
+
+  // Prepare the result of each pair of compare outcomes
+  ol_pred_t [3:0] over_pred;
+  logic [3:0] over_itt_used;
+  pc_t [3:0] over_itt_target;
+
+  always_comb begin
+    logic [1:0] dir;
+    logic [1:0] slot_taken;
+    logic [1:0] pick;
+    for (int o = 0; o < 4; o++) begin
+      dir = s4_q.pred.dir ^ (2'(o) & may_reverse);
+      for (int s = 0; s < 2; s++) begin
+        slot_taken[s] = s4_q.pred.slot[s].valid && (s4_q.pred.slot[s].kind != BR_COND || dir[s]);
+      end
+      pick = slot_taken[0] ? 2'd2 : slot_taken[1] ? 2'd1 : 2'd0;
+      over_pred[o] = end_pred[pick];
+      over_pred[o].dir = dir;
+      over_itt_used[o] = end_itt_used[pick];
+      over_itt_target[o] = end_itt_target[pick];
+    end
+  end
+
+  // Pick by the compare results
+  ol_pred_t final_pred;
+  logic itt_used;
+
+  assign final_pred = over_pred[over_thr];
+  assign itt_used   = over_itt_used[over_thr];
 
   // Complete the metadata
   always_comb begin
     final_meta_o             = s4_q.meta;
     final_meta_o.sc.reversed = reversed;
     final_meta_o.itt.used    = itt_used;
-    final_meta_o.itt.target  = indirect_taken ? final_pred.next : '0;
+    final_meta_o.itt.target  = over_itt_target[over_thr];
   end
 
   // Find the conditional slots that S3's prediction reached
@@ -186,7 +217,7 @@ module ol_pred_s4
   end
 
   // Write the final prediction unless a back-end or decode flush removes the block
-  assign final_valid_o = s4_valid_q && !flush_front;
+  assign final_valid_o = s4_valid_q && !flush_front_i;
   assign final_id_o = s4_q.id;
   assign final_pred_o = final_pred;
   assign final_ras_ptr_o = s4_q.ras_ptr;
@@ -197,26 +228,9 @@ module ol_pred_s4
   assign ckpt_o = s4_q.ckpt;
 
   // Unused fields
-  // The flush is looked at only for its source, and S3 leaves the reversal, the indirect use and
-  // the indirect target of the metadata to this stage.
+  // S3 leaves the reversal, the indirect use and the indirect target of the metadata to this stage.
   logic unused;
-  assign unused = ^{
-      flush_i.id,
-      flush_i.cut,
-      flush_i.whole,
-      flush_i.next,
-      flush_i.next_from_ras,
-      flush_i.hist_cnt,
-      flush_i.hist_bits,
-      flush_i.path_push,
-      flush_i.path_bits,
-      flush_i.ras_op,
-      flush_i.ras_push,
-      flush_i.fencei,
-      s4_q.meta.sc.reversed,
-      s4_q.meta.itt.used,
-      s4_q.meta.itt.target
-  };
+  assign unused = ^{s4_q.meta.sc.reversed, s4_q.meta.itt.used, s4_q.meta.itt.target};
 
   if (Cfg.block_parcels != BlockParcels) begin : gen_size_check
     $error("ol_pred_s4 needs the package block size");
@@ -248,6 +262,21 @@ module ol_pred_s4
   assign full_differs = final_pred.next != s4_q.pred.next ||
       final_pred.hist_cnt != s4_q.pred.hist_cnt || final_pred.hist_bits != s4_q.pred.hist_bits ||
       final_pred.path_push != s4_q.pred.path_push || final_pred.path_bits != s4_q.pred.path_bits;
+
+  // The picked ending equals one prediction with the final directions
+  ol_pred_t direct_pred;
+
+  always_comb begin
+    direct_pred = predict_block(s4_q.pred.start, s4_desc, s4_dir, s4_q.ras_top);
+    if (direct_pred.taken && is_indirect(
+            direct_pred.slot[direct_pred.tslot].kind
+        ) && s4_q.itt_hit) begin
+      direct_pred.next = s4_q.itt_target;
+    end
+  end
+
+  PickedEndingExact_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s4_valid_q |-> final_pred == direct_pred);
 
   EarlyDiffersExact_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni) s4_valid_q |-> differs == full_differs);

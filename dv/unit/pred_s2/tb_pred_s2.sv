@@ -12,7 +12,7 @@ module tb_pred_s2;
   // Stage ports
   ol_enable_t enable;
   logic flush_valid;
-  logic s1_fire;
+  logic s1_load;
   ol_s2_stage_t s1_block;
   ol_btb_rsp_t btb_rsp;
   logic btb_way_hold;
@@ -52,7 +52,7 @@ module tb_pred_s2;
       .rst_ni            (rst_n),
       .enable_i          (enable),
       .flush_valid_i     (flush_valid),
-      .s1_fire_i         (s1_fire),
+      .s1_load_i         (s1_load),
       .s1_block_i        (s1_block),
       .btb_rsp_i         (btb_rsp),
       .btb_way_hold_i    (btb_way_hold),
@@ -143,7 +143,7 @@ module tb_pred_s2;
   task automatic idle_inputs();
     enable = '1;
     flush_valid = 1'b0;
-    s1_fire = 1'b0;
+    s1_load = 1'b0;
     s1_block = '0;
     btb_rsp = '0;
     btb_way_hold = 1'b0;
@@ -159,7 +159,7 @@ module tb_pred_s2;
                       input blk_desc_t copy);
     logic copy_cond;
     copy_cond = copy.slot[0].valid && copy.slot[0].kind == BR_COND;
-    s1_fire = 1'b1;
+    s1_load = 1'b1;
     s1_block = '0;
     s1_block.id = id;
     s1_block.start = start;
@@ -172,7 +172,7 @@ module tb_pred_s2;
     s1_block.ubtb_way = btb_way_t'(2);
     s1_block.ubtb_desc = copy;
     step();
-    s1_fire = 1'b0;
+    s1_load = 1'b0;
   endtask
 
   // Present a BTB hit with a description
@@ -350,13 +350,13 @@ module tb_pred_s2;
     end
 
     $display("filtered reads: no corrector claim while the direction tables are off");
-    s1_fire = 1'b1;
+    s1_load = 1'b1;
     s1_block = '0;
     s1_block.id = ftq_id_t'(13);
     s1_block.start = start;
     s1_block.btb_read = 1'b1;
     step();
-    s1_fire = 1'b0;
+    s1_load = 1'b0;
     btb_hit(start, desc_with(BR_COND));
     #1;
     check(!sc_rd_valid, "no corrector claim without a direction claim");
@@ -370,7 +370,7 @@ module tb_pred_s2;
                          input logic same_set, input logic hold, input logic expected);
     pc_t start;
     start = start_of(9'd90);
-    s1_fire = 1'b1;
+    s1_load = 1'b1;
     s1_block = '0;
     s1_block.id = ftq_id_t'(6);
     s1_block.start = start;
@@ -381,7 +381,7 @@ module tb_pred_s2;
       btb_region_write = region && cycle == when;
       btb_way_hold = hold && cycle == 1;
       step();
-      s1_fire = 1'b0;
+      s1_load = 1'b0;
     end
     btb_wr_valid = 1'b0;
     btb_region_write = 1'b0;
@@ -409,14 +409,14 @@ module tb_pred_s2;
     pc_t start;
     $display("replay: the recorded description stands in for every read");
     start = start_of(9'd120);
-    s1_fire = 1'b1;
+    s1_load = 1'b1;
     s1_block = '0;
     s1_block.id = ftq_id_t'(7);
     s1_block.start = start;
     s1_block.replay = 1'b1;
     s1_block.replay_index = lpbuf_blk_t'(3);
     step();
-    s1_fire = 1'b0;
+    s1_load = 1'b0;
     replay_desc = desc_with(BR_IJMP);
     btb_hit(start, desc_with(BR_JAL));
     dir_rsp = dir_with(2'b01, tage_tag_t'(12'h333));
@@ -437,13 +437,13 @@ module tb_pred_s2;
     step();
 
     $display("replay: the loop search of a recorded conditional slot stays");
-    s1_fire = 1'b1;
+    s1_load = 1'b1;
     s1_block = '0;
     s1_block.id = ftq_id_t'(8);
     s1_block.start = start;
     s1_block.replay = 1'b1;
     step();
-    s1_fire = 1'b0;
+    s1_load = 1'b0;
     replay_desc = desc_with(BR_COND);
     #1;
     check(loop_rd_valid && loop_rd_pc == start, "loop search for the recorded conditional slot");
