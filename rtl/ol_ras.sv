@@ -306,6 +306,16 @@ module ol_ras
           ctx: backend_recorded ? record_q[backend_idx].entry.ctx : ctx_i
       };
 
+  // Form the decode redirect's pointer and removed records from the registered redirect alone
+  ftq_idx_t decode_idx;
+  logic decode_recorded;
+  ras_ptr_t decode_ptr;
+  logic [Records-1:0] decode_younger;
+
+  assign decode_idx = decode_redir_i.id[FtqIdxBits-1:0];
+  assign decode_recorded = !at_or_after(decode_redir_i.id, anchor_q);
+  assign decode_ptr = decode_recorded ? record_q[decode_idx].ptr : top_ptr_q;
+
   // Restore a back-end redirect in its flush cycle and a decode redirect in the cycle after
   logic restore_valid;
   ftq_idx_t restore_idx;
@@ -370,13 +380,16 @@ module ol_ras
   end
 
   // Decide the retire of this cycle
+  // The S4 request is left out, because an S4 block is not yet final and so never retires. That
+  // keeps the override decision off the retire and the committed stack.
   logic retire_same;
   logic retire_fire;
   ftq_idx_t retire_idx;
 
-  assign retire_same = flush_valid && retire_id_i == flush_id;
+  assign retire_same = (flush_backend && retire_id_i == backend_redir_i.id) ||
+      (flush_decode && retire_id_i == decode_redir_i.id);
   assign retire_fire = defer_q || (retire_valid_i && !retire_same);
-  assign retire_idx  = defer_q ? defer_idx_q : retire_id_i[FtqIdxBits-1:0];
+  assign retire_idx = defer_q ? defer_idx_q : retire_id_i[FtqIdxBits-1:0];
 
   // Find the blocks younger than the flushed block
 
@@ -384,6 +397,7 @@ module ol_ras
     for (int i = 0; i < Records; i++) begin
       younger[i] = ftq_id_younger({record_q[i].wrap, ftq_idx_t'(i)}, flush_id);
       backend_younger[i] = ftq_id_younger({record_q[i].wrap, ftq_idx_t'(i)}, backend_redir_i.id);
+      decode_younger[i] = ftq_id_younger({record_q[i].wrap, ftq_idx_t'(i)}, decode_redir_i.id);
     end
   end
 
@@ -567,19 +581,26 @@ module ol_ras
     end
   end
 
-  // Find the value a decode redirect pops
-  // A back-end flush in the same cycle takes the restore search, but the decode update still needs
-  // this value.
-  ras_entry_t pend_top;
+  // Find the value a decode redirect pops, in its flush cycle
+  // The search runs on the records and committed stack of the flush cycle, with the records that
+  // the redirect removes masked and a reclaim applied, which gives what the stack holds in the
+  // next cycle. A retiring record is still found, and it holds what its commit writes. Loading it
+  // here puts a register behind the restore address that ol_pred takes in the next cycle.
+  ras_entry_t pend_top_q;
 
-  assign pend_top = lookup(record_q, '1, committed_q, pend_ptr_q, pend_idx_q, 1'b1);
+  always_ff @(posedge clk_gated) begin
+    if (decode_valid_i) begin
+      pend_top_q <=
+          lookup(record_q, ~decode_younger, committed_scrub, decode_ptr, decode_idx, 1'b1);
+    end
+  end
 
   // Outputs
   assign top_o = visible(top_q, ctx_i);
   assign top_ptr_o = top_ptr_q;
   // The value popped by a decode redirect, read in the cycle after it
   // A redirect in the clear cycle finds the stack already cleared.
-  assign restore_pc_o = cleared_restore_q ? '0 : visible(pend_top, ctx_i);
+  assign restore_pc_o = cleared_restore_q ? '0 : visible(pend_top_q, ctx_i);
 
   // Check parameters
   if (Entries != RasEntries || Records != FtqEntries) begin : gen_size_check
@@ -614,6 +635,17 @@ module ol_ras
   assert property (@(posedge clk_gated) disable iff (!rst_ni) s3_valid_i |-> !pend_q);
   NoOverrideInRestore_A :
   assert property (@(posedge clk_gated) disable iff (!rst_ni) flush_s4 |-> !pend_q);
+  // The early decodes agree with the flush select
+  DecodeRestoreMatches_A :
+  assert property (@(posedge clk_gated) disable iff (!rst_ni)
+                   flush_decode |-> decode_ptr == flush_ptr && decode_idx == flush_idx);
+  RetireSameMatches_A :
+  assert property (@(posedge clk_gated) disable iff (!rst_ni)
+                   retire_valid_i |-> retire_same == (flush_valid && retire_id_i == flush_id));
+  PendTopMatches_A :
+  assert property (@(posedge clk_gated) disable iff (!rst_ni) pend_q |-> pend_top_q == lookup(
+      record_q, '1, committed_q, pend_ptr_q, pend_idx_q, 1'b1
+  ));
   NoRetireWhileDeferred_A :
   assert property (@(posedge clk_gated) disable iff (!rst_ni) defer_q |-> !retire_valid_i);
   RetireMatchesRecord_A :

@@ -153,17 +153,10 @@ module ol_ubtb
   assign lookup_hit_o = |lookup_match;
 
   // Flag a hit whose copy a write of this cycle may change
-  // The set compare runs beside the key compare, so the flag costs one gate after the hit.
-  entry_mask_t pending_match;
-
-  always_comb begin
-    for (int i = 0; i < Entries; i++) begin
-      pending_match[i] = entry_q[i].set == pending_set_i;
-    end
-  end
-
+  // The offered write comes from the update queue later than the key compare settles, so its set
+  // is compared once with the set of the selected entry instead of with every entry.
   assign lookup_stale_o = pending_valid_i &&
-      (pending_region_i || (lookup_match & pending_match) != '0);
+      (pending_region_i || (lookup_hit_o && lookup_entry.set == pending_set_i));
   assign lookup_idx_o = lookup_idx;
   assign lookup_entry_o = lookup_entry;
 
@@ -212,12 +205,18 @@ module ol_ubtb
     end
   end
 
-  assign s3_write = s3_valid_i && s3_btb_hit_i && enable_i && !clear_i;
+  // Select the written entry without the clear, which empties every entry anyway
+  // The clear carries fence.i from the flush broadcast, late in the cycle, so it stays off the
+  // payload enables.
+  logic s3_fill;
+
+  assign s3_fill  = s3_valid_i && s3_btb_hit_i && enable_i;
+  assign s3_write = s3_fill && !clear_i;
   assign s3_drop  = s3_valid_i && !s3_btb_hit_i && s3_present;
 
   always_comb begin
     write_sel = '0;
-    write_sel[fill_idx] = s3_write;
+    write_sel[fill_idx] = s3_fill;
   end
 
   // Build the written entry
@@ -240,9 +239,9 @@ module ol_ubtb
   always_comb begin
     for (int i = 0; i < Entries; i++) begin
       if (write_sel[i]) begin
-        inval_match[i] = inval_valid_i && inval_new_match;
+        inval_match[i] = inval_new_match;
       end else begin
-        inval_match[i] = inval_valid_i && entry_q[i].set == inval_set_i;
+        inval_match[i] = entry_q[i].set == inval_set_i;
       end
     end
   end
@@ -256,15 +255,27 @@ module ol_ubtb
 
   // Apply S3 write, S3 drop and invalidations in that order
   // A reclaim holds S1 until S2 to S4 are empty, so no S3 write meets the context match. A region
-  // write drops every entry, since any far slot may name the rewritten region.
+  // write drops every entry, since any far slot may name the rewritten region. The BTB write
+  // arrives late from the BTB's grant, so both outcomes are formed first and it only picks one.
+  entry_mask_t valid_kept;
+  entry_mask_t valid_inval;
+
   always_comb begin
-    valid_d = valid_q | write_sel;
+    valid_kept = valid_q | write_sel;
     if (s3_drop) begin
-      valid_d = valid_d & ~s3_match;
+      valid_kept = valid_kept & ~s3_match;
     end
-    valid_d = valid_d & ~inval_match & ~ctx_match;
+    valid_kept  = valid_kept & ~ctx_match;
+    valid_inval = valid_kept & ~inval_match;
+  end
+
+  always_comb begin
     if (clear_i || !enable_i || region_write_i) begin
       valid_d = '0;
+    end else if (inval_valid_i) begin
+      valid_d = valid_inval;
+    end else begin
+      valid_d = valid_kept;
     end
   end
 
@@ -333,6 +344,19 @@ module ol_ubtb
 
   NoFillInReclaim_A :
   assert property (@(posedge clk_gated) disable iff (!rst_ni) reclaim_i |-> !s3_write);
+
+  // The stale flag equals a search of every entry's set
+  entry_mask_t pending_match;
+
+  always_comb begin
+    for (int i = 0; i < Entries; i++) begin
+      pending_match[i] = entry_q[i].set == pending_set_i;
+    end
+  end
+
+  StaleMatchesSearch_A :
+  assert property (@(posedge clk_gated) disable iff (!rst_ni) lookup_stale_o == (pending_valid_i &&
+      (pending_region_i || (lookup_match & pending_match) != '0)));
 
   WrittenSetGone_A :
   assert property (@(posedge clk_gated) disable iff (!rst_ni) inval_valid_i |=> (valid_q & $past(
