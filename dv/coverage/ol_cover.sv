@@ -384,12 +384,12 @@ bind ol_predec ol_cover_predec u_cover (
 );
 
 bind ol_ubtb ol_cover_ubtb u_cover (
-    .clk_i            (clk_i),
-    .rst_ni           (rst_ni),
-    .fill_i           (s3_write && !s3_present),
-    .rewrite_i        (s3_write && s3_present),
-    .s3_inval_i       (s3_drop),
-    .coherence_inval_i((inval_match & (valid_q | write_sel)) != '0)
+    .clk_i(clk_i),
+    .rst_ni(rst_ni),
+    .fill_i(s3_write && !s3_present),
+    .rewrite_i(s3_write && s3_present),
+    .s3_inval_i(s3_drop),
+    .coherence_inval_i(inval_valid_i && (inval_match & (valid_q | (s3_write ? write_sel : '0))) != '0)
 );
 
 bind ol_btb ol_cover_btb u_cover (
