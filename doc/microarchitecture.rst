@@ -1399,7 +1399,10 @@ outrank the overrides directly.
   treats it as that operation. The back-end restore, which searches the records in its own
   cycle, is formed from the registered redirect alone, and the flush broadcast gives only the
   address that a redirected call pushes. ``restore_pc_o`` is the value a decode redirect pops,
-  in the cycle after it.
+  in the cycle after it. It is searched in the redirect's own cycle from the registered decode
+  redirect, with the records that the redirect removes masked and a reclaim applied, and held in
+  a register. The retire of a block that a redirect of the same cycle names waits a cycle, and
+  that match leaves out the S4 request, because an S4 block is never final and so never retires.
 * Each 64-bit event counter adds its events into an 8-bit low part, whose carry reaches the
   56-bit high part in the next cycle. A read returns the high part with a carry still on its way
   already added, so it gives the value of a single 64-bit counter, and the CSR address only drives
@@ -1407,3 +1410,63 @@ outrank the overrides directly.
   counter reads zero until its next event.
 
 Assertions check each early decision against the full comparison in every simulation.
+
+Block boundaries of the prediction units
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+``ol_pred``, ``ol_ubtb`` and ``ol_ras`` are hardened as separate blocks, so the S1 loop and every
+flush, override and restore path between them crosses a block boundary. The flush broadcast
+comes back from the FTQ's flush select late in the cycle, so these units keep it, and other late
+inputs, to the last select before a register or output:
+
+* The S2 stage registers of ``ol_pred`` load from every S1 block that would fire without the
+  flush term, and only the S2 valid bits see the flush. A dropped block never becomes valid.
+* The loop-buffer sequencer writes the recording, the run fields and the armed address from every
+  S3 block, whether or not it survives. A block that does not survive comes with a flush that
+  ends the capture and starts a new run, so these values are never used. A lock is taken from
+  the sequencer's own S3 request, which is the flush taken whenever the S3 block survives.
+* S4 forms the three ways the block can end (fall-through, slot 1 taken, slot 0 taken), each with
+  its indirect target, from its stage registers, and picks the ending for each outcome of the
+  two threshold compares in advance. The compares with ``sc_thr`` then select the final
+  prediction and metadata. S4 takes the back-end and decode flush from ``flush_front_i``.
+* The history checkpoint for an override restore (``hist_stage_ckpt_o``) is picked by the S4
+  request instead of the flush source. The two agree whenever an override is the flush taken.
+* The checkpoint of the direction read comes from ``ol_hist`` through ``ol_bpu`` and no longer
+  passes through ``ol_pred``.
+* ``ol_ubtb`` forms the valid bits with and without the BTB write's invalidation, and the write
+  (``inval_valid_i``), a region write and a clear only pick one. The clear carries ``fence.i``
+  from the flush broadcast and is left off the payload write enables, because a cleared entry's
+  payload is never read. The stale flag compares the offered write's set with the set of the
+  selected entry, because the offered write arrives from the update queue after the key compare
+  has settled.
+
+Assertions check the flush decoded in ``ol_pred`` against the broadcast, the S4 pick against one
+prediction with the final directions, the stale flag against a search of every entry's set, and
+the registered restore address against the search made in the cycle after the redirect.
+
+``make synth-units`` gives these logic delays at WC behind each port, that is the arrival at the
+endpoint less the 750 ps input delay, before and after these changes.
+
+=========== ================== ========================== ========== ==========
+Unit        From               To                         Before     After
+=========== ================== ========================== ========== ==========
+``ol_pred`` ``sc_thr_i``       ``ftq_final_pred_o``       761.7 ps   648.7 ps
+``ol_pred`` ``sc_thr_i``       ``ftq_final_meta_o``       709.5 ps   564.4 ps
+``ol_pred`` ``sc_thr_i``       registers (2,001, then 35) 682.6 ps   573.9 ps
+``ol_pred`` ``flush_i``        registers (2,542, then 84) 490.7 ps   386.7 ps
+``ol_pred`` ``flush_i``        ``ftq_final_valid_o``      238.9 ps   none
+``ol_pred`` ``hist_cur_i``     ``dir_rd_ckpt_o``          41.4 ps    removed
+``ol_ubtb`` ``inval_valid_i``  valid bits                 310.4 ps   217.4 ps
+``ol_ubtb`` ``pending_set_i``  ``lookup_stale_o``         468.4 ps   177.4 ps
+``ol_ubtb`` ``lookup_pc_i``    ``lookup_stale_o``         625.9 ps   781.7 ps
+``ol_ras``  registers          ``restore_pc_o``           1,520.3 ps 340.1 ps
+``ol_ras``  ``retire_valid_i`` committed stack            492.5 ps   500.7 ps
+``ol_ras``  ``decode_redir_i`` restore address register   none       1,491.2 ps
+=========== ================== ========================== ========== ==========
+
+The register figures count the register endpoints that the port reaches. The register to
+``restore_pc_o`` figures include the clock-to-output delay. The key compare to the stale flag
+is longer by the set compare after the entry select, which is the cost of taking the offered
+set late. The retire into the committed stack is unchanged, because the retire enables the one
+position it writes through a fan-out to every position. ``make synth`` of the whole design has
+not been run on these changes.
