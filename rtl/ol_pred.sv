@@ -151,6 +151,16 @@ module ol_pred
   assign flush_s4 = flush_i.valid && flush_i.src == SRC_S4;
   assign flush_s3 = flush_i.valid && flush_i.src == SRC_S3;
 
+  // Decode the flush for the registers of this unit
+  // The broadcast comes back late from the FTQ's flush select, which takes the front flush, then
+  // the S4 request, then the S3 request. The stage, sequencer and start registers therefore take
+  // the same decision from those three terms. The outputs of S1 still follow the broadcast.
+  logic flush_other;
+  logic flush_valid;
+
+  assign flush_other = flush_front || ovr_s4_o.valid;
+  assign flush_valid = flush_other || ovr_s3_o.valid;
+
   // S1 stage
 
   logic boot_q;
@@ -171,9 +181,9 @@ module ol_pred
   assign ubtb_use = enable_i.ubtb && enable_i.btb;
 
   // Fire condition, kept off the lookup path
-  // A way miss in S2 holds S1, which puts the S2 tag compare on this path. The S2 registers load
-  // without the flush term, which arrives late from the FTQ, and a flushed block never becomes
-  // valid there.
+  // A way miss in S2 holds S1, which puts the S2 tag compare on this path. The S2, start and
+  // sequencer registers load without the flush term, which arrives late from the FTQ, and take
+  // the flush decoded above instead.
   assign s1_load = !boot_q && !hold_i && ftq_alloc_ready_i && !restart_wait_q && !btb_way_hold_i;
   assign s1_fire = s1_load && !flush_i.valid;
 
@@ -234,13 +244,13 @@ module ol_pred
   // The start register has no reset. It loads reset_pc_i in every cycle of reset and in the first
   // cycle after it, which keeps a non-constant value off the asynchronous reset.
   always_ff @(posedge clk_i) begin
-    if (flush_i.valid) begin
+    if (flush_valid) begin
       s1_pc_q <= flush_i.next;
     end else if (boot_q) begin
       s1_pc_q <= reset_pc_i;
     end else if (restart_ras_q) begin
       s1_pc_q <= ras_restore_pc_i;
-    end else if (s1_fire) begin
+    end else if (s1_load) begin
       s1_pc_q <= s1_pred.next;
     end
   end
@@ -323,7 +333,7 @@ module ol_pred
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .enable_i          (enable_i),
-      .flush_valid_i     (flush_i.valid),
+      .flush_valid_i     (flush_valid),
       .s1_load_i         (s1_load),
       .s1_block_i        (s2_d),
       .btb_rsp_i         (btb_rsp_i),
@@ -535,9 +545,11 @@ module ol_pred
       .enable_i      (enable_i.lpbuf),
       .clear_i       (lpbuf_stop_i),
       .flush_i       (flush_i),
+      .flush_other_i (flush_other),
+      .flush_s3_i    (ovr_s3_o.valid && !flush_other),
       .retire_valid_i(retire_valid_i),
       .retire_id_i   (retire_id_i),
-      .s1_fire_i     (s1_fire),
+      .s1_load_i     (s1_load),
       .s1_replay_o   (s1_replay),
       .s1_index_o    (s1_replay_index),
       .s1_pred_o     (s1_replay_pred),

@@ -13,12 +13,16 @@ module ol_pred_lpbuf
     input logic      clear_i,
     input ol_flush_t flush_i,
 
+    // Flush classes of this cycle, decoded from the requests ahead of the FTQ's flush select
+    input logic flush_other_i,
+    input logic flush_s3_i,
+
     // Retired block
     input logic    retire_valid_i,
     input ftq_id_t retire_id_i,
 
     // S1 replay source
-    input  logic       s1_fire_i,
+    input  logic       s1_load_i,
     output logic       s1_replay_o,
     output lpbuf_blk_t s1_index_o,
     output ol_pred_t   s1_pred_o,
@@ -62,8 +66,8 @@ module ol_pred_lpbuf
   logic flush_s3;
   logic flush_other;
 
-  assign flush_s3 = flush_i.valid && flush_i.src == SRC_S3;
-  assign flush_other = flush_i.valid && flush_i.src != SRC_S3;
+  assign flush_s3 = flush_s3_i;
+  assign flush_other = flush_other_i;
 
   // Back-end redirect pending
 
@@ -277,10 +281,11 @@ module ol_pred_lpbuf
           end
         end
         LP_LOCKED: begin
-          if (stop || flush_s3 || (s1_fire_i && !replay_q)) begin
+          // Every flush ends the lock first, so the step takes the S1 load without the flush
+          if (stop || flush_s3 || (s1_load_i && !replay_q)) begin
             state_q  <= LP_IDLE;
             replay_q <= 1'b0;
-          end else if (s1_fire_i) begin
+          end else if (s1_load_i) begin
             ptr_q    <= ptr_next;
             iter_q   <= iter_next;
             replay_q <= !(ptr_next == last_q && iter_next == trip_q);
@@ -336,6 +341,10 @@ module ol_pred_lpbuf
 
   // Assertions
 `ifndef SYNTHESIS
+  FlushClassesMatch_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      flush_s3 == (flush_i.valid && flush_i.src == SRC_S3) &&
+      flush_other == (flush_i.valid && flush_i.src != SRC_S3));
   ReplayOnlyLocked_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni) replay_q |-> state_q == LP_LOCKED);
   PointerInRecording_A :
