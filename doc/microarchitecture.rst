@@ -1419,6 +1419,9 @@ flush, override and restore path between them crosses a block boundary. The flus
 comes back from the FTQ's flush select late in the cycle, so these units keep it, and other late
 inputs, to the last select before a register or output:
 
+* ``ol_pred`` decodes the flush for its own registers from ``flush_front_i`` and its S4 and S3
+  requests, in the FTQ's priority order, instead of waiting for the broadcast. Only the S1
+  outputs and the next start address (``flush_i.next``) still come from the broadcast.
 * The S2 stage registers of ``ol_pred`` load from every S1 block that would fire without the
   flush term, and only the S2 valid bits see the flush. A dropped block never becomes valid.
 * The loop-buffer sequencer writes the recording, the run fields and the armed address from every
@@ -1440,9 +1443,10 @@ inputs, to the last select before a register or output:
   selected entry, because the offered write arrives from the update queue after the key compare
   has settled.
 
-Assertions check the flush decoded in ``ol_pred`` against the broadcast, the S4 pick against one
-prediction with the final directions, the stale flag against a search of every entry's set, and
-the registered restore address against the search made in the cycle after the redirect.
+Assertions check the flush decoded in ``ol_pred`` and in its sequencer against the broadcast, the S4
+pick against one prediction with the final directions, the stale flag against a search of every
+entry's set, and the registered restore address against the search made in the cycle after the
+redirect.
 
 ``make synth-units`` gives these logic delays at WC behind each port, that is the arrival at the
 endpoint less the 750 ps input delay, before and after these changes.
@@ -1450,10 +1454,11 @@ endpoint less the 750 ps input delay, before and after these changes.
 =========== ================== ========================== ========== ==========
 Unit        From               To                         Before     After
 =========== ================== ========================== ========== ==========
-``ol_pred`` ``sc_thr_i``       ``ftq_final_pred_o``       761.7 ps   648.7 ps
-``ol_pred`` ``sc_thr_i``       ``ftq_final_meta_o``       709.5 ps   564.4 ps
-``ol_pred`` ``sc_thr_i``       registers (2,001, then 35) 682.6 ps   573.9 ps
-``ol_pred`` ``flush_i``        registers (2,542, then 84) 490.7 ps   386.7 ps
+``ol_pred`` ``sc_thr_i``       ``ftq_final_pred_o``       761.7 ps   720.8 ps
+``ol_pred`` ``sc_thr_i``       ``ftq_final_meta_o``       709.5 ps   573.0 ps
+``ol_pred`` ``sc_thr_i``       ``ovr_s4_o``               761.7 ps   771.7 ps
+``ol_pred`` ``sc_thr_i``       registers (2,001, then 76) 682.6 ps   626.9 ps
+``ol_pred`` ``flush_i``        registers (2,542, then 47) 490.7 ps   197.9 ps
 ``ol_pred`` ``flush_i``        ``ftq_final_valid_o``      238.9 ps   none
 ``ol_pred`` ``hist_cur_i``     ``dir_rd_ckpt_o``          41.4 ps    removed
 ``ol_ubtb`` ``inval_valid_i``  valid bits                 310.4 ps   217.4 ps
@@ -1465,8 +1470,11 @@ Unit        From               To                         Before     After
 =========== ================== ========================== ========== ==========
 
 The register figures count the register endpoints that the port reaches. The register to
-``restore_pc_o`` figures include the clock-to-output delay. The key compare to the stale flag
-is longer by the set compare after the entry select, which is the cost of taking the offered
-set late. The retire into the committed stack is unchanged, because the retire enables the one
-position it writes through a fan-out to every position. ``make synth`` of the whole design has
-not been run on these changes.
+``restore_pc_o`` figures include the clock-to-output delay. Synthesis maps the S4 pick back into the
+direct form of compare, reversal and ending select, because it does not know that the threshold
+arrives from another block, so the threshold paths gain less than the structure allows. The key
+compare to the stale flag is longer by the set compare after the entry select, which is the cost of
+taking the offered set late. The retire into the committed stack is left as it was, because the
+retire valid must reach the write enable of every position. It arrives at about 970 ps in the
+budgets of ``make budgets``, which leaves that path well inside the period. ``make synth`` of the
+whole design has not been run on these changes.
