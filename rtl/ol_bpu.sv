@@ -192,6 +192,8 @@ module ol_bpu
   // Return stack
   pc_t ras_top;
   ras_ptr_t ras_top_ptr;
+  pc_t ras_top_value;
+  ctx_id_t ras_top_ctx;
   logic ras_s3_valid;
   ftq_id_t ras_s3_id;
   ras_op_t ras_s3_op;
@@ -433,6 +435,8 @@ module ol_bpu
       .itt_rsp_i            (itt_rsp),
       .ras_top_i            (ras_top),
       .ras_top_ptr_i        (ras_top_ptr),
+      .ras_top_value_i      (ras_top_value),
+      .ras_top_ctx_i        (ras_top_ctx),
       .ras_s3_valid_o       (ras_s3_valid),
       .ras_s3_id_o          (ras_s3_id),
       .ras_s3_op_o          (ras_s3_op),
@@ -666,6 +670,8 @@ module ol_bpu
       .reclaim_ctx_i  (reclaim_ctx),
       .top_o          (ras_top),
       .top_ptr_o      (ras_top_ptr),
+      .top_value_o    (ras_top_value),
+      .top_ctx_o      (ras_top_ctx),
       .s3_valid_i     (ras_s3_valid),
       .s3_id_i        (ras_s3_id),
       .s3_op_i        (ras_s3_op),

@@ -92,6 +92,8 @@ module ol_pred
     // Return stack
     input  pc_t      ras_top_i,
     input  ras_ptr_t ras_top_ptr_i,
+    input  pc_t      ras_top_value_i,
+    input  ctx_id_t  ras_top_ctx_i,
     output logic     ras_s3_valid_o,
     output ftq_id_t  ras_s3_id_o,
     output ras_op_t  ras_s3_op_o,
@@ -423,11 +425,17 @@ module ol_pred
   // Compare each candidate next address with S1's
   // The fall-through and target compares were made in S2, and the return-stack top is compared
   // here in parallel with the direction logic. The taken slot only picks a compare result, which
-  // keeps the 38-bit compare off the override.
+  // keeps the 38-bit compare off the override. The top is compared as stored, with its context
+  // check done here as the last select, because the top that ol_ras shows waits for that check.
+  // A top pushed under another context ID reads as zero.
+  logic s3_ras_value_same;
+  logic s3_next_zero;
   logic s3_ras_same;
   logic s3_next_same;
 
-  assign s3_ras_same = ras_top_i == s3_q.s1.next;
+  assign s3_ras_value_same = ras_top_value_i == s3_q.s1.next;
+  assign s3_next_zero = s3_q.s1.next == '0;
+  assign s3_ras_same = ras_top_ctx_i == ctx_i ? s3_ras_value_same : s3_next_zero;
 
   always_comb begin
     if (!s3_pred.taken) begin
@@ -700,6 +708,10 @@ module ol_pred
   FrontFlushMatches_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       flush_front_i == (flush_i.valid && (flush_i.src == SRC_BACKEND || flush_i.src == SRC_DECODE)));
+
+  RasCompareExact_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s3_valid_q |-> s3_ras_same == (ras_top_i == s3_q.s1.next));
 
   S3EarlyCompareExact_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -19,9 +19,11 @@ module ol_ras
     input logic    reclaim_i,
     input ctx_id_t reclaim_ctx_i,
 
-    // Speculative top
+    // Speculative top, and its stored value and context ID straight from the registers
     output pc_t      top_o,
     output ras_ptr_t top_ptr_o,
+    output pc_t      top_value_o,
+    output ctx_id_t  top_ctx_o,
 
     // S3 operation
     input logic    s3_valid_i,
@@ -598,6 +600,8 @@ module ol_ras
   // Outputs
   assign top_o = visible(top_q, ctx_i);
   assign top_ptr_o = top_ptr_q;
+  assign top_value_o = top_q.value;
+  assign top_ctx_o = top_q.ctx;
   // The value popped by a decode redirect, read in the cycle after it
   // A redirect in the clear cycle finds the stack already cleared.
   assign restore_pc_o = cleared_restore_q ? '0 : visible(pend_top_q, ctx_i);

@@ -192,6 +192,8 @@ module tb_ctx;
       .reclaim_ctx_i  (reclaim_ctx),
       .top_o          (ras_top),
       .top_ptr_o      (),
+      .top_value_o    (),
+      .top_ctx_o      (),
       .s3_valid_i     (ras_s3_valid),
       .s3_id_i        (ras_s3_id),
       .s3_op_i        (ras_s3_op),

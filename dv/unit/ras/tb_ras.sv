@@ -73,6 +73,8 @@ module tb_ras;
   // Responses
   pc_t top;
   ras_ptr_t top_ptr;
+  pc_t top_value;
+  ctx_id_t top_ctx;
   pc_t restore_pc;
   ol_ckpt_t hist_cur;
   logic [GhistUsedBits-1:0] ghist;
@@ -88,6 +90,8 @@ module tb_ras;
       .reclaim_ctx_i  ('0),
       .top_o          (top),
       .top_ptr_o      (top_ptr),
+      .top_value_o    (top_value),
+      .top_ctx_o      (top_ctx),
       .s3_valid_i     (s3_valid),
       .s3_id_i        (s3_id),
       .s3_op_i        (s3_op),
@@ -257,6 +261,11 @@ module tb_ras;
     top_entry = ras_model.values[ras_model.ptr];
     check("top_ptr", 128'(top_ptr), 128'(ras_model.ptr));
     check("top", 128'(top), 128'(visible(top_entry, ctx)));
+    check("top_value", 128'(top_value), 128'(top_entry[$bits(entry_t)-1:CtxIdBits]));
+    // A cleared value keeps no defined context ID, and reads as zero in every context
+    if (top_entry[$bits(entry_t)-1:CtxIdBits] != '0) begin
+      check("top_ctx", 128'(top_ctx), 128'(top_entry[CtxIdBits-1:0]));
+    end
     check("head", 128'(hist_cur.head), 128'(hist_model.head));
     check("path", 128'(hist_cur.path), 128'(hist_model.path));
     for (int t = 0; t < TageTables; t++) begin
