@@ -1432,6 +1432,10 @@ inputs, to the last select before a register or output:
   its indirect target, from its stage registers, and picks the ending for each outcome of the
   two threshold compares in advance. The compares with ``sc_thr`` then select the final
   prediction and metadata. S4 takes the back-end and decode flush from ``flush_front_i``.
+* S3 compares the return-stack top as stored (``ras_top_value_i``) with S1's next address, and
+  applies the context check (``ras_top_ctx_i`` against ``ctx_i``) as the last select, where a
+  top of another context reads as zero. The context check in ``ol_ras`` is then off the S3
+  override, which no longer crosses ``ol_ras``.
 * The history checkpoint for an override restore (``hist_stage_ckpt_o``) is picked by the S4
   request instead of the flush source. The two agree whenever an override is the flush taken.
 * The checkpoint of the direction read comes from ``ol_hist`` through ``ol_bpu`` and no longer
@@ -1444,9 +1448,9 @@ inputs, to the last select before a register or output:
   has settled.
 
 Assertions check the flush decoded in ``ol_pred`` and in its sequencer against the broadcast, the S4
-pick against one prediction with the final directions, the stale flag against a search of every
-entry's set, and the registered restore address against the search made in the cycle after the
-redirect.
+pick against one prediction with the final directions, the return-stack compare against the top that
+``ol_ras`` shows, the stale flag against a search of every entry's set, and the registered restore
+address against the search made in the cycle after the redirect.
 
 ``make synth-units`` gives these logic delays at WC behind each port, that is the arrival at the
 endpoint less the 750 ps input delay, before and after these changes.
@@ -1454,13 +1458,16 @@ endpoint less the 750 ps input delay, before and after these changes.
 =========== ================== ========================== ========== ==========
 Unit        From               To                         Before     After
 =========== ================== ========================== ========== ==========
-``ol_pred`` ``sc_thr_i``       ``ftq_final_pred_o``       761.7 ps   720.8 ps
-``ol_pred`` ``sc_thr_i``       ``ftq_final_meta_o``       709.5 ps   573.0 ps
-``ol_pred`` ``sc_thr_i``       ``ovr_s4_o``               761.7 ps   771.7 ps
-``ol_pred`` ``sc_thr_i``       registers (2,001, then 76) 682.6 ps   626.9 ps
-``ol_pred`` ``flush_i``        registers (2,542, then 47) 490.7 ps   197.9 ps
+``ol_pred`` ``sc_thr_i``       ``ftq_final_pred_o``       761.7 ps   630.5 ps
+``ol_pred`` ``sc_thr_i``       ``ftq_final_meta_o``       709.5 ps   523.7 ps
+``ol_pred`` ``sc_thr_i``       ``ovr_s4_o``               761.7 ps   684.0 ps
+``ol_pred`` ``sc_thr_i``       registers (2,001, then 76) 682.6 ps   577.8 ps
+``ol_pred`` ``flush_i``        registers (2,542, then 47) 490.7 ps   197.8 ps
 ``ol_pred`` ``flush_i``        ``ftq_final_valid_o``      238.9 ps   none
 ``ol_pred`` ``hist_cur_i``     ``dir_rd_ckpt_o``          41.4 ps    removed
+``ol_pred`` ``ras_top_i``      ``ovr_s3_o.valid``         407.5 ps   none
+``ol_pred`` ``ras_top_ctx_i``  ``ovr_s3_o.valid``         none       408.5 ps
+``ol_ras``  ``ctx_i``          top compared by S3         332.6 ps   none
 ``ol_ubtb`` ``inval_valid_i``  valid bits                 310.4 ps   217.4 ps
 ``ol_ubtb`` ``pending_set_i``  ``lookup_stale_o``         468.4 ps   177.4 ps
 ``ol_ubtb`` ``lookup_pc_i``    ``lookup_stale_o``         625.9 ps   781.7 ps
