@@ -587,11 +587,14 @@ module ol_ras
   // The search runs on the records and committed stack of the flush cycle, with the records that
   // the redirect removes masked and a reclaim applied, which gives what the stack holds in the
   // next cycle. A retiring record is still found, and it holds what its commit writes. Loading it
-  // here puts a register behind the restore address that ol_pred takes in the next cycle.
+  // here puts a register behind the restore address that ol_pred takes in the next cycle. It is
+  // reset so that the restore address is known from reset on, as the search's result was.
   ras_entry_t pend_top_q;
 
-  always_ff @(posedge clk_gated) begin
-    if (decode_valid_i) begin
+  always_ff @(posedge clk_gated or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pend_top_q <= '0;
+    end else if (decode_valid_i) begin
       pend_top_q <=
           lookup(record_q, ~decode_younger, committed_scrub, decode_ptr, decode_idx, 1'b1);
     end
