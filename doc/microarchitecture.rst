@@ -1471,9 +1471,9 @@ Unit        From               To                         Before     After
 ``ol_ubtb`` ``inval_valid_i``  valid bits                 310.4 ps   217.4 ps
 ``ol_ubtb`` ``pending_set_i``  ``lookup_stale_o``         468.4 ps   177.4 ps
 ``ol_ubtb`` ``lookup_pc_i``    ``lookup_stale_o``         625.9 ps   781.7 ps
-``ol_ras``  registers          ``restore_pc_o``           1,520.3 ps 340.1 ps
-``ol_ras``  ``retire_valid_i`` committed stack            492.5 ps   500.7 ps
-``ol_ras``  ``decode_redir_i`` restore address register   none       1,491.2 ps
+``ol_ras``  registers          ``restore_pc_o``           1,520.3 ps 387.6 ps
+``ol_ras``  ``retire_valid_i`` committed stack            492.5 ps   499.6 ps
+``ol_ras``  ``decode_redir_i`` restore address register   none       1,422.6 ps
 =========== ================== ========================== ========== ==========
 
 The register figures count the register endpoints that the port reaches. The register to
