@@ -193,6 +193,8 @@ module ol_bpu
   // Return stack
   pc_t ras_top;
   ras_ptr_t ras_top_ptr;
+  pc_t ras_top_value;
+  ctx_id_t ras_top_ctx;
   logic ras_s3_valid;
   ftq_id_t ras_s3_id;
   ras_op_t ras_s3_op;
@@ -415,7 +417,6 @@ module ol_bpu
       .dir_rd_valid_o       (dir_rd_valid),
       .dir_rd_filtered_o    (dir_rd_filtered),
       .dir_rd_pc_o          (dir_rd_pc),
-      .dir_rd_ckpt_o        (dir_rd_ckpt),
       .dir_rsp_i            (dir_rsp),
       .loop_rd_valid_o      (loop_rd_valid),
       .loop_rd_pc_o         (loop_rd_pc),
@@ -436,6 +437,8 @@ module ol_bpu
       .itt_rsp_i            (itt_rsp),
       .ras_top_i            (ras_top),
       .ras_top_ptr_i        (ras_top_ptr),
+      .ras_top_value_i      (ras_top_value),
+      .ras_top_ctx_i        (ras_top_ctx),
       .ras_s3_valid_o       (ras_s3_valid),
       .ras_s3_id_o          (ras_s3_id),
       .ras_s3_op_o          (ras_s3_op),
@@ -473,6 +476,9 @@ module ol_bpu
       .trace_final_ras_ptr_o(trace_final_ras_ptr),
       .trace_final_ras_top_o(trace_final_ras_top)
   );
+
+  // Take the S1 checkpoint for the direction read straight from the history
+  assign dir_rd_ckpt = hist_cur;
 
   // Micro-BTB
   ol_ubtb #(
@@ -669,6 +675,8 @@ module ol_bpu
       .reclaim_ctx_i  (reclaim_ctx),
       .top_o          (ras_top),
       .top_ptr_o      (ras_top_ptr),
+      .top_value_o    (ras_top_value),
+      .top_ctx_o      (ras_top_ctx),
       .s3_valid_i     (ras_s3_valid),
       .s3_id_i        (ras_s3_id),
       .s3_op_i        (ras_s3_op),

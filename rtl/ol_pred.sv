@@ -64,7 +64,6 @@ module ol_pred
     output logic        dir_rd_valid_o,
     output logic        dir_rd_filtered_o,
     output pc_t         dir_rd_pc_o,
-    output ol_ckpt_t    dir_rd_ckpt_o,
     input  ol_dir_rsp_t dir_rsp_i,
 
     // Loop predictor
@@ -93,6 +92,8 @@ module ol_pred
     // Return stack
     input  pc_t      ras_top_i,
     input  ras_ptr_t ras_top_ptr_i,
+    input  pc_t      ras_top_value_i,
+    input  ctx_id_t  ras_top_ctx_i,
     output logic     ras_s3_valid_o,
     output ftq_id_t  ras_s3_id_o,
     output ras_op_t  ras_s3_op_o,
@@ -152,6 +153,16 @@ module ol_pred
   assign flush_s4 = flush_i.valid && flush_i.src == SRC_S4;
   assign flush_s3 = flush_i.valid && flush_i.src == SRC_S3;
 
+  // Decode the flush for the registers of this unit
+  // The broadcast comes back late from the FTQ's flush select, which takes the front flush, then
+  // the S4 request, then the S3 request. The stage, sequencer and start registers therefore take
+  // the same decision from those three terms. The outputs of S1 still follow the broadcast.
+  logic flush_other;
+  logic flush_valid;
+
+  assign flush_other = flush_front || ovr_s4_o.valid;
+  assign flush_valid = flush_other || ovr_s3_o.valid;
+
   // S1 stage
 
   logic boot_q;
@@ -160,6 +171,7 @@ module ol_pred
   pc_t s1_pc_q;
   logic ubtb_use;
   logic s1_hit;
+  logic s1_load;
   logic s1_fire;
   ol_pred_t s1_hit_pred;
   ol_pred_t s1_miss_pred;
@@ -171,9 +183,11 @@ module ol_pred
   assign ubtb_use = enable_i.ubtb && enable_i.btb;
 
   // Fire condition, kept off the lookup path
-  // A way miss in S2 holds S1, which puts the S2 tag compare on this path.
-  assign s1_fire = !boot_q && !hold_i && ftq_alloc_ready_i && !flush_i.valid && !restart_wait_q &&
-      !btb_way_hold_i;
+  // A way miss in S2 holds S1, which puts the S2 tag compare on this path. The S2, start and
+  // sequencer registers load without the flush term, which arrives late from the FTQ, and take
+  // the flush decoded above instead.
+  assign s1_load = !boot_q && !hold_i && ftq_alloc_ready_i && !restart_wait_q && !btb_way_hold_i;
+  assign s1_fire = s1_load && !flush_i.valid;
 
   // Predict from the loop buffer recording, the micro-BTB entry or sequentially
   // A replayed block makes no lookup, so the hit output is ignored for it.
@@ -232,13 +246,13 @@ module ol_pred
   // The start register has no reset. It loads reset_pc_i in every cycle of reset and in the first
   // cycle after it, which keeps a non-constant value off the asynchronous reset.
   always_ff @(posedge clk_i) begin
-    if (flush_i.valid) begin
+    if (flush_valid) begin
       s1_pc_q <= flush_i.next;
     end else if (boot_q) begin
       s1_pc_q <= reset_pc_i;
     end else if (restart_ras_q) begin
       s1_pc_q <= ras_restore_pc_i;
-    end else if (s1_fire) begin
+    end else if (s1_load) begin
       s1_pc_q <= s1_pred.next;
     end
   end
@@ -257,7 +271,6 @@ module ol_pred
   assign dir_rd_valid_o = s1_fire && enable_i.tage && !s1_replay;
   assign dir_rd_filtered_o = s1_skip_dir;
   assign dir_rd_pc_o = s1_pc_q;
-  assign dir_rd_ckpt_o = hist_cur_i;
 
   assign hist_push_valid_o = s1_fire;
   assign hist_push_id_o = ftq_alloc_id_i;
@@ -322,8 +335,8 @@ module ol_pred
       .clk_i             (clk_i),
       .rst_ni            (rst_ni),
       .enable_i          (enable_i),
-      .flush_valid_i     (flush_i.valid),
-      .s1_fire_i         (s1_fire),
+      .flush_valid_i     (flush_valid),
+      .s1_load_i         (s1_load),
       .s1_block_i        (s2_d),
       .btb_rsp_i         (btb_rsp_i),
       .btb_way_hold_i    (btb_way_hold_i),
@@ -412,11 +425,17 @@ module ol_pred
   // Compare each candidate next address with S1's
   // The fall-through and target compares were made in S2, and the return-stack top is compared
   // here in parallel with the direction logic. The taken slot only picks a compare result, which
-  // keeps the 38-bit compare off the override.
+  // keeps the 38-bit compare off the override. The top is compared as stored, with its context
+  // check done here as the last select, because the top that ol_ras shows waits for that check.
+  // A top pushed under another context ID reads as zero.
+  logic s3_ras_value_same;
+  logic s3_next_zero;
   logic s3_ras_same;
   logic s3_next_same;
 
-  assign s3_ras_same = ras_top_i == s3_q.s1.next;
+  assign s3_ras_value_same = ras_top_value_i == s3_q.s1.next;
+  assign s3_next_zero = s3_q.s1.next == '0;
+  assign s3_ras_same = ras_top_ctx_i == ctx_i ? s3_ras_value_same : s3_next_zero;
 
   always_comb begin
     if (!s3_pred.taken) begin
@@ -534,9 +553,11 @@ module ol_pred
       .enable_i      (enable_i.lpbuf),
       .clear_i       (lpbuf_stop_i),
       .flush_i       (flush_i),
+      .flush_other_i (flush_other),
+      .flush_s3_i    (ovr_s3_o.valid && !flush_other),
       .retire_valid_i(retire_valid_i),
       .retire_id_i   (retire_id_i),
-      .s1_fire_i     (s1_fire),
+      .s1_load_i     (s1_load),
       .s1_replay_o   (s1_replay),
       .s1_index_o    (s1_replay_index),
       .s1_pred_o     (s1_replay_pred),
@@ -564,7 +585,7 @@ module ol_pred
   ) u_s4 (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
-      .flush_i        (flush_i),
+      .flush_front_i  (flush_front),
       .s3_load_i      (s3_valid_q),
       .s3_valid_i     (s3_alive),
       .s3_id_i        (s3_q.id),
@@ -593,7 +614,9 @@ module ol_pred
   );
 
   // Restore history from the overriding stage
-  assign hist_stage_ckpt_o = flush_i.src == SRC_S4 ? s4_ckpt : s3_q.ckpt;
+  // The S4 request picks the checkpoint instead of the flush source, which comes back late from
+  // the FTQ. The two agree whenever an override is the flush taken.
+  assign hist_stage_ckpt_o = ovr_s4_o.valid ? s4_ckpt : s3_q.ckpt;
 
   // Report an empty pipeline
   assign idle_o = !s2_valid && !s3_valid_q && !s4_valid;
@@ -674,9 +697,21 @@ module ol_pred
       s2_valid && !s3_valid_q && s4_valid |-> s2_id == s4_id + ftq_id_t'(1));
 
   // Early flush decisions
+  FlushSources_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      flush_i.valid == (flush_front_i || ovr_s4_o.valid || ovr_s3_o.valid));
+
+  StageCheckpointMatches_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      flush_s3 || flush_s4 |-> hist_stage_ckpt_o == (flush_s4 ? s4_ckpt : s3_q.ckpt));
+
   FrontFlushMatches_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       flush_front_i == (flush_i.valid && (flush_i.src == SRC_BACKEND || flush_i.src == SRC_DECODE)));
+
+  RasCompareExact_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s3_valid_q |-> s3_ras_same == (ras_top_i == s3_q.s1.next));
 
   S3EarlyCompareExact_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
