@@ -192,6 +192,7 @@ prove() {
 # Apply one row to its own copy of the baseline, run its test and record the result in the table
 run_row() {
   local id=$1 file=$2 line=$3 old=$4 new=$5 target=$6 status=$7 copy=$work/$1 log=$work/$1.log result
+  local start=$SECONDS
   copy_tree "$work/baseline" "$copy"
   if ! apply "$line" "$old" "$new" "$copy/$file" 2> "$log"; then
     result=line-gone
@@ -211,9 +212,9 @@ run_row() {
 
   # Keep a waiver, an open survivor's reason or an equivalence proof, else write the result
   if [[ $status == waived* || $status == equivalent* || ($status == open* && $result == survived) ]]; then
-    echo "mutants: $id $file:$line $target $result, ${status%%:*}"
+    echo "mutants: $id $file:$line $target $result, ${status%%:*}, $((SECONDS - start)) s"
   else
-    echo "mutants: $id $file:$line $target $result"
+    echo "mutants: $id $file:$line $target $result, $((SECONDS - start)) s"
     status=$result
   fi
   (
@@ -227,7 +228,7 @@ run_row() {
 
 # Prove one equivalent row again on the baseline and record proved, failed or timeout
 prove_row() {
-  local id=$1 log=$work/$1-proof.log result
+  local id=$1 log=$work/$1-proof.log result start=$SECONDS
   if timeout "$proof_timeout_seconds" "$root/scripts/mutants.sh" prove "$id" "$work/baseline" < /dev/null > "$log" 2>&1; then
     result=proved
   elif [[ $? -eq 124 ]]; then
@@ -236,7 +237,7 @@ prove_row() {
     result=failed
   fi
   echo "$result" > "$work/$id.proof"
-  echo "mutants: $id proof $result, log in $log"
+  echo "mutants: $id proof $result in $((SECONDS - start)) s, log in $log"
 }
 
 run() {
@@ -260,6 +261,7 @@ run() {
   for target in $(cut -f6 <<< "$rows" | cut -d' ' -f1 | sort -u); do
     throttle
     {
+      start=$SECONDS
       copy_tree "$baseline" "$baseline-$target"
       cut -f6 <<< "$rows" | sort -u | awk -v target="$target" '$1 == target' |
         while read -r test; do
@@ -267,6 +269,7 @@ run() {
             < /dev/null >> "$work/baseline-$target.log" 2>&1 || echo "$test" >> "$work/baseline-failed"
         done
       rm -rf "$baseline-$target"
+      echo "mutants: baseline $target in $((SECONDS - start)) s"
     } &
   done
   wait
