@@ -4,10 +4,10 @@
 #   scripts/mutants.sh run              run every row that names a test target, and prove every
 #                                       equivalent row again
 #   scripts/mutants.sh prove ID         prove row ID equivalent with eqy, SymbiYosys or Yosys
-# MUTANT_JOBS rows and proofs run at a time (half the cores by default). A row is stopped after
-# MUTANT_TIMEOUT s and a proof after MUTANT_PROOF_TIMEOUT s. MUTANT_ROWS, a list of row IDs,
-# limits run to those rows. A row's test is a make target, which may be followed by variable
-# settings such as TOP_SMOKE_CASES=... that narrow it.
+# MUTANT_JOBS rows, proofs and baseline targets run at a time (JOBS, else the number of cores, by
+# default). A row is stopped after MUTANT_TIMEOUT s and a proof after MUTANT_PROOF_TIMEOUT s.
+# MUTANT_ROWS, a list of row IDs, limits run to those rows. A row's test is a make target, which may
+# be followed by variable settings such as TOP_SMOKE_CASES=... that narrow it.
 set -euo pipefail
 
 root=$(cd "$(dirname "$0")/.." && pwd)
@@ -16,8 +16,11 @@ work=$root/build/mutants
 filelist=${FILELIST:-rtl/ol_bpu.f}
 timeout_seconds=${MUTANT_TIMEOUT:-1200}
 proof_timeout_seconds=${MUTANT_PROOF_TIMEOUT:-2400}
-parallel=${MUTANT_JOBS:-$(($(nproc) / 2))}
+parallel=${MUTANT_JOBS:-${JOBS:-$(nproc)}}
 [[ $parallel -ge 1 ]] || parallel=1
+
+# Proofs that take minutes, started first and longest first
+long_proofs="m018 m017 m062 m044 m020 m043"
 mkdir -p "$work"
 
 # Share one compiler cache between the work tree and every copy
@@ -240,61 +243,64 @@ prove_row() {
   echo "mutants: $id proof $result in $((SECONDS - start)) s, log in $log"
 }
 
+# Run the tests of one target without a mutant, one after another in its own copy so that they
+# share one build, whose folder sits where a row has its own and hits the same cache entries
+run_baseline() {
+  local target=$1 rows=$2 copy=$work/baseline-$1 test start=$SECONDS
+  copy_tree "$work/baseline" "$copy"
+  while read -r test; do
+    timeout "$timeout_seconds" make -C "$copy" JOBS=2 $test < /dev/null >> "$work/baseline-$target.log" 2>&1 ||
+      echo "$test" >> "$work/baseline-failed"
+  done < <(cut -f6 <<< "$rows" | sort -u | awk -v target="$target" '$1 == target')
+  rm -rf "$copy"
+  echo "mutants: baseline $target in $((SECONDS - start)) s"
+}
+
 run() {
   local rows
   rows=$(awk -F'\t' -v ids=" ${MUTANT_ROWS:-} " \
     '$1 ~ /^m[0-9]+$/ && $6 != "-" && $6 != "" && (ids ~ /^ *$/ || index(ids, " " $1 " "))' "$table")
   [[ -n $rows ]] || { echo "mutants: no row names a test target" >&2; exit 1; }
 
-  # Check that every module builds and every test passes without a mutant
+  # Check that every mutated module builds without a mutant
   local baseline=$work/baseline target module
-  echo "mutants: baseline run, then $parallel rows at a time"
   copy_tree "$root" "$baseline"
-  for module in $(cut -f2 <<< "$rows" | sort -u | xargs -n1 basename | sed 's/\.sv$//'); do
+  rm -f "$work/baseline-failed" "$work"/baseline-*.log "$work"/m*.result "$work"/m*.proof
+  local modules
+  modules=$(cut -f2 <<< "$rows" | sort -u | xargs -n1 basename | sed 's/\.sv$//')
+  for module in $modules; do
     builds "$baseline" "$module" > "$work/baseline-$module.log" 2>&1 ||
-      { echo "mutants: $module does not build without a mutant, see $work/baseline-$module.log" >&2; exit 1; }
+      { echo "mutants: $module does not build without a mutant, see $work/baseline-$module.log" >&2; exit 1; } &
   done
-  # Run the tests of one target one after another in its own copy, so that they share one build,
-  # and its build folder sits where a row has its own and hits the same cache entries
-  local test
-  rm -f "$work/baseline-failed" "$work"/baseline-*.log
-  for target in $(cut -f6 <<< "$rows" | cut -d' ' -f1 | sort -u); do
-    throttle
-    {
-      start=$SECONDS
-      copy_tree "$baseline" "$baseline-$target"
-      cut -f6 <<< "$rows" | sort -u | awk -v target="$target" '$1 == target' |
-        while read -r test; do
-          timeout "$timeout_seconds" make -C "$baseline-$target" JOBS=2 $test \
-            < /dev/null >> "$work/baseline-$target.log" 2>&1 || echo "$test" >> "$work/baseline-failed"
-        done
-      rm -rf "$baseline-$target"
-      echo "mutants: baseline $target in $((SECONDS - start)) s"
-    } &
+  for module in $modules; do
+    wait -n || exit 1
   done
-  wait
-  if [[ -f $work/baseline-failed ]]; then
-    while read -r test; do
-      echo "mutants: $test fails without a mutant, see $work/baseline-${test%% *}.log" >&2
-    done < "$work/baseline-failed"
-    exit 1
-  fi
 
-  # Run the proofs and rows in one pool, proofs first and then the rows on the top-level harness,
-  # as they take longest
+  # Order the pool: the baseline of the top-level targets, the proofs that take minutes, the
+  # baseline of the unit targets, the rows on the top-level harness, the unit rows and the other
+  # proofs. Rows do not wait for the baseline, whose failure fails the run at the end.
   local id file line old new status
-  rm -f "$work"/m*.result "$work"/m*.proof
-  awk -F'\t' '$7 ~ /^equivalent/ { print "prove\t" $0 }' <<< "$rows" > "$work/order.tsv"
-  awk -F'\t' '$6 !~ /^test-unit-/ { print "test\t" $0 }' <<< "$rows" >> "$work/order.tsv"
-  awk -F'\t' '$6 ~ /^test-unit-/ { print "test\t" $0 }' <<< "$rows" >> "$work/order.tsv"
+  {
+    cut -f6 <<< "$rows" | cut -d' ' -f1 | sort -u | awk '!/^test-unit-/ { print "baseline\t" $0 }'
+    for id in $long_proofs; do
+      awk -F'\t' -v id="$id" '$1 == id && $7 ~ /^equivalent/ { print "prove\t" $0 }' <<< "$rows"
+    done
+    cut -f6 <<< "$rows" | cut -d' ' -f1 | sort -u | awk '/^test-unit-/ { print "baseline\t" $0 }'
+    awk -F'\t' '$6 !~ /^test-unit-/ { print "test\t" $0 }' <<< "$rows"
+    awk -F'\t' '$6 ~ /^test-unit-/ { print "test\t" $0 }' <<< "$rows"
+    awk -F'\t' -v long=" $long_proofs " '$7 ~ /^equivalent/ && !index(long, " " $1 " ") { print "prove\t" $0 }' \
+      <<< "$rows"
+  } > "$work/order.tsv"
+  echo "mutants: $(wc -l <<< "$rows") rows, their baseline and proofs, $parallel jobs at a time"
+
   local kind
   while IFS=$'\t' read -r kind id file line old new target status; do
     throttle
-    if [[ $kind == prove ]]; then
-      prove_row "$id" &
-    else
-      run_row "$id" "$file" "$line" "$old" "$new" "$target" "$status" &
-    fi
+    case $kind in
+      baseline) run_baseline "$id" "$rows" & ;;
+      prove) prove_row "$id" & ;;
+      *) run_row "$id" "$file" "$line" "$old" "$new" "$target" "$status" & ;;
+    esac
   done < "$work/order.tsv"
   wait
 
@@ -334,9 +340,17 @@ run() {
     echo "mutants: the table waives $waivers rows, more than the two allowed"
     failed=$((failed + 1))
   fi
+  # Fail the run when a row's test fails without the mutant too
+  local baseline_failed=0
+  if [[ -f $work/baseline-failed ]]; then
+    while read -r test; do
+      echo "mutants: $test fails without a mutant, see $work/baseline-${test%% *}.log"
+      baseline_failed=$((baseline_failed + 1))
+    done < "$work/baseline-failed"
+  fi
   echo "mutants: $total rows: $killed killed, $equivalent equivalent (proved in this run)," \
     "$waived waived, $open open, $failed failed"
-  [[ $failed -eq 0 ]]
+  [[ $failed -eq 0 && $baseline_failed -eq 0 ]]
 }
 
 case ${1:-} in

@@ -6,11 +6,15 @@
 # the resets, so this is the state of the first cycle after a reset, and more.
 
 read_slang --ignore-assertions -f gold.f --top ol_bpu
-prep -flatten -top ol_bpu
-memory -nomap
-delete t:$mem_v2
+hierarchy -top ol_bpu
+proc
+flatten
 async2sync
-opt_clean
+
+# Keep the input cone of the checked pins up to the registers and memories
+# A cell left out only frees its output, so a pass on the cone is a pass on the whole design.
+select -set pins w:u_ras.s3_valid_i w:u_ras.backend_valid_i w:u_ras.decode_valid_i w:u_ras.retire_valid_i w:u_ras.flush_i w:u_ras.ovr_s4_i
+select -set cone @pins %ci*:-$dff,$mem_v2,$memrd,$memrd_v2
 
 # Check the valid bits, bit 101 being the valid field of ol_flush_t
-sat -seq 1 -set rst_ni 0 -prove u_ras.s3_valid_i 0 -prove u_ras.backend_valid_i 0 -prove u_ras.decode_valid_i 0 -prove u_ras.retire_valid_i 0 -prove u_ras.flush_i[101] 0 -prove u_ras.ovr_s4_i[101] 0 -verify
+sat -seq 1 -set rst_ni 0 -prove u_ras.s3_valid_i 0 -prove u_ras.backend_valid_i 0 -prove u_ras.decode_valid_i 0 -prove u_ras.retire_valid_i 0 -prove u_ras.flush_i[101] 0 -prove u_ras.ovr_s4_i[101] 0 -verify @cone
