@@ -1338,8 +1338,11 @@ assumption is needed. ``m017.env.ys`` proves the assumption on the whole unmutat
 the reset low, so that every register with a reset shows its reset value, and leaves every other
 register, every memory read and every input of ``ol_bpu`` free. The reset reaches no logic but the
 register resets, so this covers the first cycle after a reset. No S3 operation, redirect, override,
-flush or retire reaches ``ol_ras`` there. ``m018.env.ys`` is a link to the same script, and
-``scripts/mutants.sh prove`` runs it before the proof of either row.
+flush or retire reaches ``ol_ras`` there. The SAT check reads only the input cone of those pins, up
+to the registers and memories (651 cells where the whole design has about 61,000), because a cell
+left out only frees its output, so a pass on the cone is a pass on the whole design. It takes about
+11 s of CPU time, where the whole design took 81 s. ``m018.env.ys`` is a link to the same script,
+and ``scripts/mutants.sh prove`` runs it before the proof of either row.
 
 Control logic and data paths
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^

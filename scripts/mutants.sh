@@ -108,6 +108,17 @@ throttle() {
   done
 }
 
+# Set took to the wall time since START and the CPU time of the finished child processes: elapsed START
+# The times builtin runs in this shell, as a subshell would count only its own children.
+elapsed() {
+  local file=$work/times.$BASHPID cpu
+  times > "$file"
+  cpu=$(awk 'NR == 2 { for (i = 1; i <= 2; i++) { split($i, t, /[ms]/); s += t[1] * 60 + t[2] } }
+    END { printf "%d", s }' "$file")
+  rm -f "$file"
+  took="$((SECONDS - $1)) s, $cpu s CPU"
+}
+
 # Check that a module still builds with the simulation warning set: builds TREE MODULE [FLAG...]
 builds() {
   local tree=$1 module=$2
@@ -215,9 +226,11 @@ run_row() {
 
   # Keep a waiver, an open survivor's reason or an equivalence proof, else write the result
   if [[ $status == waived* || $status == equivalent* || ($status == open* && $result == survived) ]]; then
-    echo "mutants: $id $file:$line $target $result, ${status%%:*}, $((SECONDS - start)) s"
+    elapsed "$start"
+    echo "mutants: $id $file:$line $target $result, ${status%%:*}, $took"
   else
-    echo "mutants: $id $file:$line $target $result, $((SECONDS - start)) s"
+    elapsed "$start"
+    echo "mutants: $id $file:$line $target $result, $took"
     status=$result
   fi
   (
@@ -240,7 +253,8 @@ prove_row() {
     result=failed
   fi
   echo "$result" > "$work/$id.proof"
-  echo "mutants: $id proof $result in $((SECONDS - start)) s, log in $log"
+  elapsed "$start"
+  echo "mutants: $id proof $result in $took, log in $log"
 }
 
 # Run the tests of one target without a mutant, one after another in its own copy so that they
@@ -253,7 +267,8 @@ run_baseline() {
       echo "$test" >> "$work/baseline-failed"
   done < <(cut -f6 <<< "$rows" | sort -u | awk -v target="$target" '$1 == target')
   rm -rf "$copy"
-  echo "mutants: baseline $target in $((SECONDS - start)) s"
+  elapsed "$start"
+  echo "mutants: baseline $target in $took"
 }
 
 run() {

@@ -296,8 +296,9 @@ The test command is `make lint test elab formal mutants coverage`. The tools are
 slang, Yosys with `read_slang`, SymbiYosys, and `gcc-riscv64-unknown-elf`, `qemu-user` and
 `ccache` from Debian, which `.ci/run` installs. `make test` and `make coverage` run their targets
 side by side, and `JOBS` sets how many builds and runs go at once and defaults to the number of
-cores. `make mutants` runs half as many rows at a time, and `MUTANT_ROWS` (for example
-`MUTANT_ROWS="m001 m019"`) limits it to the rows you name.
+cores. `make mutants` runs as many rows, proofs and baseline targets at a time unless
+`MUTANT_JOBS` says otherwise, and `MUTANT_ROWS` (for example `MUTANT_ROWS="m001 m019"`) limits it
+to the rows you name.
 
 The committed path of each test program is recorded with QEMU's riscv64 user-mode emulator
 (`qemu-riscv64 -one-insn-per-tb -d exec,nochain`). QEMU stands in for Spike because Spike is not
