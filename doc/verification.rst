@@ -1270,7 +1270,7 @@ Planted test bugs
 ``dv/mutants/mutants.tsv`` holds the planted test bugs, deliberate one-line faults in the RTL.
 Each row gives the file, the line, the old and new text, the test target that must fail on the
 fault and the result. ``make mutants`` applies every row to its own copy of the sources under
-``build/mutants`` and runs the row's target there, after checking that each target passes without
+``build/mutants`` and runs the row's target there, and it checks that each target passes without
 a fault. Where a row's old text stands more than once in its file, the run edits the copy nearest
 the recorded line. In a mutated copy, Verilator warnings are not fatal (``-Wno-fatal``), both in
 the build check of the mutated module and in the test builds, because a fault can break a lint
@@ -1290,14 +1290,45 @@ mutant and its proof passes in that run. A proof that fails, has no configuratio
 survivor with neither a test nor a proof yet is marked open. It stands in the README's known
 issues and does not fail the run. The run ends with one line of counts.
 
-``make mutants JOBS=2``, with the default of four rows or proofs at a time, ran the whole table in
-2,910 s on the shared 8-core machine while other builds kept its load average between 15 and 20.
-The baseline took 8 minutes and the proofs took from 13 s (m059) to 19 minutes (m018, 5 minutes
-of them for ``m018.env.ys``). It ended with::
+``make mutants`` puts the baseline targets, the proofs and the rows in one pool and runs
+``MUTANT_JOBS`` of them at a time (``JOBS``, else the number of cores, by default). The baseline of
+the top-level target starts first, then the proofs that take minutes (m018, m017, m062, m044, m020
+and m043, longest first), the baseline of the unit targets, the rows on the top-level harness, the
+unit rows and the short proofs. A row does not wait for the baseline of its target, and a target
+that fails without a fault fails the run at the end. Each row builds only the testbench of its own
+target, and a row on the top-level harness runs its one named case. The copies share the compiler
+cache, but Verilator inlines a whole testbench into one class, so a fault changes nearly every file
+that Verilator writes for its testbench, and only the harness's own C++ (testbench and reference
+model) is found in the cache. On an FTQ row, 3 of the 13 compile units were found there. The
+script prints the wall and CPU time of every row, proof and baseline target.
+
+The table below gives two runs of the whole table with ``MUTANT_JOBS=3``, one before these
+changes and one after, on the shared 8-core machine while other builds kept its load average
+between 18 and 35 (``uptime``). The time of a row is that of its copy, build check, build and run.
+
+=================================== ============= =============
+Item                                Before        After
+=================================== ============= =============
+Whole run                           3,186 s       AFTER_TOTAL
+Baseline before the first proof     323 s         none
+``m018`` proof                      648 s         380 s
+``m044`` proof                      541 s         376 s
+``m017`` proof                      454 s         274 s
+``m062`` proof                      409 s         267 s
+``m017.env.ys`` alone, CPU time     81 s          13 s
+Six top-level rows, each            134 to 285 s  AFTER_SMOKE
+51 unit rows, sum                   4,760 s       AFTER_UNIT
+=================================== ============= =============
+
+Both runs ended with::
 
    mutants: 59 rows: 50 killed, 9 equivalent (proved in this run), 0 waived, 0 open, 0 failed
 
-``MUTANT_JOBS`` sets how many rows and proofs run at a time (half the cores by default), and
+Most of the time goes to the unit rows, whose Verilator and C++ builds of the whole testbench
+cannot reuse the baseline's objects. A run with the default number of jobs and a run on two
+cores (``taskset -c 0,1`` with ``MUTANT_JOBS=2``) were not made, because other builds shared the
+machine.
+
 ``MUTANT_ROWS`` limits the run to the rows you name. ``scripts/mutants.sh prove ID`` runs the
 proof of one row alone, and ``scripts/mutants.sh draw N UNIT...`` appends rows drawn with ``shuf``
 from the files of the named units.

@@ -108,8 +108,8 @@ throttle() {
   done
 }
 
-# Set took to the wall time since START and the CPU time of the finished child processes: elapsed START
-# The times builtin runs in this shell, as a subshell would count only its own children.
+# Set took to the wall time since START and the CPU time of the finished child processes:
+# elapsed START. The times builtin must run in this shell, as a subshell counts only its own.
 elapsed() {
   local file=$work/times.$BASHPID cpu
   times > "$file"
@@ -225,11 +225,10 @@ run_row() {
   echo "$result" > "$work/$id.result"
 
   # Keep a waiver, an open survivor's reason or an equivalence proof, else write the result
+  elapsed "$start"
   if [[ $status == waived* || $status == equivalent* || ($status == open* && $result == survived) ]]; then
-    elapsed "$start"
     echo "mutants: $id $file:$line $target $result, ${status%%:*}, $took"
   else
-    elapsed "$start"
     echo "mutants: $id $file:$line $target $result, $took"
     status=$result
   fi
@@ -277,7 +276,7 @@ run() {
     '$1 ~ /^m[0-9]+$/ && $6 != "-" && $6 != "" && (ids ~ /^ *$/ || index(ids, " " $1 " "))' "$table")
   [[ -n $rows ]] || { echo "mutants: no row names a test target" >&2; exit 1; }
 
-  # Check that every mutated module builds without a mutant
+  # Check that every module with a row builds without its fault
   local baseline=$work/baseline target module
   copy_tree "$root" "$baseline"
   rm -f "$work/baseline-failed" "$work"/baseline-*.log "$work"/m*.result "$work"/m*.proof
@@ -303,8 +302,8 @@ run() {
     cut -f6 <<< "$rows" | cut -d' ' -f1 | sort -u | awk '/^test-unit-/ { print "baseline\t" $0 }'
     awk -F'\t' '$6 !~ /^test-unit-/ { print "test\t" $0 }' <<< "$rows"
     awk -F'\t' '$6 ~ /^test-unit-/ { print "test\t" $0 }' <<< "$rows"
-    awk -F'\t' -v long=" $long_proofs " '$7 ~ /^equivalent/ && !index(long, " " $1 " ") { print "prove\t" $0 }' \
-      <<< "$rows"
+    awk -F'\t' -v long=" $long_proofs " \
+      '$7 ~ /^equivalent/ && !index(long, " " $1 " ") { print "prove\t" $0 }' <<< "$rows"
   } > "$work/order.tsv"
   echo "mutants: $(wc -l <<< "$rows") rows, their baseline and proofs, $parallel jobs at a time"
 
