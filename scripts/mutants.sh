@@ -108,8 +108,8 @@ throttle() {
   done
 }
 
-# Set took to the wall time since START and the CPU time of the finished child processes:
-# elapsed START. The times builtin must run in this shell, as a subshell counts only its own.
+# Set took to the wall time since START and the CPU time of the finished child processes
+# (elapsed START). times runs in this shell, because a subshell counts only its own children.
 elapsed() {
   local file=$work/times.$BASHPID cpu
   times > "$file"
