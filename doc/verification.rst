@@ -1303,31 +1303,49 @@ model) is found in the cache. On an FTQ row, 3 of the 13 compile units were foun
 script prints the wall and CPU time of every row, proof and baseline target.
 
 The table below gives two runs of the whole table with ``MUTANT_JOBS=3``, one before these
-changes and one after, on the shared 8-core machine while other builds kept its load average
-between 18 and 35 (``uptime``). The time of a row is that of its copy, build check, build and run.
+changes and one after, on the shared 8-core machine while other builds kept it loaded (load
+average from ``uptime``). The time of a row is that of its copy, build check, build and run, and
+the sums add the times of items that ran side by side.
 
 =================================== ============= =============
 Item                                Before        After
 =================================== ============= =============
-Whole run                           3,186 s       AFTER_TOTAL
+Load average during the run         1 to 31       18 to 44
+Whole run                           3,186 s       3,214 s
 Baseline before the first proof     323 s         none
 ``m018`` proof                      648 s         380 s
 ``m044`` proof                      541 s         376 s
 ``m017`` proof                      454 s         274 s
 ``m062`` proof                      409 s         267 s
+Nine proofs, sum                    2,450 s       1,811 s
 ``m017.env.ys`` alone, CPU time     81 s          13 s
-Six top-level rows, each            134 to 285 s  AFTER_SMOKE
-51 unit rows, sum                   4,760 s       AFTER_UNIT
+Six top-level rows, each            134 to 285 s  127 to 220 s
+53 unit rows, sum                   4,783 s       5,358 s
+Baseline targets, sum               855 s         1,277 s
 =================================== ============= =============
 
 Both runs ended with::
 
    mutants: 59 rows: 50 killed, 9 equivalent (proved in this run), 0 waived, 0 open, 0 failed
 
-Most of the time goes to the unit rows, whose Verilator and C++ builds of the whole testbench
-cannot reuse the baseline's objects. A run with the default number of jobs and a run on two
-cores (``taskset -c 0,1`` with ``MUTANT_JOBS=2``) were not made, because other builds shared the
-machine.
+The three jobs were busy for nearly the whole of both runs, so on this machine the run is bound by
+the CPU time that it gets, and the heavier load of the second run took back what the shorter
+proofs and the overlapped baseline gained. Most of that time goes to the unit rows, whose Verilator
+and C++ builds of the whole testbench cannot reuse the baseline's objects. A later run of three
+rows (``MUTANT_ROWS="m004 m015 m017"``, three jobs, load average about 35) printed these times:
+
+=========================================== =========== ===========
+Item                                        Wall time   CPU time
+=========================================== =========== ===========
+Row m004 on ``test-unit-ftq``               75 s        33 s
+Row m015 on ``test-top-smoke``, one case    113 s       54 s
+Row m017 on ``test-unit-ras``               24 s        11 s
+``m017`` proof with ``m017.env.ys``         355 s       145 s
+Baseline of ``test-top-smoke``, one case    260 s       127 s
+=========================================== =========== ===========
+
+A run with the default number of jobs and a run on two cores (``taskset -c 0,1`` with
+``MUTANT_JOBS=2``) were not made, because other builds shared the machine.
 
 ``MUTANT_ROWS`` limits the run to the rows you name. ``scripts/mutants.sh prove ID`` runs the
 proof of one row alone, and ``scripts/mutants.sh draw N UNIT...`` appends rows drawn with ``shuf``
