@@ -1277,7 +1277,7 @@ Planted test bugs
 ``dv/mutants/mutants.tsv`` holds the planted test bugs, deliberate one-line faults in the RTL.
 Each row gives the file, the line, the old and new text, the test target that must fail on the
 fault and the result. ``make mutants`` applies every row to its own copy of the sources under
-``build/mutants`` and runs the row's target there, after checking that each target passes without
+``build/mutants`` and runs the row's target there, and it checks that each target passes without
 a fault. Where a row's old text stands more than once in its file, the run edits the copy nearest
 the recorded line. In a mutated copy, Verilator warnings are not fatal (``-Wno-fatal``), both in
 the build check of the mutated module and in the test builds, because a fault can break a lint
@@ -1297,14 +1297,63 @@ mutant and its proof passes in that run. A proof that fails, has no configuratio
 survivor with neither a test nor a proof yet is marked open. It stands in the README's known
 issues and does not fail the run. The run ends with one line of counts.
 
-``make mutants JOBS=2``, with the default of four rows or proofs at a time, ran the whole table in
-2,910 s on the shared 8-core machine while other builds kept its load average between 15 and 20.
-The baseline took 8 minutes and the proofs took from 13 s (m059) to 19 minutes (m018, 5 minutes
-of them for ``m018.env.ys``). It ended with::
+``make mutants`` puts the baseline targets, the proofs and the rows in one pool and runs
+``MUTANT_JOBS`` of them at a time (``JOBS``, else the number of cores, by default). The baseline of
+the top-level target starts first, then the proofs that take minutes (m018, m017, m062, m044, m020
+and m043, longest first), the baseline of the unit targets, the rows on the top-level harness, the
+unit rows and the short proofs. A row does not wait for the baseline of its target, and a target
+that fails without a fault fails the run at the end. Each row builds only the testbench of its own
+target, and a row on the top-level harness runs its one named case. The copies share the compiler
+cache, but Verilator inlines a whole testbench into one class, so a fault changes nearly every file
+that Verilator writes for its testbench, and only the harness's own C++ (testbench and reference
+model) is found in the cache. On an FTQ row, 3 of the 13 compile units were found there. The
+script prints the wall and CPU time of every row, proof and baseline target.
+
+The table below gives two runs of the whole table with ``MUTANT_JOBS=3``, one before these
+changes and one after, on the shared 8-core machine while other builds kept it loaded (load
+average from ``uptime``). The time of a row is that of its copy, build check, build and run, and
+the sums add the times of items that ran side by side.
+
+=================================== ============= =============
+Item                                Before        After
+=================================== ============= =============
+Load average during the run         1 to 31       18 to 44
+Whole run                           3,186 s       3,214 s
+Baseline before the first proof     323 s         none
+``m018`` proof                      648 s         380 s
+``m044`` proof                      541 s         376 s
+``m017`` proof                      454 s         274 s
+``m062`` proof                      409 s         267 s
+Nine proofs, sum                    2,450 s       1,811 s
+``m017.env.ys`` alone, CPU time     81 s          13 s
+Six top-level rows, each            134 to 285 s  127 to 220 s
+53 unit rows, sum                   4,783 s       5,358 s
+Baseline targets, sum               855 s         1,277 s
+=================================== ============= =============
+
+Both runs ended with::
 
    mutants: 59 rows: 50 killed, 9 equivalent (proved in this run), 0 waived, 0 open, 0 failed
 
-``MUTANT_JOBS`` sets how many rows and proofs run at a time (half the cores by default), and
+The three jobs were busy for nearly the whole of both runs, so on this machine the run is bound by
+the CPU time that it gets, and the heavier load of the second run took back what the shorter
+proofs and the overlapped baseline gained. Most of that time goes to the unit rows, whose Verilator
+and C++ builds of the whole testbench cannot reuse the baseline's objects. A later run of three
+rows (``MUTANT_ROWS="m004 m015 m017"``, three jobs, load average about 35) printed these times:
+
+=========================================== =========== ===========
+Item                                        Wall time   CPU time
+=========================================== =========== ===========
+Row m004 on ``test-unit-ftq``               75 s        33 s
+Row m015 on ``test-top-smoke``, one case    113 s       54 s
+Row m017 on ``test-unit-ras``               24 s        11 s
+``m017`` proof with ``m017.env.ys``         355 s       145 s
+Baseline of ``test-top-smoke``, one case    260 s       127 s
+=========================================== =========== ===========
+
+A run with the default number of jobs and a run on two cores (``taskset -c 0,1`` with
+``MUTANT_JOBS=2``) were not made, because other builds shared the machine.
+
 ``MUTANT_ROWS`` limits the run to the rows you name. ``scripts/mutants.sh prove ID`` runs the
 proof of one row alone, and ``scripts/mutants.sh draw N UNIT...`` appends rows drawn with ``shuf``
 from the files of the named units.
@@ -1345,8 +1394,11 @@ assumption is needed. ``m017.env.ys`` proves the assumption on the whole unmutat
 the reset low, so that every register with a reset shows its reset value, and leaves every other
 register, every memory read and every input of ``ol_bpu`` free. The reset reaches no logic but the
 register resets, so this covers the first cycle after a reset. No S3 operation, redirect, override,
-flush or retire reaches ``ol_ras`` there. ``m018.env.ys`` is a link to the same script, and
-``scripts/mutants.sh prove`` runs it before the proof of either row.
+flush or retire reaches ``ol_ras`` there. The SAT check reads only the input cone of those pins, up
+to the registers and memories (651 cells where the whole design has about 61,000), because a cell
+left out only frees its output, so a pass on the cone is a pass on the whole design. It takes about
+11 s of CPU time, where the whole design took 81 s. ``m018.env.ys`` is a link to the same script,
+and ``scripts/mutants.sh prove`` runs it before the proof of either row.
 
 Control logic and data paths
 ^^^^^^^^^^^^^^^^^^^^^^^^^^^^
