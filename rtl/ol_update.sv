@@ -102,7 +102,6 @@ module ol_update
   logic decode_push;
   queue_idx_t commit_slot;
   queue_idx_t decode_slot;
-  queue_count_t count_pushed;
   array_mask_t commit_need;
   array_mask_t kill;
 
@@ -117,9 +116,19 @@ module ol_update
 
   // Retirement from the head
   queue_mask_t busy;
-  queue_mask_t busy_next;
-  queue_count_t leave_offset;
-  queue_count_t leave_count;
+  queue_mask_t [Arrays-1:0] pend_ahead;
+  queue_mask_t [Arrays-1:0] pend_behind;
+  logic [QueueDepth:0] clear;
+  logic commit_busy;
+  logic decode_busy;
+  queue_idx_t tail;
+  queue_idx_t head_stay;
+  queue_count_t [2:0] count_stay;
+  queue_idx_t head_all;
+  queue_count_t count_all;
+  logic [1:0] pushes;
+  queue_idx_t head_next;
+  queue_count_t count_next;
 
   // Engines with nothing queued
   logic btb_empty;
@@ -147,7 +156,6 @@ module ol_update
 
   assign commit_slot = head_q + queue_idx_t'(count_q);
   assign decode_slot = commit_slot + queue_idx_t'(commit_push);
-  assign count_pushed = count_q + queue_count_t'(commit_push) + queue_count_t'(decode_push);
 
   // Skip the work of arrays that are off or being flushed
   always_comb begin
@@ -309,26 +317,82 @@ module ol_update
     end
   end
 
-  // Retire every leading entry whose work is done by the end of this cycle
+  // Rotate the pending masks to start at the head, with and without the entry each array finishes
   always_comb begin
+    queue_idx_t position;
     busy = '0;
-    busy_next = '0;
     for (int a = 0; a < Arrays; a++) begin
       busy |= pend_q[a];
-      busy_next |= pend_next[a];
+      for (int k = 0; k < QueueDepth; k++) begin
+        position = head_q + queue_idx_t'(k);
+        pend_ahead[a][k] = pend_q[a][position];
+        pend_behind[a][k] = pend_q[a][position] && done_idx[a] != position;
+      end
     end
   end
 
-  assign leave_offset = first_from_head(busy_next, head_q);
-  assign leave_count  = leave_offset < count_pushed ? leave_offset : count_pushed;
+  // Find how many leading entries leave. The first t leave when no array has work left in them,
+  // which the completions decide only as the last term of each threshold, because the grants
+  // behind them come late in the cycle.
+  always_comb begin
+    queue_mask_t leading;
+    clear[0] = 1'b1;
+    for (int t = 1; t <= QueueDepth; t++) begin
+      leading  = queue_mask_t'((32'd1 << t) - 32'd1);
+      clear[t] = 1'b1;
+      for (int a = 0; a < Arrays; a++) begin
+        clear[t] &= kill[a] || (pend_ahead[a] & leading) == '0 ||
+            ((pend_behind[a] & leading) == '0 && done[a]);
+      end
+    end
+  end
+
+  // Prepare head and count for an older entry that stays, one count per number of arrivals
+  always_comb begin
+    logic edge_here;
+    head_stay  = '0;
+    count_stay = '0;
+    for (int t = 0; t < QueueDepth; t++) begin
+      edge_here = clear[t] && !clear[t+1];
+      if (edge_here) begin
+        head_stay |= head_q + queue_idx_t'(t);
+        for (int j = 0; j < 3; j++) begin
+          count_stay[j] |= count_q - queue_count_t'(t) + queue_count_t'(j);
+        end
+      end
+    end
+  end
+
+  // Prepare head and count for a queue whose older entries all leave, so the arrivals decide
+  assign tail = head_q + queue_idx_t'(count_q);
+  assign commit_busy = |(commit_need & ~kill);
+  assign decode_busy = !kill[ArrayBtb];
+
+  always_comb begin
+    if (commit_push && commit_busy) begin
+      head_all  = tail;
+      count_all = queue_count_t'(1) + queue_count_t'(decode_push);
+    end else if (commit_push) begin
+      head_all  = tail + queue_idx_t'(1) + queue_idx_t'(decode_push && !decode_busy);
+      count_all = queue_count_t'(decode_push && decode_busy);
+    end else begin
+      head_all  = tail + queue_idx_t'(decode_push && !decode_busy);
+      count_all = queue_count_t'(decode_push && decode_busy);
+    end
+  end
+
+  // Pick the next state, arrivals and completions last
+  assign pushes = 2'(commit_push) + 2'(decode_push);
+  assign head_next = clear[QueueDepth] ? head_all : head_stay;
+  assign count_next = clear[QueueDepth] ? count_all : count_stay[pushes];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       head_q  <= '0;
       count_q <= '0;
     end else begin
-      head_q  <= head_q + queue_idx_t'(leave_count);
-      count_q <= count_pushed - leave_count;
+      head_q  <= head_next;
+      count_q <= count_next;
     end
   end
 
@@ -393,6 +457,28 @@ module ol_update
     DoneOnlyPending_A :
     assert property (@(posedge clk_i) disable iff (!rst_ni) done[a] |-> pend_q[a][done_idx[a]]);
   end
+
+  // Check the prepared retirement against a plain search of the next pending masks
+  queue_mask_t  check_busy;
+  queue_count_t check_offset;
+  queue_count_t check_leave;
+  queue_count_t count_pushed;
+
+  assign count_pushed = count_q + queue_count_t'(commit_push) + queue_count_t'(decode_push);
+
+  always_comb begin
+    check_busy = '0;
+    for (int a = 0; a < Arrays; a++) begin
+      check_busy |= pend_next[a];
+    end
+  end
+
+  assign check_offset = first_from_head(check_busy, head_q);
+  assign check_leave  = check_offset < count_pushed ? check_offset : count_pushed;
+
+  RetireMatchesSearch_A :
+  assert property (@(posedge clk_i) !rst_ni || (head_next == head_q + queue_idx_t'(check_leave) &&
+                                                count_next == count_pushed - check_leave));
 
   EmptyArraysIdle_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
