@@ -72,6 +72,7 @@ module ol_update
 
   typedef logic [QueueIdxBits-1:0] queue_idx_t;
   typedef logic [QueueIdxBits:0] queue_count_t;
+  typedef logic [QueueIdxBits:0] queue_ptr_t;
   typedef logic [QueueDepth-1:0] queue_mask_t;
   typedef logic [Arrays-1:0] array_mask_t;
 
@@ -91,6 +92,9 @@ module ol_update
   // and the retirement search read every slot in each cycle
   ctx_id_t ctx_q[QueueDepth];
   queue_idx_t head_q;
+  logic head_wrap_q;
+  queue_idx_t tail_q;
+  logic tail_wrap_q;
   queue_count_t count_q;
   queue_mask_t live;
   queue_mask_t [Arrays-1:0] pend_q;
@@ -116,25 +120,31 @@ module ol_update
 
   // Retirement from the head
   queue_mask_t busy;
-  queue_mask_t [Arrays-1:0] pend_ahead;
-  queue_mask_t [Arrays-1:0] pend_behind;
+  queue_mask_t stay_other;
+  queue_mask_t stay_ahead;
+  logic [Arrays-1:0] head_pend;
+  queue_idx_t [Arrays-1:0] head_age;
   logic [QueueDepth:0] clear;
   logic commit_busy;
   logic decode_busy;
-  queue_idx_t tail;
-  queue_idx_t head_stay;
-  queue_count_t [2:0] count_stay;
-  queue_idx_t head_all;
-  queue_count_t count_all;
-  logic [1:0] pushes;
-  queue_idx_t head_next;
-  queue_count_t count_next;
+  queue_ptr_t head_ptr;
+  queue_ptr_t tail_ptr;
+  queue_ptr_t [2:0] tail_step;
+  queue_ptr_t head_stay;
+  queue_ptr_t head_all;
+  queue_ptr_t head_next;
+  queue_ptr_t tail_next;
 
   // Engines with nothing queued
   logic btb_empty;
   logic bim_empty;
   logic sc_empty;
   logic itt_empty;
+
+  // Count the queue from its pointers
+  assign head_ptr = {head_wrap_q, head_q};
+  assign tail_ptr = {tail_wrap_q, tail_q};
+  assign count_q  = tail_ptr - head_ptr;
 
   // Mark live queue positions
   always_comb begin
@@ -154,7 +164,7 @@ module ol_update
   assign commit_drop_o = commit_want && !commit_push;
   assign decode_drop_o = decode_valid_i && !decode_push;
 
-  assign commit_slot = head_q + queue_idx_t'(count_q);
+  assign commit_slot = tail_q;
   assign decode_slot = commit_slot + queue_idx_t'(commit_push);
 
   // Skip the work of arrays that are off or being flushed
@@ -317,82 +327,92 @@ module ol_update
     end
   end
 
-  // Rotate the pending masks to start at the head, with and without the entry each array finishes
+  // Split the pending work into the entry each array may finish this cycle and all the rest
   always_comb begin
-    queue_idx_t position;
     busy = '0;
+    stay_other = '0;
     for (int a = 0; a < Arrays; a++) begin
       busy |= pend_q[a];
-      for (int k = 0; k < QueueDepth; k++) begin
-        position = head_q + queue_idx_t'(k);
-        pend_ahead[a][k] = pend_q[a][position];
-        pend_behind[a][k] = pend_q[a][position] && done_idx[a] != position;
-      end
-    end
-  end
-
-  // Find how many leading entries leave. The first t leave when no array has work left in them,
-  // which the completions decide only as the last term of each threshold, because the grants
-  // behind them come late in the cycle.
-  always_comb begin
-    queue_mask_t leading;
-    clear[0] = 1'b1;
-    for (int t = 1; t <= QueueDepth; t++) begin
-      leading  = queue_mask_t'((32'd1 << t) - 32'd1);
-      clear[t] = 1'b1;
-      for (int a = 0; a < Arrays; a++) begin
-        clear[t] &= kill[a] || (pend_ahead[a] & leading) == '0 ||
-            ((pend_behind[a] & leading) == '0 && done[a]);
-      end
-    end
-  end
-
-  // Prepare head and count for an older entry that stays, one count per number of arrivals
-  always_comb begin
-    logic edge_here;
-    head_stay  = '0;
-    count_stay = '0;
-    for (int t = 0; t < QueueDepth; t++) begin
-      edge_here = clear[t] && !clear[t+1];
-      if (edge_here) begin
-        head_stay |= head_q + queue_idx_t'(t);
-        for (int j = 0; j < 3; j++) begin
-          count_stay[j] |= count_q - queue_count_t'(t) + queue_count_t'(j);
+      head_pend[a] = !kill[a] && pend_q[a][done_idx[a]];
+      head_age[a]  = done_idx[a] - head_q;
+      for (int i = 0; i < QueueDepth; i++) begin
+        if (!kill[a] && pend_q[a][i] && done_idx[a] != queue_idx_t'(i)) begin
+          stay_other[i] = 1'b1;
         end
       end
     end
   end
 
-  // Prepare head and count for a queue whose older entries all leave, so the arrivals decide
-  assign tail = head_q + queue_idx_t'(count_q);
+  // Rotate the rest to start at the head
+  always_comb begin
+    queue_mask_t rotated;
+    rotated = stay_other;
+    for (int b = 0; b < QueueIdxBits; b++) begin
+      if (head_q[b]) begin
+        rotated = (rotated >> (1 << b)) | (rotated << (QueueDepth - (1 << b)));
+      end
+    end
+    stay_ahead = rotated;
+  end
+
+  // Find which leading counts of entries leave. The first t entries leave when none holds other
+  // work and every array finishing one of them completes it, so each threshold takes the
+  // completions, which follow the late grants, only in its last gate.
+  always_comb begin
+    logic [Arrays:0] terms;
+    clear[0] = 1'b1;
+    for (int t = 1; t <= QueueDepth; t++) begin
+      terms[Arrays] = (stay_ahead & queue_mask_t'((32'd1 << t) - 32'd1)) == '0;
+      for (int a = 0; a < Arrays; a++) begin
+        terms[a] = !head_pend[a] || int'(head_age[a]) >= t || done[a];
+      end
+      clear[t] = &terms;
+    end
+  end
+
+  // Prepare the next head for an older entry that stays
+  always_comb begin
+    head_stay = '0;
+    for (int t = 0; t < QueueDepth; t++) begin
+      if (clear[t] && !clear[t+1]) begin
+        head_stay |= head_ptr + queue_ptr_t'(t);
+      end
+    end
+  end
+
+  // Prepare the next head for a queue whose older entries all leave, so the arrivals decide
   assign commit_busy = |(commit_need & ~kill);
   assign decode_busy = !kill[ArrayBtb];
 
   always_comb begin
-    if (commit_push && commit_busy) begin
-      head_all  = tail;
-      count_all = queue_count_t'(1) + queue_count_t'(decode_push);
-    end else if (commit_push) begin
-      head_all  = tail + queue_idx_t'(1) + queue_idx_t'(decode_push && !decode_busy);
-      count_all = queue_count_t'(decode_push && decode_busy);
-    end else begin
-      head_all  = tail + queue_idx_t'(decode_push && !decode_busy);
-      count_all = queue_count_t'(decode_push && decode_busy);
+    for (int j = 0; j < 3; j++) begin
+      tail_step[j] = tail_ptr + queue_ptr_t'(j);
     end
   end
 
-  // Pick the next state, arrivals and completions last
-  assign pushes = 2'(commit_push) + 2'(decode_push);
+  always_comb begin
+    if (commit_push && commit_busy) begin
+      head_all = tail_step[0];
+    end else if (commit_push) begin
+      head_all = tail_step[decode_push&&!decode_busy?2 : 1];
+    end else begin
+      head_all = tail_step[decode_push&&!decode_busy?1 : 0];
+    end
+  end
+
+  // Pick the next pointers, completions and arrivals last
   assign head_next = clear[QueueDepth] ? head_all : head_stay;
-  assign count_next = clear[QueueDepth] ? count_all : count_stay[pushes];
+  assign tail_next = tail_step[2'(commit_push)+2'(decode_push)];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      head_q  <= '0;
-      count_q <= '0;
+      head_q      <= '0;
+      head_wrap_q <= 1'b0;
+      tail_q      <= '0;
+      tail_wrap_q <= 1'b0;
     end else begin
-      head_q  <= head_next;
-      count_q <= count_next;
+      {head_wrap_q, head_q} <= head_next;
+      {tail_wrap_q, tail_q} <= tail_next;
     end
   end
 
@@ -477,8 +497,8 @@ module ol_update
   assign check_leave  = check_offset < count_pushed ? check_offset : count_pushed;
 
   RetireMatchesSearch_A :
-  assert property (@(posedge clk_i) !rst_ni || (head_next == head_q + queue_idx_t'(check_leave) &&
-                                                count_next == count_pushed - check_leave));
+  assert property (@(posedge clk_i) !rst_ni || (head_next == head_ptr + queue_ptr_t'(check_leave) &&
+                                                tail_next - head_next == count_pushed - check_leave));
 
   EmptyArraysIdle_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
