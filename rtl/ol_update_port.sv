@@ -79,6 +79,8 @@ module ol_update_port
   // file when the head leaves and stays in the file's read data until the next such read.
   entry_t [Window:0] window_q;
   entry_t [Window:0] window_next;
+  entry_t [1:0][Window:0] window_move;
+  logic [1:0] fifth_move;
   logic fifth_in_file_q;
   logic fifth_in_file_next;
   entry_t [Window:0] member;
@@ -120,9 +122,12 @@ module ol_update_port
 
   // Copy updates by member and by slot
   logic head_fill;
-  logic [Window:0] member_patch;
-  logic [Window:0] member_fill;
-  logic [Window:0] member_clear;
+  logic [1:0][Window:0] member_patch;
+  logic [1:0][Window:0] member_fill;
+  logic [1:0][Window:0] member_clear;
+  logic [1:0][Window-1:0] slot_valid_move;
+  logic [1:0][Window-1:0] slot_patch_move;
+  logic [1:0][Window-1:0] slot_fill_move;
   logic [Window-1:0] slot_valid_next;
   logic [Window-1:0] slot_patch;
   logic [Window-1:0] slot_fill;
@@ -191,34 +196,39 @@ module ol_update_port
   end
 
   // Move the window to the next head, taking arrivals that land in it and the fifth item from
-  // the entry file
+  // the entry file. Both outcomes of the head are prepared, and its completion picks one last
+  // because the grant behind it comes late in the cycle. The places behind the queue take the
+  // arrivals' fields whether they arrive or not, which keeps the late arrival valids off the
+  // window's selects, and those places are not read until an arrival fills them.
   always_comb begin
     count_t place;
-    window_next = window_q;
-    fifth_in_file_next = fifth_in_file_q;
-    for (int k = 0; k <= Window; k++) begin
-      place = count_t'(k) + count_t'(done_o);
-      if (place < count_q) begin
-        if (done_o && k < Window) begin
-          window_next[k] = member[k+1];
-        end else if (done_o) begin
-          fifth_in_file_next = 1'b1;
-        end
-      end else begin
-        if (k == Window) begin
-          fifth_in_file_next = 1'b0;
-        end
-        if (place == count_q && push_valid_i[0]) begin
-          window_next[k] = push_entry[0];
-        end else if (place == count_q + count_t'(1) && push_valid_i[1]) begin
-          window_next[k] = push_entry[1];
+    for (int d = 0; d < 2; d++) begin
+      window_move[d] = window_q;
+      fifth_move[d]  = fifth_in_file_q && !kill_i;
+      for (int k = 0; k <= Window; k++) begin
+        place = count_t'(k) + count_t'(d);
+        if (place < count_q) begin
+          if (d == 1 && k < Window) begin
+            window_move[d][k] = member[k+1];
+          end else if (d == 1) begin
+            fifth_move[d] = !kill_i;
+          end
+        end else begin
+          if (k == Window) begin
+            fifth_move[d] = 1'b0;
+          end
+          if (place == count_q) begin
+            window_move[d][k] = push_entry[0];
+          end else if (place == count_q + count_t'(1)) begin
+            window_move[d][k] = push_entry[1];
+          end
         end
       end
     end
-    if (kill_i) begin
-      fifth_in_file_next = 1'b0;
-    end
   end
+
+  assign window_next = window_move[done_o];
+  assign fifth_in_file_next = fifth_move[done_o];
 
   always_ff @(posedge clk_i) begin
     window_q <= window_next;
@@ -329,21 +339,25 @@ module ol_update_port
   end
 
   // Decide what each member does with its copy. A write also gives its row to every member of
-  // that row, because it writes the whole current row.
+  // that row, because it writes the whole current row. Both outcomes of the head are prepared,
+  // and its completion picks one last.
+  assign head_fill = !head_has_row && head_arriving;
+
   always_comb begin
     logic active;
-    head_fill = !head_has_row && head_arriving;
     member_patch = '0;
-    member_fill = '0;
+    member_fill  = '0;
     member_clear = '0;
-    for (int k = 1; k <= Window; k++) begin
-      active = member_valid[k] && (k < Window || done_o);
-      if (active && complete && member_row[k] == head_row) begin
-        member_patch[k] = PatchOnWrite;
-        member_clear[k] = !PatchOnWrite;
-      end else if (active && (k == Window || !copy_valid_q[member_slot[k]]) && rdata_valid_i &&
-                   rdata_row_i == member_row[k]) begin
-        member_fill[k] = 1'b1;
+    for (int c = 0; c < 2; c++) begin
+      for (int k = 1; k <= Window; k++) begin
+        active = member_valid[k] && (k < Window || (c == 1 && !idle_active));
+        if (active && c == 1 && member_row[k] == head_row) begin
+          member_patch[c][k] = PatchOnWrite;
+          member_clear[c][k] = !PatchOnWrite;
+        end else if (active && (k == Window || !copy_valid_q[member_slot[k]]) && rdata_valid_i &&
+                     rdata_row_i == member_row[k]) begin
+          member_fill[c][k] = 1'b1;
+        end
       end
     end
   end
@@ -351,36 +365,42 @@ module ol_update_port
   // Route the members' decisions to their copy slots, the fifth member to the head's slot
   always_comb begin
     slot_t offset;
-    for (int s = 0; s < Window; s++) begin
-      offset = slot_t'(s) - head_slot;
-      slot_valid_next[s] = copy_valid_q[s];
-      slot_patch[s] = member_patch[{1'b0, offset}];
-      slot_fill[s] = member_fill[{1'b0, offset}];
-      if (offset == '0) begin
-        slot_fill[s]  = head_fill || member_fill[Window];
-        slot_patch[s] = member_patch[Window];
-        if (complete) begin
-          slot_valid_next[s] = 1'b0;
-        end else if (head_valid && head_arriving) begin
-          slot_valid_next[s] = 1'b1;
-        end
-        if (member_patch[Window] || member_fill[Window]) begin
-          slot_valid_next[s] = 1'b1;
-        end else if (member_clear[Window]) begin
-          slot_valid_next[s] = 1'b0;
-        end
+    for (int c = 0; c < 2; c++) begin
+      for (int s = 0; s < Window; s++) begin
+        offset = slot_t'(s) - head_slot;
+        slot_valid_move[c][s] = copy_valid_q[s];
+        slot_patch_move[c][s] = member_patch[c][{1'b0, offset}];
+        slot_fill_move[c][s] = member_fill[c][{1'b0, offset}];
+        if (offset == '0) begin
+          slot_fill_move[c][s]  = head_fill || member_fill[c][Window];
+          slot_patch_move[c][s] = member_patch[c][Window];
+          if (c == 1) begin
+            slot_valid_move[c][s] = 1'b0;
+          end else if (head_valid && head_arriving) begin
+            slot_valid_move[c][s] = 1'b1;
+          end
+          if (member_patch[c][Window] || member_fill[c][Window]) begin
+            slot_valid_move[c][s] = 1'b1;
+          end else if (member_clear[c][Window]) begin
+            slot_valid_move[c][s] = 1'b0;
+          end
 
-        // Drop a background row that an arrival or a stop replaces
-        if (count_q == '0 && (push_count != '0 || !idle_active)) begin
-          slot_valid_next[s] = 1'b0;
+          // Drop a background row that an arrival or a stop replaces
+          if (count_q == '0 && (push_count != '0 || !idle_active)) begin
+            slot_valid_move[c][s] = 1'b0;
+          end
+        end else if (member_patch[c][{1'b0, offset}] || member_fill[c][{1'b0, offset}]) begin
+          slot_valid_move[c][s] = 1'b1;
+        end else if (member_clear[c][{1'b0, offset}]) begin
+          slot_valid_move[c][s] = 1'b0;
         end
-      end else if (member_patch[{1'b0, offset}] || member_fill[{1'b0, offset}]) begin
-        slot_valid_next[s] = 1'b1;
-      end else if (member_clear[{1'b0, offset}]) begin
-        slot_valid_next[s] = 1'b0;
       end
     end
   end
+
+  assign slot_valid_next = slot_valid_move[complete];
+  assign slot_patch = slot_patch_move[complete];
+  assign slot_fill = slot_fill_move[complete];
 
   // Keep the copies
   always_ff @(posedge clk_i or negedge rst_ni) begin
