@@ -370,13 +370,18 @@ module ol_update
     end
   end
 
-  // Prepare the next head for an older entry that stays
+  // Prepare the next head for an older entry that stays, as one AND-OR level per bit
   always_comb begin
-    head_stay = '0;
-    for (int t = 0; t < QueueDepth; t++) begin
-      if (clear[t] && !clear[t+1]) begin
-        head_stay |= head_ptr + queue_ptr_t'(t);
+    logic [QueueDepth-1:0] pick;
+    logic [QueueDepth-1:0] column;
+    queue_ptr_t step;
+    for (int b = 0; b <= QueueIdxBits; b++) begin
+      for (int t = 0; t < QueueDepth; t++) begin
+        step = head_ptr + queue_ptr_t'(t);
+        pick[t] = clear[t] && !clear[t+1];
+        column[t] = step[b];
       end
+      head_stay[b] = |(pick & column);
     end
   end
 

@@ -136,6 +136,8 @@ module ol_update_port
   pos_t tail;
   pos_t push_pos[2];
   count_t push_count;
+  count_t [2:0][1:0] count_step;
+  pos_t [1:0] head_step;
 
   // Find the head item, a background row only when nothing waits
   assign idle_active = count_q == '0 && idle_valid_i && !kill_i;
@@ -325,7 +327,16 @@ module ol_update_port
     assign file_rdata = bank_rdata[read_bank_q];
   end
 
-  // Advance the head and count
+  // Advance the head and count, with every count prepared and the arrivals and completion last
+  always_comb begin
+    for (int p = 0; p < 3; p++) begin
+      for (int d = 0; d < 2; d++) begin
+        count_step[p][d] = count_q + count_t'(p) - count_t'(d);
+      end
+    end
+    head_step = {head_q + pos_t'(1), head_q};
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       head_q  <= '0;
@@ -333,8 +344,8 @@ module ol_update_port
     end else if (kill_i) begin
       count_q <= '0;
     end else begin
-      head_q  <= head_q + pos_t'(done_o);
-      count_q <= count_q + push_count - count_t'(done_o);
+      head_q  <= head_step[done_o];
+      count_q <= count_step[push_count][done_o];
     end
   end
 
