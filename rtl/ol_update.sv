@@ -91,8 +91,8 @@ module ol_update
   // Queue occupancy and the arrays each entry still needs, in flops because the context report
   // and the retirement search read every slot in each cycle
   ctx_id_t ctx_q[QueueDepth];
+  queue_ptr_t head_past_q;
   queue_idx_t head_q;
-  logic head_wrap_q;
   queue_idx_t tail_q;
   logic tail_wrap_q;
   queue_count_t count_q;
@@ -120,19 +120,10 @@ module ol_update
 
   // Retirement from the head
   queue_mask_t busy;
-  queue_mask_t stay_other;
-  queue_mask_t stay_ahead;
-  logic [Arrays-1:0] head_pend;
-  queue_idx_t [Arrays-1:0] head_age;
-  logic [QueueDepth:0] clear;
-  logic commit_busy;
-  logic decode_busy;
+  queue_count_t leave_offset;
+  queue_count_t leave_count;
   queue_ptr_t head_ptr;
   queue_ptr_t tail_ptr;
-  queue_ptr_t [2:0] tail_step;
-  queue_ptr_t head_stay;
-  queue_ptr_t head_all;
-  queue_ptr_t head_next;
   queue_ptr_t tail_next;
 
   // Engines with nothing queued
@@ -141,10 +132,23 @@ module ol_update
   logic sc_empty;
   logic itt_empty;
 
-  // Count the queue from its pointers
-  assign head_ptr = {head_wrap_q, head_q};
+  // Retire, from the registered pending masks, every leading entry whose work was done by the
+  // last clock. The head register trails the queue head by that one step, which keeps the late
+  // grants and arrivals off the search, and the pending masks are cleared in the cycle of each
+  // completion, so the queue head and count are those of a search in the cycle before.
+  always_comb begin
+    busy = '0;
+    for (int a = 0; a < Arrays; a++) begin
+      busy |= pend_q[a];
+    end
+  end
+
   assign tail_ptr = {tail_wrap_q, tail_q};
-  assign count_q  = tail_ptr - head_ptr;
+  assign leave_offset = first_from_head(busy, head_past_q[QueueIdxBits-1:0]);
+  assign leave_count = leave_offset < tail_ptr - head_past_q ? leave_offset : tail_ptr - head_past_q;
+  assign head_ptr = head_past_q + leave_count;
+  assign head_q = head_ptr[QueueIdxBits-1:0];
+  assign count_q = tail_ptr - head_ptr;
 
   // Mark live queue positions
   always_comb begin
@@ -327,96 +331,16 @@ module ol_update
     end
   end
 
-  // Split the pending work into the entry each array may finish this cycle and all the rest
-  always_comb begin
-    busy = '0;
-    stay_other = '0;
-    for (int a = 0; a < Arrays; a++) begin
-      busy |= pend_q[a];
-      head_pend[a] = !kill[a] && pend_q[a][done_idx[a]];
-      head_age[a]  = done_idx[a] - head_q;
-      for (int i = 0; i < QueueDepth; i++) begin
-        if (!kill[a] && pend_q[a][i] && done_idx[a] != queue_idx_t'(i)) begin
-          stay_other[i] = 1'b1;
-        end
-      end
-    end
-  end
-
-  // Rotate the rest to start at the head
-  always_comb begin
-    queue_mask_t rotated;
-    rotated = stay_other;
-    for (int b = 0; b < QueueIdxBits; b++) begin
-      if (head_q[b]) begin
-        rotated = (rotated >> (1 << b)) | (rotated << (QueueDepth - (1 << b)));
-      end
-    end
-    stay_ahead = rotated;
-  end
-
-  // Find which leading counts of entries leave. The first t entries leave when none holds other
-  // work and every array finishing one of them completes it, so each threshold takes the
-  // completions, which follow the late grants, only in its last gate.
-  always_comb begin
-    logic [Arrays:0] terms;
-    clear[0] = 1'b1;
-    for (int t = 1; t <= QueueDepth; t++) begin
-      terms[Arrays] = (stay_ahead & queue_mask_t'((32'd1 << t) - 32'd1)) == '0;
-      for (int a = 0; a < Arrays; a++) begin
-        terms[a] = !head_pend[a] || int'(head_age[a]) >= t || done[a];
-      end
-      clear[t] = &terms;
-    end
-  end
-
-  // Prepare the next head for an older entry that stays, as one AND-OR level per bit
-  always_comb begin
-    logic [QueueDepth-1:0] pick;
-    logic [QueueDepth-1:0] column;
-    queue_ptr_t step;
-    for (int b = 0; b <= QueueIdxBits; b++) begin
-      for (int t = 0; t < QueueDepth; t++) begin
-        step = head_ptr + queue_ptr_t'(t);
-        pick[t] = clear[t] && !clear[t+1];
-        column[t] = step[b];
-      end
-      head_stay[b] = |(pick & column);
-    end
-  end
-
-  // Prepare the next head for a queue whose older entries all leave, so the arrivals decide
-  assign commit_busy = |(commit_need & ~kill);
-  assign decode_busy = !kill[ArrayBtb];
-
-  always_comb begin
-    for (int j = 0; j < 3; j++) begin
-      tail_step[j] = tail_ptr + queue_ptr_t'(j);
-    end
-  end
-
-  always_comb begin
-    if (commit_push && commit_busy) begin
-      head_all = tail_step[0];
-    end else if (commit_push) begin
-      head_all = tail_step[decode_push&&!decode_busy?2 : 1];
-    end else begin
-      head_all = tail_step[decode_push&&!decode_busy?1 : 0];
-    end
-  end
-
-  // Pick the next pointers, completions and arrivals last
-  assign head_next = clear[QueueDepth] ? head_all : head_stay;
-  assign tail_next = tail_step[2'(commit_push)+2'(decode_push)];
+  // Advance the tail by the arrivals
+  assign tail_next = tail_ptr + queue_ptr_t'(commit_push) + queue_ptr_t'(decode_push);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      head_q      <= '0;
-      head_wrap_q <= 1'b0;
+      head_past_q <= '0;
       tail_q      <= '0;
       tail_wrap_q <= 1'b0;
     end else begin
-      {head_wrap_q, head_q} <= head_next;
+      head_past_q <= head_ptr;
       {tail_wrap_q, tail_q} <= tail_next;
     end
   end
@@ -483,11 +407,13 @@ module ol_update
     assert property (@(posedge clk_i) disable iff (!rst_ni) done[a] |-> pend_q[a][done_idx[a]]);
   end
 
-  // Check the prepared retirement against a plain search of the next pending masks
-  queue_mask_t  check_busy;
+  // Check the retirement against a search of the next pending masks in the same cycle
+  queue_mask_t check_busy;
   queue_count_t check_offset;
   queue_count_t check_leave;
   queue_count_t count_pushed;
+  queue_ptr_t check_head_q;
+  logic check_valid_q;
 
   assign count_pushed = count_q + queue_count_t'(commit_push) + queue_count_t'(decode_push);
 
@@ -501,9 +427,18 @@ module ol_update
   assign check_offset = first_from_head(check_busy, head_q);
   assign check_leave  = check_offset < count_pushed ? check_offset : count_pushed;
 
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      check_head_q  <= '0;
+      check_valid_q <= 1'b0;
+    end else begin
+      check_head_q  <= head_ptr + queue_ptr_t'(check_leave);
+      check_valid_q <= 1'b1;
+    end
+  end
+
   RetireMatchesSearch_A :
-  assert property (@(posedge clk_i) !rst_ni || (head_next == head_ptr + queue_ptr_t'(check_leave) &&
-                                                tail_next - head_next == count_pushed - check_leave));
+  assert property (@(posedge clk_i) !rst_ni || !check_valid_q || head_ptr == check_head_q);
 
   EmptyArraysIdle_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -395,11 +395,6 @@ module ol_update_port
           end else if (member_clear[c][Window]) begin
             slot_valid_move[c][s] = 1'b0;
           end
-
-          // Drop a background row that an arrival or a stop replaces
-          if (count_q == '0 && (push_count != '0 || !idle_active)) begin
-            slot_valid_move[c][s] = 1'b0;
-          end
         end else if (member_patch[c][{1'b0, offset}] || member_fill[c][{1'b0, offset}]) begin
           slot_valid_move[c][s] = 1'b1;
         end else if (member_clear[c][{1'b0, offset}]) begin
@@ -409,9 +404,16 @@ module ol_update_port
     end
   end
 
-  assign slot_valid_next = slot_valid_move[complete];
+  // Drop a background row that an arrival or a stop replaces, with the arrivals last
+  always_comb begin
+    for (int s = 0; s < Window; s++) begin
+      slot_valid_next[s] = slot_valid_move[complete][s] &&
+          !(slot_t'(s) == head_slot && count_q == '0 && (push_count != '0 || !idle_active));
+    end
+  end
+
   assign slot_patch = slot_patch_move[complete];
-  assign slot_fill = slot_fill_move[complete];
+  assign slot_fill  = slot_fill_move[complete];
 
   // Keep the copies
   always_ff @(posedge clk_i or negedge rst_ni) begin
