@@ -1449,14 +1449,13 @@ outrank the overrides directly.
   never shown and is written over by the next beat. Assertions check that the registered
   redirect is the flush of its cycle and that the instructions it removes are those that the
   flush itself names.
-* ``ol_update`` keeps its queue as a head and a tail pointer, so the arrivals move only the tail
-  and the completions only the head. The queued work is split, from registers, into the entry
-  that each array may finish in the cycle (its oldest) and all other work, which is rotated to
-  start at the head. The first t entries leave when no other work lies in them and every array
-  whose oldest entry lies among them completes it, so an array's completion, which follows its
-  late grant, enters only the last gate of each count. The next head is prepared for each count,
-  and for a queue whose older entries all leave, where the commit and decode arrivals decide it.
-  An assertion checks the next head and count against a plain search of the next pending masks.
+* ``ol_update`` keeps its queue as a tail pointer and a head register that trails the queue head
+  by one step. Each cycle a search of the registered pending masks finds the leading entries
+  whose work was done by the last clock, and the queue head and count follow from it. A
+  completion clears its pending bit in its own cycle, so the late grants and the arrivals reach
+  only the pending masks and the tail, never the search. The head, count, drops and context
+  report are those of a search in the cycle of each completion, and an assertion checks the head
+  against that search.
 * Each training port (``ol_update_port``) prepares its window, captured-row slots, head and
   count both for a head item that stays and for one that completes, and the completion picks
   one. The window places behind the queue take the arriving fields whether an update arrives or

@@ -178,9 +178,22 @@ module ol_update_tage
     end
   end
 
-  // Count the aging steps of accepted updates and start a pass on the wrap
-  assign aging_sum = {1'b0, aging_count_q} + aging_sum_t'(aging_step[0]) +
-      aging_sum_t'(aging_step[1]);
+  // Count the aging steps of accepted updates and start a pass on the wrap. The sums and carries
+  // are formed from the registered count, so the steps, which follow the commit, only pick.
+  always_comb begin
+    aging_sum_t [2:0] sums;
+    for (int k = 0; k < 3; k++) begin
+      sums[k] = {1'b0, aging_count_q} + aging_sum_t'(k);
+    end
+    if (&aging_step) begin
+      aging_sum = sums[2];
+    end else if (|aging_step) begin
+      aging_sum = sums[1];
+    end else begin
+      aging_sum = sums[0];
+    end
+  end
+
   assign aging_wrap = push_valid_i && !kill_i && aging_sum[TageAgingCountBits];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
