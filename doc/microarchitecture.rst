@@ -1330,7 +1330,7 @@ BTB and loop-record rework and the timing structure below, each measured on its 
 ============== ====== ====== =================== ============================== ==========
 Unit           Cells  Macros WC setup, all paths WC setup, registers and macros BC hold
 ============== ====== ====== =================== ============================== ==========
-``ol_update``  48,426 18     339.6 ps            1,023.3 ps                     5.0 ps
+``ol_update``  44,867 18     244.2 ps            982.7 ps                       3.4 ps
 ``ol_ftq``     32,962 23     -464.5 ps           845.8 ps                       36.4 ps
 ``ol_btb``     47,906 16     -220.6 ps           1,145.7 ps                     38.0 ps
 ``ol_sc_loop`` 39,579 1      251.6 ps            1,086.5 ps                     37.3 ps
@@ -1459,8 +1459,10 @@ outrank the overrides directly.
 * Each training port (``ol_update_port``) prepares its window, captured-row slots, head and
   count both for a head item that stays and for one that completes, and the completion picks
   one. The window places behind the queue take the arriving fields whether an update arrives or
-  not, so the late arrival valids select only the count, and a place is read only once an
-  arrival has filled it.
+  not, so the late arrival valids reach only the count, the captured-row valids and the entry
+  file, and a place is read only once an arrival has filled it.
+* ``ol_update_tage`` forms the aging count plus zero, one and two aging steps from the
+  registered count, and the steps of the arriving commit update only pick one of them.
 * Each 64-bit event counter adds its events into an 8-bit low part, whose carry reaches the
   56-bit high part in the next cycle. A read returns the high part with a carry still on its way
   already added, so it gives the value of a single 64-bit counter, and the CSR address only drives
