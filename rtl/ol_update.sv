@@ -72,6 +72,7 @@ module ol_update
 
   typedef logic [QueueIdxBits-1:0] queue_idx_t;
   typedef logic [QueueIdxBits:0] queue_count_t;
+  typedef logic [QueueIdxBits:0] queue_ptr_t;
   typedef logic [QueueDepth-1:0] queue_mask_t;
   typedef logic [Arrays-1:0] array_mask_t;
 
@@ -90,7 +91,10 @@ module ol_update
   // Queue occupancy and the arrays each entry still needs, in flops because the context report
   // and the retirement search read every slot in each cycle
   ctx_id_t ctx_q[QueueDepth];
+  queue_ptr_t head_past_q;
   queue_idx_t head_q;
+  queue_idx_t tail_q;
+  logic tail_wrap_q;
   queue_count_t count_q;
   queue_mask_t live;
   queue_mask_t [Arrays-1:0] pend_q;
@@ -102,7 +106,6 @@ module ol_update
   logic decode_push;
   queue_idx_t commit_slot;
   queue_idx_t decode_slot;
-  queue_count_t count_pushed;
   array_mask_t commit_need;
   array_mask_t kill;
 
@@ -117,15 +120,35 @@ module ol_update
 
   // Retirement from the head
   queue_mask_t busy;
-  queue_mask_t busy_next;
   queue_count_t leave_offset;
   queue_count_t leave_count;
+  queue_ptr_t head_ptr;
+  queue_ptr_t tail_ptr;
+  queue_ptr_t tail_next;
 
   // Engines with nothing queued
   logic btb_empty;
   logic bim_empty;
   logic sc_empty;
   logic itt_empty;
+
+  // Retire, from the registered pending masks, every leading entry whose work was done by the
+  // last clock. The head register trails the queue head by that one step, which keeps the late
+  // grants and arrivals off the search, and the pending masks are cleared in the cycle of each
+  // completion, so the queue head and count are those of a search in the cycle before.
+  always_comb begin
+    busy = '0;
+    for (int a = 0; a < Arrays; a++) begin
+      busy |= pend_q[a];
+    end
+  end
+
+  assign tail_ptr = {tail_wrap_q, tail_q};
+  assign leave_offset = first_from_head(busy, head_past_q[QueueIdxBits-1:0]);
+  assign leave_count = leave_offset < tail_ptr - head_past_q ? leave_offset : tail_ptr - head_past_q;
+  assign head_ptr = head_past_q + leave_count;
+  assign head_q = head_ptr[QueueIdxBits-1:0];
+  assign count_q = tail_ptr - head_ptr;
 
   // Mark live queue positions
   always_comb begin
@@ -145,9 +168,8 @@ module ol_update
   assign commit_drop_o = commit_want && !commit_push;
   assign decode_drop_o = decode_valid_i && !decode_push;
 
-  assign commit_slot = head_q + queue_idx_t'(count_q);
+  assign commit_slot = tail_q;
   assign decode_slot = commit_slot + queue_idx_t'(commit_push);
-  assign count_pushed = count_q + queue_count_t'(commit_push) + queue_count_t'(decode_push);
 
   // Skip the work of arrays that are off or being flushed
   always_comb begin
@@ -309,26 +331,17 @@ module ol_update
     end
   end
 
-  // Retire every leading entry whose work is done by the end of this cycle
-  always_comb begin
-    busy = '0;
-    busy_next = '0;
-    for (int a = 0; a < Arrays; a++) begin
-      busy |= pend_q[a];
-      busy_next |= pend_next[a];
-    end
-  end
-
-  assign leave_offset = first_from_head(busy_next, head_q);
-  assign leave_count  = leave_offset < count_pushed ? leave_offset : count_pushed;
+  // Advance the tail by the arrivals
+  assign tail_next = tail_ptr + queue_ptr_t'(commit_push) + queue_ptr_t'(decode_push);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      head_q  <= '0;
-      count_q <= '0;
+      head_past_q <= '0;
+      tail_q      <= '0;
+      tail_wrap_q <= 1'b0;
     end else begin
-      head_q  <= head_q + queue_idx_t'(leave_count);
-      count_q <= count_pushed - leave_count;
+      head_past_q <= head_ptr;
+      {tail_wrap_q, tail_q} <= tail_next;
     end
   end
 
@@ -393,6 +406,39 @@ module ol_update
     DoneOnlyPending_A :
     assert property (@(posedge clk_i) disable iff (!rst_ni) done[a] |-> pend_q[a][done_idx[a]]);
   end
+
+  // Check the retirement against a search of the next pending masks in the same cycle
+  queue_mask_t check_busy;
+  queue_count_t check_offset;
+  queue_count_t check_leave;
+  queue_count_t count_pushed;
+  queue_ptr_t check_head_q;
+  logic check_valid_q;
+
+  assign count_pushed = count_q + queue_count_t'(commit_push) + queue_count_t'(decode_push);
+
+  always_comb begin
+    check_busy = '0;
+    for (int a = 0; a < Arrays; a++) begin
+      check_busy |= pend_next[a];
+    end
+  end
+
+  assign check_offset = first_from_head(check_busy, head_q);
+  assign check_leave  = check_offset < count_pushed ? check_offset : count_pushed;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      check_head_q  <= '0;
+      check_valid_q <= 1'b0;
+    end else begin
+      check_head_q  <= head_ptr + queue_ptr_t'(check_leave);
+      check_valid_q <= 1'b1;
+    end
+  end
+
+  RetireMatchesSearch_A :
+  assert property (@(posedge clk_i) !rst_ni || !check_valid_q || head_ptr == check_head_q);
 
   EmptyArraysIdle_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
