@@ -2,7 +2,8 @@
 # Harness case runner
 #   dv/tb/run_cases.sh NAME HARNESS PROGRAM_DIR LOG_DIR SPEC...
 # A spec is test/program/seed[/+knob=value...]. CASE_JOBS cases run at a time, and
-# KNOWN_ISSUE_CASES lists the specs whose failure is reported without failing the run.
+# KNOWN_ISSUE_CASES lists the specs whose failure is reported without failing the run. The specs
+# of LONG_CASES start first, and every case keeps its number in the list.
 set -uo pipefail
 
 name=$1
@@ -13,6 +14,7 @@ shift 4
 jobs=${CASE_JOBS:-1}
 [[ $jobs -ge 1 ]] || jobs=1
 known=" ${KNOWN_ISSUE_CASES:-} "
+long=" ${LONG_CASES:-} "
 total=$#
 
 mkdir -p "$log_dir"
@@ -50,12 +52,22 @@ run_case() {
   echo "$result $spec" > "$log_dir/$name-$index.result"
 }
 
+# Order the cases, the long ones first
+specs=("$@")
+order=()
+for index in "${!specs[@]}"; do
+  [[ $long == *" ${specs[index]} "* ]] && order+=("$index")
+done
+for index in "${!specs[@]}"; do
+  [[ $long == *" ${specs[index]} "* ]] || order+=("$index")
+done
+
 # Start the cases, at most CASE_JOBS at a time
 echo "$name: $total cases, $jobs at a time, logs in $log_dir"
 started=$(date +%s)
-index=0
-for spec in "$@"; do
-  index=$((index + 1))
+for position in "${order[@]}"; do
+  index=$((position + 1))
+  spec=${specs[position]}
   while [[ $(jobs -rp | wc -l) -ge $jobs ]]; do
     wait -n
   done

@@ -108,9 +108,28 @@ KNOWN_ISSUE_CASES := \
   lpbuf_loop_override/lockloop_short/1 \
   tage_flush_aging/aging_short/1
 
+# Cases that each target starts first, the longest programs (agefill_short commits 1.8 million
+# instructions, every other program under 0.4 million)
+HARNESS_LONG_CASES := \
+  tage_aging/agefill_short/1/+min_aging_writes=500 \
+  tage_flush_aging/agefill_short/1 \
+  lpbuf_loop_end/lockloop/1 \
+  lpbuf_mid_redirect/qmac/2 \
+  lpbuf_straddle_cut/lpstraddle/1 \
+  reclaim_trained/isolate/1 \
+  perf/interp/1 \
+  perf/sort/1 \
+  perf/tree/1 \
+  perf/hash/1 \
+  perf/qmac/1 \
+  perf/qmac/1/+ctrl=0x27f \
+  perf/fir/1 \
+  perf/fir/1/+ctrl=0x27f
+
 # Run cases given as test/program/seed[/+knob=value...], $(JOBS) at a time, and print the totals
-harness_run = CASE_JOBS=$(JOBS) KNOWN_ISSUE_CASES="$(strip $(KNOWN_ISSUE_CASES))" dv/tb/run_cases.sh $(2) \
-  $(HARNESS_BIN) $(PROG_BUILD) $(HARNESS_LOGS) $(1)
+harness_run = CASE_JOBS=$(JOBS) KNOWN_ISSUE_CASES="$(strip $(KNOWN_ISSUE_CASES))" \
+  LONG_CASES="$(strip $(HARNESS_LONG_CASES))" dv/tb/run_cases.sh $(2) $(HARNESS_BIN) $(PROG_BUILD) \
+  $(HARNESS_LOGS) $(1)
 define harness_cases
 	@$(call harness_run,$(1),$(2))
 endef
