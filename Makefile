@@ -92,29 +92,63 @@ elab: $(FILELIST)
 	TMPDIR=/tmp ELAB_TOP=$(TOP) ELAB_FILELIST=$(FILELIST) ELAB_DIR=$(BUILD_DIR)/elab \
 	  yosys -q -l $(BUILD_DIR)/elab/yosys.log -c syn/elab.tcl
 
-# Run every test target side by side under one job budget, keep going past a failure and fail
+# Run every test group side by side under one job budget, keep going past a failure and fail
 # when none is defined
-# The targets on the top-level harness start first, as its build is the longest. Make decides the
-# verdict, and the failed targets are read back from its messages.
+# Every build is instrumented for coverage (dv/coverage/coverage.mk), so make coverage reads the
+# data of these very runs. The group on the top-level harness starts first, as its build and runs
+# are the longest. Each group prints its result and time, and the verdict is read from those lines.
 TEST_LOG := $(BUILD_DIR)/test.log
+SUBMAKE_JOBS = $(if $(filter -j%,$(MAKEFLAGS)),,-j$(JOBS))
 
-test:
-	@targets="$(strip $(filter-out test-unit-%,$(TEST_TARGETS)) $(filter test-unit-%,$(TEST_TARGETS)))"; \
-	if [ -z "$$targets" ]; then echo "test: no test target is defined" >&2; exit 1; fi; \
-	mkdir -p $(BUILD_DIR); \
-	echo "test: running $$targets, $(JOBS) jobs at a time, log in $(TEST_LOG)"; \
-	if $(MAKE) --no-print-directory -k -j$(JOBS) --output-sync=target $$targets 2>&1 | tee $(TEST_LOG); then \
-	  echo "test: all $$(wc -w <<< "$$targets") test targets passed"; \
-	else \
-	  failed=$$(grep -v ' (ignored)$$' $(TEST_LOG) | \
-	    sed -nE "s/.*\*\*\* \[[^]]*: ([^]:]+)\] Error.*/\1/p; s/.*Target '([^']+)' not remade.*/\1/p" | \
-	    sort -u | grep -xF -f <(tr ' ' '\n' <<< "$$targets") | xargs || true); \
-	  echo "test: FAILED: $${failed:-see $(TEST_LOG)}"; \
-	  exit 1; \
-	fi
+# Stop a recipe that calls make under make -n, which would otherwise run it and delete the data
+DRY_RUN = $(if $(findstring n,$(firstword -$(MAKEFLAGS))),echo "$@: not run under make -n"; exit 0;)
+
+test: $(FILELIST)
+	@$(DRY_RUN) if [ -z "$(TEST_GROUPS)" ]; then echo "test: no test target is defined" >&2; exit 1; fi; \
+	start=$$(date +%s); sources=$$($(TEST_SOURCES_SUM)); failed=""; \
+	rm -rf $(TEST_STAMP) $(COVERAGE_DATA); mkdir -p $(COVERAGE_DATA) $(TEST_BUILD); \
+	{ cat $(FILELIST); echo dv/coverage/ol_cover.sv; } > $(COVERAGE_FILELIST); \
+	echo "test: running $(TEST_GROUPS), $(JOBS) jobs at a time, log in $(TEST_LOG)"; \
+	$(MAKE) --no-print-directory -k $(SUBMAKE_JOBS) --output-sync=target $(TEST_GROUP_RUNS) \
+	  2>&1 | tee $(TEST_LOG) || true; \
+	for group in $(TEST_GROUPS); do \
+	  grep -q "^test: $$group passed in " $(TEST_LOG) || failed="$$failed $$group"; \
+	done; \
+	if [ "$$($(TEST_SOURCES_SUM))" != "$$sources" ]; then failed="$$failed sources"; \
+	  echo "test: the sources changed during the run, so the results mix versions" >&2; fi; \
+	echo "$$sources $$([ -z "$$failed" ] && echo passed || echo failed)" > $(TEST_STAMP); \
+	grep -hE "^test: \S+ (passed|FAILED) in " $(TEST_LOG) | sort -k5 -n -r | head -n 3 | \
+	  sed 's/^test: /test: longest group: /'; \
+	sed -nE 's/^\S+: \[[0-9]+\/[0-9]+\] (.*) \(([0-9]+) s\)$$/\2 \1/p' $(TEST_LOG) | sort -n -r | \
+	  head -n 3 | sed -E 's/^([0-9]+) (.*)/test: longest case: \2 in \1 s/'; \
+	echo "test: run time $$(( $$(date +%s) - start )) s"; \
+	if [ -n "$$failed" ]; then echo "test: FAILED:$$failed"; exit 1; fi; \
+	echo "test: all $(words $(TEST_GROUPS)) test groups passed"
 
 mutants:
 	scripts/mutants.sh run
+
+# CI stages side by side
+# .ci/run starts every stage at once under one job server. Each stage runs in a make of its own,
+# which prints its output with the stage name in front, and writes its result and time to
+# $(CI_DIR)/<stage>.result (result, seconds and end time). Coverage waits for the data of the test stage. The mutant rows take
+# MUTANT_JOBS slots of their own outside the job server, because each row must finish within its
+# time limit whatever the other stages do.
+CI_STAGES := lint test elab formal mutants coverage
+CI_DIR := $(BUILD_DIR)/ci
+CI_MUTANT_JOBS ?= $(shell echo $$(( $(JOBS) > 7 ? $(JOBS) / 4 : 1 )))
+
+.PHONY: $(addprefix ci-,$(CI_STAGES))
+ci-coverage: | ci-test
+
+$(addprefix ci-,$(CI_STAGES)): ci-%:
+	@mkdir -p $(CI_DIR); rm -f $(CI_DIR)/$*.result; start=$$(date +%s); \
+	echo "ci: make $* started, log in $(CI_DIR)/$*.log"; \
+	if $(if $(filter mutants,$*),MAKEFLAGS= MUTANT_JOBS=$(CI_MUTANT_JOBS)) $(MAKE) --no-print-directory JOBS=$(JOBS) $* \
+	  2>&1 | tee $(CI_DIR)/$*.log | sed -u 's/^/[$*] /'; then result=passed; else result=FAILED; fi; \
+	seconds=$$(( $$(date +%s) - start )); \
+	echo "$$result $$seconds $$(date +%s)" > $(CI_DIR)/$*.result; \
+	echo "ci: make $* $$result in $$seconds s"
 
 clean:
 	rm -rf $(BUILD_DIR)

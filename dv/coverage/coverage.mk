@@ -2,16 +2,19 @@
 
 COVERAGE_DIR ?= $(BUILD_DIR)/coverage
 COVERAGE_GOAL ?= 90
-COVERAGE_FILELIST := $(COVERAGE_DIR)/ol_bpu_cover.f
-COVERAGE_BUILD := $(COVERAGE_DIR)/build
 COVERAGE_DATA := $(COVERAGE_DIR)/data
 COVERAGE_EXCLUSIONS := dv/coverage/exclusions
+TEST_BUILD := $(BUILD_DIR)/test
+COVERAGE_FILELIST := $(TEST_BUILD)/ol_bpu_cover.f
 
-# The model self-test and the harness self-test on its behavioural front end simulate no RTL
-COVERAGE_TESTS := $(filter-out test-model test-top-selftest,$(TEST_TARGETS))
+# Sources of a test run, summed to tell whether the coverage data is still that of the work tree
+# The mutant table is left out, as make mutants writes its results there while the tests run.
+TEST_SOURCES_SUM = find rtl dv include Makefile -path dv/mutants -prune -o -type f -print | LC_ALL=C sort | \
+  xargs cat | cksum
+TEST_STAMP := $(COVERAGE_DIR)/tests.done
 
-# Instrument every build of a test run under the coverage target
-# COVERAGE_OUT is the data folder of one test target. A unit testbench writes its data when it
+# Instrument every build of a test run under make test
+# COVERAGE_OUT is the data folder of one test group. A unit testbench writes its data when it
 # finishes, and the harness writes one file per run from the final block of ol_cover_bpu.
 # A target may run several testbenches, so each file is named by the process ID of its run.
 ifeq ($(COVERAGE),1)
@@ -30,72 +33,79 @@ $(HARNESS_BIN): VERILATOR_SIM_FLAGS += $(abspath dv/coverage/ol_cover_write.cpp)
 test-unit-boundary: VERILATOR_SIM_FLAGS += $(abspath dv/coverage/ol_cover_write.cpp)
 endif
 
-# Test targets in instrumented groups: the harness targets share one build of the harness, and
-# every unit testbench is a group of its own
-COVERAGE_HARNESS_TESTS := $(filter-out test-unit-%,$(COVERAGE_TESTS))
-COVERAGE_GROUPS := $(if $(COVERAGE_HARNESS_TESTS),harness) $(filter test-unit-%,$(COVERAGE_TESTS))
-COVERAGE_RUNS := $(addprefix coverage-run-,$(COVERAGE_GROUPS))
+# Test groups: the harness targets share one build of the harness, and every unit testbench and
+# the model self-test is a group of its own. The model self-test and the harness self-test on its
+# behavioural front end simulate no RTL and leave no data.
+TEST_HARNESS_TARGETS := $(filter-out test-unit-% test-model,$(TEST_TARGETS))
+TEST_GROUPS := $(strip $(if $(TEST_HARNESS_TARGETS),harness) $(filter test-model test-unit-%,$(TEST_TARGETS)))
+TEST_GROUP_RUNS := $(addprefix test-group-,$(TEST_GROUPS))
+TEST_NO_DATA := test-model
 
 # Run one make on the instrumented build. The programs and their recorded paths do not depend on
 # the RTL, so the instrumented runs read those of the plain build in $(PROG_BUILD).
-coverage_make = $(MAKE) --no-print-directory COVERAGE=1 BUILD_DIR=$(COVERAGE_BUILD) \
+coverage_make = $(MAKE) --no-print-directory COVERAGE=1 BUILD_DIR=$(TEST_BUILD) \
   FILELIST=$(COVERAGE_FILELIST) PROG_BUILD=$(abspath $(PROG_BUILD)) COVERAGE_OUT=$(1)
 
 # SymbiYosys tasks behind the cover points that dv/coverage/exclusions declares unreachable
 COVERAGE_SBY := dv/coverage/ubtb_s3_inval.sby
 COVERAGE_SBY_TASKS := prove reach
+COVERAGE_SBY_NAME := $(basename $(notdir $(COVERAGE_SBY)))
 
-.PHONY: coverage coverage-proofs $(COVERAGE_RUNS)
+.PHONY: coverage coverage-proofs $(TEST_GROUP_RUNS)
 
-# Run every task, each of which must pass
+# Run every task, each of which must pass, and keep each result for the coverage target
 coverage-proofs:
-	@status=0; \
+	@mkdir -p $(COVERAGE_DIR); status=0; \
 	for task in $(COVERAGE_SBY_TASKS); do \
-	  name=$(basename $(notdir $(COVERAGE_SBY)))-$$task; log=$(COVERAGE_DIR)/$$name.log; start=$$(date +%s); \
+	  name=$(COVERAGE_SBY_NAME)-$$task; log=$(COVERAGE_DIR)/$$name.log; start=$$(date +%s); \
+	  rm -f $(COVERAGE_DIR)/$$name.result; \
 	  echo "coverage: SymbiYosys task $$name, log in $$log"; \
 	  ( cd $(dir $(COVERAGE_SBY)) && TMPDIR=/tmp sby -f -d $(abspath $(COVERAGE_DIR))/$$name \
 	    $(notdir $(COVERAGE_SBY)) $$task ) > $$log 2>&1 || true; \
 	  result=$$(sed -n 's/.*DONE (\([A-Z]*\).*/\1/p' $$log | tail -n 1); \
+	  echo "$${result:-ERROR}" > $(COVERAGE_DIR)/$$name.result; \
 	  echo "coverage: $$name $${result:-ERROR} in $$(( $$(date +%s) - start )) s"; \
 	  if [ "$$result" != PASS ]; then status=1; echo "coverage: $$name FAILED"; tail -n 5 $$log; fi; \
 	done; \
 	exit $$status
 
 # Run one group instrumented and check that each testbench run left its data file
-$(COVERAGE_RUNS): coverage-run-%:
-	@targets="$(if $(filter harness,$*),$(COVERAGE_HARNESS_TESTS),$*)"; \
-	out=$(COVERAGE_DATA)/$*; log=$(COVERAGE_DIR)/$*.log; start=$$(date +%s); status=0; \
+$(TEST_GROUP_RUNS): test-group-%:
+	@targets="$(if $(filter harness,$*),$(TEST_HARNESS_TARGETS),$*)"; \
+	out=$(COVERAGE_DATA)/$*; log=$(TEST_BUILD)/$*.log; start=$$(date +%s); status=0; \
 	mkdir -p $$out; \
-	echo "coverage: running $$targets instrumented, log in $$log"; \
-	if ! $(call coverage_make,$$out) -k $$targets > $$log 2>&1; then \
-	  status=1; echo "coverage: $* FAILED"; tail -n 5 $$log; \
-	fi; \
+	echo "test: running $$targets, log in $$log"; \
+	$(call coverage_make,$$out) -k $$targets 2>&1 | tee $$log || status=1; \
 	runs=$$(grep -cE '^(PASS|FAIL) ' $$log || true); runs=$$(( runs > 0 ? runs : 1 )); \
 	files=$$(find $$out -name '*.dat' | wc -l); \
-	echo "coverage: $* gave $$files data files for $$runs runs in $$(( $$(date +%s) - start )) s"; \
-	if [ $$files -lt $$runs ]; then status=1; echo "coverage: $* FAILED, it is missing coverage data"; fi; \
+	if [ -z "$(filter $*,$(TEST_NO_DATA))" ] && [ $$files -lt $$runs ]; then \
+	  status=1; echo "test: $* left $$files coverage data files for $$runs runs"; \
+	fi; \
+	if [ $$status -ne 0 ]; then tail -n 5 $$log; fi; \
+	echo "test: $* $$([ $$status -eq 0 ] && echo passed || echo FAILED) in $$(( $$(date +%s) - start )) s"; \
 	exit $$status
 
-# Run every group side by side under one job budget, keep going past a failure, then merge and
-# report. The harness group starts first, as its build and runs take longest.
-coverage: $(FILELIST)
-	@start=$$(date +%s); failed=""; sources=$$(cat $$(cat $(FILELIST)) | cksum); \
-	rm -rf $(COVERAGE_DATA) $(COVERAGE_DIR)/annotated; mkdir -p $(COVERAGE_DATA); \
-	{ cat $(FILELIST); echo dv/coverage/ol_cover.sv; } > $(COVERAGE_FILELIST); \
-	echo "coverage: running $(words $(COVERAGE_GROUPS)) groups and the SymbiYosys tasks, $(JOBS) jobs at a time"; \
-	$(MAKE) --no-print-directory -k -j$(JOBS) --output-sync=target $(COVERAGE_RUNS) coverage-proofs \
-	  2>&1 | tee $(COVERAGE_DIR)/runs.log || true; \
-	failed=$$(sed -nE 's/^coverage: (\S+) FAILED.*/\1/p' $(COVERAGE_DIR)/runs.log | sort -u | xargs); \
-	for group in $(COVERAGE_GROUPS); do \
-	  grep -q "^coverage: $$group gave " $(COVERAGE_DIR)/runs.log || failed="$$failed $$group"; \
-	done; \
+# Merge and report the data of the last make test, and run the proofs. A make test of the same
+# sources runs first when the data is missing or older than the work tree, or is waited for when
+# it is a goal of the same make.
+coverage: $(FILELIST) | $(filter test,$(MAKECMDGOALS))
+	@$(DRY_RUN) start=$$(date +%s); failed=""; rm -f $(COVERAGE_DIR)/*.result; \
+	if [ "$$(cat $(TEST_STAMP) 2>/dev/null | cut -d' ' -f1-2)" != "$$($(TEST_SOURCES_SUM))" ]; then \
+	  echo "coverage: no make test data of these sources, running make test and the proofs"; \
+	  $(MAKE) --no-print-directory -k $(SUBMAKE_JOBS) test coverage-proofs || true; \
+	else \
+	  echo "coverage: reading the data of make test, running the proofs"; \
+	  $(MAKE) --no-print-directory coverage-proofs || true; \
+	fi; \
 	for task in $(COVERAGE_SBY_TASKS); do \
-	  grep -q "^coverage: $(basename $(notdir $(COVERAGE_SBY)))-$$task PASS " $(COVERAGE_DIR)/runs.log || \
-	    failed="$$failed $(basename $(notdir $(COVERAGE_SBY)))-$$task"; \
+	  [ "$$(cat $(COVERAGE_DIR)/$(COVERAGE_SBY_NAME)-$$task.result 2>/dev/null)" = PASS ] || \
+	    failed="$$failed $(COVERAGE_SBY_NAME)-$$task"; \
 	done; \
-	if [ "$$(cat $$(cat $(FILELIST)) | cksum)" != "$$sources" ]; then failed="$$failed sources"; \
-	  echo "coverage: the RTL changed during the run, so the data mixes versions" >&2; fi; \
+	verdict=$$(cut -d' ' -f3 $(TEST_STAMP) 2>/dev/null || true); \
+	if [ "$$verdict" != passed ]; then failed="$$failed test"; \
+	  echo "coverage: make test did not pass, so its data is incomplete" >&2; fi; \
 	echo "coverage: merging into $(COVERAGE_DIR)/merged.dat"; \
+	rm -rf $(COVERAGE_DIR)/annotated; \
 	verilator_coverage --write $(COVERAGE_DIR)/merged.dat $$(find $(COVERAGE_DATA) -name '*.dat' | sort); \
 	verilator_coverage --annotate $(COVERAGE_DIR)/annotated $(COVERAGE_DIR)/merged.dat > /dev/null; \
 	python3 scripts/coverage_report.py --goal $(COVERAGE_GOAL) --filelist $(FILELIST) \

@@ -49,10 +49,11 @@ $(FORMAL_TASKS): formal-task/%: formal-sources
 	if [ "$$result" = PASS ]; then echo "formal: $$task passed"; \
 	else echo "formal: $$task $${result:-ERROR}"; tail -n 5 $$log; fi
 
-# Run the tasks FORMAL_JOBS at a time, keep going past a failure, then list each task's result
+# Run the tasks FORMAL_JOBS at a time, or in the job slots of a parallel make that runs this one,
+# keep going past a failure, then list each task's result
 formal:
 	@rm -f $(FORMAL_DIR)/*.row; start=$$(date +%s); \
-	$(MAKE) --no-print-directory -j$(FORMAL_JOBS) $(FORMAL_TASKS) || true; \
+	$(MAKE) --no-print-directory $(if $(filter -j%,$(MAKEFLAGS)),,-j$(FORMAL_JOBS)) $(FORMAL_TASKS) || true; \
 	summary=$(FORMAL_DIR)/summary.txt; failed=""; \
 	printf "%-14s %-24s %-8s %6s\n" Task Method Result Time/s > $$summary; \
 	for run in $(FORMAL_RUNS); do \
