@@ -82,15 +82,20 @@ $(FILELIST):
 
 lint: $(FILELIST)
 	@echo "lint: verilator -Wall on $(FILELIST), top $(TOP)"
-	$(VERILATOR) --lint-only -Wall $(WAIVERS) -f $(FILELIST) --top-module $(TOP)
+	@start=$$(date +%s); \
+	$(VERILATOR) --lint-only -Wall $(WAIVERS) -f $(FILELIST) --top-module $(TOP); \
+	echo "lint: verilator passed in $$(( $$(date +%s) - start )) s"
 	@echo "lint: slang on $(FILELIST), top $(TOP)"
-	slang $(SLANG_FLAGS) -f $(FILELIST) --top $(TOP)
+	@start=$$(date +%s); slang $(SLANG_FLAGS) -f $(FILELIST) --top $(TOP); \
+	echo "lint: slang passed in $$(( $$(date +%s) - start )) s"
 	@echo "lint: passed"
 
 elab: $(FILELIST)
 	@mkdir -p $(BUILD_DIR)/elab
+	@start=$$(date +%s); \
 	TMPDIR=/tmp ELAB_TOP=$(TOP) ELAB_FILELIST=$(FILELIST) ELAB_DIR=$(BUILD_DIR)/elab \
-	  yosys -q -l $(BUILD_DIR)/elab/yosys.log -c syn/elab.tcl
+	  yosys -q -l $(BUILD_DIR)/elab/yosys.log -c syn/elab.tcl; \
+	echo "elab: run time $$(( $$(date +%s) - start )) s"
 
 # Run every test group side by side under one job budget, keep going past a failure and fail
 # when none is defined
