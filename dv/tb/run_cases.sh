@@ -3,7 +3,7 @@
 #   dv/tb/run_cases.sh NAME HARNESS PROGRAM_DIR LOG_DIR SPEC...
 # A spec is test/program/seed[/+knob=value...]. CASE_JOBS cases run at a time, and
 # KNOWN_ISSUE_CASES lists the specs whose failure is reported without failing the run. The specs
-# of LONG_CASES start first, and every case keeps its number in the list.
+# of LONG_CASES start first, in that order, and every case keeps its number in the list.
 set -uo pipefail
 
 name=$1
@@ -52,11 +52,13 @@ run_case() {
   echo "$result $spec" > "$log_dir/$name-$index.result"
 }
 
-# Order the cases, the long ones first
+# Order the cases, the long ones first in the order of LONG_CASES
 specs=("$@")
 order=()
-for index in "${!specs[@]}"; do
-  [[ $long == *" ${specs[index]} "* ]] && order+=("$index")
+for spec in ${LONG_CASES:-}; do
+  for index in "${!specs[@]}"; do
+    [[ ${specs[index]} == "$spec" ]] && order+=("$index")
+  done
 done
 for index in "${!specs[@]}"; do
   [[ $long == *" ${specs[index]} "* ]] || order+=("$index")

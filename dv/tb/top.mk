@@ -108,23 +108,26 @@ KNOWN_ISSUE_CASES := \
   lpbuf_loop_override/lockloop_short/1 \
   tage_flush_aging/aging_short/1
 
-# Cases that each target starts first, the longest programs (agefill_short commits 1.8 million
-# instructions, every other program under 0.4 million)
+# Cases that each target starts first, longest first, from the case times of make test
 HARNESS_LONG_CASES := \
   tage_aging/agefill_short/1/+min_aging_writes=500 \
   tage_flush_aging/agefill_short/1 \
-  lpbuf_loop_end/lockloop/1 \
-  lpbuf_mid_redirect/qmac/2 \
-  lpbuf_straddle_cut/lpstraddle/1 \
-  reclaim_trained/isolate/1 \
-  perf/interp/1 \
+  tage_flush_aging/aging_short/1 \
+  tage_aging/aging_short/1 \
   perf/sort/1 \
+  lpbuf_mid_redirect/qmac/2 \
+  lpbuf_loop_end/lockloop/1 \
+  perf/interp/1 \
   perf/tree/1 \
+  perf/fir/1/+ctrl=0x27f \
   perf/hash/1 \
   perf/qmac/1 \
+  perf/dense/1/+ctrl=0x1ff \
+  s4_meets_redirect/dispatch_short/1 \
   perf/qmac/1/+ctrl=0x27f \
-  perf/fir/1 \
-  perf/fir/1/+ctrl=0x27f
+  lpbuf_straddle_cut/lpstraddle/1 \
+  indirect_dispatch/dispatch_short/2 \
+  perf_ipc/ubtbloop/1/+ctrl=0x37f
 
 # Run cases given as test/program/seed[/+knob=value...], $(JOBS) at a time, and print the totals
 harness_run = CASE_JOBS=$(JOBS) KNOWN_ISSUE_CASES="$(strip $(KNOWN_ISSUE_CASES))" \
