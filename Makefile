@@ -39,7 +39,7 @@ SIM_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(SIM_SEED)
 test-unit-%: SIM_CXX_OPT := -O0
 
 # Verilate one test: $(call verilate,<build folder>,<top module>,<sources and flags>)
-verilate = mkdir -p $(1) && $(VERILATOR) $(VERILATOR_SIM_FLAGS) --Mdir $(1) --top-module $(2) $(3)
+verilate = mkdir -p $(1) && $(VERILATE_ENV) $(VERILATOR) $(VERILATOR_SIM_FLAGS) --Mdir $(1) --top-module $(2) $(3)
 
 # Test fragments
 # Each unit testbench has dv/unit/<name>/unit.mk and the top-level harness has dv/tb/top.mk.

@@ -92,8 +92,10 @@ PERF_PROGRAMS := $(call PROG_OUTPUTS,straight shortloop lockloop interp tree sor
 PERF_PROGRAMS += $(call PROG_OUTPUTS,ubtbloop)
 
 # Build the harness on jobs of its own even under a parallel make, because every harness target
-# waits for it and the other stages of a CI run would otherwise hold most of the job slots
+# waits for it and the other stages of a CI run would otherwise hold most of the job slots.
+# Verilator leaves out its -j when it finds a job server in MAKEFLAGS, so that is cleared.
 $(HARNESS_BIN): VERILATOR_BUILD_JOBS := -j $(JOBS)
+$(HARNESS_BIN): VERILATE_ENV := MAKEFLAGS=
 $(HARNESS_BIN): $(HARNESS_RTL) $(HARNESS_CPP) $(HARNESS_HDRS) $(HARNESS_MODEL_SRCS) $(MODEL_HDRS) \
   $(WAIVERS) dv/tb/top.mk
 	@echo "harness: building $@"
