@@ -137,9 +137,10 @@ mutants:
 # CI stages side by side
 # .ci/run starts every stage at once under one job server. Each stage runs in a make of its own,
 # which prints its output with the stage name in front, and writes its result, time and end time
-# to $(CI_DIR)/<stage>.result. Coverage waits for the data of the test stage. Each of the
-# CI_MUTANT_JOBS mutant rows holds one job of its own and takes more from the job server for its
-# builds and cases, so the rows always progress and use the slots that the other stages leave.
+# to $(CI_DIR)/<stage>.result. Coverage waits for the data of the test stage. The mutant stage
+# runs outside the job server, as make mutants alone would, on CI_MUTANT_JOBS rows of two jobs
+# each. A row's make that found the job server through mutants.sh stopped with "wait: No child
+# processes", and a row must finish within its time limit whatever the other stages do.
 CI_STAGES := lint test elab formal mutants coverage
 CI_DIR := $(BUILD_DIR)/ci
 CI_MUTANT_JOBS ?= $(shell echo $$(( $(JOBS) > 3 ? $(JOBS) / 2 : 1 )))
@@ -150,7 +151,7 @@ ci-coverage: | ci-test
 $(addprefix ci-,$(CI_STAGES)): ci-%:
 	@mkdir -p $(CI_DIR); rm -f $(CI_DIR)/$*.result; start=$$(date +%s); \
 	echo "ci: make $* started, log in $(CI_DIR)/$*.log"; \
-	if $(if $(filter mutants,$*),MUTANT_JOBS=$(CI_MUTANT_JOBS)) $(MAKE) --no-print-directory $* \
+	if $(if $(filter mutants,$*),MAKEFLAGS= MUTANT_JOBS=$(CI_MUTANT_JOBS)) $(MAKE) --no-print-directory $* \
 	  2>&1 | tee $(CI_DIR)/$*.log | sed -u 's/^/[$*] /'; then result=passed; else result=FAILED; fi; \
 	seconds=$$(( $$(date +%s) - start )); \
 	echo "$$result $$seconds $$(date +%s)" > $(CI_DIR)/$*.result; \
