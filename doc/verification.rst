@@ -1128,20 +1128,24 @@ Task                Properties                                Method            
 Coverage
 --------
 
-``make coverage`` builds every test target except ``test-model`` and ``test-top-selftest`` with
-Verilator's line and user coverage, runs it, and merges the data of all runs. The harness targets
-form one group that shares one instrumented build of the harness, and each unit testbench forms a
-group of its own. The groups run side by side under one budget of ``JOBS`` jobs, the harness group
-first, and the harness runs read the programs and recorded paths of the plain build in
-``build/sw``, because those do not depend on the RTL. Each testbench run must leave one data file,
-and a group that leaves fewer fails the run. The report gives lines and branches by file and by
-unit, where a unit is a top module together with its ``ol_<unit>_*.sv`` submodules. Points listed
-in ``dv/coverage/exclusions`` are left out, each with its reason. The target is 90% of lines and
-of branches, and every cover point hit or excluded. ``make coverage`` fails when a goal is missed,
-a group fails or leaves too few data files, an exclusion matches nothing, or a SymbiYosys task
-behind an exclusion does not pass. You find the report in ``build/coverage/report.txt``, the
-uncovered lines and branch arms in ``build/coverage/uncovered.txt`` and annotated sources in
-``build/coverage/annotated``.
+``make test`` builds every testbench with Verilator's line and user coverage and with the cover
+points of ``dv/coverage/ol_cover.sv``, in ``build/test``, and keeps the data of every run in
+``build/coverage/data``. ``make coverage`` merges that data and reports it, so the tests run once
+for both. When the data is missing, or was taken on other sources than those in the work tree,
+``make coverage`` runs ``make test`` first. It also fails when that ``make test`` did not pass. The
+harness targets form one group that shares one instrumented build of the harness, and each unit
+testbench and the model self-test form a group of their own. The groups run side by side under
+one budget of ``JOBS`` jobs, the harness group first, and the harness runs read the programs and
+recorded paths in ``build/sw``, because those do not depend on the RTL. Each testbench run must
+leave one data file, and a group that leaves fewer fails. The model self-test and the harness
+self-test on its behavioural front end simulate no RTL and leave none. The report gives lines and
+branches by file and by unit, where a unit is a top module together with its ``ol_<unit>_*.sv``
+submodules. Points listed in ``dv/coverage/exclusions`` are left out, each with its reason. The
+target is 90% of lines and of branches, and every cover point hit or excluded. ``make coverage``
+fails when a goal is missed, ``make test`` fails or leaves too few data files, an exclusion
+matches nothing, or a SymbiYosys task behind an exclusion does not pass. You find the report in
+``build/coverage/report.txt``, the uncovered lines and branch arms in
+``build/coverage/uncovered.txt`` and annotated sources in ``build/coverage/annotated``.
 
 The last run (``make coverage`` on a clean clone of ``ce097f0``, 8 jobs, 607 s) passed with
 97.7% of lines (3,450 of 3,530) and 98.2% of branches (1,234 of 1,256). The table by unit below
@@ -1497,7 +1501,9 @@ which builds ``build/model/selftest`` and prints one line per planted fault. The
 ``make test-top``, ``make test-top-directed`` and ``make test-filter``, and ``make perf`` prints the
 throughput, accuracy and array-read figures. Each runs its cases ``JOBS`` at a time (the number of
 cores by default), prints one report per case as it ends and a summary at the end, and keeps every
-log in ``build/harness/logs``. A failing run prints the program, the seed, the cycle, and the
+log in ``build/harness/logs``. ``make test`` runs the same targets on its instrumented build (see
+Coverage) and keeps their logs in ``build/test/harness/logs``. It prints each group's result and
+time, and at the end the three longest groups and cases. A failing run prints the program, the seed, the cycle, and the
 expected and seen values of the first mismatch. To follow the model cycle by cycle, you set the
 harness's verbose option, which prints every S1, flush, retire and training write that the model
 checks.
@@ -1506,78 +1512,74 @@ Continuous integration
 ----------------------
 
 ``.ci/run`` is the CI entry. It installs the packages it uses (``apt-get update`` first), checks
-that Verilator, ``verilator_coverage``, slang, Yosys and SymbiYosys are on the path, and then runs
-``make lint``, ``make test``, ``make elab``, ``make formal``, ``make mutants`` and
-``make coverage`` one after another. It prints the result and time of each stage and fails when
-any stage fails. It passes with an empty ``HOME``, because the compiler cache sits in
-``build/ccache``. The stages share work in three ways:
+that Verilator, ``verilator_coverage``, slang, Yosys and SymbiYosys are on the path, and then
+starts ``make lint``, ``make test``, ``make elab``, ``make formal``, ``make mutants`` and
+``make coverage`` side by side in one make with ``JOBS`` job slots (the number of cores by
+default). Each stage runs in a make of its own (``make ci-<stage>``), prints its output with the
+stage name in front and keeps it in ``build/ci/<stage>.log``. At the end the run prints each
+stage's result, its time and its end from the start of the stages, then ``N passed, N failed``,
+and it fails when any stage fails or leaves no result. It passes with an empty ``HOME``, because
+the compiler cache sits in ``build/ccache``. The test command of the README,
+``make lint test elab formal mutants coverage``, runs the same stages one after another.
 
-* The coverage groups run side by side under one job budget, instead of one test target after
-  another.
-* The instrumented harness runs read the programs and recorded paths that ``make test`` built, so
-  every program is compiled and recorded once.
-* Every build uses the one compiler cache, including the copies that ``make mutants`` makes. The
-  line counters change the generated C++ and the runtime's compile flags, so the instrumented
-  builds find few entries of the plain builds in it.
+The stages share their work as follows:
 
-The instrumented runs check exactly what the plain runs check, but they are not a replacement for
-them, so ``make test`` still runs every plain test.
+* ``make test`` runs every test once, on builds instrumented for coverage, and ``make coverage``
+  waits for it and merges the data of those runs (see Coverage). The instrumented runs have the
+  same cases, seeds, checks and pass rules as the plain builds of the single test targets, and add
+  the cover points. The plain builds are what ``make test-top``, ``make perf`` and the other
+  single targets build, and what the mutant rows run, so CI no longer runs every test on them.
+* ``make test`` and ``make formal`` take their slots from the job server. The top-level harness
+  alone is built on ``JOBS`` jobs of its own, because every harness target waits for it.
+* Each harness target starts its longest cases first (``HARNESS_LONG_CASES`` in ``dv/tb/top.mk``).
+  The two aging cases on agefill_short commit 1.8 million instructions each, and every other
+  program commits fewer than 0.4 million.
+* ``make mutants`` runs outside the job server, as it does alone, with ``JOBS/2`` rows at a time
+  (at least one) and two jobs in each row. A row must finish within its time limit whatever the
+  other stages do. A row's make that found the job server through ``scripts/mutants.sh`` also
+  stopped with ``wait: No child processes``, so ``make -j`` must not run ``make mutants`` beside
+  other targets.
+* Every build uses the one compiler cache, including the copies that ``make mutants`` makes.
 
-An earlier ``.ci/run`` on a fresh clone with an empty ``HOME`` gave the times below, with ``JOBS``
-at its default of 8 on the 8-core machine while other builds still loaded it. The whole run took 44
-minutes, over the half-hour aim. The mutant stage failed on row m036 alone, whose test no longer
-reached its line after the loop-record rewrite. The row now names ``test-unit-ras``, which kills
-it.
+Every stage prints the time of its items: ``make lint`` each tool, ``make test`` each group and
+case and at the end its three longest groups and cases, ``make formal`` each task in its summary,
+``make mutants`` each row and proof, and ``make coverage`` each SymbiYosys task and its own run.
 
-=================== ========== ===========
-Stage               Result     Time
-=================== ========== ===========
-Package install     done       4 s
-``make lint``       Pass       60 s
-``make test``       Pass       645 s
-``make elab``       Pass       16 s
-``make formal``     Pass       135 s
-``make mutants``    Fail       877 s
-``make coverage``   Pass       873 s
-Total                          2,610 s
-=================== ========== ===========
+Run times
+^^^^^^^^^
 
-CI took 1,939 s (32.3 minutes) on ``7372a46``. The last local ``.ci/run``, on a clean clone of
-``ce097f0`` with an empty ``HOME``, ran while unit layouts loaded the machine and gave the times
-below. Its coverage stage failed because a dry run (``make -n coverage``) in the same clone,
-which still runs the recipe since it calls make, deleted the coverage data folder while the
-harness group ran. ``make coverage`` alone was then run again in that clone and passed.
+Every figure below was taken on the shared 8-core machine while other jobs loaded it, with the
+load average (from ``/proc/loadavg``) given for each. On this machine a process got about a
+quarter of a core, so the times are several times those of an idle machine, and they compare
+only within one run.
 
-=================== ========== ===========
-Stage               Result     Time
-=================== ========== ===========
-``make lint``       Pass       54 s
-``make test``       Pass       751 s
-``make elab``       Pass       14 s
-``make formal``     Pass       120 s
-``make mutants``    Pass       1,257 s
-``make coverage``   Pass       607 s (run again alone)
-Total                          2,803 s
-=================== ========== ===========
+Before the stages ran side by side, ``make test`` with ``JOBS=4`` on ``5cf5c35`` (load 17 to 24)
+gave these longest items: ``test-top`` 737 s and ``test-filter`` 394 s over their cases, and the
+cases ``tage_flush_aging`` on aging_short 607 s, ``tage_aging`` on aging_short 435 s and ``perf``
+on sort 238 s. The two agefill_short cases, which started last, had run for 888 s when the run
+was stopped. CI then ran the stages one after another, with ``make coverage`` running every test
+a second time.
 
-An earlier ``.ci/run``, on a clean clone of ``bf1255f`` with an empty ``HOME``, passed in 58.5
-minutes, against the half-hour aim, on a machine that other builds loaded for its first half.
+``.ci/run`` on a clean clone of ``66f9e71`` with an empty ``HOME`` (load 17 at the start, 25 to 34
+during the run) gave the times below. Its harness build took its jobs from the job server, so
+it got one or two jobs against the mutant rows and the proofs, and ``make mutants`` failed in its
+baseline, because a row's make had found the job server (see above). Both were fixed after the
+run, and the run was stopped before its test stage ended.
 
-=================== ========== ===========
-Stage               Result     Time
-=================== ========== ===========
-``make lint``       Pass       48 s
-``make test``       Pass       1,076 s
-``make elab``       Pass       14 s
-``make formal``     Pass       147 s
-``make mutants``    Pass       928 s
-``make coverage``   Pass       1,292 s
-=================== ========== ===========
+=================== ========== ========== ===================================================
+Stage               Result     Time       Longest items
+=================== ========== ========== ===================================================
+``make lint``       Pass       232 s      Verilator 231 s, slang 1 s
+``make elab``       Pass       69 s       One Yosys run
+``make formal``     Pass       1,439 s    ``ibuf`` 386 s, ``ftq_cover`` 219 s,
+                                          ``slot_free_cover`` 173 s (26 tasks)
+``make mutants``    Fail       1,973 s    Baseline stopped, see above
+``make test``       Stopped               ``test-unit-predec`` 928 s, ``test-unit-ftq`` 788 s,
+                                          ``test-unit-boundary`` 763 s, harness group unfinished
+=================== ========== ========== ===================================================
 
-The stages run one after another, and ``make coverage`` runs every test again instrumented. In
-that run the case runner of ``dv/tb/run_cases.sh`` lost every job slot that a poll read as it
-timed out, so the coverage stage ran its harness cases nearly one at a time. The runner
-was fixed after the run. A flow that runs the stages side by side and decides the test verdict on
-the instrumented runs was built and not adopted, because its only full run, on a loaded machine,
-failed three stages.
-
+A second ``.ci/run``, on a clean clone of ``4be7cfd`` with both fixes (load 18 at the start, 32 to
+40 during the run), passed lint in 501 s and elab in 96 s. Its harness build took 17 minutes,
+most of it in Verilator's own elaboration, because every process got a small share of a core, and
+the run was stopped before the other stages ended. No run with ``JOBS=2`` on two cores
+(``taskset -c 0,1``) finished either.

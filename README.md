@@ -145,7 +145,7 @@ and `doc/results.rst` gives the figures of every program and run.
 | The test plan's cover points | 38 of 40 hit, 2 excluded with reasons | `make coverage` | met |
 | SymbiYosys proofs at small sizes, a bounded proof stating its depth, each property also run as concurrent SVA | 26 tasks pass: 10 complete by induction, 13 bounded and 3 cover tasks | `make formal` | met |
 | 30 one-line RTL faults, half in control logic, each survivor killed by a new test or proved equivalent, at most two waived | 59 rows, 52 of them in control logic: 50 killed and 9 proved equivalent by proofs that every run repeats, none waived or open | `make mutants` | met |
-| CI aims at ten minutes for lint, test and elab, and half an hour with formal, mutants and coverage | 32.3 minutes (1,939 s) in CI on `7372a46`. Local `.ci/run` of `ce097f0`, which repeats the mutant proofs, 46.7 minutes over its passing stages, of which lint, test and elab took 13.7 minutes and `make mutants` 1,257 s | `.ci/run` | not met |
+| CI aims at ten minutes for lint, test and elab, and half an hour with formal, mutants and coverage | No full run yet of the side-by-side `.ci/run`. Its run on `66f9e71`, on a machine loaded to 25 to 34 by other jobs, passed lint in 232 s, elab in 69 s and formal in 1,439 s before it was stopped, and the stages run one after another had taken 32.3 minutes in CI on `7372a46` | `.ci/run` | not met |
 
 ## Known issues
 
@@ -257,12 +257,14 @@ Each line gives the issue and its reason, and the section named holds the detail
   the copy nearest the recorded line, and m062's proof rests on `S3SlotFree_A`, which is proved
   only under order rules that the top-level tests assert. See Planted test bugs in
   `doc/verification.rst`.
-- CI misses its time aims. It took 32.3 minutes in CI on `7372a46`, and a local `.ci/run` of
-  `ce097f0` took 46.7 minutes over its stages on a machine loaded by layouts, because the stages
-  run one after another, `make coverage` runs every test again instrumented, `make mutants` now
-  repeats nine equivalence proofs (up to 19 minutes each on a loaded machine), and two aging cases
-  take about 400 s each. Lint, test and elab took 13.7 minutes against the ten-minute aim. See
-  Continuous integration in `doc/verification.rst`.
+- CI misses its time aims, and its side-by-side run has not been measured in full. `.ci/run`
+  now starts its six stages side by side under one job server, `make coverage` merges the data of
+  the instrumented `make test` instead of running every test again, and each harness target starts
+  its longest cases first. The only run of that flow was on a machine loaded to 25 to 34 by other
+  jobs and was stopped before its test stage ended. The two aging cases on agefill_short commit 1.8
+  million instructions each, so the test stage cannot end sooner than their runs, and
+  `make mutants` repeats nine equivalence proofs. See Continuous integration in
+  `doc/verification.rst`.
 - `ol_bpu` has 988 lines without comments and blank lines, past the split at about 600 lines of
   logic, and is not split, because nearly all of them are declarations and one port connection per
   line.
@@ -293,11 +295,13 @@ Each line gives the issue and its reason, and the section named holds the detail
 | `make programs` | Builds the test programs and records their committed paths |
 
 The test command is `make lint test elab formal mutants coverage`. The tools are Verilator 5.052,
-slang, Yosys with `read_slang`, SymbiYosys, and `gcc-riscv64-unknown-elf`, `qemu-user` and
-`ccache` from Debian, which `.ci/run` installs. `make test` and `make coverage` run their targets
-side by side, and `JOBS` sets how many builds and runs go at once and defaults to the number of
-cores. `make mutants` runs half as many rows at a time, and `MUTANT_ROWS` (for example
-`MUTANT_ROWS="m001 m019"`) limits it to the rows you name.
+slang, Yosys with `read_slang`, SymbiYosys, and `gcc-riscv64-unknown-elf`, `qemu-user` and `ccache`
+from Debian, which `.ci/run` installs. `make test` runs its test groups side by side, and `JOBS`
+sets how many builds and runs go at once and defaults to the number of cores. It runs on builds
+instrumented for coverage, and `make coverage` reports the data of the last `make test` of the same
+sources, or runs it first. `make mutants` runs half as many rows at a time, and `MUTANT_ROWS` (for
+example `MUTANT_ROWS="m001 m019"`) limits it to the rows you name. `.ci/run` starts all six stages
+side by side under one job server and prints each stage's result and time.
 
 The committed path of each test program is recorded with QEMU's riscv64 user-mode emulator
 (`qemu-riscv64 -one-insn-per-tb -d exec,nochain`). QEMU stands in for Spike because Spike is not
