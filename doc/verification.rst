@@ -1503,10 +1503,10 @@ throughput, accuracy and array-read figures. Each runs its cases ``JOBS`` at a t
 cores by default), prints one report per case as it ends and a summary at the end, and keeps every
 log in ``build/harness/logs``. ``make test`` runs the same targets on its instrumented build (see
 Coverage) and keeps their logs in ``build/test/harness/logs``. It prints each group's result and
-time, and at the end the three longest groups and cases. A failing run prints the program, the seed, the cycle, and the
-expected and seen values of the first mismatch. To follow the model cycle by cycle, you set the
-harness's verbose option, which prints every S1, flush, retire and training write that the model
-checks.
+time, and at the end the three longest groups and cases. A failing run prints the program, the seed,
+the cycle, and the expected and seen values of the first mismatch. To follow the model cycle by
+cycle, you set the harness's verbose option, which prints every S1, flush, retire and training write
+that the model checks.
 
 Continuous integration
 ----------------------
@@ -1578,8 +1578,29 @@ Stage               Result     Time       Longest items
                                           ``test-unit-boundary`` 763 s, harness group unfinished
 =================== ========== ========== ===================================================
 
-A second ``.ci/run``, on a clean clone of ``4be7cfd`` with both fixes (load 18 at the start, 32 to
-40 during the run), passed lint in 501 s and elab in 96 s. Its harness build took 17 minutes,
-most of it in Verilator's own elaboration, because every process got a small share of a core, and
-the run was stopped before the other stages ended. No run with ``JOBS=2`` on two cores
-(``taskset -c 0,1``) finished either.
+A second ``.ci/run``, on a clean clone of ``4be7cfd`` with both fixes (load 18 at the start, 24
+to 40 during the run), gave the times below and was stopped after 32 minutes, when its test stage
+had begun its harness cases and its mutant stage was still in its baseline. Verilator took 559 s
+to convert the instrumented harness on 58 s of processor time, and 1,308 s more to compile it.
+``ftq_need`` ran into the 300 s limit of ``dv/formal/ol_ftq.sby``, which is wall-clock time, so
+``make formal`` failed. No ``.ci/run`` with ``JOBS=2`` on two cores (``taskset -c 0,1``) was
+measured. One was started beside this run and stopped with it, after lint (559 s) and elab
+(198 s).
+
+=================== ========== ========== ===================================================
+Stage               Result     Time       Longest items
+=================== ========== ========== ===================================================
+``make lint``       Pass       501 s      Verilator 500 s, slang 1 s
+``make elab``       Pass       96 s       One Yosys run
+``make formal``     Fail       1,866 s    ``ibuf`` 839 s, ``ftq_need`` 303 s (time-out),
+                                          ``slot_free_cover`` 284 s (26 tasks)
+``make test``       Stopped               Harness build 1,889 s, ``test-unit-boundary``
+                                          1,385 s, ``test-unit-ftq`` 1,210 s
+``make mutants``    Stopped               Baseline unfinished
+``make coverage``   Not run               Waits for ``make test``
+=================== ========== ========== ===================================================
+
+Side by side, the proofs share the processors with the mutant rows and the harness build, which
+both run outside the job server, so a proof with a wall-clock limit can run out of time on a busy
+machine where it passes alone. The figures of these runs say nothing yet about the aims of ten
+minutes for lint, test and elab and half an hour for the whole run on an idle machine.

@@ -145,7 +145,7 @@ and `doc/results.rst` gives the figures of every program and run.
 | The test plan's cover points | 38 of 40 hit, 2 excluded with reasons | `make coverage` | met |
 | SymbiYosys proofs at small sizes, a bounded proof stating its depth, each property also run as concurrent SVA | 26 tasks pass: 10 complete by induction, 13 bounded and 3 cover tasks | `make formal` | met |
 | 30 one-line RTL faults, half in control logic, each survivor killed by a new test or proved equivalent, at most two waived | 59 rows, 52 of them in control logic: 50 killed and 9 proved equivalent by proofs that every run repeats, none waived or open | `make mutants` | met |
-| CI aims at ten minutes for lint, test and elab, and half an hour with formal, mutants and coverage | No full run yet of the side-by-side `.ci/run`. Its run on `66f9e71`, on a machine loaded to 25 to 34 by other jobs, passed lint in 232 s, elab in 69 s and formal in 1,439 s before it was stopped, and the stages run one after another had taken 32.3 minutes in CI on `7372a46` | `.ci/run` | not met |
+| CI aims at ten minutes for lint, test and elab, and half an hour with formal, mutants and coverage | No full run of the side-by-side `.ci/run`. On `4be7cfd`, on a machine loaded to 24 to 40 by other jobs, it passed lint in 501 s and elab in 96 s, failed formal on a proof time-out, and was stopped after 32 minutes. The stages run one after another had taken 32.3 minutes in CI on `7372a46` | `.ci/run` | not met |
 
 ## Known issues
 
@@ -260,11 +260,12 @@ Each line gives the issue and its reason, and the section named holds the detail
 - CI misses its time aims, and its side-by-side run has not been measured in full. `.ci/run`
   now starts its six stages side by side under one job server, `make coverage` merges the data of
   the instrumented `make test` instead of running every test again, and each harness target starts
-  its longest cases first. The only run of that flow was on a machine loaded to 25 to 34 by other
-  jobs and was stopped before its test stage ended. The two aging cases on agefill_short commit 1.8
-  million instructions each, so the test stage cannot end sooner than their runs, and
-  `make mutants` repeats nine equivalence proofs. See Continuous integration in
-  `doc/verification.rst`.
+  its longest cases first. Both runs of that flow were on a machine loaded to 25 to 40 by other
+  jobs and were stopped before their test stage ended, and in the second `ftq_need` ran past the
+  300 s wall-clock limit of its proof, because side by side the proofs share the processors with
+  the mutant rows and the harness build. The two aging cases on agefill_short commit 1.8 million
+  instructions each, so the test stage cannot end sooner than their runs, and `make mutants`
+  repeats nine equivalence proofs. See Continuous integration in `doc/verification.rst`.
 - `ol_bpu` has 988 lines without comments and blank lines, past the split at about 600 lines of
   logic, and is not split, because nearly all of them are declarations and one port connection per
   line.
