@@ -39,7 +39,7 @@ SIM_RUN_FLAGS := +verilator+rand+reset+2 +verilator+seed+$(SIM_SEED)
 test-unit-%: SIM_CXX_OPT := -O0
 
 # Verilate one test: $(call verilate,<build folder>,<top module>,<sources and flags>)
-verilate = mkdir -p $(1) && $(VERILATOR) $(VERILATOR_SIM_FLAGS) --Mdir $(1) --top-module $(2) $(3)
+verilate = mkdir -p $(1) && $(VERILATE_ENV) $(VERILATOR) $(VERILATOR_SIM_FLAGS) --Mdir $(1) --top-module $(2) $(3)
 
 # Test fragments
 # Each unit testbench has dv/unit/<name>/unit.mk and the top-level harness has dv/tb/top.mk.
@@ -61,7 +61,8 @@ help:
 	@echo "Targets:"
 	@echo "  lint     Verilator -Wall and slang on $(FILELIST), top $(TOP)"
 	@echo "  elab     Yosys elaboration, fails on latches, loops, undriven or multiply driven nets"
-	@echo "  test     every unit and top-level test: $(or $(TEST_TARGETS),none defined yet)"
+	@echo "  test     every unit and top-level test, instrumented: $(or $(TEST_TARGETS),none defined yet)"
+	@echo "  coverage line, branch and cover-point report of the last make test of these sources"
 	@echo "  mutants  apply each mutant of dv/mutants/mutants.tsv to a copy and run its test"
 	@echo "  formal   SymbiYosys proofs of the update queue, its progress bound and the FTQ, tasks of dv/formal/*.sby"
 	@echo "  synth    ASAP7 synthesis of $(TOP) and timing at the WC and BC corners"
@@ -84,39 +85,78 @@ $(FILELIST):
 
 lint: $(FILELIST)
 	@echo "lint: verilator -Wall on $(FILELIST), top $(TOP)"
-	$(VERILATOR) --lint-only -Wall $(WAIVERS) -f $(FILELIST) --top-module $(TOP)
+	@start=$$(date +%s); \
+	$(VERILATOR) --lint-only -Wall $(WAIVERS) -f $(FILELIST) --top-module $(TOP); \
+	echo "lint: verilator passed in $$(( $$(date +%s) - start )) s"
 	@echo "lint: slang on $(FILELIST), top $(TOP)"
-	slang $(SLANG_FLAGS) -f $(FILELIST) --top $(TOP)
+	@start=$$(date +%s); slang $(SLANG_FLAGS) -f $(FILELIST) --top $(TOP); \
+	echo "lint: slang passed in $$(( $$(date +%s) - start )) s"
 	@echo "lint: passed"
 
 elab: $(FILELIST)
 	@mkdir -p $(BUILD_DIR)/elab
+	@start=$$(date +%s); \
 	TMPDIR=/tmp ELAB_TOP=$(TOP) ELAB_FILELIST=$(FILELIST) ELAB_DIR=$(BUILD_DIR)/elab \
-	  yosys -q -l $(BUILD_DIR)/elab/yosys.log -c syn/elab.tcl
+	  yosys -q -l $(BUILD_DIR)/elab/yosys.log -c syn/elab.tcl; \
+	echo "elab: run time $$(( $$(date +%s) - start )) s"
 
-# Run every test target side by side under one job budget, keep going past a failure and fail
+# Run every test group side by side under one job budget, keep going past a failure and fail
 # when none is defined
-# The targets on the top-level harness start first, as its build is the longest. Make decides the
-# verdict, and the failed targets are read back from its messages.
+# Every build is instrumented for coverage (dv/coverage/coverage.mk), so make coverage reads the
+# data of these very runs. The group on the top-level harness starts first, as its build and runs
+# are the longest. Each group prints its result and time, and the verdict is read from those lines.
 TEST_LOG := $(BUILD_DIR)/test.log
+SUBMAKE_JOBS = $(if $(filter -j%,$(MAKEFLAGS)),,-j$(JOBS))
 
-test:
-	@targets="$(strip $(filter-out test-unit-%,$(TEST_TARGETS)) $(filter test-unit-%,$(TEST_TARGETS)))"; \
-	if [ -z "$$targets" ]; then echo "test: no test target is defined" >&2; exit 1; fi; \
-	mkdir -p $(BUILD_DIR); \
-	echo "test: running $$targets, $(JOBS) jobs at a time, log in $(TEST_LOG)"; \
-	if $(MAKE) --no-print-directory -k -j$(JOBS) --output-sync=target $$targets 2>&1 | tee $(TEST_LOG); then \
-	  echo "test: all $$(wc -w <<< "$$targets") test targets passed"; \
-	else \
-	  failed=$$(grep -v ' (ignored)$$' $(TEST_LOG) | \
-	    sed -nE "s/.*\*\*\* \[[^]]*: ([^]:]+)\] Error.*/\1/p; s/.*Target '([^']+)' not remade.*/\1/p" | \
-	    sort -u | grep -xF -f <(tr ' ' '\n' <<< "$$targets") | xargs || true); \
-	  echo "test: FAILED: $${failed:-see $(TEST_LOG)}"; \
-	  exit 1; \
-	fi
+# Stop a recipe that calls make under make -n, which would otherwise run it and delete the data
+DRY_RUN = $(if $(findstring n,$(firstword -$(MAKEFLAGS))),echo "$@: not run under make -n"; exit 0;)
+
+test: $(FILELIST)
+	@$(DRY_RUN) if [ -z "$(TEST_GROUPS)" ]; then echo "test: no test target is defined" >&2; exit 1; fi; \
+	start=$$(date +%s); sources=$$($(TEST_SOURCES_SUM)); failed=""; \
+	rm -rf $(TEST_STAMP) $(COVERAGE_DATA); mkdir -p $(COVERAGE_DATA) $(TEST_BUILD); \
+	{ cat $(FILELIST); echo dv/coverage/ol_cover.sv; } > $(COVERAGE_FILELIST); \
+	echo "test: running $(TEST_GROUPS), $(JOBS) jobs at a time, log in $(TEST_LOG)"; \
+	$(MAKE) --no-print-directory -k $(SUBMAKE_JOBS) --output-sync=target $(TEST_GROUP_RUNS) \
+	  2>&1 | tee $(TEST_LOG) || true; \
+	for group in $(TEST_GROUPS); do \
+	  grep -q "^test: $$group passed in " $(TEST_LOG) || failed="$$failed $$group"; \
+	done; \
+	if [ "$$($(TEST_SOURCES_SUM))" != "$$sources" ]; then failed="$$failed sources"; \
+	  echo "test: the sources changed during the run, so the results mix versions" >&2; fi; \
+	echo "$$sources $$([ -z "$$failed" ] && echo passed || echo failed)" > $(TEST_STAMP); \
+	grep -hE "^test: \S+ (passed|FAILED) in " $(TEST_LOG) | sort -k5 -n -r | head -n 3 | \
+	  sed 's/^test: /test: longest group: /'; \
+	sed -nE 's/^\S+: \[[0-9]+\/[0-9]+\] (.*) \(([0-9]+) s\)$$/\2 \1/p' $(TEST_LOG) | sort -n -r | \
+	  head -n 3 | sed -E 's/^([0-9]+) (.*)/test: longest case: \2 in \1 s/'; \
+	echo "test: run time $$(( $$(date +%s) - start )) s"; \
+	if [ -n "$$failed" ]; then echo "test: FAILED:$$failed"; exit 1; fi; \
+	echo "test: all $(words $(TEST_GROUPS)) test groups passed"
 
 mutants:
 	scripts/mutants.sh run
+
+# CI stages
+# .ci/run runs each stage in a make of its own, which prints its output with the stage name in
+# front, and writes its result, time and end time to $(CI_DIR)/<stage>.result. Coverage waits for
+# the data of the test stage when the stages are started together. The mutant stage runs outside
+# any job server, as make mutants alone would, on CI_MUTANT_JOBS rows of two jobs each. A row's
+# make that found the job server through mutants.sh stopped with "wait: No child processes".
+CI_STAGES := lint test elab formal mutants coverage
+CI_DIR := $(BUILD_DIR)/ci
+CI_MUTANT_JOBS ?= $(shell echo $$(( $(JOBS) > 3 ? $(JOBS) / 2 : 1 )))
+
+.PHONY: $(addprefix ci-,$(CI_STAGES))
+ci-coverage: | ci-test
+
+$(addprefix ci-,$(CI_STAGES)): ci-%:
+	@mkdir -p $(CI_DIR); rm -f $(CI_DIR)/$*.result; start=$$(date +%s); \
+	echo "ci: make $* started, log in $(CI_DIR)/$*.log"; \
+	if $(if $(filter mutants,$*),MAKEFLAGS= MUTANT_JOBS=$(CI_MUTANT_JOBS)) $(MAKE) --no-print-directory $* \
+	  2>&1 | tee $(CI_DIR)/$*.log | sed -u 's/^/[$*] /'; then result=passed; else result=FAILED; fi; \
+	seconds=$$(( $$(date +%s) - start )); \
+	echo "$$result $$seconds $$(date +%s)" > $(CI_DIR)/$*.result; \
+	echo "ci: make $* $$result in $$seconds s"
 
 clean:
 	rm -rf $(BUILD_DIR)

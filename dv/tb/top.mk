@@ -91,6 +91,11 @@ PERF_PROGRAMS := $(call PROG_OUTPUTS,straight shortloop lockloop interp tree sor
   dense straddle callret qmac)
 PERF_PROGRAMS += $(call PROG_OUTPUTS,ubtbloop)
 
+# Build the harness on jobs of its own even under a parallel make, because every harness target
+# waits for it and the other stages of a CI run would otherwise hold most of the job slots.
+# Verilator leaves out its -j when it finds a job server in MAKEFLAGS, so that is cleared.
+$(HARNESS_BIN): VERILATOR_BUILD_JOBS := -j $(JOBS)
+$(HARNESS_BIN): VERILATE_ENV := MAKEFLAGS=
 $(HARNESS_BIN): $(HARNESS_RTL) $(HARNESS_CPP) $(HARNESS_HDRS) $(HARNESS_MODEL_SRCS) $(MODEL_HDRS) \
   $(WAIVERS) dv/tb/top.mk
 	@echo "harness: building $@"
@@ -108,9 +113,31 @@ KNOWN_ISSUE_CASES := \
   lpbuf_loop_override/lockloop_short/1 \
   tage_flush_aging/aging_short/1
 
+# Cases that each target starts first, longest first, from the case times of make test
+HARNESS_LONG_CASES := \
+  tage_aging/agefill_short/1/+min_aging_writes=500 \
+  tage_flush_aging/agefill_short/1 \
+  tage_flush_aging/aging_short/1 \
+  tage_aging/aging_short/1 \
+  perf/sort/1 \
+  lpbuf_mid_redirect/qmac/2 \
+  lpbuf_loop_end/lockloop/1 \
+  perf/interp/1 \
+  perf/tree/1 \
+  perf/fir/1/+ctrl=0x27f \
+  perf/hash/1 \
+  perf/qmac/1 \
+  perf/dense/1/+ctrl=0x1ff \
+  s4_meets_redirect/dispatch_short/1 \
+  perf/qmac/1/+ctrl=0x27f \
+  lpbuf_straddle_cut/lpstraddle/1 \
+  indirect_dispatch/dispatch_short/2 \
+  perf_ipc/ubtbloop/1/+ctrl=0x37f
+
 # Run cases given as test/program/seed[/+knob=value...], $(JOBS) at a time, and print the totals
-harness_run = CASE_JOBS=$(JOBS) KNOWN_ISSUE_CASES="$(strip $(KNOWN_ISSUE_CASES))" dv/tb/run_cases.sh $(2) \
-  $(HARNESS_BIN) $(PROG_BUILD) $(HARNESS_LOGS) $(1)
+harness_run = CASE_JOBS=$(JOBS) KNOWN_ISSUE_CASES="$(strip $(KNOWN_ISSUE_CASES))" \
+  LONG_CASES="$(strip $(HARNESS_LONG_CASES))" dv/tb/run_cases.sh $(2) $(HARNESS_BIN) $(PROG_BUILD) \
+  $(HARNESS_LOGS) $(1)
 define harness_cases
 	@$(call harness_run,$(1),$(2))
 endef
