@@ -1197,11 +1197,13 @@ in that cycle. A disabled structure, a structure not read because of a filter or
 and the loop buffer storage outside a capture are therefore not clocked. Gating never changes
 what a structure holds or returns.
 
-``ol_bpu`` reports the accesses of each structure as they appear at its unit ports, and ``ol_ctl``
-opens the clock in the cycle of an access and, for structures whose stage and response registers
-settle after it, in the one or two cycles that follow. Every clock also runs while the reset
-sweep lasts and, for the structures named by a ``FLUSH`` command or a context reclaim, from the
-drain to the end of the sweep.
+Each unit forms the accesses of its structure from its own ports and opens its gate in the cycle of
+an access and, where its stage and response registers settle after it, in the one or two cycles
+that follow. The settling registers of a unit run on the free clock. ``ol_ctl`` drives the enable
+from its own registers alone. It opens every clock while the reset sweep lasts and, for the
+structures named by a ``FLUSH`` command or a context reclaim, from the drain to the end of the
+sweep. The accesses are decided late in their cycles, and this split keeps them inside the unit
+whose gate they open, so that no access event crosses a block boundary on its way to a gate.
 
 =============== ================================================================== ==========
 Structure       Accesses                                                           Settling
@@ -1223,7 +1225,11 @@ Loop storage    Write of a captured block                                       
 =============== ================================================================== ==========
 
 The loop predictor and return stack keep their per-block records while disabled, so their clocks
-follow the flushes and retires whatever ``CTRL`` holds. The BTB settles for two cycles because its
+follow the flushes and retires whatever ``CTRL`` holds. The return stack takes a flush from its
+own decode of the back-end redirect, the decode redirect and the S4 request, because an S3
+override changes nothing there that its S3 operation does not. The bimodal, tagged tables and
+indirect tables count a training request while enabled as an access, granted or not, because a
+request without a grant meets a prediction read or a sweep, which opens the clock in any case. The BTB settles for two cycles because its
 pseudo-LRU touch lands one cycle after the read, and the return stack because a restore or
 deferred retire one cycle after a flush changes the view that an S4 override reads in the cycle
 after that. Only the parcels, offsets and lengths of the loop storage run on its gated clock.
@@ -1405,5 +1411,14 @@ outrank the overrides directly.
   already added, so it gives the value of a single 64-bit counter, and the CSR address only drives
   the select. A ``COUNT_CLEAR`` write clears a carry on its way together with both parts, so a
   counter reads zero until its next event.
+* ``ol_tage`` and ``ol_ittage`` register their read and write counts on their gated clocks,
+  because the counts depend on the same-cycle grants of the training requests. ``ol_ctl`` adds
+  these counts one cycle late, drops the ones of the cycle of a ``COUNT_CLEAR``, and adds the
+  counts still on their way to a read of ``BIM_READS``, ``BIM_WRITES``, ``TAGE_READS``,
+  ``TAGE_WRITES``, ``ITTAGE_READS`` or ``ITTAGE_WRITES``. Every CSR read therefore returns the
+  same value, in the same cycle, as with unregistered counts. The low part has just wrapped when a
+  carry is on its way, so the two never meet and one increment of the high part suffices.
+* The training writes in the trace are formed in ``ol_bpu`` from the requests and grants, so
+  that no request passes through a unit to an output.
 
 Assertions check each early decision against the full comparison in every simulation.

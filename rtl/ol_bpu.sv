@@ -296,39 +296,6 @@ module ol_bpu
   ras_ptr_t trace_final_ras_ptr;
   pc_t trace_final_ras_top;
 
-  // Structure accesses seen at the unit ports
-  ol_struct_mask_t access;
-  logic tage_train;
-  logic itt_train;
-
-  always_comb begin
-    tage_train = bim_upd_req.valid && bim_upd_rsp.gnt;
-    for (int t = 0; t < TageTables; t++) begin
-      tage_train = tage_train || (tage_upd_req[t].valid && tage_upd_rsp[t].gnt);
-    end
-    itt_train = 1'b0;
-    for (int j = 0; j < IttageTables; j++) begin
-      itt_train = itt_train || (itt_upd_req[j].valid && itt_upd_rsp[j].gnt);
-    end
-  end
-
-  always_comb begin
-    access = '0;
-    access.ubtb = ubtb_read || ubtb_s3_valid || btb_wr_valid || region_write || clear.ubtb ||
-        clear.btb || flush.fencei || reclaim;
-    access.btb = (btb_rd_valid && enable.btb && !(btb_rd_filtered && enable.filter)) ||
-        btb_touch_valid || (btb_upd_req.valid && btb_upd_rsp.gnt) || reclaim;
-    access.tage = (dir_rd_valid && enable.tage && !(dir_rd_filtered && enable.filter)) ||
-        tage_train;
-    access.sc = (sc_rd_valid && enable.sc && !(sc_rd_filtered && enable.filter)) ||
-        (sc_upd_req.valid && sc_upd_rsp.gnt) || (retire_valid && commit_upd_valid && enable.sc);
-    access.loop = (loop_rd_valid && enable.loop) || loop_s3_valid || flush.valid || retire_valid;
-    access.ittage = (itt_rd_valid && enable.ittage && !(itt_rd_filtered && enable.filter)) ||
-        itt_train;
-    access.ras = ras_s3_valid || flush.valid || retire_valid || reclaim;
-    access.lpbuf = lpbuf_cap_valid;
-  end
-
   // Control and registers
   ol_ctl #(
       .Cfg      (Cfg),
@@ -349,7 +316,6 @@ module ol_bpu
       .update_empty_i     (update_empty),
       .ftq_ctx_in_use_i   (ftq_ctx_in_use),
       .update_ctx_in_use_i(update_ctx_in_use),
-      .access_i           (access),
       .enable_o           (enable),
       .ready_o            (ready),
       .hold_o             (hold),
@@ -568,16 +534,8 @@ module ol_bpu
       .upd_rsp_o         (bim_upd_rsp),
       .tage_upd_req_i    (tage_upd_req),
       .tage_upd_rsp_o    (tage_upd_rsp),
-      .wr_valid_o        (bim_wr_valid),
-      .wr_row_o          (bim_wr_row),
-      .wr_pred_o         (bim_wr_pred),
-      .wr_hyst_o         (bim_wr_hyst),
       .read_count_o      (bim_read_count),
       .write_count_o     (bim_write_count),
-      .tage_wr_valid_o   (tage_wr_valid),
-      .tage_wr_aging_o   (tage_wr_aging),
-      .tage_wr_row_o     (tage_wr_row),
-      .tage_wr_data_o    (tage_wr_data),
       .tage_read_count_o (tage_read_count),
       .tage_write_count_o(tage_write_count)
   );
@@ -642,9 +600,6 @@ module ol_bpu
       .rsp_o(itt_rsp),
       .upd_req_i(itt_upd_req),
       .upd_rsp_o(itt_upd_rsp),
-      .wr_valid_o(itt_wr_valid),
-      .wr_row_o(itt_wr_row),
-      .wr_data_o(itt_wr_data),
       .read_count_o(itt_read_count),
       .write_count_o(itt_write_count)
   );
@@ -926,7 +881,28 @@ module ol_bpu
       .ctx_in_use_o  (update_ctx_in_use)
   );
 
+  // Take the training writes of the trace from the requests and grants
+  always_comb begin
+    bim_wr_valid = bim_upd_req.valid && bim_upd_req.write && bim_upd_rsp.gnt;
+    bim_wr_row   = bim_upd_req.row;
+    bim_wr_pred  = bim_upd_req.pred;
+    bim_wr_hyst  = bim_upd_req.hyst;
+    for (int t = 0; t < TageTables; t++) begin
+      tage_wr_valid[t] = tage_upd_req[t].valid && tage_upd_req[t].write && tage_upd_rsp[t].gnt;
+      tage_wr_aging[t] = tage_wr_valid[t] && tage_upd_req[t].aging;
+      tage_wr_row[t]   = tage_upd_req[t].row;
+      tage_wr_data[t]  = tage_upd_req[t].wdata;
+    end
+    for (int j = 0; j < IttageTables; j++) begin
+      itt_wr_valid[j] = itt_upd_req[j].valid && itt_upd_req[j].write && itt_upd_rsp[j].gnt;
+      itt_wr_row[j]   = itt_upd_req[j].row;
+      itt_wr_data[j]  = itt_upd_req[j].wdata;
+    end
+  end
+
   // Counted events
+  // The bimodal, tagged-table and indirect-table counts come registered from their units, and
+  // ol_ctl counts them one cycle late.
   assign events.ubtb_read = ubtb_read;
   assign events.btb_read = btb_read_count;
   assign events.bim_read = bim_read_count;

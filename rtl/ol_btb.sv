@@ -61,11 +61,29 @@ module ol_btb
 );
 
   // Gate the clock
+  // The clock runs in the cycle of an access and the two cycles after it, and ol_ctl adds the
+  // reset, drain, clear and sweep cycles.
+  logic access;
+  logic access_q;
+  logic access_prev_q;
   logic clk_gated;
+
+  assign access = (rd_valid_i && enable_i && !(rd_filtered_i && filter_i)) || touch_valid_i ||
+      (upd_req_i.valid && upd_rsp_o.gnt) || reclaim_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      access_q <= 1'b0;
+      access_prev_q <= 1'b0;
+    end else begin
+      access_q <= access;
+      access_prev_q <= access_q;
+    end
+  end
 
   ol_clock_gate u_clock_gate (
       .clk_i    (clk_i),
-      .en_i     (clk_en_i),
+      .en_i     (clk_en_i || access || access_q || access_prev_q),
       .test_en_i(1'b0),
       .clk_o    (clk_gated)
   );

@@ -28,9 +28,6 @@ module ol_ctl
     input logic [CtxIds-1:0] ftq_ctx_in_use_i,
     input logic [CtxIds-1:0] update_ctx_in_use_i,
 
-    // Structure reads, writes and state updates of this cycle
-    input ol_struct_mask_t access_i,
-
     // Control outputs
     output ol_enable_t      enable_o,
     output logic            ready_o,
@@ -69,10 +66,6 @@ module ol_ctl
 
   // Arrays swept for a reclaimed context ID
   localparam ol_struct_mask_t ReclaimMask = '{btb: 1'b1, ittage: 1'b1, default: 1'b0};
-
-  // Structures whose registers still settle one and two cycles after an access
-  localparam ol_struct_mask_t SettleOneMask = '{ubtb: 1'b0, lpbuf: 1'b0, default: 1'b1};
-  localparam ol_struct_mask_t SettleTwoMask = '{btb: 1'b1, ras: 1'b1, default: 1'b0};
 
   typedef logic [$clog2(SweepRows)-1:0] row_t;
   typedef logic [CtrlBits-1:0] ctrl_t;
@@ -142,8 +135,6 @@ module ol_ctl
   logic reclaim_q;
   logic ready_q;
   logic ubtb_on_q;
-  ol_struct_mask_t access_q;
-  ol_struct_mask_t access_prev_q;
 
   // Context map state
   logic ctx_pend_q;
@@ -386,32 +377,27 @@ module ol_ctl
   // ---------------------------------------------------------------------------------------------
   // Clock enables
 
-  // Remember the accesses of the last two cycles
+  // Remember whether the micro-BTB was on
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ubtb_on_q     <= 1'b1;
-      access_q      <= '0;
-      access_prev_q <= '0;
+      ubtb_on_q <= 1'b1;
     end else begin
-      ubtb_on_q     <= enable_o.ubtb && enable_o.btb;
-      access_q      <= access_i;
-      access_prev_q <= access_q;
+      ubtb_on_q <= enable_o.ubtb && enable_o.btb;
     end
   end
 
-  // Open the clock of every structure that is accessed, settling or being cleared
-  // The micro-BTB also takes one edge after its disable, which invalidates every entry.
+  // Open the clock of every structure that is being reset, drained, cleared or swept
+  // Each unit adds its own accesses and settling cycles at its gate, so that the late access
+  // events never leave the unit. The micro-BTB also takes one edge after its disable, which
+  // invalidates every entry.
   always_comb begin
-    ol_struct_mask_t busy_mask;
-    busy_mask = '0;
+    clk_en_o = '0;
     if (seq_q == SeqReset) begin
-      busy_mask = '1;
+      clk_en_o = '1;
     end else if (seq_q != SeqRun) begin
-      busy_mask = active_mask;
+      clk_en_o = active_mask;
     end
-    clk_en_o = access_i | (access_q & SettleOneMask) | (access_prev_q & SettleTwoMask) | busy_mask;
-    clk_en_o.ubtb = clk_en_o.ubtb || busy_mask.btb ||
-        (ubtb_on_q && !(enable_o.ubtb && enable_o.btb));
+    clk_en_o.ubtb = clk_en_o.ubtb || clk_en_o.btb || (ubtb_on_q && !(enable_o.ubtb && enable_o.btb));
   end
 
   // ---------------------------------------------------------------------------------------------

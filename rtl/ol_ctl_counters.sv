@@ -52,6 +52,12 @@ module ol_ctl_counters
   localparam int unsigned CntCommitInsns = 24;
   localparam int unsigned CntCycles = 25;
 
+  // Counters whose units register their counts, so that their events arrive a cycle late
+  localparam logic [Counters-1:0] LateEvents = (Counters)'(1) << CntBimReads |
+      (Counters)'(1) << CntBimWrites | (Counters)'(1) << CntTageReads |
+      (Counters)'(1) << CntTageWrites | (Counters)'(1) << CntIttageReads |
+      (Counters)'(1) << CntIttageWrites;
+
   typedef logic [LowBits-1:0] low_t;
   typedef logic [HighBits-1:0] high_t;
   typedef logic [IncBits-1:0] inc_t;
@@ -59,7 +65,11 @@ module ol_ctl_counters
   low_t count_low_q[Counters];
   high_t count_high_q[Counters];
   logic [Counters-1:0] carry_q;
+  logic [Counters-1:0] low_wrap;
+  logic clear_q;
   high_t count_high_now[Counters];
+  high_t count_high_read[Counters];
+  low_t count_low_read[Counters];
   inc_t count_inc[Counters];
 
   // Gather increments in register order
@@ -92,13 +102,35 @@ module ol_ctl_counters
     count_inc[CntCycles] = inc_t'(1);
   end
 
+  // Drop the late events of the cycle of a clear
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      clear_q <= 1'b0;
+    end else begin
+      clear_q <= clear_i;
+    end
+  end
+
   // Count in two parts, the carry into the high part lands one cycle later
   for (genvar k = 0; k < Counters; k++) begin : gen_counter
+    inc_t inc;
     logic [LowBits:0] low_sum;
-    assign low_sum = {1'b0, count_low_q[k]} + (LowBits + 1)'(count_inc[k]);
+    assign inc = LateEvents[k] && clear_q ? '0 : count_inc[k];
+    assign low_sum = {1'b0, count_low_q[k]} + (LowBits + 1)'(inc);
 
     // Add the carry on its way before the read select, so that the CSR address only selects
     assign count_high_now[k] = count_high_q[k] + high_t'(carry_q[k]);
+
+    // Read a late counter with the events still on their way, so that every read returns the
+    // count of the cycles before it. The low part has just wrapped when carry_q is set, so it
+    // cannot wrap again in the same cycle and one increment of the high part is enough.
+    if (LateEvents[k]) begin : gen_late
+      assign count_high_read[k] = count_high_q[k] + high_t'(carry_q[k] || low_sum[LowBits]);
+      assign count_low_read[k]  = low_sum[LowBits-1:0];
+    end else begin : gen_now
+      assign count_high_read[k] = count_high_now[k];
+      assign count_low_read[k]  = count_low_q[k];
+    end
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
@@ -115,10 +147,12 @@ module ol_ctl_counters
         carry_q[k] <= low_sum[LowBits];
       end
     end
+
+    assign low_wrap[k] = low_sum[LowBits];
   end
 
   // Read one counter
-  assign value_o = {count_high_now[sel_i], count_low_q[sel_i]};
+  assign value_o = {count_high_read[sel_i], count_low_read[sel_i]};
 
   if (LowBits < IncBits + 1) begin : gen_split_check
     $error("ol_ctl_counters needs a low part wider than an increment");
@@ -127,6 +161,9 @@ module ol_ctl_counters
 `ifndef SYNTHESIS
   SelectInRange_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni) int'(sel_i) < Counters);
+
+  OneWrapPerRead_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (carry_q & low_wrap) == '0);
 `endif
 
 endmodule

@@ -28,20 +28,29 @@ module ol_ittage
     input  itt_req_t [IttageTables-1:0] upd_req_i,
     output itt_rsp_t [IttageTables-1:0] upd_rsp_o,
 
-    // Trace and counted events
-    output logic       [IttageTables-1:0] wr_valid_o,
-    output itt_row_t   [IttageTables-1:0] wr_row_o,
-    output itt_entry_t [IttageTables-1:0] wr_data_o,
-    output logic       [             1:0] read_count_o,
-    output logic       [             1:0] write_count_o
+    // Accesses counted in the cycle before
+    output logic [1:0] read_count_o,
+    output logic [1:0] write_count_o
 );
 
   // Gate the clock
+  // The clock runs in the cycle of an access and the cycle after it, and ol_ctl adds the reset,
+  // drain, clear and sweep cycles.
+  logic access;
+  logic access_q;
   logic clk_gated;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      access_q <= 1'b0;
+    end else begin
+      access_q <= access;
+    end
+  end
 
   ol_clock_gate u_clock_gate (
       .clk_i    (clk_i),
-      .en_i     (clk_en_i),
+      .en_i     (clk_en_i || access || access_q),
       .test_en_i(1'b0),
       .clk_o    (clk_gated)
   );
@@ -83,6 +92,20 @@ module ol_ittage
       rd_tag[j] = itt_tag_of(rd_pc_i, rd_ckpt_i, j);
     end
   end
+
+  // Count a training request as an access while enabled
+  // A request without a grant meets a prediction read or a sweep, which opens the clock anyway,
+  // so the grants stay off the enable.
+  logic train_request;
+
+  always_comb begin
+    train_request = 1'b0;
+    for (int unsigned j = 0; j < Tables; j++) begin
+      train_request = train_request || upd_req_i[j].valid;
+    end
+  end
+
+  assign access = enable_i && ((rd_valid_i && !(rd_filtered_i && filter_i)) || train_request);
 
   // Per-table port and macro
   itt_entry_t [Tables-1:0] rdata;
@@ -187,11 +210,6 @@ module ol_ittage
     assign upd_rsp_o[j].rdata_valid = rdata_valid_q;
     assign upd_rsp_o[j].rdata_row = rdata_row_q;
     assign upd_rsp_o[j].rdata = rdata[j];
-
-    // Trace training writes
-    assign wr_valid_o[j] = train_write[j];
-    assign wr_row_o[j] = upd_req_i[j].row;
-    assign wr_data_o[j] = upd_req_i[j].wdata;
   end
 
   // Carry the read key to S3
@@ -238,12 +256,27 @@ module ol_ittage
   end
 
   // Count macro accesses
+  logic [1:0] read_count;
+  logic [1:0] write_count;
+
   always_comb begin
-    read_count_o  = '0;
-    write_count_o = '0;
+    read_count  = '0;
+    write_count = '0;
     for (int unsigned j = 0; j < Tables; j++) begin
-      read_count_o  = read_count_o + 2'(pred_made[j]) + 2'(train_read[j]);
-      write_count_o = write_count_o + 2'(train_write[j]);
+      read_count  = read_count + 2'(pred_made[j]) + 2'(train_read[j]);
+      write_count = write_count + 2'(train_write[j]);
+    end
+  end
+
+  // Register the counts, so that the grants stay inside the unit
+  // Every count comes with an access, and the settling cycle after it clocks in the zero.
+  always_ff @(posedge clk_gated or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_count_o  <= '0;
+      write_count_o <= '0;
+    end else begin
+      read_count_o  <= read_count;
+      write_count_o <= write_count;
     end
   end
 
@@ -256,14 +289,21 @@ module ol_ittage
   logic [Tables-1:0] gnt;
   logic [Tables-1:0] rdata_valid;
   logic [Tables-1:0] row_match;
+  logic [Tables-1:0] train_request_mask;
 
   always_comb begin
     for (int unsigned j = 0; j < Tables; j++) begin
+      train_request_mask[j] = upd_req_i[j].valid;
       gnt[j] = upd_rsp_o[j].gnt;
       rdata_valid[j] = upd_rsp_o[j].rdata_valid;
       row_match[j] = upd_req_i[j].row == rd_row[j];
     end
   end
+
+  // Clock enable
+  AccessClocked_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   (gnt & train_request_mask) != '0 || read_count != '0 |-> clk_en_i || access);
 
   // Port priority
   NoReadInSweep_A :
@@ -317,7 +357,7 @@ module ol_ittage
 
   ControlKnown_A :
   assert property (@(posedge clk_gated) disable iff (!rst_ni) !$isunknown(
-      {rsp_o.hit, rsp_o.meta.read, rsp_o.meta.hit, gnt, wr_valid_o, read_count_o, write_count_o}
+      {rsp_o.hit, rsp_o.meta.read, rsp_o.meta.hit, gnt, train_write, read_count_o, write_count_o}
   ));
 `endif
 

@@ -51,9 +51,10 @@ module ol_lpbuf
   // Gate the loop storage clock
   logic clk_store;
 
+  // The clock runs for every captured block, and ol_ctl adds the reset, drain and clear cycles.
   ol_clock_gate u_store_clock_gate (
       .clk_i    (clk_i),
-      .en_i     (store_clk_en_i),
+      .en_i     (store_clk_en_i || cap_valid_i),
       .test_en_i(1'b0),
       .clk_o    (clk_store)
   );

@@ -49,11 +49,27 @@ module ol_ras
 );
 
   // Gate the clock
+  // The clock runs in the cycle of an access and the two cycles after it, and ol_ctl adds the
+  // reset, drain, clear and sweep cycles. A flush counts from the unit's own decode of the
+  // redirects, as an S3 override changes nothing here that its S3 operation does not.
+  logic access;
+  logic access_q;
+  logic access_prev_q;
   logic clk_gated;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      access_q <= 1'b0;
+      access_prev_q <= 1'b0;
+    end else begin
+      access_q <= access;
+      access_prev_q <= access_q;
+    end
+  end
 
   ol_clock_gate u_clock_gate (
       .clk_i    (clk_i),
-      .en_i     (clk_en_i),
+      .en_i     (clk_en_i || access || access_q || access_prev_q),
       .test_en_i(1'b0),
       .clk_o    (clk_gated)
   );
@@ -249,6 +265,8 @@ module ol_ras
   assign flush_decode = decode_valid_i && !backend_valid_i;
   assign flush_s4 = ovr_s4_i.valid && !backend_valid_i && !decode_valid_i;
   assign flush_valid = flush_backend || flush_decode || flush_s4;
+
+  assign access = s3_valid_i || flush_valid || retire_valid_i || reclaim_i;
 
   always_comb begin
     if (flush_backend) begin

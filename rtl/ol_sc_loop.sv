@@ -62,19 +62,41 @@ module ol_sc_loop
 );
 
   // Gate the loop predictor and corrector clocks
+  // Each clock runs in the cycle of an access and the cycle after it, and ol_ctl adds the reset,
+  // drain, clear and sweep cycles.
+  logic loop_access;
+  logic sc_access;
+  logic loop_access_q;
+  logic sc_access_q;
   logic loop_clk;
   logic sc_clk;
 
+  assign loop_access = (loop_rd_valid_i && loop_enable_i) || loop_s3_valid_i || flush_i.valid ||
+      retire_valid_i;
+  assign sc_access = (sc_rd_valid_i && sc_enable_i && !(sc_rd_filtered_i && sc_filter_i)) ||
+      (sc_upd_req_i.valid && sc_upd_rsp_o.gnt) ||
+      (retire_valid_i && commit_upd_valid_i && sc_enable_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      loop_access_q <= 1'b0;
+      sc_access_q   <= 1'b0;
+    end else begin
+      loop_access_q <= loop_access;
+      sc_access_q   <= sc_access;
+    end
+  end
+
   ol_clock_gate u_loop_clock_gate (
       .clk_i    (clk_i),
-      .en_i     (loop_clk_en_i),
+      .en_i     (loop_clk_en_i || loop_access || loop_access_q),
       .test_en_i(1'b0),
       .clk_o    (loop_clk)
   );
 
   ol_clock_gate u_sc_clock_gate (
       .clk_i    (clk_i),
-      .en_i     (sc_clk_en_i),
+      .en_i     (sc_clk_en_i || sc_access || sc_access_q),
       .test_en_i(1'b0),
       .clk_o    (sc_clk)
   );

@@ -31,27 +31,31 @@ module ol_tage
     input  tage_req_t [TageTables-1:0] tage_upd_req_i,
     output tage_rsp_t [TageTables-1:0] tage_upd_rsp_o,
 
-    // Trace and counted events
-    output logic                            wr_valid_o,
-    output sram_row_t                       wr_row_o,
-    output logic       [    BimRowBits-1:0] wr_pred_o,
-    output logic       [BimHystRowBits-1:0] wr_hyst_o,
-    output logic       [    TageTables-1:0] tage_wr_valid_o,
-    output logic       [    TageTables-1:0] tage_wr_aging_o,
-    output tage_row_t  [    TageTables-1:0] tage_wr_row_o,
-    output tage_line_t [    TageTables-1:0] tage_wr_data_o,
-    output logic       [               2:0] read_count_o,
-    output logic       [               1:0] write_count_o,
-    output logic       [               3:0] tage_read_count_o,
-    output logic       [               2:0] tage_write_count_o
+    // Accesses counted in the cycle before
+    output logic [2:0] read_count_o,
+    output logic [1:0] write_count_o,
+    output logic [3:0] tage_read_count_o,
+    output logic [2:0] tage_write_count_o
 );
 
   // Gate the clock
+  // The clock runs in the cycle of an access and the cycle after it, and ol_ctl adds the reset,
+  // drain, clear and sweep cycles.
+  logic access;
+  logic access_q;
   logic clk_gated;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      access_q <= 1'b0;
+    end else begin
+      access_q <= access;
+    end
+  end
 
   ol_clock_gate u_clock_gate (
       .clk_i    (clk_i),
-      .en_i     (clk_en_i),
+      .en_i     (clk_en_i || access || access_q),
       .test_en_i(1'b0),
       .clk_o    (clk_gated)
   );
@@ -82,6 +86,20 @@ module ol_tage
   assign pred_read   = rd_valid_i && enable_i && !sweep_write;
   assign pred_used   = pred_read && !rd_filtered_i;
   assign pred_open   = pred_read && rd_filtered_i && !filter_i;
+
+  // Count a training request as an access while enabled
+  // A request without a grant meets a prediction read or a sweep, which opens the clock anyway,
+  // so the grants stay off the enable.
+  logic train_request;
+
+  always_comb begin
+    train_request = upd_req_i.valid;
+    for (int t = 0; t < Tables; t++) begin
+      train_request = train_request || tage_upd_req_i[t].valid;
+    end
+  end
+
+  assign access = enable_i && ((rd_valid_i && !(rd_filtered_i && filter_i)) || train_request);
 
   // ---------------------------------------------------------------------------------------------
   // Bimodal
@@ -258,10 +276,6 @@ module ol_tage
         .s2_line_o    (table_s2_line[t]),
         .upd_req_i    (tage_upd_req_i[t]),
         .upd_rsp_o    (tage_upd_rsp_o[t]),
-        .wr_valid_o   (tage_wr_valid_o[t]),
-        .wr_aging_o   (tage_wr_aging_o[t]),
-        .wr_row_o     (tage_wr_row_o[t]),
-        .wr_data_o    (tage_wr_data_o[t]),
         .read_count_o (table_read_count[t])
     );
   end
@@ -299,25 +313,41 @@ module ol_tage
   end
 
   // ---------------------------------------------------------------------------------------------
-  // Trace and counted events
-
-  // Report bimodal training writes
-  assign wr_valid_o = bim_train_write;
-  assign wr_row_o = upd_req_i.row;
-  assign wr_pred_o = upd_req_i.pred;
-  assign wr_hyst_o = upd_req_i.hyst;
+  // Counted events
 
   // Count a bypass as a write alone, because the macro performs no read in that cycle.
-  assign read_count_o = (bim_pred_made && !bim_bypass) || bim_train_read ? 3'(BimMacros) : '0;
-  assign write_count_o = bim_train_write ? 2'(BimMacros) : '0;
+  logic [2:0] read_count;
+  logic [1:0] write_count;
+  logic [3:0] tage_read_count;
+  logic [2:0] tage_write_count;
+  logic [Tables-1:0] table_write;
 
-  // Add up the tagged-table accesses
+  assign read_count  = (bim_pred_made && !bim_bypass) || bim_train_read ? 3'(BimMacros) : '0;
+  assign write_count = bim_train_write ? 2'(BimMacros) : '0;
+
   always_comb begin
-    tage_read_count_o  = '0;
-    tage_write_count_o = '0;
+    tage_read_count  = '0;
+    tage_write_count = '0;
     for (int t = 0; t < Tables; t++) begin
-      tage_read_count_o  = tage_read_count_o + 4'(table_read_count[t]);
-      tage_write_count_o = tage_write_count_o + 3'(tage_wr_valid_o[t]);
+      table_write[t] = tage_upd_req_i[t].valid && tage_upd_req_i[t].write && tage_upd_rsp_o[t].gnt;
+      tage_read_count = tage_read_count + 4'(table_read_count[t]);
+      tage_write_count = tage_write_count + 3'(table_write[t]);
+    end
+  end
+
+  // Register the counts, so that the grants stay inside the unit
+  // Every count comes with an access, and the settling cycle after it clocks in the zero.
+  always_ff @(posedge clk_gated or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_count_o <= '0;
+      write_count_o <= '0;
+      tage_read_count_o <= '0;
+      tage_write_count_o <= '0;
+    end else begin
+      read_count_o <= read_count;
+      write_count_o <= write_count;
+      tage_read_count_o <= tage_read_count;
+      tage_write_count_o <= tage_write_count;
     end
   end
 
@@ -333,6 +363,18 @@ module ol_tage
 
 `ifndef SYNTHESIS
   // Assertions
+  logic [Tables-1:0] table_granted;
+
+  always_comb begin
+    for (int t = 0; t < Tables; t++) begin
+      table_granted[t] = tage_upd_req_i[t].valid && tage_upd_rsp_o[t].gnt;
+    end
+  end
+
+  AccessClocked_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+                   bim_req || table_granted != '0 || read_count != '0 || tage_read_count != '0 |->
+                   clk_en_i || access);
   NoReadInSweep_A :
   assert property (@(posedge clk_gated) disable iff (!rst_ni)
                    sweep_write |-> !(rd_valid_i && enable_i));

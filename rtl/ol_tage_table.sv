@@ -32,12 +32,8 @@ module ol_tage_table
     input  tage_req_t upd_req_i,
     output tage_rsp_t upd_rsp_o,
 
-    // Trace and counted events
-    output logic             wr_valid_o,
-    output logic             wr_aging_o,
-    output tage_row_t        wr_row_o,
-    output tage_line_t       wr_data_o,
-    output logic       [1:0] read_count_o
+    // Counted events
+    output logic [1:0] read_count_o
 );
 
   localparam int unsigned Halves = 2;
@@ -186,12 +182,12 @@ module ol_tage_table
   assign upd_rsp_o.rdata_row = rsp_row_q;
   assign upd_rsp_o.rdata = rsp_train_q ? sram_rdata[rsp_row_q[TageIdxBits-1]] : s2_line;
 
-  // Report training writes, and count a bypass as a write alone
-  assign wr_valid_o = train_write;
-  assign wr_aging_o = train_write && upd_req_i.aging;
-  assign wr_row_o = upd_req_i.row;
-  assign wr_data_o = upd_req_i.wdata;
+  // Count a bypass as a write alone
   assign read_count_o = 2'(rd_made && !bypass) + 2'(train_read);
+
+  // The aging mark goes to the trace only, which ol_bpu takes from the request
+  logic unused_aging;
+  assign unused_aging = upd_req_i.aging;
 
   // Check parameters
   if (HalfRows != SramRows || LineBits != 2 * (TageTagMax + TageCtrBits + TageUsefulBits))

@@ -52,11 +52,16 @@ module ol_ubtb
 );
 
   // Gate the clock
+  // The clock runs in the cycle of an access, and ol_ctl adds the reset, drain, clear and sweep
+  // cycles and the one after a disable.
+  logic access;
   logic clk_gated;
+
+  assign access = read_o || s3_valid_i || inval_valid_i || region_write_i || clear_i || reclaim_i;
 
   ol_clock_gate u_clock_gate (
       .clk_i    (clk_i),
-      .en_i     (clk_en_i),
+      .en_i     (clk_en_i || access),
       .test_en_i(1'b0),
       .clk_o    (clk_gated)
   );

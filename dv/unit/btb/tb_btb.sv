@@ -112,22 +112,12 @@ module tb_btb;
   logic [3:0] read_count;
   logic write;
 
-  // Gate the BTB clock as the top level does, open in a cycle with an access and the two after it
-  // A skipped filtered read is no access, so this checks that gating never changes a result.
-  logic access;
-  logic access_q;
-  logic access_prev_q;
+  // Open the BTB clock only where ol_ctl does, for reset, clears and sweeps
+  // The unit adds its own accesses and settling cycles, and a skipped filtered read is no access,
+  // so this checks that gating never changes a result.
   logic clk_en;
 
-  assign access = clear || sweep.valid || (rd_valid && enable && !(rd_filtered && filter)) ||
-      touch_valid_in || (upd_req.valid && upd_rsp.gnt);
-
-  always_ff @(posedge clk) begin
-    access_q <= access;
-    access_prev_q <= access_q;
-  end
-
-  assign clk_en = access || access_q || access_prev_q || !rst_n;
+  assign clk_en = clear || sweep.valid || !rst_n;
 
   ol_btb dut (
       .clk_i         (clk),
@@ -634,7 +624,7 @@ module tb_btb;
       count_filtered_skipped += int'(filter);
       count_filtered_made += int'(filtered_made);
       count_filtered_bumped += int'(launch && !filter && (train_read || train_write));
-      count_filtered_unclocked += int'(!(access || access_q || access_prev_q));
+      count_filtered_unclocked += int'(!(clk_en || dut.access || dut.access_q || dut.access_prev_q));
       count_filtered_other_way += int'(waypred && valid_ways[most_recent(
           model_tree[rd_set]
       )] && most_recent(

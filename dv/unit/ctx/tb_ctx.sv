@@ -8,6 +8,11 @@ module tb_ctx;
   localparam int unsigned Timeout = 4000;
   localparam logic [11:0] AddrFlush = 12'h008;
   localparam logic [11:0] AddrStatus = 12'h010;
+  localparam logic [11:0] AddrCountClear = 12'h018;
+  localparam logic [11:0] AddrCounterBase = 12'h100;
+  localparam int unsigned Counters = 26;
+  localparam int unsigned CounterCycles = 4000;
+  localparam logic [Counters-1:0] LateCounters = 26'h0_0030F0;
 
   // Clock and reset
   logic clk = 1'b0;
@@ -77,6 +82,31 @@ module tb_ctx;
   ftq_id_t ras_retire_id;
   pc_t ras_top;
 
+  // Counted events
+  // The bimodal, tagged-table and indirect-table counts leave their units registered, so they
+  // reach ol_ctl one cycle after their events, as in ol_bpu.
+  ol_events_t events_now;
+  ol_events_t events_late_q;
+  ol_events_t events;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      events_late_q <= '0;
+    end else begin
+      events_late_q <= events_now;
+    end
+  end
+
+  always_comb begin
+    events = events_now;
+    events.bim_read = events_late_q.bim_read;
+    events.bim_write = events_late_q.bim_write;
+    events.tage_read = events_late_q.tage_read;
+    events.tage_write = events_late_q.tage_write;
+    events.ittage_read = events_late_q.ittage_read;
+    events.ittage_write = events_late_q.ittage_write;
+  end
+
   // Results
   int unsigned errors = 0;
   int unsigned checks = 0;
@@ -96,7 +126,6 @@ module tb_ctx;
       .update_empty_i     (1'b1),
       .ftq_ctx_in_use_i   (ftq_in_use),
       .update_ctx_in_use_i(update_in_use),
-      .access_i           ('0),
       .enable_o           (enable),
       .ready_o            (ready),
       .hold_o             (hold),
@@ -108,7 +137,7 @@ module tb_ctx;
       .reclaim_ctx_o      (reclaim_ctx),
       .lpbuf_stop_o       (),
       .clk_en_o           (clk_en),
-      .events_i           ('0)
+      .events_i           (events)
   );
 
   ol_btb u_btb (
@@ -254,6 +283,7 @@ module tb_ctx;
   endfunction
 
   task automatic idle_inputs();
+    events_now = '0;
     csr_req_valid = 1'b0;
     csr_req = '0;
     redir_fire = 1'b0;
@@ -754,6 +784,160 @@ module tb_ctx;
     check(csr_rsp_valid && csr_rsp.rdata[0] == 1'b0, "STATUS not busy");
   endtask
 
+  // Increments of one cycle's events in counter order
+  function automatic void event_increments(input ol_events_t ev,
+                                           output longint unsigned inc[Counters]);
+    inc = '{
+        64'(ev.ubtb_read),
+        64'(ev.ubtb_write),
+        64'(ev.btb_read),
+        64'(ev.btb_write),
+        64'(ev.bim_read),
+        64'(ev.bim_write),
+        64'(ev.tage_read),
+        64'(ev.tage_write),
+        64'(ev.sc_read),
+        64'(ev.sc_write),
+        64'(ev.loop_read),
+        64'(ev.loop_write),
+        64'(ev.ittage_read),
+        64'(ev.ittage_write),
+        64'(ev.fetch_req),
+        64'(ev.lpbuf_insns),
+        64'(ev.override_s3),
+        64'(ev.override_s4),
+        64'(ev.mispredict_decode),
+        64'(ev.mispredict_cond),
+        64'(ev.mispredict_indirect),
+        64'(ev.mispredict_return),
+        64'(ev.mispredict_other),
+        64'(ev.update_drop),
+        64'(ev.commit_insns),
+        64'd1
+    };
+  endfunction
+
+  // Random events of one cycle, each count within its field and its largest real value
+  function automatic ol_events_t random_events();
+    ol_events_t ev;
+    ev = '0;
+    ev.ubtb_read = 1'($urandom_range(1));
+    ev.ubtb_write = 1'($urandom_range(1));
+    ev.btb_read = 4'($urandom_range(8));
+    ev.btb_write = 1'($urandom_range(1));
+    ev.bim_read = 3'(2 * $urandom_range(1));
+    ev.bim_write = 2'(2 * $urandom_range(1));
+    ev.tage_read = 4'($urandom_range(12));
+    ev.tage_write = 3'($urandom_range(6));
+    ev.sc_read = 2'($urandom_range(1));
+    ev.sc_write = 1'($urandom_range(1));
+    ev.loop_read = 1'($urandom_range(1));
+    ev.loop_write = ($bits(ev.loop_write))'($urandom_range(2));
+    ev.ittage_read = 3'($urandom_range(3));
+    ev.ittage_write = 2'($urandom_range(3));
+    ev.fetch_req = 1'($urandom_range(1));
+    ev.lpbuf_insns = 3'($urandom_range(4));
+    ev.override_s3 = 1'($urandom_range(1));
+    ev.override_s4 = 1'($urandom_range(1));
+    ev.mispredict_decode = 1'($urandom_range(1));
+    ev.mispredict_cond = 1'($urandom_range(1));
+    ev.mispredict_indirect = 1'($urandom_range(1));
+    ev.mispredict_return = 1'($urandom_range(1));
+    ev.mispredict_other = 1'($urandom_range(1));
+    ev.update_drop = 2'($urandom_range(2));
+    ev.commit_insns = 3'($urandom_range(4));
+    return ev;
+  endfunction
+
+  // Read every counter at random cycles under random events and clears, and compare each read
+  // with the events of the cycles before it
+  task automatic event_counters();
+    longint unsigned model[Counters];
+    longint unsigned inc[Counters];
+    longint unsigned last_inc[Counters];
+    longint unsigned expected;
+    int unsigned wrap_reads;
+    logic read_pending;
+    logic fire;
+    int unsigned index;
+    int unsigned reads;
+    int unsigned clears;
+    $display("tb_ctx: event counters");
+    idle_inputs();
+    read_pending = 1'b0;
+    reads = 0;
+    clears = 0;
+    wrap_reads = 0;
+    expected = '0;
+    model = '{default: '0};
+    last_inc = '{default: '0};
+
+    // Start from a clear, so that the model owes nothing to the earlier tasks
+    csr_req_valid = 1'b1;
+    csr_req = '{write: 1'b1, addr: AddrCountClear, wdata: 64'h1};
+    #1;
+    for (int unsigned i = 0; i < Timeout && !csr_req_ready; i++) begin
+      step();
+    end
+    check(csr_req_ready, "CSR ready for the first counter clear");
+    step();
+    idle_inputs();
+
+    for (int unsigned cycle = 0; cycle < CounterCycles; cycle++) begin
+      // Drive the events and at most one request
+      events_now = random_events();
+      csr_req_valid = 1'b0;
+      if ($urandom_range(99) < 40) begin
+        csr_req_valid = 1'b1;
+        index = $urandom_range(Counters - 1);
+
+        // Aim most reads at a late counter whose 8-bit low part has wrapped on events that are
+        // still on their way
+        for (int k = 0; k < Counters; k++) begin
+          if (LateCounters[k] && model[k] % 256 < last_inc[k] && $urandom_range(3) != 0) begin
+            index = k;
+          end
+        end
+        if ($urandom_range(99) < 3) begin
+          csr_req = '{write: 1'b1, addr: AddrCountClear, wdata: 64'h1};
+        end else begin
+          csr_req = '{write: 1'b0, addr: AddrCounterBase + 12'(8 * index), wdata: '0};
+        end
+      end
+      #1;
+      fire = csr_req_valid && csr_req_ready;
+      if (fire && !csr_req.write) begin
+        expected = model[index];
+        reads++;
+        wrap_reads += int'(LateCounters[index] && model[index] % 256 < last_inc[index]);
+      end
+
+      // Count this cycle's events, which a clear in the same cycle drops
+      event_increments(events_now, inc);
+      if (fire && csr_req.write) begin
+        model = '{default: '0};
+        last_inc = '{default: '0};
+        clears++;
+      end else begin
+        for (int k = 0; k < Counters; k++) begin
+          model[k] += inc[k];
+        end
+        last_inc = inc;
+      end
+      read_pending = fire && !csr_req.write;
+      step();
+      csr_req_valid = 1'b0;
+      if (read_pending) begin
+        check(csr_rsp_valid && !csr_rsp.err && csr_rsp.rdata == expected, $sformatf(
+              "counter %0d read %0d, expected %0d", index, csr_rsp.rdata, expected));
+      end
+    end
+    idle_inputs();
+    $display("tb_ctx: %0d counter reads, %0d of them across a wrap still on its way, %0d clears",
+             reads, wrap_reads, clears);
+    check(reads > 500 && wrap_reads > 20 && clears > 5, "counter reads, wraps and clears seen");
+  endtask
+
   initial begin
     monitor_on = 1'b0;
     $display("tb_ctx: start");
@@ -765,6 +949,7 @@ module tb_ctx;
     redirect_during_reclaim();
     flush_during_reclaim();
     reset_during_reclaim();
+    event_counters();
     if (errors == 0) begin
       $display("PASS: %0d checks", checks);
     end else begin

@@ -55,15 +55,12 @@ module tb_ittage;
   ol_itt_rsp_t rsp;
   ol_itt_upd_req_t [Tables-1:0] upd_req;
   ol_itt_upd_rsp_t [Tables-1:0] upd_rsp;
-  logic [Tables-1:0] wr_valid;
-  itt_row_t [Tables-1:0] wr_row;
-  itt_entry_t [Tables-1:0] wr_data;
   logic [1:0] read_count;
   logic [1:0] write_count;
 
   ol_ittage dut (
       .clk_i        (clk),
-      .clk_en_i     (1'b1),
+      .clk_en_i     (!rst_n || (sweep.valid && sweep.mask.ittage)),
       .rst_ni       (rst_n),
       .enable_i     (enable),
       .filter_i     (filter),
@@ -76,9 +73,6 @@ module tb_ittage;
       .rsp_o        (rsp),
       .upd_req_i    (upd_req),
       .upd_rsp_o    (upd_rsp),
-      .wr_valid_o   (wr_valid),
-      .wr_row_o     (wr_row),
-      .wr_data_o    (wr_data),
       .read_count_o (read_count),
       .write_count_o(write_count)
   );
@@ -91,6 +85,8 @@ module tb_ittage;
   itt_row_t [Tables-1:0] expect_row;
   itt_entry_t [Tables-1:0] expect_data;
   ol_itt_rsp_t expect_rsp;
+  logic [1:0] expect_read_count;
+  logic [1:0] expect_write_count;
 
   // Blocks that reads and training writes share, so that tags hit
   pc_t pool_pc[PoolSize];
@@ -186,6 +182,8 @@ module tb_ittage;
         check($sformatf("table %0d rdata", j), 128'(upd_rsp[j].rdata), 128'(expect_data[j]));
       end
     end
+    check("read_count", 128'(read_count), 128'(expect_read_count));
+    check("write_count", 128'(write_count), 128'(expect_write_count));
     check("rsp.meta.read", 128'(rsp.meta.read), 128'(expect_rsp.meta.read));
     check("rsp.hit", 128'(rsp.hit), 128'(expect_rsp.hit));
     if (expect_rsp.meta.read) begin
@@ -233,11 +231,6 @@ module tb_ittage;
       train_read[j] = upd_req[j].valid && !upd_req[j].write && gnt[j];
       train_write[j] = upd_req[j].valid && upd_req[j].write && gnt[j];
       check($sformatf("table %0d gnt", j), 128'(upd_rsp[j].gnt), 128'(gnt[j]));
-      check($sformatf("table %0d wr_valid", j), 128'(wr_valid[j]), 128'(train_write[j]));
-      if (train_write[j]) begin
-        check($sformatf("table %0d wr_row", j), 128'(wr_row[j]), 128'(upd_req[j].row));
-        check($sformatf("table %0d wr_data", j), 128'(wr_data[j]), 128'(upd_req[j].wdata));
-      end
       count_refused += int'(upd_req[j].valid && !gnt[j]);
       count_train_reads += int'(train_read[j]);
       count_writes += int'(train_write[j]);
@@ -274,8 +267,6 @@ module tb_ittage;
         end
       end
     end
-    check("read_count", 128'(read_count), 128'(reads));
-    check("write_count", 128'(write_count), 128'(writes));
     count_reads += int'(pred_used);
     count_hits += int'(next_rsp.hit);
 
@@ -296,6 +287,8 @@ module tb_ittage;
 
     @(negedge clk);
     expect_rsp = next_rsp;
+    expect_read_count = 2'(reads);
+    expect_write_count = 2'(writes);
     check_registered();
   endtask
 
@@ -413,14 +406,16 @@ module tb_ittage;
       for (int unsigned j = 0; j < Tables; j++) begin
         check($sformatf("table %0d rdata_valid in reset", j), 128'(upd_rsp[j].rdata_valid),
               128'(0));
-        check($sformatf("table %0d wr_valid in reset", j), 128'(wr_valid[j]), 128'(0));
       end
       check("rsp.meta.read in reset", 128'(rsp.meta.read), 128'(0));
+      check("counts in reset", 128'({read_count, write_count}), 128'(0));
       @(negedge clk);
     end
     rst_n = 1'b1;
     expect_valid = '0;
     expect_rsp = '0;
+    expect_read_count = '0;
+    expect_write_count = '0;
     count_resets++;
     full_sweep(prof);
   endtask
@@ -508,7 +503,9 @@ module tb_ittage;
     rst_n  = 1'b0;
     idle_inputs();
     expect_valid = '0;
-    expect_rsp   = '0;
+    expect_rsp = '0;
+    expect_read_count = '0;
+    expect_write_count = '0;
     for (int p = 0; p < Profiles; p++) begin
       for (int s = 0; s < 2; s++) begin
         run(number, profiles[p], 64'hD1B54A32D192ED03 * (longint'(number) + 64'd1));

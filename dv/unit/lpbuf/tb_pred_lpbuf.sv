@@ -63,7 +63,6 @@ module tb_pred_lpbuf;
       .update_empty_i     (1'b1),
       .ftq_ctx_in_use_i   ('0),
       .update_ctx_in_use_i('0),
-      .access_i           ('0),
       .enable_o           (ctl_enable),
       .ready_o            (ctl_ready),
       .hold_o             (ctl_hold),

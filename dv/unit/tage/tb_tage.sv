@@ -57,14 +57,6 @@ module tb_tage;
   ol_bim_upd_rsp_t bim_rsp;
   ol_tage_upd_req_t [TageTables-1:0] tage_req;
   ol_tage_upd_rsp_t [TageTables-1:0] tage_rsp;
-  logic wr_valid;
-  sram_row_t wr_row;
-  logic [BimRowBits-1:0] wr_pred;
-  logic [BimHystRowBits-1:0] wr_hyst;
-  logic [TageTables-1:0] tage_wr_valid;
-  logic [TageTables-1:0] tage_wr_aging;
-  tage_row_t [TageTables-1:0] tage_wr_row;
-  tage_line_t [TageTables-1:0] tage_wr_data;
   logic [2:0] read_count;
   logic [1:0] write_count;
   logic [3:0] tage_read_count;
@@ -72,7 +64,7 @@ module tb_tage;
 
   ol_tage dut (
       .clk_i             (clk),
-      .clk_en_i          (1'b1),
+      .clk_en_i          (!rst_n || (sweep.valid && sweep.mask.tage)),
       .rst_ni            (rst_n),
       .enable_i          (enable),
       .filter_i          (filter),
@@ -86,14 +78,6 @@ module tb_tage;
       .upd_rsp_o         (bim_rsp),
       .tage_upd_req_i    (tage_req),
       .tage_upd_rsp_o    (tage_rsp),
-      .wr_valid_o        (wr_valid),
-      .wr_row_o          (wr_row),
-      .wr_pred_o         (wr_pred),
-      .wr_hyst_o         (wr_hyst),
-      .tage_wr_valid_o   (tage_wr_valid),
-      .tage_wr_aging_o   (tage_wr_aging),
-      .tage_wr_row_o     (tage_wr_row),
-      .tage_wr_data_o    (tage_wr_data),
       .read_count_o      (read_count),
       .write_count_o     (write_count),
       .tage_read_count_o (tage_read_count),
@@ -116,6 +100,10 @@ module tb_tage;
   logic [TageTables-1:0] expect_tage_valid;
   tage_row_t expect_tage_row[TageTables];
   tage_line_t expect_tage_line[TageTables];
+  logic [2:0] expect_read_count;
+  logic [1:0] expect_write_count;
+  logic [3:0] expect_tage_read_count;
+  logic [2:0] expect_tage_write_count;
   logic expect_known;
 
   // Blocks that reads and training writes share, so that tags hit
@@ -324,6 +312,10 @@ module tb_tage;
             expect_rsp.meta, s, expect_rsp.bim_pred[s], expect_rsp.bim_hyst[s])),
             128'(expect_rsp.pick[s]));
     end
+    check("bimodal read_count", 128'(read_count), 128'(expect_read_count));
+    check("bimodal write_count", 128'(write_count), 128'(expect_write_count));
+    check("tage_read_count", 128'(tage_read_count), 128'(expect_tage_read_count));
+    check("tage_write_count", 128'(tage_write_count), 128'(expect_tage_write_count));
     check("bimodal rdata_valid", 128'(bim_rsp.rdata_valid), 128'(expect_bim_valid));
     if (expect_bim_valid) begin
       check("bimodal rdata_row", 128'(bim_rsp.rdata_row), 128'(expect_bim_row));
@@ -411,26 +403,11 @@ module tb_tage;
     count_bim_train_reads += int'(bim_read);
     count_reads += int'(reading);
 
-    // Trace and counted events
-    check("bimodal wr_valid", 128'(wr_valid), 128'(bim_write));
-    if (bim_write) begin
-      check("bimodal wr_row", 128'(wr_row), 128'(bim_req.row));
-      check("bimodal wr_pred", 128'(wr_pred), 128'(bim_req.pred));
-      check("bimodal wr_hyst", 128'(wr_hyst), 128'(bim_req.hyst));
-    end
-    check("bimodal read_count", 128'(read_count),
-          128'((bim_made && !bim_write) || bim_read ? 2 : 0));
-    check("bimodal write_count", 128'(write_count), 128'(bim_write ? 2 : 0));
-    check("tage_wr_valid", 128'(tage_wr_valid), 128'(tage_write));
-    for (int t = 0; t < TageTables; t++) begin
-      if (tage_write[t]) begin
-        check($sformatf("table %0d wr_aging", t), 128'(tage_wr_aging[t]), 128'(tage_req[t].aging));
-        check($sformatf("table %0d wr_row", t), 128'(tage_wr_row[t]), 128'(tage_req[t].row));
-        check($sformatf("table %0d wr_data", t), 128'(tage_wr_data[t]), 128'(tage_req[t].wdata));
-      end
-    end
-    check("tage_read_count", 128'(tage_read_count), 128'(reads));
-    check("tage_write_count", 128'(tage_write_count), 128'(writes));
+    // Counted events, reported in the next cycle
+    expect_read_count = (bim_made && !bim_write) || bim_read ? 3'd2 : 3'd0;
+    expect_write_count = bim_write ? 2'd2 : 2'd0;
+    expect_tage_read_count = 4'(reads);
+    expect_tage_write_count = 3'(writes);
 
     // Writes of the cycle
     swept = '{tag: '0, ctr: 3'd3, u: '0};
@@ -480,6 +457,8 @@ module tb_tage;
   task automatic check_in_reset();
     check("rsp in reset", 128'(rsp != '0), 128'(0));
     check("bimodal rdata_valid in reset", 128'(bim_rsp.rdata_valid), 128'(0));
+    check("counts in reset", 128'({read_count, write_count, tage_read_count, tage_write_count}),
+          128'(0));
     for (int t = 0; t < TageTables; t++) begin
       check($sformatf("table %0d rdata_valid in reset", t), 128'(tage_rsp[t].rdata_valid), 128'(0));
     end
@@ -571,6 +550,10 @@ module tb_tage;
     expect_rsp = '0;
     expect_bim_valid = 1'b0;
     expect_tage_valid = '0;
+    expect_read_count = '0;
+    expect_write_count = '0;
+    expect_tage_read_count = '0;
+    expect_tage_write_count = '0;
     expect_known = 1'b1;
     count_resets++;
     full_sweep(prof);
