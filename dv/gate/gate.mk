@@ -17,8 +17,7 @@ GATE_tage_TB := tb_tage
 GATE_tage_RTL = $(TAGE_UNIT_SOURCES)
 GATE_tage_SOURCES = $(filter-out rtl/ol_sram_sp.sv rtl/ol_tage_table.sv rtl/ol_tage.sv,$(TAGE_UNIT_SOURCES))
 GATE_tage_DATA := rsp_o upd_rsp_o[47:0] tage_upd_rsp_o[42:0] tage_upd_rsp_o[87:45] \
-  tage_upd_rsp_o[132:90] tage_upd_rsp_o[177:135] tage_upd_rsp_o[222:180] tage_upd_rsp_o[267:225] \
-  wr_row_o wr_pred_o wr_hyst_o tage_wr_row_o tage_wr_data_o
+  tage_upd_rsp_o[132:90] tage_upd_rsp_o[177:135] tage_upd_rsp_o[222:180] tage_upd_rsp_o[267:225]
 
 GATE_ittage_MODULE := ol_ittage
 GATE_ittage_TB := tb_ittage

@@ -60,10 +60,6 @@ module m051_table
     output tage_line_t             s2_line_o,
     input  ol_tage_upd_req_t       upd_req_i,
     output ol_tage_upd_rsp_t       upd_rsp_o,
-    output logic                   wr_valid_o,
-    output logic                   wr_aging_o,
-    output tage_row_t              wr_row_o,
-    output tage_line_t             wr_data_o,
     output logic             [1:0] read_count_o
 );
   logic read_q;
@@ -96,10 +92,6 @@ module m051_table
       .s2_line_o    (line),
       .upd_req_i    (upd_req_i),
       .upd_rsp_o    (rsp),
-      .wr_valid_o   (wr_valid_o),
-      .wr_aging_o   (wr_aging_o),
-      .wr_row_o     (wr_row_o),
-      .wr_data_o    (wr_data_o),
       .read_count_o (read_count_o)
   );
 
