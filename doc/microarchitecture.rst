@@ -1411,14 +1411,18 @@ outrank the overrides directly.
   already added, so it gives the value of a single 64-bit counter, and the CSR address only drives
   the select. A ``COUNT_CLEAR`` write clears a carry on its way together with both parts, so a
   counter reads zero until its next event.
-* ``ol_tage`` and ``ol_ittage`` register their read and write counts on their gated clocks,
-  because the counts depend on the same-cycle grants of the training requests. ``ol_ctl`` adds
-  these counts one cycle late, drops the ones of the cycle of a ``COUNT_CLEAR``, and adds the
-  counts still on their way to a read of ``BIM_READS``, ``BIM_WRITES``, ``TAGE_READS``,
+* ``ol_btb``, ``ol_tage`` and ``ol_ittage`` register their read and write counts, because the
+  counts depend on the same-cycle grants of the training requests. ``ol_tage`` and ``ol_ittage``
+  do so on their gated clocks, where every count comes with an access and the settling cycle
+  after it clocks in the zero, and ``ol_btb`` on the free clock. ``ol_ctl`` adds these counts one
+  cycle late, drops the ones of the cycle of a ``COUNT_CLEAR``, and adds the counts still on their
+  way to a read of ``BTB_READS``, ``BTB_WRITES``, ``BIM_READS``, ``BIM_WRITES``, ``TAGE_READS``,
   ``TAGE_WRITES``, ``ITTAGE_READS`` or ``ITTAGE_WRITES``. Every CSR read therefore returns the
   same value, in the same cycle, as with unregistered counts. The low part has just wrapped when a
   carry is on its way, so the two never meet and one increment of the high part suffices.
-* The training writes in the trace are formed in ``ol_bpu`` from the requests and grants, so
-  that no request passes through a unit to an output.
+* The training writes in the trace are formed in ``ol_bpu`` from the requests and grants, and the
+  set and entry of a BTB write from its request, so that no request passes through a unit to an
+  output. ``ol_btb`` registers the way that a write chose, and the trace takes it from there
+  without a second register.
 
 Assertions check each early decision against the full comparison in every simulation.

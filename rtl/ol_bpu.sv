@@ -508,9 +508,7 @@ module ol_bpu
       .region_idx_o  (region_idx),
       .region_write_o(region_write),
       .wr_valid_o    (btb_wr_valid),
-      .wr_set_o      (btb_wr_set),
       .wr_way_o      (btb_wr_way),
-      .wr_entry_o    (btb_wr_entry),
       .read_count_o  (btb_read_count),
       .write_o       (btb_write)
   );
@@ -881,6 +879,10 @@ module ol_bpu
       .ctx_in_use_o  (update_ctx_in_use)
   );
 
+  // Take the set and entry of a BTB write from the request, which the BTB writes unchanged
+  assign btb_wr_set   = btb_upd_req.set;
+  assign btb_wr_entry = btb_upd_req.entry;
+
   // Take the training writes of the trace from the requests and grants
   always_comb begin
     bim_wr_valid = bim_upd_req.valid && bim_upd_req.write && bim_upd_rsp.gnt;
@@ -901,8 +903,8 @@ module ol_bpu
   end
 
   // Counted events
-  // The bimodal, tagged-table and indirect-table counts come registered from their units, and
-  // ol_ctl counts them one cycle late.
+  // The BTB, bimodal, tagged-table and indirect-table counts come registered from their units,
+  // and ol_ctl counts them one cycle late.
   assign events.ubtb_read = ubtb_read;
   assign events.btb_read = btb_read_count;
   assign events.bim_read = bim_read_count;
@@ -949,7 +951,6 @@ module ol_bpu
     trace.upd_decode = decode_upd;
     trace.btb_wr_valid = btb_wr_valid;
     trace.btb_wr_set = btb_wr_set;
-    trace.btb_wr_way = btb_wr_way;
     trace.btb_wr_entry = btb_wr_entry;
     trace.btb_offer_valid = btb_upd_req.valid && btb_upd_req.write;
     trace.btb_offer_set = btb_upd_req.set;
@@ -980,13 +981,21 @@ module ol_bpu
   end
 
   // Report each cycle in the next
+  ol_trace_t trace_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      trace_o <= '0;
-      trace_o.sc_thr <= sc_thr_t'(ScThrReset);
+      trace_q <= '0;
+      trace_q.sc_thr <= sc_thr_t'(ScThrReset);
     end else begin
-      trace_o <= trace;
+      trace_q <= trace;
     end
+  end
+
+  // Take the way of a BTB write from the BTB, which registers it already
+  always_comb begin
+    trace_o = trace_q;
+    trace_o.btb_wr_way = btb_wr_way;
   end
 
   // Assertions

@@ -51,13 +51,11 @@ module ol_btb
     // Micro-BTB coherence
     output logic region_write_o,
 
-    // Trace and counted events
-    output logic             wr_valid_o,
-    output btb_set_t         wr_set_o,
-    output btb_way_t         wr_way_o,
-    output btb_entry_t       wr_entry_o,
-    output logic       [3:0] read_count_o,
-    output logic             write_o
+    // Training write, with its way and the counts in the cycle after it
+    output logic           wr_valid_o,
+    output btb_way_t       wr_way_o,
+    output logic     [3:0] read_count_o,
+    output logic           write_o
 );
 
   // Gate the clock
@@ -735,22 +733,35 @@ module ol_btb
   // Report the write
   assign region_write_o = train_write && upd_req_i.region_write;
   assign wr_valid_o = train_write;
-  assign wr_set_o = upd_req_i.set;
-  assign wr_way_o = write_way;
-  assign wr_entry_o = upd_req_i.entry;
 
   // Count macro reads and entry writes
+  logic [ReadCountBits-1:0] read_count;
+
   always_comb begin
-    read_count_o = '0;
+    read_count = '0;
     if (!sweep_active) begin
       for (int h = 0; h < Halves; h++) begin
         for (int w = 0; w < Ways; w++) begin
-          read_count_o += ReadCountBits'(sram_req[h][w] && !sram_we[h][w]);
+          read_count += ReadCountBits'(sram_req[h][w] && !sram_we[h][w]);
         end
       end
     end
   end
-  assign write_o = train_write;
+
+  // Register the written way and the counts, so that the grant and the allocation stay inside
+  // the unit. They run on the free clock, because the trace and the counters take them in every
+  // cycle.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_way_o <= '0;
+      read_count_o <= '0;
+      write_o <= 1'b0;
+    end else begin
+      wr_way_o <= write_way;
+      read_count_o <= read_count;
+      write_o <= train_write;
+    end
+  end
 
 `ifndef SYNTHESIS
   // Assertions

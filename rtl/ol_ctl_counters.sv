@@ -53,7 +53,8 @@ module ol_ctl_counters
   localparam int unsigned CntCycles = 25;
 
   // Counters whose units register their counts, so that their events arrive a cycle late
-  localparam logic [Counters-1:0] LateEvents = (Counters)'(1) << CntBimReads |
+  localparam logic [Counters-1:0] LateEvents = (Counters)'(1) << CntBtbReads |
+      (Counters)'(1) << CntBtbWrites | (Counters)'(1) << CntBimReads |
       (Counters)'(1) << CntBimWrites | (Counters)'(1) << CntTageReads |
       (Counters)'(1) << CntTageWrites | (Counters)'(1) << CntIttageReads |
       (Counters)'(1) << CntIttageWrites;

@@ -106,9 +106,7 @@ module tb_btb;
   region_idx_t region_idx;
   logic region_write;
   logic wr_valid;
-  btb_set_t wr_set;
   btb_way_t wr_way;
-  btb_entry_t wr_entry;
   logic [3:0] read_count;
   logic write;
 
@@ -149,9 +147,7 @@ module tb_btb;
       .region_idx_o  (region_idx),
       .region_write_o(region_write),
       .wr_valid_o    (wr_valid),
-      .wr_set_o      (wr_set),
       .wr_way_o      (wr_way),
-      .wr_entry_o    (wr_entry),
       .read_count_o  (read_count),
       .write_o       (write)
   );
@@ -185,6 +181,11 @@ module tb_btb;
   // Row the training port returns in the next cycle
   logic expect_report;
   btb_set_t expect_report_set;
+
+  // Written way and counts reported in the next cycle
+  logic expect_write;
+  btb_way_t expect_write_way;
+  int unsigned expect_reads;
 
   // Blocks that reads and training writes share, several to a set
   pc_t pool_pc[PoolSets*PoolBlocks];
@@ -391,6 +392,9 @@ module tb_btb;
     s2 = '{default: '0};
     expect_report = 1'b0;
     expect_report_set = '0;
+    expect_write = 1'b0;
+    expect_write_way = '0;
+    expect_reads = 0;
   endtask
 
   // ---------------------------------------------------------------------------------------------
@@ -425,6 +429,13 @@ module tb_btb;
     logic filtered_made;
 
     idle_inputs();
+
+    // Check the way and counts of the last cycle
+    check("read_count", 128'(read_count), 128'(expect_reads));
+    check("write", 128'(write), 128'(expect_write));
+    if (expect_write) begin
+      check("wr_way", 128'(wr_way), 128'(expect_write_way));
+    end
 
     // Check the row returned for the reads of the last cycle
     check("rdata_valid", 128'(upd_rsp.rdata_valid), 128'(expect_report));
@@ -609,15 +620,11 @@ module tb_btb;
       check("gnt", 128'(upd_rsp.gnt), 128'(gnt));
       count_refused += int'(!gnt);
     end
-    check("read_count", 128'(read_count), 128'(reads));
     check("way macros read", 128'(8'(dut.sram_req & ~dut.sram_we)), 128'(read_macros));
-    check("write", 128'(write), 128'(train_write));
     check("wr_valid", 128'(wr_valid), 128'(train_write));
-    if (train_write) begin
-      check("wr_set", 128'(wr_set), 128'(upd_req.set));
-      check("wr_way", 128'(wr_way), 128'(write_way));
-      check("wr_entry", 128'(wr_entry), 128'(upd_req.entry));
-    end
+    expect_reads = reads;
+    expect_write = train_write;
+    expect_write_way = write_way;
 
     // Count the cases seen
     if (fire && rd_filtered) begin
@@ -725,6 +732,8 @@ module tb_btb;
       model_tree[s]  = '0;
     end
     expect_report = 1'b0;
+    expect_write  = 1'b0;
+    expect_reads  = 0;
     count_clears++;
     @(negedge clk);
     idle_inputs();
@@ -743,7 +752,10 @@ module tb_btb;
         sweep.phase = 1'(phase);
         sweep.ctx = victim_ctx;
         #1;
-        check("read_count in a sweep", 128'(read_count), 128'(0));
+        check("read_count in a sweep", 128'(read_count), 128'(expect_reads));
+        check("write in a sweep", 128'(write), 128'(expect_write));
+        expect_reads = 0;
+        expect_write = 1'b0;
         @(negedge clk);
       end
       for (int h = 0; h < 2; h++) begin

@@ -12,7 +12,7 @@ module tb_ctx;
   localparam logic [11:0] AddrCounterBase = 12'h100;
   localparam int unsigned Counters = 26;
   localparam int unsigned CounterCycles = 4000;
-  localparam logic [Counters-1:0] LateCounters = 26'h0_0030F0;
+  localparam logic [Counters-1:0] LateCounters = 26'h0_0030FC;
 
   // Clock and reset
   logic clk = 1'b0;
@@ -83,7 +83,7 @@ module tb_ctx;
   pc_t ras_top;
 
   // Counted events
-  // The bimodal, tagged-table and indirect-table counts leave their units registered, so they
+  // The BTB, bimodal, tagged-table and indirect-table counts leave their units registered, so they
   // reach ol_ctl one cycle after their events, as in ol_bpu.
   ol_events_t events_now;
   ol_events_t events_late_q;
@@ -99,6 +99,8 @@ module tb_ctx;
 
   always_comb begin
     events = events_now;
+    events.btb_read = events_late_q.btb_read;
+    events.btb_write = events_late_q.btb_write;
     events.bim_read = events_late_q.bim_read;
     events.bim_write = events_late_q.bim_write;
     events.tage_read = events_late_q.tage_read;
@@ -170,12 +172,13 @@ module tb_ctx;
       .region_idx_o  (region_idx),
       .region_write_o(region_write),
       .wr_valid_o    (inval_valid),
-      .wr_set_o      (inval_set),
       .wr_way_o      (),
-      .wr_entry_o    (),
       .read_count_o  (),
       .write_o       ()
   );
+
+  // The BTB writes the set of its request, as in ol_bpu
+  assign inval_set = upd_req.set;
 
   ol_ubtb u_ubtb (
       .clk_i           (clk),
