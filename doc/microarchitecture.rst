@@ -1227,9 +1227,11 @@ Loop storage    Write of a captured block                                       
 The loop predictor and return stack keep their per-block records while disabled, so their clocks
 follow the flushes and retires whatever ``CTRL`` holds. The return stack takes a flush from its
 own decode of the back-end redirect, the decode redirect and the S4 request, because an S3
-override changes nothing there that its S3 operation does not. The bimodal, tagged tables and
-indirect tables count a training request while enabled as an access, granted or not, because a
-request without a grant meets a prediction read or a sweep, which opens the clock in any case. The BTB settles for two cycles because its
+override changes nothing there that its S3 operation does not. The BTB, and the bimodal, tagged
+tables and indirect tables while enabled, count a training request as an access, granted or not.
+A request without a grant meets a prediction read, a sweep or (in the BTB) the settling cycle
+after a read, which open the clock in any case, so the gating is the same as with the grants and
+the grants stay off the enables. The BTB settles for two cycles because its
 pseudo-LRU touch lands one cycle after the read, and the return stack because a restore or
 deferred retire one cycle after a flush changes the view that an S4 override reads in the cycle
 after that. Only the parcels, offsets and lengths of the loop storage run on its gated clock.

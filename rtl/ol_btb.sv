@@ -66,8 +66,13 @@ module ol_btb
   logic access_prev_q;
   logic clk_gated;
 
-  assign access = (rd_valid_i && enable_i && !(rd_filtered_i && filter_i)) || touch_valid_i ||
-      (upd_req_i.valid && upd_rsp_o.gnt) || reclaim_i;
+  // Count a training request as an access, granted or not
+  // A refused request meets a sweep, a prediction read or the settling cycle after one, which
+  // open the clock anyway, so the grant stays off the enable.
+  logic pred_access;
+
+  assign pred_access = rd_valid_i && enable_i && !(rd_filtered_i && filter_i);
+  assign access = pred_access || touch_valid_i || upd_req_i.valid || reclaim_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -765,6 +770,9 @@ module ol_btb
 
 `ifndef SYNTHESIS
   // Assertions
+  RefusedRequestClocked_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      upd_req_i.valid && !upd_rsp_o.gnt |-> clk_en_i || pred_access || access_q);
   NoGrantOnPredHalf_A :
   assert property (@(posedge clk_gated) disable iff (!rst_ni)
       rd_claim && upd_req_i.valid && upd_rsp_o.gnt && !upd_same_set |->
