@@ -118,8 +118,16 @@ module ol_update
   // Retirement from the head
   queue_mask_t busy;
   queue_mask_t busy_next;
-  queue_count_t leave_offset;
+  queue_mask_t busy_fixed;
+  queue_mask_t [Arrays-1:0] pend_kept;
+  queue_count_t fixed_offset;
+  queue_count_t [Arrays-1:0] done_offset;
+  logic [QueueDepth:0] leave_ready;
+  logic [QueueDepth:0] leave_allowed;
+  logic [QueueDepth:0][Arrays-1:0] leave_blocked;
   queue_count_t leave_count;
+  queue_idx_t head_next;
+  queue_count_t count_next;
 
   // Engines with nothing queued
   logic btb_empty;
@@ -283,19 +291,25 @@ module ol_update
   );
 
   // Update the pending masks
+  // pend_kept is the mask with the array's completion left out. A completion clears only the
+  // bit at done_idx, so the two differ in that bit at most.
   always_comb begin
     for (int a = 0; a < Arrays; a++) begin
+      pend_kept[a] = pend_q[a];
       pend_next[a] = pend_q[a];
       if (done[a]) begin
         pend_next[a][done_idx[a]] = 1'b0;
       end
       if (commit_push && commit_need[a]) begin
+        pend_kept[a][commit_slot] = 1'b1;
         pend_next[a][commit_slot] = 1'b1;
       end
       if (a == ArrayBtb && decode_push) begin
+        pend_kept[a][decode_slot] = 1'b1;
         pend_next[a][decode_slot] = 1'b1;
       end
       if (kill[a]) begin
+        pend_kept[a] = '0;
         pend_next[a] = '0;
       end
     end
@@ -309,26 +323,74 @@ module ol_update
     end
   end
 
-  // Retire every leading entry whose work is done by the end of this cycle
+  // Prepare the retirement from the flops and the arrivals
+  // An entry that no completion of this cycle can free blocks at fixed_offset, and the entry at
+  // done_idx of array a blocks at done_offset[a] unless a completes. The grants reach the
+  // completions late in the cycle, so they only pick among these prepared offsets.
   always_comb begin
-    busy = '0;
-    busy_next = '0;
+    queue_mask_t clearable;
+    queue_idx_t  distance;
+    busy_fixed = '0;
     for (int a = 0; a < Arrays; a++) begin
-      busy |= pend_q[a];
-      busy_next |= pend_next[a];
+      clearable = '0;
+      clearable[done_idx[a]] = 1'b1;
+      if (commit_push && commit_need[a] && commit_slot == done_idx[a]) begin
+        clearable = '0;
+      end
+      if (decode_push && a == ArrayBtb && decode_slot == done_idx[a]) begin
+        clearable = '0;
+      end
+      busy_fixed |= pend_kept[a] & ~clearable;
+      distance = done_idx[a] - head_q;
+      done_offset[a] = (pend_kept[a] & clearable) != '0 ? queue_count_t'(distance) :
+          queue_count_t'(QueueDepth);
     end
   end
 
-  assign leave_offset = first_from_head(busy_next, head_q);
-  assign leave_count  = leave_offset < count_pushed ? leave_offset : count_pushed;
+  assign fixed_offset = first_from_head(busy_fixed, head_q);
+
+  // Mark how many entries may leave, the first k when leave_allowed[k] is set
+  always_comb begin
+    for (int k = 0; k <= QueueDepth; k++) begin
+      leave_ready[k] = queue_count_t'(k) <= fixed_offset && queue_count_t'(k) <= count_pushed;
+      for (int a = 0; a < Arrays; a++) begin
+        leave_blocked[k][a] = done_offset[a] < queue_count_t'(k);
+      end
+      leave_allowed[k] = leave_ready[k] && (leave_blocked[k] & ~done) == '0;
+    end
+  end
+
+  // Pick the next head and count among the prepared sums
+  always_comb begin
+    leave_count = '0;
+    head_next   = head_q;
+    count_next  = count_pushed;
+    for (int k = 1; k <= QueueDepth; k++) begin
+      if (leave_allowed[k]) begin
+        leave_count = queue_count_t'(k);
+        head_next   = head_q + queue_idx_t'(k);
+        count_next  = count_pushed - queue_count_t'(k);
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       head_q  <= '0;
       count_q <= '0;
     end else begin
-      head_q  <= head_q + queue_idx_t'(leave_count);
-      count_q <= count_pushed - leave_count;
+      head_q  <= head_next;
+      count_q <= count_next;
+    end
+  end
+
+  // Collect the busy entries for the checks
+  always_comb begin
+    busy = '0;
+    busy_next = '0;
+    for (int a = 0; a < Arrays; a++) begin
+      busy |= pend_q[a];
+      busy_next |= pend_next[a];
     end
   end
 
@@ -371,6 +433,18 @@ module ol_update
 
   // Assertions
 `ifndef SYNTHESIS
+  // The prepared retirement equals the search over the next pending masks
+  queue_count_t leave_search;
+
+  assign leave_search = first_from_head(
+      busy_next, head_q
+  ) < count_pushed ? first_from_head(
+      busy_next, head_q
+  ) : count_pushed;
+
+  LeaveMatchesSearch_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) leave_count == leave_search);
+
   CountInRange_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni) count_q <= queue_count_t'(QueueDepth));
 
