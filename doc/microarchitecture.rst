@@ -1422,6 +1422,13 @@ outrank the overrides directly.
   ``TAGE_WRITES``, ``ITTAGE_READS`` or ``ITTAGE_WRITES``. Every CSR read therefore returns the
   same value, in the same cycle, as with unregistered counts. The low part has just wrapped when a
   carry is on its way, so the two never meet and one increment of the high part suffices.
+* The shared update queue frees its leading entries in the cycle in which their last array
+  completes, and a completion follows the grant of its array port late in the cycle. ``ol_update``
+  therefore prepares, from its flops and the arrivals, the offset from the head of the first
+  entry that no completion of the cycle can free and, for each array, the offset of the entry
+  that its completion would free. The completions only pick among these offsets and among the
+  prepared sums of head and count. An assertion compares the result with the search over the next
+  pending masks in every simulation.
 * The training writes in the trace are formed in ``ol_bpu`` from the requests and grants, and the
   set and entry of a BTB write from its request, so that no request passes through a unit to an
   output. ``ol_btb`` registers the way that a write chose, and the trace takes it from there
