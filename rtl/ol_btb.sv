@@ -51,21 +51,42 @@ module ol_btb
     // Micro-BTB coherence
     output logic region_write_o,
 
-    // Trace and counted events
-    output logic             wr_valid_o,
-    output btb_set_t         wr_set_o,
-    output btb_way_t         wr_way_o,
-    output btb_entry_t       wr_entry_o,
-    output logic       [3:0] read_count_o,
-    output logic             write_o
+    // Training write, with its way and the counts in the cycle after it
+    output logic           wr_valid_o,
+    output btb_way_t       wr_way_o,
+    output logic     [3:0] read_count_o,
+    output logic           write_o
 );
 
   // Gate the clock
+  // The clock runs in the cycle of an access and the two cycles after it, and ol_ctl adds the
+  // reset, drain, clear and sweep cycles.
+  logic access;
+  logic access_q;
+  logic access_prev_q;
   logic clk_gated;
+
+  // Count a training request as an access, granted or not
+  // A refused request meets a sweep, a prediction read or the settling cycle after one, which
+  // open the clock anyway, so the grant stays off the enable.
+  logic pred_access;
+
+  assign pred_access = rd_valid_i && enable_i && !(rd_filtered_i && filter_i);
+  assign access = pred_access || touch_valid_i || upd_req_i.valid || reclaim_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      access_q <= 1'b0;
+      access_prev_q <= 1'b0;
+    end else begin
+      access_q <= access;
+      access_prev_q <= access_q;
+    end
+  end
 
   ol_clock_gate u_clock_gate (
       .clk_i    (clk_i),
-      .en_i     (clk_en_i),
+      .en_i     (clk_en_i || access || access_q || access_prev_q),
       .test_en_i(1'b0),
       .clk_o    (clk_gated)
   );
@@ -717,25 +738,41 @@ module ol_btb
   // Report the write
   assign region_write_o = train_write && upd_req_i.region_write;
   assign wr_valid_o = train_write;
-  assign wr_set_o = upd_req_i.set;
-  assign wr_way_o = write_way;
-  assign wr_entry_o = upd_req_i.entry;
 
   // Count macro reads and entry writes
+  logic [ReadCountBits-1:0] read_count;
+
   always_comb begin
-    read_count_o = '0;
+    read_count = '0;
     if (!sweep_active) begin
       for (int h = 0; h < Halves; h++) begin
         for (int w = 0; w < Ways; w++) begin
-          read_count_o += ReadCountBits'(sram_req[h][w] && !sram_we[h][w]);
+          read_count += ReadCountBits'(sram_req[h][w] && !sram_we[h][w]);
         end
       end
     end
   end
-  assign write_o = train_write;
+
+  // Register the written way and the counts, so that the grant and the allocation stay inside
+  // the unit. They run on the free clock, because the trace and the counters take them in every
+  // cycle.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wr_way_o <= '0;
+      read_count_o <= '0;
+      write_o <= 1'b0;
+    end else begin
+      wr_way_o <= write_way;
+      read_count_o <= read_count;
+      write_o <= train_write;
+    end
+  end
 
 `ifndef SYNTHESIS
   // Assertions
+  RefusedRequestClocked_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      upd_req_i.valid && !upd_rsp_o.gnt |-> clk_en_i || pred_access || access_q);
   NoGrantOnPredHalf_A :
   assert property (@(posedge clk_gated) disable iff (!rst_ni)
       rd_claim && upd_req_i.valid && upd_rsp_o.gnt && !upd_same_set |->
