@@ -69,9 +69,10 @@ help:
 	@echo "  synth-paths  worst paths from the registers and macros of PATHS_FROM, on the netlist of make synth"
 	@echo "  pnr      ASAP7 layout: each unit of PNR_UNITS hardened, then the top (hours, outside CI)"
 	@echo "  pnr-unit-<unit>  harden one unit from syn/<unit>/config.mk"
-	@echo "  pnr-synth-<unit>  time one unit's synthesized netlist against its port budgets"
+	@echo "  pnr-synth-<unit>  time one block's netlist of make budgets against its SDC, before placement"
 	@echo "  pnr-table  table of the layout reports under $(PNR_DIR)"
-	@echo "  budgets  port budgets of each unit of PNR_UNITS from the netlist of make synth"
+	@echo "  budgets  block and top netlists, their hierarchical timing and the SDC of each block of PNR_UNITS"
+	@echo "  hier-netlist  block netlists and the top netlist with the blocks as black boxes, in $(HIER_NETLIST_DIR)"
 	@echo "  gate     reset check and unit test of each synthesized unit of GATE_UNITS against its RTL (outside CI)"
 	@echo "  gate-<unit>  the same for one unit, gate-bpu the reset check of the netlist of make synth"
 	@echo "  clean    remove $(BUILD_DIR)/"
@@ -252,21 +253,35 @@ pnr-unit-%: $(FILELIST) flow-home pnr-stage
 	if [ $$status -ne 0 ]; then tail -n 5 $$log; echo "pnr: $$unit FAILED" >&2; exit 1; fi; \
 	echo "pnr: $$unit passed"
 
-# Time a unit's synthesized netlist against its budgets, before placement
-# It has its own WORK_HOME, so that it can run beside a layout of the same unit.
+# Hierarchical netlist locations
+HIER_DIR := $(BUILD_DIR)/hier
+HIER_NETLIST_DIR := $(HIER_DIR)/netlist
+HIER_FLOW = $(call unit_flow,$(HIER_DIR))
+hier_results = $(HIER_DIR)/results/asap7/$(1)/base
+SYN_SOURCES := $(shell grep -v -E '^\s*(//|#|$$)' $(FILELIST)) $(wildcard syn/asap7/*.sv)
+BLOCK_NETLISTS = $(foreach block,$(PNR_UNITS),$(call hier_results,ol_bpu_$(block))/1_2_yosys.v)
+TOP_NETLIST = $(call hier_results,ol_bpu)/1_2_yosys.v
+BUDGET_DIR := $(HIER_DIR)/budget
+BUDGET_CORNERS := WC BC
+BUDGET_INSERTION := BUDGET_INSERTION_WC=200 BUDGET_INSERTION_BC=100
+flow_libs = $$($(HIER_FLOW) DESIGN_CONFIG=$(CURDIR)/syn/config.mk print-$(1)_LIB_FILES | \
+  sed -n "s/^$(1)_LIB_FILES: //p")
+
+# Time a block's netlist against its SDC, before placement
+# The netlist is the one that make budgets timed. Each corner gives every register and macro clock
+# pin the insertion delay that the budgets assumed, so that port paths are timed as after clock
+# tree synthesis. It has its own WORK_HOME, so that it can run beside a layout of the same block.
 PNR_SYNTH_DIR := $(BUILD_DIR)/pnr_synth
 PNR_SYNTH_FLOW = $(call unit_flow,$(PNR_SYNTH_DIR))
 
-pnr-synth-%: $(FILELIST) flow-home
+pnr-synth-%: $(call hier_results,ol_bpu_%)/1_2_yosys.v flow-home
 	@mkdir -p $(PNR_SYNTH_DIR); unit=$*; log=$(PNR_SYNTH_DIR)/$$unit.log; report=$(PNR_SYNTH_DIR)/$$unit.txt; \
-	test -f syn/$$unit/config.mk || { echo "error: syn/$$unit/config.mk is missing" >&2; exit 1; }; \
-	rm -rf $(PNR_SYNTH_DIR)/*/asap7/ol_bpu_$$unit $$report; \
-	echo "pnr-synth: $$unit from syn/$$unit/config.mk, revision $$(git describe --always --dirty), log in $$log"; \
-	$(PNR_SYNTH_FLOW) DESIGN_CONFIG=$(CURDIR)/syn/$$unit/config.mk synth \
-	  > $$log 2>&1 || { tail -n 20 $$log >&2; echo "pnr-synth: $$unit synthesis failed" >&2; exit 1; }; \
-	echo "pnr-synth: timing $$unit against syn/$$unit/constraint.sdc"; \
-	$(PNR_SYNTH_FLOW) DESIGN_CONFIG=$(CURDIR)/syn/$$unit/config.mk \
-	  $(ORFS_TIMING) TIMING_STAGE=synth TIMING_REPORT=$(abspath $$report) >> $$log 2>&1 || \
+	results=$(PNR_SYNTH_DIR)/results/asap7/ol_bpu_$$unit/base; \
+	rm -rf $$results $$report; mkdir -p $$results; \
+	cp $(call hier_results,ol_bpu_$$unit)/1_synth.odb $$results/; cp syn/$$unit/constraint.sdc $$results/1_synth.sdc; \
+	echo "pnr-synth: timing the netlist of $$unit in $(HIER_DIR) against syn/$$unit/constraint.sdc, log in $$log"; \
+	$(PNR_SYNTH_FLOW) DESIGN_CONFIG=$(CURDIR)/syn/$$unit/config.mk $(subst BUDGET_,TIMING_,$(BUDGET_INSERTION)) \
+	  $(ORFS_TIMING) TIMING_STAGE=synth TIMING_REPORT=$(abspath $$report) > $$log 2>&1 || \
 	  { tail -n 20 $$log >&2; echo "pnr-synth: $$unit timing failed" >&2; exit 1; }; \
 	cat $$report; \
 	$(call check_report,$$report); \
@@ -311,34 +326,68 @@ pnr: $(FILELIST) flow-home
 	$(MAKE) --no-print-directory pnr-top; \
 	$(MAKE) --no-print-directory pnr-table
 
-# Budget the ports of every unit of PNR_UNITS from the whole-design netlist of make synth
-# The netlist is copied into the budget folder so that the flow writes its logs there.
-# BUDGET_SYNTH names the WORK_HOME of another make synth run, if needed.
-BUDGET_DIR := $(BUILD_DIR)/budget
-BUDGET_SYNTH ?= $(SYNTH_DIR)/flow
-BUDGET_SOURCE = $(BUDGET_SYNTH)/results/asap7/ol_bpu/base
-BUDGET_RESULTS = $(BUDGET_DIR)/results/asap7/ol_bpu/base
+# Hierarchical netlist and block budgets
+# Each block of PNR_UNITS is synthesized by its own flow run from syn/<block>/config.mk, and the top
+# by syn/config.mk with the blocks as black boxes, bound to port-only Liberty views of the block
+# netlists. Copies of the netlists are left in $(HIER_NETLIST_DIR) for simulation. make budgets then
+# times the blocks' netlists under the top netlist at WC and BC and writes every block's SDC.
+.PHONY: budgets hier-netlist
 
-.PHONY: budgets
-budgets: flow-home
-	@for file in 1_1_yosys_canonicalize.rtlil 1_synth.odb 1_synth.sdc; do \
-	  test -f $(BUDGET_SOURCE)/$$file || { echo "error: $(BUDGET_SOURCE)/$$file is missing, run make synth" >&2; exit 1; }; \
+# Synthesize one block as its layout does
+$(call hier_results,ol_bpu_%)/1_2_yosys.v: $(SYN_SOURCES) syn/%/config.mk syn/unit.mk syn/flow.mk | flow-home
+	@mkdir -p $(HIER_DIR); log=$(HIER_DIR)/$*.log; start=$$(date +%s); \
+	rm -rf $(HIER_DIR)/{results,logs,objects,reports}/asap7/ol_bpu_$*; \
+	echo "hier: synthesizing $* from syn/$*/config.mk, log in $$log"; \
+	/usr/bin/time -f "hier: $* peak %M KB" -a -o $$log env $(HIER_FLOW) DESIGN_CONFIG=$(CURDIR)/syn/$*/config.mk \
+	  synth > $$log 2>&1 || { tail -n 20 $$log >&2; echo "hier: $* synthesis failed" >&2; exit 1; }; \
+	echo "hier: $* synthesized in $$(( $$(date +%s) - start )) s, $$(tail -n 1 $$log | sed 's/^hier: //')"
+
+# Synthesize the top with every block as a black box
+# The flow's block rule builds a block's abstract whenever its LEF is missing, so a placeholder LEF
+# stands beside each Liberty view. Only Yosys runs here, which reads no LEF.
+$(TOP_NETLIST): $(BLOCK_NETLISTS) $(SYN_SOURCES) syn/config.mk syn/flow.mk syn/block_lib.py
+	@for block in $(PNR_UNITS); do \
+	  results=$(call hier_results,ol_bpu_$$block); \
+	  syn/block_lib.py $$results/1_2_yosys.v $$block $$results/$${block}_typ.lib; \
+	  ln -sf $${block}_typ.lib $$results/$${block}_WC.lib; ln -sf $${block}_typ.lib $$results/$${block}_BC.lib; \
+	  echo "# placeholder, synthesis reads no LEF" > $$results/$$block.lef; \
 	done; \
-	mkdir -p $(BUDGET_RESULTS) $(BUDGET_DIR)/units; \
-	cp $(BUDGET_SOURCE)/1_synth.odb $(BUDGET_SOURCE)/1_synth.sdc $(BUDGET_RESULTS)/; \
-	syn/unit_ports.py $(BUDGET_SOURCE)/1_1_yosys_canonicalize.rtlil $(BUDGET_DIR)/ports.txt; \
-	echo "budgets: measuring the unit ports in the whole design, log in $(BUDGET_DIR)/budget.log"; \
-	$(ORFS) WORK_HOME=$(abspath $(BUDGET_DIR)) DESIGN_NAME=ol_bpu run RUN_SCRIPT=$(CURDIR)/syn/budget.tcl \
-	  RUN_LOG_NAME_STEM=budget BUDGET_PORTS=$(abspath $(BUDGET_DIR))/ports.txt \
-	  BUDGET_DIR=$(abspath $(BUDGET_DIR))/units BUDGET_UNITS="$(PNR_UNITS)" > $(BUDGET_DIR)/budget.log 2>&1 || \
-	  { tail -n 20 $(BUDGET_DIR)/budget.log >&2; echo "budgets: measurement failed" >&2; exit 1; }; \
-	grep "^budget:" $(BUDGET_DIR)/budget.log; \
-	for unit in $(PNR_UNITS); do \
-	  mkdir -p syn/$$unit; \
-	  cp $(BUDGET_DIR)/units/$$unit.sdc syn/$$unit/constraint.sdc; \
-	  cp $(BUDGET_DIR)/units/$$unit.txt syn/$$unit/budget.txt; \
+	log=$(HIER_DIR)/ol_bpu.log; start=$$(date +%s); \
+	rm -rf $(HIER_DIR)/{results,logs,objects,reports}/asap7/ol_bpu; \
+	echo "hier: synthesizing ol_bpu with blocks $(PNR_UNITS), log in $$log"; \
+	$(HIER_FLOW) DESIGN_CONFIG=$(CURDIR)/syn/config.mk HARDENED_UNITS="$(PNR_UNITS)" $(abspath $@) > $$log 2>&1 || \
+	  { tail -n 20 $$log >&2; echo "hier: ol_bpu synthesis failed" >&2; exit 1; }; \
+	mkdir -p $(HIER_NETLIST_DIR); rm -f $(HIER_NETLIST_DIR)/*.v; cp $@ $(HIER_NETLIST_DIR)/ol_bpu.v; \
+	for block in $(PNR_UNITS); do cp $(call hier_results,ol_bpu_$$block)/1_2_yosys.v $(HIER_NETLIST_DIR)/$$block.v; done; \
+	echo "hier: ol_bpu synthesized in $$(( $$(date +%s) - start )) s, netlists in $(HIER_NETLIST_DIR)"
+
+hier-netlist: $(TOP_NETLIST)
+
+# Time the hierarchical design at both corners and write the block SDCs
+budgets: $(TOP_NETLIST)
+	@mkdir -p $(BUDGET_DIR); rm -f $(BUDGET_DIR)/*.txt; \
+	export $(BUDGET_INSERTION) BUDGET_DIR=$(abspath $(BUDGET_DIR)) BUDGET_BLOCKS="$(PNR_UNITS)" BUDGET_SYN=$(CURDIR)/syn \
+	  BUDGET_TOP=$(abspath $(TOP_NETLIST)) \
+	  BUDGET_NETLISTS="$(abspath $(BLOCK_NETLISTS))"; \
+	for corner in $(BUDGET_CORNERS); do \
+	  echo "budgets: timing the hierarchical design at $$corner, log in $(BUDGET_DIR)/$$corner.log"; \
+	  BUDGET_STEP=$$corner BUDGET_LIBS="$(call flow_libs,$${corner})" /usr/bin/time -f "budgets: $$corner peak %M KB, %e s" \
+	    sta -no_init -exit syn/budget.tcl > $(BUDGET_DIR)/$$corner.log 2>&1 & \
 	done; \
-	echo "budgets: wrote syn/<unit>/constraint.sdc and budget.txt for $(PNR_UNITS)"
+	wait; failed=0; \
+	for corner in $(BUDGET_CORNERS); do \
+	  grep "^budget" $(BUDGET_DIR)/$$corner.log || true; \
+	  grep -q "port bits timed at $$corner" $(BUDGET_DIR)/$$corner.log && \
+	    ! grep -q "could not be timed\|^Error" $(BUDGET_DIR)/$$corner.log || \
+	    { tail -n 20 $(BUDGET_DIR)/$$corner.log >&2; failed=1; }; \
+	done; \
+	test $$failed -eq 0 || { echo "budgets: timing failed" >&2; exit 1; }; \
+	BUDGET_STEP=sdc sta -no_init -exit syn/budget.tcl > $(BUDGET_DIR)/sdc.log 2>&1; \
+	cat $(BUDGET_DIR)/sdc.log | grep "^budget"; \
+	test $$(grep -c "^budget: wrote" $(BUDGET_DIR)/sdc.log) -eq $(words $(PNR_UNITS)) || \
+	  { tail -n 20 $(BUDGET_DIR)/sdc.log >&2; echo "budgets: writing the SDCs failed" >&2; exit 1; }; \
+	echo "budgets: wrote syn/<block>/constraint.sdc for $(PNR_UNITS)"; \
+	echo "budgets: short paths in $(BUDGET_DIR)/short_paths.txt, worst slack by block in $(BUDGET_DIR)/WC_worst.txt"
 
 # Time the paths from named registers and macros on the netlist of make synth
 # PATHS_FROM holds Tcl regular expressions of instance names, for example

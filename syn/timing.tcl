@@ -131,6 +131,14 @@ set capture_pins [concat [all_registers -data_pins] \
 # Summarize every corner
 foreach corner $corners {
   puts "timing: analysing corner $corner"
+
+  # Stand in for the clock tree of a block before placement
+  # One latency per corner on every register and macro clock pin times the ports as the budgets
+  # do. A minimum and maximum latency would be taken as early and late within one corner.
+  if {$stage ne "final" && [info exists ::env(TIMING_INSERTION_$corner)]} {
+    set_clock_latency $::env(TIMING_INSERTION_$corner) $launch_pins
+    puts "timing: $::env(TIMING_INSERTION_$corner) ps clock latency at corner $corner"
+  }
   set failing [path_list 50000 -path_delay max -corner $corner -slack_max 0]
   set setup [path_list $path_count -path_delay max -corner $corner]
   set internal [path_list $path_count -path_delay max -corner $corner -from $launch_pins \
@@ -155,6 +163,9 @@ foreach corner $corners {
 
   puts $out ""
   puts $out "Corner $corner"
+  if {$stage ne "final" && [info exists ::env(TIMING_INSERTION_$corner)]} {
+    puts $out "  clock latency      $::env(TIMING_INSERTION_$corner) ps on every register and macro"
+  }
   puts $out [format "  worst setup slack  %10.1f ps" $worst_setup]
   puts $out [format "  setup TNS          %10.1f ps over %d failing endpoints" $tns [llength $failing]]
   puts $out [format "  worst internal slack %8.1f ps" [lindex $internal 0 0]]
