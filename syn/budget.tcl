@@ -268,6 +268,28 @@ proc describe {segments} {
   return [list $path [join $delays ", "]]
 }
 
+# Write bit indices as ranges, [3:0,7] for example
+proc ranges {bits} {
+  if {[lindex $bits 0] eq ""} {
+    return ""
+  }
+  set bits [lsort -integer -decreasing $bits]
+  set parts {}
+  set high [lindex $bits 0]
+  set low $high
+  foreach bit [lrange $bits 1 end] {
+    if {$bit == $low - 1} {
+      set low $bit
+      continue
+    }
+    lappend parts [expr {$high == $low ? $high : "$high:$low"}]
+    set high $bit
+    set low $bit
+  }
+  lappend parts [expr {$high == $low ? $high : "$high:$low"}]
+  return "\[[join $parts ,]\]"
+}
+
 # Write the SDC of every block from the tables of both corners
 if {$step eq "sdc"} {
   set period 2500.0
@@ -286,7 +308,7 @@ if {$step eq "sdc"} {
     }
     set groups [dict create]
     set clocks {}
-    set named {}
+    set named [dict create]
     dict for {port corners} [dict get $table $block] {
       foreach corner {WC BC} {
         if {![dict exists $corners $corner]} {
@@ -304,7 +326,10 @@ if {$step eq "sdc"} {
         continue
       }
       if {$kind ne "timed"} {
-        lappend named "$port ($direction, [expr {$kind eq "open" ? "no load" : "tied off"}])"
+        set base $port
+        set bit {}
+        regexp {^(.*)\[([0-9]+)\]$} $port match base bit
+        dict lappend named [list $base $direction [expr {$kind eq "open" ? "no load" : "tied off"}]] $bit
         continue
       }
       if {$direction eq "input"} {
@@ -337,11 +362,12 @@ if {$step eq "sdc"} {
     puts $sdc "# Set port drive and load"
     puts $sdc "set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y \[all_inputs -no_clocks\]"
     puts $sdc "set_load 4 \[all_outputs\]"
-    if {[llength $named] > 0} {
+    if {[dict size $named] > 0} {
       puts $sdc ""
       puts $sdc "# Leave untimed the ports with no load or a constant on the far side"
-      foreach line [lsort $named] {
-        puts $sdc "#   $line"
+      foreach key [lsort [dict keys $named]] {
+        lassign $key base direction reason
+        puts $sdc "#   $base[ranges [dict get $named $key]] ($direction, $reason)"
       }
     }
     set cases [lsearch -all -inline [dict keys $groups] case*]
@@ -364,7 +390,7 @@ if {$step eq "sdc"} {
       puts $sdc "set_${direction}_delay $limit $value -clock clk_i \[get_ports {$ports}\]"
     }
     close $sdc
-    puts "budget: wrote $::env(BUDGET_SYN)/$block/constraint.sdc, [llength $named] ports named untimed"
+    puts "budget: wrote $::env(BUDGET_SYN)/$block/constraint.sdc, [dict size $named] ports named untimed"
   }
   exit
 }
