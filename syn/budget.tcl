@@ -536,15 +536,20 @@ dict for {instance block} $block_of {
       continue
     }
 
-    # Take the far load with the worst slack
+    # Take the far load with the worst slack, which is the pin's slack
     set load {}
     set slack {}
     foreach candidate $loads {
-      lassign [timing $candidate] arrival required
-      if {$arrival eq "" || $required eq ""} {
+      set value {}
+      foreach edge {rise fall} {
+        set edge_slack [number [get_property $candidate slack_${mode}_$edge]]
+        if {$edge_slack ne "" && ($value eq "" || $edge_slack < $value)} {
+          set value $edge_slack
+        }
+      }
+      if {$value eq ""} {
         continue
       }
-      set value [expr {$mode eq "max" ? $required - $arrival : $arrival - $required}]
       if {$slack eq "" || $value < $slack} {
         set slack $value
         set load $candidate
