@@ -2,146 +2,159 @@ Olifants-BPU physical design
 ============================
 
 Olifants-BPU is laid out hierarchically on ASAP7 with the stock OpenROAD flow, at the 2,500 ps
-core clock. The whole design synthesizes to 381,488 standard cells and 80 macros (``make synth``), more than
-one flat layout can take on an ordinary machine (about 60,000 cells need 18 GB, and about 30,000
-cells route in an hour). Every unit of ``ol_bpu`` except ``ol_backend_reg`` is therefore hardened
-alone into a block, with its SRAM and register-file macros inside it, and the top is then laid out
-with those blocks as macros.
+core clock. The whole design synthesizes to 381,488 standard cells and 80 macros (``make synth``),
+more than one layout can take in the memory of one machine (about 60,000 cells need 18 GB, and
+about 30,000 cells route in an hour). Every unit of ``ol_bpu`` except ``ol_backend_reg`` is
+therefore hardened alone into a block of at most 50,000 cells, with its SRAM and register-file
+macros inside it, and the top is then laid out with those blocks as macros.
 
 Partition
 ---------
 
-Each hardened unit has its own flow configuration, ``syn/<unit>/config.mk``, which sets the core
+Each block has its own flow configuration, ``syn/<block>/config.mk``, which sets the core
 utilization and includes the shared settings of ``syn/unit.mk``, and its own constraints,
-``syn/<unit>/constraint.sdc``. The flow's block feature finds these files beside the top
-configuration ``syn/config.mk``, builds each block and its abstract (LEF and a timing model for each
-corner), places the blocks in the top as macros and merges their GDS at the end.
+``syn/<block>/constraint.sdc``, which ``make budgets`` writes. The flow's block feature finds these
+files beside the top configuration ``syn/config.mk``, builds each block and its abstract (LEF and
+a timing model for each corner), places the blocks in the top as macros and merges their GDS at
+the end. The top holds the blocks, ``ol_backend_reg`` and the glue logic of ``ol_bpu``.
 
-The cell counts below come from ``make synth-units`` on ``7372a46``, whose unit RTL is that of
-``88156d6``, run as the netlists of the gate-level check. Every unit but ``ol_lpbuf`` (60,786
-cells) is below the 50,000 cells that one block of this flow can be expected to route in the
-memory of one machine.
+Every block is one unit. Two neighbouring units may share a block when their common boundary
+carries tight same-cycle paths and together they stay within 50,000 cells, but the hierarchical
+timing below gives no pair a reason to:
 
-================== ======== ====== ========= ====================================================
-Unit               Cells    Macros Layout    Reason
-================== ======== ====== ========= ====================================================
-``ol_backend_reg`` 801      0      Flat      One register stage on the back-end ports that fans
-                                             out to four units. As a block it would add a
-                                             boundary on both sides of that stage
-``ol_ittage``      2,566    3      Block     Macros stay inside their unit
-``ol_tage``        7,852    14     Block     Macros stay inside their unit
-``ol_ctl``         13,305   0      Block
-``ol_pred``        26,766   0      Block
-``ol_hist``        18,116   6      Block     Macros stay inside their unit
-``ol_ubtb``        27,057   0      Block
-``ol_predec``      28,844   0      Block
-``ol_ras``         38,239   0      Block
-``ol_sc_loop``     39,579   1      Block     Macro stays inside the unit
-``ol_lpbuf``       60,786   0      Block
-``ol_btb``         47,906   16     Block     Macros stay inside their unit
-``ol_ftq``         33,121   23     Block     Macros stay inside their unit
-``ol_update``      48,426   18     Block     Macros stay inside their unit
-================== ======== ====== ========= ====================================================
+- Most paths that fall short of the 375 ps that a boundary path must keep are chains through three
+  to eight blocks (see Boundary timing), so joining any two neighbours leaves the rest of the
+  chain across boundaries.
+- The pairs that the chains cross most often are too large together: ``ol_pred`` with ``ol_ubtb``
+  (53,848 cells, so the S1 loop crosses a boundary), ``ol_pred`` with ``ol_ras`` or ``ol_ftq``,
+  and ``ol_predec`` with ``ol_lpbuf``. The one-boundary paths run from ``ol_ftq`` into
+  ``ol_update`` (81,588 cells together).
+- ``ol_hist`` and ``ol_ubtb`` would fit beside ``ol_pred``, but their short paths are the same
+  chains, entered from ``ol_pred`` after ``ol_ras`` and ``ol_ftq`` have been crossed.
 
-The eight clock gates and the glue logic of ``ol_bpu`` stay in the top with ``ol_backend_reg``.
-A hardened unit therefore receives its gated clock on its ``clk_i`` port (``loop_clk_i`` and
-``sc_clk_i`` for ``ol_sc_loop``, and ``clk_store_i`` beside ``clk_i`` for ``ol_lpbuf``), and its
-SDC defines a clock of the full period on each such port.
+Short paths are therefore fixed in the RTL, in the order that the architecture gives: register
+the signal on the driving side, use it only as the last select, decode it again in the receiver,
+and only then join two units.
 
-Port budgets
-------------
+``ol_lpbuf`` is above the limit and is being split into two units in their own files,
+``ol_ibuf`` (the 24-instruction buffer to decode) and ``ol_lpbuf`` (the loop buffer), each of
+which becomes a block. Until then the single ``ol_lpbuf`` is budgeted and timed as a block, but it
+is not laid out.
 
-A unit's port delays come from the timing of the whole design, so that a port is constrained by
-where its signal is launched and captured and not by one share of the period. ``make budgets``
-reads the netlist of ``make synth`` and does the following:
+``ol_backend_reg`` (about 800 cells, no macros) stays flat in the top. It registers the back-end
+ports of ``ol_bpu`` and fans out to four units, so as a block it would add a boundary on both
+sides of one register stage.
 
-#. ``syn/unit_ports.py`` lists, from the hierarchical RTLIL that the flow writes before
-   flattening, the top-level net of every bit of every unit port.
-#. ``syn/budget.tcl``, run by the flow's OpenROAD, times the flat netlist at the WC and BC corners
-   and reads, on each of these nets, the latest arrival and earliest required time for setup and
-   the earliest arrival and latest required time for hold. Synthesis keeps one name per net, so
-   the script tries the top-level wire, the top port bit, the unit's own port name and the port
-   names of the other units on that net in turn.
-#. Each bit's boundary is placed on its worst setup path, and the path's slack is shared in
-   proportion to the delay on either side plus an allowance ``m`` of 250 ps for each side. With
-   arrival time ``a`` and required time ``r`` at the boundary and period ``T``, the path delay is
-   ``D = a + T - r``, the slack is ``s = r - a`` and the boundary time is
-   ``a + s (a + m) / (D + 2m)``. The receiving unit gets the boundary time as its input delay and
-   the driving unit gets the period less the boundary time as its output delay. Every unit along
-   the path then keeps a share of the path's slack, including a unit that passes the bit straight
-   through to another unit. Minimum delays are set at the midpoint of the hold arrival and
-   required times, which splits the hold slack in half. Bits of one port that share a value share
-   one command.
+Each block takes the free-running clock on its ``clk_i`` pin and instances its own clock gates,
+so that every register and macro of a block hangs from the one clock tree that its layout builds
+and checks. The gate enables from ``ol_ctl`` enter as ordinary inputs (``clk_en_i``, and
+``loop_clk_en_i``, ``sc_clk_en_i`` and ``store_clk_en_i`` in ``ol_sc_loop`` and the loop buffer)
+and are budgeted like any other input. The RTL of this revision still has the eight gates in
+``ol_bpu``, so ``ol_sc_loop`` takes ``loop_clk_i`` and ``sc_clk_i`` and ``ol_lpbuf`` takes
+``clk_store_i`` beside ``clk_i``, and their SDCs define a clock on each of these pins.
 
-#. The SDC and the port table of every unit are written to ``syn/<unit>/constraint.sdc`` and
-   ``syn/<unit>/budget.txt``. Both are generated and committed.
+The figures below come from ``make budgets`` and ``make pnr-synth-<block>`` on ``4b885ea`` (the
+RTL of ``5cf5c35``). Cells and macros are those of the block's own synthesis. The Boundary WC
+column is the worst WC setup slack of any path through a pin of the block in the hierarchical run
+(``make budgets``). The other columns time the block's netlist alone against its own SDC before
+placement (``make pnr-synth-<block>``): the worst WC setup slack, the worst WC setup slack between
+its registers and macros, and the worst BC hold slack. Slacks are in ps.
 
-The allowance is needed because the netlist of ``make synth`` has no wires, no port buffers and
-ideal clocks, and across a unit boundary its logic is restructured. Without it, a side measured
-at a few tens of picoseconds got almost none of the slack. ``upd_req_i[46]`` of ``ol_ittage`` got
-2,400 ps of input delay that way, and in the unit's own layout its path to ``write_count_o`` takes
-448 ps.
+============== ====== ====== =========== ======== =========== =======
+Block          Cells  Macros Boundary WC WC setup WC internal BC hold
+============== ====== ====== =========== ======== =========== =======
+``ol_ittage``  2,569  3      15.9        -62.5    1,834.2     2.2
+``ol_tage``    7,866  14     -191.5      -154.2   2,019.7     5.1
+``ol_ctl``     13,305 0      -288.6      -243.8   1,576.1     2.0
+``ol_hist``    18,122 6      120.3       -357.7   1,431.3     1.5
+``ol_pred``    26,791 0      -288.6      -219.7   1,594.1     -11.4
+``ol_ubtb``    27,057 0      222.3       -249.3   1,254.0     7.2
+``ol_predec``  28,844 0      -288.6      -220.4   926.0       -4.5
+``ol_ftq``     33,144 23     -288.6      -386.0   819.3       -4.8
+``ol_ras``     38,239 0      -288.6      -145.6   847.4       3.9
+``ol_sc_loop`` 39,580 1      -263.3      -285.6   1,066.5     2.4
+``ol_btb``     47,922 16     -224.5      -200.6   1,125.7     5.0
+``ol_update``  48,444 18     -224.5      -482.4   1,003.3     -5.0
+``ol_lpbuf``   60,786 0      -288.6      -384.6   1,159.7     20.8
+============== ====== ====== =========== ======== =========== =======
 
-A bit whose net lost every name in synthesis (most nets driven straight by a register or by logic
-inside a unit are renamed after that register or numbered) cannot be timed this way. It takes the
-strictest budget of the timed bits of its port, or, where no bit of the port was timed, the
-default of 750 ps maximum and 125 ps minimum delay. Two caps keep such bits from closing off a
-path through the unit:
+Every block fails its SDC before placement, because every block lies on a boundary path whose slack
+is less than the 150 ps held back for each of its crossings, so that the shares of that path are
+negative. The paths between registers and macros inside every block keep at least 819.3 ps. The
+small negative BC hold slacks are shares of the -11.9 ps of BC hold slack of the hierarchical run,
+which the layouts repair.
 
-- An untimed input bit has at most the default maximum delay. The strictest bit of a wide port
-  is often a data bit that goes straight into a macro, and its budget left the valid bits of the
-  same port, which reach the outputs through logic, no time.
-- An untimed output bit may be driven through logic from any input of its unit, so its maximum
-  delay is at most half of what the latest input boundary of the unit leaves of the period.
-  Without this cap, ``write_count_o`` of ``ol_ittage`` took the default of 750 ps while
-  ``upd_req_i``, which reaches it through 448 ps of logic, had up to 2,435 ps of input delay.
+Boundary timing
+---------------
 
-The ``Unmeasured`` column of the table counts untimed bits, and ``make budgets`` prints the totals,
-the capped bits and the output cap by unit.
+Port budgets are timed on the netlists that the layouts start from. ``make budgets`` does the
+following:
 
-Delays are rounded to 5 ps, up for maximum and down for minimum delays, which is the stricter side
-for each check.
+#. Each block of ``PNR_UNITS`` is synthesized by its own flow run from ``syn/<block>/config.mk``,
+   in ``build/hier``. Its netlist depends only on the RTL and the clock period, so a new SDC does
+   not change it.
+#. ``syn/block_lib.py`` writes a Liberty view of each block with its pins and no timing, and the
+   top is synthesized from ``syn/config.mk`` with ``HARDENED_UNITS`` set, so that every block is
+   a black box bound to that view.
+#. ``syn/budget.tcl``, run by OpenSTA once per corner, reads the top netlist with every block
+   netlist instanced under it, unflattened, so that every bit of every block pin keeps its name.
+   Each block's clock tree is modelled as a latency on its clock pin, 200 ps at WC and 100 ps at
+   BC, which the top's own registers also get. The clock uncertainty is 20 ps for setup and
+   10 ps for hold. The top's ports are timed as ``syn/constraint.sdc`` times them, but
+   ``rst_ni`` is ideal, because before placement one input buffer drives its 18,000 pins.
+#. For every bit of every block pin, the script takes the worst path through it and splits its
+   slack as described below. It writes every block's SDC (``syn/<block>/constraint.sdc``, which is
+   generated and committed) and the list of short paths.
 
-In ``budget.txt`` the ``Kind`` column classes each port by the latest arrival of its bits:
+A path that crosses block boundaries first has 150 ps held back for each crossing, for the top's
+wires and repeaters and the clock skew between blocks. Entering a block is one crossing, and so
+is ending in the top. The rest of its slack is shared once over every block on the path, in
+proportion to the block's logic delay on it plus 25 ps. The extra 25 ps gives a block that only
+passes the signal on a share of its own. Because every block's own run subtracts the clock
+uncertainty again, the share is increased by that amount for every block but one. The figure at
+a pin is the arrival there plus the shares of the blocks before it and the allowances of the
+crossings before it. An input pin's figure includes the allowance of the crossing into its
+block. The figure is the input delay of the block that receives the signal, and the period less
+the figure is the output delay of the block that drives it, so the driving block must deliver
+150 ps before the receiving block expects the signal.
 
-============ ===============================================================================
-Kind         Meaning
-============ ===============================================================================
-register     Arrives within 150 ps of the clock, a register or macro output of the driving
-             unit with at most a buffer after it
-early        Arrives in the first half of the period
-late         Arrives in the second half of the period, after logic in the driving unit
-unmeasured   No bit of the port could be timed in the whole design
-============ ===============================================================================
+Minimum delays come from the BC run in the same way, without an allowance, and the hold slack
+is shared by the blocks' minimum logic delays. The minimum output delay is minus the figure.
 
-The ``Arrival``, ``Required`` and ``Slack`` columns give the worst bit of the port in the whole
-design, before placement and with ideal clocks.
+Delays are rounded to 1 ps towards the stricter side. A bit that the script cannot time makes
+``make budgets`` fail. A bit whose far side has no load, or which is driven by a constant, is
+named as such in a comment of the SDC and left untimed. An input that ``ol_bpu`` ties to a
+constant gets ``set_case_analysis`` with its value.
 
-Many unit outputs leave the unit through logic that ABC merges with the logic of the next unit, or
-through a register whose output net is renamed, so their boundary has no net of its own in the
-flat netlist. The budgets of the committed SDCs come from a ``make synth`` netlist of the whole
-design, with the following share of port bits timed. Clock ports are not counted. The committed
-budgets of every unit come from the netlist of ``88156d6`` (259.5 ps of WC setup slack and
--1.9 ps of BC hold slack before placement). The layouts below name the revision of the budgets
-they ran with. The Capped column counts the untimed bits whose budget one of the two caps cut.
+``make budgets`` also writes ``build/hier/budget/short_paths.txt``, which lists every path across
+a boundary with less than 375 ps of WC setup slack, grouped by bus, with the block pins it
+crosses and the logic delay in each block, and ``WC_worst.txt`` and ``BC_worst.txt``, the worst
+slack through the pins of each block. The hierarchical run takes about 3 minutes and 1.8 GB per
+corner, and the block syntheses from 36 s (``ol_ittage``) to 30 minutes (``ol_btb``, most of it
+in ABC).
 
-============== ======== ====== ========= ======= ======= =======
-Unit           Bits     Timed  From port Default Capped  Timed
-============== ======== ====== ========= ======= ======= =======
-``ol_btb``     839      169    31        639     623     20%
-``ol_ctl``     383      180    56        147     117     47%
-``ol_ftq``     2,724    1,831  302       591     525     67%
-``ol_hist``    923      364    0         559     271     39%
-``ol_ittage``  958      469    6         483     461     49%
-``ol_lpbuf``   2,143    606    0         1,537   277     28%
-``ol_pred``    4,153    1,580  253       2,320   1,490   38%
-``ol_predec``  2,889    598    430       1,861   1,696   21%
-``ol_ras``     501      218    38        245     114     44%
-``ol_sc_loop`` 1,551    1,046  12        493     157     67%
-``ol_tage``    1,540    578    20        942     896     38%
-``ol_ubtb``    394      11     0         383     165     3%
-``ol_update``  2,809    1,365  474       970     505     49%
-============== ======== ====== ========= ======= ======= =======
+On ``4b885ea`` the list holds 65 groups of paths below 375 ps, from -288.6 ps to 371.3 ps. Six
+groups cross one boundary, the commit outputs of ``ol_ftq`` into ``ol_update`` and ``ol_sc_loop``
+(from 74.2 ps). The other 59 cross two to seven boundaries, and most of them are chains of
+same-cycle logic through the S3 override and the flush select:
+
+- The context ``ctx_o`` of ``ol_ctl`` through the return-stack top of ``ol_ras`` (``top_o``, 358 ps)
+  into the S3 override of ``ol_pred`` (``ovr_s3_o``, 429 ps), the flush select of ``ol_ftq``
+  (``flush_o``, 258 ps), and from there into ``ol_lpbuf`` (``in_ready_o``), ``ol_predec``
+  (``cap_valid_o``) and back through ``ol_lpbuf`` (``rep_load_data_o``, 850 ps) to the replay
+  registers of ``ol_predec``. It crosses seven boundaries and has -288.6 ps of slack.
+- The same override through ``flush_o`` into the read launch of ``ol_pred`` (``btb_rd_valid_o``,
+  ``dir_rd_valid_o``), through the BTB and TAGE update responses (``upd_rsp_o``,
+  ``tage_upd_rsp_o``) to the head of the update queue in ``ol_update`` (909 ps to 1,046 ps of
+  logic), from -224.5 ps.
+- ``ready_o`` of ``ol_ctl`` through 1,305 ps of logic in ``ol_ftq`` to ``flush_o`` and into
+  ``ol_lpbuf``, ``ol_predec`` and ``ol_sc_loop`` (from -203.4 ps).
+
+``flush_o`` of ``ol_ftq`` lies on 38 of the 65 groups and ``ovr_s3_o`` of ``ol_pred`` on 29.
+
+``make hier-netlist`` builds the block and top netlists alone and leaves a copy of each in
+``build/hier/netlist`` (``ol_bpu.v`` and ``<block>.v``), which together form the hierarchical
+netlist that the gate-level top-level run simulates.
 
 Flow settings
 -------------
@@ -202,11 +215,14 @@ machine is shared, and run at most two units at a time.
 ============================= ====================================================================
 Command                       What it does
 ============================= ====================================================================
-``make synth``                Synthesizes and times the whole design (needed by ``make budgets``)
-``make budgets``              Writes ``syn/<unit>/constraint.sdc`` and ``budget.txt`` for every unit
-                              of ``PNR_UNITS`` from the netlist of ``make synth``
-``make pnr-synth-<unit>``     Synthesizes one unit as its layout does and times the netlist
-                              against its budgets before placement, in ``build/pnr_synth``
+``make synth``                Synthesizes and times the whole design flat
+``make hier-netlist``         Synthesizes every block of ``PNR_UNITS`` and the top with the blocks
+                              as black boxes, and copies the netlists to ``build/hier/netlist``
+``make budgets``              Does the same, times the hierarchical design at WC and BC and
+                              writes ``syn/<block>/constraint.sdc`` for every block
+``make pnr-synth-<block>``    Times the block's netlist of ``make budgets`` against its SDC at WC
+                              and BC before placement, with the budgets' insertion delay on every
+                              register and macro, in ``build/pnr_synth``
 ``make pnr-unit-<unit>``      Hardens one unit to a routed block with its abstract, times it at
                               both corners and writes ``build/pnr/<unit>.txt``
 ``make pnr-top``              Lays out ``ol_bpu`` with the hardened units as blocks
@@ -322,9 +338,12 @@ Results
 Each figure below comes from ``make pnr-unit-<unit>`` with ``JOBS=2`` on a machine shared with
 other jobs (wall times are long for that reason), read by ``make pnr-table``, and names the
 revision it ran on. Cells are standard cells without fill and tap cells, slacks are in
-picoseconds, and times are the wall time of the target. The runs on ``88156d6`` used the
-proportional budgets committed before it, and the runs on ``ea7f9fe`` and later used the padded
-rule and caps above, with budgets made from the ``make synth`` netlist of ``88156d6``.
+picoseconds, and times are the wall time of the target. Every layout below ran with budgets
+measured on the flattened netlist of ``make synth`` by the former ``make budgets``, which split
+the slack separately at each pin: the runs on ``88156d6`` in proportion to the delay on either
+side, and the runs on ``ea7f9fe`` and later with each side padded by 250 ps and capped for the
+bits that the flattened netlist could not time. No block has been laid out on the budgets of the
+hierarchical run.
 
 ============= =========== ====== ====== ======== ====== ======== ========== ======= ======= ======== === ======= ======
 Unit          Revision    Cells  Macros Core um2 Util % WC WNS   WC TNS     WC hold BC hold Unrouted DRC Peak GB Time s
@@ -411,7 +430,7 @@ finished when they were stopped. ``ol_ras`` was in the first pass of detailed ro
 ``restore_pc_o``. Its clock tree reaches about 300 ps at WC, 100 ps more than the insertion delay
 that the budgets allow for. ``ol_lpbuf`` was in the setup repair of clock tree synthesis after
 51 minutes, with -432.7 ps left at 285 endpoints, the worst at ``shown_q`` on the path from
-``flush_i`` that fails its budget before placement (see Known limits).
+``flush_i`` that fails its budget before placement.
 
 Earlier trial layouts that found the flow settings above:
 
@@ -434,14 +453,14 @@ Of the layouts on the padded budgets, these did not finish in the time given to 
 - ``ol_ctl`` on ``304b21b`` (the budgets of ``ea7f9fe``) was in detailed routing. After global
   routing its worst WC setup slack was -160.6 ps (-539.5 ps TNS), and the failing paths are the 6
   from ``access_i`` to ``clk_en_o`` whose budgets leave between -35 ps and 90 ps for a path through
-  an input buffer, one to three gates and an output buffer (see Known limits). One hold endpoint, an
+  an input buffer, one to three gates and an output buffer. One hold endpoint, an
   ``access_q`` register behind ``access_i``, was still failing.
 - ``ol_hist`` on ``ea7f9fe`` was stopped after 80 minutes in the setup repair of clock tree
   synthesis, at -848 ps over 1,045 endpoints (-957.1 ps WNS and -818,668.8 ps TNS after detailed placement). In the unit's
   netlist before placement every failing path starts at ``flush_i``, which reaches ``ghist_o``,
   ``cur_o`` and the history ring through about 680 ps of logic from an input delay of up to
   2,580 ps. The flush valid bit has 152 ps after its boundary in the whole design, so the rule
-  places that boundary late (see Known limits).
+  places that boundary late.
 - ``ol_pred`` on ``7372a46`` (the budgets of ``d0be1e2``) was stopped 76 minutes after it
   started, 2 minutes into the first pass of detailed routing, when the available memory of the
   machine fell to 3.0 GB while ``ol_predec`` was routing at 8.6 GB. After global routing it had
@@ -465,73 +484,11 @@ Of the layouts on the padded budgets, these did not finish in the time given to 
 ``ol_sc_loop`` and ``ol_update`` have not been laid out, and ``ol_ubtb`` and ``ol_ras`` have not
 been laid out on the budgets of ``d0be1e2``.
 
-Every unit was also timed against its budgets before placement with ``make pnr-synth-<unit>`` on
-``768da55`` (the unit RTL of ``88156d6`` and the budgets of ``d0be1e2``). The netlist is the one
-that the layout of the unit starts from, timed with ideal clocks and no wires. Each input delay
-includes the 200 ps WC insertion delay allowed for the neighbouring block's clock tree, and the
-unit's own clock tree gives about as much back to a register or macro that captures the input.
-A path from an input to a register can therefore fail by up to about 200 ps here and still meet
-its budget after routing. A path from an input to an output port gains nothing from the clock
-tree and loses the delay of its port buffers and wires, so it fails after routing by at least
-what it fails by here. The Outputs and Registers columns give the worst WC slack at output ports
-and at register and macro pins.
-
-============== ====== ====== ======== ========= ======= ========= ====== ===================================
-Unit           Cells  Macros WC WNS   Endpoints Outputs Registers BC WNS Worst start and end at WC
-============== ====== ====== ======== ========= ======= ========= ====== ===================================
-``ol_ittage``  2,566  3      89.8     0                           116.1
-``ol_tage``    7,852  14     -70.7    56        -70.7   -8.0      28.2   ``tage_upd_req_i``,
-                                                                         ``tage_read_count_o``
-``ol_ctl``     13,305 0      -112.6   5         -112.6  -73.3     -69.7  ``access_i``, ``clk_en_o``
-``ol_hist``    18,116 6      -714.8   1,060     -714.8  -691.7    -359.8 ``flush_i``, ``ghist_o``
-``ol_pred``    26,766 0      -832.6   2,583     -832.6  -296.9    -682.6 ``sc_thr_i``, ``ftq_final_meta_o``
-``ol_ubtb``    27,057 0      -199.6   32                -199.6    -40.0  ``inval_valid_i``, ``valid_q``
-``ol_predec``  28,844 0      -677.6   2,074     -512.2  -677.6    -239.2 ``flush_i``, ``rsp_q``
-``ol_ftq``     33,121 23     -541.8   2,787     -478.0  -541.8    -241.3 ``alloc_pred_i``, ``contiguous_q``
-``ol_ras``     38,239 0      -367.3   2,556             -367.3    -211.4 ``retire_valid_i``, ``committed_q``
-``ol_sc_loop`` 39,579 1      -1,092.7 2,623     -253.0  -1,092.7  -438.0 ``retire_valid_i``,
-                                                                         ``u_loop.record_q``
-``ol_btb``     47,906 16     -888.8   4,815     -888.8  -380.2    -513.9 ``upd_req_i``, ``wr_way_o``
-``ol_update``  48,426 18     -1,127.1 3,862     -353.9  -1,127.1  -488.0 ``commit_i``, ``head_q``
-``ol_lpbuf``   60,786 0      -874.2   2,960             -874.2    -319.4 ``flush_i``, ``shown_q``
-============== ====== ====== ======== ========= ======= ========= ====== ===================================
-
-Only ``ol_ittage`` meets its budgets before placement. By the rule above, these port paths cannot
-meet their budgets in a layout of this revision:
-
-- From an input to an output port: ``tage_upd_req_i`` to ``tage_read_count_o`` and
-  ``tage_write_count_o`` in ``ol_tage``, ``access_i`` to ``clk_en_o`` in ``ol_ctl``, ``flush_i``
-  to ``ghist_o`` in ``ol_hist``, ``flush_i`` to ``view_next_id_o`` and ``cap_valid_o`` in
-  ``ol_predec``, ``ready_i`` to ``flush_o`` (-478.0 ps) and ``ovr_s3_i`` to ``fetch_req_valid_o``
-  and ``fetch_kill_o`` in ``ol_ftq``, ``retire_valid_i`` to ``loop_write_count_o`` in
-  ``ol_sc_loop``, ``upd_req_i`` to ``wr_way_o`` (-888.8 ps) and ``read_count_o`` (-272.5 ps) in
-  ``ol_btb``, and ``sweep_i`` to ``btb_req_o`` (-353.9 ps) and ``commit_i`` to ``commit_drop_o``
-  and ``decode_drop_o`` in ``ol_update``. The 41 such endpoints of ``ol_pred`` are described with
-  its layout above.
-- From an input to registers, by more than the insertion delay: ``flush_i`` in ``ol_hist``
-  (-691.7 ps at ``cur_o`` and the history ring), ``ol_pred`` (-296.9 ps at the loop buffer's
-  records), ``ol_predec`` (-677.6 ps at ``rsp_q``), ``ol_lpbuf`` (-874.2 ps at ``shown_q``,
-  -466.1 ps at 2,928 ``entry_q`` bits) and ``ol_ras`` (-357.0 ps at ``cur_view``),
-  ``retire_valid_i`` in ``ol_ras`` (-367.3 ps at 1,344 ``committed_q`` bits) and ``ol_sc_loop``
-  (-1,092.7 ps at the loop records and -656.3 ps at 1,312 loop table bits), ``alloc_pred_i`` and
-  ``alloc_valid_i`` in ``ol_ftq`` (-541.8 ps at ``contiguous_q``, -479.2 ps at 1,376 ``pred_q``
-  bits), ``upd_req_i`` in ``ol_btb`` (-380.2 ps at the SRAM chip enables, -354.3 ps at 1,536
-  replacement bits) and ``commit_i`` in ``ol_update`` (-1,127.1 ps at ``head_q``, -778.6 ps in
-  the TAGE update port).
-- ``ol_ubtb`` fails on its 32 paths from ``inval_valid_i`` to ``valid_q`` by 199.6 ps, about the
-  insertion delay, so it meets its budget only if its clock tree reaches these registers no
-  earlier than the WC allowance and its input wire is short.
-
-Most of the register paths start at a late valid or flush bit (``flush_i``, ``retire_valid_i``,
-``commit_i``, ``alloc_valid_i``, ``alloc_pred_i`` and ``inval_valid_i``), whose input delay with
-the insertion delay is 2,240 ps to 2,455 ps, while the unit's synthesis, which sees every input
-at the clock edge, puts 295 ps to 1,240 ps of logic behind it. ``upd_req_i`` of ``ol_btb`` has an
-input delay of 1,675 ps and 1,146 ps of logic to the replacement bits. A port-to-port path fails
-where its input and output boundaries are placed on different worst paths of the whole design and
-leave it less time than its logic (see Known limits). Hold fails before placement only at output
-ports, from registers whose output ports have a negative minimum output delay and, in
-``ol_ftq``, on the two paths from ``redir_i`` to ``flush_o`` (-43.1 ps at BC). In ``ol_pred`` and
-``ol_predec`` the hold repair of clock tree synthesis brought every hold path to the 20 ps margin.
+The budgets that these layouts ran with came from the flattened netlist of ``make synth``, which
+``make budgets`` no longer writes. Timed before placement against those budgets with the
+``make pnr-synth-<unit>`` of that time, every unit but ``ol_ittage`` failed them, from -70.7 ps
+(``ol_tage``) to -1,127.1 ps (``ol_update``), on paths from its ports. The timing of every block
+against the budgets of the hierarchical run is in the block table under Partition.
 
 ``ol_lpbuf`` comes out of the flow's synthesis with 60,786 cells, above the size that one block
 can be routed in on this machine, against the 40,261 cells of ``make synth-units`` on an earlier
@@ -727,27 +684,24 @@ Known limits
   (``RSZ-2008``). Both happened while it rebuffered long nets between the blocks, whose driving
   pins have no buffer in a floorplan block. The top is placed without timing, and the trial top
   passed clock tree synthesis with ``SKIP_CTS_REPAIR_TIMING=1`` and ``SKIP_INCREMENTAL_REPAIR=1``.
-- Less than half of the unit port bits are timed in the whole design (table above). The others
-  take the strictest budget of their port, the default or a cap, so a path between two units can
-  still fail when the top is timed with the block models.
-- A bit is timed on one named net of the whole-design netlist, where synthesis restructures and
-  duplicates logic across unit boundaries, so that net can miss paths that the bit has in the
-  unit's own netlist. In ``ol_ctl``, ``access_i[2]`` is captured 34 ps after its boundary in the
-  whole design (by ``access_q``), while ``clk_en_o[2]``, which the unit drives from it through one
-  gate, is required 25 ps before that, so the budgets leave that path -25 ps.
-- The synthesis of a unit sees every input at the clock edge and can put a late input at the far
-  end of a deep cone. ``flush_i[101]`` of ``ol_hist`` has 152 ps after its boundary in the whole
-  design and 677 ps, through 15 cells, to ``ghist_o[15]`` in the unit's netlist before placement.
-- An untimed output takes at most half of what the unit's latest input boundary leaves of the
-  period. A port-to-port path with more logic than that share still fails, as it did with the
-  uncapped default in ``ol_tage`` and ``ol_ubtb``.
-- The budgets are measured on the flat netlist, in which ABC restructures logic across units. A
-  unit's own netlist can need more time after a port than the flat one shows. Before placement,
-  ``ol_lpbuf``'s paths from ``flush_i`` to its entry registers fail their budgets of ``88156d6`` by
-  733.5 ps, and ``ol_ras``'s paths from ``flush_i`` by 109.0 ps with ideal clocks.
-- The insertion delay added to every budget is one figure for all units. A unit whose clock tree
-  is much deeper or shallower than 100 ps (BC) to 200 ps (WC) sees its port paths as too loose or
-  too tight by the difference.
+- On ``4b885ea`` 65 groups of boundary paths have less than 375 ps of WC setup slack in the
+  hierarchical run, so every block has negative shares on some port and fails its SDC before
+  placement (see Partition). The blocks can be laid out to pass only after the RTL changes that
+  shorten these paths, and ``make budgets`` must then run again.
+- The RTL of this revision keeps the eight clock gates in ``ol_bpu``. The hierarchical run checks
+  their enables at the gates in the top, whose clock pins get no insertion delay, and
+  ``ol_sc_loop`` and ``ol_lpbuf`` take gated clocks on extra pins.
+- Each pin is budgeted from its own worst path. An output that feeds several blocks takes its
+  figure from the worst of them, and each receiving input from its own worst path, so the 150 ps
+  between the two figures is certain only on the output's worst path.
+- The logic delay of a block on a path is summed from the worse of the rise and fall delays of
+  each edge, so the shares are close to, but not exactly, those of the path that STA reports. The
+  slack that is shared is STA's.
+- The insertion delay is one figure for every block (200 ps at WC, 100 ps at BC). A block whose
+  clock tree is much deeper or shallower sees its port paths as too loose or too tight by the
+  difference after clock tree synthesis.
+- Minimum delays come from the BC run, so ``make pnr-synth-<block>`` reports hold against them at
+  BC. Its WC hold figure compares them with the WC insertion delay and is not used.
 - The gate-level check runs unit by unit. ``ol_ubtb``, ``ol_sc_loop``, ``ol_btb``, ``ol_ftq``
   and ``ol_backend_reg`` take its reset check only, and the reset check of ``ol_pred`` fails on
   payload outputs that are not yet listed as data outputs. The reset check of the whole design

@@ -579,6 +579,7 @@ dict for {instance block} $block_of {
     }
     if {$mode eq "max" && $slack < $room} {
       lassign [describe $segments] key delays
+      set key "$crossings crossings: $key"
       if {![dict exists $short $key]} {
         dict set short $key [list $slack 0 $delays]
       }
@@ -605,9 +606,9 @@ if {$mode eq "max"} {
   set file [open $out_dir/short_paths.txt w]
   puts $file "Paths across block boundaries with less than [format %.0f $room] ps of WC setup slack in the"
   puts $file "hierarchical design before placement, grouped by bus. Each entry gives the worst slack, the"
-  puts $file "number of block pin bits whose worst path is in the group, the path from its start through"
-  puts $file "the input and output pins of each block to its end, and the logic delay (ps) in each block"
-  puts $file "on the worst path of the group."
+  puts $file "number of block pin bits whose worst path is in the group, the number of boundary crossings"
+  puts $file "(150 ps each is held back), the path from its start through the input and output pins of each"
+  puts $file "block to its end, and the logic delay (ps) in each block on the worst path of the group."
   set groups {}
   dict for {key value} $short {
     lappend groups [concat $value [list $key]]

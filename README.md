@@ -207,13 +207,13 @@ Each line gives the issue and its reason, and the section named holds the detail
   positive hold, and misses WC setup by 513.1 ps on its paths from `flush_i`. `ol_tage` and `ol_ctl`
   route cleanly and miss setup on port-to-port paths. `ol_pred`, `ol_hist`, `ol_ubtb`, `ol_ras` and
   `ol_lpbuf` were stopped unfinished (memory or time), and `ol_btb`, `ol_ftq`, `ol_sc_loop` and
-  `ol_update` were never laid out. The cause is the budgets: timed before placement with
-  `make pnr-synth-<unit>`, every unit but `ol_ittage` fails them, from -70.7 ps (`ol_tage`) to
-  -1,127.1 ps (`ol_update`), on paths from its ports, because the budgets are measured on the
-  whole-design netlist, where late flush and valid inputs arrive 2,240 to 2,455 ps into the period,
-  while each unit's own synthesis puts up to 1.24 ns of logic behind them. Registered unit
-  boundaries or budgets measured on unit netlists are needed. See Results and Known limits in
-  `doc/physical.rst`.
+  `ol_update` were never laid out. Those layouts ran on budgets from the flattened netlist, which
+  `make budgets` no longer writes. The budgets now come from the hierarchical timing of the block
+  netlists under the top, and in that run 65 groups of paths across block boundaries keep less
+  than the 375 ps of WC setup slack that a boundary path must keep (worst -288.6 ps, chains
+  through the S3 override of `ol_pred` and the flush select of `ol_ftq`), so every block fails its
+  own SDC before placement (`make pnr-synth-<block>`, -62.5 ps to -482.4 ps) until the RTL
+  shortens them. See Partition, Boundary timing and Known limits in `doc/physical.rst`.
 - The top has been laid out only as a trial, with blocks made from each unit's floorplan
   (`make pnr-top PNR_BLOCK_STAGE=floorplan`), and only up to global routing, which was stopped
   unfinished: 10,530 standard cells and 13 blocks in a 435,584 um2 core at 55.1%. Its timing says
@@ -285,9 +285,10 @@ Each line gives the issue and its reason, and the section named holds the detail
 | `make synth` | ASAP7 synthesis of the whole design and timing at the WC and BC corners |
 | `make synth-units` | The same synthesis and timing for each unit alone, with standard cells by unit |
 | `make synth-paths` | Worst setup paths from the registers and macros that `PATHS_FROM` names (Tcl regular expressions), on the netlist of `make synth` |
-| `make budgets` | Port budgets of each unit from the whole-design netlist of `make synth` |
+| `make budgets` | Each block's netlist from its own flow run, the top netlist with the blocks as black boxes, their hierarchical timing at WC and BC, and the SDC of every block, with the list of boundary paths below 375 ps |
+| `make hier-netlist` | The block and top netlists alone, copied to `build/hier/netlist` for the gate-level top-level run |
 | `make pnr` | Stock OpenROAD flow. The design is past 40,000 cells, so each unit is hardened alone from its own configuration and budgets, and then the top is laid out with the units as blocks (hours, outside CI) |
-| `make pnr-synth-<unit>` | Timing of a unit's flow netlist against its port budgets, before placement |
+| `make pnr-synth-<block>` | Timing of a block's netlist of `make budgets` against its SDC at WC and BC, before placement |
 | `make pnr-top PNR_BLOCK_STAGE=floorplan` | Trial layout of the top with blocks made from each unit's floorplan or placement, in `build/pnr-trial`, stopped after routing |
 | `make gate` | Reset check from unknown state in Icarus and unit test against the RTL in Verilator, for each synthesized unit (outside CI); `make gate-<unit>` for one unit |
 | `make programs` | Builds the test programs and records their committed paths |
