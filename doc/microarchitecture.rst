@@ -11,7 +11,7 @@ Units
 =================== ========================================================================
 Unit                Contents
 =================== ========================================================================
-``ol_bpu``          Top level, connects the units by name, clock gates
+``ol_bpu``          Top level, connects the units by name
 ``ol_pred``         Prediction stages S1 and S3, next-block selection, stalls, overrides
 ``ol_pred_s2``      Stage S2 inside ``ol_pred``: S2 description, way-miss hold, S2 reads
 ``ol_pred_s4``      Stage S4 inside ``ol_pred``: corrector reversal, indirect target, override
@@ -31,7 +31,8 @@ Unit                Contents
 ``ol_backend_reg``  Registers of the back-end redirect, resolution and commit ports
 ``ol_predec``       Response alignment, instruction boundaries (``ol_predec_scan``,
                     ``ol_predec_insn``), decode-time checks, lanes (``ol_predec_lanes``)
-``ol_lpbuf``        Instruction buffer, decode port and the loop buffer storage
+``ol_ibuf``         24-instruction buffer and decode port
+``ol_lpbuf``        Loop buffer storage and the read of replayed blocks
 ``ol_update``       Update queue and the training writes, one engine per array
                     (``ol_update_btb``, ``ol_update_bim``, ``ol_update_tage``,
                     ``ol_update_sc``, ``ol_update_itt``), each with its own list of queued
@@ -1188,8 +1189,11 @@ instructions that decode takes from replayed blocks.
 Clock gating
 ------------
 
-``ol_ctl`` drives one clock enable per structure through ``ol_clock_gate``. A structure's clock
-runs in a cycle only when the structure is read, written, swept, cleared or has state to update
+``ol_ctl`` drives one clock enable per structure, and each unit that holds a gated structure
+places its own ``ol_clock_gate`` on the free clock ``clk_i`` with that enable (``clk_en_i``, or
+``loop_clk_en_i`` and ``sc_clk_en_i`` in ``ol_sc_loop`` and ``store_clk_en_i`` in the loop
+buffer). Every register and macro of a unit therefore hangs from the one clock pin of the unit. A
+structure's clock runs in a cycle only when the structure is read, written, swept, cleared or has state to update
 in that cycle. A disabled structure, a structure not read because of a filter or the loop buffer,
 and the loop buffer storage outside a capture are therefore not clocked. Gating never changes
 what a structure holds or returns.
@@ -1338,6 +1342,22 @@ Unit           Cells  Macros WC setup, all paths WC setup, registers and macros 
 The negative figures of ``ol_ftq`` and ``ol_btb`` are unit input to unit output paths timed
 against 1,000 ps.
 
+The instruction buffer and the loop buffer storage were one unit of 60,590 cells, above the
+50,000 cells of a block, and are now two. ``make synth-units SYNTH_UNITS="ol_ibuf ol_lpbuf"``
+gives these figures.
+
+============== ====== ====== =================== ============================== ==========
+Unit           Cells  Macros WC setup, all paths WC setup, registers and macros BC hold
+============== ====== ====== =================== ============================== ==========
+``ol_ibuf``    40,716 0      567.3 ps            1,219.6 ps                     51.1 ps
+``ol_lpbuf``   21,086 0      237.7 ps            1,739.3 ps                     39.0 ps
+============== ====== ====== =================== ============================== ==========
+
+No path runs between the two units. The logic behind ``flush_i``, read from these netlists
+with ``report_checks`` in OpenSTA at WC, is 177 ps into ``count_q`` and 309 ps into ``shown_q``
+of ``ol_ibuf``, against 1,131 ps and 1,187 ps in the single unit before. ``flush_i`` no longer
+reaches the entry registers or the ready output.
+
 ``make synth`` of the whole design, on the revision before this timing structure, gives 473,049
 standard cells and 54 macros. Its worst setup slack is 15.0 ps at WC with no failing endpoint, on
 the path from the S4 override decision through the FTQ's flush select into the return-stack
@@ -1397,6 +1417,38 @@ outrank the overrides directly.
   cycle, is formed from the registered redirect alone, and the flush broadcast gives only the
   address that a redirected call pushes. ``restore_pc_o`` is the value a decode redirect pops,
   in the cycle after it.
+* ``ol_ftq`` offers the flush of a back-end or decode redirect on its own (``redir_flush``,
+  valid when the redirect is taken), formed from the registered redirect and the queue's flops.
+  ``ol_predec`` and ``ol_hist`` pick among it, the S4 override and the S3 override in the FTQ's
+  order themselves, and read the flush broadcast only in assertions that check the pick against
+  it.
+* ``ol_predec`` compares every held block ID (response queue, view, latched and delivered block,
+  carry, fault hold) with the ID of each of the three sources, and the override valids only pick
+  a result. A response on the port is written behind the queued ones whether or not a flush
+  removes it, because responses arrive in block order: a flush that keeps the response keeps the
+  whole queue, and one that removes it leaves the slot uncounted. Only the count waits for the
+  pick.
+* ``ol_hist`` forms three next states (ring, head, path and folds) and picks one last: the state
+  of the cases that do not depend on an override (S1 push, back-end restore, decode restore, no
+  change) and the state of an S4 and of an S3 override. The back-end and decode restores rotate
+  the ring by the checkpoint head read in the cycle before. ``ol_hist`` keeps the head of each
+  block's checkpoint in a table of its own, written at S1, so the heads of the blocks in S3 and
+  S4 come from their IDs rather than from the stage checkpoint. The checkpoint of a block in S3
+  or S4 lies at most six bits behind the current head (three blocks of two bits), so the bits
+  that leave its fold windows are read from the current window at that lag. The stage checkpoint
+  from ``ol_pred`` feeds only the folds and the path. ``ghist_o`` is rotated by the current head
+  alone, which is the history S1 sees whenever it fires.
+* ``ol_ibuf`` takes the flush only as the last select of its occupancy and shown-lane registers.
+  Only a back-end redirect can remove buffered instructions, because predecode holds each block
+  until it is final and delivers nothing past an instruction that it names. The buffer therefore
+  marks the removed instructions from the registered back-end redirect (the redirect of
+  ``ol_backend_reg`` and ``backend_take``), and prepares the next occupancy and shown lanes both
+  for a flush and for a cycle without one. Its ready output leaves the flush out, and
+  ``ol_bpu`` masks it with the flush on the way to predecode, so the flush does not pass through
+  the buffer. A beat offered in a flush cycle is still written behind the occupancy, where it is
+  never shown and is written over by the next beat. Assertions check that the registered
+  redirect is the flush of its cycle and that the instructions it removes are those that the
+  flush itself names.
 * Each 64-bit event counter adds its events into an 8-bit low part, whose carry reaches the
   56-bit high part in the next cycle. A read returns the high part with a carry still on its way
   already added, so it gives the value of a single 64-bit counter, and the CSR address only drives

@@ -77,6 +77,7 @@ module ol_bpu
 
   // Flush broadcast
   ol_flush_t flush;
+  ol_flush_t redir_flush;
   ol_flush_t ovr_s3;
   ol_flush_t ovr_s4;
   pc_t ras_restore_pc;
@@ -247,6 +248,7 @@ module ol_bpu
   ol_update_t decode_upd;
   logic [PredecWidth-1:0] predec_valid;
   logic predec_ready;
+  logic ibuf_space;
   decode_t [PredecWidth-1:0] predec_out;
   logic predec_replay;
 
@@ -328,80 +330,6 @@ module ol_bpu
     access.ras = ras_s3_valid || flush.valid || retire_valid || reclaim;
     access.lpbuf = lpbuf_cap_valid;
   end
-
-  // Gated clocks
-  logic clk_ubtb;
-  logic clk_btb;
-  logic clk_tage;
-  logic clk_sc;
-  logic clk_loop;
-  logic clk_ittage;
-  logic clk_ras;
-  logic clk_lpbuf;
-
-  // Run the micro-BTB on lookups, S3 writes, invalidations and clears
-  ol_clock_gate u_cg_ubtb (
-      .clk_i    (clk_i),
-      .en_i     (clk_en.ubtb),
-      .test_en_i(1'b0),
-      .clk_o    (clk_ubtb)
-  );
-
-  // Run the BTB on prediction and training accesses, the pseudo-LRU touch after a read, and sweeps
-  ol_clock_gate u_cg_btb (
-      .clk_i    (clk_i),
-      .en_i     (clk_en.btb),
-      .test_en_i(1'b0),
-      .clk_o    (clk_btb)
-  );
-
-  // Run the bimodal and tagged tables on prediction and training accesses, and sweeps
-  ol_clock_gate u_cg_tage (
-      .clk_i    (clk_i),
-      .en_i     (clk_en.tage),
-      .test_en_i(1'b0),
-      .clk_o    (clk_tage)
-  );
-
-  // Run the corrector on reads, training, threshold updates and sweeps
-  ol_clock_gate u_cg_sc (
-      .clk_i    (clk_i),
-      .en_i     (clk_en.sc),
-      .test_en_i(1'b0),
-      .clk_o    (clk_sc)
-  );
-
-  // Run the loop predictor on lookups, records, flushes and retires, even while it is off
-  ol_clock_gate u_cg_loop (
-      .clk_i    (clk_i),
-      .en_i     (clk_en.loop),
-      .test_en_i(1'b0),
-      .clk_o    (clk_loop)
-  );
-
-  // Run the indirect tables on prediction and training accesses, and sweeps
-  ol_clock_gate u_cg_ittage (
-      .clk_i    (clk_i),
-      .en_i     (clk_en.ittage),
-      .test_en_i(1'b0),
-      .clk_o    (clk_ittage)
-  );
-
-  // Run the return stack on records, flushes, retires and reclaims, even while it is off
-  ol_clock_gate u_cg_ras (
-      .clk_i    (clk_i),
-      .en_i     (clk_en.ras),
-      .test_en_i(1'b0),
-      .clk_o    (clk_ras)
-  );
-
-  // Run the loop storage on captured blocks only
-  ol_clock_gate u_cg_lpbuf (
-      .clk_i    (clk_i),
-      .en_i     (clk_en.lpbuf),
-      .test_en_i(1'b0),
-      .clk_o    (clk_lpbuf)
-  );
 
   // Control and registers
   ol_ctl #(
@@ -550,7 +478,8 @@ module ol_bpu
   ol_ubtb #(
       .Cfg(Cfg)
   ) u_ubtb (
-      .clk_i           (clk_ubtb),
+      .clk_i           (clk_i),
+      .clk_en_i        (clk_en.ubtb),
       .rst_ni          (rst_ni),
       .enable_i        (enable.ubtb && enable.btb),
       .clear_i         (clear.ubtb || clear.btb || flush.fencei),
@@ -586,7 +515,8 @@ module ol_bpu
   ol_btb #(
       .Cfg(Cfg)
   ) u_btb (
-      .clk_i         (clk_btb),
+      .clk_i         (clk_i),
+      .clk_en_i      (clk_en.btb),
       .rst_ni        (rst_ni),
       .enable_i      (enable.btb),
       .waypred_i     (enable.waypred),
@@ -625,7 +555,8 @@ module ol_bpu
   ol_tage #(
       .Cfg(Cfg)
   ) u_tage (
-      .clk_i             (clk_tage),
+      .clk_i             (clk_i),
+      .clk_en_i          (clk_en.tage),
       .rst_ni            (rst_ni),
       .enable_i          (enable.tage),
       .filter_i          (enable.filter),
@@ -657,8 +588,9 @@ module ol_bpu
   ol_sc_loop #(
       .Cfg(Cfg)
   ) u_sc_loop (
-      .loop_clk_i(clk_loop),
-      .sc_clk_i(clk_sc),
+      .clk_i(clk_i),
+      .loop_clk_en_i(clk_en.loop),
+      .sc_clk_en_i(clk_en.sc),
       .rst_ni(rst_ni),
       .loop_enable_i(enable.loop),
       .sc_enable_i(enable.sc),
@@ -698,7 +630,8 @@ module ol_bpu
   ol_ittage #(
       .Cfg(Cfg)
   ) u_ittage (
-      .clk_i(clk_ittage),
+      .clk_i(clk_i),
+      .clk_en_i(clk_en.ittage),
       .rst_ni(rst_ni),
       .enable_i(enable.ittage),
       .filter_i(enable.filter),
@@ -723,7 +656,8 @@ module ol_bpu
       .Cfg       (Cfg),
       .redirect_t(redirect_t)
   ) u_ras (
-      .clk_i          (clk_ras),
+      .clk_i          (clk_i),
+      .clk_en_i       (clk_en.ras),
       .rst_ni         (rst_ni),
       .enable_i       (enable.ras),
       .clear_i        (clear.ras),
@@ -764,6 +698,9 @@ module ol_bpu
       .path_bits_i       (hist_path_bits),
       .redir_read_valid_i(redir_valid_i && redir_ready_o),
       .redir_read_id_i   (redir_i.id),
+      .redir_flush_i     (redir_flush),
+      .ovr_s4_i          (ovr_s4),
+      .ovr_s3_i          (ovr_s3),
       .flush_i           (flush),
       .stage_ckpt_i      (hist_stage_ckpt)
   );
@@ -833,6 +770,7 @@ module ol_bpu
       .redir_valid_i     (backend_redir_valid),
       .redir_i           (backend_redir),
       .ras_restore_pc_i  (ras_restore_pc),
+      .redir_flush_o     (redir_flush),
       .flush_o           (flush),
       .resolve_valid_i   (backend_resolve_valid),
       .resolve_i         (backend_resolve),
@@ -886,6 +824,9 @@ module ol_bpu
   ) u_predec (
       .clk_i            (clk_i),
       .rst_ni           (rst_ni),
+      .redir_flush_i    (redir_flush),
+      .ovr_s4_i         (ovr_s4),
+      .ovr_s3_i         (ovr_s3),
       .flush_i          (flush),
       .ras_restore_pc_i (ras_restore_pc),
       .rsp_valid_i      (fetch_rsp_valid_i && !fetch_kill_o && ready),
@@ -921,30 +862,44 @@ module ol_bpu
       .out_replay_o     (predec_replay)
   );
 
-  // Instruction buffer and decode port
+  // Loop buffer storage
   ol_lpbuf #(
-      .Cfg     (Cfg),
-      .decode_t(decode_t)
+      .Cfg(Cfg)
   ) u_lpbuf (
+      .clk_i          (clk_i),
+      .store_clk_en_i (clk_en.lpbuf),
+      .rst_ni         (rst_ni),
+      .enable_i       (enable.lpbuf),
+      .clear_i        (clear.lpbuf || flush.fencei),
+      .cap_valid_i    (lpbuf_cap_valid),
+      .cap_index_i    (lpbuf_cap_index),
+      .cap_len_i      (lpbuf_cap_len),
+      .cap_ok_i       (lpbuf_cap_ok),
+      .cap_parcels_i  (lpbuf_cap_parcels),
+      .rep_index_i    (lpbuf_rep_index),
+      .rep_len_i      (lpbuf_rep_len),
+      .rep_served_o   (lpbuf_rep_served),
+      .rep_load_idx_i (lpbuf_rep_load_idx),
+      .rep_load_data_o(lpbuf_rep_load_data)
+  );
+
+  // Hold predecode in a flush cycle here, so the flush does not pass through the buffer
+  assign predec_ready = ibuf_space && !flush.valid;
+
+  // Instruction buffer and decode port
+  ol_ibuf #(
+      .Cfg       (Cfg),
+      .redirect_t(redirect_t),
+      .decode_t  (decode_t)
+  ) u_ibuf (
       .clk_i           (clk_i),
-      .clk_store_i     (clk_lpbuf),
       .rst_ni          (rst_ni),
-      .enable_i        (enable.lpbuf),
-      .clear_i         (clear.lpbuf || flush.fencei),
       .flush_i         (flush),
+      .backend_valid_i (backend_take),
+      .backend_redir_i (backend_redir),
       .head_i          (ftq_head),
-      .cap_valid_i     (lpbuf_cap_valid),
-      .cap_index_i     (lpbuf_cap_index),
-      .cap_len_i       (lpbuf_cap_len),
-      .cap_ok_i        (lpbuf_cap_ok),
-      .cap_parcels_i   (lpbuf_cap_parcels),
-      .rep_index_i     (lpbuf_rep_index),
-      .rep_len_i       (lpbuf_rep_len),
-      .rep_served_o    (lpbuf_rep_served),
-      .rep_load_idx_i  (lpbuf_rep_load_idx),
-      .rep_load_data_o (lpbuf_rep_load_data),
       .in_valid_i      (predec_valid),
-      .in_ready_o      (predec_ready),
+      .in_ready_o      (ibuf_space),
       .in_i            (predec_out),
       .in_replay_i     (predec_replay),
       .dec_valid_o     (dec_valid_o),

@@ -52,6 +52,9 @@ module tb_predec;
   logic clk;
   logic rst_n;
   ol_flush_t flush;
+  ol_flush_t redir_flush;
+  ol_flush_t ovr_s4;
+  ol_flush_t ovr_s3;
   pc_t ras_pc;
   logic rsp_valid;
   logic rsp_ready;
@@ -70,8 +73,11 @@ module tb_predec;
   ol_update_t upd;
   logic [PredecWidth-1:0] pd_valid;
   logic pd_ready;
+  logic ibuf_space;
   ol_decode_t [PredecWidth-1:0] pd_out;
   logic clear;
+  logic backend_valid;
+  ol_redirect_t backend_redir;
   ftq_id_t head_id;
   logic [DecodeWidth-1:0] dec_valid;
   logic dec_ready;
@@ -95,6 +101,9 @@ module tb_predec;
   ol_predec u_predec (
       .clk_i            (clk),
       .rst_ni           (rst_n),
+      .redir_flush_i    (redir_flush),
+      .ovr_s4_i         (ovr_s4),
+      .ovr_s3_i         (ovr_s3),
       .flush_i          (flush),
       .ras_restore_pc_i (ras_pc),
       .rsp_valid_i      (rsp_valid),
@@ -131,25 +140,35 @@ module tb_predec;
   );
 
   ol_lpbuf u_lpbuf (
+      .clk_i          (clk),
+      .store_clk_en_i (1'b1),
+      .rst_ni         (rst_n),
+      .enable_i       (1'b1),
+      .clear_i        (clear),
+      .cap_valid_i    (cap_valid),
+      .cap_index_i    (cap_index),
+      .cap_len_i      (cap_len),
+      .cap_ok_i       (cap_ok),
+      .cap_parcels_i  (cap_parcels),
+      .rep_index_i    (rep_index),
+      .rep_len_i      (rep_len),
+      .rep_served_o   (rep_served),
+      .rep_load_idx_i (rep_load_idx),
+      .rep_load_data_o(rep_load_data)
+  );
+
+  // Predecode is held in a flush cycle outside the buffer, as in the top
+  assign pd_ready = ibuf_space && !flush.valid;
+
+  ol_ibuf u_ibuf (
       .clk_i           (clk),
-      .clk_store_i     (clk),
       .rst_ni          (rst_n),
-      .enable_i        (1'b1),
-      .clear_i         (clear),
       .flush_i         (flush),
+      .backend_valid_i (backend_valid),
+      .backend_redir_i (backend_redir),
       .head_i          (head_id),
-      .cap_valid_i     (cap_valid),
-      .cap_index_i     (cap_index),
-      .cap_len_i       (cap_len),
-      .cap_ok_i        (cap_ok),
-      .cap_parcels_i   (cap_parcels),
-      .rep_index_i     (rep_index),
-      .rep_len_i       (rep_len),
-      .rep_served_o    (rep_served),
-      .rep_load_idx_i  (rep_load_idx),
-      .rep_load_data_o (rep_load_data),
       .in_valid_i      (pd_valid),
-      .in_ready_o      (pd_ready),
+      .in_ready_o      (ibuf_space),
       .in_i            (pd_out),
       .in_replay_i     (pd_replay),
       .dec_valid_o     (dec_valid),
@@ -175,6 +194,16 @@ module tb_predec;
 
   function automatic bit chance(int unsigned percent);
     return rnd(100) < percent;
+  endfunction
+
+  // Draw the losing overrides from a stream of their own, so the other draws stay as they were
+  longint unsigned loser_rng = 64'h2545_F491_4F6C_DD1D;
+
+  function automatic int unsigned loser_rnd(int unsigned n);
+    loser_rng = loser_rng ^ (loser_rng << 13);
+    loser_rng = loser_rng ^ (loser_rng >> 7);
+    loser_rng = loser_rng ^ (loser_rng << 17);
+    return int'((loser_rng >> 11) % longint'(n));
   endfunction
 
   function automatic longint unsigned mix(longint unsigned x);
@@ -1009,6 +1038,8 @@ module tb_predec;
     flush = '0;
     clear = 1'b0;
     backend = 1'b0;
+    backend_valid = 1'b0;
+    backend_redir = '0;
     decode_ack = 1'b0;
     override = 1'b0;
 
@@ -1065,6 +1096,11 @@ module tb_predec;
                                blk_len_t'(named.off) + (named.rvc ? blk_len_t'(1) : blk_len_t'(2));
       flush.whole = cut_before && named.off == '0;
       flush.next = region_pc();
+      backend_valid = 1'b1;
+      backend_redir.id = named.id;
+      backend_redir.off = named.off;
+      backend_redir.rvc = named.rvc;
+      backend_redir.cut_before = cut_before;
     end else if (decode_ack) begin
       flush.valid = 1'b1;
       flush.src = SRC_DECODE;
@@ -1078,6 +1114,28 @@ module tb_predec;
       flush.valid = 1'b1;
       flush.src = chance(50) ? SRC_S3 : SRC_S4;
       flush.id = override_id;
+    end
+
+    // Split the flush into its sources, with an override that loses the select now and then
+    redir_flush = '0;
+    ovr_s4 = '0;
+    ovr_s3 = '0;
+    if (flush.valid && (flush.src == SRC_BACKEND || flush.src == SRC_DECODE)) begin
+      redir_flush = flush;
+    end else if (flush.valid && flush.src == SRC_S4) begin
+      ovr_s4 = flush;
+    end else if (flush.valid) begin
+      ovr_s3 = flush;
+    end
+    if (flush.valid && flush.src != SRC_S3 && loser_rnd(100) < 30) begin
+      ovr_s3.valid = 1'b1;
+      ovr_s3.src = SRC_S3;
+      ovr_s3.id = ftq_id_t'(loser_rnd(Ids));
+    end
+    if (redir_flush.valid && loser_rnd(100) < 30) begin
+      ovr_s4.valid = 1'b1;
+      ovr_s4.src = SRC_S4;
+      ovr_s4.id = ftq_id_t'(loser_rnd(Ids));
     end
 
     // A clear of the loop buffer never drops instructions
@@ -1290,6 +1348,11 @@ module tb_predec;
     @(negedge clk);
     rst_n = 1'b0;
     flush = '0;
+    redir_flush = '0;
+    ovr_s4 = '0;
+    ovr_s3 = '0;
+    backend_valid = 1'b0;
+    backend_redir = '0;
     rsp_valid = 1'b0;
     dec_ready = 1'b0;
     clear = 1'b0;
@@ -1688,6 +1751,11 @@ module tb_predec;
     view_mark = '0;
     rst_n = 1'b0;
     flush = '0;
+    redir_flush = '0;
+    ovr_s4 = '0;
+    ovr_s3 = '0;
+    backend_valid = 1'b0;
+    backend_redir = '0;
     ras_pc = '0;
     rsp_valid = 1'b0;
     rsp = '0;
