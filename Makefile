@@ -334,12 +334,15 @@ pnr: $(FILELIST) flow-home
 .PHONY: budgets hier-netlist
 
 # Synthesize one block as its layout does
+# Synthesis reads only the clock period from the SDC, so the block is synthesized against the top's
+# SDC. A block then needs no SDC of its own before its first budgets, and a new SDC does not start
+# a new synthesis. Its layout, run against its own SDC of the same period, gets the same netlist.
 $(call hier_results,ol_bpu_%)/1_2_yosys.v: $(SYN_SOURCES) syn/%/config.mk syn/unit.mk syn/flow.mk | flow-home
 	@mkdir -p $(HIER_DIR); log=$(HIER_DIR)/$*.log; start=$$(date +%s); \
 	rm -rf $(HIER_DIR)/{results,logs,objects,reports}/asap7/ol_bpu_$*; \
 	echo "hier: synthesizing $* from syn/$*/config.mk, log in $$log"; \
 	/usr/bin/time -f "hier: $* peak %M KB" -a -o $$log env $(HIER_FLOW) DESIGN_CONFIG=$(CURDIR)/syn/$*/config.mk \
-	  synth > $$log 2>&1 || { tail -n 20 $$log >&2; echo "hier: $* synthesis failed" >&2; exit 1; }; \
+	  SDC_FILE=$(CURDIR)/syn/constraint.sdc synth > $$log 2>&1 || { tail -n 20 $$log >&2; echo "hier: $* synthesis failed" >&2; exit 1; }; \
 	echo "hier: $* synthesized in $$(( $$(date +%s) - start )) s, $$(tail -n 1 $$log | sed 's/^hier: //')"
 
 # Synthesize the top with every block as a black box
