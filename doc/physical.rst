@@ -23,23 +23,23 @@ carries tight same-cycle paths and together they stay within 50,000 cells, but t
 timing below gives no pair a reason to:
 
 - Most paths that fall short of the 375 ps that a boundary path must keep are chains through three
-  to eight blocks (see Boundary timing), so joining any two neighbours leaves the rest of the
+  to seven blocks (see Boundary timing), so joining any two neighbours leaves the rest of the
   chain across boundaries.
-- The pairs that the chains cross most often are too large together: ``ol_pred`` with ``ol_ubtb``
-  (53,848 cells, so the S1 loop crosses a boundary), ``ol_pred`` with ``ol_ras`` or ``ol_ftq``,
-  and ``ol_predec`` with ``ol_lpbuf``. The one-boundary paths run from ``ol_ftq`` into
-  ``ol_update`` (81,588 cells together).
-- ``ol_hist`` and ``ol_ubtb`` would fit beside ``ol_pred``, but their short paths are the same
-  chains, entered from ``ol_pred`` after ``ol_ras`` and ``ol_ftq`` have been crossed.
+- The pairs that the chains cross most often are too large together: ``ol_pred`` with ``ol_ftq``
+  (60,133 cells), ``ol_btb`` or ``ol_ras``, ``ol_btb`` with ``ol_update``, ``ol_ctl`` with
+  ``ol_ras`` (51,929), ``ol_ftq`` with ``ol_predec``, and ``ol_pred`` with ``ol_ubtb`` (53,357, so
+  the S1 loop crosses a boundary).
+- The pairs that would fit (``ol_pred`` with ``ol_tage``, ``ol_ittage`` or ``ol_ctl``, and
+  ``ol_ctl`` with ``ol_tage``, ``ol_ubtb`` or ``ol_ftq``) lie on chains that cross three to seven
+  boundaries. Joining one of them would take 150 ps of allowance off such a chain but leave its
+  logic and slack as they are, so the chain would still be below 375 ps.
 
 Short paths are therefore fixed in the RTL, in the order that the architecture gives: register
 the signal on the driving side, use it only as the last select, decode it again in the receiver,
 and only then join two units.
 
-``ol_lpbuf`` is above the limit and is being split into two units in their own files,
-``ol_ibuf`` (the 24-instruction buffer to decode) and ``ol_lpbuf`` (the loop buffer), each of
-which becomes a block. Until then the single ``ol_lpbuf`` is budgeted and timed as a block, but it
-is not laid out.
+The buffers to decode were split for the same limit into two units, ``ol_ibuf`` (the
+24-instruction buffer) and ``ol_lpbuf`` (the loop buffer), each of which is a block.
 
 ``ol_backend_reg`` (about 800 cells, no macros) stays flat in the top. It registers the back-end
 ports of ``ol_bpu`` and fans out to four units, so as a block it would add a boundary on both
@@ -48,13 +48,11 @@ sides of one register stage.
 Each block takes the free-running clock on its ``clk_i`` pin and instances its own clock gates,
 so that every register and macro of a block hangs from the one clock tree that its layout builds
 and checks. The gate enables from ``ol_ctl`` enter as ordinary inputs (``clk_en_i``, and
-``loop_clk_en_i``, ``sc_clk_en_i`` and ``store_clk_en_i`` in ``ol_sc_loop`` and the loop buffer)
-and are budgeted like any other input. The RTL of this revision still has the eight gates in
-``ol_bpu``, so ``ol_sc_loop`` takes ``loop_clk_i`` and ``sc_clk_i`` and ``ol_lpbuf`` takes
-``clk_store_i`` beside ``clk_i``, and their SDCs define a clock on each of these pins.
+``loop_clk_en_i``, ``sc_clk_en_i`` and ``store_clk_en_i`` in ``ol_sc_loop`` and ``ol_lpbuf``)
+and are budgeted like any other input, and every block's SDC defines one clock, on ``clk_i``.
 
-The figures below come from ``make budgets`` and ``make pnr-synth-<block>`` on ``4b885ea`` (the
-RTL of ``5cf5c35``). Cells and macros are those of the block's own synthesis. The Boundary WC
+The figures below come from ``make budgets`` and ``make pnr-synth-<block>`` on ``d36cb2a`` (the
+RTL of ``f23a891``). Cells and macros are those of the block's own synthesis. The Boundary WC
 column is the worst WC setup slack of any path through a pin of the block in the hierarchical run
 (``make budgets``). The other columns time the block's netlist alone against its own SDC before
 placement (``make pnr-synth-<block>``): the worst WC setup slack, the worst WC setup slack between
@@ -63,24 +61,25 @@ its registers and macros, and the worst BC hold slack. Slacks are in ps.
 ============== ====== ====== =========== ======== =========== =======
 Block          Cells  Macros Boundary WC WC setup WC internal BC hold
 ============== ====== ====== =========== ======== =========== =======
-``ol_ittage``  2,569  3      15.9        -62.5    1,834.2     2.2
-``ol_tage``    7,866  14     -191.5      -154.2   2,019.7     5.1
-``ol_ctl``     13,305 0      -288.6      -243.8   1,576.1     2.0
-``ol_hist``    18,122 6      120.3       -357.7   1,431.3     1.5
-``ol_pred``    26,791 0      -288.6      -219.7   1,594.1     -11.4
-``ol_ubtb``    27,057 0      222.3       -249.3   1,254.0     7.2
-``ol_predec``  28,844 0      -288.6      -220.4   926.0       -4.5
-``ol_ftq``     33,144 23     -288.6      -386.0   819.3       -4.8
-``ol_ras``     38,239 0      -288.6      -145.6   847.4       3.9
-``ol_sc_loop`` 39,580 1      -263.3      -285.6   1,066.5     2.4
-``ol_btb``     47,922 16     -224.5      -200.6   1,125.7     5.0
-``ol_update``  48,444 18     -224.5      -482.4   1,003.3     -5.0
-``ol_lpbuf``   60,786 0      -288.6      -384.6   1,159.7     20.8
+``ol_ittage``  2,571  3      18.5        -278.6   1,838.4     2.2
+``ol_tage``    7,779  14     -256.2      -351.6   2,000.2     4.9
+``ol_ctl``     13,305 0      -295.1      -254.7   1,576.1     3.0
+``ol_lpbuf``   21,086 0      -94.1       -323.6   1,719.3     6.6
+``ol_ubtb``    26,566 0      121.9       -351.6   1,240.2     7.2
+``ol_pred``    26,791 0      -295.1      -212.7   1,594.1     -11.4
+``ol_predec``  29,866 0      -197.9      -243.8   867.4       -5.1
+``ol_hist``    33,125 6      185.9       -222.4   1,399.8     1.4
+``ol_ftq``     33,342 23     -295.1      -402.8   897.2       -4.8
+``ol_ras``     38,624 0      -295.1      -298.6   847.3       4.8
+``ol_sc_loop`` 39,583 1      -292.5      -304.9   1,066.5     2.4
+``ol_ibuf``    40,716 0      627.1       -2.2     1,199.6     20.8
+``ol_btb``     47,923 16     -295.1      -352.6   1,125.7     5.0
+``ol_update``  48,444 18     -295.1      -487.6   1,003.3     -5.0
 ============== ====== ====== =========== ======== =========== =======
 
 Every block fails its SDC before placement, because every block lies on a boundary path whose slack
 is less than the 150 ps held back for each of its crossings, so that the shares of that path are
-negative. The paths between registers and macros inside every block keep at least 819.3 ps. The
+negative. The paths between registers and macros inside every block keep at least 847.3 ps. The
 small negative BC hold slacks are shares of the -11.9 ps of BC hold slack of the hierarchical run,
 which the layouts repair.
 
@@ -130,27 +129,26 @@ constant gets ``set_case_analysis`` with its value.
 a boundary with less than 375 ps of WC setup slack, grouped by bus, with the block pins it
 crosses and the logic delay in each block, and ``WC_worst.txt`` and ``BC_worst.txt``, the worst
 slack through the pins of each block. The hierarchical run takes about 3 minutes and 1.8 GB per
-corner, and the block syntheses from 36 s (``ol_ittage``) to 30 minutes (``ol_btb``, most of it
-in ABC).
+corner. The block syntheses take from about a minute (``ol_ittage``) to 30 minutes on an idle
+machine and 46 minutes on a loaded one (``ol_btb``, most of it in ABC), and about 0.4 GB each.
 
-On ``4b885ea`` the list holds 65 groups of paths below 375 ps, from -288.6 ps to 371.3 ps. Six
+On ``d36cb2a`` the list holds 54 groups of paths below 375 ps, from -295.1 ps to 371.3 ps. Five
 groups cross one boundary, the commit outputs of ``ol_ftq`` into ``ol_update`` and ``ol_sc_loop``
-(from 74.2 ps). The other 59 cross two to seven boundaries, and most of them are chains of
+(from 46.5 ps). The other 49 cross two to seven boundaries, and most of them are chains of
 same-cycle logic through the S3 override and the flush select:
 
-- The context ``ctx_o`` of ``ol_ctl`` through the return-stack top of ``ol_ras`` (``top_o``, 358 ps)
-  into the S3 override of ``ol_pred`` (``ovr_s3_o``, 429 ps), the flush select of ``ol_ftq``
-  (``flush_o``, 258 ps), and from there into ``ol_lpbuf`` (``in_ready_o``), ``ol_predec``
-  (``cap_valid_o``) and back through ``ol_lpbuf`` (``rep_load_data_o``, 850 ps) to the replay
-  registers of ``ol_predec``. It crosses seven boundaries and has -288.6 ps of slack.
-- The same override through ``flush_o`` into the read launch of ``ol_pred`` (``btb_rd_valid_o``,
+- The context ``ctx_o`` of ``ol_ctl`` through the return-stack top of ``ol_ras`` (``top_o``, 364 ps)
+  into the S3 override of ``ol_pred`` (``ovr_s3_o``, 465 ps) and the flush select of ``ol_ftq``
+  (``flush_o``, 299 ps), back into the read launch of ``ol_pred`` (``btb_rd_valid_o``,
   ``dir_rd_valid_o``), through the BTB and TAGE update responses (``upd_rsp_o``,
-  ``tage_upd_rsp_o``) to the head of the update queue in ``ol_update`` (909 ps to 1,046 ps of
-  logic), from -224.5 ps.
-- ``ready_o`` of ``ol_ctl`` through 1,305 ps of logic in ``ol_ftq`` to ``flush_o`` and into
-  ``ol_lpbuf``, ``ol_predec`` and ``ol_sc_loop`` (from -203.4 ps).
+  ``tage_upd_rsp_o``) to the head of the update queue in ``ol_update`` (946 ps to 1,046 ps of
+  logic). It crosses six boundaries and has -295.1 ps of slack. The loop predictor's
+  ``loop_rsp_o`` enters the same override from ``ol_sc_loop`` (-292.5 ps).
+- ``ready_o`` of ``ol_ctl`` and the registered back-end redirect through 1,209 ps to 1,231 ps of
+  logic in ``ol_ftq`` to ``redir_flush_o``, through ``ol_predec`` (``view_next_id_o``) and back
+  into ``ol_ftq`` (from -197.9 ps).
 
-``flush_o`` of ``ol_ftq`` lies on 38 of the 65 groups and ``ovr_s3_o`` of ``ol_pred`` on 29.
+``flush_o`` of ``ol_ftq`` lies on 24 of the 54 groups and ``ovr_s3_o`` of ``ol_pred`` on 22.
 
 ``make hier-netlist`` builds the block and top netlists alone and leaves a copy of each in
 ``build/hier/netlist`` (``ol_bpu.v`` and ``<block>.v``), which together form the hierarchical
@@ -686,13 +684,10 @@ Known limits
   (``RSZ-2008``). Both happened while it rebuffered long nets between the blocks, whose driving
   pins have no buffer in a floorplan block. The top is placed without timing, and the trial top
   passed clock tree synthesis with ``SKIP_CTS_REPAIR_TIMING=1`` and ``SKIP_INCREMENTAL_REPAIR=1``.
-- On ``4b885ea`` 65 groups of boundary paths have less than 375 ps of WC setup slack in the
+- On ``d36cb2a`` 54 groups of boundary paths have less than 375 ps of WC setup slack in the
   hierarchical run, so every block has negative shares on some port and fails its SDC before
   placement (see Partition). The blocks can be laid out to pass only after the RTL changes that
   shorten these paths, and ``make budgets`` must then run again.
-- The RTL of this revision keeps the eight clock gates in ``ol_bpu``. The hierarchical run checks
-  their enables at the gates in the top, whose clock pins get no insertion delay, and
-  ``ol_sc_loop`` and ``ol_lpbuf`` take gated clocks on extra pins.
 - Each pin is budgeted from its own worst path. An output that feeds several blocks takes its
   figure from the worst of them, and each receiving input from its own worst path, so the 150 ps
   between the two figures is certain only on the output's worst path.

@@ -209,10 +209,10 @@ Each line gives the issue and its reason, and the section named holds the detail
   `ol_lpbuf` were stopped unfinished (memory or time), and `ol_btb`, `ol_ftq`, `ol_sc_loop` and
   `ol_update` were never laid out. Those layouts ran on budgets from the flattened netlist, which
   `make budgets` no longer writes. The budgets now come from the hierarchical timing of the block
-  netlists under the top, and in that run 65 groups of paths across block boundaries keep less
-  than the 375 ps of WC setup slack that a boundary path must keep (worst -288.6 ps, chains
+  netlists under the top, and in that run 54 groups of paths across block boundaries keep less
+  than the 375 ps of WC setup slack that a boundary path must keep (worst -295.1 ps, chains
   through the S3 override of `ol_pred` and the flush select of `ol_ftq`), so every block fails its
-  own SDC before placement (`make pnr-synth-<block>`, -62.5 ps to -482.4 ps) until the RTL
+  own SDC before placement (`make pnr-synth-<block>`, -2.2 ps to -487.6 ps) until the RTL
   shortens them. See Partition, Boundary timing and Known limits in `doc/physical.rst`.
 - The top has been laid out only as a trial, with blocks made from each unit's floorplan
   (`make pnr-top PNR_BLOCK_STAGE=floorplan`), and only up to global routing, which was stopped
