@@ -751,6 +751,18 @@ Known limits
   hierarchical run, so every block has negative shares on some port and fails its SDC before
   placement (see Partition). The blocks can be laid out to pass only after the RTL changes that
   shorten these paths, and ``make budgets`` must then run again.
+- The run of ``d36cb2a`` precedes the retiming of ``ol_ftq``, ``ol_loop``, ``ol_pred``,
+  ``ol_ras``, ``ol_ubtb``, ``ol_update``, ``ol_ctl``, ``ol_tage``, ``ol_ittage`` and ``ol_btb``
+  that aims at its short paths (Timing structure in the microarchitecture guide). That retiming
+  was measured as logic delay in each unit's own netlist only, and the SDCs of ``syn/`` are those
+  of ``d36cb2a``, so several of them still name ports that the retiming removed or leave new ports
+  (the separate redirect and override flushes, the local clock enables) without a budget.
+  ``make budgets`` must run again before any layout. Paths known to stay long after the retiming
+  are the redirect flush fields that need a read of the redirected entry in ``ol_ftq`` (about 1.3
+  to 1.46 ns to ``ras_push`` and the history bits), ``loop_rsp_i`` into the S3 override of
+  ``ol_pred`` (714 ps), the commit data into the training ports of ``ol_update`` (1,175 ps), the
+  training inputs of the loop table (1.1 to 1.34 ns), and the outputs of the update queue's
+  trailing head (``ctx_in_use_o`` 1,411 ps from the clock, the drop outputs up to 1,257 ps).
 - Each pin is budgeted from its own worst path. An output that feeds several blocks takes its
   figure from the worst of them, and each receiving input from its own worst path, so the 150 ps
   between the two figures is certain only on the output's worst path.

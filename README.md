@@ -41,9 +41,14 @@ commit.
 ## Release 1.0
 
 Release 1.0 has every feature of the requirements, and no data corruption or hang is known. It
-does not meet two release checks of the requirements: `make pnr` does not pass, and no synthesized
-netlist of the whole design has run a top-level test or the reset check. Both stand in the known
-issues with the other missed targets.
+does not meet the release check of `make pnr`, and the netlist of the whole design has run a
+top-level test and the reset check only with the units' own netlists of an earlier revision as
+blocks. Both stand in the known issues with the other missed targets.
+
+The design is now partitioned for layout into one block per unit, each below 50,000 cells, with
+its clock gates inside it and port budgets timed on the block netlists (`make budgets`). The RTL
+of this revision has been retimed at many block boundaries, with no cycle moved, and has not yet
+been through `make synth` or a new `make budgets` run.
 
 Each feature below names the tests or runs that show it. Every top-level run also compares each
 prediction, flush and training write with the reference model, bit for bit, and the delivered
@@ -112,10 +117,12 @@ stream with the recorded path.
 - A CSR port with per-structure enables, flush commands and 64-bit event counters, described for
   software by the C header `include/ol_bpu_regs.h` (`flush_btb`, `count_clear`,
   `lpbuf_flush_end`, `lpbuf_ctrl_end`).
-- Clock gating, in which `ol_ctl` opens the clock of each structure (micro-BTB, BTB, direction
-  tables, corrector, loop predictor, indirect tables, return stack, loop storage) only in cycles
-  with an access, a sweep or a clear, and for the cycles its registers take to settle after one.
-  Every simulation runs the structures on their gated clocks.
+- Clock gating of each structure (micro-BTB, BTB, direction tables, corrector, loop predictor,
+  indirect tables, return stack, loop storage) only in cycles with an access, a sweep or a clear,
+  and for the cycles its registers take to settle after one. Each unit places its own gate on the
+  free clock, opens it from its own accesses, and takes the reset, drain, clear and sweep cycles
+  from `ol_ctl` as a registered enable. Every simulation runs the structures on their gated
+  clocks.
 - Context isolation. Contexts keyed by privilege and ASID map to 16 context IDs stored in the
   micro-BTB, BTB, region table, return stack and indirect tables. Reclaiming an ID invalidates
   only the entries that carry it, by a sweep, so every other context stays trained
@@ -195,10 +202,26 @@ Each line gives the issue and its reason, and the section named holds the detail
   depends on the clock arrival at the macro, and the hold of these pins is left to the flow's
   repair after clock tree synthesis, which `make pnr` checks. See Whole design in
   `doc/results.rst`.
-- `ol_lpbuf` was the largest unit at 60,786 cells in `make synth-units` (on `7372a46`), above
-  50,000. It is now split into the instruction buffer `ol_ibuf` (40,716 cells) and the loop
-  buffer storage `ol_lpbuf` (21,086 cells), and no area work was done on either. See Synthesis
-  and timing in `doc/microarchitecture.rst`.
+- The RTL of this revision has not been through `make synth`, so the clock target stands on
+  `f473bb0`. Since then the units have been retimed at their boundaries: the flush is picked from
+  its sources in the receivers, the update queue and its ports take the grants as a last select,
+  the clock enables come from each unit's own accesses and the counts from registers. Each unit's
+  own synthesis still meets WC setup between registers, and the changes are listed in Timing structure of
+  `doc/microarchitecture.rst`.
+- The boundary timing of `make budgets` (54 groups of paths below 375 ps, worst -295.1 ps) was
+  measured on `d36cb2a`, before the retiming of `ol_ftq`, `ol_loop`, `ol_pred`, `ol_ras`,
+  `ol_ubtb`, `ol_update`, `ol_ctl`, `ol_tage`, `ol_ittage` and `ol_btb` that aims at those paths.
+  The figures of that retiming are logic delays from each unit's own netlist, not boundary slack.
+  Paths known to stay long: the redirect flush fields that need a read of the redirected entry
+  (`ras_push` and the history bits, about 1.3 to 1.46 ns in `ol_ftq`), `loop_rsp_i` into the S3
+  override of `ol_pred` (714 ps), the commit data into the ports of `ol_update` (1,175 ps), and
+  the training inputs of the loop table (1.1 to 1.34 ns). New late outputs of the update queue's
+  trailing head are `ctx_in_use_o` (1,411 ps from the clock, into the context reclaim of
+  `ol_ctl`) and the drop outputs (up to 1,257 ps). The loop predictor's gate enable still takes the
+  flush broadcast's valid. See Known limits in `doc/physical.rst`.
+- The retiming costs area: `ol_hist` grew from 18,116 to 32,696 cells (three next states and a
+  second ring rotation), `ol_ftq` from 33.3k to 39.1k and `ol_sc_loop` from 39.6k to 41.9k, while
+  `ol_update` fell to 44,867. Every unit stays below 50,000 cells (`make synth-units`).
 - `make synth-units` fails port-to-port paths at WC in `ol_ftq` (-464.5 ps) and `ol_btb`
   (-220.6 ps), because a unit run puts the 750 ps port delays on both ends of a path. No endpoint
   on them fails in `make synth`. See Units in `doc/results.rst`.
