@@ -1435,7 +1435,9 @@ real clock gate. The row now keeps that line and appends a second statement that
 field to the AND of its access and settle term with its busy mask, so that no other field changes.
 The loop predictor then takes a clock edge only in a cycle that is both accessed and busy with a
 sweep, and ``reset_first_access`` on ``loops_short`` (seed 2) kills it. The reference model finds
-the speculative count of loop entry 0 wrong at cycle 419.
+the speculative count of loop entry 0 wrong at cycle 419. Since the clock gates moved into the
+units, the loop predictor's gate in ``ol_sc_loop`` ORs its own access and settle terms with the
+enable of ``ol_ctl``, and the row follows that line with the same fault, an AND of the two.
 
 m044 widens the wrap constant of ``ring_add`` in the instruction buffer from six to seven bits.
 The buffer has since moved from ``ol_lpbuf`` into ``ol_ibuf``, where the line is unchanged. It left because the build check stopped on Verilator's ``WIDTHTRUNC`` warning, which
