@@ -139,16 +139,14 @@ mutants:
 
 # CI stages
 # .ci/run runs each stage in a make of its own, which prints its output with the stage name in
-# front, and writes its result, time and end time to $(CI_DIR)/<stage>.result. Coverage waits for
-# the data of the test stage when the stages are started together. The mutant stage runs outside
-# any job server, as make mutants alone would, on CI_MUTANT_JOBS rows of two jobs each. A row's
+# front, and writes its result, time and end time to $(CI_DIR)/<stage>.result. The mutant stage
+# runs outside any job server, as make mutants alone would, on CI_MUTANT_JOBS rows of two jobs each. A row's
 # make that found the job server through mutants.sh stopped with "wait: No child processes".
 CI_STAGES := lint test elab formal mutants coverage
 CI_DIR := $(BUILD_DIR)/ci
 CI_MUTANT_JOBS ?= $(shell echo $$(( $(JOBS) > 3 ? $(JOBS) / 2 : 1 )))
 
 .PHONY: $(addprefix ci-,$(CI_STAGES))
-ci-coverage: | ci-test
 
 $(addprefix ci-,$(CI_STAGES)): ci-%:
 	@mkdir -p $(CI_DIR); rm -f $(CI_DIR)/$*.result; start=$$(date +%s); \
