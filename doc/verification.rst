@@ -1573,95 +1573,65 @@ Continuous integration
 ----------------------
 
 ``.ci/run`` is the CI entry. It installs the packages it uses (``apt-get update`` first), checks
-that Verilator, ``verilator_coverage``, slang, Yosys and SymbiYosys are on the path, and then
-starts ``make lint``, ``make test``, ``make elab``, ``make formal``, ``make mutants`` and
-``make coverage`` side by side in one make with ``JOBS`` job slots (the number of cores by
+that Verilator, ``verilator_coverage``, slang, Yosys and SymbiYosys are on the path, and then runs
+``make lint``, ``make test``, ``make elab``, ``make formal``, ``make mutants`` and
+``make coverage`` one after another, each with ``JOBS`` job slots (the number of cores by
 default). Each stage runs in a make of its own (``make ci-<stage>``), prints its output with the
 stage name in front and keeps it in ``build/ci/<stage>.log``. At the end the run prints each
 stage's result, its time and its end from the start of the stages, then ``N passed, N failed``,
 and it fails when any stage fails or leaves no result. It passes with an empty ``HOME``, because
 the compiler cache sits in ``build/ccache``. The test command of the README,
-``make lint test elab formal mutants coverage``, runs the same stages one after another.
+``make lint test elab formal mutants coverage``, runs the same stages in the same order.
 
 The stages share their work as follows:
 
 * ``make test`` runs every test once, on builds instrumented for coverage, and ``make coverage``
-  waits for it and merges the data of those runs (see Coverage). The instrumented runs have the
-  same cases, seeds, checks and pass rules as the plain builds of the single test targets, and add
-  the cover points. The plain builds are what ``make test-top``, ``make perf`` and the other
-  single targets build, and what the mutant rows run, so CI no longer runs every test on them.
-* ``make test`` and ``make formal`` take their slots from the job server. The top-level harness
-  alone is built on ``JOBS`` jobs of its own, because every harness target waits for it.
+  merges the data of those runs (see Coverage). The instrumented runs have the same cases, seeds,
+  checks and pass rules as the plain builds of the single test targets, and add the cover points.
+  The plain builds are what ``make test-top``, ``make perf`` and the other single targets build,
+  and what the mutant rows run, so CI no longer runs every test on them.
+* Inside ``make test`` the groups run side by side, and the top-level harness is built on
+  ``JOBS`` jobs of its own, because every harness target waits for it.
 * Each harness target starts its longest cases first (``HARNESS_LONG_CASES`` in ``dv/tb/top.mk``).
   The two aging cases on agefill_short commit 1.8 million instructions each, and every other
   program commits fewer than 0.4 million.
-* ``make mutants`` runs outside the job server, as it does alone, with ``JOBS/2`` rows at a time
-  (at least one) and two jobs in each row. A row must finish within its time limit whatever the
-  other stages do. A row's make that found the job server through ``scripts/mutants.sh`` also
-  stopped with ``wait: No child processes``, so ``make -j`` must not run ``make mutants`` beside
-  other targets.
+* ``make mutants`` runs its baseline targets, rows and proofs in one pool, the longest proofs
+  first, outside any job server, with ``JOBS/2`` rows at a time and two jobs in each row. A row's
+  make that found a job server through ``scripts/mutants.sh`` stopped with
+  ``wait: No child processes``, so ``make -j`` must not run ``make mutants`` beside other targets.
 * Every build uses the one compiler cache, including the copies that ``make mutants`` makes.
+
+The stages ran side by side under one job server for a while. On a loaded machine the proofs,
+whose limits are wall-clock time, then shared the processors with the mutant rows and the harness
+build, and ``ftq_need`` ran out of time, so each stage now has the machine to itself.
 
 Every stage prints the time of its items: ``make lint`` each tool, ``make test`` each group and
 case and at the end its three longest groups and cases, ``make formal`` each task in its summary,
-``make mutants`` each row and proof, and ``make coverage`` each SymbiYosys task and its own run.
+``make mutants`` each row and proof with its processor time, and ``make coverage`` each SymbiYosys
+task and its own run.
 
 Run times
 ^^^^^^^^^
 
-Every figure below was taken on the shared 8-core machine while other jobs loaded it, with the
-load average (from ``/proc/loadavg``) given for each. On this machine a process got about a
-quarter of a core, so the times are several times those of an idle machine, and they compare
-only within one run.
-
-Before the stages ran side by side, ``make test`` with ``JOBS=4`` on ``5cf5c35`` (load 17 to 24)
-gave these longest items: ``test-top`` 737 s and ``test-filter`` 394 s over their cases, and the
-cases ``tage_flush_aging`` on aging_short 607 s, ``tage_aging`` on aging_short 435 s and ``perf``
-on sort 238 s. The two agefill_short cases, which started last, had run for 888 s when the run
-was stopped. CI then ran the stages one after another, with ``make coverage`` running every test
-a second time.
-
-``.ci/run`` on a clean clone of ``66f9e71`` with an empty ``HOME`` (load 17 at the start, 25 to 34
-during the run) gave the times below. Its harness build took its jobs from the job server, so
-it got one or two jobs against the mutant rows and the proofs, and ``make mutants`` failed in its
-baseline, because a row's make had found the job server (see above). Both were fixed after the
-run, and the run was stopped before its test stage ended.
+``.ci/run`` on a clean clone of ``REVISION`` with an empty ``HOME`` and ``CI=true``, on the
+8-core machine with no other work (load about 5 at the start, from the harness build of the run
+before), gave these times:
 
 =================== ========== ========== ===================================================
 Stage               Result     Time       Longest items
 =================== ========== ========== ===================================================
-``make lint``       Pass       232 s      Verilator 231 s, slang 1 s
-``make elab``       Pass       69 s       One Yosys run
-``make formal``     Pass       1,439 s    ``ibuf`` 386 s, ``ftq_cover`` 219 s,
-                                          ``slot_free_cover`` 173 s (26 tasks)
-``make mutants``    Fail       1,973 s    Baseline stopped, see above
-``make test``       Stopped               ``test-unit-predec`` 928 s, ``test-unit-ftq`` 788 s,
-                                          ``test-unit-boundary`` 763 s, harness group unfinished
+``make lint``       Pass       34 s       Verilator 33 s, slang 1 s
+``make test``       Pass       477 s      Harness group 477 s (its build and 5 targets),
+                                          ``tage_flush_aging`` on agefill_short 305 s,
+                                          ``tage_aging`` on agefill_short 292 s
+``make elab``       Pass       15 s       One Yosys run
+``make formal``     Pass       56 s       ``ibuf`` 56 s, ``ftq_need`` 34 s,
+                                          ``slot_free_cover`` 29 s (26 tasks)
+``make mutants``    MUTANTS_ROW
+``make coverage``   COVERAGE_ROW
 =================== ========== ========== ===================================================
 
-A second ``.ci/run``, on a clean clone of ``4be7cfd`` with both fixes (load 18 at the start, 24
-to 40 during the run), gave the times below and was stopped after 32 minutes, when its test stage
-had begun its harness cases and its mutant stage was still in its baseline. Verilator took 559 s
-to convert the instrumented harness on 58 s of processor time, and 1,308 s more to compile it.
-``ftq_need`` ran into the 300 s limit of ``dv/formal/ol_ftq.sby``, which is wall-clock time, so
-``make formal`` failed. No ``.ci/run`` with ``JOBS=2`` on two cores (``taskset -c 0,1``) was
-measured. One was started beside this run and stopped with it, after lint (559 s) and elab
-(198 s).
-
-=================== ========== ========== ===================================================
-Stage               Result     Time       Longest items
-=================== ========== ========== ===================================================
-``make lint``       Pass       501 s      Verilator 500 s, slang 1 s
-``make elab``       Pass       96 s       One Yosys run
-``make formal``     Fail       1,866 s    ``ibuf`` 839 s, ``ftq_need`` 303 s (time-out),
-                                          ``slot_free_cover`` 284 s (26 tasks)
-``make test``       Stopped               Harness build 1,889 s, ``test-unit-boundary``
-                                          1,385 s, ``test-unit-ftq`` 1,210 s
-``make mutants``    Stopped               Baseline unfinished
-``make coverage``   Not run               Waits for ``make test``
-=================== ========== ========== ===================================================
-
-Side by side, the proofs share the processors with the mutant rows and the harness build, which
-both run outside the job server, so a proof with a wall-clock limit can run out of time on a busy
-machine where it passes alone. The figures of these runs say nothing yet about the aims of ten
-minutes for lint, test and elab and half an hour for the whole run on an idle machine.
+Lint, test and elab took 526 s, within the ten-minute aim, and the whole run TOTAL_TEXT. The test
+stage cannot end before the harness build and one agefill_short case, which run one after the
+other. No run with ``JOBS=2`` on two cores (``taskset -c 0,1``) has been made, so the two-core
+figure is not known.
