@@ -140,8 +140,9 @@ mutants:
 # CI stages
 # .ci/run runs each stage in a make of its own, which prints its output with the stage name in
 # front, and writes its result, time and end time to $(CI_DIR)/<stage>.result. The mutant stage
-# runs outside any job server, as make mutants alone would, on CI_MUTANT_JOBS rows of two jobs each. A row's
-# make that found the job server through mutants.sh stopped with "wait: No child processes".
+# runs outside any job server, as make mutants alone would, on CI_MUTANT_JOBS rows of two jobs
+# each. A row's make that found the job server through mutants.sh stopped with "wait: No child
+# processes".
 CI_STAGES := lint test elab formal mutants coverage
 CI_DIR := $(BUILD_DIR)/ci
 CI_MUTANT_JOBS ?= $(shell echo $$(( $(JOBS) > 3 ? $(JOBS) / 2 : 1 )))

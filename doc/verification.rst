@@ -1096,542 +1096,26 @@ the induction step of task ``ibuf``. These runs are not part of ``make formal``.
 Run times
 ^^^^^^^^^
 
-The tasks below ran in one ``make formal JOBS=3`` (three tasks at a time), which took 394 s on
-a shared machine with a load average near 40 on its 8 cores. Times are wall-clock seconds of each
-task and vary with the load. ``make formal`` starts ``ibuf``, the loop record tasks, ``tage`` and
-``ftq_need`` first, because they take longest.
-
-=================== ========================================= ============================== ====== =====
-Task                Properties                                Method                         Result Time
-=================== ========================================= ============================== ====== =====
-``rules``           Update queue: Need                        Induction of depth 1, complete Pass   22 s
-``queue``           Update queue: Drops, Contexts             Induction of depth 4, complete Pass   35 s
-``btb``             Update queue: per-array properties        Induction of depth 4, complete Pass   22 s
-``bim``             Update queue: per-array properties        Induction of depth 4, complete Pass   24 s
-``sc``              Update queue: per-array properties        Induction of depth 4, complete Pass   21 s
-``tage``            Update queue: per-array properties, Aging Induction of depth 4, complete Pass   68 s
-``itt``             Update queue: per-array properties        Induction of depth 4, complete Pass   30 s
-``ftq``             FTQ: every property but UpdateNeed        Induction of depth 2, complete Pass   27 s
-``ftq_cover``       FTQ: cover points                         Cover, 7 cycles from reset     Pass   75 s
-``ftq_need``        FTQ: UpdateNeed                           Bounded, 10 cycles from reset  Pass   113 s
-``ibuf``            Instruction buffer: every property        Induction of depth 1, complete Pass   271 s
-``ibuf_cover``      Instruction buffer: cover points          Cover, 6 cycles from reset     Pass   12 s
-``slot_free``       Loop records: ``S3SlotFree_A``, lemmas    Induction of depth 1, complete Pass   75 s
-``slot_free_cover`` Loop records: cover points                Cover, 8 cycles from reset     Pass   110 s
-``progress_btb``    Progress of one array or table            Bounded, 28 cycles from reset  Pass   39 s
-``progress_bim``    Progress of one array or table            Bounded, 28 cycles from reset  Pass   21 s
-``progress_sc``     Progress of one array or table            Bounded, 28 cycles from reset  Pass   20 s
-``progress_tage0``  Progress of one array or table            Bounded, 28 cycles from reset  Pass   22 s
-``progress_tage1``  Progress of one array or table            Bounded, 28 cycles from reset  Pass   20 s
-``progress_tage2``  Progress of one array or table            Bounded, 28 cycles from reset  Pass   20 s
-``progress_tage3``  Progress of one array or table            Bounded, 28 cycles from reset  Pass   21 s
-``progress_tage4``  Progress of one array or table            Bounded, 28 cycles from reset  Pass   18 s
-``progress_tage5``  Progress of one array or table            Bounded, 28 cycles from reset  Pass   21 s
-``progress_itt0``   Progress of one array or table            Bounded, 28 cycles from reset  Pass   22 s
-``progress_itt1``   Progress of one array or table            Bounded, 28 cycles from reset  Pass   21 s
-``progress_itt2``   Progress of one array or table            Bounded, 28 cycles from reset  Pass   18 s
-=================== ========================================= ============================== ====== =====
-
-Coverage
---------
-
-``make test`` builds every testbench with Verilator's line and user coverage and with the cover
-points of ``dv/coverage/ol_cover.sv``, in ``build/test``, and keeps the data of every run in
-``build/coverage/data``. ``make coverage`` merges that data and reports it, so the tests run once
-for both. When the data is missing, or was taken on other sources than those in the work tree,
-``make coverage`` runs ``make test`` first. It also fails when that ``make test`` did not pass. The
-harness targets form one group that shares one instrumented build of the harness, and each unit
-testbench and the model self-test form a group of their own. The groups run side by side under
-one budget of ``JOBS`` jobs, the harness group first, and the harness runs read the programs and
-recorded paths in ``build/sw``, because those do not depend on the RTL. Each testbench run must
-leave one data file, and a group that leaves fewer fails. The model self-test and the harness
-self-test on its behavioural front end simulate no RTL and leave none. The report gives lines and
-branches by file and by unit, where a unit is a top module together with its ``ol_<unit>_*.sv``
-submodules. Points listed in ``dv/coverage/exclusions`` are left out, each with its reason. The
-target is 90% of lines and of branches, and every cover point hit or excluded. ``make coverage``
-fails when a goal is missed, ``make test`` fails or leaves too few data files, an exclusion
-matches nothing, or a SymbiYosys task behind an exclusion does not pass. You find the report in
-``build/coverage/report.txt``, the uncovered lines and branch arms in
-``build/coverage/uncovered.txt`` and annotated sources in ``build/coverage/annotated``.
-
-The last run (``make coverage`` on a clean clone of ``ce097f0``, 8 jobs, 607 s) passed with
-97.7% of lines (3,450 of 3,530) and 98.2% of branches (1,234 of 1,256). The table by unit below
-is from the run on ``bf1255f``, which gave 98.3% of branches (1,235 of 1,256). Every group passed
-instrumented and gave its data, both SymbiYosys tasks passed, and 38 of the 40 cover points were
-hit with the other two excluded.
-
-================ ======================= =======================
-Unit             Lines                   Branches
-================ ======================= =======================
-``ol_ubtb``      100% (96 of 96)         100% (27 of 27)
-``ol_btb``       100% (288 of 288)       98.9% (93 of 94)
-``ol_tage``      100% (113 of 113)       100% (42 of 42)
-``ol_loop``      100% (351 of 351)       98.9% (94 of 95)
-``ol_sc``        100% (41 of 41)         100% (26 of 26)
-``ol_ittage``    100% (69 of 69)         100% (24 of 24)
-``ol_ras``       100% (215 of 215)       100% (97 of 97)
-``ol_hist``      100% (82 of 82)         100% (24 of 24)
-``ol_pred``      99.1% (336 of 339)      99.1% (116 of 117)
-``ol_ftq``       100% (506 of 506)       100% (206 of 206)
-``ol_predec``    100% (345 of 345)       99.4% (155 of 156)
-``ol_lpbuf``     100% (108 of 108)       100% (37 of 37)
-``ol_update``    100% (500 of 500)       100% (173 of 173)
-``ol_ctl``       100% (247 of 247)       100% (93 of 93)
-``ol_pkg``       33.6% (39 of 116)       32.0% (8 of 25)
-Other files      100% (114 of 114)       100% (20 of 20)
-Total            97.7% (3,450 of 3,530)  98.3% (1,235 of 1,256)
-================ ======================= =======================
-
-Both totals meet the target. The other files are ``ol_bpu``, ``ol_backend_reg``, the RAM,
-register file and clock gate wrappers. ``ol_sc_loop`` holds no logic of its own, because the loop
-predictor and corrector sit in ``ol_loop`` and ``ol_sc``.
-
-Verilator cannot measure the functions of ``ol_pkg``. It inlines a package function into every
-RTL module that calls it and puts no line or branch counter into the inlined body, so the
-``ol_pkg`` figure counts only the calls that testbenches make from their own code (the TAGE and
-indirect-table testbenches). With ``-fno-inline-funcs`` Verilator counts only the first ``if`` arm
-of a function and leaves it at zero even when the arm runs, which was checked on a small example,
-so that option gives no true figure either. The ``ol_pkg`` lines are left in the totals as
-measured, and ``dv/coverage/exclusions`` says the same.
-
-Outside ``ol_pkg`` the run left these places uncovered:
-
-* ``ol_pred_lpbuf`` lines 277 to 279 are the default arm of the loop-buffer state machine.
-* One branch arm each in ``ol_btb_region`` (line 86), ``ol_loop`` (line 535) and ``ol_predec``
-  (line 552).
-
-Micro-BTB S3 invalidation
-^^^^^^^^^^^^^^^^^^^^^^^^^
-
-``UbtbS3Inval_C`` counts a block that missed the BTB and finds its key in the micro-BTB at S3,
-which then drops the entry. This cannot happen, and ``dv/coverage/ubtb_s3_inval.sby`` proves it
-on ``ol_ubtb`` with SymbiYosys. The environment (``dv/coverage/ubtb_s3_inval.sv``) follows one key
-(block start and context ID) and its BTB set, chosen freely in the first cycle, together with a
-bit that says whether a BTB read of the key would find it. Its assumptions come from the Micro-BTB,
-Lookup filtering and way prediction, and Flush commands and contexts sections of the
-microarchitecture specification and from the CSR port of the interface specification:
-
-* The BTB contents for the key change only in a cycle with a BTB write to the key's set, a
-  micro-BTB clear, a reclaim of the key's context ID, or reset. A flush or reclaim sweep is taken
-  to change them in the cycle of its clear, because prediction is held from then to its end.
-* A block with the key reads the BTB at S1 and is at S3 two cycles later, or three after a way
-  miss, and S1 does not fire in the first S2 cycle of a way miss. It is presented at S3 only when
-  the BTB did not change for the key from its S1 cycle to the cycle before its S3, with the key's
-  set, and with a hit exactly when its read found the key with ``CTRL.BTB`` set. A miss is also
-  allowed when ``CTRL.BTB`` was clear in a later S2 cycle.
-* ``CTRL`` changes at most once in two cycles, because one CSR access is in flight at a time and
-  its response comes in the next cycle, and it holds its reset value in reset.
-* A reclaim meets no block in S1 to S3.
-* Blocks with other keys, BTB writes, clears, region writes and the pseudo-LRU state are free. The
-  S1 lookup only touches the pseudo-LRU state, so it is tied off.
-
-The ``prove`` task shows by induction of depth 1 that no entry holds the key while a block with the
-key that missed the BTB is at S3, for any entry chosen in the first cycle, so the invalidation
-cannot be reached at any depth. Its lemmas are the inclusion rule for that entry (copied from the
-key's set, the BTB still holds the key, and ``CTRL.BTB`` was set in each of the last three cycles),
-the spacing of ``CTRL`` changes, and the read results recorded for the blocks in flight. The
-``reach`` task covers a fill, a rewrite and a BTB miss of the key at S3, and a block with the key
-at S3 with its entry present right after a ``CTRL`` change, all within 8 cycles, which shows that
-the assumptions leave those cases open. ``make coverage`` runs both tasks and fails unless both
-pass, and ``dv/coverage/exclusions`` excludes the cover point and its lines with this reason.
-
-Cover points
-------------
-
-The cover points are SystemVerilog cover properties in ``dv/coverage/ol_cover.sv``, bound into
-the units. They count in every run built from the whole file list, which means the top-level runs
-and the boundary testbench. ``StraddlingBranch_C`` is excluded, because the BTB never stores a
-32-bit slot at position 15, and ``UbtbS3Inval_C`` is excluded as unreachable by the proof above.
-``DecodeRule4_C`` is hit by the directed case ``decode_last_parcel`` on the ``falsehit`` program.
-There, a trained block ends in a 16-bit jump at parcel 15, and a block at an address that differs
-in bits 4 and 13 only falls in the same BTB set with the same tag. Its parcel 15 starts a 32-bit
-instruction, so the false hit predicts a taken jump there, and predecode cuts the block before
-that instruction by rule 4. The case fails unless at least 20 decode redirects cut a block at
-parcel 15.
-
-================================== =============================================================
-Cover point                        Hit when
-================================== =============================================================
-Older redirect after younger       A back-end redirect names a block older than the previous
-                                   redirect's block
-Resolution dropped                 A resolution in a redirect cycle names a younger instruction
-Redirect and commit of one block   Both in one cycle
-Whole-block flush                  ``cut_before`` at offset 0
-Decode redirect, rules 1 to 5      Each predecode rule fires at least once
-Straddling branch                  A predicted taken slot is a 32-bit branch at position 15
-Call and return in one window      Two consecutive blocks within 32 bytes, one ending in a call
-                                   and the next in a return
-S3 override                        Each of next, history and path differences
-Micro-BTB writes                   Fill, rewrite and invalidation in S3, and a coherence
-                                   invalidation by a BTB write
-BTB allocation                     Lowest invalid way and pseudo-LRU victim
-BTB merge                          Slot replaced, slot added, third slot truncating, 32-bit slot
-                                   at position 15, new slot past the length
-Far target                         Region entry matched and region entry allocated
-Update queue full                  An update dropped and counted
-Return-stack wrap                  Recursion deeper than 32 levels
-Context switch in flight           A redirect changes the context with older blocks in flight
-Context ID reclaim                 A 17th context
-Flush command                      Each ``FLUSH`` bit under traffic
-================================== =============================================================
-
-Planted test bugs
------------------
-
-``dv/mutants/mutants.tsv`` holds the planted test bugs, deliberate one-line faults in the RTL.
-Each row gives the file, the line, the old and new text, the test target that must fail on the
-fault and the result. ``make mutants`` applies every row to its own copy of the sources under
-``build/mutants`` and runs the row's target there, and it checks that each target passes without
-a fault. Where a row's old text stands more than once in its file, the run edits the copy nearest
-the recorded line. In a mutated copy, Verilator warnings are not fatal (``-Wno-fatal``), both in
-the build check of the mutated module and in the test builds, because a fault can break a lint
-rule such as a width rule and still build. ``make lint`` keeps every rule fatal on the design
-itself. A row whose old text is no longer in its file gives line gone, and a row that does not
-build gives no build. Neither is a kill, and either fails the run.
-
-A row that survives its test must be killed by a new or extended test, proved equivalent by a
-tool, or waived with its reason, and at most two rows of the whole table may be waived. Every
-equivalent row names its proof in ``dv/mutants/eqy``: an eqy configuration (``.eqy``), a
-SymbiYosys proof from reset (``.sby``) or a Yosys equivalence script (``.ys``). Each proof reads
-an unmutated copy and a mutated copy of the sources. ``make mutants`` runs every such proof again,
-in the same pool as the rows, and counts a row as equivalent only when its test passes on the
-mutant and its proof passes in that run. A proof that fails, has no configuration or runs past
-``MUTANT_PROOF_TIMEOUT`` (2,400 s by default) fails the run, as does a row test that runs past
-``MUTANT_TIMEOUT`` (1,200 s), a table that waives more than two rows, or any other result. A
-survivor with neither a test nor a proof yet is marked open. It stands in the README's known
-issues and does not fail the run. The run ends with one line of counts.
-
-``make mutants`` puts the baseline targets, the proofs and the rows in one pool and runs
-``MUTANT_JOBS`` of them at a time (``JOBS``, else the number of cores, by default). The baseline of
-the top-level target starts first, then the proofs that take minutes (m018, m017, m062, m044, m020
-and m043, longest first), the baseline of the unit targets, the rows on the top-level harness, the
-unit rows and the short proofs. A row does not wait for the baseline of its target, and a target
-that fails without a fault fails the run at the end. Each row builds only the testbench of its own
-target, and a row on the top-level harness runs its one named case. The copies share the compiler
-cache, but Verilator inlines a whole testbench into one class, so a fault changes nearly every file
-that Verilator writes for its testbench, and only the harness's own C++ (testbench and reference
-model) is found in the cache. On an FTQ row, 3 of the 13 compile units were found there. The
-script prints the wall and CPU time of every row, proof and baseline target.
-
-The table below gives two runs of the whole table with ``MUTANT_JOBS=3``, one before these
-changes and one after, on the shared 8-core machine while other builds kept it loaded (load
-average from ``uptime``). The time of a row is that of its copy, build check, build and run, and
-the sums add the times of items that ran side by side.
-
-=================================== ============= =============
-Item                                Before        After
-=================================== ============= =============
-Load average during the run         1 to 31       18 to 44
-Whole run                           3,186 s       3,214 s
-Baseline before the first proof     323 s         none
-``m018`` proof                      648 s         380 s
-``m044`` proof                      541 s         376 s
-``m017`` proof                      454 s         274 s
-``m062`` proof                      409 s         267 s
-Nine proofs, sum                    2,450 s       1,811 s
-``m017.env.ys`` alone, CPU time     81 s          13 s
-Six top-level rows, each            134 to 285 s  127 to 220 s
-53 unit rows, sum                   4,783 s       5,358 s
-Baseline targets, sum               855 s         1,277 s
-=================================== ============= =============
-
-Both runs ended with::
-
-   mutants: 59 rows: 50 killed, 9 equivalent (proved in this run), 0 waived, 0 open, 0 failed
-
-The three jobs were busy for nearly the whole of both runs, so on this machine the run is bound by
-the CPU time that it gets, and the heavier load of the second run took back what the shorter
-proofs and the overlapped baseline gained. Most of that time goes to the unit rows, whose Verilator
-and C++ builds of the whole testbench cannot reuse the baseline's objects. A later run of three
-rows (``MUTANT_ROWS="m004 m015 m017"``, three jobs, load average about 35) printed these times:
-
-=========================================== =========== ===========
-Item                                        Wall time   CPU time
-=========================================== =========== ===========
-Row m004 on ``test-unit-ftq``               75 s        33 s
-Row m015 on ``test-top-smoke``, one case    113 s       54 s
-Row m017 on ``test-unit-ras``               24 s        11 s
-``m017`` proof with ``m017.env.ys``         355 s       145 s
-Baseline of ``test-top-smoke``, one case    260 s       127 s
-=========================================== =========== ===========
-
-A run with the default number of jobs and a run on two cores (``taskset -c 0,1`` with
-``MUTANT_JOBS=2``) were not made, because other builds shared the machine.
-
-``MUTANT_ROWS`` limits the run to the rows you name. ``scripts/mutants.sh prove ID`` runs the
-proof of one row alone, and ``scripts/mutants.sh draw N UNIT...`` appends rows drawn with ``shuf``
-from the files of the named units.
-
-====== ========================= ======================= ======================================
-Row    Unit and fault            Proof                   What the proof covers
-====== ========================= ======================= ======================================
-m017   ``ol_ras``, retire defer  ``m017.sby``,           From reset, with the first cycle after
-       flag reset value          SymbiYosys, and         a reset idle, which ``m017.env.ys``
-                                 ``m017.env.ys``, Yosys  proves on ``ol_bpu``
-m018   ``ol_ras``, pending       ``m018.sby``,           The same, with ``m018.env.ys``
-       restore flag reset value  SymbiYosys, and
-                                 ``m018.env.ys``, Yosys
-m020   ``ol_ras``, fill compare  ``m020.ys``, Yosys      Every state, all registers and named
-       ``<`` to ``<=``           ``equiv_simple``        signals except ``fill``
-m043   ``ol_ctl``, micro-BTB     ``m043.sby``,           From reset, every register except
-       enable reset value        SymbiYosys              ``ubtb_on_q``
-m044   ``ol_ibuf``, ring wrap    ``m044.ys``, Yosys      Every state, all registers and named
-       constant one bit wider    ``equiv_simple``        signals
-m048   ``ol_pred_lpbuf``, run    ``m048.sby``,           From reset, the two saturated run
-       length saturation         SymbiYosys              lengths paired
-m051   ``ol_tage_table``, S2     ``m051.sby``,           From reset, the data outputs compared
-       bypass reset value        SymbiYosys              only while they carry data
-m059   ``ol_ftq_fetch``, kill    ``m059.eqy``, eqy       Every state, the two ages unmatched
-       rewind ``<`` to ``<=``
-m062   ``ol_loop``, S3 record    ``m062.sby``,           From reset, under ``S3SlotFree_A`` as
-       link ``<`` to ``<=``      SymbiYosys              an assumption
-====== ========================= ======================= ======================================
-
-m017 and m018 were waived until the proofs above replaced the waivers, and no row is waived now.
-Their faults set a flag of ``ol_ras`` at reset. In the first cycle after a reset, m017 then retires
-record 0, and m018 restores the reset pointer and values. Neither changes anything unless an S3
-operation, a redirect, an override, a flush or a retire reaches ``ol_ras`` in that cycle. Each
-SymbiYosys proof compares ``ol_ras`` with its mutant from reset, with that cycle assumed idle and
-every register compared (the flag itself outside reset and the cycle after it), and closes by
-two-step induction with Bitwuzla. Without the assumption, the same miter fails at step 2, so the
-assumption is needed. ``m017.env.ys`` proves the assumption on the whole unmutated design. It holds
-the reset low, so that every register with a reset shows its reset value, and leaves every other
-register, every memory read and every input of ``ol_bpu`` free. The reset reaches no logic but the
-register resets, so this covers the first cycle after a reset. No S3 operation, redirect, override,
-flush or retire reaches ``ol_ras`` there. The SAT check reads only the input cone of those pins, up
-to the registers and memories (651 cells where the whole design has about 61,000), because a cell
-left out only frees its output, so a pass on the cone is a pass on the whole design. It takes about
-11 s of CPU time, where the whole design took 81 s. ``m018.env.ys`` is a link to the same script,
-and ``scripts/mutants.sh prove`` runs it before the proof of either row.
-
-Control logic and data paths
-^^^^^^^^^^^^^^^^^^^^^^^^^^^^
-
-A row is in control logic when its line decides a valid, ready, grant, enable, select, state
-change or compare, and in a data path when it computes a value that is stored or passed on (a
-field, count, index, target or write data). The draw script picks any logic line with an
-applicable operator and does not sort them, so the rows were sorted by reading their old text.
-Seven of the 59 rows are in data paths: m007 (the taken slot written into a prediction record),
-m032 (the useful bit of an indirect-table write), m044 (the ring index wrap), m048 (the run length
-saturation value), m049 (the count of instructions popped), m053 (the indirect-table sweep write
-data) and m060 (the restored return-stack top). The other 52 are in control logic.
-
-Table history
-^^^^^^^^^^^^^
-
-The requirements let a row leave the table when it does not build or its line is gone, and the
-history of ``dv/mutants/mutants.tsv`` shows eight rows that left. Six of them were killed before
-they left. m002, m010 and m013 left with the old training engine of ``ol_update``, m011 when the
-one-hot head read of the FTQ replaced its line, m046 when the filtered-read rule rewrote its line
-in ``ol_pred_s2``, and m012 (the TAGE clock enable) with the clock-gating change of ``ol_ctl``. They
-were not survivors, so they stay out.
-
-m006 and m044 were survivors when they left, and both came back at the end of the table with their
-original IDs and faults. m006 turned the OR of the loop predictor's clock enable with its busy mask
-(``clk_en_o.loop = enable_o.loop || busy_mask.loop;``) into an AND. It was marked equivalent by an
-eqy proof while that enable drove nothing, and it left with the clock-gating change, which made the
-enable one field of the vector assignment of ``clk_en_o`` in ``ol_ctl`` (line 412) and gave it a
-real clock gate. The row now keeps that line and appends a second statement that sets the loop
-field to the AND of its access and settle term with its busy mask, so that no other field changes.
-The loop predictor then takes a clock edge only in a cycle that is both accessed and busy with a
-sweep, and ``reset_first_access`` on ``loops_short`` (seed 2) kills it. The reference model finds
-the speculative count of loop entry 0 wrong at cycle 419. Since the clock gates moved into the
-units, the loop predictor's gate in ``ol_sc_loop`` ORs its own access and settle terms with the
-enable of ``ol_ctl``, and the row follows that line with the same fault, an AND of the two.
-
-m044 widens the wrap constant of ``ring_add`` in the instruction buffer from six to seven bits.
-The buffer has since moved from ``ol_lpbuf`` into ``ol_ibuf``, where the line is unchanged. It left because the build check stopped on Verilator's ``WIDTHTRUNC`` warning, which
-is a lint rule and not a build error. With warnings not fatal in mutated copies, it builds and
-survives ``test-unit-predec``. The difference is truncated to the six bits of ``sum``, which hold
-the same value at either width, and ``m044.ys`` proves every register and named signal of
-``ol_lpbuf`` equivalent (9,051 points), and of ``ol_ibuf`` after the move (6,603 points). Run on a copy whose wrap subtracts ``Entries - 1`` instead,
-which is not equivalent, the same script fails.
-
-Two rows had their fault text rewritten, each to keep the same fault where its logic moved. m036
-was drawn on the age compare of a loop record against a flushed block in ``ol_loop``
-(``younger[i] = record_q[i].wrap == flush_i.id[FtqIdxBits];``). That compare moved into the
-package function ``ftq_id_younger`` of ``ol_pkg``, so the row moved to the compare of that function
-(``return id[FtqIdxBits] == flushed[FtqIdxBits];``) with the same ``==`` to ``!=`` fault. It now runs
-``test-unit-ras``, because only the return stack still calls the function. The old and new text of
-m029 follow the rename of ``flush_i.whole`` to ``flush_whole`` in ``ol_ras``, with the same fault.
-Other rows were given a new test target, either a cheaper test that kills them (m001, m003, m015,
-m023, m024, m038, m041 and m045) or a test that kills them where the first one did not, or did not
-from every initial state (m042, m049, m053 and m055). The line numbers of the rows follow the
-files. No row was redrawn, because every draw appended rows with new IDs.
-
-The rows below were drawn from the FTQ and update files after their storage was moved into
-register files. Every earlier row was applied to the rewritten files first, and each old text was
-still there, so no row left the table. The nine earlier rows in these files (m004, m005, m007,
-m008, m009, m014, m031, m032 and m033) were run again on the rewritten files, and all are killed.
-After the FTQ's register-file reads were given their own enables, the FTQ rows and m054 to m059
-were run again with the same results, and the proof of m059 was repeated.
-
-====== ==================== ====================================== ==================== ==========
-Row    File and line        Fault                                  Test                 Result
-====== ==================== ====================================== ==================== ==========
-m054   ``ol_ftq_fetch`` 105 Fetch request offered only at the tail ``test-unit-ftq``    Killed
-m055   ``ol_ftq_fetch`` 102 Replayed block skipped only at the     ``test-unit-ftq``    Killed
-                            tail
-m056   ``ol_ftq_fetch`` 86  Fetch block removed when no flush      ``test-unit-ftq``    Killed
-                            names it
-m057   ``ol_ftq_fetch`` 82  First block a flush removes is kept    ``test-unit-ftq``    Killed
-m058   ``ol_ftq_outcome``   Resolved indirect target not given to  ``test-unit-ftq``    Killed
-       500                  the indirect tables
-m059   ``ol_ftq_fetch`` 117 Kill rewind compares ages with ``<=``  ``test-unit-ftq``    Equivalent
-====== ==================== ====================================== ==================== ==========
-
-m055 is killed by the ``replayed_blocks`` scenario of ``make test-unit-ftq``, which marks about a
-third of the blocks as replayed. There the fetch pointer must step over a replayed block in the
-first cycle with no request outstanding, and the mutant steps only at the tail, so the request of
-the next block never leaves. m059 changes the rewind target only
-when the response pointer and the flush tail have the same age, which makes them the same block ID.
-eqy proves ``ol_ftq_fetch`` equivalent with the two ages left unmatched (``m059.eqy``).
-
-The next rows were drawn from the prediction pipeline, return stack, counter, BTB and loop files
-after they were rewritten for timing. Every earlier row was applied to a copy of the rewritten
-files without a build first, and each old text was still found, so no row left the table. The
-six new rows were run, each against the narrowest target that checks its line. The ten earlier
-rows in the rewritten files (m017 to m020, m023, m024, m029, m037, m040 and m050) were run again
-on them. m017 and m018 survived as waived and m020 as equivalent, whose proof that run did not
-repeat, and the other seven were killed.
-
-====== ==================== ====================================== ====================== ==========
-Row    File and line        Fault                                  Test                   Result
-====== ==================== ====================================== ====================== ==========
-m060   ``ol_ras`` 339       Restored top may come from the         ``test-unit-ras``      Killed
-                            redirected block's own record
-m061   ``ol_loop`` 461      Loop entry trained at every retire,    ``test-unit-sc-loop``  Killed
-                            with no update, disabled or cleared
-m062   ``ol_loop`` 273      S3 record may link to a record at its  ``test-unit-sc-loop``  Equivalent
-                            own FTQ index
-m063   ``ol_pred`` 211      Direction read skipped whenever the    ``test-top-smoke``     Killed
-                            micro-BTB copy has no conditional      on ``random`` with
-                            branch                                 ``hash_short``
-m064   ``ol_loop`` 499      Exit at the trip count clears the      ``test-unit-sc-loop``  Killed
-                            confidence, and other exits raise it
-m065   ``ol_btb`` 311       Prediction read enables the other half ``test-unit-btb``      Killed
-                            of the BTB macros
-====== ==================== ====================================== ====================== ==========
-
-m063 has no unit test of ``ol_pred``, so it runs one top-level case. That case stops on the
-design's assertion ``FilteredDirectionNoCondition_A`` at cycle 259. Run by hand with
-``+verilator+error+limit+100000``, so that assertions do not stop it, the same case fails at cycle
-262 on the reference model, because the final metadata of the first block differs in its
-direction-read fields.
-
-m062 survives its test, and it is equivalent on every input that meets ``S3SlotFree_A``. It changes
-the link of the S3 record only when the record at the S3 block's own FTQ index is still valid. The
-FTQ allocates and retires in order, so that record has been removed by then, which the design
-asserts as ``S3SlotFree_A``. SymbiYosys proves ``ol_loop`` equivalent from reset with that assertion
-taken as an assumption on the inputs (``m062.sby``, bitwuzla, one-step induction, about five
-minutes). The same miter without the assumption fails at step 6, so the proof is not vacuous.
-``S3SlotFree_A`` is itself proved at full size by ``make formal`` (task ``slot_free``, see Loop
-predictor records), from the order rules of the FTQ and the prediction pipeline. Those rules are
-asserted in every top-level test but not proved, so the m062 proof rests on them. The m062 proof
-was run again on the current ``ol_loop`` and passed in 4.5 minutes.
-
-m020 and m055 were taken up again later. m020 lets the fill of silent records select the record at ``fill_end`` as well. That record is always
-written again in the same cycle by the S3 write or the flush rewrite, which come later in the
-same process, so both copies of ``ol_ras`` compute the same next state from every state, and no
-input can observe the change. ``m020.ys`` proves it with Yosys. Every register and named signal
-except ``fill`` is matched by name, ``equiv_simple`` proves each of the 7,422 matched points from
-the matched points of its own cone, and ``equiv_status`` checks that none is left. It took 11
-minutes on the loaded machine (2.5 minutes of processor time). The same script run on row m060 of
-``ol_ras``, which its test kills, leaves 42 points unproven and fails. The earlier eqy
-configuration split the current ``ol_ras`` into about 3,500 partitions and was stopped after 8
-minutes with 128 of them done, and a one-step SymbiYosys induction of a miter of the two copies
-with yices did not finish in 20 minutes.
-
-m055 was killed before only through the loop-buffer marks of the FTQ, which have no reset. A
-random initial replay mark at the tail let the mutant step past the tail after the reset sweep.
-The FTQ unit test now kills it from the replayed-block rule of the Loop buffer section of the
-microarchitecture specification. With every register started at zero
-(``+verilator+rand+reset+0``), the six earlier scenarios pass on the mutant and
-``replayed_blocks`` fails with a missing fetch request, so the kill no longer depends on initial
-values.
-
-``MUTANT_ROWS="m020 m055 m062" MUTANT_JOBS=2 make mutants`` ran the three rows against their
-unit tests in 8 minutes. m055 was killed, and m020 and m062 survived as equivalent rows. That run
-did not yet repeat their proofs.
-
-Running
--------
-
-You run every test with ``make test``. The reference model self-test alone is ``make test-model``,
-which builds ``build/model/selftest`` and prints one line per planted fault. The top-level tests are
-``make test-top``, ``make test-top-directed`` and ``make test-filter``, and ``make perf`` prints the
-throughput, accuracy and array-read figures. Each runs its cases ``JOBS`` at a time (the number of
-cores by default), prints one report per case as it ends and a summary at the end, and keeps every
-log in ``build/harness/logs``. ``make test`` runs the same targets on its instrumented build (see
-Coverage) and keeps their logs in ``build/test/harness/logs``. It prints each group's result and
-time, and at the end the three longest groups and cases. A failing run prints the program, the seed,
-the cycle, and the expected and seen values of the first mismatch. To follow the model cycle by
-cycle, you set the harness's verbose option, which prints every S1, flush, retire and training write
-that the model checks.
-
-Continuous integration
-----------------------
-
-``.ci/run`` is the CI entry. It installs the packages it uses (``apt-get update`` first), checks
-that Verilator, ``verilator_coverage``, slang, Yosys and SymbiYosys are on the path, and then runs
-``make lint``, ``make test``, ``make elab``, ``make formal``, ``make mutants`` and
-``make coverage`` one after another, each with ``JOBS`` job slots (the number of cores by
-default). Each stage runs in a make of its own (``make ci-<stage>``), prints its output with the
-stage name in front and keeps it in ``build/ci/<stage>.log``. At the end the run prints each
-stage's result, its time and its end from the start of the stages, then ``N passed, N failed``,
-and it fails when any stage fails or leaves no result. It passes with an empty ``HOME``, because
-the compiler cache sits in ``build/ccache``. The test command of the README,
-``make lint test elab formal mutants coverage``, runs the same stages in the same order.
-
-The stages share their work as follows:
-
-* ``make test`` runs every test once, on builds instrumented for coverage, and ``make coverage``
-  merges the data of those runs (see Coverage). The instrumented runs have the same cases, seeds,
-  checks and pass rules as the plain builds of the single test targets, and add the cover points.
-  The plain builds are what ``make test-top``, ``make perf`` and the other single targets build,
-  and what the mutant rows run, so CI no longer runs every test on them.
-* Inside ``make test`` the groups run side by side, and the top-level harness is built on
-  ``JOBS`` jobs of its own, because every harness target waits for it.
-* Each harness target starts its longest cases first (``HARNESS_LONG_CASES`` in ``dv/tb/top.mk``).
-  The two aging cases on agefill_short commit 1.8 million instructions each, and every other
-  program commits fewer than 0.4 million.
-* ``make mutants`` runs its baseline targets, rows and proofs in one pool, the longest proofs
-  first, outside any job server, with ``JOBS/2`` rows at a time and two jobs in each row. A row's
-  make that found a job server through ``scripts/mutants.sh`` stopped with
-  ``wait: No child processes``, so ``make -j`` must not run ``make mutants`` beside other targets.
-* Every build uses the one compiler cache, including the copies that ``make mutants`` makes.
-
-The stages ran side by side under one job server for a while. On a loaded machine the proofs,
-whose limits are wall-clock time, then shared the processors with the mutant rows and the harness
-build, and ``ftq_need`` ran out of time, so each stage now has the machine to itself.
-
-Every stage prints the time of its items: ``make lint`` each tool, ``make test`` each group and
-case and at the end its three longest groups and cases, ``make formal`` each task in its summary,
-``make mutants`` each row and proof with its processor time, and ``make coverage`` each SymbiYosys
-task and its own run.
-
-Run times
-^^^^^^^^^
-
-``.ci/run`` on a clean clone of ``REVISION`` with an empty ``HOME`` and ``CI=true``, on the
-8-core machine with no other work (load about 5 at the start, from the harness build of the run
-before), gave these times:
+``.ci/run`` on a clean clone of ``8ff6725`` with an empty ``HOME`` and ``CI=true``, on the 8-core
+machine with no other work (load about 4 at the start), passed in 1,267 s over its stages with
+these times:
 
 =================== ========== ========== ===================================================
 Stage               Result     Time       Longest items
 =================== ========== ========== ===================================================
-``make lint``       Pass       34 s       Verilator 33 s, slang 1 s
-``make test``       Pass       477 s      Harness group 477 s (its build and 5 targets),
-                                          ``tage_flush_aging`` on agefill_short 305 s,
-                                          ``tage_aging`` on agefill_short 292 s
-``make elab``       Pass       15 s       One Yosys run
-``make formal``     Pass       56 s       ``ibuf`` 56 s, ``ftq_need`` 34 s,
-                                          ``slot_free_cover`` 29 s (26 tasks)
-``make mutants``    MUTANTS_ROW
-``make coverage``   COVERAGE_ROW
+``make lint``       Pass       36 s       Verilator 35 s, slang 1 s
+``make test``       Pass       470 s      Harness group 470 s (its build and 5 targets),
+                                          ``tage_flush_aging`` on agefill_short 294 s,
+                                          ``tage_aging`` on agefill_short 288 s
+``make elab``       Pass       14 s       One Yosys run
+``make formal``     Pass       55 s       ``ibuf`` 55 s, ``ftq_need`` 34 s,
+                                          ``slot_free_cover`` 30 s (26 tasks)
+``make mutants``    Pass       685 s      Proofs of m017 139 s, m044 138 s and m018 132 s
+                                          (59 rows, 9 proofs)
+``make coverage``   Pass       7 s        Merge, report and two SymbiYosys tasks
 =================== ========== ========== ===================================================
 
-Lint, test and elab took 526 s, within the ten-minute aim, and the whole run TOTAL_TEXT. The test
-stage cannot end before the harness build and one agefill_short case, which run one after the
-other. No run with ``JOBS=2`` on two cores (``taskset -c 0,1``) has been made, so the two-core
-figure is not known.
+Lint, test and elab took 520 s, within the ten-minute aim, and the whole run 21 minutes, within
+the half hour. The test stage cannot end before the harness build and one agefill_short case,
+which run one after the other. No run with ``JOBS=2`` on two cores (``taskset -c 0,1``) has been
+made, so the two-core figure, whose aim is 100 minutes, is not known.

@@ -141,19 +141,19 @@ and `doc/results.rst` gives the figures of every program and run.
 | At least 99% correct return targets on recursion within 32 levels | 100% of 9,600 returns on recurse | `make perf` | met |
 | Array reads per retired instruction at least 30% lower on the fixed-point loop kernels than with the loop buffer and lookup filtering disabled, at unchanged accuracy | qmac 81.8% fewer, with 1 and 1 misses. fir 58.6% fewer, with 133 misses against 135 | `make perf` | met on qmac, not met on fir |
 | Way prediction in the BTB, read as fewer BTB reads per block | straight 3.963 to 0.008, dense 1.353 to 0.011, no way miss | `make perf` | met |
-| One core clock near 400 MHz, with the full-size design synthesized and timed | 381,488 cells and 80 macros on `f473bb0`. WC setup 294.6 ps with no failing endpoint, BC hold -1.9 ps on 380 endpoints before clock tree synthesis | `make synth` | setup met, hold not met |
+| One core clock near 400 MHz, with the full-size design synthesized and timed | 381,488 cells and 80 macros on `f473bb0`. WC setup 294.6 ps with no failing endpoint, BC hold -1.9 ps on 380 endpoints before clock tree synthesis. The RTL of this revision has not been through `make synth` | `make synth` | setup met, hold not met |
 | About 40 KiB of predictor state | 42.78 KiB (350,419 bits) of trained tables with their valid, tag, counter, useful, hysteresis, pseudo-LRU and confidence bits, 41.40 KiB without the upper tag bits that tagged tables 1 to 5 store as zero. Speculative and queue state adds 8.43 KiB | none, counted in Storage of `doc/microarchitecture.rst` and checked on a Yosys elaboration | 7% above the guide figure |
-| `make pnr` on each block, whole or, past 40,000 cells, at reduced sizes or unit by unit: every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners, with minimum and maximum delays on all ports | Unit by unit. `ol_ittage` meets every check. `ol_tage`, `ol_ctl` and `ol_predec` route with no unrouted net and no DRC violation and miss setup (best -513.1 ps on `ol_predec`). Every unit but `ol_ittage` fails its port budgets before placement (`make pnr-synth-<unit>`). The top ran only as a trial with floorplan blocks, up to global routing | `make pnr-unit-<unit>`, `make pnr-top`, `make pnr-table` | not met |
+| `make pnr` on each block, whole or, past 40,000 cells, at reduced sizes or unit by unit: every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners, with minimum and maximum delays on all ports | One block per unit, each below 50,000 cells, with its own clock gates and SDC. On `d36cb2a`, 54 groups of boundary paths keep less than 375 ps of WC slack in the hierarchical timing (worst -295.1 ps), so every block fails its own SDC before placement (-2.2 to -487.6 ps). The RTL has since been retimed at those boundaries and not yet budgeted again, and no block has been laid out on these budgets. On the earlier flat-netlist budgets, `ol_ittage` met every check and the top ran only as a trial | `make budgets`, `make pnr-synth-<block>`, `make pnr-unit-<unit>`, `make pnr-top` | not met |
 | The synthesized netlist passes one top-level test and leaves reset from X in Icarus with every control output known | On a netlist of the whole design with the 14 units' own netlists of `make synth-units` as blocks (393,389 standard cells and 81 macros) under the glue of `ol_bpu`: `random/callret_short/1` passes against the model and prints the same lines as the RTL, and so do the 18 smoke cases. Every control output is known in reset and in each of the 300 cycles after it in Icarus. The layout flow's hierarchical netlist has not run | `make gate-top`, `make gate-bpu` | met on the netlists of `make synth-units` |
 | Lint with Verilator `-Wall` and slang, every waiver with a reason | Pass | `make lint` | met |
 | Self-checking unit and top-level tests, directed and random on fixed seeds | Pass. 68 random runs and 66 of 71 directed runs match the model and reach their minimums, and five directed runs fail as known issues | `make test` | met |
 | Yosys finds no unintended latch, combinational loop, undriven or multiply driven net | Pass | `make elab` | met |
 | The delivered stream equals the recorded path, histories, loop counts and the return stack equal the model after every redirect, and every FTQ entry is updated once or discarded | Checked in every top-level run. The FTQ rule is proved complete at 4 entries | `make test`, `make formal` | met |
-| 90% of lines and branches covered, every exclusion with a reason | 97.7% of lines and 98.2% of branches | `make coverage` | met |
+| 90% of lines and branches covered, every exclusion with a reason | 97.6% of lines and 98.2% of branches | `make coverage` | met |
 | The test plan's cover points | 38 of 40 hit, 2 excluded with reasons | `make coverage` | met |
 | SymbiYosys proofs at small sizes, a bounded proof stating its depth, each property also run as concurrent SVA | 26 tasks pass: 10 complete by induction, 13 bounded and 3 cover tasks | `make formal` | met |
 | 30 one-line RTL faults, half in control logic, each survivor killed by a new test or proved equivalent, at most two waived | 59 rows, 52 of them in control logic: 50 killed and 9 proved equivalent by proofs that every run repeats, none waived or open | `make mutants` | met |
-| CI aims at ten minutes for lint, test and elab, and half an hour with formal, mutants and coverage | No full run of the side-by-side `.ci/run`. On `4be7cfd`, on a machine loaded to 24 to 40 by other jobs, it passed lint in 501 s and elab in 96 s, failed formal on a proof time-out, and was stopped after 32 minutes. The stages run one after another had taken 32.3 minutes in CI on `7372a46` | `.ci/run` | not met |
+| CI aims at ten minutes for lint, test and elab, and half an hour with formal, mutants and coverage | 21.1 minutes (1,267 s) over the stages on `8ff6725`, of which lint, test and elab 520 s, on 8 cores with no other work. Not measured on two cores | `.ci/run` | met on 8 cores |
 
 ## Known issues
 
@@ -279,15 +279,8 @@ Each line gives the issue and its reason, and the section named holds the detail
   the copy nearest the recorded line, and m062's proof rests on `S3SlotFree_A`, which is proved
   only under order rules that the top-level tests assert. See Planted test bugs in
   `doc/verification.rst`.
-- CI misses its time aims, and its side-by-side run has not been measured in full. `.ci/run`
-  now starts its six stages side by side under one job server, `make coverage` merges the data of
-  the instrumented `make test` instead of running every test again, and each harness target starts
-  its longest cases first. Both runs of that flow were on a machine loaded to 25 to 40 by other
-  jobs and were stopped before their test stage ended, and in the second `ftq_need` ran past the
-  300 s wall-clock limit of its proof, because side by side the proofs share the processors with
-  the mutant rows and the harness build. The two aging cases on agefill_short commit 1.8 million
-  instructions each, so the test stage cannot end sooner than their runs, and `make mutants`
-  repeats nine equivalence proofs. See Continuous integration in `doc/verification.rst`.
+- The two-core CI aim is unmeasured. `.ci/run` has not been run with `JOBS=2` on two cores, where
+  the aim is 100 minutes. See Continuous integration in `doc/verification.rst`.
 - `ol_bpu` has 988 lines without comments and blank lines, past the split at about 600 lines of
   logic, and is not split, because nearly all of them are declarations and one port connection per
   line.
