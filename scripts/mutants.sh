@@ -188,8 +188,11 @@ prove() {
   apply "$line" "$old" "$new" "$dir/gate/$file"
   # Read the clock gate model of the proofs, because a proof runs on one clock and cannot take a
   # clock derived through the gate's latch. Equivalence on the free clock implies it on any gating.
-  sed 's|^rtl/ol_clock_gate.sv$|dv/formal/ol_clock_gate.sv|; s|^|gold/|' "$dir/gold/$filelist" > "$dir/gold.f"
-  sed 's|^rtl/ol_clock_gate.sv$|dv/formal/ol_clock_gate.sv|; s|^|gate/|' "$dir/gate/$filelist" > "$dir/gate.f"
+  local side
+  for side in gold gate; do
+    sed "s|^rtl/ol_clock_gate.sv\$|dv/formal/ol_clock_gate.sv|; s|^|$side/|" "$dir/$side/$filelist" \
+      > "$dir/$side.f"
+  done
 
   # Prove first what the proof assumes of the rest of the design, with ID.env.ys on gold.f
   if [[ -f $root/dv/mutants/eqy/$id.env.ys ]]; then
