@@ -170,7 +170,8 @@ sent as a redirect without ``cut_before`` that names the instruction itself, wit
 ``CAUSE_TRAP`` or ``CAUSE_SERIAL``. A ``fence.i`` is sent with cause ``CAUSE_FENCEI`` and
 ``target`` equal to the next instruction. A mispredicted branch is sent with cause
 ``CAUSE_BRANCH``. The redirect of a branch also counts as its resolution. The cause only selects
-the ``fence.i`` actions and the misprediction counters. A redirect accepted in cycle r takes
+the ``fence.i`` actions and the misprediction counters. A redirect may name any instruction that
+has not committed, also one that was predicted correctly. A redirect accepted in cycle r takes
 effect in cycle r + 1.
 
 Branch kinds (``br_kind_t``):
@@ -285,8 +286,8 @@ Field                             Bits     Width Meaning
 ================================= ======== ===== ============================================
 
 A fetch request asks for the 16 parcels from ``pc`` to ``pc`` + 30. Parcel ``i`` of the response
-is the halfword at ``pc`` + 2i. Responses return in request order, each after any number of
-cycles. A response with ``err`` set marks a fault at parcel ``err_parcel`` (the first parcel whose
+is the halfword at ``pc`` + 2i. Responses return in request order, each from the cycle after its request
+transfer, after any number of cycles. A response with ``err`` set marks a fault at parcel ``err_parcel`` (the first parcel whose
 address could not be translated or read). Parcels below ``err_parcel`` are valid, and the others
 are not. The requests leave one per cycle at most, in block ID order, one per block. A request for
 a block may leave from the cycle after the block's FTQ entry is allocated.
@@ -299,8 +300,8 @@ every surviving block whose response it had not yet taken, in order. The fetch r
 withdraw ``fetch_req_valid_o`` only in a cycle where a flush removes the offered block, which
 every kill cycle does, and a request that stays offered keeps its payload.
 
-A prefetch hint, when it is first offered, names a block two or more blocks ahead of the next block
-to be requested. Each block is hinted at most once. A hint may be withdrawn when its block is
+A prefetch hint, when it is first offered, names a block two or more blocks ahead of the block at
+the fetch pointer, which can be a replayed block that gets no request. Each block is hinted at most once. A hint may be withdrawn when its block is
 removed by a flush or when the fetch pointer reaches that block before the hint was accepted, and
 otherwise it stays offered with its payload. A hint has no response.
 
@@ -587,7 +588,8 @@ microarchitecture document.
 
 A ``COUNT_CLEAR`` write with bit 0 set zeroes every counter at the end of the cycle in which it is
 accepted, and an event of that cycle is not counted. A counter read accepted in cycle t returns
-the events of every cycle before t since reset or the last clear. ``STATUS.BUSY`` is 1 while a
+the events of every cycle before t since reset or the last clear. A back-end redirect and a commit
+lane accepted in cycle r are counted in cycle r + 1. ``STATUS.BUSY`` is 1 while a
 reset sweep, a flush command or a context reclaim runs, and while a new context waits for a
 context ID. Because the CSR port accepts no request during the first three, a read sees ``BUSY``
 set only while a new context waits because no ID can be reclaimed yet, or in the cycle in which a
@@ -605,7 +607,8 @@ table, indirect tables and return-stack entries store the ID that trained them, 
 ID differs from the current one never supplies a target. Blocks predicted before the change still
 train with the ID they were predicted under. The direction predictors are not tagged.
 
-When a new context finds all 16 IDs mapped, the least recently used ID is reclaimed. The current
+When a new context finds all 16 IDs mapped, the least recently used ID is reclaimed, where an ID
+is used by every back-end redirect whose context maps to it. The current
 ID and any ID that a block in flight or a queued update carries are never reclaimed. Only the
 entries that carry the reclaimed ID are invalidated, so every other context keeps its training.
 Prediction stops for the reclaim, which takes 514 cycles after the blocks in S2 to S4 have

@@ -108,7 +108,8 @@ Micro-BTB
 The micro-BTB has 32 entries in flops, each valid with a key (``start``, context ID), the BTB set
 and way it was copied from, a block description with expanded targets, and a 2-bit counter per
 slot. A lookup hits an entry whose key matches. Replacement is a tree pseudo-LRU over the 32
-entries (31 bits). A hit at S1 touches the hit entry at the end of that cycle.
+entries (31 bits) in heap order from the root, where a bit of 0 puts the victim in the lower
+half, as in the BTB. A hit at S1 touches the hit entry at the end of that cycle.
 
 In every S3 cycle of a block that was not flushed in that cycle, with ``CTRL.UBTB`` and
 ``CTRL.BTB`` set:
@@ -406,7 +407,9 @@ instruction straddled into it. It walks the instructions in order up to the bloc
 stops at the first instruction to which one of these rules applies. The rule with the lowest
 number is applied, and it raises a decode redirect naming the instruction. Every response holds
 16 parcels, so an instruction that crosses the predicted length is still complete for rules 1 to
-3 unless it starts at parcel 15:
+3 unless it starts at parcel 15. Such an instruction is complete for rules 1 to 3 when the next
+block on the path starts right after the block, with its second parcel from that block's
+response. The rules are:
 
 1. A JAL that is not the predicted taken slot with the same kind and target: taken, kind
    ``BR_JAL`` or ``BR_CALL``, target ``pc + imm``.
@@ -437,12 +440,13 @@ prediction and outcomes:
   below the block's final length, and a resolution or redirect gave its outcome.
 * ``new_*``: the branch the block was cut at by a back-end redirect, when it was taken and is not
   a slot of the same position and kind. Without such a branch, an indirect slot below the final
-  length whose resolved target differs from its predicted target. An update carries at most one
-  new branch, and the cut branch comes first.
+  length whose resolved target differs from its predicted target. The new branch of such an
+  indirect slot has the slot's kind and the size and target of its outcome. An update carries at
+  most one new branch, and the cut branch comes first.
 
 An update is queued only when it needs a write (see Metadata and the commit update). A decode
-update always needs a BTB write. Commit and decode updates of one cycle are queued in that order,
-and an update that finds the 16-entry queue full is dropped and counted. Each array takes its
+update always needs a BTB write. Commit and decode updates of one cycle are queued in that order.
+A decode update reaches the queue in the cycle after its decode redirect is taken. An update that finds the 16-entry queue full is dropped and counted. Each array takes its
 writes in queue order, with the port rules of Training ports. Prediction reads always win the
 port.
 
@@ -450,8 +454,8 @@ A BTB write for update U finds the way whose tag and context ID match U's block.
 it allocates the lowest invalid way, else the pseudo-LRU victim, as an entry of length 16 with no
 slots. The new slot N takes U's new branch (offset ``target[20:1]``, far when
 ``target[38:21]`` differs from ``start[38:21]``, region entry matched by upper bits and context
-ID, else allocated round-robin). If N is a 32-bit instruction at position 15, N is not inserted,
-the length becomes 15 and slots from position 15 on are removed. A return slot (``BR_RET``,
+ID, else allocated round-robin). If N is a 32-bit instruction at position 15, N is not inserted
+and takes no region entry, the length becomes 15 and slots from position 15 on are removed. A return slot (``BR_RET``,
 ``BR_RETCALL``) stores offset 0 as a near slot and takes no region entry. Otherwise N replaces the slot at
 its position, or is added. With three slots, the two lowest positions are kept and the length
 becomes the position of the third. With N past the entry's length, the length becomes 16. A far N
@@ -534,6 +538,8 @@ queued update carries. While no ID qualifies, the lookup is repeated every cycle
 A lookup that finds its context in the map or a free ID completes in its cycle, even when a
 ``FLUSH`` write with one of bits 0 to 7 is accepted in that cycle. A lookup that needs a reclaim
 and such a write in the same cycle take the flush first, and the lookup is repeated after it.
+A back-end redirect accepted during a flush command is processed as usual, and its context is
+looked up in the first cycle in which the command would let S1 fire, with S1 held in that cycle.
 
 A reclaim invalidates only the entries that carry the ID, so every other context keeps its
 training. A reclaim decided in lookup cycle l holds S1 from cycle l. In the first cycle d after l
@@ -784,7 +790,9 @@ Field            Contents
 ``tage_read``    The tagged tables were read for the block
 ``tage``         Rows and tags of the six tables, and per slot and table the hit bit, ``ctr`` and
                  ``u`` as read (zero when not read)
-``tage_dir``     TAGE direction of each slot (before loop predictor and corrector)
+``tage_dir``     TAGE direction of each valid conditional slot of the S2 description (before
+                 loop predictor and corrector), 0 for other slots and when the tables were not
+                 read
 ``loop``         Match, entry index, slot, ``used``, and the speculative count before the block
                  (all zero without a match)
 ``sc``           Corrector read and row (zero when not read), and per slot ``used``, corrector
@@ -1177,7 +1185,8 @@ exactly when the final length of the block before it ends inside that instructio
 that cuts the block before the instruction leaves the next block starting at parcel 0. A capture is not kept when one of its
 blocks was cut by a decode redirect, holds a faulted instruction, or does not fit in the 64
 parcels. A ``LPBUF`` flush, ``fence.i`` and every cycle with ``CTRL.LPBUF`` clear also drop the
-capture. Whether a replayed block is served is decided once, when its first instruction would be
+capture. A drop applies to the capture held in the storage at that time, and a capture whose
+first block predecode takes after the drop starts kept. Whether a replayed block is served is decided once, when its first instruction would be
 delivered, and a served block is delivered whole even if the capture is dropped meanwhile. A
 replayed block is served only from a kept capture and when its final length equals the
 length of the captured block with its index (an S3 override that reverses its closing branch can

@@ -166,8 +166,6 @@ Where the specification leaves a detail open, the model takes the readings below
 ============================================ ===================================================
 Detail                                       Reading
 ============================================ ===================================================
-Micro-BTB pseudo-LRU bit order               As in the BTB: heap order from the root, a bit of
-                                             0 puts the victim in the lower half
 Invalid slots in a prediction or BTB entry   Only their valid bit is compared
 Direction bit of an invalid slot             Not compared
 History and path bits past ``hist_cnt`` or   Not compared
@@ -180,11 +178,7 @@ Update metadata                              Hit index and way only on a hit, bi
                                              read in S1 for both slots, zero when not read
 Commit update slots                          The slots of the final prediction, unchanged by a
                                              later cut
-New branch of a mispredicted indirect slot   Kind, size, target and direction of the
-                                             resolution
 Target of a decode update for a return       The value the return pops
-32-bit instruction at parcel 15 whose next   Complete, with its second parcel from the next
-block starts right after the block           block, so rules 1 to 3 apply to it
 Slot moved down after a far slot is dropped  Slot 0 in every respect, so it reads and trains
                                              the bimodal entry of slot 0
 Restart at the start of a block removed      Read from parcel 1 again when the removed block
@@ -201,8 +195,6 @@ Writes queued when ``CTRL.BTB``,             Dropped when the bit clears, so non
                                              holds by then
 Aging count                                  Counted when the update reaches the queue, so the
                                              aging check allows a pass from then on
-Least recently used context ID               Use is the cycle an ID last became or stopped
-                                             being the current context
 ============================================ ===================================================
 
 The model does not yet check the fetch and prefetch requests, the kill, the decode lanes, the CSR
