@@ -18,6 +18,11 @@ foreach gated_clock {loop_clk_i sc_clk_i clk_store_i} {
   }
 }
 
+# Set the clock uncertainty
+# The blocks and their budgets take the same 20 ps for setup and 10 ps for hold.
+set_clock_uncertainty -setup 20 [all_clocks]
+set_clock_uncertainty -hold 10 [all_clocks]
+
 # Set port delays
 # Every port is timed against clk_i with a late share of 30% and an early share of 5% of the
 # period. The reset rst_ni is timed as a data input like the others.

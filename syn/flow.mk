@@ -46,6 +46,11 @@ export CORNERS = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
+# Repair hold with a margin
+# Every layout, block or top, repairs hold to 20 ps, because the repair before routing works on
+# estimated parasitics. The ol_ittage trial layout left -4.8 ps of hold slack at WC without it.
+export HOLD_SLACK_MARGIN = 20
+
 # Floorplan and placement
 export CORE_ASPECT_RATIO = 1
 export CORE_MARGIN = 2

@@ -17,10 +17,5 @@ export IO_PLACER_H = M4
 export IO_PLACER_V = M5
 export PDN_TCL = $(SYN_DIR)/unit_pdn.tcl
 
-# Repair hold with a margin
-# The ol_ittage trial layout left -4.8 ps of hold slack at WC after routing, because the repair
-# before routing works on estimated parasitics.
-export HOLD_SLACK_MARGIN = 20
-
 # Floorplan defaults
 export CORE_UTILIZATION ?= 40
