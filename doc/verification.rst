@@ -373,8 +373,13 @@ in its final metadata, and the model agrees with the design through that run.
 The results are those of ``make test`` on the current sources, except for the loop-buffer rows
 changed with the rule that a replayed block never arms the sequencer (``lpbuf_loop_override`` and
 ``lpbuf_closing_s2``), which come from ``make test-top-directed`` on every ``lpbuf_*`` and
-``loop_*`` case. Five cases are listed as known issues, so ``test-top-directed`` reports them
-without failing. ``loop_trip`` on ``loopexit_short`` runs one loop branch with two trip counts in turn, which the specified loop
+``loop_*`` case. Five cases are listed as known issues, each in ``KNOWN_ISSUE_CASES`` of
+``dv/tb/top.mk`` with the problem lines that its run must end with. ``dv/tb/run_cases.sh`` reports
+such a case as known only when the harness exits with a FAIL verdict after a complete run and
+prints exactly those problems, so every model, stream and assertion check of the run still
+counts. A run stopped by a check, a crash, a simulator message or any other problem fails the
+target. A listed case that passes is reported as such, and its entry and README line must then be
+removed. ``loop_trip`` on ``loopexit_short`` runs one loop branch with two trip counts in turn, which the specified loop
 predictor cannot follow. Since a closing block is not eligible while a back-end redirect is
 pending, ``lpbuf_mid_redirect`` on ``qmac_short`` reaches 9 served locks where it needs 10, and
 ``lpbuf_fencei`` on ``lpfence`` sees no ``fence.i`` over a served replay, because each of its
@@ -469,7 +474,9 @@ draws the same outcomes in both runs. The two runs of a pair must deliver the sa
 wrong-path lanes included, commit every instruction with the same predicted taken bit and target,
 and give the same misses, way-miss holds, S1 cycles, training writes with their cycles, and every
 counter except the ``*_READS`` counters. The target prints the read totals of both runs per
-program.
+program. A program whose pairs differ as a known issue is listed in ``FILTER_KNOWN_ISSUES`` of
+``dv/tb/top.mk`` with every field in which they differ, and a pair that differs in any other set
+of fields fails. No program is listed.
 
 ``make perf`` measures the targets below. A target that is not met is printed as not met, and
 fails the target only with ``PERF_STRICT=1``.

@@ -31,12 +31,24 @@ def parse(path):
     return fields, counters, verdict
 
 
+def known_issues():
+    """Return the fields in which each known-issue program may differ."""
+    known = {}
+    for line in os.environ.get("FILTER_KNOWN_ISSUES", "").splitlines():
+        words = line.split()
+        if len(words) == 1:
+            sys.exit(f"test-filter: FILTER_KNOWN_ISSUES names {words[0]} without the fields it differs in")
+        if words:
+            known[words[0]] = set(words[1:])
+    return known
+
+
 def main():
     print("test-filter: compares each program with CTRL.FILTER set and clear, on the same seed with fixed timing,")
     print("test-filter: once with way prediction off and once with it on. Must be equal: the committed instructions")
     print("test-filter: with the predicted taken bit and target each was delivered with, the misses, the way-miss")
     print("test-filter: holds, the S1 cycles, the training writes and their cycles, and every counter but *_READS.")
-    known = set(os.environ.get("FILTER_KNOWN_ISSUES", "").split())
+    known = known_issues()
     runs = {}
     problems = []
     known_count = 0
@@ -75,12 +87,18 @@ def main():
         wrong_path = "same" if on.get("stream") == off.get("stream") else "different"
         summary = (f"{program:<16} {ctrl:#x}/{ctrl & ~FILTER_BIT:#05x} {on['cond_miss']} conditional misses, "
                    f"{wrong_path} wrong-path lanes, array reads {reads_off} off, {reads_on} on ({change:+.1f}%)")
-        if differ and program in known:
+        # A known-issue pair must differ in exactly its listed fields
+        fields = {item.split()[0] for item in differ}
+        if differ and fields == known.get(program):
             known_count += 1
             print(f"test-filter: DIFFERS {summary}, a known issue: " + ", ".join(differ))
         elif differ:
-            problems.append(f"{label}: differs in " + ", ".join(differ))
+            extra = f" beyond its known issue ({' '.join(sorted(known[program]))})" if program in known else ""
+            problems.append(f"{label}: differs{extra} in " + ", ".join(differ))
             print(f"test-filter: DIFFERS {summary}")
+        elif program in known:
+            print(f"test-filter: same    {summary}, but listed in FILTER_KNOWN_ISSUES, so its entry and "
+                  f"README line must go")
         else:
             print(f"test-filter: same    {summary}")
 

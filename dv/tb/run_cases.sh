@@ -1,9 +1,9 @@
 #!/usr/bin/env bash
 # Harness case runner
 #   dv/tb/run_cases.sh NAME HARNESS PROGRAM_DIR LOG_DIR SPEC...
-# A spec is test/program/seed[/+knob=value...]. CASE_JOBS cases run at a time, and
-# KNOWN_ISSUE_CASES lists the specs whose failure is reported without failing the run. The specs
-# of LONG_CASES start first, in that order, and every case keeps its number in the list.
+# A spec is test/program/seed[/+knob=value...]. CASE_JOBS cases run at a time. KNOWN_ISSUE_CASES
+# holds one line per expected problem of a known-issue case, the spec and then the problem text.
+# The specs of LONG_CASES start first, in that order, and every case keeps its number in the list.
 set -uo pipefail
 
 name=$1
@@ -13,9 +13,19 @@ log_dir=$4
 shift 4
 jobs=${CASE_JOBS:-1}
 [[ $jobs -ge 1 ]] || jobs=1
-known=" ${KNOWN_ISSUE_CASES:-} "
 long=" ${LONG_CASES:-} "
 total=$#
+
+# Read the expected problems of each known-issue case
+declare -A expected
+while read -r spec problem; do
+  [[ -z $spec ]] && continue
+  if [[ -z $problem ]]; then
+    echo "$name: KNOWN_ISSUE_CASES names $spec without its expected problem" >&2
+    exit 1
+  fi
+  expected[$spec]+="${expected[$spec]:+$'\n'}$problem"
+done <<< "${KNOWN_ISSUE_CASES:-}"
 
 mkdir -p "$log_dir"
 rm -f "$log_dir/$name"-[0-9]*.log "$log_dir/$name"-[0-9]*.result
@@ -26,19 +36,48 @@ rm -f "$log_dir/$name"-[0-9]*.log "$log_dir/$name"-[0-9]*.result
 job_server=$(grep -oE 'jobserver-auth=fifo:[^ ]+' <<< "${MAKEFLAGS:-}" | cut -d: -f2- || true)
 [[ -p $job_server ]] && exec 3<> "$job_server" || job_server=""
 
+# Print why a known-issue run did not fail with exactly its expected problems, or nothing
+# A run stopped by a check never reaches the checks of its end, so it never counts as known.
+known_mismatch() {
+  local log=$1 status=$2 problems=$3 verdicts found
+  if [[ $status -ne 1 ]]; then
+    echo "exit status $status instead of a FAIL verdict"
+    return
+  fi
+  verdicts=$(grep -c -E '^(PASS|FAIL) ' "$log")
+  if [[ $verdicts -ne 1 ]]; then
+    echo "$verdicts verdict lines instead of one"
+    return
+  fi
+  if grep -q -E '^FAIL .*, failed at cycle [0-9]+ \[' "$log"; then
+    echo "stopped by a check: $(grep -E '^FAIL ' "$log" | sed -E 's/.*, failed at cycle/failed at cycle/')"
+    return
+  fi
+  if grep -q -E '^%(Error|Fatal|Warning)' "$log"; then
+    echo "simulator message: $(grep -m 1 -E '^%(Error|Fatal|Warning)' "$log")"
+    return
+  fi
+  found=$(sed -n 's/^  problem: //p' "$log" | sort)
+  if [[ $found != "$(sort <<< "$problems")" ]]; then
+    echo "problems differ from the expected ones, found: ${found//$'\n'/; }"
+  fi
+}
+
 # Run one case and print its report in one write, so that parallel reports do not interleave
 run_case() {
-  local index=$1 spec=$2 test program seed extra log result start report
+  local index=$1 spec=$2 test program seed extra log result start report status=0 mismatch=""
   IFS=/ read -r test program seed extra <<< "$spec"
   log=$log_dir/$name-$index-$test-$program-$seed.log
   start=$(date +%s)
-  if "$harness" +test="$test" +program="$program_dir/$program" +seed="$seed" ${extra//\// } \
-      +verilator+rand+reset+2 +verilator+seed+"$seed" > "$log" 2>&1; then
-    result=passed
-  elif [[ $known == *" $spec "* ]]; then
-    result=known
+  "$harness" +test="$test" +program="$program_dir/$program" +seed="$seed" ${extra//\// } \
+    +verilator+rand+reset+2 +verilator+seed+"$seed" > "$log" 2>&1 || status=$?
+  if [[ -z ${expected[$spec]+listed} ]]; then
+    result=$([[ $status -eq 0 ]] && echo passed || echo failed)
+  elif [[ $status -eq 0 ]]; then
+    result=unlisted
   else
-    result=failed
+    mismatch=$(known_mismatch "$log" "$status" "${expected[$spec]}")
+    result=$([[ -z $mismatch ]] && echo known || echo failed)
   fi
   report="$name: [$index/$total] $test on $program, seed $seed ${extra//\// } ($(($(date +%s) - start)) s)"$'\n'
   if grep -q -E '^(PASS|FAIL) ' "$log"; then
@@ -47,7 +86,10 @@ run_case() {
     report+="FAIL $test $program seed $seed: no verdict, see $log"$'\n'
     report+=$(tail -n 5 "$log")$'\n'
   fi
-  [[ $result == known ]] && report+="$name: $spec fails as a known issue"$'\n'
+  [[ $result == known ]] && report+="$name: $spec fails as a known issue, with exactly its expected problems"$'\n'
+  [[ -n $mismatch ]] && report+="$name: $spec is a known issue but FAILED otherwise: $mismatch"$'\n'
+  [[ $result == unlisted ]] &&
+    report+="$name: $spec passes but is listed in KNOWN_ISSUE_CASES, so its entry and README line must go"$'\n'
   printf '%s' "$report"
   echo "$result $spec" > "$log_dir/$name-$index.result"
 }
@@ -92,6 +134,7 @@ wait
 passed=0
 failed=0
 known_count=0
+unlisted=""
 failures=""
 for index in $(seq 1 "$total"); do
   result_file=$log_dir/$name-$index.result
@@ -105,9 +148,11 @@ for index in $(seq 1 "$total"); do
   case $result in
     passed) passed=$((passed + 1)) ;;
     known) known_count=$((known_count + 1)) ;;
+    unlisted) passed=$((passed + 1)); unlisted+=" $spec" ;;
     *) failed=$((failed + 1)); failures+=" $spec" ;;
   esac
 done
 [[ -n $failures ]] && echo "$name: failed:$failures"
+[[ -n $unlisted ]] && echo "$name: known issues that passed:$unlisted"
 echo "$name: $passed passed, $failed failed, $known_count known issues in $(($(date +%s) - started)) s"
 [[ $failed -eq 0 ]]

@@ -104,14 +104,19 @@ $(HARNESS_BIN): $(HARNESS_RTL) $(HARNESS_CPP) $(HARNESS_HDRS) $(HARNESS_MODEL_SR
 	  $(abspath $(HARNESS_CPP)) $(HARNESS_MODEL_FLAGS) -CFLAGS -std=c++17 \
 	  -CFLAGS -I$(abspath dv/tb) -CFLAGS -I$(abspath dv/model))
 
-# Cases that fail for a reason listed in the README's known issues. Such a case still runs and
-# prints its verdict, and its failure is reported as known without failing the target.
-KNOWN_ISSUE_CASES := \
-  loop_trip/loopexit_short/1 \
-  lpbuf_mid_redirect/qmac_short/2 \
-  lpbuf_fencei/lpfence_short/1 \
-  lpbuf_loop_override/lockloop_short/1 \
-  tage_flush_aging/aging_short/1
+# Cases that fail for a reason listed in the README's known issues, one line per problem that the
+# run must print: the case, then the text of its "problem:" line. Such a case still runs, and it is
+# reported as known only when the run ends with exactly these problems. A run stopped by a check
+# (model, stream, assertion, watchdog) or a crash fails the target.
+define KNOWN_ISSUE_CASES
+loop_trip/loopexit_short/1            conditional misses after the warmup: 6, the test allows 2
+lpbuf_mid_redirect/qmac_short/2       loop-buffer locks served from a kept capture: 9, the test needs 10
+lpbuf_mid_redirect/qmac_short/2       back-end redirects of a replayed block while a served lock holds: 0, the test needs 5
+lpbuf_fencei/lpfence_short/1          fence.i redirects that remove a served replay: 0, the test needs 3
+lpbuf_loop_override/lockloop_short/1  replayed blocks decode-redirected: 0, the test needs 1
+tage_flush_aging/aging_short/1        tagged-table flushes during an aging pass: 0, the test needs 2
+endef
+export KNOWN_ISSUE_CASES
 
 # Cases that each target starts first, longest first, from the case times of make test
 HARNESS_LONG_CASES := \
@@ -135,9 +140,8 @@ HARNESS_LONG_CASES := \
   perf_ipc/ubtbloop/1/+ctrl=0x37f
 
 # Run cases given as test/program/seed[/+knob=value...], $(JOBS) at a time, and print the totals
-harness_run = CASE_JOBS=$(JOBS) KNOWN_ISSUE_CASES="$(strip $(KNOWN_ISSUE_CASES))" \
-  LONG_CASES="$(strip $(HARNESS_LONG_CASES))" dv/tb/run_cases.sh $(2) $(HARNESS_BIN) $(PROG_BUILD) \
-  $(HARNESS_LOGS) $(1)
+harness_run = CASE_JOBS=$(JOBS) LONG_CASES="$(strip $(HARNESS_LONG_CASES))" dv/tb/run_cases.sh \
+  $(2) $(HARNESS_BIN) $(PROG_BUILD) $(HARNESS_LOGS) $(1)
 define harness_cases
 	@$(call harness_run,$(1),$(2))
 endef
@@ -209,14 +213,17 @@ FILTER_PROGRAMS := $(PROGRAMS) pagecross qmac lpexit lpfence lockloop
 FILTER_CASES := $(foreach name,$(FILTER_PROGRAMS),$(foreach ctrl,0x1ff 0x0ff 0x3ff 0x2ff, \
   filter_equiv/$(name)_short/1/+ctrl=$(ctrl)))
 
-# Programs whose runs differ as a known issue in the README (none today)
-FILTER_KNOWN_ISSUES :=
+# Programs whose runs differ as a known issue in the README, one line each: the program, then
+# every field of the comparison in which its pairs differ (none today)
+define FILTER_KNOWN_ISSUES
+endef
+export FILTER_KNOWN_ISSUES
 
 TEST_TARGETS += test-filter
 .PHONY: test-filter
 test-filter: $(HARNESS_BIN) $(call PROG_OUTPUTS,$(addsuffix _short,$(FILTER_PROGRAMS)))
 	@status=0; $(call harness_run,$(FILTER_CASES),test-filter) || status=1; \
-	FILTER_KNOWN_ISSUES="$(FILTER_KNOWN_ISSUES)" python3 dv/tb/compare_filter.py $(HARNESS_LOGS)/test-filter-*.log || status=1; \
+	python3 dv/tb/compare_filter.py $(HARNESS_LOGS)/test-filter-*.log || status=1; \
 	exit $$status
 
 # Structures that CTRL turns off must be neither read nor written

@@ -157,7 +157,9 @@ and `doc/results.rst` gives the figures of every program and run.
 
 ## Known issues
 
-Each line gives the issue and its reason, and the section named holds the detail.
+Each line gives the issue and its reason, and the section named holds the detail. A failing test
+case also stands in `KNOWN_ISSUE_CASES` of `dv/tb/top.mk` with its expected problems, the
+`problem:` lines that its run must end with, and any other failure of that run fails the target.
 
 - Conditional accuracy is below 96% on tree, sort and hash, because their worst branches compare
   random keys and data, and an idealized trace run gains less than 0.6 point on them. See
@@ -174,22 +176,28 @@ Each line gives the issue and its reason, and the section named holds the detail
   block per cycle for its whole run. See Throughput, accuracy and returns in `doc/results.rst`.
 - `loop_trip` on `loopexit_short` sees 6 conditional misses after the warmup where 2 are allowed,
   because its loop branch runs with trip counts 300 and 37 in turn, which the specified loop
-  predictor cannot follow. See Tests in `doc/verification.rst`.
+  predictor cannot follow. Expected problem: `conditional misses after the warmup: 6, the test
+  allows 2`. See Tests in `doc/verification.rst`.
 - `lpbuf_mid_redirect` on `qmac_short` reaches 9 served locks where it needs 10, because a closing
-  block is not eligible while a back-end redirect is pending. It passes on the full qmac. See
-  Tests in `doc/verification.rst`.
+  block is not eligible while a back-end redirect is pending, and no back-end redirect names a
+  replayed block while a served lock holds. It passes on the full qmac. Expected problems:
+  `loop-buffer locks served from a kept capture: 9, the test needs 10` and `back-end redirects of
+  a replayed block while a served lock holds: 0, the test needs 5`. See Tests in
+  `doc/verification.rst`.
 - `lpbuf_fencei` on `lpfence_short` sees no `fence.i` over a served replay, because each `fence.i`
   there follows a mispredicted branch of its block, and no lock is taken while that redirect is
-  pending. It passes on fencelock. See Tests in `doc/verification.rst`.
+  pending. It passes on fencelock. Expected problem: `fence.i redirects that remove a served
+  replay: 0, the test needs 3`. See Tests in `doc/verification.rst`.
 - `lpbuf_loop_override` on `lockloop_short`, seed 1, agrees with the model through the whole run
   but fails its own minimum of one decode-redirected replayed block, because that loop closes at
   the end of a full block, so an override that reverses its closing branch keeps the block's
-  length and the block is still served. The same test passes on `qmac_short`. See Tests in
-  `doc/verification.rst`.
+  length and the block is still served. The same test passes on `qmac_short`. Expected problem:
+  `replayed blocks decode-redirected: 0, the test needs 1`. See Tests in `doc/verification.rst`.
 - `tage_flush_aging` on `aging_short` fails, because its random branches leave no tagged entry
   useful for long, so every allocation finds a table with `u` at 0 and the aging count never
   wraps. On `agefill_short`, written to overfill the 256-bit table, `tage_flush_aging` passes and
-  `tage_aging` makes 1,267 aging writes (`make test-top-directed`). See Tests in
+  `tage_aging` makes 1,267 aging writes (`make test-top-directed`). Expected problem:
+  `tagged-table flushes during an aging pass: 0, the test needs 2`. See Tests in
   `doc/verification.rst`.
 - Review finding L9 is not adopted. A replayed block's update is never queued, so a branch first
   taken inside a replayed block reaches the BTB only after the lock ends. Queuing those updates
