@@ -1319,7 +1319,8 @@ Synthesis and timing
 --------------------
 
 The design is synthesized with the OpenROAD flow on ASAP7, from ``syn/config.mk`` and
-``syn/constraint.sdc``. The clock ``clk_i`` has a period of 2,500 ps. Every input and output has
+``syn/constraint.sdc``. The clock ``clk_i`` has a period of 2,500 ps with an uncertainty of 20 ps
+for setup and 10 ps for hold, which every block SDC also takes. Every input and output has
 a maximum delay of 750 ps and a minimum delay of 125 ps against ``clk_i``. Setup is checked at
 the slow corner (WC) and hold at the fast corner (BC), before placement with ideal clocks, and
 recovery and removal of the reset are left to the placed design.

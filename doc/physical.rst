@@ -159,7 +159,10 @@ Flow settings
 
 The settings shared by every run are in ``syn/flow.mk``: slang as the front end, ``-noabc -nofsm``
 for Yosys, no adder map, the six macros and their Liberty files, corners WC and BC, and a macro
-halo of 2 um. A hardened unit adds the following in ``syn/unit.mk``.
+halo of 2 um. Every layout, block or top, repairs hold to a margin of 20 ps
+(``HOLD_SLACK_MARGIN``), because the repair before routing works on estimated parasitics and
+left -4.8 ps of WC hold slack in a trial layout. A hardened unit adds the following in
+``syn/unit.mk``.
 
 ======================== ============ ==============================================================
 Setting                  Value        Reason
@@ -176,8 +179,6 @@ Setting                  Value        Reason
 ``CORE_UTILIZATION``     25 to 40 %   Set in each unit's ``config.mk``, lower for units with
                                       macros
 ``PLACE_DENSITY``        0.55
-``HOLD_SLACK_MARGIN``    20 ps        The repair before routing works on estimated parasitics and
-                                      left -4.8 ps of WC hold slack in a trial layout
 ======================== ============ ==============================================================
 
 ``ol_tage`` places its macros with its own script, ``syn/ol_tage/macro_placement.tcl``, instead of
@@ -236,6 +237,10 @@ when any is missed. The report also groups the failing setup and hold endpoints 
 by the bus or register array at each end of their worst path (``flush_i -> rsp_q``, for example)
 and lists the 12 worst groups. Hold is repaired by the flow during clock tree synthesis and after
 routing, and no hold path is waived.
+
+The whole-design SDC, ``syn/constraint.sdc``, which ``make synth``, ``make synth-units`` and
+``make pnr-top`` use, sets the same clock uncertainty as the budgets and every block SDC: 20 ps
+for setup and 10 ps for hold.
 
 ``scripts/pnr_table.py`` reads, for every layout, the timing report, the revision the layout ran
 on, the flow's final metrics and the log of every step. It fails on a missing report, a missing
