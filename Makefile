@@ -171,7 +171,7 @@ ORFS_TIMING = run RUN_SCRIPT=$(CURDIR)/syn/timing.tcl RUN_LOG_NAME_STEM=timing
 SYNTH_DIR := $(BUILD_DIR)/synth
 UNITS_DIR := $(SYNTH_DIR)/units
 # Sections that every timing report must hold
-REPORT_SECTIONS := "Corner WC" "Corner BC" "worst setup slack" "worst hold slack" \
+REPORT_SECTIONS := "Constraints of" "Corner WC" "Corner BC" "worst setup slack" "worst hold slack" \
   "between registers and macros" "Standard cells" "Result:"
 check_report = for section in $(REPORT_SECTIONS); do \
   grep -q "$$section" $(1) || { echo "error: $(1) has no \"$$section\" section" >&2; exit 1; }; done
@@ -264,10 +264,18 @@ pnr-stage:
 	  { echo "error: PNR_BLOCK_STAGE must be floorplan, place or empty, not $(PNR_BLOCK_STAGE)" >&2; exit 1; }
 
 # Harden one unit and time its routed layout, or stop it at the trial stage and make its abstract
+# The unit's netlist is first timed against its SDC, so that an SDC that misses a port of the
+# netlist or names one it lacks stops the run before placement.
 pnr-unit-%: $(FILELIST) flow-home pnr-stage
 	@mkdir -p $(PNR_DIR); unit=$*; log=$(PNR_DIR)/$$unit.log; report=$(PNR_DIR)/$$unit.txt; \
 	test -f syn/$$unit/config.mk || { echo "error: syn/$$unit/config.mk is missing" >&2; exit 1; }; \
-	rm -f $$report $(PNR_DIR)/$$unit.stage; start=$$(date +%s); \
+	rm -f $$report $(PNR_DIR)/$$unit.stage $(PNR_DIR)/$${unit}_synth.txt; start=$$(date +%s); \
+	echo "pnr: synthesizing $$unit and checking syn/$$unit/constraint.sdc against its netlist, log in $$log"; \
+	$(PNR_FLOW) DESIGN_CONFIG=$(CURDIR)/syn/$$unit/config.mk synth > $$log 2>&1 && \
+	$(PNR_FLOW) DESIGN_CONFIG=$(CURDIR)/syn/$$unit/config.mk $(subst BUDGET_,TIMING_,$(BUDGET_INSERTION)) \
+	  $(ORFS_TIMING) TIMING_STAGE=synth TIMING_REPORT=$(abspath $(PNR_DIR))/$${unit}_synth.txt >> $$log 2>&1 || \
+	  { sed -n '/^Constraints of/,/^$$/p' $(PNR_DIR)/$${unit}_synth.txt 2>/dev/null; tail -n 5 $$log; \
+	    echo "pnr: $$unit FAILED before placement" >&2; exit 1; }; \
 	if [ -n "$(PNR_BLOCK_STAGE)" ]; then \
 	  echo "pnr: $$unit from syn/$$unit/config.mk to its $(PNR_BLOCK_STAGE) ($(PNR_BLOCK_STEM)), revision $$(git describe --always --dirty), log in $$log"; \
 	  git describe --always --dirty > $(PNR_DIR)/$$unit.revision; \
@@ -323,7 +331,7 @@ pnr-synth-%: $(call hier_results,ol_bpu_%)/1_2_yosys.v flow-home
 	echo "pnr-synth: timing the netlist of $$unit in $(HIER_DIR) against syn/$$unit/constraint.sdc, log in $$log"; \
 	$(PNR_SYNTH_FLOW) DESIGN_CONFIG=$(CURDIR)/syn/$$unit/config.mk $(subst BUDGET_,TIMING_,$(BUDGET_INSERTION)) \
 	  $(ORFS_TIMING) TIMING_STAGE=synth TIMING_REPORT=$(abspath $$report) > $$log 2>&1 || \
-	  { tail -n 20 $$log >&2; echo "pnr-synth: $$unit timing failed" >&2; exit 1; }; \
+	  { cat $$report 2>/dev/null; tail -n 20 $$log >&2; echo "pnr-synth: $$unit timing failed" >&2; exit 1; }; \
 	cat $$report; \
 	$(call check_report,$$report); \
 	echo "pnr-synth: report in $$report, worst paths in $(PNR_SYNTH_DIR)/$${unit}_paths.rpt"

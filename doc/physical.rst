@@ -222,8 +222,9 @@ Command                       What it does
 ``make pnr-synth-<block>``    Times the block's netlist of ``make budgets`` against its SDC at WC
                               and BC before placement, with the budgets' insertion delay on every
                               register and macro, in ``build/pnr_synth``
-``make pnr-unit-<unit>``      Hardens one unit to a routed block with its abstract, times it at
-                              both corners and writes ``build/pnr/<unit>.txt``
+``make pnr-unit-<unit>``      Synthesizes one unit and checks its SDC against the netlist, then
+                              hardens it to a routed block with its abstract, times it at both
+                              corners and writes ``build/pnr/<unit>.txt``
 ``make pnr-top``              Lays out ``ol_bpu`` with the hardened units as blocks
 ``make pnr``                  Hardens every unit of ``PNR_UNITS``, then lays out the top and
                               prints the table
@@ -237,6 +238,21 @@ when any is missed. The report also groups the failing setup and hold endpoints 
 by the bus or register array at each end of their worst path (``flush_i -> rsp_q``, for example)
 and lists the 12 worst groups. Hold is repaired by the flow during clock tree synthesis and after
 routing, and no hold path is waived.
+
+Every timing run (``make synth``, ``make synth-units``, ``make pnr-synth-<block>``, the layouts
+and the netlist check that starts ``make pnr-unit-<unit>``) first checks the design's SDC against
+the design and fails at any stage when one of the following is found:
+
+- a data port bit without a minimum and a maximum delay for both edges, unless the SDC holds it
+  constant or lists it in its comment of untimed ports (no load or a constant on the far side)
+- a port that the SDC names, in a delay, a constant or the untimed list, which the design lacks
+- an endpoint that OpenSTA reports as unconstrained (``check_setup -unconstrained_endpoints``),
+  other than an untimed output
+
+The delays are read back from the timer with ``write_sdc``, so a delay counts only where it
+applied. The report's Constraints section gives each miss by bus. A block SDC that is older than
+the RTL therefore stops ``make pnr-unit-<unit>`` before placement and fails
+``make pnr-synth-<block>``, and you regenerate it with ``make budgets``.
 
 The whole-design SDC, ``syn/constraint.sdc``, which ``make synth``, ``make synth-units`` and
 ``make pnr-top`` use, sets the same clock uncertainty as the budgets and every block SDC: 20 ps

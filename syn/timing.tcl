@@ -39,7 +39,11 @@ set out [open $report w]
 puts $out "Design [current_design], clock clk_i at [format %.0f [get_property [get_clocks clk_i] period]] ps,\
   $stage stage"
 puts $out $notes
-set failed_checks {}
+
+# Check the SDC of the run against the design
+source [file join [file dirname [info script]] constraints.tcl]
+set constraint_failures [check_constraints $out $::env(SDC_FILE) [file rootname $report]]
+set failed_checks $constraint_failures
 
 # List paths as slack, startpoint and endpoint
 # Each search frees the paths of the one before, so their fields are copied at once.
@@ -280,7 +284,10 @@ report_checks -path_delay min -corner BC -group_path_count 1 -fields {fanout cap
   >> $detail
 puts "timing: wrote $report and $detail"
 
-# Fail the routed design on any missed check
+# Fail any stage whose constraints miss part of the design, and the routed design on any check
+if {[llength $constraint_failures] > 0} {
+  error "[current_design] constraints fail: [join $constraint_failures {, }]"
+}
 if {$stage eq "final" && [llength $failed_checks] > 0} {
   error "[current_design] fails: [join $failed_checks {, }]"
 }

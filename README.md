@@ -233,6 +233,14 @@ case also stands in `KNOWN_ISSUE_CASES` of `dv/tb/top.mk` with its expected prob
 - `make synth-units` fails port-to-port paths at WC in `ol_ftq` (-464.5 ps) and `ol_btb`
   (-220.6 ps), because a unit run puts the 750 ps port delays on both ends of a path. No endpoint
   on them fails in `make synth`. See Units in `doc/results.rst`.
+- The committed block SDCs were written by `make budgets` before the last changes of the block
+  ports, and the constraint check of every timing run rejects seven of them
+  (`make pnr-synth-<block>`). `ol_pred` has no delay on `ras_top_value_i` and `ras_top_ctx_i`,
+  `ol_ras` none on `top_value_o` and `top_ctx_o`, and `ol_sc_loop` none on `redir_flush_i`,
+  `ovr_s4_i` and `ovr_s3_i`. The SDCs of `ol_pred`, `ol_ctl`, `ol_btb`, `ol_tage` and `ol_ittage`
+  name ports that are gone (`dir_rd_ckpt_o`, `access_i` and the `wr_*` outputs). The SDCs that
+  `make budgets` writes from the RTL of `c4a009a` pass the check on all 14 blocks. See Running
+  the flow in `doc/physical.rst`.
 - `make pnr` does not pass. Only `ol_ittage` meets every check
   (on `ea7f9fe`). `ol_predec` (on `7372a46`) routes with no unrouted net, no DRC violation and
   positive hold, and misses WC setup by 513.1 ps on its paths from `flush_i`. `ol_tage` and `ol_ctl`
@@ -314,7 +322,7 @@ case also stands in `KNOWN_ISSUE_CASES` of `dv/tb/top.mk` with its expected prob
 | `make budgets` | Each block's netlist from its own flow run, the top netlist with the blocks as black boxes, their hierarchical timing at WC and BC, and the SDC of every block, with the list of boundary paths below 375 ps |
 | `make hier-netlist` | The block and top netlists alone, copied to `build/hier/netlist` for the gate-level top-level run |
 | `make pnr` | Stock OpenROAD flow. The design is past 40,000 cells, so each unit is hardened alone from its own configuration and budgets, and then the top is laid out with the units as blocks (hours, outside CI) |
-| `make pnr-synth-<block>` | Timing of a block's netlist of `make budgets` against its SDC at WC and BC, before placement |
+| `make pnr-synth-<block>` | Timing of a block's netlist of `make budgets` against its SDC at WC and BC, before placement. Like every timing run, it fails when the SDC leaves a port without a minimum or maximum delay, names a port that the netlist lacks, or leaves an endpoint unconstrained |
 | `make pnr-top PNR_BLOCK_STAGE=floorplan` | Trial layout of the top with blocks made from each unit's floorplan or placement, in `build/pnr-trial`, stopped after routing |
 | `make gate` | Reset check from unknown state in Icarus and unit test against the RTL in Verilator, for each synthesized unit (outside CI); `make gate-<unit>` for one unit |
 | `make gate-top` | The harness cases of `GATE_TOP_CASES` on a netlist of the whole design with each unit's netlist as a block, against the model and the RTL run (outside CI) |
