@@ -255,7 +255,7 @@ the RTL therefore stops ``make pnr-unit-<unit>`` before placement and fails
 ``make pnr-synth-<block>``, and you regenerate it with ``make budgets``.
 
 The whole-design SDC, ``syn/constraint.sdc``, which ``make synth``, ``make synth-units`` and
-``make pnr-top`` use, sets the same clock uncertainty as the budgets and every block SDC: 20 ps
+``make pnr-top`` use, sets the same clock uncertainty as the budgets and every block SDC, 20 ps
 for setup and 10 ps for hold.
 
 ``scripts/pnr_table.py`` reads, for every layout, the timing report, the revision the layout ran

@@ -179,8 +179,9 @@ case also stands in `KNOWN_ISSUE_CASES` of `dv/tb/top.mk` with its expected prob
   predictor cannot follow. Expected problem: `conditional misses after the warmup: 6, the test
   allows 2`. See Tests in `doc/verification.rst`.
 - `lpbuf_mid_redirect` on `qmac_short` reaches 9 served locks where it needs 10, because a closing
-  block is not eligible while a back-end redirect is pending, and no back-end redirect names a
-  replayed block while a served lock holds. It passes on the full qmac. Expected problems:
+  block is not eligible while a back-end redirect is pending, and sees no back-end redirect of a
+  replayed block while a served lock holds, where it needs 5. It passes on the full qmac.
+  Expected problems:
   `loop-buffer locks served from a kept capture: 9, the test needs 10` and `back-end redirects of
   a replayed block while a served lock holds: 0, the test needs 5`. See Tests in
   `doc/verification.rst`.
