@@ -157,7 +157,9 @@ and `doc/results.rst` gives the figures of every program and run.
 
 ## Known issues
 
-Each line gives the issue and its reason, and the section named holds the detail.
+Each line gives the issue and its reason, and the section named holds the detail. A failing test
+case also stands in `KNOWN_ISSUE_CASES` of `dv/tb/top.mk` with its expected problems, the
+`problem:` lines that its run must end with, and any other failure of that run fails the target.
 
 - Conditional accuracy is below 96% on tree, sort and hash, because their worst branches compare
   random keys and data, and an idealized trace run gains less than 0.6 point on them. See
@@ -174,22 +176,29 @@ Each line gives the issue and its reason, and the section named holds the detail
   block per cycle for its whole run. See Throughput, accuracy and returns in `doc/results.rst`.
 - `loop_trip` on `loopexit_short` sees 6 conditional misses after the warmup where 2 are allowed,
   because its loop branch runs with trip counts 300 and 37 in turn, which the specified loop
-  predictor cannot follow. See Tests in `doc/verification.rst`.
+  predictor cannot follow. Expected problem: `conditional misses after the warmup: 6, the test
+  allows 2`. See Tests in `doc/verification.rst`.
 - `lpbuf_mid_redirect` on `qmac_short` reaches 9 served locks where it needs 10, because a closing
-  block is not eligible while a back-end redirect is pending. It passes on the full qmac. See
-  Tests in `doc/verification.rst`.
+  block is not eligible while a back-end redirect is pending, and sees no back-end redirect of a
+  replayed block while a served lock holds, where it needs 5. It passes on the full qmac.
+  Expected problems:
+  `loop-buffer locks served from a kept capture: 9, the test needs 10` and `back-end redirects of
+  a replayed block while a served lock holds: 0, the test needs 5`. See Tests in
+  `doc/verification.rst`.
 - `lpbuf_fencei` on `lpfence_short` sees no `fence.i` over a served replay, because each `fence.i`
   there follows a mispredicted branch of its block, and no lock is taken while that redirect is
-  pending. It passes on fencelock. See Tests in `doc/verification.rst`.
+  pending. It passes on fencelock. Expected problem: `fence.i redirects that remove a served
+  replay: 0, the test needs 3`. See Tests in `doc/verification.rst`.
 - `lpbuf_loop_override` on `lockloop_short`, seed 1, agrees with the model through the whole run
   but fails its own minimum of one decode-redirected replayed block, because that loop closes at
   the end of a full block, so an override that reverses its closing branch keeps the block's
-  length and the block is still served. The same test passes on `qmac_short`. See Tests in
-  `doc/verification.rst`.
+  length and the block is still served. The same test passes on `qmac_short`. Expected problem:
+  `replayed blocks decode-redirected: 0, the test needs 1`. See Tests in `doc/verification.rst`.
 - `tage_flush_aging` on `aging_short` fails, because its random branches leave no tagged entry
   useful for long, so every allocation finds a table with `u` at 0 and the aging count never
   wraps. On `agefill_short`, written to overfill the 256-bit table, `tage_flush_aging` passes and
-  `tage_aging` makes 1,267 aging writes (`make test-top-directed`). See Tests in
+  `tage_aging` makes 1,267 aging writes (`make test-top-directed`). Expected problem:
+  `tagged-table flushes during an aging pass: 0, the test needs 2`. See Tests in
   `doc/verification.rst`.
 - Review finding L9 is not adopted. A replayed block's update is never queued, so a branch first
   taken inside a replayed block reaches the BTB only after the lock ends. Queuing those updates
@@ -225,6 +234,14 @@ Each line gives the issue and its reason, and the section named holds the detail
 - `make synth-units` fails port-to-port paths at WC in `ol_ftq` (-464.5 ps) and `ol_btb`
   (-220.6 ps), because a unit run puts the 750 ps port delays on both ends of a path. No endpoint
   on them fails in `make synth`. See Units in `doc/results.rst`.
+- The committed block SDCs were written by `make budgets` before the last changes of the block
+  ports, and the constraint check of every timing run rejects seven of them
+  (`make pnr-synth-<block>`). `ol_pred` has no delay on `ras_top_value_i` and `ras_top_ctx_i`,
+  `ol_ras` none on `top_value_o` and `top_ctx_o`, and `ol_sc_loop` none on `redir_flush_i`,
+  `ovr_s4_i` and `ovr_s3_i`. The SDCs of `ol_pred`, `ol_ctl`, `ol_btb`, `ol_tage` and `ol_ittage`
+  name ports that are gone (`dir_rd_ckpt_o`, `access_i` and the `wr_*` outputs). The SDCs that
+  `make budgets` writes from the RTL of `c4a009a` pass the check on all 14 blocks. See Running
+  the flow in `doc/physical.rst`.
 - `make pnr` does not pass. Only `ol_ittage` meets every check
   (on `ea7f9fe`). `ol_predec` (on `7372a46`) routes with no unrouted net, no DRC violation and
   positive hold, and misses WC setup by 513.1 ps on its paths from `flush_i`. `ol_tage` and `ol_ctl`
@@ -306,7 +323,7 @@ Each line gives the issue and its reason, and the section named holds the detail
 | `make budgets` | Each block's netlist from its own flow run, the top netlist with the blocks as black boxes, their hierarchical timing at WC and BC, and the SDC of every block, with the list of boundary paths below 375 ps |
 | `make hier-netlist` | The block and top netlists alone, copied to `build/hier/netlist` for the gate-level top-level run |
 | `make pnr` | Stock OpenROAD flow. The design is past 40,000 cells, so each unit is hardened alone from its own configuration and budgets, and then the top is laid out with the units as blocks (hours, outside CI) |
-| `make pnr-synth-<block>` | Timing of a block's netlist of `make budgets` against its SDC at WC and BC, before placement |
+| `make pnr-synth-<block>` | Timing of a block's netlist of `make budgets` against its SDC at WC and BC, before placement. Like every timing run, it fails when the SDC leaves a port without a minimum or maximum delay, names a port that the netlist lacks, or leaves an endpoint unconstrained |
 | `make pnr-top PNR_BLOCK_STAGE=floorplan` | Trial layout of the top with blocks made from each unit's floorplan or placement, in `build/pnr-trial`, stopped after routing |
 | `make gate` | Reset check from unknown state in Icarus and unit test against the RTL in Verilator, for each synthesized unit (outside CI); `make gate-<unit>` for one unit |
 | `make gate-top` | The harness cases of `GATE_TOP_CASES` on a netlist of the whole design with each unit's netlist as a block, against the model and the RTL run (outside CI) |
