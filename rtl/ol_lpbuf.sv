@@ -37,10 +37,10 @@ module ol_lpbuf
       .clk_o    (clk_store)
   );
 
-  localparam int unsigned BodyParcels = Cfg.lpbuf_insns;
+  localparam int unsigned BodyParcels = Cfg.lpbuf_parcels;
   localparam int unsigned Blocks = Cfg.lpbuf_blocks;
   localparam int unsigned Parcels = Cfg.block_parcels;
-  localparam int unsigned BodyBits = $clog2(Cfg.lpbuf_insns);
+  localparam int unsigned BodyBits = $clog2(Cfg.lpbuf_parcels);
   localparam int unsigned FillBits = BodyBits + 2;
 
   typedef logic [BodyBits-1:0] body_idx_t;

@@ -27,7 +27,7 @@ package ol_pkg;
     int unsigned ctx_ids;
     int unsigned update_queue;
     int unsigned ibuf_insns;
-    int unsigned lpbuf_insns;
+    int unsigned lpbuf_parcels;
     int unsigned lpbuf_blocks;
     int unsigned decode_width;
     int unsigned predec_width;
@@ -60,7 +60,7 @@ package ol_pkg;
       ctx_ids: 16,
       update_queue: 16,
       ibuf_insns: 24,
-      lpbuf_insns: 64,
+      lpbuf_parcels: 128,
       lpbuf_blocks: 8,
       decode_width: 4,
       predec_width: 8,

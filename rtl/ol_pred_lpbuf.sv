@@ -44,7 +44,7 @@ module ol_pred_lpbuf
 );
 
   localparam int unsigned Blocks = Cfg.lpbuf_blocks;
-  localparam int unsigned BodyParcels = Cfg.lpbuf_insns;
+  localparam int unsigned BodyParcels = Cfg.lpbuf_parcels;
   localparam int unsigned BlockCountBits = $clog2(Blocks + 2);
   localparam int unsigned ParcelCountBits = $clog2(BodyParcels + 2);
   localparam loop_count_t CountMax = '1;

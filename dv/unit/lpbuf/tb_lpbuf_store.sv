@@ -7,6 +7,8 @@ module tb_lpbuf_store;
   typedef logic [BlockParcels:0][15:0] load_t;
 
   localparam blk_len_t Len = blk_len_t'(8);
+  localparam blk_len_t FullLen = blk_len_t'(BlockParcels);
+  localparam int unsigned BodyBlocks = OL_CFG.lpbuf_blocks;
 
   // Clock and reset
   logic clk = 1'b0;
@@ -17,10 +19,14 @@ module tb_lpbuf_store;
   // Stimulus
   logic cap_valid;
   lpbuf_blk_t cap_index;
+  blk_len_t cap_len;
   parcels_t cap_parcels;
+  lpbuf_blk_t rep_index;
+  blk_len_t rep_len;
   lpbuf_blk_t rep_load_idx;
 
   // Responses
+  logic rep_served;
   load_t rep_load_data;
 
   ol_lpbuf u_dut (
@@ -31,12 +37,12 @@ module tb_lpbuf_store;
       .clear_i        (1'b0),
       .cap_valid_i    (cap_valid),
       .cap_index_i    (cap_index),
-      .cap_len_i      (Len),
+      .cap_len_i      (cap_len),
       .cap_ok_i       (1'b1),
       .cap_parcels_i  (cap_parcels),
-      .rep_index_i    ('0),
-      .rep_len_i      (Len),
-      .rep_served_o   (),
+      .rep_index_i    (rep_index),
+      .rep_len_i      (rep_len),
+      .rep_served_o   (rep_served),
       .rep_load_idx_i (rep_load_idx),
       .rep_load_data_o(rep_load_data)
   );
@@ -62,26 +68,65 @@ module tb_lpbuf_store;
   endfunction
 
   // Compare the loaded parcels of the block length
-  function automatic void check_load(parcels_t expected, string what);
+  function automatic void check_load(parcels_t expected, string what, blk_len_t len = Len);
     logic same;
     same = 1'b1;
-    for (int unsigned k = 0; k < int'(Len); k++) begin
+    for (int unsigned k = 0; k < int'(len); k++) begin
       same &= rep_load_data[k] == expected[k];
     end
     check(same, what);
   endfunction
 
   // Compare the parcel after the block length, the second half of a straddling instruction
-  function automatic void check_upper(logic [15:0] expected, string what);
-    check(rep_load_data[Len] == expected, $sformatf(
-          "%s: got %h, expected %h", what, rep_load_data[Len], expected));
+  function automatic void check_upper(logic [15:0] expected, string what, blk_len_t len = Len);
+    check(rep_load_data[len] == expected, $sformatf(
+          "%s: got %h, expected %h", what, rep_load_data[len], expected));
   endfunction
+
+  // Capture a body of full blocks, the last one of last_len parcels
+  task automatic capture_body(int unsigned seed, blk_len_t last_len);
+    for (int unsigned b = 0; b < BodyBlocks; b++) begin
+      cap_valid = 1'b1;
+      cap_index = lpbuf_blk_t'(b);
+      cap_len = b == BodyBlocks - 1 ? last_len : FullLen;
+      cap_parcels = block_parcels(seed + b);
+      @(posedge clk);
+      #1;
+    end
+    cap_valid = 1'b0;
+    cap_len   = Len;
+  endtask
+
+  // Check that every block of the body is served and loads its own parcels
+  task automatic check_body(int unsigned seed, blk_len_t last_len, logic kept, string what);
+    for (int unsigned b = 0; b < BodyBlocks; b++) begin
+      rep_index = lpbuf_blk_t'(b);
+      rep_len = b == BodyBlocks - 1 ? last_len : FullLen;
+      rep_load_idx = lpbuf_blk_t'(b);
+      #1;
+      check(rep_served == kept, $sformatf(
+            "%s: block %0d served %0d, expected %0d", what, b, rep_served, kept));
+      if (kept) begin
+        check_load(block_parcels(seed + b), $sformatf("%s: block %0d loads its parcels", what, b),
+                   rep_len);
+      end
+      if (kept && b < BodyBlocks - 1) begin
+        check_upper(block_parcels(seed + b + 1) [0], $sformatf(
+                    "%s: block %0d loads parcel 0 of the next block", what, b), rep_len);
+      end
+    end
+    rep_index = '0;
+    rep_len   = Len;
+  endtask
 
   initial begin
     rst_n = 1'b0;
     cap_valid = 1'b0;
     cap_index = '0;
+    cap_len = Len;
     cap_parcels = '0;
+    rep_index = '0;
+    rep_len = Len;
     rep_load_idx = '0;
     repeat (3) @(posedge clk);
     #1 rst_n = 1'b1;
@@ -125,6 +170,19 @@ module tb_lpbuf_store;
     cap_valid = 1'b0;
     #1;
     check_load(block_parcels(3), "block 0 loads its stored parcels after the capture");
+
+    // Fill the storage, overflow it by one parcel, and fill it again
+    $display("store: eight blocks of %0d parcels fill the body and are served", BlockParcels);
+    capture_body(16, FullLen);
+    check_body(16, FullLen, 1'b1, "full body");
+
+    $display("store: a body one parcel over the storage is not kept");
+    capture_body(32, FullLen + blk_len_t'(1));
+    check_body(32, FullLen + blk_len_t'(1), 1'b0, "body over the storage");
+
+    $display("store: a full body captured after the overflow is kept again");
+    capture_body(48, FullLen);
+    check_body(48, FullLen, 1'b1, "full body after the overflow");
 
     if (errors == 0) begin
       $display("PASS tb_lpbuf_store: %0d checks", checks);

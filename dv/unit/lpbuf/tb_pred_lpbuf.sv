@@ -4,6 +4,7 @@ module tb_pred_lpbuf;
   import ol_pkg::*;
 
   localparam pc_t Top = pc_t'(38'h800);
+  localparam int unsigned BodyParcels = OL_CFG.lpbuf_parcels;
   localparam loop_idx_t Entry = loop_idx_t'(3);
   localparam logic [11:0] AddrCtrl = 12'h000;
   localparam logic [11:0] AddrFlush = 12'h008;
@@ -353,6 +354,24 @@ module tb_pred_lpbuf;
     at_s1(1'b0, '0, '0, "after the exit");
   endtask
 
+  // Run a loop of full straight blocks closed by a 32-bit branch at pos, twice
+  // The first round arms the sequencer and the second captures the body and locks when it fits.
+  task automatic lock_long_body(int unsigned blocks, parcel_t pos, logic fits, string what);
+    ol_pred_t closing;
+    closing = conditional(Top + pc_t'(16 * blocks), pos, Top, 1'b1, DescLenB);
+    for (int round = 0; round < 2; round++) begin
+      for (int b = 0; b < int'(blocks); b++) begin
+        at_s3(straight(Top + pc_t'(16 * b), LenA), LenA, 1'b0, '0, 1'b0, fits && round == 1,
+              lpbuf_blk_t'(b), $sformatf("%s: block %0d of round %0d", what, b, round));
+      end
+      at_s3(
+          closing, closing.len, 1'b1, loop_entry(loop_count_t'(round + 1), loop_count_t'(60)),
+          fits && round == 1, fits && round == 1, lpbuf_blk_t'(blocks), $sformatf(
+          "%s: closing after %0d parcels in round %0d", what, 16 * blocks + int'(closing.len), round
+          ));
+    end
+  endtask
+
   initial begin
     enable = 1'b1;
     clear = 1'b0;
@@ -391,16 +410,19 @@ module tb_pred_lpbuf;
             1'b0, '0, "B after a dirty run");
     end
 
-    $display("tb_pred_lpbuf: a body over 64 parcels is ineligible");
+    $display("tb_pred_lpbuf: a body of 33 32-bit instructions in five blocks locks");
     reset_dut();
-    for (int round = 0; round < 2; round++) begin
-      for (int b = 0; b < 4; b++) begin
-        at_s3(straight(Top + pc_t'(16 * b), LenA), LenA, 1'b0, '0, 1'b0, 1'b0, '0, "long body");
-      end
-      at_s3(conditional(Top + pc_t'(64), PosB, Top, 1'b1, DescLenB), DescLenB, 1'b1, loop_entry(
-            loop_count_t'(round + 1), loop_count_t'(9)), 1'b0, 1'b0, '0,
-            "closing after 76 parcels");
-    end
+    lock_long_body(4, parcel_t'(0), 1'b1, "66-parcel body");
+    at_s1(1'b1, lpbuf_blk_t'(0), straight(Top, LenA), "replayed first block of the 66-parcel body");
+
+    $display("tb_pred_lpbuf: a body of %0d parcels in eight blocks locks", BodyParcels);
+    reset_dut();
+    lock_long_body(7, parcel_t'(14), 1'b1, "full body");
+    at_s1(1'b1, lpbuf_blk_t'(0), straight(Top, LenA), "replayed first block of the full body");
+
+    $display("tb_pred_lpbuf: a body one parcel over %0d is ineligible", BodyParcels);
+    reset_dut();
+    lock_long_body(7, parcel_t'(15), 1'b0, "body over the storage");
 
     $display("tb_pred_lpbuf: a ninth block ends the capture");
     reset_dut();
