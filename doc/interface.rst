@@ -100,7 +100,7 @@ Field                Value  Meaning
 ``ctx_ids``          16     Context IDs
 ``update_queue``     16     Update queue entries
 ``ibuf_insns``       24     Instruction buffer entries in front of decode
-``lpbuf_insns``      64     Loop buffer body, in parcels
+``lpbuf_parcels``    128    Loop buffer body, in parcels
 ``lpbuf_blocks``     8      Blocks of a loop buffer body
 ``decode_width``     4      Decode lanes
 ``predec_width``     8      Instructions per cycle from predecode into the instruction buffer

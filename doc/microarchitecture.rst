@@ -1095,8 +1095,8 @@ the loop buffer never depends on fetch timing. While ``CTRL.LPBUF`` is clear it 
 A block at S3 is a closing block when its S3 prediction has a taken ``BR_COND`` slot whose loop
 predictor entry is used and confident, with ``dir`` taken, ``hist_cnt`` is 1, its target is not
 above the slot's address, and the body from the target to the block end (``start + len``) spans
-at most 64 parcels. The run of a block is the sequence of blocks at S3 since the last taken block
-before it. A run is clean when every block in it before the closing block has ``hist_cnt`` 0 and
+at most 128 parcels (``lpbuf_parcels``). The run of a block is the sequence of blocks at S3 since
+the last taken block before it. A run is clean when every block in it before the closing block has ``hist_cnt`` 0 and
 no taken slot, and the blocks are contiguous (each starts at the previous ``start + len``). A
 closing block is eligible when its run is clean, starts at its target and holds at most 8 blocks
 including itself, and no back-end redirect is pending. A flush other than an S3 override ends the
@@ -1161,12 +1161,12 @@ the oldest requested block. When a replayed block retires it trains the loop pre
 block does, and its update is never queued, so it writes no other array and the trace shows no
 commit update for it.
 
-``ol_lpbuf`` keeps the instructions of the capture, up to 64, as the 64 parcels of the body with
-the offset and length of every captured block. It writes each captured block as predecode takes
-it for delivery, which follows FTQ order and comes after every older block, so a new capture never
-overwrites instructions that an older replayed block still needs. A replayed block is delivered in
-its FTQ order from these instructions, with its own block ID and the predicted taken bit and
-target of its closing branch.
+``ol_lpbuf`` keeps the body of the capture in 128 parcels, with the offset and length of every
+captured block. That holds every body of up to 64 instructions of any size, and up to 128
+compressed ones. It writes each captured block as predecode takes it for delivery, which follows
+FTQ order and comes after every older block, so a new capture never overwrites instructions that
+an older replayed block still needs. A replayed block is delivered in its FTQ order from these
+instructions, with its own block ID and the predicted taken bit and target of its closing branch.
 
 A block of the capture may end in a 32-bit instruction that crosses its length. Its second
 parcel is the first parcel of the next captured block, which is contiguous and always present,
@@ -1175,7 +1175,7 @@ whole from the storage, exactly as predecode delivers it from a fetched block. A
 blocks, the next block on the path, replayed or fetched, starts its instructions at parcel 1
 exactly when the final length of the block before it ends inside that instruction. A redirect
 that cuts the block before the instruction leaves the next block starting at parcel 0. A capture is not kept when one of its
-blocks was cut by a decode redirect, holds a faulted instruction, or does not fit in the 64
+blocks was cut by a decode redirect, holds a faulted instruction, or does not fit in the 128
 parcels. A ``LPBUF`` flush, ``fence.i`` and every cycle with ``CTRL.LPBUF`` clear also drop the
 capture. Whether a replayed block is served is decided once, when its first instruction would be
 delivered, and a served block is delivered whole even if the capture is dropped meanwhile. A
@@ -1277,10 +1277,10 @@ Loop records and speculative counts         32 and 32    30 and 10              
 Return-stack records                        32           55, and 220 bits of top pointer and     0.24
                                                          registered top values
 Instruction buffer                          24           123                                     0.36
-Loop buffer                                 64 parcels,  16 per parcel, 11 per block, and 231    0.36
+Loop buffer                                 128 parcels, 16 per parcel, 12 per block, and 231    0.49
                                             8 blocks     per block record of the sequencer
 Predecode response queue                    4            267                                     0.13
-**Speculative and queue state**                          69,095 in all                           8.43
+**Speculative and queue state**                          70,127 in all                           8.56
 =========================================== ============ ======================================= =====
 
 The BTB ways, bimodal, tagged tables, corrector and indirect tables are macros, and the rest are
@@ -1309,7 +1309,7 @@ remove it, while simulation keeps its 1,216 bits.
 You can check the totals with a Yosys elaboration of ``ol_bpu`` (``read_slang`` with
 ``--ignore-assertions``, then ``proc`` and ``memory -nomap``), which lists every memory and
 register with its width. Summed over the storage named in the table it gives 350,419 bits of
-predictor state. For the second group it gives 69,095 bits once the FTQ pointers and the eight
+predictor state. For the second group it gives 70,127 bits once the FTQ pointers and the eight
 rows that it adds to the 24-entry instruction buffer are left out. Those rows are never written,
 and synthesis removes them. The whole-design netlist of ``make synth`` has the 34 predictor macros
 (16 for the BTB, 12 for the tagged tables, two for the bimodal, one for the corrector and three
