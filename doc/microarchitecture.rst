@@ -1358,7 +1358,7 @@ gives these figures.
 Unit           Cells  Macros WC setup, all paths WC setup, registers and macros BC hold
 ============== ====== ====== =================== ============================== ==========
 ``ol_ibuf``    40,716 0      567.3 ps            1,219.6 ps                     51.1 ps
-``ol_lpbuf``   21,086 0      237.7 ps            1,739.3 ps                     39.0 ps
+``ol_lpbuf``   34,415 0      145.2 ps            1,639.3 ps                     38.8 ps
 ============== ====== ====== =================== ============================== ==========
 
 No path runs between the two units. The logic behind ``flush_i``, read from these netlists

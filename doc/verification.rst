@@ -575,7 +575,11 @@ Two-block loop, count 3 after the lock, trip 6  Lock on the second closing block
                                                 predicted by the arrays
 Lock with the count already at the trip count   A replayed once, no closing block replayed
 Not-taken conditional in the body               Never arms
-Body of 76 parcels, or of nine blocks           Never arms
+Body of 66 parcels in five blocks (33 32-bit   Captured and locked in the second round, first
+instructions), or of 128 parcels in eight       block replayed
+blocks
+Body of 129 parcels in eight blocks (32-bit     Never arms
+closing branch at parcel 15), or of nine blocks
 Back-end flush during a capture                 Idle, the next closing block arms again after
                                                 the named block retires
 Back-end redirect pending                       Never arms until the named block retires,
