@@ -38,7 +38,7 @@ constexpr uint64_t kUpdateWait = 8;
 
 // Loop buffer limits
 constexpr size_t kLpbufBlocks = 8;
-constexpr uint64_t kLpbufParcels = 64;
+constexpr uint64_t kLpbufParcels = 128;
 
 // Cycles of BTB writes kept for the micro-BTB fill rule, at least S1 to S3 with a way miss
 constexpr uint64_t kSetWriteWindow = 4;
@@ -1224,7 +1224,7 @@ void OlModelImpl::do_s3_ubtb(const Block& block, uint8_t dir) {
 // Loop buffer
 
 // A closing block ends at the taken backward branch of a confident loop entry that continues
-// on taken, with a body of at most 64 parcels
+// on taken, with a body of at most 128 parcels
 bool OlModelImpl::closing_block(const Block& block, const Pred& pred, const Meta& meta) const {
   if (!pred.taken || pred.hist_cnt != 1) return false;
   const SlotInfo& slot = pred.slot[pred.tslot];

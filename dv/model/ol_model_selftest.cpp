@@ -2033,8 +2033,9 @@ Script two_block_scenario(bool redirected) {
   return script;
 }
 
-// Five-block loop whose body from kLong to the end of the block at kLoop spans 72 parcels, so
-// its closing block never arms the sequencer, and the second pass runs with no lock
+// Five-block loop whose body from kLong to the end of the block at kLoop spans 72 parcels. The
+// first pass arms the sequencer, the second captures the body and locks on block 9 at count 2, and
+// the blocks from cycle 15 on are replayed.
 constexpr uint64_t kLong = kLoop - 64;
 
 Preload preload_long_body() {
@@ -2049,6 +2050,29 @@ Preload preload_long_body() {
   };
 }
 
+// Final prediction of the closing block at kLoop, taken back to kLong
+void long_close_final(Script& script, uint64_t cycle, uint8_t id) {
+  ol::Pred& pred = final_pred(script, cycle, id, kLoop);
+  pred.len = 8;
+  pred.slot[0] = ol::SlotInfo{true, kLoopBranch, ol::kBrCond, false, kLong};
+  pred.dir = 1;
+  pred.taken = true;
+  pred.next = kLong;
+  pred.hist_cnt = 1;
+  pred.hist_bits = 1;
+  pred.path_push = true;
+  pred.path_bits = 2;
+}
+
+ol::Flush& long_close_override(Script& script, uint64_t cycle, uint8_t id) {
+  ol::Flush& value = flush(script, cycle, ol::kSrcS3, id, 8, kLong);
+  value.hist_cnt = 1;
+  value.hist_bits = 1;
+  value.path_push = true;
+  value.path_bits = 2;
+  return value;
+}
+
 Script long_body_scenario() {
   Script script;
   Inputs& in0 = script[0].in;
@@ -2056,42 +2080,51 @@ Script long_body_scenario() {
   in0.csr.write = true;
   in0.csr.addr = 0x000;
   in0.csr.wdata = kLoopCtrl;
+
+  // First pass, the closing block misses the micro-BTB and its S3 override arms the sequencer
   for (uint8_t k = 0; k < 4; k++) {
     s1(script, 1 + k, k, add(kLong, 16 * k), add(kLong, 16 * k + 16), 0, 0);
     final_pred(script, 4 + k, k, add(kLong, 16 * k));
   }
   s1(script, 5, 4, kLoop, add(kLoop, 16), 0, 0);
   s1(script, 6, 5, add(kLoop, 16), add(kLoop, 32), 0, 0);
-  ol::Flush& f7 = flush(script, 7, ol::kSrcS3, 4, 8, kLong);
-  f7.hist_cnt = 1;
-  f7.hist_bits = 1;
-  f7.path_push = true;
-  f7.path_bits = 2;
+  long_close_override(script, 7, 4);
+  long_close_final(script, 8, 4);
 
-  // Second pass, the closing block comes from the micro-BTB and is not overridden
+  // Second pass, captured, and the closing block from the micro-BTB locks at S3
   for (uint8_t k = 0; k < 4; k++) {
     s1(script, 8 + k, uint8_t(5 + k), add(kLong, 16 * k), add(kLong, 16 * k + 16), 1, 2);
     final_pred(script, 11 + k, uint8_t(5 + k), add(kLong, 16 * k));
   }
   s1(script, 12, 9, kLoop, kLong, 1, 2, true, 1, 1);
   s1(script, 13, 10, kLong, add(kLong, 16), 3, 0xA);
-  s1(script, 14, 11, add(kLong, 16), add(kLong, 32), 3, 0xA);
-  for (uint64_t cycle : {uint64_t(8), uint64_t(15)}) {
-    ol::Pred& pred = final_pred(script, cycle, cycle == 8 ? 4 : 9, kLoop);
-    pred.len = 8;
-    pred.slot[0] = ol::SlotInfo{true, kLoopBranch, ol::kBrCond, false, kLong};
-    pred.dir = 1;
-    pred.taken = true;
-    pred.next = kLong;
-    pred.hist_cnt = 1;
-    pred.hist_bits = 1;
-    pred.path_push = true;
-    pred.path_bits = 2;
+  long_close_override(script, 14, 9);
+  long_close_final(script, 15, 9);
+
+  // Replay the five recorded blocks until the end of the script
+  const uint64_t ghist[] = {3, 7, 0xF, 0x1F};
+  const uint16_t path[] = {0xA, 0x2A, 0xAA, 0x2AA};
+  for (uint64_t cycle = 15; cycle <= kLastCycle; cycle++) {
+    const unsigned step = unsigned(cycle - 15);
+    const unsigned block = step % 5;
+    const uint8_t id = uint8_t(10 + step);
+    const bool closing = block == 4;
+    const uint64_t start = closing ? kLoop : add(kLong, 16 * block);
+    s1(script, cycle, id, start, closing ? kLong : add(start, 16), ghist[step / 5], path[step / 5],
+       false, closing, closing);
+    script[cycle].trace.s1_replay = true;
+    if (cycle + 3 <= kLastCycle) {
+      if (closing) {
+        long_close_final(script, cycle + 3, id);
+      } else {
+        final_pred(script, cycle + 3, id, start);
+      }
+    }
   }
-  final_pred(script, 16, 10, kLong);
-  final_pred(script, 17, 11, add(kLong, 16));
+
+  // Count the closing blocks at S3
   for (uint64_t cycle = 8; cycle <= kLastCycle; cycle++) {
-    script[cycle].trace.loop_spec[0] = cycle < 15 ? 1 : 2;
+    script[cycle].trace.loop_spec[0] = cycle < 15 ? 1 : cycle < 22 ? 2 : cycle < 27 ? 3 : 4;
   }
   return script;
 }
@@ -2560,24 +2593,11 @@ int loop_buffer_cases() {
                           preload_loop_flush());
 
   const std::vector<Mutant> long_mutants = {
-      {"lock on a body of 72 parcels", 14,
-       [](Cycle& c) {
-         c.trace.s1_valid = false;
-         c.trace.flush = ol::Flush{};
-         c.trace.flush.valid = true;
-         c.trace.flush.src = ol::kSrcS3;
-         c.trace.flush.id = 9;
-         c.trace.flush.cut = 8;
-         c.trace.flush.next = kLong;
-         c.trace.flush.hist_cnt = 1;
-         c.trace.flush.hist_bits = 1;
-         c.trace.flush.path_push = true;
-         c.trace.flush.path_bits = 2;
-       }},
+      {"no lock on a body of 72 parcels", 14, [](Cycle& c) { c.trace.flush = ol::Flush{}; }},
+      {"first block of the replay fetched", 15, [](Cycle& c) { c.trace.s1_replay = false; }},
   };
-  failures += run_mutants("scenario with a loop body longer than the loop buffer",
-                          long_body_scenario, nullptr, long_mutants, kLong, kBlockChecks,
-                          preload_long_body());
+  failures += run_mutants("scenario with a loop body of 72 parcels", long_body_scenario, nullptr,
+                          long_mutants, kLong, kBlockChecks, preload_long_body());
 
   const std::vector<Mutant> unclean_mutants = {
       {"lock after a run with a conditional", 12,
