@@ -11,7 +11,7 @@ IPC_TARGET = 3.5
 COND_TARGET = 96.0
 RETURN_TARGET = 99.0
 DROP_LIMIT = 1.0
-IPC_PROGRAMS = {"straight", "shortloop", "lockloop"}
+IPC_PROGRAMS = {"straight", "shortloop", "lockloop", "tenloop"}
 RETURN_PROGRAMS = {"recurse"}
 READS_TARGET = 30.0
 ACCESS_PROGRAMS = ["fir", "qmac"]
@@ -20,7 +20,7 @@ FULL_CTRL = 0x3FF
 PLAIN_CTRL = 0x27F
 NO_WAYPRED_CTRL = 0x1FF
 NO_LPBUF_CTRL = 0x37F
-RESIDENT_PROGRAMS = ["ubtbloop"]
+RESIDENT_PROGRAMS = ["ubtbloop", "tenloop"]
 
 
 def parse(path):
@@ -163,7 +163,7 @@ def ipc_report(rows, problems, unmet):
     print(f"Instructions per cycle to decode, CTRL {FULL_CTRL:#x}, target {IPC_TARGET} away from redirects "
           f"(steady) and while the loop buffer delivers (locked)")
     print(f"{'program':<10} {'overall':>7} {'steady':>6} {'locked':>6} {'lpbuf insns':>11} {'of committed':>12}  result")
-    for name, needs_lock in (("straight", False), ("shortloop", False), ("lockloop", True)):
+    for name, needs_lock in (("straight", False), ("shortloop", False), ("lockloop", True), ("tenloop", True)):
         row = find(rows, "perf_ipc", name, FULL_CTRL)
         if row is None:
             problems.append(f"{name}: no perf_ipc run at CTRL {FULL_CTRL:#x}, so its throughput is not measured")

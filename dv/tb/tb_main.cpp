@@ -155,6 +155,7 @@ void default_knobs(Knobs& knobs) {
   knobs.set_default("min_decode_last_parcel", 0);
   knobs.set_default("max_cond_miss_warm", -1);
   knobs.set_default("min_ipc_x100", 0);
+  knobs.set_default("min_locked_ipc_x100", 0);
 
   // Loop-buffer events a directed test must reach
   knobs.set_default("reset_in_replay", 0);
@@ -384,6 +385,7 @@ bool apply_test(const std::string& test, Knobs& knobs) {
         {"min_lpbuf_closing_s2_behind", 5}}},
       {"lpbuf_straddle_cut",
        {{"irq_straddle", 3}, {"min_lpbuf_locks", 10}, {"min_straddle_cuts_in_replay", 5}}},
+      {"lpbuf_body", {{"min_lpbuf_locks", 20}, {"min_lpbuf_insns", 30000}}},
       {"lpbuf_flush_waiting",
        {{"lpbuf_csr_end", 5},
         {"min_lpbuf_locks", 4},
@@ -2264,6 +2266,8 @@ bool Harness::report() {
     }
     require("min_ipc_x100", uint64_t(steady_ipc * 100.0),
             "instructions per cycle to decode away from redirects (x100)");
+    require("min_locked_ipc_x100", uint64_t(locked_ipc * 100.0),
+            "instructions per cycle to decode while the loop buffer delivers (x100)");
     require("min_lpbuf_locks", served_locks, "loop-buffer locks served from a kept capture");
     require("min_lpbuf_insns", counters_.count(0x178) ? counters_[0x178] : 0,
             "instructions delivered from the loop buffer (LPBUF_INSNS)");

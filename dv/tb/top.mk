@@ -318,3 +318,20 @@ test-top-directed: $(call PROG_OUTPUTS,agefill_short)
 TOP_DIRECTED_CASES += \
   tage_aging/agefill_short/1/+min_aging_writes=500 \
   tage_flush_aging/agefill_short/1
+
+# Loop of a 16-parcel block of nine instructions and a block holding only its 16-bit closing
+# branch, with fetch latency 2, run with the loop buffer off and locked
+TOP_DIRECTED_CASES += \
+  throughput/tenloop_short/1/+ctrl=0x37f/+hit_latency=2 \
+  throughput/tenloop_short/1/+hit_latency=2/+min_lpbuf_locks=20/+min_locked_ipc_x100=350
+PERF_CASES += perf_ipc/tenloop/1/+ctrl=0x37f/+hit_latency=2 perf_ipc/tenloop/1/+hit_latency=2
+test-top-directed: $(call PROG_OUTPUTS,tenloop_short)
+PERF_PROGRAMS += $(call PROG_OUTPUTS,tenloop)
+
+# Called loops of 33, 63 and 64 32-bit instructions, whose bodies of 66, 126 and 128 parcels in
+# five and eight blocks must lock and replay
+TOP_DIRECTED_CASES += \
+  lpbuf_body/lpbody33_short/1 \
+  lpbuf_body/lpbody63_short/1 \
+  lpbuf_body/lpbody64_short/1
+test-top-directed: $(call PROG_OUTPUTS,lpbody33_short lpbody63_short lpbody64_short)

@@ -8,6 +8,7 @@ PROG_CHECK ?= scripts/check_trace.py
 PROGRAMS ?= interp tree sort fir hash loops recurse straddle callret dense shortloop straight fencei ecall far
 PROGRAMS += ubtbloop
 PROG_DIRECTED ?= isolate loopexit looptrip loopbreak scbias dispatch aging callret_s4 qmac lpexit lpfence lockloop fencelock
+PROG_DIRECTED += tenloop lpbody33 lpbody63 lpbody64
 
 PROG_CFLAGS := -march=rv64gc -mabi=lp64d -O2 -static -nostdlib -nostartfiles -ffreestanding \
   -fno-tree-loop-distribute-patterns -Wall -Wextra -Werror
