@@ -342,6 +342,15 @@ flush phase                   tagged entry useful, each ended by a discard and a
                               S3 cycle, a block that closed an earlier lock
 ``throughput`` on lockloop    At least 10,000 instructions delivered from the      Pass
                               loop buffer
+``throughput`` on tenloop     A loop of a 16-parcel block of nine instructions     Pass
+                              and a block of its 16-bit closing branch, fetch
+                              latency 2, at least 3.5 instructions per cycle
+                              with ``CTRL.LPBUF`` clear and, with it set, while
+                              the loop buffer delivers
+``lpbuf_body``                Loops of 33, 63 and 64 32-bit instructions (66,      Pass
+                              126 and 128 parcels in five, eight and eight
+                              blocks), at least 20 served locks and 30,000
+                              instructions from the loop buffer
 ``filter_equiv``              Every program with ``CTRL.FILTER`` set and clear,    Pass
                               with way prediction off and on, the same stream,
                               misses, S1 cycles and training writes
@@ -435,6 +444,10 @@ no way miss (``s2_way_hold``). Each
 ``lpbuf_*`` test needs a minimum number of locks and of its own event, so a run in which the loop
 buffer never locks fails.
 
+``lpbuf_body`` runs lpbody33, lpbody63 and lpbody64, each of which calls a loop of 32-bit
+instructions 30 times with a trip count of 60. The loop starts a block and its only branch closes
+it, so the 64-instruction body fills the 128 parcels of the loop-buffer storage exactly.
+
 =========================== ==================================================================
 Event                       Counted when
 =========================== ==================================================================
@@ -482,9 +495,11 @@ lower on the fixed-point loop kernels, at the    ``COMMIT_INSNS`` on ``fir`` and
 same conditional misses after the warmup         ``CTRL`` 0x27F against 0x3FF
 3.5 instructions per cycle to decode             ``perf_ipc`` on ``straight``, on
                                                  ``shortloop`` away from redirects, and on
-                                                 ``lockloop`` while the loop buffer delivers
-3.5 instructions per cycle to decode on loops    ``perf_ipc`` on ``ubtbloop`` over the whole
-resident in the micro-BTB                        run after the warmup, ``CTRL`` 0x37F
+                                                 ``lockloop`` and ``tenloop`` away from
+                                                 redirects and while the loop buffer delivers
+3.5 instructions per cycle to decode on loops    ``perf_ipc`` on ``ubtbloop`` and ``tenloop``
+resident in the micro-BTB                        over the whole run after the warmup,
+                                                 ``CTRL`` 0x37F
 BTB reads per block lower with way prediction    ``BTB_READS`` over the predicted blocks on
                                                  ``straight`` and ``dense``, ``CTRL`` 0x3FF
                                                  against 0x1FF
@@ -501,6 +516,13 @@ over. The program has 28 block starts that hold a branch, so its loops stay in t
 after a few passes the loop predictor predicts every exit. It runs with the loop buffer off, and
 its rate counts the correct-path instructions delivered from the cycle in which the 50,000th
 instruction commits to the last delivery. Its short variant is one of the random programs.
+
+``tenloop`` calls one loop 400 times with a trip count of 274. The loop head starts a block of
+16 parcels that holds seven 32-bit and two 16-bit instructions, and the next block holds only the
+16-bit branch that closes the loop, so decode is fed at 3.5 instructions per cycle only when
+predecode takes instructions from more than one block in a cycle. Both of its runs fetch with a
+latency of 2 cycles (``+hit_latency=2``). At ``CTRL`` 0x3FF the loop predictor learns the trip
+count and the loop buffer locks the loop on every call after the first few.
 
 Accuracy bound
 --------------
