@@ -444,9 +444,10 @@ no way miss (``s2_way_hold``). Each
 ``lpbuf_*`` test needs a minimum number of locks and of its own event, so a run in which the loop
 buffer never locks fails.
 
-``lpbuf_body`` runs lpbody33, lpbody63 and lpbody64, each of which calls a loop of 32-bit
-instructions 30 times with a trip count of 60. The loop starts a block and its only branch closes
-it, so the 64-instruction body fills the 128 parcels of the loop-buffer storage exactly.
+``lpbuf_body`` runs the short variants of lpbody33, lpbody63 and lpbody64, each of which calls a
+loop of 32-bit instructions 30 times with a trip count of 60. The loop starts a block and its only
+branch closes it, so the 64-instruction body fills the 128 parcels of the loop-buffer storage
+exactly.
 
 =========================== ==================================================================
 Event                       Counted when
@@ -517,12 +518,13 @@ after a few passes the loop predictor predicts every exit. It runs with the loop
 its rate counts the correct-path instructions delivered from the cycle in which the 50,000th
 instruction commits to the last delivery. Its short variant is one of the random programs.
 
-``tenloop`` calls one loop 400 times with a trip count of 274. The loop head starts a block of
-16 parcels that holds seven 32-bit and two 16-bit instructions, and the next block holds only the
-16-bit branch that closes the loop, so decode is fed at 3.5 instructions per cycle only when
-predecode takes instructions from more than one block in a cycle. Both of its runs fetch with a
-latency of 2 cycles (``+hit_latency=2``). At ``CTRL`` 0x3FF the loop predictor learns the trip
-count and the loop buffer locks the loop on every call after the first few.
+``tenloop`` calls one loop 400 times with a trip count of 274, and its short variant, which
+``throughput`` runs, calls it 40 times. The loop head starts a block of 16 parcels that holds seven
+32-bit and two 16-bit instructions, and the next block holds only the 16-bit branch that closes the
+loop, so decode is fed at 3.5 instructions per cycle only when predecode takes instructions from
+more than one block in a cycle. Both of its runs fetch with a latency of 2 cycles
+(``+hit_latency=2``). At ``CTRL`` 0x3FF the loop predictor learns the trip count and the loop
+buffer locks the loop on every call after the first few.
 
 Accuracy bound
 --------------
