@@ -518,7 +518,7 @@ after a few passes the loop predictor predicts every exit. It runs with the loop
 its rate counts the correct-path instructions delivered from the cycle in which the 50,000th
 instruction commits to the last delivery. Its short variant is one of the random programs.
 
-``tenloop`` calls one loop 400 times with a trip count of 274, and its short variant, which
+``tenloop`` calls one loop 200 times with a trip count of 274, and its short variant, which
 ``throughput`` runs, calls it 40 times. The loop head starts a block of 16 parcels that holds seven
 32-bit and two 16-bit instructions, and the next block holds only the 16-bit branch that closes the
 loop, so decode is fed at 3.5 instructions per cycle only when predecode takes instructions from

@@ -124,6 +124,8 @@ HARNESS_LONG_CASES := \
   lpbuf_loop_end/lockloop/1 \
   perf/interp/1 \
   perf/tree/1 \
+  perf_ipc/tenloop/1/+ctrl=0x37f/+hit_latency=2 \
+  perf_ipc/tenloop/1/+hit_latency=2 \
   perf/fir/1/+ctrl=0x27f \
   perf/hash/1 \
   perf/qmac/1 \

@@ -2,7 +2,7 @@
 
 #include "prog.h"
 
-#define PASSES PICK(400, 40)
+#define PASSES PICK(200, 40)
 #define TRIP 274
 
   .option norelax
