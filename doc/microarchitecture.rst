@@ -582,7 +582,7 @@ result, as the table's tag width gives.
 Hash                        Function                 Value
 =========================== ======================== =============================================
 BTB set                     ``btb_set_of``           ``s[9:1] ^ s[18:10]``
-BTB tag                     ``btb_tag_of``           ``s[30:19] ^ {4'b0, s[38:31]}``
+BTB tag                     ``btb_tag_of``           ``s[21:10] ^ s[33:22] ^ {7'b0, s[38:34]}``
 Bimodal block               ``bim_block_of``         ``s[12:1] ^ s[24:13]``
 Tagged row, table t         ``tage_row_of``          ``s[9:1] ^ s[18:10] ^ tage_idx[t]``
 Tagged tag, table t         ``tage_tag_of``          ``s[12:1] ^ s[24:13] ^ tage_tag_a[t] ^
@@ -592,6 +592,9 @@ Corrector row               ``sc_row_of``            ``s[8:1] ^ s[16:9] ^ s[24:1
 Indirect row, table j       ``itt_row_of``           ``s[8:1] ^ s[16:9] ^ itt_idx[j] ^ path[7:0]``
 Indirect tag, table j       ``itt_tag_of``           ``s[10:1] ^ s[20:11] ^ itt_tag[j]``
 =========================== ======================== =============================================
+
+Two different block starts share a BTB set and tag only when they differ in bits 38 to 22,
+because the set and tag together keep bits 21 to 1.
 
 Reads and what they see
 ^^^^^^^^^^^^^^^^^^^^^^^

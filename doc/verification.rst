@@ -685,7 +685,9 @@ Every cycle the testbench compares ``rsp_o``, ``way_hold_o``, the grant, ``read_
 way macros enabled for a read, the write trace and the returned row (``rdata_valid``, ``rdata_set``, ``rvalid`` and every valid way)
 with the model, and after every cycle it compares the valid bits and trees of all 512 sets. It
 fails when any of its listed cases, such as a read of the lowest valid way, a hit in a second
-read or a write into a second read, was never reached.
+read or a write into a second read, was never reached. After the runs it checks that 1,000 random
+pairs of different block starts in one set and one 4 MiB region (bits 38 to 22 equal), and the
+byte addresses 0x87E5C6 and 0x83ABE0, have different tags.
 
 ======================= ========================================================= ======
 Run                     Emphasis                                                  Result

@@ -820,7 +820,7 @@ package ol_pkg;
   endfunction
 
   function automatic btb_tag_t btb_tag_of(pc_t pc);
-    return pc[30:19] ^ {4'b0000, pc[38:31]};
+    return pc[21:10] ^ pc[33:22] ^ {7'b0000000, pc[38:34]};
   endfunction
 
   function automatic logic [BimIdxBits-2:0] bim_block_of(pc_t pc);

@@ -7,6 +7,7 @@ module tb_btb;
   localparam int unsigned MaxReports = 10;
   localparam int unsigned PoolSets = 8;
   localparam int unsigned PoolBlocks = 6;
+  localparam int unsigned HashPairs = 1000;
 
   typedef logic [BtbWays-1:0] way_mask_t;
   typedef logic [BtbWays-2:0] tree_t;
@@ -344,6 +345,16 @@ module tb_btb;
     end
     return -1;
   endfunction
+
+  // Check that two block starts share a set and not a tag
+  task automatic check_own_tags(pc_t first, pc_t second);
+    logic same_set;
+    logic same_tag;
+    same_set = btb_set_of(first) == btb_set_of(second);
+    same_tag = btb_tag_of(first) == btb_tag_of(second);
+    check($sformatf("set of %0h and %0h", {first, 1'b0}, {second, 1'b0}), 128'(same_set), 1);
+    check($sformatf("tag of %0h and %0h", {first, 1'b0}, {second, 1'b0}), 128'(same_tag), 0);
+  endtask
 
   // ---------------------------------------------------------------------------------------------
   // Stimulus
@@ -865,6 +876,21 @@ module tb_btb;
 
     for (int p = 0; p < Profiles; p++) begin
       run_profile(profiles[p]);
+    end
+
+    // Check the tags of different starts in one set and one 4 MiB region
+    $display("tb_btb: blocks of one set and one region have their own tags");
+    check_own_tags(pc_t'(39'h87e5c6 >> 1), pc_t'(39'h83abe0 >> 1));
+    for (int i = 0; i < HashPairs; i++) begin
+      pc_t first;
+      pc_t second;
+      first = pc_t'(rand64());
+      second = first;
+      second[21:10] = 12'(rand64());
+      second[BtbSetBits:1] = btb_set_of(first) ^ second[2*BtbSetBits:BtbSetBits+1];
+      if (second != first) begin
+        check_own_tags(first, second);
+      end
     end
 
     $display("tb_btb: cases");
