@@ -588,6 +588,8 @@ S3 override of a replayed block                 Lock ends
 ``CTRL.LPBUF`` clear                            Never arms
 Taken on the exit of an entry that continues    Not a closing branch
 on not taken
+``CTRL`` write clearing ``UBTB`` accepted in    Lock requested, then idle with no replay
+the cycle of the lock
 ``CTRL`` write clearing ``LOOP`` or ``TAGE``    Lock ends, the replayed closing block does not
 in the S2 cycle of a replayed closing block     arm and the replayed block behind it is not
                                                 captured. With ``TAGE`` cleared the closing

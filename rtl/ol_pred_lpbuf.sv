@@ -375,7 +375,7 @@ module ol_pred_lpbuf
       record_write && !s3_alive_i |-> flush_other);
   LockTakenAlone_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      state_q == LP_CAPTURE && s3_lock_o && flush_s3 |=> state_q == LP_LOCKED);
+      state_q == LP_CAPTURE && s3_lock_o && flush_s3 && !stop |=> state_q == LP_LOCKED);
   LockedAfterFlushEnds_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       state_q == LP_LOCKED && flush_i.valid |=> state_q == LP_IDLE);

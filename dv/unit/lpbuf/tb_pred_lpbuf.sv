@@ -514,6 +514,19 @@ module tb_pred_lpbuf;
     at_s1(1'b0, '0, '0, "after CTRL.TAGE cleared");
     csr_write(AddrCtrl, 64'h3ff);
 
+    $display("tb_pred_lpbuf: a CTRL write accepted in the lock cycle ends the new lock");
+    at_s3(block_a, LenA, 1'b0, '0, 1'b0, 1'b0, '0, "first A");
+    at_s3(block_b, DescLenB, 1'b1, loop_entry(loop_count_t'(1), loop_count_t'(60)), 1'b0, 1'b0, '0,
+          "arming B");
+    at_s3(block_a, LenA, 1'b0, '0, 1'b0, 1'b1, lpbuf_blk_t'(0), "captured A");
+    fork
+      csr_write(AddrCtrl, 64'h3fe);
+      at_s3(block_b, DescLenB, 1'b1, loop_entry(loop_count_t'(2), loop_count_t'(60)), 1'b1, 1'b1,
+            lpbuf_blk_t'(1), "B locks in the write cycle");
+    join
+    at_s1(1'b0, '0, '0, "after the write in the lock cycle");
+    csr_write(AddrCtrl, 64'h3ff);
+
     $display("tb_pred_lpbuf: a replayed closing block at S3 after CTRL.LOOP cleared does not arm");
     end_lock_at_replay(64'h3ef, 1'b0, "CTRL.LOOP cleared");
 
