@@ -22,7 +22,9 @@ module ol_ctl_counters
   // high part a cycle later, and a read adds a carry still on its way.
   localparam int unsigned LowBits = 8;
   localparam int unsigned HighBits = 64 - LowBits;
-  localparam int unsigned IncBits = 5;
+
+  // Increments as wide as the widest event, the count of loop entries changed in a cycle
+  localparam int unsigned IncBits = $bits(events_i.loop_write);
 
   // Counter order, one register each from address 0x100
   localparam int unsigned CntUbtbReads = 0;

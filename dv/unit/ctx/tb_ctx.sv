@@ -837,7 +837,7 @@ module tb_ctx;
     ev.sc_read = 2'($urandom_range(1));
     ev.sc_write = 1'($urandom_range(1));
     ev.loop_read = 1'($urandom_range(1));
-    ev.loop_write = ($bits(ev.loop_write))'($urandom_range(2));
+    ev.loop_write = ($bits(ev.loop_write))'($urandom_range(LoopEntries));
     ev.ittage_read = 3'($urandom_range(3));
     ev.ittage_write = 2'($urandom_range(3));
     ev.fetch_req = 1'($urandom_range(1));
