@@ -437,8 +437,8 @@ prediction and outcomes:
   below the block's final length, and a resolution or redirect gave its outcome.
 * ``new_*``: the branch the block was cut at by a back-end redirect, when it was taken and is not
   a slot of the same position and kind. Without such a branch, an indirect slot below the final
-  length whose resolved target differs from its predicted target. An update carries at most one
-  new branch, and the cut branch comes first.
+  length whose resolved target differs from its predicted target (``meta.itt.target``, the final
+  ``next``). An update carries at most one new branch, and the cut branch comes first.
 
 An update is queued only when it needs a write (see Metadata and the commit update). A decode
 update always needs a BTB write. Commit and decode updates of one cycle are queued in that order,

@@ -941,16 +941,17 @@ every top-level test.
 
 Property UpdateNeed states that a retirement gives a commit update exactly when its entry needs
 one, by the rules of Training and of Metadata and the commit update in the microarchitecture
-document. For each entry the checker records the slots, length and indirect-table read bit of the
-final write, sets the length to the cut of every back-end or decode redirect of the block, and
-notes the conditional slots whose outcome a resolution or back-end redirect gave, the branch that
-the last back-end redirect cut the block at, and the last indirect target that a resolution or
-back-end redirect gave. The retiring entry needs an update when one of these holds:
+document. For each entry the checker records the slots, length, indirect-table read bit and
+predicted indirect target (``meta.itt.target``) of the final write, sets the length to the cut of
+every back-end or decode redirect of the block, and notes the conditional slots whose outcome a
+resolution or back-end redirect gave, the branch that the last back-end redirect cut the block at,
+and the last indirect target that a resolution or back-end redirect gave. The retiring entry needs an update when one of these holds:
 
 * a conditional slot below the final length has an outcome;
 * the cut branch was taken, matches no slot of its position and kind, and starts below the final
   length;
-* the indirect target given for a slot below the final length differs from that slot's target;
+* the indirect target given for a slot below the final length differs from the predicted indirect
+  target;
 * an indirect target was given, or the cut branch is an indirect jump or call, and the indirect
   tables were read for the block.
 
@@ -966,8 +967,8 @@ retirements in cycles 4 to 9 of a trace. It reads the checker and harness with
 * a later back-end redirect of a block names the same instruction with the same kind and size,
   or an older instruction that ends at or before it;
 * no decode redirect names a block that the back end has redirected;
-* every target (redirect, resolution and final slot) has zero above its two low bits, because
-  the need rule only compares targets for equality.
+* every target (redirect, resolution, final slot and predicted indirect target) has zero above
+  its two low bits, because the need rule only compares targets for equality.
 
 Three bounded runs with fewer of these rules failed, each on a trace that the back end and
 predecode of the interface specification cannot produce: a resolution in the cycle in which the

@@ -452,7 +452,7 @@ module ol_ftq_outcome
   assign head_slots = retire_row.slot;
   assign target_pos = head_slots[head_target_slot].pos;
   assign target_kind = head_slots[head_target_slot].kind;
-  assign predicted_target = head_slots[head_target_slot].target;
+  assign predicted_target = retire_row.meta.itt.target;
 
   always_comb begin
     for (int s = 0; s < 2; s++) begin

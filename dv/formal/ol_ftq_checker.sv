@@ -253,6 +253,7 @@ module ol_ftq_checker
   slot_info_t [1:0] slots_q[Entries];
   blk_len_t len_q[Entries];
   entry_mask_t itt_read_q;
+  pc_t itt_target_q[Entries];
   logic [1:0] outcome_q[Entries];
   entry_mask_t cut_branch_q;
   parcel_t cut_pos_q[Entries];
@@ -346,7 +347,8 @@ module ol_ftq_checker
     for (int e = 0; e < Entries; e++) begin
       if (final_valid_i && idx_of(final_id_i) == ftq_idx_t'(e)) begin
         slots_q[e] <= final_pred_i.slot;
-        len_q[e]   <= final_pred_i.len;
+        len_q[e] <= final_pred_i.len;
+        itt_target_q[e] <= final_meta_i.itt.target;
       end
       if (redir_take && idx_of(redir.id) == ftq_idx_t'(e)) len_q[e] <= redir_cut;
       for (int l = 0; l < ResolvePorts; l++) begin
@@ -385,7 +387,7 @@ module ol_ftq_checker
     end
     cut_below = cut_branch_q[r] && blk_len_t'(cut_pos_q[r]) < len_q[r];
     target_given = target_valid_q[r] && below[target_slot_q[r]];
-    target_changed = target_given && target_q[r] != slots_q[r][target_slot_q[r]].target;
+    target_changed = target_given && target_q[r] != itt_target_q[r];
     update_needed = cut_below || target_changed ||
         ((target_given || (cut_below && is_indirect(cut_kind_q[r]))) && itt_read_q[r]);
     for (int s = 0; s < 2; s++) begin

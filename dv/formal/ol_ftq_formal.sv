@@ -227,6 +227,8 @@ module ol_ftq_formal
         final_pred_i.slot[0].target
     ) && narrow(
         final_pred_i.slot[1].target
+    ) && narrow(
+        final_meta_i.itt.target
     ));
     for (int r = 0; r < ResolvePorts; r++) assume (narrow(resolve_i[r].target));
   end

@@ -565,7 +565,7 @@ module tb_ftq;
           default: begin
             r.taken  = 1'b1;
             r.misp   = chance(p_misp);
-            r.target = r.misp ? random_pc() : pred.slot[s].target;
+            r.target = r.misp ? random_pc() : (predicted ? pred.next : pred.slot[s].target);
             // Give some mispredicted indirect slots a shorter instruction than the slot records
             if (r.misp && !r.rvc && chance(30)) begin
               r.rvc = 1'b1;
@@ -670,7 +670,7 @@ module tb_ftq;
       slot = pred.slot[m_ts[id]];
       if (slot.valid && is_indirect(
               slot.kind
-          ) && blk_len_t'(slot.pos) < pred.len && slot.target != m_tgt[id]) begin
+          ) && blk_len_t'(slot.pos) < pred.len && m_meta[id].itt.target != m_tgt[id]) begin
         u.new_valid = 1'b1;
         u.new_pos = slot.pos;
         u.new_kind = slot.kind;
@@ -1079,6 +1079,16 @@ module tb_ftq;
         ovr_s4.src = SRC_S4;
         ovr_s4.id = st_id[4];
         ovr_s4.whole = 1'b0;
+      end
+
+      // Keep the predicted target of a taken indirect slot, which an S4 override may take from
+      // the indirect tables instead of the slot
+      final_meta.itt.target = '0;
+      if (final_pred.taken && is_indirect(final_pred.slot[final_pred.tslot].kind)) begin
+        if (s4o && chance(50)) begin
+          final_pred.next = random_pc();
+        end
+        final_meta.itt.target = final_pred.next;
       end
     end
     if (traffic && st_valid[3]) begin
