@@ -440,9 +440,9 @@ prediction and outcomes:
   below the block's final length, and a resolution or redirect gave its outcome.
 * ``new_*``: the branch the block was cut at by a back-end redirect, when it was taken and is not
   a slot of the same position and kind. Without such a branch, an indirect slot below the final
-  length whose resolved target differs from its predicted target. The new branch of such an
-  indirect slot has the slot's kind and the size and target of its outcome. An update carries at
-  most one new branch, and the cut branch comes first.
+  length whose resolved target differs from its predicted target (``meta.itt.target``, the final
+  ``next``). The new branch of such an indirect slot has the slot's kind and the size and target
+  of its outcome. An update carries at most one new branch, and the cut branch comes first.
 
 An update is queued only when it needs a write (see Metadata and the commit update). A decode
 update always needs a BTB write. Commit and decode updates of one cycle are queued in that order.
@@ -588,7 +588,7 @@ result, as the table's tag width gives.
 Hash                        Function                 Value
 =========================== ======================== =============================================
 BTB set                     ``btb_set_of``           ``s[9:1] ^ s[18:10]``
-BTB tag                     ``btb_tag_of``           ``s[30:19] ^ {4'b0, s[38:31]}``
+BTB tag                     ``btb_tag_of``           ``s[21:10] ^ s[33:22] ^ {7'b0, s[38:34]}``
 Bimodal block               ``bim_block_of``         ``s[12:1] ^ s[24:13]``
 Tagged row, table t         ``tage_row_of``          ``s[9:1] ^ s[18:10] ^ tage_idx[t]``
 Tagged tag, table t         ``tage_tag_of``          ``s[12:1] ^ s[24:13] ^ tage_tag_a[t] ^
@@ -598,6 +598,9 @@ Corrector row               ``sc_row_of``            ``s[8:1] ^ s[16:9] ^ s[24:1
 Indirect row, table j       ``itt_row_of``           ``s[8:1] ^ s[16:9] ^ itt_idx[j] ^ path[7:0]``
 Indirect tag, table j       ``itt_tag_of``           ``s[10:1] ^ s[20:11] ^ itt_tag[j]``
 =========================== ======================== =============================================
+
+Two different block starts share a BTB set and tag only when they differ in bits 38 to 22,
+because the set and tag together keep bits 21 to 1.
 
 Reads and what they see
 ^^^^^^^^^^^^^^^^^^^^^^^

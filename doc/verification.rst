@@ -615,6 +615,8 @@ S3 override of a replayed block                 Lock ends
 ``CTRL.LPBUF`` clear                            Never arms
 Taken on the exit of an entry that continues    Not a closing branch
 on not taken
+``CTRL`` write clearing ``UBTB`` accepted in    Lock requested, then idle with no replay
+the cycle of the lock
 ``CTRL`` write clearing ``LOOP`` or ``TAGE``    Lock ends, the replayed closing block does not
 in the S2 cycle of a replayed closing block     arm and the replayed block behind it is not
                                                 captured. With ``TAGE`` cleared the closing
@@ -712,7 +714,9 @@ Every cycle the testbench compares ``rsp_o``, ``way_hold_o``, the grant, ``read_
 way macros enabled for a read, the write trace and the returned row (``rdata_valid``, ``rdata_set``, ``rvalid`` and every valid way)
 with the model, and after every cycle it compares the valid bits and trees of all 512 sets. It
 fails when any of its listed cases, such as a read of the lowest valid way, a hit in a second
-read or a write into a second read, was never reached.
+read or a write into a second read, was never reached. After the runs it checks that 1,000 random
+pairs of different block starts in one set and one 4 MiB region (bits 38 to 22 equal), and the
+byte addresses 0x87E5C6 and 0x83ABE0, have different tags.
 
 ======================= ========================================================= ======
 Run                     Emphasis                                                  Result
@@ -964,16 +968,17 @@ every top-level test.
 
 Property UpdateNeed states that a retirement gives a commit update exactly when its entry needs
 one, by the rules of Training and of Metadata and the commit update in the microarchitecture
-document. For each entry the checker records the slots, length and indirect-table read bit of the
-final write, sets the length to the cut of every back-end or decode redirect of the block, and
-notes the conditional slots whose outcome a resolution or back-end redirect gave, the branch that
-the last back-end redirect cut the block at, and the last indirect target that a resolution or
-back-end redirect gave. The retiring entry needs an update when one of these holds:
+document. For each entry the checker records the slots, length, indirect-table read bit and
+predicted indirect target (``meta.itt.target``) of the final write, sets the length to the cut of
+every back-end or decode redirect of the block, and notes the conditional slots whose outcome a
+resolution or back-end redirect gave, the branch that the last back-end redirect cut the block at,
+and the last indirect target that a resolution or back-end redirect gave. The retiring entry needs an update when one of these holds:
 
 * a conditional slot below the final length has an outcome;
 * the cut branch was taken, matches no slot of its position and kind, and starts below the final
   length;
-* the indirect target given for a slot below the final length differs from that slot's target;
+* the indirect target given for a slot below the final length differs from the predicted indirect
+  target;
 * an indirect target was given, or the cut branch is an indirect jump or call, and the indirect
   tables were read for the block.
 
@@ -989,8 +994,8 @@ retirements in cycles 4 to 9 of a trace. It reads the checker and harness with
 * a later back-end redirect of a block names the same instruction with the same kind and size,
   or an older instruction that ends at or before it;
 * no decode redirect names a block that the back end has redirected;
-* every target (redirect, resolution and final slot) has zero above its two low bits, because
-  the need rule only compares targets for equality.
+* every target (redirect, resolution, final slot and predicted indirect target) has zero above
+  its two low bits, because the need rule only compares targets for equality.
 
 Three bounded runs with fewer of these rules failed, each on a trace that the back end and
 predecode of the interface specification cannot produce: a resolution in the cycle in which the
