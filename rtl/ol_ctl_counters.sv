@@ -161,6 +161,41 @@ module ol_ctl_counters
     $error("ol_ctl_counters needs a low part wider than an increment");
   end
 
+  // Check that no event is wider than the loop entry count
+  localparam int unsigned EventWidths[25] = '{
+      $bits(events_i.ubtb_read),
+      $bits(events_i.ubtb_write),
+      $bits(events_i.btb_read),
+      $bits(events_i.btb_write),
+      $bits(events_i.bim_read),
+      $bits(events_i.bim_write),
+      $bits(events_i.tage_read),
+      $bits(events_i.tage_write),
+      $bits(events_i.sc_read),
+      $bits(events_i.sc_write),
+      $bits(events_i.loop_read),
+      $bits(events_i.loop_write),
+      $bits(events_i.ittage_read),
+      $bits(events_i.ittage_write),
+      $bits(events_i.fetch_req),
+      $bits(events_i.lpbuf_insns),
+      $bits(events_i.override_s3),
+      $bits(events_i.override_s4),
+      $bits(events_i.mispredict_decode),
+      $bits(events_i.mispredict_cond),
+      $bits(events_i.mispredict_indirect),
+      $bits(events_i.mispredict_return),
+      $bits(events_i.mispredict_other),
+      $bits(events_i.update_drop),
+      $bits(events_i.commit_insns)
+  };
+
+  for (genvar k = 0; k < 25; k++) begin : gen_width_check
+    if (EventWidths[k] > IncBits) begin : gen_error
+      $error("ol_ctl_counters has an event wider than its increment");
+    end
+  end
+
 `ifndef SYNTHESIS
   SelectInRange_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni) int'(sel_i) < Counters);
