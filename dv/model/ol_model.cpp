@@ -291,7 +291,9 @@ Decoded decode_insn(uint32_t insn) {
 
 uint16_t btb_set_of(uint64_t pc) { return uint16_t((pc & 0x1FF) ^ ((pc >> 9) & 0x1FF)); }
 
-uint16_t btb_tag_of(uint64_t pc) { return uint16_t(((pc >> 18) & 0xFFF) ^ ((pc >> 30) & 0xFF)); }
+uint16_t btb_tag_of(uint64_t pc) {
+  return uint16_t(((pc >> 9) & 0xFFF) ^ ((pc >> 21) & 0xFFF) ^ ((pc >> 33) & 0x1F));
+}
 
 uint16_t bim_block_of(uint64_t pc) { return uint16_t((pc & 0xFFF) ^ ((pc >> 12) & 0xFFF)); }
 
@@ -1654,7 +1656,7 @@ bool OlModelImpl::form_commit_update(Block& block, Update* update) {
     const SlotInfo& slot = block.s3.slot[s];
     if (!slot.valid || !is_indirect(slot.kind) || slot.pos >= block.len) continue;
     auto found = block.outcomes.find(slot.pos);
-    if (found == block.outcomes.end() || found->second.target == slot.target) continue;
+    if (found == block.outcomes.end() || found->second.target == block.meta.itt.target) continue;
     update->new_valid = true;
     update->new_pos = slot.pos;
     update->new_kind = found->second.kind;

@@ -101,13 +101,13 @@ ol::Update& update(Script& script, uint64_t cycle, uint64_t start) {
   return trace.upd_commit;
 }
 
-ol::BtbSlot& btb_write(Script& script, uint64_t cycle, uint16_t set, uint8_t way) {
+ol::BtbSlot& btb_write(Script& script, uint64_t cycle, uint64_t start, uint8_t way) {
   Trace& trace = script[cycle].trace;
   trace.btb_wr_valid = true;
-  trace.btb_wr_set = set;
+  trace.btb_wr_set = ol::btb_set_of(start);
   trace.btb_wr_way = way;
   trace.btb_wr_entry = ol::BtbEntry{};
-  trace.btb_wr_entry.tag = 1;
+  trace.btb_wr_entry.tag = ol::btb_tag_of(start);
   trace.btb_wr_entry.len = 16;
   trace.btb_wr_entry.slot[0].valid = true;
   return trace.btb_wr_entry.slot[0];
@@ -154,7 +154,7 @@ Script scenario() {
   u7.new_target = kTarget;
   u7.new_taken = true;
   s1(script, 8, 1, kTarget, add(kTarget, 16), 1, 2);
-  ol::BtbSlot& w8 = btb_write(script, 8, 0x11E, 0);
+  ol::BtbSlot& w8 = btb_write(script, 8, kStart, 0);
   w8.pos = 4;
   w8.kind = ol::kBrCond;
   w8.offset = 0x00A1A;
@@ -175,7 +175,7 @@ Script scenario() {
   u14.new_rvc = true;
   u14.new_target = kStart;
   u14.new_taken = true;
-  ol::BtbSlot& w15 = btb_write(script, 15, 0x01F, 0);
+  ol::BtbSlot& w15 = btb_write(script, 15, kTarget, 0);
   w15.pos = 0;
   w15.kind = ol::kBrIjmp;
   w15.rvc = true;
@@ -232,7 +232,7 @@ Script scenario() {
   u23.new_kind = ol::kBrCond;
   u23.new_target = kStart;
   u23.new_taken = true;
-  ol::BtbSlot& w24 = btb_write(script, 24, 0x12E, 0);
+  ol::BtbSlot& w24 = btb_write(script, 24, p16, 0);
   w24.pos = 0;
   w24.kind = ol::kBrCond;
   w24.offset = 0x0091A;
@@ -282,7 +282,7 @@ Script decode_scenario() {
   t5.upd_decode.new_kind = ol::kBrJal;
   t5.upd_decode.new_target = kJalTarget;
   t5.upd_decode.new_taken = true;
-  ol::BtbSlot& w6 = btb_write(script, 6, 0x11E, 0);
+  ol::BtbSlot& w6 = btb_write(script, 6, kStart, 0);
   w6.pos = 2;
   w6.kind = ol::kBrJal;
   w6.offset = 0x0099C;
@@ -327,7 +327,7 @@ Script learned_jump_scenario(bool carried) {
   u5.new_rvc = true;
   u5.new_target = kStart;
   u5.new_taken = true;
-  ol::BtbSlot& w6 = btb_write(script, 6, 0x12E, 0);
+  ol::BtbSlot& w6 = btb_write(script, 6, half, 0);
   w6.kind = ol::kBrJal;
   w6.rvc = true;
   w6.offset = 0x0091A;
@@ -403,23 +403,24 @@ Script csr_scenario(bool flush_command) {
   return script;
 }
 
-// Block start that shares the BTB set and tag of the block after kStart, holding a 32-bit JAL
-// to itself
-constexpr uint64_t kAlias = 0x40000D28;
+// Two block starts 16 GiB up with one BTB set and tag (245 and 0). They lie in neighbouring
+// 2 MiB regions, so the jump learned at kAliasHome is a far slot. kAlias holds a 32-bit JAL to
+// itself.
+constexpr uint64_t kAliasHome = 0x1FFFFFF0A;
+constexpr uint64_t kAlias = 0x2000002F4;
 
 Image alias_image() { return Image{{kAlias, 0x006F}, {add(kAlias, 1), 0x0000}}; }
 
-// A 16-bit jump to kAlias is learned at the block after kStart. At kAlias, predecode first adds
+// A 16-bit jump to kAlias is learned at kAliasHome. At kAlias, predecode first adds
 // the 32-bit JAL by rule 1, and before that update is written the aliased entry predicts it as a
 // 16-bit slot of the same kind and target, which only rule 3 catches.
 Script alias_scenario() {
   Script script;
-  const uint64_t half = add(kStart, 16);
   const ol::SlotInfo narrow{true, 0, ol::kBrJal, true, kAlias};
 
-  // The 16-bit jump at half is learned
-  s1(script, 0, 0, half, add(half, 16), 0, 0);
-  final_pred(script, 3, 0, half);
+  // The 16-bit jump at kAliasHome is learned
+  s1(script, 0, 0, kAliasHome, add(kAliasHome, 16), 0, 0);
+  final_pred(script, 3, 0, kAliasHome);
   redirect(script, 4, 0, 0, true, ol::kBrJal, kAlias).ctx = ol::Context{3, 0};
   ol::Flush& f4 = flush(script, 4, ol::kSrcBackend, 0, 1, kAlias);
   f4.path_push = true;
@@ -427,18 +428,18 @@ Script alias_scenario() {
   commit(script, 4, 0, 0, 0, true, true, false);
   script[5].trace.retire_valid = true;
   script[5].trace.retire_id = 0;
-  ol::Update& u5 = update(script, 5, half);
+  ol::Update& u5 = update(script, 5, kAliasHome);
   u5.new_valid = true;
   u5.new_kind = ol::kBrJal;
   u5.new_rvc = true;
   u5.new_target = kAlias;
   u5.new_taken = true;
   // The write lands after the S1 read of the first block at kAlias, which therefore misses
-  ol::BtbSlot& w7 = btb_write(script, 7, ol::btb_set_of(half), 0);
-  script[7].trace.btb_wr_entry.tag = ol::btb_tag_of(half);
+  ol::BtbSlot& w7 = btb_write(script, 7, kAliasHome, 0);
   w7.kind = ol::kBrJal;
   w7.rvc = true;
   w7.offset = uint32_t(kAlias & 0xFFFFF);
+  w7.far_target = true;
 
   // The first block at kAlias misses and rule 1 adds the JAL
   s1(script, 6, 1, kAlias, add(kAlias, 16), 0, 2);
@@ -457,7 +458,7 @@ Script alias_scenario() {
   script[12].trace.retire_valid = true;
   script[12].trace.retire_id = 1;
 
-  // The next block hits the entry of half in S3 and overrides with the 16-bit slot
+  // The next block hits the entry of kAliasHome in S3 and overrides with the 16-bit slot
   s1(script, 12, 2, kAlias, add(kAlias, 16), 0, 0x8);
   s1(script, 13, 3, add(kAlias, 16), add(kAlias, 32), 0, 0x8);
   ol::Flush& f14 = flush(script, 14, ol::kSrcS3, 2, 1, kAlias);
@@ -530,8 +531,7 @@ Script far_slot_scenario() {
   u5.new_kind = ol::kBrJal;
   u5.new_target = kFarJump;
   u5.new_taken = true;
-  ol::BtbSlot& w6 = btb_write(script, 6, ol::btb_set_of(kFarHome), 0);
-  script[6].trace.btb_wr_entry.tag = ol::btb_tag_of(kFarHome);
+  ol::BtbSlot& w6 = btb_write(script, 6, kFarHome, 0);
   w6.pos = 4;
   w6.kind = ol::kBrJal;
   w6.offset = uint32_t(kFarJump & 0xFFFFF);
@@ -547,8 +547,7 @@ Script far_slot_scenario() {
   u11.new_kind = ol::kBrJal;
   u11.new_target = kFarHome;
   u11.new_taken = true;
-  ol::BtbSlot& w12 = btb_write(script, 12, ol::btb_set_of(kFarJump), 0);
-  script[12].trace.btb_wr_entry.tag = ol::btb_tag_of(kFarJump);
+  ol::BtbSlot& w12 = btb_write(script, 12, kFarJump, 0);
   w12.kind = ol::kBrJal;
   w12.offset = uint32_t(kFarHome & 0xFFFFF);
 
@@ -575,9 +574,8 @@ Script far_slot_scenario() {
   u17.new_target = far_start(1);
   u17.new_taken = true;
   u17.meta.btb_hit = true;
-  ol::BtbSlot& w18 = btb_write(script, 18, ol::btb_set_of(kFarHome), 0);
+  ol::BtbSlot& w18 = btb_write(script, 18, kFarHome, 0);
   ol::BtbEntry& e18 = script[18].trace.btb_wr_entry;
-  e18.tag = ol::btb_tag_of(kFarHome);
   w18.kind = ol::kBrCond;
   w18.offset = uint32_t(far_start(1) & 0xFFFFF);
   w18.far_target = true;
@@ -601,8 +599,7 @@ Script far_slot_scenario() {
     learned.new_kind = ol::kBrJal;
     learned.new_target = target;
     learned.new_taken = true;
-    ol::BtbSlot& written = btb_write(script, cycle + 6, ol::btb_set_of(start), 0);
-    script[cycle + 6].trace.btb_wr_entry.tag = ol::btb_tag_of(start);
+    ol::BtbSlot& written = btb_write(script, cycle + 6, start, 0);
     script[cycle + 6].trace.btb_wr_entry.ctx = 1;
     written.kind = ol::kBrJal;
     written.offset = uint32_t(target & 0xFFFFF);
@@ -756,7 +753,7 @@ Script predictor_scenario() {
   u5.new_target = kTarget;
   u5.new_taken = true;
   u5.meta = meta0;
-  ol::BtbSlot& w6 = btb_write(script, 6, 0x11E, 0);
+  ol::BtbSlot& w6 = btb_write(script, 6, kStart, 0);
   w6.pos = 4;
   w6.kind = ol::kBrCond;
   w6.offset = 0x00A1A;
@@ -892,7 +889,7 @@ Script indirect_scenario() {
   u5.new_rvc = true;
   u5.new_target = kTarget;
   u5.new_taken = true;
-  ol::BtbSlot& w6 = btb_write(script, 6, 0x11E, 0);
+  ol::BtbSlot& w6 = btb_write(script, 6, kStart, 0);
   w6.pos = 2;
   w6.kind = ol::kBrIjmp;
   w6.rvc = true;
@@ -983,6 +980,34 @@ Script indirect_scenario() {
   flush(script, 34, ol::kSrcS4, 6, 3, kOtherTarget).path_push = true;
   jump_block(script, 34, 6, kOtherTarget);
   s1(script, 35, 7, kOtherTarget, add(kOtherTarget, 16), 0, 0xC0C);
+  return script;
+}
+
+// The S4 target from the indirect table resolves correct, so the update needs no BTB write even
+// though the BTB slot still holds kTarget
+Script indirect_hit_scenario() {
+  Script script = indirect_scenario();
+  Inputs& in36 = script[36].in;
+  in36.resolve_fire[0] = true;
+  in36.resolve[0] = ol::Resolve{6, 2, true, ol::kBrIjmp, true, kOtherTarget};
+  commit_jump_block(script, 37, 6);
+  final_pred(script, 38, 7, kOtherTarget);
+  script[38].trace.retire_valid = true;
+  script[38].trace.retire_id = 6;
+  ol::Update& u38 = update(script, 38, kStart);
+  u38.slot[0] = ol::SlotInfo{true, 2, ol::kBrIjmp, true, kTarget};
+  u38.meta.ubtb_hit = true;
+  u38.meta.btb_hit = true;
+  u38.meta.bim_hyst = 0;
+  u38.ind_valid = true;
+  u38.ind_pos = 2;
+  u38.ind_target = kOtherTarget;
+
+  // Table 0 gains confidence and sets its useful bit
+  Trace& t39 = script[39].trace;
+  t39.itt_wr_valid[0] = true;
+  t39.itt_wr_row[0] = kIttRow;
+  t39.itt_wr_data[0] = ol::IttEntry{true, kIttTag, 0, 0xB1C, 1, true};
   return script;
 }
 
@@ -1319,7 +1344,7 @@ int run_mutants(const char* title, const std::function<Script()>& make, const Im
 // starts again in cycle 11. Without the copy, a target in set 0x11E reads way 0, the most
 // recently used way after the touches of cycle 6 (way 1) and of the write (way 0), so the block
 // misses that way and stays in S2 in cycle 12 to read way 1.
-constexpr uint64_t kSameSet = 0x4004091A;   // set 0x11E, tag 0
+constexpr uint64_t kSameSet = 0x4004091A;   // set 0x11E, tag 0x004
 constexpr uint64_t kOtherSet = 0x4000095A;  // set 0x15E, near kStart
 constexpr uint64_t kFarSet = 0x4010095A;    // set 0x15E, upper bits 0x401
 
@@ -1364,7 +1389,7 @@ Script inclusion_scenario(uint64_t target, uint64_t write_cycle, bool hit_again,
   u5.new_taken = true;
 
   // The new entry takes way 0, the lowest invalid way of set 0x11E
-  ol::BtbSlot& slot = btb_write(script, write_cycle, 0x11E, 0);
+  ol::BtbSlot& slot = btb_write(script, write_cycle, kStart, 0);
   slot.pos = 4;
   slot.kind = ol::kBrCond;
   slot.offset = uint32_t(target & 0xFFFFF);
@@ -2875,7 +2900,7 @@ int main() {
        }},
   };
   failures += run_mutants("scenario with a JAL of another size than its slot", alias_scenario,
-                          &alias, alias_mutants, add(kStart, 16));
+                          &alias, alias_mutants, kAliasHome);
 
   // Far slot dropped for its context
   const std::vector<Mutant> far_mutants = {
@@ -3044,6 +3069,22 @@ int main() {
   };
   failures += run_mutants("scenario with an indirect-table allocation and an S4 override",
                           indirect_scenario, nullptr, indirect_mutants);
+
+  // Correctly predicted indirect jump whose BTB slot holds another target
+  const std::vector<Mutant> indirect_hit_mutants = {
+      {"new branch for a correct table target", 38,
+       [](Cycle& c) {
+         ol::Update& value = c.trace.upd_commit;
+         value.new_valid = true;
+         value.new_pos = 2;
+         value.new_kind = ol::kBrIjmp;
+         value.new_rvc = true;
+         value.new_target = kOtherTarget;
+         value.new_taken = true;
+       }},
+  };
+  failures += run_mutants("scenario with a correct indirect-table target", indirect_hit_scenario,
+                          nullptr, indirect_hit_mutants);
 
   std::printf("selftest: %d failed\n", failures);
   return failures == 0 ? 0 : 1;
