@@ -206,7 +206,8 @@ Least recently used context ID               Use is the cycle an ID last became 
 ============================================ ===================================================
 
 The model does not yet check the fetch and prefetch requests, the kill, the decode lanes, the CSR
-responses and counters, or the loop buffer. The harness checks the delivered stream against the
+responses and counters, or the loop buffer. It counts the loop entries that each cycle changes,
+which the harness compares with ``LOOP_WRITES`` in ``loop_writes_full``. The harness checks the delivered stream against the
 recorded path. The model forms the folded histories from its own history ring when it needs a row
 or tag, and checks the ring through the 256 history bits that the trace reports at S1. The aging
 pass is checked only for its order and data, because the cycles it takes depend on the waiting
@@ -296,6 +297,20 @@ flush phase                   tagged entry useful, each ended by a discard and a
 ``decode_last_parcel``        A partial-tag false hit that predicts a 16-bit jump  Pass
                               at parcel 15 of a block whose parcel 15 starts a
                               32-bit instruction, cut there by predecode rule 4
+``btb_same_set``              Two functions of one 512 KiB region whose entry      Pass
+                              blocks share BTB set 282, called in turn, with no
+                              decode redirect of a block that hit the micro-BTB
+                              or BTB after the warmup
+``indirect_correct``          An indirect jump to three targets in turn, which     Pass
+                              the indirect tables predict, with no commit update
+                              after the warmup that gives it a new branch
+``loop_writes_full``          ``LOOP_WRITES`` against the model's count of         Pass
+                              changed loop entries, with at least 5 cycles that
+                              change all 32, from aging with a full table and
+                              from ``LOOP`` flushes while every entry is valid
+``ctrl_at_lock``              ``CTRL`` writes of 0x3FE accepted in the S3 cycle    Pass
+                              in which the loop buffer locks, at least 3, with
+                              assertions on
 ``loop_restore_retire``       A flush that drops every younger record of a loop    Pass
                               entry in the cycle in which its older record
                               retires, with ``CTRL.LOOP`` set and clear
@@ -346,6 +361,31 @@ flush phase                   tagged entry useful, each ended by a discard and a
                               with way prediction off and on, the same stream,
                               misses, S1 cycles and training writes
 ============================= ==================================================== ==========
+
+``btb_same_set`` runs ``sameset``, whose two functions start at 0x83ABE0 and 0x87E5C6. Their
+entry blocks share a set, and their tags differ only through address bits 10 to 18. The warmup is
+4,000 committed instructions, and the back end makes no wrong-path misprediction, so no redirect
+lands inside a function. A decode redirect counts against the test only when its block hit the
+micro-BTB or BTB, because a block that missed is cold code, such as the wrong path after the last
+``ecall``. ``indirect_correct`` runs ``ijump``, whose jump goes to its targets in the order 0, 1,
+2, which the global and path histories tell apart, and it fails on any commit update after the
+warmup of 4,000 instructions with an indirect jump or call as its new branch.
+
+``loop_writes_full`` runs ``loopfill``, 48 branches on random bits, each in a block of its own, so
+the loop predictor allocates often and fills its table. The model counts, in each cycle, the loop
+entries whose contents differ at the end of the cycle from the start, and the harness compares
+``LOOP_WRITES`` with that count as it does the other counters. No other test compares
+``LOOP_WRITES``. When the model holds 32 valid entries, the harness writes ``FLUSH`` with bit 4,
+three times at least 2,000 cycles apart. A run needs at least 5 cycles that change all 32 entries
+(``min_loop_full_changes``) and 2 such flushes (``min_loop_full_flushes``). Seed 1 gives 175 of
+those cycles.
+
+``ctrl_at_lock`` runs ``lockctrl``, a loop of two blocks with a trip count of 40. When the model
+has armed a capture and the trace shows S1 firing the block with the armed start, the harness
+offers a ``CTRL`` write of 0x3FE in the next cycle, which is that block's S3 cycle. A loop of one
+block locks a cycle before such a write can be offered, so the program uses two. The write counts
+when the model took the lock in the cycle the write was accepted, and ``CTRL`` is set back to
+0x3FF 16 cycles later. A run needs 3 such writes (``min_ctrl_at_lock``), and seed 1 places 57.
 
 ``loop_restore_retire`` runs ``looprestore``, a loop of one block per iteration, so every block in
 flight holds a record of one loop entry. In the cycle after the last instruction of a block

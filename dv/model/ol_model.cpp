@@ -510,6 +510,8 @@ class OlModelImpl {
   bool step(uint64_t cycle, const Inputs& in, const Trace& trace);
 
   bool training_waits(uint64_t cycle, uint64_t cycles) const;
+  const LoopTable& loop_table() const { return loop_; }
+  uint64_t capture_start() const { return sequencer_ == Sequencer::kCapture ? armed_start_ : 0; }
   void load_btb(uint16_t set, uint8_t way, const BtbEntry& entry) {
     btb_[set][way] = entry;
     btb_valid_[set] |= uint8_t(1u << way);
@@ -749,6 +751,7 @@ class OlModelImpl {
   };
   Sequencer sequencer_ = Sequencer::kIdle;
   uint64_t closing_pc_ = 0;
+  uint64_t armed_start_ = 0;
   uint8_t loop_index_ = 0;
   uint16_t lock_trip_ = 0;
   std::vector<Recorded> recording_;
@@ -1283,6 +1286,8 @@ void OlModelImpl::sequencer_s3(Block& block, bool lock, Sequencer at_start) {
     replay_next_ = 0;
     replay_count_ = block.loop_after;
     replay_first_ = true;
+    stats.lpbuf_locks++;
+    stats.last_lock_cycle = cycle_;
     note("loop buffer locked with " + std::to_string(recording_.size()) + " blocks, count " +
          std::to_string(replay_count_));
   } else if (sequencer_ == Sequencer::kCapture) {
@@ -1296,6 +1301,7 @@ void OlModelImpl::sequencer_s3(Block& block, bool lock, Sequencer at_start) {
              eligible(block, pred, block.meta)) {
     sequencer_ = Sequencer::kCapture;
     closing_pc_ = pc_add(block.start, pred.slot[pred.tslot].pos);
+    armed_start_ = block.start;
     loop_index_ = block.meta.loop.idx;
     recording_.clear();
     note("loop buffer armed at " + hex(closing_pc_));
@@ -3178,7 +3184,18 @@ OlModel::~OlModel() = default;
 void OlModel::reset(uint64_t reset_pc) { impl_->reset(reset_pc); }
 
 bool OlModel::step(uint64_t cycle, const Inputs& in, const Trace& trace) {
-  return impl_->step(cycle, in, trace);
+  const LoopTable before = impl_->loop_table();
+  const bool passed = impl_->step(cycle, in, trace);
+
+  // Count the loop entries that the cycle changed
+  auto same = [](const LoopEntry& a, const LoopEntry& b) {
+    return a.valid == b.valid && a.tag == b.tag && a.slot == b.slot && a.dir == b.dir &&
+           a.trip == b.trip && a.iter == b.iter && a.conf == b.conf && a.age == b.age;
+  };
+  for (int e = 0; e < kLoopEntries; e++) {
+    impl_->stats.loop_entry_changes += !same(before.entry[e], impl_->loop_table().entry[e]);
+  }
+  return passed;
 }
 
 const std::string& OlModel::error() const { return impl_->error; }
@@ -3203,6 +3220,14 @@ void OlModel::load_loop(int index, uint64_t start, uint8_t slot, bool dir, uint1
                         uint8_t conf) {
   impl_->load_loop(index, LoopEntry{true, loop_tag_of(start), slot, dir, trip, 0, conf, 3});
 }
+
+int OlModel::loop_valid_entries() const {
+  int count = 0;
+  for (const LoopEntry& entry : impl_->loop_table().entry) count += entry.valid;
+  return count;
+}
+
+uint64_t OlModel::capture_start() const { return impl_->capture_start(); }
 
 bool OlModel::training_waits(uint64_t cycle, uint64_t cycles) const {
   return impl_->training_waits(cycle, cycles);

@@ -386,6 +386,9 @@ struct Stats {
   uint64_t itt_write_checks = 0;
   uint64_t silent_writes = 0;
   uint64_t loop_trainings = 0;
+  uint64_t loop_entry_changes = 0;  // per cycle, the loop entries whose contents changed
+  uint64_t lpbuf_locks = 0;
+  uint64_t last_lock_cycle = 0;
 };
 
 // Check groups, every one on after construction
@@ -432,6 +435,11 @@ class OlModel {
   // block start with iteration count 0 and age 3
   void load_btb(uint16_t set, uint8_t way, const BtbEntry& entry);
   void load_loop(int index, uint64_t start, uint8_t slot, bool dir, uint16_t trip, uint8_t conf);
+
+  // Valid loop entries, and the start of the block that armed a loop-buffer capture (0 when the
+  // sequencer is not capturing)
+  int loop_valid_entries() const;
+  uint64_t capture_start() const;
 
   // Whether the oldest queued update of some array reached the queue at least `cycles` cycles
   // before `cycle`, which a training-port starvation hold of S1 needs

@@ -155,6 +155,17 @@ void default_knobs(Knobs& knobs) {
   knobs.set_default("min_decode_last_parcel", 0);
   knobs.set_default("max_cond_miss_warm", -1);
   knobs.set_default("min_ipc_x100", 0);
+  knobs.set_default("max_hit_decode_warm", -1);
+  knobs.set_default("max_indirect_new_warm", -1);
+
+  // LOOP_WRITES against the model's loop table, FLUSH of the loop predictor with every entry
+  // valid, and CTRL writes in the S3 cycle of a lock
+  knobs.set_default("loop_writes_check", 0);
+  knobs.set_default("loop_flush_full", 0);
+  knobs.set_default("min_loop_full_changes", 0);
+  knobs.set_default("min_loop_full_flushes", 0);
+  knobs.set_default("ctrl_at_lock", 0);
+  knobs.set_default("min_ctrl_at_lock", 0);
 
   // Loop-buffer events a directed test must reach
   knobs.set_default("reset_in_replay", 0);
@@ -289,6 +300,27 @@ bool apply_test(const std::string& test, Knobs& knobs) {
       {"count_clear", {{"count_clears", 40}, {"min_count_clears", 40}}},
       {"tage_flush_aging", {{"flush_at_aging", 1}, {"flush_mask", 0x4}, {"min_flushes_in_aging", 2}}},
       {"decode_last_parcel", {{"min_decode_last_parcel", 20}}},
+      {"btb_same_set",
+       {{"miss_rate", 0},
+        {"req_ready", 100},
+        {"hit_latency", 1},
+        {"wrong_misp", 0},
+        {"warmup", 4000},
+        {"max_hit_decode_warm", 0}}},
+      {"indirect_correct",
+       {{"miss_rate", 0}, {"req_ready", 100}, {"hit_latency", 1}, {"warmup", 4000}, {"max_indirect_new_warm", 0}}},
+      {"loop_writes_full",
+       {{"loop_writes_check", 1},
+        {"loop_flush_full", 3},
+        {"min_loop_full_changes", 5},
+        {"min_loop_full_flushes", 2}}},
+      {"ctrl_at_lock",
+       {{"miss_rate", 0},
+        {"req_ready", 100},
+        {"hit_latency", 1},
+        {"csr_rsp_ready", 100},
+        {"ctrl_at_lock", 1},
+        {"min_ctrl_at_lock", 3}}},
       {"loop_restore_retire",
        {{"ctrl", 0x37f},
         {"irq_after_block", 30},
@@ -648,6 +680,9 @@ class Harness {
   void maybe_end_lock();
   void maybe_toggle_loop();
   void maybe_count_clear();
+  void maybe_loop_flush();
+  void maybe_ctrl_at_lock(const ol::Trace& trace);
+  void observe_loop_changes();
   bool loop_enabled_at(uint64_t cycle, bool* settled) const;
   void note_restore_at_retire(const ol::Trace& trace, const std::vector<Block>& removed);
   void report_restore_at_retire(const ol::Trace& trace);
@@ -806,6 +841,22 @@ class Harness {
   std::map<uint64_t, std::map<uint16_t, uint64_t>> history_;
   uint64_t fetch_requests_at_reset_ = 0;
   uint64_t committed_at_reset_ = 0;
+
+  // Events after the warmup
+  uint64_t hit_decode_warm_ = 0;
+  uint64_t btb_writes_warm_ = 0;
+  uint64_t indirect_new_warm_ = 0;
+
+  // Loop entry changes from the model, and the CSR writes placed on the loop state
+  uint64_t loop_changes_at_reset_ = 0;
+  uint64_t loop_changes_seen_ = 0;
+  uint64_t loop_full_changes_ = 0;
+  uint64_t loop_full_flushes_ = 0;
+  uint64_t loop_flush_after_ = 0;
+  uint64_t ctrl_at_lock_ = 0;
+  uint64_t ctrl_at_lock_writes_ = 0;
+  uint64_t ctrl_lock_restore_at_ = 0;
+  uint64_t ctrl_lock_after_ = 0;
 };
 
 void Harness::start_reset(uint64_t cycle) {
@@ -833,6 +884,7 @@ void Harness::start_reset(uint64_t cycle) {
   hold_suspected_ = false;
   fetch_requests_at_reset_ = fetch_.stats().requests;
   committed_at_reset_ = backend_.stats().committed;
+  loop_changes_at_reset_ = model_.loop_entry_changes();
   replaying_ = false;
   exited_at_trip_ = false;
   replayed_since_reset_ = 0;
@@ -930,7 +982,7 @@ void Harness::queue_final_reads() {
 
 std::map<uint16_t, uint64_t> Harness::expected_counters() const {
   const uint64_t* redirects = since_.branch_redirects;
-  return {
+  std::map<uint16_t, uint64_t> counts = {
       {0x1c0, backend_.stats().committed - committed_at_reset_},
       {0x170, fetch_.stats().requests - fetch_requests_at_reset_},
       {0x198, redirects[kCond]},
@@ -945,6 +997,8 @@ std::map<uint16_t, uint64_t> Harness::expected_counters() const {
       {0x118, since_.btb_writes},
       {0x1c8, cycle_ + 1 - since_.release_cycle},
   };
+  if (knobs_["loop_writes_check"] > 0) counts[0x158] = model_.loop_entry_changes() - loop_changes_at_reset_;
+  return counts;
 }
 
 void Harness::check_fault(const DecodeLane& lane, const Block& block) {
@@ -1179,6 +1233,19 @@ void Harness::observe_trace(const ol::Trace& trace) {
       default: since_.s3_flushes++; break;
     }
 
+    // Count a decode redirect of a block that hit the micro-BTB or BTB after the warmup, which a
+    // warm program without partial-tag aliases never raises
+    const ol::Meta& named_meta = recorded_meta_[trace.flush.id & 63];
+    if (trace.flush.src == ol::kSrcDecode && (named_meta.btb_hit || named_meta.ubtb_hit) &&
+        backend_.stats().committed >= uint64_t(knobs_["warmup"])) {
+      hit_decode_warm_++;
+      if (hit_decode_warm_ <= 3) {
+        line("harness: cycle " + std::to_string(now) + ": decode redirect of block " +
+             std::to_string(trace.flush.id) + ", which hit, to " + hex(from_port(trace.flush.next)) +
+             " after the warmup");
+      }
+    }
+
     // Expect the first fetch request of a decode redirect's new path within three cycles
     if (trace.flush.src == ol::kSrcDecode) {
       Restart restart;
@@ -1249,6 +1316,21 @@ void Harness::observe_trace(const ol::Trace& trace) {
   since_.update_drops += (trace.upd_commit_valid && trace.upd_commit_drop) +
                          (trace.upd_decode_valid && trace.upd_decode_drop);
   since_.btb_writes += trace.btb_wr_valid;
+
+  // Count the BTB writes after the warmup, and the commit updates whose new branch is an indirect
+  // jump or call
+  if (backend_.stats().committed >= uint64_t(knobs_["warmup"])) {
+    btb_writes_warm_ += trace.btb_wr_valid;
+    const ol::Update& update = trace.upd_commit;
+    if (trace.upd_commit_valid && update.new_valid && (update.new_kind == kIjmp || update.new_kind == kIcall)) {
+      indirect_new_warm_++;
+      if (indirect_new_warm_ <= 3) {
+        line("harness: cycle " + std::to_string(now) + ": commit update of " + hex(from_port(update.start)) +
+             " with the indirect branch at parcel " + std::to_string(update.new_pos) + " to " +
+             hex(from_port(update.new_target)) + " as its new branch after the warmup");
+      }
+    }
+  }
 
   // Count the aging writes, and keep the cycle of the last
   for (int table = 0; table < ol::kTageTables; table++) {
@@ -1485,6 +1567,74 @@ void Harness::maybe_end_lock() {
     if (err) failure_.fail(cycle, "ctl", "CSR write to end the lock returned err");
   };
   csr_.push(op);
+}
+
+// Flush the loop predictor when every entry is valid, so that the clear changes all of them
+void Harness::maybe_loop_flush() {
+  if (loop_full_flushes_ >= uint64_t(knobs_["loop_flush_full"]) || !csr_.idle() || flush_busy_) return;
+  if (cycle_ < loop_flush_after_ || model_.loop_valid_entries() < ol::kLoopEntries) return;
+  CsrDriver::Op op;
+  op.write = true;
+  op.addr = kFlush;
+  op.wdata = 0x010;
+  op.done = [this](uint64_t cycle, uint64_t, bool err) {
+    if (err) failure_.fail(cycle, "ctl", "FLUSH write of the loop predictor returned err");
+  };
+  csr_.push(op);
+  loop_full_flushes_++;
+  loop_flush_after_ = cycle_ + 2000;
+  line("harness: cycle " + std::to_string(cycle_) + ": FLUSH of the loop predictor with every entry valid");
+}
+
+// Count the cycles in which the model changed every loop entry
+void Harness::observe_loop_changes() {
+  const uint64_t changes = model_.loop_entry_changes();
+  if (changes - loop_changes_seen_ == uint64_t(ol::kLoopEntries)) {
+    loop_full_changes_++;
+    if (loop_full_changes_ <= 5) {
+      line("harness: cycle " + std::to_string(previous_.cycle) + ": every loop entry changes");
+    }
+  }
+  loop_changes_seen_ = changes;
+}
+
+// Clear CTRL.UBTB in the S3 cycle of the block that completes a loop-buffer capture, and set it
+// again 16 cycles later. The model has armed the capture, and S1 fired the block with the armed
+// start in the cycle the trace reports, so a write offered in the next cycle meets its S3. A
+// one-block loop locks a cycle too early for this, so the loop needs two blocks or more.
+void Harness::maybe_ctrl_at_lock(const ol::Trace& trace) {
+  if (knobs_["ctrl_at_lock"] <= 0 || !csr_.idle() || flush_busy_) return;
+  if (ctrl_lock_restore_at_ != 0) {
+    if (cycle_ < ctrl_lock_restore_at_) return;
+    CsrDriver::Op restore;
+    restore.write = true;
+    restore.addr = kCtrl;
+    restore.wdata = uint64_t(knobs_["ctrl"]);
+    csr_.push(restore);
+    ctrl_lock_restore_at_ = 0;
+    return;
+  }
+  const uint64_t armed = model_.capture_start();
+  if (armed == 0 || !trace.s1_valid || trace.s1_replay || trace.s1_pc != armed || cycle_ < ctrl_lock_after_) return;
+
+  CsrDriver::Op clear;
+  clear.write = true;
+  clear.addr = kCtrl;
+  clear.wdata = uint64_t(knobs_["ctrl"]) & ~uint64_t(1);
+  clear.done = [this](uint64_t cycle, uint64_t, bool err) {
+    if (err) failure_.fail(cycle, "ctl", "CTRL write in a lock cycle returned err");
+    const uint64_t accepted = csr_.request_cycle();
+    if (model_.last_lock_cycle() == accepted) {
+      ctrl_at_lock_++;
+      if (ctrl_at_lock_ <= 3) {
+        line("harness: cycle " + std::to_string(accepted) + ": CTRL write accepted in the S3 cycle of a lock");
+      }
+    }
+  };
+  csr_.push(clear);
+  ctrl_at_lock_writes_++;
+  ctrl_lock_restore_at_ = cycle_ + 16;
+  ctrl_lock_after_ = cycle_ + 400;
 }
 
 // Write COUNT_CLEAR count_clears times, 256 cycles after the last clear plus an offset from -3 to 4
@@ -1891,6 +2041,7 @@ bool Harness::run() {
                                          ", which the loop buffer replays");
       }
       step_model(out.trace);
+      observe_loop_changes();
       check_restarts(out);
 
       // Take the transfers of this cycle
@@ -2079,6 +2230,8 @@ bool Harness::run() {
     if (phase_ == Phase::kRun) maybe_end_lock();
     if (phase_ == Phase::kRun) maybe_toggle_loop();
     if (phase_ == Phase::kRun) maybe_count_clear();
+    if (phase_ == Phase::kRun) maybe_loop_flush();
+    if (phase_ == Phase::kRun) maybe_ctrl_at_lock(out.trace);
 
     // Reset once while the loop buffer replays, after enough replayed blocks
     if (phase_ == Phase::kRun && knobs_["reset_in_replay"] > 0 && resets_ == 0 && mid_reset_at_ == 0 &&
@@ -2258,6 +2411,18 @@ bool Harness::report() {
             "loop-count restores in the retire cycle of the older record with CTRL.LOOP clear");
     require("min_tage_writes", counters_.count(0x138) ? counters_[0x138] : 0, "tagged-table writes (TAGE_WRITES)");
     require("min_aging_writes", aging_writes_, "aging writes of the tagged tables");
+    require("min_loop_full_changes", loop_full_changes_, "cycles that change every loop entry");
+    require("min_loop_full_flushes", loop_full_flushes_, "loop-predictor flushes with every entry valid");
+    require("min_ctrl_at_lock", ctrl_at_lock_, "CTRL writes accepted in the S3 cycle of a lock");
+    if (knobs_["max_hit_decode_warm"] >= 0 && hit_decode_warm_ > uint64_t(knobs_["max_hit_decode_warm"])) {
+      problems.push_back("decode redirects of blocks that hit after the warmup: " + std::to_string(hit_decode_warm_) +
+                         ", the test allows " + std::to_string(knobs_["max_hit_decode_warm"]));
+    }
+    if (knobs_["max_indirect_new_warm"] >= 0 && indirect_new_warm_ > uint64_t(knobs_["max_indirect_new_warm"])) {
+      problems.push_back("commit updates with an indirect new branch after the warmup: " +
+                         std::to_string(indirect_new_warm_) + ", the test allows " +
+                         std::to_string(knobs_["max_indirect_new_warm"]));
+    }
     if (knobs_["max_cond_miss_warm"] >= 0 && stats.cond_mispredicted_warm > uint64_t(knobs_["max_cond_miss_warm"])) {
       problems.push_back("conditional misses after the warmup: " + std::to_string(stats.cond_mispredicted_warm) +
                          ", the test allows " + std::to_string(knobs_["max_cond_miss_warm"]));
@@ -2335,6 +2500,12 @@ bool Harness::report() {
        std::to_string(restores_to_retired_count_[0]) + "), interrupts after a block end " +
        std::to_string(stats.interrupts_after_block) + ", aging writes " + std::to_string(aging_writes_) +
        " (tagged-table flushes during a pass " + std::to_string(flushes_in_aging_) + ")");
+  line("  after the warmup: decode redirects of blocks that hit " + std::to_string(hit_decode_warm_) + ", BTB writes " +
+       std::to_string(btb_writes_warm_) + ", commit updates with an indirect new branch " +
+       std::to_string(indirect_new_warm_) + "; cycles that change every loop entry " +
+       std::to_string(loop_full_changes_) + ", loop flushes with every entry valid " +
+       std::to_string(loop_full_flushes_) + ", CTRL writes in a lock cycle " + std::to_string(ctrl_at_lock_) +
+       " of " + std::to_string(ctrl_at_lock_writes_));
   const ContextCheck::Stats& isolation = contexts_check_.stats();
   line("  contexts: " + std::to_string(contexts_.size()) + " seen, switches with older branches in flight " +
        std::to_string(stats.switches_in_flight) + ", reclaims " + std::to_string(isolation.reclaims) +

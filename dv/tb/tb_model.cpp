@@ -47,6 +47,11 @@ bool ModelCheck::training_waits(uint64_t cycle, uint64_t cycles) const {
   return model_->training_waits(cycle, cycles);
 }
 
+uint64_t ModelCheck::loop_entry_changes() const { return model_->stats().loop_entry_changes; }
+uint64_t ModelCheck::last_lock_cycle() const { return model_->stats().last_lock_cycle; }
+int ModelCheck::loop_valid_entries() const { return model_->loop_valid_entries(); }
+uint64_t ModelCheck::capture_start() const { return model_->capture_start(); }
+
 #else
 
 // The model sources are not built yet, so every run that needs it fails
@@ -62,6 +67,10 @@ void ModelCheck::set_verbose(bool) {}
 void ModelCheck::set_checks(uint32_t) {}
 std::string ModelCheck::summary() const { return "reference model not built"; }
 bool ModelCheck::training_waits(uint64_t, uint64_t) const { return false; }
+uint64_t ModelCheck::loop_entry_changes() const { return 0; }
+uint64_t ModelCheck::last_lock_cycle() const { return 0; }
+int ModelCheck::loop_valid_entries() const { return 0; }
+uint64_t ModelCheck::capture_start() const { return 0; }
 
 #endif
 

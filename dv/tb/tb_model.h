@@ -28,6 +28,10 @@ class ModelCheck {
   void set_checks(uint32_t groups);
   std::string summary() const;
   bool training_waits(uint64_t cycle, uint64_t cycles) const;
+  uint64_t loop_entry_changes() const;
+  uint64_t last_lock_cycle() const;
+  int loop_valid_entries() const;
+  uint64_t capture_start() const;
 
  private:
 #ifdef OL_HAVE_MODEL

@@ -318,3 +318,31 @@ test-top-directed: $(call PROG_OUTPUTS,agefill_short)
 TOP_DIRECTED_CASES += \
   tage_aging/agefill_short/1/+min_aging_writes=500 \
   tage_flush_aging/agefill_short/1
+
+# Two functions of one 512 KiB region whose entry blocks share a BTB set, called in turn, with no
+# decode redirect allowed after the warmup
+PROG_LINK_sameset := $(PROG_DIR)/sameset.ld
+$(eval $(call PROG_RULES,sameset))
+.SECONDARY: $(call PROG_OUTPUTS,sameset sameset_short)
+test-top-directed: $(call PROG_OUTPUTS,sameset_short)
+TOP_DIRECTED_CASES += btb_same_set/sameset_short/1
+
+# An indirect jump to three targets in turn, which the indirect tables predict, with no BTB write
+# allowed after the warmup
+$(eval $(call PROG_RULES,ijump))
+.SECONDARY: $(call PROG_OUTPUTS,ijump ijump_short)
+test-top-directed: $(call PROG_OUTPUTS,ijump_short)
+TOP_DIRECTED_CASES += indirect_correct/ijump_short/1
+
+# LOOP_WRITES against the model's loop table, with cycles in which all 32 entries age and FLUSH
+# writes of the loop predictor while every entry is valid
+$(eval $(call PROG_RULES,loopfill))
+.SECONDARY: $(call PROG_OUTPUTS,loopfill loopfill_short)
+test-top-directed: $(call PROG_OUTPUTS,loopfill_short)
+TOP_DIRECTED_CASES += loop_writes_full/loopfill_short/1
+
+# CTRL writes that clear CTRL.UBTB in the S3 cycle in which the loop buffer locks
+$(eval $(call PROG_RULES,lockctrl))
+.SECONDARY: $(call PROG_OUTPUTS,lockctrl lockctrl_short)
+test-top-directed: $(call PROG_OUTPUTS,lockctrl_short)
+TOP_DIRECTED_CASES += ctrl_at_lock/lockctrl_short/1

@@ -5,12 +5,13 @@
 #define REPS PICK(2000, 200)
 #define EXPECTED (REPS * (1 + 16 + 256))
 
-# The two blocks differ in address bits 4 and 13 only, so they fall in one BTB set and carry one
-# tag. The trained block ends in a 16-bit jump at parcel 15, and the aliased block, which hits its
-# entry, holds the first half of a 32-bit instruction there. Every address of the program has tag
-# 0, so the trained block sits 0x200 above a 16 KiB boundary, where its set differs from the sets
-# of the loop's own blocks.
-#define ALIAS_DISTANCE 0x2010
+# The two blocks differ in address bits 1, 10 and 22 only. Bits 1 and 10 cancel in the BTB set
+# hash and bits 10 and 22 in the tag, so the blocks fall in one set and carry one tag. The trained
+# block ends in a 16-bit jump at parcel 15, and the aliased block, which hits its entry, holds the
+# first half of a 32-bit instruction there. The trained block sits 0x200 above a 16 KiB boundary,
+# where its set differs from the sets of the loop's own blocks, and the aliased block 4 MiB higher,
+# beyond the reach of a JAL, so it is entered and left through indirect jumps.
+#define ALIAS_DISTANCE 0x400402
 #define TRAINED_OFFSET 0x200
 
   .option norelax
@@ -43,7 +44,8 @@ main:
 pass:
   j trained
 trained_back:
-  j aliased
+  la t1, aliased
+  jr t1
 aliased_back:
   addi s0, s0, -1
   bne s0, zero, pass
@@ -91,5 +93,6 @@ aliased:
   .option norvc
 aliased_straddle:
   addi s1, s1, 256
-  j aliased_back
+  la t1, aliased_back
+  jr t1
   .option rvc
