@@ -386,6 +386,7 @@ offers a ``CTRL`` write of 0x3FE in the next cycle, which is that block's S3 cyc
 block locks a cycle before such a write can be offered, so the program uses two. The write counts
 when the model took the lock in the cycle the write was accepted, and ``CTRL`` is set back to
 0x3FF 16 cycles later. A run needs 3 such writes (``min_ctrl_at_lock``), and seed 1 places 57.
+The results of these four tests come from ``make test-top-directed``.
 
 ``loop_restore_retire`` runs ``looprestore``, a loop of one block per iteration, so every block in
 flight holds a record of one loop entry. In the cycle after the last instruction of a block
