@@ -62,9 +62,9 @@ flush.
 In the cycle S1 fires for a block that starts at ``start``:
 
 1. The micro-BTB is searched with ``start`` and the current context ID. On a hit, the S1
-   prediction is ``predict_block(start, entry.desc, {ctr[1][1], ctr[0][1]}, ras_top)``, where
-   ``ras_top`` is the return-stack top at the start of the cycle. On a miss it is a block of 16
-   parcels with no slots and ``next = start + 16`` parcels.
+   prediction is ``predict_block(start, entry.desc, {ctr[1][1], ctr[0][1]}, s1_ras_top)``, with
+   ``s1_ras_top`` as given below. On a miss it is a block of 16 parcels with no slots and
+   ``next = start + 16`` parcels.
 2. The BTB read and the bimodal and tagged-table reads are launched, when enabled and not
    skipped by Lookup filtering and way prediction. A replayed block makes none of them (Loop
    buffer).
@@ -82,6 +82,17 @@ non-conditional branch or a conditional predicted taken ends the block. The bloc
 history bit, its direction, in slot order. A taken slot pushes path bits ``(start + pos)[2:1]``.
 The return-stack operation is a push of ``start + len`` for ``BR_CALL`` and ``BR_ICALL``, a pop
 for ``BR_RET``, and a pop then a push for ``BR_RETCALL``.
+
+``s1_ras_top`` is the value at the top of the return stack after the return-stack operations of
+the S1 predictions of the blocks in S2 and S3 are applied, oldest first, to the stack as it stands
+at the start of the cycle. Those blocks have not yet applied any operation, because a block applies
+its operation at its own S3. The operation of a block's S1 prediction is the one that
+``predict_block`` gives it. A value pushed under another context ID reads as zero, as on the stack
+itself. While ``CTRL.RAS`` is clear no operation is applied, so ``s1_ras_top`` is the top of the
+stack. A flush or override leaves no block in S2 or S3, so the first S1 after it reads the stack
+as restored. For example, a call predicted at S1 in cycle t is in S2 in cycle t + 1, and a return
+predicted at S1 in that cycle takes the address that the call pushes, although the push reaches
+the stack only at the end of cycle t + 2.
 
 In S2 the BTB, bimodal and tagged-table data arrive and are compared. S3 forms the main
 prediction ``predict_block(start, desc, dir, ras_top)`` where ``desc`` is the BTB hit entry with
@@ -185,6 +196,15 @@ record (top pointer before its operation, operation, pushed value and context ID
 block ID. A flush that keeps block X up to a cut restores the top to X's pointer before its
 operation and applies X's rewritten operation, and removes every younger record. Each retired
 block's push writes the committed stack. Entries pushed under another context ID read as zero.
+
+``ol_ras`` keeps the top pointer, the value at the top and the values one and two below it in
+registers, and ``ol_pred`` forms ``s1_ras_top`` from these three values and the pushes of its S2
+and S3 blocks. The pick between them depends only on the registered S1 operations of the S2 and
+S3 blocks, so the stack values pass one level of selection on the S1 loop. A pop loads the new
+value two below the top from a search of the records for the position three below the top. A
+restore searches the three positions below the restored pointer, starting one position lower
+when the restored block pops, and the view kept for an S4 override holds the value three below
+the top as well.
 
 History
 ^^^^^^^
@@ -1274,13 +1294,13 @@ Update queue                                16           about 908, over the lis
 History ring and checkpoints                32           271, and 783 bits of ring and current   1.15
                                                          folds
 Loop records and speculative counts         32 and 32    30 and 10                               0.16
-Return-stack records                        32           55, and 220 bits of top pointer and     0.24
+Return-stack records                        32           55, and 304 bits of top pointer and     0.25
                                                          registered top values
 Instruction buffer                          24           123                                     0.36
 Loop buffer                                 64 parcels,  16 per parcel, 11 per block, and 231    0.36
                                             8 blocks     per block record of the sequencer
 Predecode response queue                    4            267                                     0.13
-**Speculative and queue state**                          69,095 in all                           8.43
+**Speculative and queue state**                          69,179 in all                           8.44
 =========================================== ============ ======================================= =====
 
 The BTB ways, bimodal, tagged tables, corrector and indirect tables are macros, and the rest are
@@ -1309,7 +1329,7 @@ remove it, while simulation keeps its 1,216 bits.
 You can check the totals with a Yosys elaboration of ``ol_bpu`` (``read_slang`` with
 ``--ignore-assertions``, then ``proc`` and ``memory -nomap``), which lists every memory and
 register with its width. Summed over the storage named in the table it gives 350,419 bits of
-predictor state. For the second group it gives 69,095 bits once the FTQ pointers and the eight
+predictor state. For the second group it gives 69,179 bits once the FTQ pointers and the eight
 rows that it adds to the 24-entry instruction buffer are left out. Those rows are never written,
 and synthesis removes them. The whole-design netlist of ``make synth`` has the 34 predictor macros
 (16 for the BTB, 12 for the tagged tables, two for the bimodal, one for the corrector and three

@@ -195,6 +195,8 @@ module ol_bpu
   ras_ptr_t ras_top_ptr;
   pc_t ras_top_value;
   ctx_id_t ras_top_ctx;
+  pc_t ras_below;
+  pc_t ras_deep;
   logic ras_s3_valid;
   ftq_id_t ras_s3_id;
   ras_op_t ras_s3_op;
@@ -405,6 +407,8 @@ module ol_bpu
       .ras_top_ptr_i        (ras_top_ptr),
       .ras_top_value_i      (ras_top_value),
       .ras_top_ctx_i        (ras_top_ctx),
+      .ras_below_i          (ras_below),
+      .ras_deep_i           (ras_deep),
       .ras_s3_valid_o       (ras_s3_valid),
       .ras_s3_id_o          (ras_s3_id),
       .ras_s3_op_o          (ras_s3_op),
@@ -630,6 +634,8 @@ module ol_bpu
       .top_ptr_o      (ras_top_ptr),
       .top_value_o    (ras_top_value),
       .top_ctx_o      (ras_top_ctx),
+      .below_o        (ras_below),
+      .deep_o         (ras_deep),
       .s3_valid_i     (ras_s3_valid),
       .s3_id_i        (ras_s3_id),
       .s3_op_i        (ras_s3_op),

@@ -648,12 +648,19 @@ package ol_pkg;
     logic [1:0] path_bits;
   } ol_s1_outcome_t;
 
+  // Return-stack operation of the S1 prediction
+  typedef struct packed {
+    ras_op_t op;
+    pc_t     push;
+  } ol_s1_ras_t;
+
   // Block registered at S1
   typedef struct packed {
     ftq_id_t        id;
     pc_t            start;
     ctx_id_t        ctx;
     ol_s1_outcome_t s1;
+    ol_s1_ras_t     s1_ras;
     logic           ubtb_hit;
     ubtb_idx_t      ubtb_idx;
     logic           btb_read;
@@ -674,6 +681,7 @@ package ol_pkg;
     pc_t            start;
     ctx_id_t        ctx;
     ol_s1_outcome_t s1;
+    ol_s1_ras_t     s1_ras;
     logic           ubtb_hit;
     ubtb_idx_t      ubtb_idx;
     logic           btb_hit;

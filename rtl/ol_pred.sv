@@ -94,6 +94,8 @@ module ol_pred
     input  ras_ptr_t ras_top_ptr_i,
     input  pc_t      ras_top_value_i,
     input  ctx_id_t  ras_top_ctx_i,
+    input  pc_t      ras_below_i,
+    input  pc_t      ras_deep_i,
     output logic     ras_s3_valid_o,
     output ftq_id_t  ras_s3_id_o,
     output ras_op_t  ras_s3_op_o,
@@ -179,6 +181,7 @@ module ol_pred
   logic s1_replay;
   lpbuf_blk_t s1_replay_index;
   ol_pred_t s1_replay_pred;
+  pc_t s1_ras_top;
 
   assign ubtb_use = enable_i.ubtb && enable_i.btb;
 
@@ -198,9 +201,9 @@ module ol_pred
       {
         ubtb_lookup_entry_i.ctr[1][1], ubtb_lookup_entry_i.ctr[0][1]
       },
-      ras_top_i
+      s1_ras_top
   );
-  assign s1_miss_pred = predict_block(s1_pc_q, MissDesc, 2'b00, ras_top_i);
+  assign s1_miss_pred = predict_block(s1_pc_q, MissDesc, 2'b00, s1_ras_top);
   assign s1_pred = s1_replay ? s1_replay_pred : s1_hit ? s1_hit_pred : s1_miss_pred;
 
   // Mark the reads that a micro-BTB hit makes useless
@@ -296,6 +299,7 @@ module ol_pred
 
   logic s2_valid;
   ftq_id_t s2_id;
+  ol_s1_ras_t s2_ras;
   ol_s2_stage_t s2_d;
 
   // Capture the block at S1
@@ -308,6 +312,8 @@ module ol_pred
     s2_d.s1.hist_bits = s1_pred.hist_bits;
     s2_d.s1.path_push = s1_pred.path_push;
     s2_d.s1.path_bits = s1_pred.path_bits;
+    s2_d.s1_ras.op    = s1_pred.ras_op;
+    s2_d.s1_ras.push  = s1_pred.ras_push;
     s2_d.ubtb_hit     = s1_hit;
     s2_d.ubtb_idx     = s1_replay ? '0 : ubtb_lookup_idx_i;
     s2_d.btb_read     = enable_i.btb && !s1_filtered && !s1_replay;
@@ -361,12 +367,57 @@ module ol_pred
       .itt_rd_ctx_o      (itt_rd_ctx_o),
       .valid_o           (s2_valid),
       .id_o              (s2_id),
+      .ras_o             (s2_ras),
       .way_hold_o        (trace_s2_way_hold_o),
       .s3_valid_o        (s3_valid_q),
       .s3_o              (s3_q),
       .s3_fall_same_o    (s3_fall_same),
       .s3_target_same_o  (s3_target_same)
   );
+
+  // Read the stack as the S1 operations of the blocks in S2 and S3 leave it
+  // Each of those blocks applies its operation only at its own S3. The pick is formed from
+  // registers, so the stack values from ol_ras pass only the last mux on the S1 loop. A block in S2
+  // or S3 was predicted under the current context ID, so its push is read as it is.
+  typedef struct packed {
+    logic s2_push;
+    logic s3_push;
+    logic top;
+    logic below;
+    logic deep;
+  } s1_ras_pick_t;
+
+  ras_op_t s2_ras_op;
+  ras_op_t s3_ras_op;
+  s1_ras_pick_t s1_ras_pick;
+
+  assign s2_ras_op = enable_i.ras && s2_valid ? s2_ras.op : RAS_NONE;
+  assign s3_ras_op = enable_i.ras && s3_valid_q ? s3_q.s1_ras.op : RAS_NONE;
+
+  always_comb begin
+    s1_ras_pick = '0;
+    case (s2_ras_op)
+      RAS_PUSH, RAS_POPPUSH: begin
+        s1_ras_pick.s2_push = 1'b1;
+      end
+      RAS_POP: begin
+        s1_ras_pick.top   = s3_ras_op == RAS_PUSH;
+        s1_ras_pick.below = s3_ras_op == RAS_NONE || s3_ras_op == RAS_POPPUSH;
+        s1_ras_pick.deep  = s3_ras_op == RAS_POP;
+      end
+      default: begin
+        s1_ras_pick.s3_push = s3_ras_op == RAS_PUSH || s3_ras_op == RAS_POPPUSH;
+        s1_ras_pick.top     = s3_ras_op == RAS_NONE;
+        s1_ras_pick.below   = s3_ras_op == RAS_POP;
+      end
+    endcase
+  end
+
+  assign s1_ras_top = (s1_ras_pick.s2_push ? s2_ras.push : '0) |
+      (s1_ras_pick.s3_push ? s3_q.s1_ras.push : '0) |
+      (s1_ras_pick.top ? ras_top_i : '0) |
+      (s1_ras_pick.below ? ras_below_i : '0) |
+      (s1_ras_pick.deep ? ras_deep_i : '0);
 
   // S3 stage
 
@@ -641,7 +692,6 @@ module ol_pred
       flush_i.fencei,
       flush_s3,
       flush_s4,
-      enable_i.ras,
       enable_i.waypred,
       enable_i.filter,
       enable_i.loop,
@@ -708,6 +758,13 @@ module ol_pred
   FrontFlushMatches_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       flush_front_i == (flush_i.valid && (flush_i.src == SRC_BACKEND || flush_i.src == SRC_DECODE)));
+
+  // S1 return-stack top
+  S1RasPickOne_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot(s1_ras_pick));
+
+  S1RasPendingContext_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s3_valid_q |-> s3_q.ctx == ctx_i);
 
   RasCompareExact_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -50,6 +50,7 @@ module ol_pred_s2
     // Stage state
     output logic         valid_o,
     output ftq_id_t      id_o,
+    output ol_s1_ras_t   ras_o,
     output logic         way_hold_o,
     output logic         s3_valid_o,
     output ol_s3_stage_t s3_o,
@@ -196,6 +197,7 @@ module ol_pred_s2
     s3_d.start       = s2_q.start;
     s3_d.ctx         = s2_q.ctx;
     s3_d.s1          = s2_q.s1;
+    s3_d.s1_ras      = s2_q.s1_ras;
     s3_d.ubtb_hit    = s2_q.ubtb_hit;
     s3_d.ubtb_idx    = s2_q.ubtb_idx;
     s3_d.btb_hit     = s2_btb_hit;
@@ -238,6 +240,7 @@ module ol_pred_s2
 
   assign valid_o = valid_q;
   assign id_o = s2_q.id;
+  assign ras_o = s2_q.s1_ras;
   assign way_hold_o = hold && !flush_valid_i;
   assign s3_valid_o = s3_valid_q;
   assign s3_o = s3_q;

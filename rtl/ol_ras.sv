@@ -25,6 +25,10 @@ module ol_ras
     output pc_t      top_value_o,
     output ctx_id_t  top_ctx_o,
 
+    // Speculative values one and two below the top
+    output pc_t below_o,
+    output pc_t deep_o,
+
     // S3 operation
     input logic    s3_valid_i,
     input ftq_id_t s3_id_i,
@@ -95,12 +99,13 @@ module ol_ras
     ras_entry_t entry;
   } ras_record_t;
 
-  // Top pointer with the values at the top and the two positions below it
+  // Top pointer with the values at the top and the three positions below it
   typedef struct packed {
     ras_ptr_t   ptr;
     ras_entry_t top;
     ras_entry_t below;
     ras_entry_t deep;
+    ras_entry_t deeper;
   } ras_view_t;
 
   // Speculative state kept in registers
@@ -108,6 +113,7 @@ module ol_ras
     ras_ptr_t   ptr;
     ras_entry_t top;
     ras_entry_t below;
+    ras_entry_t deep;
   } ras_top_t;
 
   typedef ras_record_t [Records-1:0] record_array_t;
@@ -129,17 +135,19 @@ module ol_ras
   // Apply one operation to a view
   function automatic ras_top_t apply_op(ras_op_t op, ras_entry_t pushed, ras_view_t base);
     ras_top_t next;
-    next = '{ptr: base.ptr, top: base.top, below: base.below};
+    next = '{ptr: base.ptr, top: base.top, below: base.below, deep: base.deep};
     case (op)
       RAS_PUSH: begin
         next.ptr   = base.ptr + ras_ptr_t'(1);
         next.top   = pushed;
         next.below = base.top;
+        next.deep  = base.below;
       end
       RAS_POP: begin
         next.ptr   = base.ptr - ras_ptr_t'(1);
         next.top   = base.below;
         next.below = base.deep;
+        next.deep  = base.deeper;
       end
       RAS_POPPUSH: begin
         next.top = pushed;
@@ -235,6 +243,7 @@ module ol_ras
   ras_ptr_t top_ptr_q;
   ras_entry_t top_q;
   ras_entry_t below_q;
+  ras_entry_t deep_q;
   ras_view_t prev_q;
   ftq_id_t anchor_q;
 
@@ -349,37 +358,58 @@ module ol_ras
   assign restore_op = flush_backend ? backend_op : pend_op_q;
   assign restore_entry = flush_backend ? backend_entry : pend_entry_q;
 
-  // Search for the value two below the top
-  // A redirect restore borrows this search, because no block is in S3 in that cycle. The records
-  // that a back-end flush of this cycle removes are still valid, so they are masked. A decode
-  // flush removed its younger records a cycle before its restore, and a search made in a cycle
-  // with any other flush is not used.
-  ras_ptr_t deep_pos;
-  ftq_idx_t deep_anchor;
-  ras_entry_t deep_entry;
+  // Start a restoring pop one position down
+  // A pop then restores the three values below the redirected block's pointer, and only three
+  // searches are needed for any operation.
+  logic restore_pop;
+  ras_ptr_t restore_base;
+  ras_op_t restore_rest_op;
+
+  assign restore_pop = restore_op == RAS_POP;
+  assign restore_base = restore_ptr - ras_ptr_t'(restore_pop);
+  assign restore_rest_op = restore_pop ? RAS_NONE : restore_op;
+
+  // Search for the value three below the top
+  // A pop takes its new value two below the top from here. A redirect restore borrows this search
+  // for the value two below its base, because no block is in S3 in that cycle. The records that a
+  // back-end flush of this cycle removes are still valid, so they are masked. A decode flush
+  // removed its younger records a cycle before its restore, and a search made in a cycle with any
+  // other flush is not used.
+  ras_ptr_t deeper_pos;
+  ftq_idx_t deeper_anchor;
+  ras_entry_t deeper_entry;
   logic [Records-1:0] keep;
 
   assign keep = flush_backend ? ~backend_younger : '1;
-  assign deep_pos = (restore_valid ? restore_ptr : top_ptr_q) - ras_ptr_t'(2);
-  assign deep_anchor = restore_valid ? restore_idx : anchor_q[FtqIdxBits-1:0];
-  assign deep_entry = lookup(record_q, keep, committed_q, deep_pos, deep_anchor, restore_valid);
+  assign deeper_pos = restore_valid ? restore_base - ras_ptr_t'(2) : top_ptr_q - ras_ptr_t'(3);
+  assign deeper_anchor = restore_valid ? restore_idx : anchor_q[FtqIdxBits-1:0];
+  assign deeper_entry = lookup(
+      record_q, keep, committed_q, deeper_pos, deeper_anchor, restore_valid
+  );
 
   // Current view
   ras_view_t cur_view;
 
-  assign cur_view = '{ptr: top_ptr_q, top: top_q, below: below_q, deep: deep_entry};
+  assign cur_view = '{
+          ptr: top_ptr_q,
+          top: top_q,
+          below: below_q,
+          deep: deep_q,
+          deeper: deeper_entry
+      };
 
-  // Form the view before a redirected block
+  // Form the view before a redirected block, or after it pops
   ras_view_t redirect_view;
   ras_ptr_t  restore_below;
 
-  assign restore_below = restore_ptr - ras_ptr_t'(1);
+  assign restore_below = restore_base - ras_ptr_t'(1);
 
   assign redirect_view = '{
-          ptr: restore_ptr,
-          top: lookup(record_q, keep, committed_q, restore_ptr, restore_idx, 1'b1),
+          ptr: restore_base,
+          top: lookup(record_q, keep, committed_q, restore_base, restore_idx, 1'b1),
           below: lookup(record_q, keep, committed_q, restore_below, restore_idx, 1'b1),
-          deep: deep_entry
+          deep: deeper_entry,
+          deeper: '0
       };
 
   // Record rewritten by a flush
@@ -517,9 +547,9 @@ module ol_ras
   ras_top_t next_view;
 
   always_comb begin
-    next_view = '{ptr: top_ptr_q, top: top_q, below: below_q};
+    next_view = '{ptr: top_ptr_q, top: top_q, below: below_q, deep: deep_q};
     if (restore_valid) begin
-      next_view = apply_op(restore_op, restore_entry, redirect_view);
+      next_view = apply_op(restore_rest_op, restore_entry, redirect_view);
     end else if (flush_s4) begin
       next_view = apply_op(flush_op, flush_entry, prev_q);
     end else if (s3_fire) begin
@@ -532,16 +562,19 @@ module ol_ras
       top_ptr_q <= '0;
       top_q     <= '0;
       below_q   <= '0;
+      deep_q    <= '0;
       prev_q    <= '0;
     end else if (clear_i) begin
       top_ptr_q <= '0;
       top_q     <= '0;
       below_q   <= '0;
+      deep_q    <= '0;
       prev_q    <= '{ptr: top_ptr_q, default: '0};
     end else begin
       top_ptr_q <= next_view.ptr;
       top_q     <= scrub(next_view.top, reclaim_i, reclaim_ctx_i);
       below_q   <= scrub(next_view.below, reclaim_i, reclaim_ctx_i);
+      deep_q    <= scrub(next_view.deep, reclaim_i, reclaim_ctx_i);
       prev_q    <= cur_view;
     end
   end
@@ -623,6 +656,8 @@ module ol_ras
   assign top_ptr_o = top_ptr_q;
   assign top_value_o = top_q.value;
   assign top_ctx_o = top_q.ctx;
+  assign below_o = visible(below_q, ctx_i);
+  assign deep_o = visible(deep_q, ctx_i);
   // The value popped by a decode redirect, read in the cycle after it
   // A redirect in the clear cycle finds the stack already cleared.
   assign restore_pc_o = cleared_restore_q ? '0 : visible(pend_top_q, ctx_i);
@@ -671,6 +706,27 @@ module ol_ras
   assert property (@(posedge clk_gated) disable iff (!rst_ni) pend_q |-> pend_top_q == lookup(
       record_q, '1, committed_q, pend_ptr_q, pend_idx_q, 1'b1
   ));
+  // The registered values below the top are those the records give, outside a decode restore
+  pc_t below_search;
+  pc_t deep_search;
+
+  assign below_search = visible(
+      lookup(
+          record_q, '1, committed_q, top_ptr_q - ras_ptr_t'(1), anchor_q[FtqIdxBits-1:0], 1'b0
+      ),
+      ctx_i
+  );
+  assign deep_search = visible(
+      lookup(
+          record_q, '1, committed_q, top_ptr_q - ras_ptr_t'(2), anchor_q[FtqIdxBits-1:0], 1'b0
+      ),
+      ctx_i
+  );
+
+  BelowMatchesSearch_A :
+  assert property (@(posedge clk_gated) disable iff (!rst_ni) !pend_q |-> below_o == below_search);
+  DeepMatchesSearch_A :
+  assert property (@(posedge clk_gated) disable iff (!rst_ni) !pend_q |-> deep_o == deep_search);
   NoRetireWhileDeferred_A :
   assert property (@(posedge clk_gated) disable iff (!rst_ni) defer_q |-> !retire_valid_i);
   RetireMatchesRecord_A :

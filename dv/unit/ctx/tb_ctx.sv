@@ -226,6 +226,8 @@ module tb_ctx;
       .top_ptr_o      (),
       .top_value_o    (),
       .top_ctx_o      (),
+      .below_o        (),
+      .deep_o         (),
       .s3_valid_i     (ras_s3_valid),
       .s3_id_i        (ras_s3_id),
       .s3_op_i        (ras_s3_op),

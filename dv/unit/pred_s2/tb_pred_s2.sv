@@ -77,6 +77,7 @@ module tb_pred_s2;
       .itt_rd_ctx_o      (itt_rd_ctx),
       .valid_o           (s2_valid),
       .id_o              (s2_id),
+      .ras_o             (),
       .way_hold_o        (way_hold),
       .s3_valid_o        (s3_valid),
       .s3_o              (s3),

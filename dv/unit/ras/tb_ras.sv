@@ -77,6 +77,8 @@ module tb_ras;
   ras_ptr_t top_ptr;
   pc_t top_value;
   ctx_id_t top_ctx;
+  pc_t below;
+  pc_t deep;
   pc_t restore_pc;
   ol_ckpt_t hist_cur;
   logic [GhistUsedBits-1:0] ghist;
@@ -94,6 +96,8 @@ module tb_ras;
       .top_ptr_o      (top_ptr),
       .top_value_o    (top_value),
       .top_ctx_o      (top_ctx),
+      .below_o        (below),
+      .deep_o         (deep),
       .s3_valid_i     (s3_valid),
       .s3_id_i        (s3_id),
       .s3_op_i        (s3_op),
@@ -261,7 +265,9 @@ module tb_ras;
 
   // Compare the unit outputs with the model
   task automatic check_outputs();
-    entry_t top_entry;
+    entry_t   top_entry;
+    ras_ptr_t below_ptr;
+    ras_ptr_t deep_ptr;
     if (restore_check) begin
       count_restore++;
       check("restore_pc", 128'(restore_pc), 128'(visible(restore_expect, ctx)));
@@ -277,6 +283,10 @@ module tb_ras;
     if (top_entry[$bits(entry_t)-1:CtxIdBits] != '0) begin
       check("top_ctx", 128'(top_ctx), 128'(top_entry[CtxIdBits-1:0]));
     end
+    below_ptr = ras_model.ptr - ras_ptr_t'(1);
+    deep_ptr  = ras_model.ptr - ras_ptr_t'(2);
+    check("below", 128'(below), 128'(visible(ras_model.values[below_ptr], ctx)));
+    check("deep", 128'(deep), 128'(visible(ras_model.values[deep_ptr], ctx)));
     check("head", 128'(hist_cur.head), 128'(hist_model.head));
     check("path", 128'(hist_cur.path), 128'(hist_model.path));
     for (int t = 0; t < TageTables; t++) begin

@@ -142,7 +142,7 @@ and `doc/results.rst` gives the figures of every program and run.
 | Array reads per retired instruction at least 30% lower on the fixed-point loop kernels than with the loop buffer and lookup filtering disabled, at unchanged accuracy | qmac 81.8% fewer, with 1 and 1 misses. fir 58.6% fewer, with 133 misses against 135 | `make perf` | met on qmac, not met on fir |
 | Way prediction in the BTB, read as fewer BTB reads per block | straight 3.963 to 0.008, dense 1.353 to 0.011, no way miss | `make perf` | met |
 | One core clock near 400 MHz, with the full-size design synthesized and timed | 381,488 cells and 80 macros on `f473bb0`. WC setup 294.6 ps with no failing endpoint, BC hold -1.9 ps on 380 endpoints before clock tree synthesis. The RTL of this revision has not been through `make synth` | `make synth` | setup met, hold not met |
-| About 40 KiB of predictor state | 42.78 KiB (350,419 bits) of trained tables with their valid, tag, counter, useful, hysteresis, pseudo-LRU and confidence bits, 41.40 KiB without the upper tag bits that tagged tables 1 to 5 store as zero. Speculative and queue state adds 8.43 KiB | none, counted in Storage of `doc/microarchitecture.rst` and checked on a Yosys elaboration | 7% above the guide figure |
+| About 40 KiB of predictor state | 42.78 KiB (350,419 bits) of trained tables with their valid, tag, counter, useful, hysteresis, pseudo-LRU and confidence bits, 41.40 KiB without the upper tag bits that tagged tables 1 to 5 store as zero. Speculative and queue state adds 8.44 KiB | none, counted in Storage of `doc/microarchitecture.rst` and checked on a Yosys elaboration | 7% above the guide figure |
 | `make pnr` on each block, whole or, past 40,000 cells, at reduced sizes or unit by unit: every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners, with minimum and maximum delays on all ports | One block per unit, each below 50,000 cells, with its own clock gates and SDC. On `d36cb2a`, 54 groups of boundary paths keep less than 375 ps of WC slack in the hierarchical timing (worst -295.1 ps), so every block fails its own SDC before placement (-2.2 to -487.6 ps). The RTL has since been retimed at those boundaries and not yet budgeted again, and no block has been laid out on these budgets. On the earlier flat-netlist budgets, `ol_ittage` met every check and the top ran only as a trial | `make budgets`, `make pnr-synth-<block>`, `make pnr-unit-<unit>`, `make pnr-top` | not met |
 | The synthesized netlist passes one top-level test and leaves reset from X in Icarus with every control output known | On a netlist of the whole design with the 14 units' own netlists of `make synth-units` as blocks (393,389 standard cells and 81 macros) under the glue of `ol_bpu`: `random/callret_short/1` passes against the model and prints the same lines as the RTL, and so do the 18 smoke cases. Every control output is known in reset and in each of the 300 cycles after it in Icarus. The layout flow's hierarchical netlist has not run | `make gate-top`, `make gate-bpu` | met on the netlists of `make synth-units` |
 | Lint with Verilator `-Wall` and slang, every waiver with a reason | Pass | `make lint` | met |
