@@ -539,6 +539,7 @@ class OlModelImpl {
   BlkDesc expand(uint64_t start, const BtbEntry& entry, uint8_t ctx) const;
   uint64_t ras_value_at(uint8_t pos, const Block* below) const;
   uint64_t ras_top() const { return ras_value_at(ras_ptr_, nullptr); }
+  uint64_t ras_top_s1() const;
   std::array<uint64_t, 4> ghist() const;
 
   // Blocks
@@ -947,6 +948,31 @@ uint64_t OlModelImpl::ras_value_at(uint8_t pos, const Block* below) const {
   return ras_ctx_[pos] == ctx_cur_ ? ras_value_[pos] : 0;
 }
 
+// S1 reads the top as the S1 predictions of the blocks in S2 and S3 leave it. Their operations
+// are not yet on the stack, because each lands at its own S3.
+uint64_t OlModelImpl::ras_top_s1() const {
+  if (!(ctrl_ & kCtrlRas)) return ras_top();
+
+  // Apply the pending operations, oldest first
+  uint8_t ptr = ras_ptr_;
+  std::map<uint8_t, uint64_t> pushed;
+  for (const Block& block : blocks_) {
+    if (block.s3_done) continue;
+    const uint64_t value = block.ctx == ctx_cur_ ? block.s1.ras_push : 0;
+    if (block.s1.ras_op == kRasPush) {
+      ptr = uint8_t((ptr + 1) % kRasEntries);
+      pushed[ptr] = value;
+    } else if (block.s1.ras_op == kRasPop) {
+      ptr = uint8_t((ptr + kRasEntries - 1) % kRasEntries);
+    } else if (block.s1.ras_op == kRasPopPush) {
+      pushed[ptr] = value;
+    }
+  }
+
+  auto found = pushed.find(ptr);
+  return found != pushed.end() ? found->second : ras_value_at(ptr, nullptr);
+}
+
 std::array<uint64_t, 4> OlModelImpl::ghist() const {
   std::array<uint64_t, 4> bits{};
   for (int k = 0; k < kGhistUsedBits; k++) {
@@ -1059,9 +1085,9 @@ bool OlModelImpl::check_s1(const Trace& trace) {
     dir = uint8_t((((ubtb_[hit].ctr[1] >> 1) & 1) << 1) | ((ubtb_[hit].ctr[0] >> 1) & 1));
   }
   if (replay) {
-    block.s1 = predict_block(block.start, recorded->desc, recorded->dir, ras_top());
+    block.s1 = predict_block(block.start, recorded->desc, recorded->dir, ras_top_s1());
   } else {
-    block.s1 = predict_block(block.start, hit >= 0 ? ubtb_[hit].desc : miss, dir, ras_top());
+    block.s1 = predict_block(block.start, hit >= 0 ? ubtb_[hit].desc : miss, dir, ras_top_s1());
   }
   block.meta.ubtb_hit = hit >= 0;
   block.meta.ubtb_idx = hit >= 0 ? uint8_t(hit) : 0;
