@@ -539,7 +539,7 @@ class OlModelImpl {
   BlkDesc expand(uint64_t start, const BtbEntry& entry, uint8_t ctx) const;
   uint64_t ras_value_at(uint8_t pos, const Block* below) const;
   uint64_t ras_top() const { return ras_value_at(ras_ptr_, nullptr); }
-  uint64_t ras_top_s1() const;
+  uint64_t ras_top_s1(unsigned* pending, unsigned* pops) const;
   std::array<uint64_t, 4> ghist() const;
 
   // Blocks
@@ -950,15 +950,19 @@ uint64_t OlModelImpl::ras_value_at(uint8_t pos, const Block* below) const {
 
 // S1 reads the top as the S1 predictions of the blocks in S2 and S3 leave it. Their operations
 // are not yet on the stack, because each lands at its own S3.
-uint64_t OlModelImpl::ras_top_s1() const {
+uint64_t OlModelImpl::ras_top_s1(unsigned* pending, unsigned* pops) const {
+  *pending = 0;
+  *pops = 0;
   if (!(ctrl_ & kCtrlRas)) return ras_top();
 
   // Apply the pending operations, oldest first
   uint8_t ptr = ras_ptr_;
   std::map<uint8_t, uint64_t> pushed;
   for (const Block& block : blocks_) {
-    if (block.s3_done) continue;
+    if (block.s3_done || block.s1.ras_op == kRasNone) continue;
     const uint64_t value = block.ctx == ctx_cur_ ? block.s1.ras_push : 0;
+    *pending += 1;
+    *pops += block.s1.ras_op == kRasPop;
     if (block.s1.ras_op == kRasPush) {
       ptr = uint8_t((ptr + 1) % kRasEntries);
       pushed[ptr] = value;
@@ -1084,10 +1088,19 @@ bool OlModelImpl::check_s1(const Trace& trace) {
   if (hit >= 0) {
     dir = uint8_t((((ubtb_[hit].ctr[1] >> 1) & 1) << 1) | ((ubtb_[hit].ctr[0] >> 1) & 1));
   }
+  unsigned pending = 0;
+  unsigned pops = 0;
+  const uint64_t top = ras_top_s1(&pending, &pops);
   if (replay) {
-    block.s1 = predict_block(block.start, recorded->desc, recorded->dir, ras_top_s1());
+    block.s1 = predict_block(block.start, recorded->desc, recorded->dir, top);
   } else {
-    block.s1 = predict_block(block.start, hit >= 0 ? ubtb_[hit].desc : miss, dir, ras_top_s1());
+    block.s1 = predict_block(block.start, hit >= 0 ? ubtb_[hit].desc : miss, dir, top);
+  }
+
+  // Count the returns that read operations not yet on the stack
+  if (block.s1.taken && is_ret(block.s1.slot[block.s1.tslot].kind)) {
+    stats.s1_returns_pending += pending > 0;
+    stats.s1_returns_two_pops += pops == 2;
   }
   block.meta.ubtb_hit = hit >= 0;
   block.meta.ubtb_idx = hit >= 0 ? uint8_t(hit) : 0;

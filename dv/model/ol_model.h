@@ -386,6 +386,8 @@ struct Stats {
   uint64_t itt_write_checks = 0;
   uint64_t silent_writes = 0;
   uint64_t loop_trainings = 0;
+  uint64_t s1_returns_pending = 0;
+  uint64_t s1_returns_two_pops = 0;
 };
 
 // Check groups, every one on after construction

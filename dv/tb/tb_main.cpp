@@ -155,6 +155,9 @@ void default_knobs(Knobs& knobs) {
   knobs.set_default("min_decode_last_parcel", 0);
   knobs.set_default("max_cond_miss_warm", -1);
   knobs.set_default("min_ipc_x100", 0);
+  knobs.set_default("max_s3_overrides_warm", -1);
+  knobs.set_default("min_s1_returns_pending", 0);
+  knobs.set_default("min_s1_returns_two_pops", 0);
 
   // Loop-buffer events a directed test must reach
   knobs.set_default("reset_in_replay", 0);
@@ -296,6 +299,16 @@ bool apply_test(const std::string& test, Knobs& knobs) {
         {"loop_off_for", 60},
         {"min_restores_at_retire_set", 20},
         {"min_restores_at_retire_clear", 5}}},
+      {"near_return",
+       {{"miss_rate", 0},
+        {"req_ready", 100},
+        {"prefetch_ready", 100},
+        {"hit_latency", 2},
+        {"dec_ready", 100},
+        {"warmup", 4000},
+        {"max_s3_overrides_warm", 0},
+        {"min_s1_returns_pending", 1000},
+        {"min_s1_returns_two_pops", 200}}},
       {"callret_s4",
        {{"miss_rate", 0}, {"req_ready", 100}, {"hit_latency", 1}, {"min_s4_overrides", 50}}},
       {"reset_first_access", {{"first_access", 1}, {"reset_random", 1}, {"min_resets", 1}}},
@@ -700,6 +713,7 @@ class Harness {
   uint64_t last_s3_flush_start_ = 0;
   uint64_t decode_over_closing_ = 0;
   uint64_t decode_last_parcel_ = 0;
+  uint64_t s3_flushes_warm_ = 0;
 
   // Loop-buffer state as the trace shows it
   void observe_replay_flush(const ol::Trace& trace, const std::vector<Block>& removed);
@@ -1176,7 +1190,10 @@ void Harness::observe_trace(const ol::Trace& trace) {
       case ol::kSrcBackend: since_.backend_flushes++; break;
       case ol::kSrcDecode: since_.decode_flushes++; break;
       case ol::kSrcS4: since_.s4_flushes++; break;
-      default: since_.s3_flushes++; break;
+      default:
+        since_.s3_flushes++;
+        s3_flushes_warm_ += backend_.stats().warm_cycle > 0;
+        break;
     }
 
     // Expect the first fetch request of a decode redirect's new path within three cycles
@@ -2262,6 +2279,19 @@ bool Harness::report() {
       problems.push_back("conditional misses after the warmup: " + std::to_string(stats.cond_mispredicted_warm) +
                          ", the test allows " + std::to_string(knobs_["max_cond_miss_warm"]));
     }
+    if (knobs_["max_s3_overrides_warm"] >= 0) {
+      if (stats.warm_cycle == 0) {
+        problems.push_back("the run ended before the warmup of " + std::to_string(knobs_["warmup"]) +
+                           " instructions, so S3 overrides after it were not counted");
+      } else if (s3_flushes_warm_ > uint64_t(knobs_["max_s3_overrides_warm"])) {
+        problems.push_back("S3 overrides after the warmup: " + std::to_string(s3_flushes_warm_) +
+                           ", the test allows " + std::to_string(knobs_["max_s3_overrides_warm"]));
+      }
+    }
+    require("min_s1_returns_pending", model_.stats().s1_returns_pending,
+            "S1 returns predicted with a return-stack operation of S2 or S3 pending");
+    require("min_s1_returns_two_pops", model_.stats().s1_returns_two_pops,
+            "S1 returns predicted with two pops pending");
     require("min_ipc_x100", uint64_t(steady_ipc * 100.0),
             "instructions per cycle to decode away from redirects (x100)");
     require("min_lpbuf_locks", served_locks, "loop-buffer locks served from a kept capture");
@@ -2321,7 +2351,8 @@ bool Harness::report() {
        ", interrupts before a call " + std::to_string(stats.interrupts_before_call) + ", faults " +
        std::to_string(stats.faults_correct_path) + " (inside a block " + std::to_string(stats.faults_inside_block) +
        ", straddling a page " + std::to_string(stats.faults_straddling) + "), S3 overrides " +
-       std::to_string(since_.s3_flushes) + ", S4 overrides " + std::to_string(since_.s4_flushes) +
+       std::to_string(since_.s3_flushes) + " (after the warmup " + std::to_string(s3_flushes_warm_) + ")" +
+       ", S4 overrides " + std::to_string(since_.s4_flushes) +
        " (with a back-end redirect " + std::to_string(s4_with_backend_) + "), decode redirects " +
        std::to_string(since_.decode_flushes) + " (with a block in S4 " + std::to_string(decode_with_s4_) + ")" +
        ", cuts before a conditional slot " + std::to_string(cuts_before_cond_) +
@@ -2386,7 +2417,11 @@ bool Harness::report() {
        std::to_string(replay_.closing_s2_behind) + " with a replayed block at S1), " +
        std::to_string(replay_.locked_insns) + " instructions in " + std::to_string(replay_.locked_cycles) +
        " cycles of replay delivery");
-  if (model_.available()) line("  model checks: " + model_.summary());
+  if (model_.available()) {
+    line("  model checks: " + model_.summary());
+    line("  S1 returns with a pending return-stack operation " + std::to_string(model_.stats().s1_returns_pending) +
+         " (two pops " + std::to_string(model_.stats().s1_returns_two_pops) + ")");
+  }
   auto counter = [&](uint16_t addr) {
     return counters_.count(addr) ? std::to_string(counters_[addr]) : std::string("none");
   };

@@ -43,6 +43,8 @@ std::string ModelCheck::summary() const {
   return text.str();
 }
 
+ol::Stats ModelCheck::stats() const { return model_->stats(); }
+
 bool ModelCheck::training_waits(uint64_t cycle, uint64_t cycles) const {
   return model_->training_waits(cycle, cycles);
 }
@@ -61,6 +63,7 @@ void ModelCheck::set_fault_free(bool) {}
 void ModelCheck::set_verbose(bool) {}
 void ModelCheck::set_checks(uint32_t) {}
 std::string ModelCheck::summary() const { return "reference model not built"; }
+ol::Stats ModelCheck::stats() const { return ol::Stats(); }
 bool ModelCheck::training_waits(uint64_t, uint64_t) const { return false; }
 
 #endif

@@ -27,6 +27,7 @@ class ModelCheck {
   void set_verbose(bool verbose);
   void set_checks(uint32_t groups);
   std::string summary() const;
+  ol::Stats stats() const;
   bool training_waits(uint64_t cycle, uint64_t cycles) const;
 
  private:

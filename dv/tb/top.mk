@@ -318,3 +318,12 @@ test-top-directed: $(call PROG_OUTPUTS,agefill_short)
 TOP_DIRECTED_CASES += \
   tage_aging/agefill_short/1/+min_aging_writes=500 \
   tage_flush_aging/agefill_short/1
+
+# Returns within two blocks of their call, and a return straight into a return, all hitting the
+# micro-BTB, where no S3 override is allowed after the warmup
+$(eval $(call PROG_RULES,leafret))
+.SECONDARY: $(call PROG_OUTPUTS,leafret leafret_short)
+test-top-directed: $(call PROG_OUTPUTS,leafret_short)
+TOP_DIRECTED_CASES += \
+  near_return/leafret_short/1 \
+  near_return/leafret_short/2
