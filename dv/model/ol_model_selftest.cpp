@@ -1393,6 +1393,95 @@ Preload preload_empty(uint64_t start, uint8_t way) {
   };
 }
 
+// Blocks of the S1 return-stack scenario: a call, its leaf of one return, and a jump back
+constexpr uint64_t kNearCall = 0x00300000;
+constexpr uint64_t kNearLeaf = 0x00300100;
+constexpr uint64_t kNearBack = 0x00300002;
+
+ol::BtbEntry near_entry(uint64_t start, uint8_t kind, bool rvc, uint64_t target) {
+  ol::BtbEntry entry;
+  entry.tag = ol::btb_tag_of(start);
+  entry.len = 16;
+  entry.slot[0] = ol::BtbSlot{true, 0, kind, rvc, uint32_t(target & 0xFFFFF), false, 0};
+  return entry;
+}
+
+Preload preload_near() {
+  return [](ol::OlModel& model) {
+    model.load_btb(ol::btb_set_of(kNearCall), 0, near_entry(kNearCall, ol::kBrCall, false, kNearLeaf));
+    model.load_btb(ol::btb_set_of(kNearLeaf), 0, near_entry(kNearLeaf, ol::kBrRet, true, 0));
+    model.load_btb(ol::btb_set_of(kNearBack), 0, near_entry(kNearBack, ol::kBrJal, false, kNearCall));
+  };
+}
+
+// Final event of a block that ends at a taken slot 0
+ol::Pred& near_final(Script& script, uint64_t cycle, uint8_t id, uint64_t start, uint8_t kind,
+                     bool rvc, uint64_t next) {
+  ol::Pred& pred = final_pred(script, cycle, id, start);
+  pred.len = rvc ? 1 : 2;
+  const uint64_t target = kind == ol::kBrRet ? start & ~uint64_t(0xFFFFF) : next;
+  pred.slot[0] = ol::SlotInfo{true, 0, kind, rvc, target};
+  pred.taken = true;
+  pred.next = next;
+  pred.path_push = true;
+  pred.path_bits = uint8_t(start & 3);
+  if (kind == ol::kBrCall) {
+    pred.ras_op = ol::kRasPush;
+    pred.ras_push = add(start, 2);
+  }
+  if (kind == ol::kBrRet) pred.ras_op = ol::kRasPop;
+  return pred;
+}
+
+// S3 override of a block that ends at a taken slot 0
+ol::Flush& near_override(Script& script, uint64_t cycle, uint8_t id, uint64_t start, uint8_t kind,
+                         bool rvc, uint64_t next) {
+  ol::Flush& value = flush(script, cycle, ol::kSrcS3, id, rvc ? 1 : 2, next);
+  value.path_push = true;
+  value.path_bits = uint8_t(start & 3);
+  if (kind == ol::kBrCall) {
+    value.ras_op = ol::kRasPush;
+    value.ras_push = add(start, 2);
+  }
+  if (kind == ol::kBrRet) value.ras_op = ol::kRasPop;
+  return value;
+}
+
+// The call, leaf and jump back miss the micro-BTB once and are overridden from the preloaded BTB.
+// On the second pass every block hits, and the leaf at S1 in cycle 10 returns to the value the
+// call in S2 pushes, which reaches the stack only at the call's S3 in cycle 11.
+Script near_return_scenario() {
+  Script script;
+  const uint64_t back = add(kNearCall, 2);
+  s1(script, 0, 0, kNearCall, add(kNearCall, 16), 0, 0);
+  s1(script, 1, 1, add(kNearCall, 16), add(kNearCall, 32), 0, 0);
+  near_override(script, 2, 0, kNearCall, ol::kBrCall, false, kNearLeaf);
+  s1(script, 3, 1, kNearLeaf, add(kNearLeaf, 16), 0, 0);
+  near_final(script, 3, 0, kNearCall, ol::kBrCall, false, kNearLeaf);
+  s1(script, 4, 2, add(kNearLeaf, 16), add(kNearLeaf, 32), 0, 0);
+  near_override(script, 5, 1, kNearLeaf, ol::kBrRet, true, back);
+  s1(script, 6, 2, back, add(back, 16), 0, 0);
+  near_final(script, 6, 1, kNearLeaf, ol::kBrRet, true, back);
+  script[6].trace.final_ras_ptr = 1;
+  script[6].trace.final_ras_top = back;
+  s1(script, 7, 3, add(back, 16), add(back, 32), 0, 0);
+  near_override(script, 8, 2, back, ol::kBrJal, false, kNearCall);
+
+  // Second pass from the micro-BTB
+  s1(script, 9, 3, kNearCall, kNearLeaf, 0, 0x2, true);
+  near_final(script, 9, 2, back, ol::kBrJal, false, kNearCall);
+  s1(script, 10, 4, kNearLeaf, back, 0, 0x8, true);
+  s1(script, 11, 5, back, kNearCall, 0, 0x20, true);
+  s1(script, 12, 6, kNearCall, kNearLeaf, 0, 0x82, true);
+  near_final(script, 12, 3, kNearCall, ol::kBrCall, false, kNearLeaf);
+  near_final(script, 13, 4, kNearLeaf, ol::kBrRet, true, back);
+  script[13].trace.final_ras_ptr = 1;
+  script[13].trace.final_ras_top = back;
+  near_final(script, 14, 5, back, ol::kBrJal, false, kNearCall);
+  near_final(script, 15, 6, kNearCall, ol::kBrCall, false, kNearLeaf);
+  return script;
+}
+
 // Way prediction with lookup filtering off. The learned branch of kStart takes way 0 of set
 // 0x11E in cycle 6, so the block at kSameSet in cycle 7 reads way 0, the most recently used, and
 // misses it: it stays in S2 in cycle 8 and hits way 1 with its second read. That touch makes way 1
@@ -2911,6 +3000,14 @@ int main() {
   failures += run_mutants("scenario with a return redirected after the return-stack clear",
                           [] { return ras_flush_scenario(true); }, &ras, ras_after_mutants,
                           kRasFirst);
+
+  // Return predicted at S1 right behind its call
+  const std::vector<Mutant> near_mutants = {
+      {"S1 return from the stack as S3 leaves it", 10, [](Cycle& c) { c.trace.s1_next = 0; }},
+  };
+  failures += run_mutants("scenario with a return at S1 behind its call in S2",
+                          near_return_scenario, nullptr, near_mutants, kNearCall, kBlockChecks,
+                          preload_near());
 
   // Flush command and disabled BTB
   const std::vector<Mutant> flush_mutants = {
