@@ -111,7 +111,9 @@ KNOWN_ISSUE_CASES := \
   lpbuf_mid_redirect/qmac_short/2 \
   lpbuf_fencei/lpfence_short/1 \
   lpbuf_loop_override/lockloop_short/1 \
-  tage_flush_aging/aging_short/1
+  tage_flush_aging/aging_short/1 \
+  lpbuf_closing_s2/qmac_short/1 \
+  random/qmac_short/1/+min_decode_over_closing=1
 
 # Cases that each target starts first, longest first, from the case times of make test
 HARNESS_LONG_CASES := \

@@ -175,9 +175,9 @@ Each line gives the issue and its reason, and the section named holds the detail
 - `loop_trip` on `loopexit_short` sees 6 conditional misses after the warmup where 2 are allowed,
   because its loop branch runs with trip counts 300 and 37 in turn, which the specified loop
   predictor cannot follow. See Tests in `doc/verification.rst`.
-- `lpbuf_mid_redirect` on `qmac_short` reaches 9 served locks where it needs 10, because a closing
-  block is not eligible while a back-end redirect is pending. It passes on the full qmac. See
-  Tests in `doc/verification.rst`.
+- `lpbuf_mid_redirect` on `qmac_short` sees 1 back-end redirect of a replayed block while a served
+  lock holds where it needs 5, because the short run gives too few interrupts while a served lock
+  holds. It passes on the full qmac. See Tests in `doc/verification.rst`.
 - `lpbuf_fencei` on `lpfence_short` sees no `fence.i` over a served replay, because each `fence.i`
   there follows a mispredicted branch of its block, and no lock is taken while that redirect is
   pending. It passes on fencelock. See Tests in `doc/verification.rst`.
@@ -191,6 +191,12 @@ Each line gives the issue and its reason, and the section named holds the detail
   wraps. On `agefill_short`, written to overfill the 256-bit table, `tage_flush_aging` passes and
   `tage_aging` makes 1,267 aging writes (`make test-top-directed`). See Tests in
   `doc/verification.rst`.
+- `lpbuf_closing_s2` on `qmac_short`, seed 1, agrees with the model through the whole run but
+  makes only 2 of its `CTRL` writes with a replayed block at S1, where it needs 5. The count
+  depends on timing and is 3 to 9 over seeds 3 to 6. See Tests in `doc/verification.rst`.
+- `random` on `qmac_short`, seed 1, agrees with the model through the whole run but sees no decode
+  redirect that removes a closing block in its S3 cycle, where its case needs one. Seed 3 sees
+  one. See Tests in `doc/verification.rst`.
 - Review finding L9 is not adopted. A replayed block's update is never queued, so a branch first
   taken inside a replayed block reaches the BTB only after the lock ends. Queuing those updates
   raised reads on fir and saved no miss. See L9 in `doc/design_review.rst`.
