@@ -389,6 +389,8 @@ struct Stats {
   uint64_t loop_entry_changes = 0;  // per cycle, the loop entries whose contents changed
   uint64_t lpbuf_locks = 0;
   uint64_t last_lock_cycle = 0;
+  uint64_t s1_returns_pending = 0;
+  uint64_t s1_returns_two_pops = 0;
 };
 
 // Check groups, every one on after construction

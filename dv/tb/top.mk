@@ -372,3 +372,12 @@ $(eval $(call PROG_RULES,lockctrl))
 .SECONDARY: $(call PROG_OUTPUTS,lockctrl lockctrl_short)
 test-top-directed: $(call PROG_OUTPUTS,lockctrl_short)
 TOP_DIRECTED_CASES += ctrl_at_lock/lockctrl_short/1
+
+# Returns within two blocks of their call, and a return straight into a return, all hitting the
+# micro-BTB, where no S3 override is allowed after the warmup
+$(eval $(call PROG_RULES,leafret))
+.SECONDARY: $(call PROG_OUTPUTS,leafret leafret_short)
+test-top-directed: $(call PROG_OUTPUTS,leafret_short)
+TOP_DIRECTED_CASES += \
+  near_return/leafret_short/1 \
+  near_return/leafret_short/2

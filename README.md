@@ -200,6 +200,12 @@ case also stands in `KNOWN_ISSUE_CASES` of `dv/tb/top.mk` with its expected prob
   `tage_aging` makes 1,267 aging writes (`make test-top-directed`). Expected problem:
   `tagged-table flushes during an aging pass: 0, the test needs 2`. See Tests in
   `doc/verification.rst`.
+- `lpbuf_closing_s2` on `qmac_short`, seed 1, agrees with the model through the whole run but
+  makes only 2 of its `CTRL` writes with a replayed block at S1, where it needs 5. The count
+  depends on timing and is 3 to 9 over seeds 3 to 6. See Tests in `doc/verification.rst`.
+- `random` on `qmac_short`, seed 1, agrees with the model through the whole run but sees no decode
+  redirect that removes a closing block in its S3 cycle, where its case needs one. Seed 3 sees
+  one. See Tests in `doc/verification.rst`.
 - Review finding L9 is not adopted. A replayed block's update is never queued, so a branch first
   taken inside a replayed block reaches the BTB only after the lock ends. Queuing those updates
   raised reads on fir and saved no miss. See L9 in `doc/design_review.rst`.
