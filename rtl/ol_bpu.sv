@@ -252,7 +252,7 @@ module ol_bpu
   logic predec_ready;
   logic ibuf_space;
   decode_t [PredecWidth-1:0] predec_out;
-  logic predec_replay;
+  logic [PredecWidth-1:0] predec_replay;
 
   // Loop buffer marks and storage
   ol_lpbuf_mark_t ftq_alloc_mark;

@@ -24,7 +24,7 @@ module ol_ibuf
     input  logic    [PredecWidth-1:0] in_valid_i,
     output logic                      in_ready_o,
     input  decode_t [PredecWidth-1:0] in_i,
-    input  logic                      in_replay_i,
+    input  logic    [PredecWidth-1:0] in_replay_i,
 
     // Decode port
     output logic    [DecodeWidth-1:0] dec_valid_o,
@@ -218,7 +218,7 @@ module ol_ibuf
     for (int unsigned e = 0; e < Entries; e++) begin
       if (in_take && write_lane[e] < count_t'(in_count)) begin
         entry_q[e]  <= in_i[write_lane[e][$clog2(InLanes)-1:0]];
-        replay_q[e] <= in_replay_i;
+        replay_q[e] <= in_replay_i[write_lane[e][$clog2(InLanes)-1:0]];
       end
     end
   end

@@ -64,7 +64,7 @@ module ol_predec
     output logic    [PredecWidth-1:0] out_valid_o,
     input  logic                      out_ready_i,
     output decode_t [PredecWidth-1:0] out_o,
-    output logic                      out_replay_o
+    output logic    [PredecWidth-1:0] out_replay_o
 );
 
   localparam int unsigned Parcels = Cfg.block_parcels;
@@ -311,23 +311,53 @@ module ol_predec
   logic fault_hold_q;
   ftq_id_t fault_id_q;
 
+  // Delivery stages
+  // Stage 0 holds the block in delivery and raises its decode redirect. Stage 1 holds the next
+  // block of the path, already scanned, so that the lanes stage 0 leaves free run on into it.
+  typedef struct packed {
+    logic         valid;
+    ftq_id_t      id;
+    logic         replay;
+    parcel_mask_t keep;
+    parcel_mask_t rem;
+    logic         strad;
+    logic         strad_wait;
+    logic         head_err;
+    logic         named;
+    parcel_t      named_off;
+    predec_rule_t rule;
+    predec_last_t last;
+    logic         fault_rvc;
+    redir_state_t redir;
+  } stage_t;
+
+  typedef struct packed {
+    block_t                   blk;
+    logic [Parcels-1:0][15:0] parcels;
+    logic [15:0]              strad_upper;
+  } stage_data_t;
+
+  stage_t [1:0] c_q;
+  stage_data_t [1:0] c_data_q;
+
   // Carry from a straddling instruction of the previous block
   logic carry_q;
   ftq_id_t carry_id_q;
-  logic c_valid_q;
-  logic c_strad_q;
-  logic c_named_q;
-  logic carry_out;
+  logic [1:0] carry_out;
 
-  assign carry_out = c_strad_q && !c_named_q;
-  assign scan_skip = c_valid_q ? carry_out : carry_q && carry_id_q == b_id_q;
+  assign carry_out[0] = c_q[0].strad && !c_q[0].named;
+  assign carry_out[1] = c_q[1].strad && !c_q[1].named;
+  assign scan_skip = c_q[1].valid ? carry_out[1] :
+      c_q[0].valid ? carry_out[0] : carry_q && carry_id_q == b_id_q;
 
   // Take a replayed block from the loop storage, unchecked
   logic [Parcels-1:0][15:0] scan_parcels;
   logic scan_err;
+  logic head_err;
 
   assign scan_parcels = b_mark_q.replay ? b_rep_parcels_q[Parcels-1:0] : rsp_head.parcels;
   assign scan_err = !b_mark_q.replay && rsp_head.err;
+  assign head_err = rsp_head.err && rsp_head.err_parcel == '0;
 
   // Find the boundaries and apply the rules
   ol_predec_scan #(
@@ -355,93 +385,176 @@ module ol_predec
       .strad_kept_o(scan_strad_kept)
   );
 
-  // Delivery stage
+  // Form the stage of a block taken for delivery
+  logic replay_unkept;
+  stage_t enter;
+  stage_data_t enter_data;
 
-  ftq_id_t c_id_q;
-  logic c_replay_q;
-  block_t c_blk_q;
-  logic [Parcels-1:0][15:0] c_parcel_q;
-  parcel_mask_t c_keep_q;
-  parcel_mask_t c_rem_q;
-  logic c_strad_wait_q;
-  logic [15:0] c_strad_upper_q;
-  predec_last_t c_last_q;
-  logic c_fault_rvc_q;
-  parcel_t c_named_off_q;
-  predec_rule_t c_rule_q;
-  redir_state_t c_redir_q;
-  redirect_t redir_q;
-  logic upd_valid_q;
-
-  parcel_mask_t c_rvc;
-  parcel_t strad_off;
-  logic [Parcels-1:0][31:0] c_word;
-  parcel_t last_off;
-  logic hold_last;
-  parcel_mask_t delivered;
-  logic out_fire;
-  parcel_mask_t rem_next;
-  logic c_finish;
-  logic c_kill;
-  logic c_ack;
-
-  assign strad_off = parcel_t'(c_blk_q.len - blk_len_t'(1));
-
-  // Instruction words, one at parcel 15 completed from the next response or the loop storage
-  for (genvar i = 0; i < Parcels; i++) begin : gen_word
-    logic [15:0] upper;
-    if (i + 1 < Parcels) begin : gen_upper
-      assign upper = c_parcel_q[i+1];
-    end else begin : gen_last
-      assign upper = c_strad_upper_q;
+  always_comb begin
+    enter = '0;
+    enter.valid = 1'b1;
+    enter.id = b_id_q;
+    enter.replay = b_mark_q.replay;
+    if (replay_unkept) begin
+      // Remove the block whole and fetch it again, because the storage cannot serve it
+      enter.named = 1'b1;
+      enter.rule  = RULE_UNKEPT;
+      enter.last  = LAST_NAMED;
+      enter.redir = REDIR_LOAD;
+    end else begin
+      enter.keep = scan_keep;
+      enter.rem = scan_keep;
+      enter.strad = scan_cross_kept;
+      enter.strad_wait = scan_strad_kept && !b_mark_q.replay;
+      enter.head_err = !b_mark_q.replay && head_err;
+      enter.named = scan_named;
+      enter.named_off = scan_named_off;
+      enter.rule = scan_rule;
+      enter.last = scan_last;
+      enter.fault_rvc = scan_fault_rvc;
+      enter.redir = scan_named ? REDIR_LOAD : REDIR_NONE;
     end
-    assign c_word[i] = {upper, c_parcel_q[i]};
-    assign c_rvc[i]  = c_parcel_q[i][1:0] != 2'b11;
+    enter_data.blk = b_blk_q;
+    enter_data.parcels = scan_parcels;
+    enter_data.strad_upper = b_rep_parcels_q[Parcels];
   end
 
-  // Hold the last instruction until its redirect is taken or its second half is known
-  assign hold_last = (c_named_q && c_redir_q != REDIR_DONE) || c_strad_wait_q;
+  // Lanes of both stages
 
-  // Pack the deliverable instructions into the lanes
-  ol_predec_lanes #(
-      .Cfg     (Cfg),
-      .decode_t(decode_t)
-  ) u_lanes (
-      .valid_i       (c_valid_q),
-      .id_i          (c_id_q),
-      .start_i       (c_blk_q.start),
-      .taken_i       (c_blk_q.taken),
-      .next_i        (c_blk_q.next),
-      .keep_i        (c_keep_q),
-      .rem_i         (c_rem_q),
-      .word_i        (c_word),
-      .rvc_i         (c_rvc),
-      .hold_last_i   (hold_last),
-      .last_i        (c_last_q),
-      .fault_rvc_i   (c_fault_rvc_q),
-      .named_taken_i (redir_q.taken),
-      .named_target_i(redir_q.target),
-      .valid_o       (out_valid_o),
-      .lane_o        (out_o),
-      .delivered_o   (delivered),
-      .last_off_o    (last_off)
-  );
+  logic [1:0][Parcels-1:0][31:0] c_word;
+  parcel_mask_t [1:0] c_rvc;
+  blk_len_t [1:0] rem_count;
+  logic [1:0] hold_last;
+  logic redir_idle;
+  logic run_on;
+  logic [1:0] lanes_on;
+  blk_len_t [1:0] first_lane;
+  logic [1:0] named_taken;
+  pc_t [1:0] named_target;
+  logic [1:0][PredecWidth-1:0] lane_valid;
+  decode_t [1:0][PredecWidth-1:0] lane;
+  parcel_mask_t [1:0] delivered;
+  // The last offset of stage 1 is not needed, because only stage 0 names an instruction.
+  /* verilator lint_off UNUSEDSIGNAL */
+  parcel_t [1:0] last_off;
+  /* verilator lint_on UNUSEDSIGNAL */
+  parcel_mask_t [1:0] rem_next;
+  redirect_t redir_q;
+
+  // Hold the last instruction of stage 0 until its redirect is taken or its second half is
+  // known. Stage 1 holds a named last instruction until the block reaches stage 0.
+  assign hold_last[0] = (c_q[0].named && c_q[0].redir != REDIR_DONE) || c_q[0].strad_wait;
+  assign hold_last[1] = c_q[1].named || c_q[1].strad_wait;
+  assign redir_idle = c_q[0].redir == REDIR_NONE || c_q[0].redir == REDIR_DONE;
+
+  // Run on into stage 1 when stage 0 delivers the rest of its block and leaves a lane free.
+  // Both terms come from registers, so the second packer starts in parallel with the first.
+  assign run_on = c_q[0].valid && redir_idle && !hold_last[0] &&
+      rem_count[0] < blk_len_t'(PredecWidth);
+  assign lanes_on[0] = c_q[0].valid;
+  assign lanes_on[1] = c_q[1].valid && run_on;
+  assign first_lane[0] = '0;
+  assign first_lane[1] = rem_count[0];
+  assign named_taken[0] = redir_q.taken;
+  assign named_target[0] = redir_q.target;
+  assign named_taken[1] = 1'b0;
+  assign named_target[1] = '0;
+
+  for (genvar s = 0; s < 2; s++) begin : gen_stage
+    // Instruction words, one at parcel 15 completed from the next block
+    for (genvar i = 0; i < Parcels; i++) begin : gen_word
+      logic [15:0] upper;
+      if (i + 1 < Parcels) begin : gen_upper
+        assign upper = c_data_q[s].parcels[i+1];
+      end else begin : gen_last
+        assign upper = c_data_q[s].strad_upper;
+      end
+      assign c_word[s][i] = {upper, c_data_q[s].parcels[i]};
+      assign c_rvc[s][i]  = c_data_q[s].parcels[i][1:0] != 2'b11;
+    end
+
+    assign rem_count[s] = blk_len_t'($countones(c_q[s].rem));
+
+    // Pack the deliverable instructions into the lanes
+    ol_predec_lanes #(
+        .Cfg     (Cfg),
+        .decode_t(decode_t)
+    ) u_lanes (
+        .valid_i       (lanes_on[s]),
+        .first_lane_i  (first_lane[s]),
+        .id_i          (c_q[s].id),
+        .start_i       (c_data_q[s].blk.start),
+        .taken_i       (c_data_q[s].blk.taken),
+        .next_i        (c_data_q[s].blk.next),
+        .keep_i        (c_q[s].keep),
+        .rem_i         (c_q[s].rem),
+        .word_i        (c_word[s]),
+        .rvc_i         (c_rvc[s]),
+        .hold_last_i   (hold_last[s]),
+        .last_i        (c_q[s].last),
+        .fault_rvc_i   (c_q[s].fault_rvc),
+        .named_taken_i (named_taken[s]),
+        .named_target_i(named_target[s]),
+        .valid_o       (lane_valid[s]),
+        .lane_o        (lane[s]),
+        .delivered_o   (delivered[s]),
+        .last_off_o    (last_off[s])
+    );
+  end
+
+  // Merge the lanes, stage 0 first
+  always_comb begin
+    for (int unsigned k = 0; k < PredecWidth; k++) begin
+      out_valid_o[k]  = lane_valid[0][k] || lane_valid[1][k];
+      out_o[k]        = lane_valid[0][k] ? lane[0][k] : lane[1][k];
+      out_replay_o[k] = lane_valid[0][k] ? c_q[0].replay : c_q[1].replay;
+    end
+  end
+
+  // Delivery progress
+
+  logic out_fire;
+  logic c_finish;
+  logic n_finish;
+  logic c_advance;
+  logic c_move;
+  logic c_load;
+  logic n_load;
+  logic b_to_current;
+  logic strad_fault_wait;
 
   assign out_fire = out_valid_o[0] && out_ready_i;
-  assign out_replay_o = c_replay_q;
-  assign rem_next = out_fire ? c_rem_q & ~delivered : c_rem_q;
-  assign c_finish = c_valid_q && rem_next == '0 &&
-      (c_redir_q == REDIR_NONE || c_redir_q == REDIR_DONE);
-  assign c_free = !c_valid_q || c_finish;
-  assign b_to_c_early = b_valid_q && (rsp_head_valid || b_mark_q.replay) && c_free && !fault_hold_q;
+  assign rem_next[0] = out_fire ? c_q[0].rem & ~delivered[0] : c_q[0].rem;
+  assign rem_next[1] = out_fire ? c_q[1].rem & ~delivered[1] : c_q[1].rem;
+
+  // Finish a stage when its last lanes go, counted from registers to keep the packers off the
+  // path to the FTQ view
+  assign c_finish = c_q[0].valid && redir_idle && (c_q[0].rem == '0 ||
+      (out_fire && !hold_last[0] && rem_count[0] <= blk_len_t'(PredecWidth)));
+  assign n_finish = c_q[1].valid && c_finish && !hold_last[1] && (c_q[1].rem == '0 ||
+      (out_fire && run_on && rem_count[0] + rem_count[1] <= blk_len_t'(PredecWidth)));
+
+  // Take the next block into stage 0 when both stages empty, else into stage 1
+  assign c_free = !c_q[0].valid || !c_q[1].valid || c_finish;
+  assign b_to_current = !c_q[0].valid || (c_finish && (!c_q[1].valid || n_finish));
+
+  // Wait while the straddling instruction of stage 0 faults in the response at the head, because
+  // the next block is younger than the fault
+  assign strad_fault_wait = c_q[0].valid && c_q[0].strad_wait && !c_q[1].valid && head_err;
+
+  assign b_to_c_early = b_valid_q && (rsp_head_valid || b_mark_q.replay) && c_free &&
+      !fault_hold_q && !strad_fault_wait;
   assign b_to_c = b_to_c_early && !flush_valid;
   assign rsp_pop_early = b_to_c_early && !b_mark_q.replay;
   assign rsp_pop = b_to_c && !b_mark_q.replay;
 
+  assign c_advance = !flush_valid && (!c_q[0].valid || c_finish);
+  assign c_move = c_advance && c_q[1].valid && !n_finish;
+  assign c_load = b_to_c && b_to_current;
+  assign n_load = b_to_c && !b_to_current;
+
   // Write a captured block into the loop storage as it is taken for delivery
   // A capture is not kept when a block of it is cut or faults.
-  logic replay_unkept;
-
   assign cap_valid_o = b_to_c && b_mark_q.capture;
   assign cap_index_o = b_mark_q.index;
   assign cap_len_o = b_blk_q.len;
@@ -455,29 +568,35 @@ module ol_predec
   assign rep_len_o = b_blk_q.len;
   assign replay_unkept = b_mark_q.replay && !rep_served_i;
 
-  // Flush outcome for the block in delivery
-  logic [Sources-1:0] c_kill_by;
+  // Flush outcome for both stages
+  logic [1:0] c_kill;
+  logic c_ack;
 
   always_comb begin
-    for (int s = 0; s < Sources; s++) begin
-      c_kill_by[s] = removed(c_id_q, 1'b1, source[s].id, source[s].whole) ||
-          (c_id_q == source[s].id && !(s == 0 && flush_decode));
+    for (int unsigned st = 0; st < 2; st++) begin
+      logic [Sources-1:0] kill_by;
+      for (int s = 0; s < Sources; s++) begin
+        kill_by[s] = removed(c_q[st].id, 1'b1, source[s].id, source[s].whole) ||
+            (c_q[st].id == source[s].id && !(s == 0 && flush_decode));
+      end
+      c_kill[st] = c_q[st].valid && (pick & kill_by) != '0;
     end
   end
 
-  assign c_kill = c_valid_q && (pick & c_kill_by) != '0;
-  assign c_ack  = flush_decode && c_valid_q && c_redir_q == REDIR_RAISE && !c_kill;
+  assign c_ack = flush_decode && c_q[0].valid && c_q[0].redir == REDIR_RAISE && !c_kill[0];
 
   // Keep the carry over the removal of an unserved replay, which restarts at its own start, so
   // the block fetched in its place also starts at parcel 1
   logic carry_stays;
   logic carry_drop;
-  assign carry_stays = flush_decode && c_valid_q && c_rule_q == RULE_UNKEPT;
+  assign carry_stays = flush_decode && c_q[0].valid && c_q[0].rule == RULE_UNKEPT;
   assign carry_drop  = removed_by(carry_id_q, pick, source) && !carry_stays;
 
   // Second half of a straddling instruction, and the redirect payload
 
   logic strad_check;
+  logic [15:0] second_half;
+  parcel_t strad_off;
   logic [31:0] check_word;
   logic check_rvc;
   br_kind_t check_kind;
@@ -489,9 +608,14 @@ module ol_predec
   pc_t named_pc;
   pc_t named_add;
 
-  assign strad_check = c_valid_q && c_strad_wait_q && rsp_head_valid && !flush_valid;
-  assign check_word = c_redir_q == REDIR_LOAD ? c_word[c_named_off_q] :
-                                                {rsp_head.parcels[0], c_parcel_q[strad_off]};
+  // Take the second half from stage 1 once the next block has moved there
+  assign second_half = c_q[1].valid ? c_data_q[1].parcels[0] : rsp_head.parcels[0];
+  assign late_fault = c_q[1].valid ? c_q[1].head_err : head_err;
+  assign strad_check = c_q[0].valid && c_q[0].strad_wait && (c_q[1].valid || rsp_head_valid) &&
+      !flush_valid;
+  assign strad_off = parcel_t'(c_data_q[0].blk.len - blk_len_t'(1));
+  assign check_word = c_q[0].redir == REDIR_LOAD ? c_word[0][c_q[0].named_off] :
+                                                   {second_half, c_data_q[0].parcels[strad_off]};
 
   ol_predec_insn u_check_insn (
       .insn_i(check_word),
@@ -500,16 +624,15 @@ module ol_predec
       .imm_o (check_imm)
   );
 
-  assign late_fault = rsp_head.err && rsp_head.err_parcel == '0;
   assign late_jal = check_kind == BR_JAL || check_kind == BR_CALL;
   assign late_ret = check_kind == BR_RET || check_kind == BR_RETCALL;
   assign late_named = !late_fault && (late_jal || late_ret ||
-      (c_blk_q.taken && c_blk_q.slot[c_blk_q.tslot].pos == strad_off));
+      (c_data_q[0].blk.taken && c_data_q[0].blk.slot[c_data_q[0].blk.tslot].pos == strad_off));
 
   // Form the redirect target
-  assign named_pc = c_blk_q.start + pc_t'(c_named_off_q);
+  assign named_pc = c_data_q[0].blk.start + pc_t'(c_q[0].named_off);
   always_comb begin
-    case (c_rule_q)
+    case (c_q[0].rule)
       RULE_JAL:        named_add = check_imm;
       RULE_INCOMPLETE: named_add = '0;
       RULE_UNKEPT:     named_add = '0;
@@ -520,99 +643,77 @@ module ol_predec
 
   // Delivery state
 
+  logic upd_valid_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      c_valid_q      <= 1'b0;
-      c_id_q         <= '0;
-      c_replay_q     <= 1'b0;
-      c_rem_q        <= '0;
-      c_keep_q       <= '0;
-      c_strad_q      <= 1'b0;
-      c_strad_wait_q <= 1'b0;
-      c_named_q      <= 1'b0;
-      c_named_off_q  <= '0;
-      c_rule_q       <= RULE_JAL;
-      c_last_q       <= LAST_NATURAL;
-      c_fault_rvc_q  <= 1'b0;
-      c_redir_q      <= REDIR_NONE;
-      carry_q        <= 1'b0;
-      carry_id_q     <= '0;
-      upd_valid_q    <= 1'b0;
+      c_q         <= '0;
+      carry_q     <= 1'b0;
+      carry_id_q  <= '0;
+      upd_valid_q <= 1'b0;
     end else begin
-      upd_valid_q <= c_ack && (c_rule_q == RULE_JAL || c_rule_q == RULE_RET);
+      upd_valid_q <= c_ack && (c_q[0].rule == RULE_JAL || c_q[0].rule == RULE_RET);
 
       // Remember a straddle into the next block
-      if (c_finish && !flush_valid) begin
-        carry_q    <= carry_out;
-        carry_id_q <= c_id_q + ftq_id_t'(1);
+      if (n_finish && !flush_valid) begin
+        carry_q    <= carry_out[1];
+        carry_id_q <= c_q[1].id + ftq_id_t'(1);
+      end else if (c_finish && !flush_valid) begin
+        carry_q    <= carry_out[0];
+        carry_id_q <= c_q[0].id + ftq_id_t'(1);
       end else if (carry_drop) begin
         carry_q <= 1'b0;
       end
 
-      if (c_kill) begin
-        c_valid_q <= 1'b0;
-        c_redir_q <= REDIR_NONE;
-      end else if (b_to_c && replay_unkept) begin
-        // Remove the block whole and fetch it again, because the storage cannot serve it
-        c_valid_q      <= 1'b1;
-        c_id_q         <= b_id_q;
-        c_replay_q     <= 1'b1;
-        c_keep_q       <= '0;
-        c_rem_q        <= '0;
-        c_strad_q      <= 1'b0;
-        c_strad_wait_q <= 1'b0;
-        c_named_q      <= 1'b1;
-        c_named_off_q  <= '0;
-        c_rule_q       <= RULE_UNKEPT;
-        c_last_q       <= LAST_NAMED;
-        c_fault_rvc_q  <= 1'b0;
-        c_redir_q      <= REDIR_LOAD;
-      end else if (b_to_c) begin
-        c_valid_q      <= 1'b1;
-        c_id_q         <= b_id_q;
-        c_replay_q     <= b_mark_q.replay;
-        c_keep_q       <= scan_keep;
-        c_rem_q        <= scan_keep;
-        c_strad_q      <= scan_cross_kept;
-        c_strad_wait_q <= scan_strad_kept && !b_mark_q.replay;
-        c_named_q      <= scan_named;
-        c_named_off_q  <= scan_named_off;
-        c_rule_q       <= scan_rule;
-        c_last_q       <= scan_last;
-        c_fault_rvc_q  <= scan_fault_rvc;
-        c_redir_q      <= scan_named ? REDIR_LOAD : REDIR_NONE;
-      end else if (c_valid_q) begin
-        c_rem_q <= rem_next;
-        if (c_finish && !flush_valid) begin
-          c_valid_q <= 1'b0;
-        end
+      // Stage 0
+      if (c_kill[0]) begin
+        c_q[0].valid <= 1'b0;
+        c_q[0].redir <= REDIR_NONE;
+      end else if (c_move) begin
+        c_q[0]     <= c_q[1];
+        c_q[0].rem <= rem_next[1];
+      end else if (c_load) begin
+        c_q[0] <= enter;
+      end else if (c_advance) begin
+        c_q[0].valid <= 1'b0;
+      end else if (c_q[0].valid) begin
+        c_q[0].rem <= rem_next[0];
 
         // Resolve the straddling instruction
         if (strad_check) begin
-          c_strad_wait_q <= 1'b0;
+          c_q[0].strad_wait <= 1'b0;
           if (late_fault) begin
-            c_last_q      <= LAST_FAULT;
-            c_fault_rvc_q <= 1'b0;
+            c_q[0].last      <= LAST_FAULT;
+            c_q[0].fault_rvc <= 1'b0;
           end else if (late_named) begin
-            c_named_q     <= 1'b1;
-            c_named_off_q <= strad_off;
-            c_rule_q      <= late_jal ? RULE_JAL : late_ret ? RULE_RET : RULE_MISMATCH;
-            c_last_q      <= LAST_NAMED;
-            c_redir_q     <= REDIR_LOAD;
+            c_q[0].named     <= 1'b1;
+            c_q[0].named_off <= strad_off;
+            c_q[0].rule      <= late_jal ? RULE_JAL : late_ret ? RULE_RET : RULE_MISMATCH;
+            c_q[0].last      <= LAST_NAMED;
+            c_q[0].redir     <= REDIR_LOAD;
           end
         end
 
         // Advance the decode redirect
-        case (c_redir_q)
-          REDIR_LOAD: c_redir_q <= REDIR_RAISE;
+        case (c_q[0].redir)
+          REDIR_LOAD: c_q[0].redir <= REDIR_RAISE;
           REDIR_RAISE: begin
             if (c_ack) begin
-              c_redir_q <= c_rule_q == RULE_RET ? REDIR_RAS : REDIR_DONE;
+              c_q[0].redir <= c_q[0].rule == RULE_RET ? REDIR_RAS : REDIR_DONE;
             end
           end
-          REDIR_RAS:  c_redir_q <= REDIR_DONE;
+          REDIR_RAS:  c_q[0].redir <= REDIR_DONE;
           default:    ;
         endcase
+      end
+
+      // Stage 1, dropped behind a straddling instruction that faults
+      if (c_kill[1] || (strad_check && late_fault)) begin
+        c_q[1].valid <= 1'b0;
+      end else if (n_load) begin
+        c_q[1] <= enter;
+      end else if (c_advance) begin
+        c_q[1].valid <= 1'b0;
       end
     end
   end
@@ -639,60 +740,61 @@ module ol_predec
       fault_id_q   <= b_id_q;
     end else if (strad_check && late_fault) begin
       fault_hold_q <= 1'b1;
-      fault_id_q   <= c_id_q;
+      fault_id_q   <= c_q[0].id;
     end
   end
 
   // Block data
   always_ff @(posedge clk_i) begin
-    if (b_to_c) begin
-      c_blk_q    <= b_blk_q;
-      c_parcel_q <= scan_parcels;
-    end
-    if (b_to_c && b_mark_q.replay) begin
-      c_strad_upper_q <= b_rep_parcels_q[Parcels];
+    if (c_move) begin
+      c_data_q[0] <= c_data_q[1];
+    end else if (c_load) begin
+      c_data_q[0] <= enter_data;
     end else if (strad_check) begin
-      c_strad_upper_q <= rsp_head.parcels[0];
+      c_data_q[0].strad_upper <= second_half;
+    end
+    if (n_load) begin
+      c_data_q[1] <= enter_data;
     end
   end
 
   // Redirect payload, the return target replaced once the return stack gives it
   always_ff @(posedge clk_i) begin
-    if (c_valid_q && c_redir_q == REDIR_LOAD) begin
+    if (c_q[0].valid && c_q[0].redir == REDIR_LOAD) begin
       redir_q <= '0;
-      redir_q.id <= c_id_q;
-      redir_q.off <= c_named_off_q;
-      redir_q.rvc <= c_rule_q == RULE_EMPTY ||
-          (c_rule_q != RULE_INCOMPLETE && c_rule_q != RULE_UNKEPT && check_rvc);
-      redir_q.kind <= c_rule_q == RULE_INCOMPLETE || c_rule_q == RULE_EMPTY ||
-          c_rule_q == RULE_UNKEPT ? BR_NONE : check_kind;
-      redir_q.taken <= c_rule_q == RULE_JAL || c_rule_q == RULE_RET;
-      redir_q.cut_before <= c_rule_q == RULE_INCOMPLETE || c_rule_q == RULE_EMPTY ||
-          c_rule_q == RULE_UNKEPT;
+      redir_q.id <= c_q[0].id;
+      redir_q.off <= c_q[0].named_off;
+      redir_q.rvc <= c_q[0].rule == RULE_EMPTY ||
+          (c_q[0].rule != RULE_INCOMPLETE && c_q[0].rule != RULE_UNKEPT && check_rvc);
+      redir_q.kind <= c_q[0].rule == RULE_INCOMPLETE || c_q[0].rule == RULE_EMPTY ||
+          c_q[0].rule == RULE_UNKEPT ? BR_NONE : check_kind;
+      redir_q.taken <= c_q[0].rule == RULE_JAL || c_q[0].rule == RULE_RET;
+      redir_q.cut_before <= c_q[0].rule == RULE_INCOMPLETE || c_q[0].rule == RULE_EMPTY ||
+          c_q[0].rule == RULE_UNKEPT;
       redir_q.target <= named_pc + named_add;
       redir_q.cause <= CAUSE_BRANCH;
-    end else if (c_valid_q && c_redir_q == REDIR_RAS) begin
+    end else if (c_q[0].valid && c_q[0].redir == REDIR_RAS) begin
       redir_q.target <= ras_restore_pc_i;
     end
   end
 
   // Decode redirect and training outputs
 
-  assign dec_redir_valid_o = c_valid_q && c_redir_q == REDIR_RAISE;
+  assign dec_redir_valid_o = c_q[0].valid && c_q[0].redir == REDIR_RAISE;
   assign dec_redir_o = redir_q;
-  assign dec_redir_ras_o = dec_redir_valid_o && c_rule_q == RULE_RET;
+  assign dec_redir_ras_o = dec_redir_valid_o && c_q[0].rule == RULE_RET;
 
   always_comb begin
     upd_o = '0;
     upd_o.src = UPD_DECODE;
-    upd_o.start = c_blk_q.start;
-    upd_o.ctx = c_blk_q.ctx;
-    upd_o.slot = c_blk_q.slot;
+    upd_o.start = c_data_q[0].blk.start;
+    upd_o.ctx = c_data_q[0].blk.ctx;
+    upd_o.slot = c_data_q[0].blk.slot;
     upd_o.new_valid = 1'b1;
     upd_o.new_pos = redir_q.off;
     upd_o.new_kind = redir_q.kind;
     upd_o.new_rvc = redir_q.rvc;
-    upd_o.new_target = c_rule_q == RULE_RET ? ras_restore_pc_i : redir_q.target;
+    upd_o.new_target = c_q[0].rule == RULE_RET ? ras_restore_pc_i : redir_q.target;
     upd_o.new_taken = 1'b1;
   end
   assign upd_valid_o = upd_valid_q;
@@ -720,9 +822,11 @@ module ol_predec
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       b_to_c && b_mark_q.replay && rep_served_i && scan_skip |-> b_mark_q.index != '0);
   // A replayed block takes the second half of its straddling instruction from the loop storage
-  ReplayNoWait_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      c_valid_q && c_replay_q |-> !c_strad_wait_q);
+  for (genvar s = 0; s < 2; s++) begin : gen_replay_check
+    ReplayNoWait_A :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        c_q[s].valid && c_q[s].replay |-> !c_q[s].strad_wait);
+  end
   ReplayUnchecked_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       b_to_c && b_mark_q.replay && rep_served_i |-> !scan_named && !scan_fault_kept);
@@ -732,7 +836,15 @@ module ol_predec
       rsp_push && flush_valid |-> rsp_count_d == rsp_count_q + rsp_count_t'(1));
   StradNextResponse_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      strad_check |-> rsp_head_id == c_id_q + ftq_id_t'(1));
+      strad_check && !c_q[1].valid |-> rsp_head_id == c_q[0].id + ftq_id_t'(1));
+
+  // Stage 1 holds the fetched block right after stage 0, and only stage 0 waits for a second half
+  NextFollows_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      c_q[1].valid |-> c_q[0].valid && c_q[1].id == c_q[0].id + ftq_id_t'(1));
+  NextNoWait_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      c_q[1].valid && c_q[0].strad_wait |-> !c_q[1].replay);
 
   // The next block starts where the final prediction says
   NextStart_A :
@@ -767,24 +879,29 @@ module ol_predec
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       flush_decode |-> dec_redir_valid_o && flush_i.id == dec_redir_o.id);
 
-  // A back-end redirect names only delivered instructions of the block in delivery
+  // A back-end redirect names only delivered instructions of a block in delivery
   parcel_mask_t below_cut;
   assign below_cut = (parcel_mask_t'(1) << flush_i.cut) - parcel_mask_t'(1);
-  BackendCutDelivered_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-      flush_i.valid && flush_i.src == SRC_BACKEND && c_valid_q && flush_i.id == c_id_q &&
-      !flush_i.whole |-> (c_rem_q & below_cut) == '0);
+  for (genvar s = 0; s < 2; s++) begin : gen_stage_check
+    BackendCutDelivered_A :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        flush_i.valid && flush_i.src == SRC_BACKEND && c_q[s].valid && flush_i.id == c_q[s].id &&
+        !flush_i.whole |-> (c_q[s].rem & below_cut) == '0);
 
-  // Nothing younger than a delivered fault is taken while it stands
-  FaultHoldLive_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) fault_hold_q && c_valid_q |-> !younger(
-      c_id_q, fault_id_q
-  ));
+    // Nothing younger than a delivered fault is taken while it stands
+    FaultHoldLive_A :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        fault_hold_q && c_q[s].valid |-> !younger(
+        c_q[s].id, fault_id_q
+    ));
+  end
 
   // Lanes
   LanesContiguous_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (out_valid_o & (out_valid_o + PredecWidth'(1))) == '0);
+  LanesDisjoint_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (lane_valid[0] & lane_valid[1]) == '0);
   NoTransferInFlush_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni) flush_i.valid |-> !out_fire);
   LanesHold_A :
@@ -793,10 +910,17 @@ module ol_predec
       out_valid_o[0] && out_o[0] == $past(
       out_o[0]
   ));
+  // The finish terms counted from registers agree with the packed lanes
+  FinishAgrees_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      c_q[0].valid && redir_idle |-> c_finish == (rem_next[0] == '0));
+  NextFinishAgrees_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      c_q[1].valid && c_finish && !c_q[1].named |-> n_finish == (rem_next[1] == '0));
   NamedLast_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      c_valid_q && c_named_q && c_rule_q != RULE_INCOMPLETE && c_rule_q != RULE_EMPTY |->
-      last_off == c_named_off_q);
+      c_q[0].valid && c_q[0].named && c_q[0].rule != RULE_INCOMPLETE &&
+      c_q[0].rule != RULE_EMPTY |-> last_off[0] == c_q[0].named_off);
 `endif
 
 endmodule

@@ -6,8 +6,9 @@ module ol_predec_lanes
     parameter ol_cfg_t Cfg = OL_CFG,
     parameter type decode_t = ol_decode_t
 ) (
-    // Block in delivery
+    // Block and the lane its first instruction takes
     input logic                                       valid_i,
+    input blk_len_t                                   first_lane_i,
     input ftq_id_t                                    id_i,
     input pc_t                                        start_i,
     input logic                                       taken_i,
@@ -51,14 +52,15 @@ module ol_predec_lanes
 
   assign allowed = valid_i ? rem_i & ~(hold_last_i ? last_mask : '0) : '0;
 
-  // Pack up to eight instructions into the lanes, by the count of instructions below each one
+  // Pack the instructions into the lanes from the first free one, by the count below each one
   always_comb begin
     delivered_o = '0;
     valid_o = '0;
     lane_off = '0;
     for (int unsigned i = 0; i < Parcels; i++) begin
       lane_count_t below;
-      below = lane_count_t'($countones(allowed & ((parcel_mask_t'(1) << i) - parcel_mask_t'(1))));
+      below = lane_count_t'(first_lane_i) +
+          lane_count_t'($countones(allowed & ((parcel_mask_t'(1) << i) - parcel_mask_t'(1))));
       if (allowed[i] && below < lane_count_t'(Lanes)) begin
         delivered_o[i] = 1'b1;
         valid_o[below[$clog2(Lanes)-1:0]] = 1'b1;

@@ -22,7 +22,7 @@ module ol_ibuf_formal
 
     input logic    [PredecWidth-1:0] in_valid_i,
     input decode_t [PredecWidth-1:0] in_i,
-    input logic                      in_replay_i,
+    input logic    [PredecWidth-1:0] in_replay_i,
     input logic                      dec_ready_i
 );
 

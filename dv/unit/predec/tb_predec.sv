@@ -96,7 +96,7 @@ module tb_predec;
   logic rep_served;
   lpbuf_blk_t rep_load_idx;
   logic [BlockParcels:0][15:0] rep_load_data;
-  logic pd_replay;
+  logic [PredecWidth-1:0] pd_replay;
 
   ol_predec u_predec (
       .clk_i            (clk),
@@ -218,6 +218,8 @@ module tb_predec;
   bit stream_mode;
   bit directed;
   int unsigned fault_rate;
+  bit directed_fault;
+  pc_t directed_fault_pc;
 
   // Blocks of a directed case, allocated before any random one
   ol_pred_t forced_pred[$];
@@ -250,6 +252,7 @@ module tb_predec;
 
   // Faults cover whole 16-byte granules
   function automatic bit addr_fault(pc_t a);
+    if (directed && directed_fault) return a == directed_fault_pc;
     if (stream_mode || fault_rate == 0) return 1'b0;
     return mix(longint'(a[VaddrBits-1:4]) + 64'h1234) % 1000 < longint'(fault_rate);
   endfunction
@@ -1596,6 +1599,18 @@ module tb_predec;
     run_directed("false 16-bit slot at parcel 15", one_slot(15, BR_JAL, 1'b1, FarTarget), start,
                  BlockParcels, '{1'b1, 4'd15, 1'b0, BR_NONE, 1'b0, 1'b1, start + pc_t'(15), 1'b0},
                  '{15, 1'b0, start + pc_t'(15), 1'b0, 1'b0}, 1'b0, ok);
+    if (ok) passed++;
+    else failed++;
+
+    // A 32-bit instruction at parcel 15 whose second half faults in the next block's response
+    start = DirectedBase + pc_t'(32'h1C0);
+    put32(start + pc_t'(15), 32'h0015_0513);
+    directed_fault = 1'b1;
+    directed_fault_pc = start + pc_t'(16);
+    run_directed("straddling instruction with a faulting second half", no_slot(16), start,
+                 BlockParcels, '{1'b0, 4'd0, 1'b0, BR_NONE, 1'b0, 1'b0, '0, 1'b0},
+                 '{16, 1'b0, start + pc_t'(17), 1'b1, 1'b1}, 1'b0, ok);
+    directed_fault = 1'b0;
     if (ok) passed++;
     else failed++;
   endtask
