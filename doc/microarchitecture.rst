@@ -426,6 +426,22 @@ Rules 1 and 2 also send a decode update to ``ol_update`` with the instruction as
 the block's final slots, no conditional outcomes and zero metadata.
 The instructions after the named one are not delivered, and the named one is the block's last.
 
+Predecode takes at most one block per cycle for delivery, in FTQ order, into two stages. Stage 0
+holds the block in delivery. It raises the block's decode redirect, completes a straddling
+instruction from the next block's first parcel, and holds the block's last instruction until
+both are done. Stage 1 holds the next block of the path, already scanned. Every cycle up to eight
+instructions (``predec_width``) go to the instruction buffer, those of stage 0 first. When stage 0
+delivers the rest of its block and leaves lanes free, the lanes run on into the block in stage 1
+in the same cycle, which then moves to stage 0 unless it is finished too. Stage 1 holds back its
+last instruction when a rule names it or it waits for its second half, so that every decode
+redirect is raised from stage 0. The instruction buffer takes a beat only whole and only when it
+has room for eight instructions.
+
+The second half of a straddling instruction in stage 0 is read from the response at the head of
+the queue, or from stage 1 once the next block is there. If that parcel faults, the block in
+stage 1 is dropped and no block is taken, because the trap of the fault removes every younger
+block.
+
 Training
 --------
 
@@ -1442,12 +1458,18 @@ outrank the overrides directly.
   next-address and view register files marks every live final row for each wrap bit from
   registers, so the announced block ID from predecode only picks a mark. An assertion checks the
   pick against the age compare it replaces.
-* ``ol_predec`` compares every held block ID (response queue, view, latched and delivered block,
-  carry, fault hold) with the ID of each of the three sources, and the override valids only pick
+* ``ol_predec`` compares every held block ID (response queue, view, latched block, both delivery
+  stages, carry, fault hold) with the ID of each of the three sources, and the override valids only pick
   a result. A response on the port is written behind the queued ones whether or not a flush
   removes it, because responses arrive in block order: a flush that keeps the response keeps the
   whole queue, and one that removes it leaves the slot uncounted. Only the count waits for the
   pick.
+* ``ol_predec`` keeps with each delivery stage the count of its remaining instructions and the
+  mask of its last kept instruction, both registered when the block enters. The packer of stage 1
+  starts at the lane given by the count of stage 0 and works beside the packer of stage 0, and the
+  select between them comes from the same registers, so only one 2:1 select per lane bit follows
+  the packers. The finish of each stage is formed from the counts, not from the packed lanes,
+  which keeps the packers off the path to the FTQ view.
 * ``ol_hist`` forms three next states (ring, head, path and folds) and picks one last: the state
   of the cases that do not depend on an override (S1 push, back-end restore, decode restore, no
   change) and the state of an S4 and of an S3 override. The back-end and decode restores rotate

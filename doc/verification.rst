@@ -375,11 +375,12 @@ changed with the rule that a replayed block never arms the sequencer (``lpbuf_lo
 ``lpbuf_closing_s2``), which come from ``make test-top-directed`` on every ``lpbuf_*`` and
 ``loop_*`` case. Five cases are listed as known issues, so ``test-top-directed`` reports them
 without failing. ``loop_trip`` on ``loopexit_short`` runs one loop branch with two trip counts in turn, which the specified loop
-predictor cannot follow. Since a closing block is not eligible while a back-end redirect is
-pending, ``lpbuf_mid_redirect`` on ``qmac_short`` reaches 9 served locks where it needs 10, and
-``lpbuf_fencei`` on ``lpfence`` sees no ``fence.i`` over a served replay, because each of its
-``fence.i`` instructions follows a mispredicted branch of its own block. The same two tests pass
-on the full qmac and on fencelock.
+predictor cannot follow. ``lpbuf_mid_redirect`` on ``qmac_short`` sees 3 back-end redirects of a
+replayed block while a served lock holds, where it needs 5, because the short run gives too few
+interrupts while its 12 served locks hold. Since a closing block is not eligible while a back-end
+redirect is pending, ``lpbuf_fencei`` on ``lpfence`` sees no ``fence.i`` over a served replay,
+because each of its ``fence.i`` instructions follows a mispredicted branch of its own block. The
+same two tests pass on the full qmac and on fencelock.
 
 ``lpbuf_loop_override`` agrees with the model through the whole run on lockloop_short, seed 1,
 and overrides 14 replayed blocks, but no replayed block is decode-redirected where the test needs

@@ -318,8 +318,9 @@ module ol_predec
     logic         valid;
     ftq_id_t      id;
     logic         replay;
-    parcel_mask_t keep;
+    parcel_mask_t last_mask;
     parcel_mask_t rem;
+    blk_len_t     count;
     logic         strad;
     logic         strad_wait;
     logic         head_err;
@@ -385,6 +386,15 @@ module ol_predec
       .strad_kept_o(scan_strad_kept)
   );
 
+  // Mark the last kept instruction, registered to keep the search off the lane packing
+  parcel_mask_t scan_last_mask;
+
+  always_comb begin
+    for (int unsigned i = 0; i < Parcels; i++) begin
+      scan_last_mask[i] = scan_keep[i] && (scan_keep >> (i + 1)) == '0;
+    end
+  end
+
   // Form the stage of a block taken for delivery
   logic replay_unkept;
   stage_t enter;
@@ -402,8 +412,9 @@ module ol_predec
       enter.last  = LAST_NAMED;
       enter.redir = REDIR_LOAD;
     end else begin
-      enter.keep = scan_keep;
+      enter.last_mask = scan_last_mask;
       enter.rem = scan_keep;
+      enter.count = blk_len_t'($countones(scan_keep));
       enter.strad = scan_cross_kept;
       enter.strad_wait = scan_strad_kept && !b_mark_q.replay;
       enter.head_err = !b_mark_q.replay && head_err;
@@ -439,6 +450,7 @@ module ol_predec
   parcel_t [1:0] last_off;
   /* verilator lint_on UNUSEDSIGNAL */
   parcel_mask_t [1:0] rem_next;
+  blk_len_t [1:0] count_next;
   redirect_t redir_q;
 
   // Hold the last instruction of stage 0 until its redirect is taken or its second half is
@@ -473,7 +485,9 @@ module ol_predec
       assign c_rvc[s][i]  = c_data_q[s].parcels[i][1:0] != 2'b11;
     end
 
-    assign rem_count[s] = blk_len_t'($countones(c_q[s].rem));
+    // Keep the count of remaining instructions in a register, so that the second packer starts
+    // without an adder tree in front
+    assign rem_count[s] = c_q[s].count;
 
     // Pack the deliverable instructions into the lanes
     ol_predec_lanes #(
@@ -486,7 +500,7 @@ module ol_predec
         .start_i       (c_data_q[s].blk.start),
         .taken_i       (c_data_q[s].blk.taken),
         .next_i        (c_data_q[s].blk.next),
-        .keep_i        (c_q[s].keep),
+        .last_mask_i   (c_q[s].last_mask),
         .rem_i         (c_q[s].rem),
         .word_i        (c_word[s]),
         .rvc_i         (c_rvc[s]),
@@ -503,11 +517,17 @@ module ol_predec
   end
 
   // Merge the lanes, stage 0 first
+  // The select comes from registers and not from the packer's valid bits, because it fans out to
+  // every bit of the lane. Stage 1 takes lanes only in a cycle where stage 0 delivers all of its
+  // remaining instructions.
+  logic [PredecWidth-1:0] from_next;
+
   always_comb begin
     for (int unsigned k = 0; k < PredecWidth; k++) begin
-      out_valid_o[k]  = lane_valid[0][k] || lane_valid[1][k];
-      out_o[k]        = lane_valid[0][k] ? lane[0][k] : lane[1][k];
-      out_replay_o[k] = lane_valid[0][k] ? c_q[0].replay : c_q[1].replay;
+      from_next[k] = run_on && blk_len_t'(k) >= rem_count[0];
+      out_valid_o[k] = lane_valid[0][k] || lane_valid[1][k];
+      out_o[k] = from_next[k] ? lane[1][k] : lane[0][k];
+      out_replay_o[k] = from_next[k] ? c_q[1].replay : c_q[0].replay;
     end
   end
 
@@ -526,6 +546,12 @@ module ol_predec
   assign out_fire = out_valid_o[0] && out_ready_i;
   assign rem_next[0] = out_fire ? c_q[0].rem & ~delivered[0] : c_q[0].rem;
   assign rem_next[1] = out_fire ? c_q[1].rem & ~delivered[1] : c_q[1].rem;
+  assign count_next[0] = out_fire ? c_q[0].count - blk_len_t'($countones(
+      lane_valid[0]
+  )) : c_q[0].count;
+  assign count_next[1] = out_fire ? c_q[1].count - blk_len_t'($countones(
+      lane_valid[1]
+  )) : c_q[1].count;
 
   // Finish a stage when its last lanes go, counted from registers to keep the packers off the
   // path to the FTQ view
@@ -670,14 +696,16 @@ module ol_predec
         c_q[0].valid <= 1'b0;
         c_q[0].redir <= REDIR_NONE;
       end else if (c_move) begin
-        c_q[0]     <= c_q[1];
-        c_q[0].rem <= rem_next[1];
+        c_q[0]       <= c_q[1];
+        c_q[0].rem   <= rem_next[1];
+        c_q[0].count <= count_next[1];
       end else if (c_load) begin
         c_q[0] <= enter;
       end else if (c_advance) begin
         c_q[0].valid <= 1'b0;
       end else if (c_q[0].valid) begin
-        c_q[0].rem <= rem_next[0];
+        c_q[0].rem   <= rem_next[0];
+        c_q[0].count <= count_next[0];
 
         // Resolve the straddling instruction
         if (strad_check) begin
@@ -901,7 +929,8 @@ module ol_predec
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       (out_valid_o & (out_valid_o + PredecWidth'(1))) == '0);
   LanesDisjoint_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) (lane_valid[0] & lane_valid[1]) == '0);
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      (lane_valid[0] & from_next) == '0 && (lane_valid[1] & ~from_next) == '0);
   NoTransferInFlush_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni) flush_i.valid |-> !out_fire);
   LanesHold_A :
@@ -911,6 +940,13 @@ module ol_predec
       out_o[0]
   ));
   // The finish terms counted from registers agree with the packed lanes
+  for (genvar s = 0; s < 2; s++) begin : gen_count_check
+    CountMatches_A :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+        c_q[s].valid |-> c_q[s].count == blk_len_t'($countones(
+        c_q[s].rem
+    )));
+  end
   FinishAgrees_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       c_q[0].valid && redir_idle |-> c_finish == (rem_next[0] == '0));

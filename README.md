@@ -175,9 +175,9 @@ Each line gives the issue and its reason, and the section named holds the detail
 - `loop_trip` on `loopexit_short` sees 6 conditional misses after the warmup where 2 are allowed,
   because its loop branch runs with trip counts 300 and 37 in turn, which the specified loop
   predictor cannot follow. See Tests in `doc/verification.rst`.
-- `lpbuf_mid_redirect` on `qmac_short` reaches 9 served locks where it needs 10, because a closing
-  block is not eligible while a back-end redirect is pending. It passes on the full qmac. See
-  Tests in `doc/verification.rst`.
+- `lpbuf_mid_redirect` on `qmac_short` sees 3 back-end redirects of a replayed block while a
+  served lock holds, where it needs 5, because the short run gives too few interrupts while its
+  12 served locks hold. It passes on the full qmac. See Tests in `doc/verification.rst`.
 - `lpbuf_fencei` on `lpfence_short` sees no `fence.i` over a served replay, because each `fence.i`
   there follows a mispredicted branch of its block, and no lock is taken while that redirect is
   pending. It passes on fencelock. See Tests in `doc/verification.rst`.
