@@ -1373,7 +1373,7 @@ gives these figures.
 ============== ====== ====== =================== ============================== ==========
 Unit           Cells  Macros WC setup, all paths WC setup, registers and macros BC hold
 ============== ====== ====== =================== ============================== ==========
-``ol_ibuf``    40,716 0      567.3 ps            1,219.6 ps                     51.1 ps
+``ol_ibuf``    41,897 0      407.9 ps            1,073.3 ps                     51.1 ps
 ``ol_lpbuf``   21,086 0      237.7 ps            1,739.3 ps                     39.0 ps
 ============== ====== ====== =================== ============================== ==========
 
@@ -1381,6 +1381,19 @@ No path runs between the two units. The logic behind ``flush_i``, read from thes
 with ``report_checks`` in OpenSTA at WC, is 177 ps into ``count_q`` and 309 ps into ``shown_q``
 of ``ol_ibuf``, against 1,131 ps and 1,187 ps in the single unit before. ``flush_i`` no longer
 reaches the entry registers or the ready output.
+
+Predecode delivers from two stages (see Predecode). ``make synth-units`` gives these figures
+for ``ol_predec``, and the ``ol_ibuf`` row above for the instruction buffer with one replay bit
+per lane.
+
+============== ====== ====== =================== ============================== ==========
+Unit           Cells  Macros WC setup, all paths WC setup, registers and macros BC hold
+============== ====== ====== =================== ============================== ==========
+``ol_predec``  35,813 0      71.0 ps             696.3 ps                       37.7 ps
+============== ====== ====== =================== ============================== ==========
+
+The worst path of ``ol_predec`` runs from the decode redirect state of stage 0 through the lane
+packing to ``out_o``, which ends in the entry registers of ``ol_ibuf``.
 
 ``make synth`` of the whole design, on the revision before this timing structure, gives 473,049
 standard cells and 54 macros. Its worst setup slack is 15.0 ps at WC with no failing endpoint, on
