@@ -1472,10 +1472,10 @@ outrank the overrides directly.
   registers, so the announced block ID from predecode only picks a mark. An assertion checks the
   pick against the age compare it replaces.
 * ``ol_predec`` compares every held block ID (response queue, view, latched block, both delivery
-  stages, carry, fault hold) with the ID of each of the three sources, and the override valids only pick
-  a result. A response on the port is written behind the queued ones whether or not a flush
-  removes it, because responses arrive in block order: a flush that keeps the response keeps the
-  whole queue, and one that removes it leaves the slot uncounted. Only the count waits for the
+  stages, carry, fault hold) with the ID of each of the three sources, and the override valids
+  only pick a result. A response on the port is written behind the queued ones whether or not a
+  flush removes it, because responses arrive in block order: a flush that keeps the response keeps
+  the whole queue, and one that removes it leaves the slot uncounted. Only the count waits for the
   pick.
 * ``ol_predec`` keeps with each delivery stage the count of its remaining instructions and the
   mask of its last kept instruction, both registered when the block enters. The packer of stage 1
