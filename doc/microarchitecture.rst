@@ -449,6 +449,22 @@ Rules 1 and 2 also send a decode update to ``ol_update`` with the instruction as
 the block's final slots, no conditional outcomes and zero metadata.
 The instructions after the named one are not delivered, and the named one is the block's last.
 
+Predecode takes at most one block per cycle for delivery, in FTQ order, into two stages. Stage 0
+holds the block in delivery. It raises the block's decode redirect, completes a straddling
+instruction from the next block's first parcel, and holds the block's last instruction until
+both are done. Stage 1 holds the next block of the path, already scanned. Every cycle up to eight
+instructions (``predec_width``) go to the instruction buffer, those of stage 0 first. When stage 0
+delivers the rest of its block and leaves lanes free, the lanes run on into the block in stage 1
+in the same cycle, which then moves to stage 0 unless it is finished too. Stage 1 holds back its
+last instruction when a rule names it or it waits for its second half, so that every decode
+redirect is raised from stage 0. The instruction buffer takes a beat only whole and only when it
+has room for eight instructions.
+
+The second half of a straddling instruction in stage 0 is read from the response at the head of
+the queue, or from stage 1 once the next block is there. If that parcel faults, the block in
+stage 1 is dropped and no block is taken, because the trap of the fault removes every younger
+block.
+
 Training
 --------
 
@@ -1390,7 +1406,7 @@ gives these figures.
 ============== ====== ====== =================== ============================== ==========
 Unit           Cells  Macros WC setup, all paths WC setup, registers and macros BC hold
 ============== ====== ====== =================== ============================== ==========
-``ol_ibuf``    40,716 0      567.3 ps            1,219.6 ps                     51.1 ps
+``ol_ibuf``    41,897 0      407.9 ps            1,073.3 ps                     51.1 ps
 ``ol_lpbuf``   34,415 0      145.2 ps            1,639.3 ps                     38.8 ps
 ============== ====== ====== =================== ============================== ==========
 
@@ -1398,6 +1414,19 @@ No path runs between the two units. The logic behind ``flush_i``, read from thes
 with ``report_checks`` in OpenSTA at WC, is 177 ps into ``count_q`` and 309 ps into ``shown_q``
 of ``ol_ibuf``, against 1,131 ps and 1,187 ps in the single unit before. ``flush_i`` no longer
 reaches the entry registers or the ready output.
+
+Predecode delivers from two stages (see Predecode). ``make synth-units`` gives these figures
+for ``ol_predec``, and the ``ol_ibuf`` row above for the instruction buffer with one replay bit
+per lane.
+
+============== ====== ====== =================== ============================== ==========
+Unit           Cells  Macros WC setup, all paths WC setup, registers and macros BC hold
+============== ====== ====== =================== ============================== ==========
+``ol_predec``  35,813 0      71.0 ps             696.3 ps                       37.7 ps
+============== ====== ====== =================== ============================== ==========
+
+The worst path of ``ol_predec`` runs from the decode redirect state of stage 0 through the lane
+packing to ``out_o``, which ends in the entry registers of ``ol_ibuf``.
 
 ``make synth`` of the whole design, on the revision before this timing structure, gives 473,049
 standard cells and 54 macros. Its worst setup slack is 15.0 ps at WC with no failing endpoint, on
@@ -1475,12 +1504,18 @@ outrank the overrides directly.
   next-address and view register files marks every live final row for each wrap bit from
   registers, so the announced block ID from predecode only picks a mark. An assertion checks the
   pick against the age compare it replaces.
-* ``ol_predec`` compares every held block ID (response queue, view, latched and delivered block,
-  carry, fault hold) with the ID of each of the three sources, and the override valids only pick
-  a result. A response on the port is written behind the queued ones whether or not a flush
-  removes it, because responses arrive in block order: a flush that keeps the response keeps the
-  whole queue, and one that removes it leaves the slot uncounted. Only the count waits for the
+* ``ol_predec`` compares every held block ID (response queue, view, latched block, both delivery
+  stages, carry, fault hold) with the ID of each of the three sources, and the override valids
+  only pick a result. A response on the port is written behind the queued ones whether or not a
+  flush removes it, because responses arrive in block order: a flush that keeps the response keeps
+  the whole queue, and one that removes it leaves the slot uncounted. Only the count waits for the
   pick.
+* ``ol_predec`` keeps with each delivery stage the count of its remaining instructions and the
+  mask of its last kept instruction, both registered when the block enters. The packer of stage 1
+  starts at the lane given by the count of stage 0 and works beside the packer of stage 0, and the
+  select between them comes from the same registers, so only one 2:1 select per lane bit follows
+  the packers. The finish of each stage is formed from the counts, not from the packed lanes,
+  which keeps the packers off the path to the FTQ view.
 * ``ol_hist`` forms three next states (ring, head, path and folds) and picks one last: the state
   of the cases that do not depend on an override (S1 push, back-end restore, decode restore, no
   change) and the state of an S4 and of an S3 override. The back-end and decode restores rotate
