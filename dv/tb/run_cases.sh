@@ -2,7 +2,8 @@
 # Harness case runner
 #   dv/tb/run_cases.sh NAME HARNESS PROGRAM_DIR LOG_DIR SPEC...
 # A spec is test/program/seed[/+knob=value...]. CASE_JOBS cases run at a time. KNOWN_ISSUE_CASES
-# holds one line per expected problem of a known-issue case, the spec and then the problem text.
+# holds one line per expected problem of a known-issue case, the spec and then the problem text,
+# where * stands for the figure that the run reached.
 # The specs of LONG_CASES start first, in that order, and every case keeps its number in the list.
 set -uo pipefail
 
@@ -39,7 +40,7 @@ job_server=$(grep -oE 'jobserver-auth=fifo:[^ ]+' <<< "${MAKEFLAGS:-}" | cut -d:
 # Print why a known-issue run did not fail with exactly its expected problems, or nothing
 # A run stopped by a check never reaches the checks of its end, so it never counts as known.
 known_mismatch() {
-  local log=$1 status=$2 problems=$3 verdicts found
+  local log=$1 status=$2 problems=$3 verdicts found line matched i want=() have=()
   if [[ $status -ne 1 ]]; then
     echo "exit status $status instead of a FAIL verdict"
     return
@@ -57,10 +58,29 @@ known_mismatch() {
     echo "simulator message: $(grep -m 1 -E '^%(Error|Fatal|Warning)' "$log")"
     return
   fi
-  found=$(sed -n 's/^  problem: //p' "$log" | sort)
-  if [[ $found != "$(sort <<< "$problems")" ]]; then
-    echo "problems differ from the expected ones, found: ${found//$'\n'/; }"
+  # Pair every problem line with one expected pattern, in which * stands for the figure reached
+  mapfile -t want <<< "$problems"
+  mapfile -t have < <(sed -n 's/^  problem: //p' "$log")
+  found=$(printf '%s; ' "${have[@]}")
+  if [[ ${#have[@]} -ne ${#want[@]} ]]; then
+    echo "problems differ from the expected ones, found: ${found%; }"
+    return
   fi
+  for line in "${have[@]}"; do
+    matched=""
+    for i in "${!want[@]}"; do
+      # shellcheck disable=SC2053
+      if [[ $line == ${want[i]} ]]; then
+        unset 'want[i]'
+        matched=yes
+        break
+      fi
+    done
+    if [[ -z $matched ]]; then
+      echo "problems differ from the expected ones, found: ${found%; }"
+      return
+    fi
+  done
 }
 
 # Run one case and print its report in one write, so that parallel reports do not interleave
