@@ -266,26 +266,27 @@ and by a loop-record restore that needs no search of the surviving records.
 Whole design
 ^^^^^^^^^^^^
 
-``make synth`` of the whole design on revision ``f473bb0``, whose RTL is that of this revision,
-gives 381,488 standard cells and 80 macros, against 473,049 cells and 54 macros before the
-register-file storage and timing rework (19% fewer cells). The run took 6,164 s on a loaded
-machine. The run on ``88156d6``, before the loop-buffer sequencer took the S3 replay flag, gave
-382,154 cells, 259.5 ps of WC setup slack on a CSR counter read of ``ol_ctl`` and the same hold
-figure.
+``make synth`` of the whole design on the RTL of revision ``c4a009a``, with the clock uncertainty
+of the block SDCs (20 ps for setup, 10 ps for hold) in ``syn/constraint.sdc``, gives 404,963
+standard cells and 80 macros. The run took 3,550 s. The RTL of this revision differs from it in the
+BTB tag, the S1 return-stack top, the predecode run-on and the loop-buffer size, which have been
+synthesized only unit by unit. The earlier run on ``f473bb0``, before the boundary retiming and
+without clock uncertainty, gave 381,488 cells, 294.6 ps of WC setup slack and -1.9 ps of BC hold
+slack on 380 endpoints.
 
 ========================= ========= ===============================================================
 Check                     Slack     Worst path
 ========================= ========= ===============================================================
-WC setup                  294.6 ps  From a predecode keep register into the read enables of the FTQ
-                                    view and next-start register files, with no failing endpoint.
-                                    The first path from a port is 303.5 ps, from ``dec_ready_i``
-                                    into the loop buffer
-BC hold                   -1.9 ps   380 endpoints, every one an input pin of an FTQ register file
-                                    driven straight by a register
+WC setup                  425.9 ps  A CSR counter read of ``ol_ctl``, with no failing endpoint. Next
+                                    come the predecode redirect register into the read enables of
+                                    the FTQ view and next-start register files (435.1 ps)
+BC hold                   -11.9 ps  533 endpoints, every one an input pin of a register file driven
+                                    straight by a register: 383 in the FTQ, 146 in the history
+                                    checkpoints and 4 in the update queue
 ========================= ========= ===============================================================
 
 The macro models give a flat hold time of 50 ps, against the register's clock-to-output delay of
-48.1 ps with ideal clocks. No delay is added in the RTL, because the margin depends on the clock
+48.1 ps with ideal clocks, and the hold uncertainty adds 10 ps. No delay is added in the RTL, because the margin depends on the clock
 arrival that clock tree synthesis gives the macro, so the hold of these pins is left to the
 flow's hold repair after clock tree synthesis, which ``make pnr`` checks. ``make synth-units``
 shows 5.0 ps of hold slack in ``ol_update`` for the same kind of pin.

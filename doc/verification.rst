@@ -427,21 +427,25 @@ operation still pending in S2 or S3, and a run needs 1,000 of them and 200 with 
 (``min_s1_returns_pending``, ``min_s1_returns_two_pops``), so a run in which S1 never meets the
 case fails.
 
-The results are those of ``make test`` on the current sources, except for the loop-buffer rows
-changed with the rule that a replayed block never arms the sequencer (``lpbuf_loop_override`` and
-``lpbuf_closing_s2``), which come from ``make test-top-directed`` on every ``lpbuf_*`` and
-``loop_*`` case. Five cases are listed as known issues, each in ``KNOWN_ISSUE_CASES`` of
-``dv/tb/top.mk`` with the problem lines that its run must end with. ``dv/tb/run_cases.sh`` reports
-such a case as known only when the harness exits with a FAIL verdict after a complete run and
-prints exactly those problems, so every model, stream and assertion check of the run still
-counts. A run stopped by a check, a crash, a simulator message or any other problem fails the
-target. A listed case that passes is reported as such, and its entry and README line must then be
-removed. ``loop_trip`` on ``loopexit_short`` runs one loop branch with two trip counts in turn, which the specified loop
-predictor cannot follow. Since a closing block is not eligible while a back-end redirect is
-pending, ``lpbuf_mid_redirect`` on ``qmac_short`` reaches 9 served locks where it needs 10, and
-``lpbuf_fencei`` on ``lpfence`` sees no ``fence.i`` over a served replay, because each of its
-``fence.i`` instructions follows a mispredicted branch of its own block. The same two tests pass
-on the full qmac and on fencelock.
+The results are those of ``make test`` on the current sources. Six cases are listed as known
+issues, each in ``KNOWN_ISSUE_CASES`` of ``dv/tb/top.mk`` with the problem lines that its run must
+end with, where ``*`` stands for the figure the run reached, so an entry names the minimum that is
+missed and its threshold. ``dv/tb/run_cases.sh`` reports such a case as known only when the
+harness exits with a FAIL verdict after a complete run and prints exactly those problems, so every
+model, stream and assertion check of the run still counts. A run stopped by a check, a crash, a
+simulator message or any other problem fails the target. A listed case that passes is reported as
+such, and its entry and README line must then be removed.
+
+``loop_trip`` on ``loopexit_short`` runs one loop branch with two trip counts in turn, which the
+specified loop predictor cannot follow. ``lpbuf_mid_redirect`` on ``qmac_short`` sees no back-end
+redirect of a replayed block while a served lock holds, where it needs 5, because the short run
+gives too few interrupts while a served lock holds. Since a closing block is not eligible while a
+back-end redirect is pending, ``lpbuf_fencei`` on ``lpfence`` sees no ``fence.i`` over a served
+replay, because each of its ``fence.i`` instructions follows a mispredicted branch of its own
+block. The same two tests pass on the full qmac and on fencelock. ``random`` on ``qmac_short``
+with ``+min_decode_over_closing=1`` needs a decode redirect that removes a block that closed an
+earlier lock, in that block's S3 cycle. The event comes from the random timing of interrupts and
+redirects, and the test does not place it. Seed 1 sees it, and seed 3 does not.
 
 ``lpbuf_loop_override`` agrees with the model through the whole run on lockloop_short, seed 1,
 and overrides 14 replayed blocks, but no replayed block is decode-redirected where the test needs

@@ -66,7 +66,9 @@ stream with the recorded path.
   indirect tables only for a block with an indirect branch. A skipped read yields its port to
   training, so filtering changes neither a prediction nor training (`make test-filter`).
 - A 512-set, 4-way BTB with 12-bit partial tags, seven branch kinds, 20-bit target offsets, a
-  16-entry region table for far targets and pseudo-LRU replacement. Way prediction reads the most
+  16-entry region table for far targets and pseudo-LRU replacement. Set and tag together keep
+  address bits 21 to 1, so the four ways of a set hold four blocks of one program
+  (`btb_same_set`). Way prediction reads the most
   recently used way if it is valid and otherwise the lowest valid way, reads no way of an empty
   set, and reads the other valid ways in a second S2 cycle on a way miss (`make test-unit-btb`,
   BTB reads per block in `make perf`).
@@ -81,10 +83,12 @@ stream with the recorded path.
 - A statistical corrector of bias counters with an adaptive threshold, which may reverse only a
   low-confidence TAGE direction, at S4 (`sc_reversal`).
 - Three 256-entry tagged indirect-target tables indexed by global and path history, falling back
-  to the BTB target, with their target applied at S4 (`make test-unit-ittage`,
-  `indirect_dispatch`).
+  to the BTB target, with their target applied at S4. A correctly predicted indirect branch
+  writes no BTB entry (`make test-unit-ittage`, `indirect_dispatch`, `indirect_correct`).
 - A 32-entry return stack, restored exactly in one cycle from per-block records after any
-  redirect or override (`make test-unit-ras`, `consecutive_redirects`).
+  redirect or override. S1 reads its top with the operations of the blocks in S2 and S3 applied,
+  so a return right behind its call costs no bubble (`make test-unit-ras`,
+  `consecutive_redirects`, `near_return`).
 - A global history ring, path history and the folded histories of six TAGE and three indirect
   tables, with a checkpoint per block and a one-cycle restore (`make test-unit-ras`, and the
   model's history check at every S1).
@@ -103,11 +107,12 @@ stream with the recorded path.
   instruction, and replays it to the trip count with no fetch, BTB or TAGE read. Every redirect, `fence.i`, a `FLUSH` command and a
   cleared enable end the lock, and no lock is taken while a back-end redirect is pending
   (`make test-unit-lpbuf`, `lpbuf_trip_exit`, `lpbuf_back_to_back`, `lpbuf_straddle_cut`,
-  `lpbuf_ctrl_end`, `lpbuf_loop_end`, lockloop in `make perf`).
+  `lpbuf_ctrl_end`, `lpbuf_loop_end`, `lpbuf_body`, `ctrl_at_lock`, lockloop in `make perf`).
 - Predecode with RVC boundary tracking, 32-bit instructions that straddle blocks, the first
   faulting parcel of a fetch error, and decode redirects for partial-tag false hits and for
-  unpredicted jumps, calls and returns (`make test-unit-predec`, `fetch_fault_page`,
-  `decode_last_parcel`).
+  unpredicted jumps, calls and returns. Its eight lanes run on into the next block of the path,
+  fetched or replayed, so short blocks keep the buffer fed (`make test-unit-predec`,
+  `fetch_fault_page`, `decode_last_parcel`, `throughput` on tenloop).
 - Training at commit through a 16-entry queue that never stalls commit. Each array takes the
   current row from any prediction read of it, writes in a free cycle or in the cycle prediction
   reads the same row, suppresses silent writes and loses no neighbouring counter. A starvation
@@ -116,7 +121,7 @@ stream with the recorded path.
   read data (`make test-unit-update`, the update and progress proofs of `make formal`).
 - A CSR port with per-structure enables, flush commands and 64-bit event counters, described for
   software by the C header `include/ol_bpu_regs.h` (`flush_btb`, `count_clear`,
-  `lpbuf_flush_end`, `lpbuf_ctrl_end`).
+  `lpbuf_flush_end`, `lpbuf_ctrl_end`, `loop_writes_full`).
 - Clock gating of each structure (micro-BTB, BTB, direction tables, corrector, loop predictor,
   indirect tables, return stack, loop storage) only in cycles with an access, a sweep or a clear,
   and for the cycles its registers take to settle after one. Each unit places its own gate on the
@@ -141,7 +146,7 @@ and `doc/results.rst` gives the figures of every program and run.
 | At least 99% correct return targets on recursion within 32 levels | 100% of 9,600 returns on recurse | `make perf` | met |
 | Array reads per retired instruction at least 30% lower on the fixed-point loop kernels than with the loop buffer and lookup filtering disabled, at unchanged accuracy | qmac 81.8% fewer, with 1 and 1 misses. fir 58.6% fewer, with 133 misses against 135 | `make perf` | met on qmac, not met on fir |
 | Way prediction in the BTB, read as fewer BTB reads per block | straight 3.963 to 0.008, dense 1.353 to 0.011, no way miss | `make perf` | met |
-| One core clock near 400 MHz, with the full-size design synthesized and timed | 381,488 cells and 80 macros on `f473bb0`. WC setup 294.6 ps with no failing endpoint, BC hold -1.9 ps on 380 endpoints before clock tree synthesis. The RTL of this revision has not been through `make synth` | `make synth` | setup met, hold not met |
+| One core clock near 400 MHz, with the full-size design synthesized and timed | 404,963 cells and 80 macros on the RTL of `c4a009a`, timed with 20 ps setup and 10 ps hold uncertainty. WC setup 425.9 ps with no failing endpoint, BC hold -11.9 ps on 533 register-file input pins before clock tree synthesis. The RTL of this revision has not been through `make synth` | `make synth` | setup met, hold not met |
 | About 40 KiB of predictor state | 42.78 KiB (350,419 bits) of trained tables with their valid, tag, counter, useful, hysteresis, pseudo-LRU and confidence bits, 41.40 KiB without the upper tag bits that tagged tables 1 to 5 store as zero. Speculative and queue state adds 8.57 KiB | none, counted in Storage of `doc/microarchitecture.rst` and checked on a Yosys elaboration | 7% above the guide figure |
 | `make pnr` on each block, whole or, past 40,000 cells, at reduced sizes or unit by unit: every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners, with minimum and maximum delays on all ports | One block per unit, each below 50,000 cells, with its own clock gates and SDC. On `d36cb2a`, 54 groups of boundary paths keep less than 375 ps of WC slack in the hierarchical timing (worst -295.1 ps), so every block fails its own SDC before placement (-2.2 to -487.6 ps). The RTL has since been retimed at those boundaries and not yet budgeted again, and no block has been laid out on these budgets. On the earlier flat-netlist budgets, `ol_ittage` met every check and the top ran only as a trial | `make budgets`, `make pnr-synth-<block>`, `make pnr-unit-<unit>`, `make pnr-top` | not met |
 | The synthesized netlist passes one top-level test and leaves reset from X in Icarus with every control output known | On a netlist of the whole design with the 14 units' own netlists of `make synth-units` as blocks (393,389 standard cells and 81 macros) under the glue of `ol_bpu`: `random/callret_short/1` passes against the model and prints the same lines as the RTL, and so do the 18 smoke cases. Every control output is known in reset and in each of the 300 cycles after it in Icarus. The layout flow's hierarchical netlist has not run | `make gate-top`, `make gate-bpu` | met on the netlists of `make synth-units` |
@@ -176,53 +181,50 @@ case also stands in `KNOWN_ISSUE_CASES` of `dv/tb/top.mk` with its expected prob
   block per cycle for its whole run. See Throughput, accuracy and returns in `doc/results.rst`.
 - `loop_trip` on `loopexit_short` sees 6 conditional misses after the warmup where 2 are allowed,
   because its loop branch runs with trip counts 300 and 37 in turn, which the specified loop
-  predictor cannot follow. Expected problem: `conditional misses after the warmup: 6, the test
+  predictor cannot follow. Expected problem: `conditional misses after the warmup: *, the test
   allows 2`. See Tests in `doc/verification.rst`.
-- `lpbuf_mid_redirect` on `qmac_short` reaches 9 served locks where it needs 10, because a closing
-  block is not eligible while a back-end redirect is pending, and sees no back-end redirect of a
-  replayed block while a served lock holds, where it needs 5. It passes on the full qmac.
-  Expected problems:
-  `loop-buffer locks served from a kept capture: 9, the test needs 10` and `back-end redirects of
-  a replayed block while a served lock holds: 0, the test needs 5`. See Tests in
+- `lpbuf_mid_redirect` on `qmac_short` sees no back-end redirect of a replayed block while a
+  served lock holds, where it needs 5, because the short run gives too few interrupts while a
+  served lock holds. It passes on the full qmac. Expected problem: `back-end redirects of a
+  replayed block while a served lock holds: *, the test needs 5`. See Tests in
   `doc/verification.rst`.
 - `lpbuf_fencei` on `lpfence_short` sees no `fence.i` over a served replay, because each `fence.i`
   there follows a mispredicted branch of its block, and no lock is taken while that redirect is
   pending. It passes on fencelock. Expected problem: `fence.i redirects that remove a served
-  replay: 0, the test needs 3`. See Tests in `doc/verification.rst`.
+  replay: *, the test needs 3`. See Tests in `doc/verification.rst`.
 - `lpbuf_loop_override` on `lockloop_short`, seed 1, agrees with the model through the whole run
   but fails its own minimum of one decode-redirected replayed block, because that loop closes at
   the end of a full block, so an override that reverses its closing branch keeps the block's
   length and the block is still served. The same test passes on `qmac_short`. Expected problem:
-  `replayed blocks decode-redirected: 0, the test needs 1`. See Tests in `doc/verification.rst`.
+  `replayed blocks decode-redirected: *, the test needs 1`. See Tests in `doc/verification.rst`.
 - `tage_flush_aging` on `aging_short` fails, because its random branches leave no tagged entry
   useful for long, so every allocation finds a table with `u` at 0 and the aging count never
   wraps. On `agefill_short`, written to overfill the 256-bit table, `tage_flush_aging` passes and
   `tage_aging` makes 1,267 aging writes (`make test-top-directed`). Expected problem:
-  `tagged-table flushes during an aging pass: 0, the test needs 2`. See Tests in
+  `tagged-table flushes during an aging pass: *, the test needs 2`. See Tests in
   `doc/verification.rst`.
-- `lpbuf_closing_s2` on `qmac_short`, seed 1, agrees with the model through the whole run but
-  makes only 2 of its `CTRL` writes with a replayed block at S1, where it needs 5. The count
-  depends on timing and is 3 to 9 over seeds 3 to 6. See Tests in `doc/verification.rst`.
-- `random` on `qmac_short`, seed 1, agrees with the model through the whole run but sees no decode
-  redirect that removes a closing block in its S3 cycle, where its case needs one. Seed 3 sees
-  one. See Tests in `doc/verification.rst`.
+- `random` on `qmac_short`, seed 3, agrees with the model through the whole run but sees no decode
+  redirect that removes a closing block of an earlier lock in its S3 cycle, where its case needs
+  one. The event depends on the timing of random interrupts and redirects, and seed 1 of the same
+  case sees it. The test does not place such a redirect itself. Expected problem: `decode
+  redirects that remove a closing block of an earlier lock in its S3 cycle: *, the test needs 1`.
+  See Tests in `doc/verification.rst`.
 - Review finding L9 is not adopted. A replayed block's update is never queued, so a branch first
   taken inside a replayed block reaches the BTB only after the lock ends. Queuing those updates
   raised reads on fir and saved no miss. See L9 in `doc/design_review.rst`.
 - The drop rule of the update queue is checked only by `make formal` and `make test-unit-update`,
   because the reference model takes the drop decisions from the trace instead of making them. See
   Reference model in `doc/verification.rst`.
-- `make synth` misses hold at BC by 1.9 ps before clock tree synthesis, on input pins of the FTQ
-  register files driven straight by a register. No delay is added in the RTL, because the margin
-  depends on the clock arrival at the macro, and the hold of these pins is left to the flow's
-  repair after clock tree synthesis, which `make pnr` checks. See Whole design in
-  `doc/results.rst`.
-- The RTL of this revision has not been through `make synth`, so the clock target stands on
-  `f473bb0`. Since then the units have been retimed at their boundaries: the flush is picked from
-  its sources in the receivers, the update queue and its ports take the grants as a last select,
-  the clock enables come from each unit's own accesses and the counts from registers. Each unit's
-  own synthesis still meets WC setup between registers, and the changes are listed in Timing structure of
-  `doc/microarchitecture.rst`.
+- `make synth` misses hold at BC by 11.9 ps before clock tree synthesis, with the 10 ps hold
+  uncertainty of the block SDCs, on 533 input pins of register files driven straight by a register
+  (383 in the FTQ, 146 in the history checkpoints, 4 in the update queue). No delay is added in
+  the RTL, because the margin depends on the clock arrival at the macro, and the hold of these
+  pins is left to the flow's repair after clock tree synthesis, which `make pnr` checks. See Whole
+  design in `doc/results.rst`.
+- The clock figures of `make synth` were measured on the RTL of `c4a009a`. This revision's changes
+  (the BTB tag, the S1 return-stack top, the predecode run-on and the 128-parcel loop buffer) were
+  each timed only in `make synth-units` of the units they touch, where WC setup is met. See
+  Timing structure in `doc/microarchitecture.rst`.
 - The boundary timing of `make budgets` (54 groups of paths below 375 ps, worst -295.1 ps) was
   measured on `d36cb2a`, before the retiming of `ol_ftq`, `ol_loop`, `ol_pred`, `ol_ras`,
   `ol_ubtb`, `ol_update`, `ol_ctl`, `ol_tage`, `ol_ittage` and `ol_btb` that aims at those paths.
@@ -307,6 +309,12 @@ case also stands in `KNOWN_ISSUE_CASES` of `dv/tb/top.mk` with its expected prob
 - `ol_bpu` has 988 lines without comments and blank lines, past the split at about 600 lines of
   logic, and is not split, because nearly all of them are declarations and one port connection per
   line.
+- Three changes to the architecture have not had a design review of their own: the S1
+  return-stack top with the operations of the blocks in S2 and S3 applied, the second delivery
+  stage of predecode that lets the lanes run on into the next block, and the loop buffer of 128
+  parcels. `doc/design_review.rst` has no rows for them.
+- `ol_predec` has 757 lines without comments and blank lines, and `ol_pred` 681, past the split at
+  about 600 lines of logic. Neither is split yet. `ol_predec` grew with its second delivery stage.
 - `make coverage` counts `ol_pkg` at 33.6% of lines and includes it in the totals as measured,
   because Verilator puts no line counters in a package function that it inlines, so only the
   testbenches' own calls count. See Coverage in `doc/verification.rst`.
