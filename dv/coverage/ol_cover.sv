@@ -376,11 +376,11 @@ bind ol_pred ol_cover_pred u_cover (
 bind ol_predec ol_cover_predec u_cover (
     .clk_i            (clk_i),
     .rst_ni           (rst_ni),
-    .rule_jal_i       (flush_decode && dec_redir_valid_o && c_rule_q == RULE_JAL),
-    .rule_ret_i       (flush_decode && dec_redir_valid_o && c_rule_q == RULE_RET),
-    .rule_mismatch_i  (flush_decode && dec_redir_valid_o && c_rule_q == RULE_MISMATCH),
-    .rule_incomplete_i(flush_decode && dec_redir_valid_o && c_rule_q == RULE_INCOMPLETE),
-    .rule_empty_i     (flush_decode && dec_redir_valid_o && c_rule_q == RULE_EMPTY)
+    .rule_jal_i       (flush_decode && dec_redir_valid_o && c_q[0].rule == RULE_JAL),
+    .rule_ret_i       (flush_decode && dec_redir_valid_o && c_q[0].rule == RULE_RET),
+    .rule_mismatch_i  (flush_decode && dec_redir_valid_o && c_q[0].rule == RULE_MISMATCH),
+    .rule_incomplete_i(flush_decode && dec_redir_valid_o && c_q[0].rule == RULE_INCOMPLETE),
+    .rule_empty_i     (flush_decode && dec_redir_valid_o && c_q[0].rule == RULE_EMPTY)
 );
 
 bind ol_ubtb ol_cover_ubtb u_cover (
