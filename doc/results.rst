@@ -13,8 +13,9 @@ Throughput, accuracy and returns
 --------------------------------
 
 ``make perf`` runs every program once on seed 1, at full size, with every feature enabled unless
-the table names a setting. The throughput runs (``perf_ipc`` on ``straight``, ``shortloop``,
-``lockloop`` and ``ubtbloop``) have the fetch model always hitting and decode always ready. The
+the table names a setting. The figures are those of the perf runs of ``make test`` on the current
+sources. The throughput runs (``perf_ipc`` on ``straight``, ``shortloop``, ``lockloop``,
+``ubtbloop`` and ``tenloop``, the last with a fetch latency of two cycles) have the fetch model always hitting and decode always ready. The
 Steady column counts only cycles more than 40 after the last back-end redirect. Accuracy counts
 the conditional branches after a 50,000-instruction warmup, with the misses in brackets. Returns
 are counted over all returns and over the returns that a 32-entry stack can hold. Drops are
@@ -24,21 +25,23 @@ updates lost at a full update queue.
 Program                    IPC   Steady Conditional accuracy  Returns Returns within 32    Updates
                                                                       levels               dropped
 ========================== ===== ====== ===================== ======= ==================== ==============
-straight                   3.93  3.94   No conditionals       100%    100%                 0 of 6
-shortloop                  2.42  3.66   95.36% (152)          100%    100%                 3 of 12,296
-ubtbloop, loop buffer off  3.91  3.97   100.00% (2)           100%    100%                 230 of 56,176
+straight                   3.98  3.99   No conditionals       100%    100%                 0 of 7
+shortloop                  2.42  3.65   95.36% (152)          100%    100%                 3 of 12,296
+ubtbloop, loop buffer off  3.91  3.97   100.00% (2)           100%    100%                 237 of 56,176
+tenloop, loop buffer off   3.99  4.00   100.00% (1)           100%    100%                 0 of 55,211
 lockloop                   3.99  4.00   99.99% (1)            100%    100%                 0 of 2,187
-interp                     0.77  0.98   98.51% (225)          100%    100%                 0 of 32,623
-tree                       0.67  1.25   83.70% (6,134)        100%    100%                 0 of 33,914
-sort                       0.54  1.12   83.28% (8,796)        100%    100%                 5 of 48,325
-fir                        2.10  2.21   99.45% (133)          100%    100%                 0 of 13,913
-hash                       1.00  1.49   92.01% (3,062)        100%    100%                 0 of 32,558
-loops                      2.04  2.19   99.83% (48)           100%    100%                 0 of 25,674
-recurse                    1.76  1.92   99.98% (1)            98.45%  100% (9,600 returns) 0 of 9,986
-dense                      1.09  1.71   97.45% (333)          100%    100%                 0 of 15,856
-straddle                   2.19  2.22   99.90% (1)            100%    100%                 0 of 2,418
-callret                    0.84  0.84   No conditionals       100%    100%                 0 of 1,032
-qmac                       2.22  2.25   100.00% (1)           100%    100%                 0 of 4,535
+tenloop                    3.99  4.00   100.00% (1)           100%    100%                 0 of 2,366
+interp                     0.77  0.98   98.51% (225)          100%    100%                 0 of 32,621
+tree                       0.68  1.26   83.95% (6,038)        100%    100%                 0 of 33,894
+sort                       0.54  1.11   83.34% (8,764)        100%    100%                 10 of 48,321
+fir                        2.10  2.21   99.44% (136)          100%    100%                 0 of 13,921
+hash                       1.01  1.51   91.98% (3,074)        100%    100%                 0 of 32,589
+loops                      2.05  2.20   99.82% (51)           100%    100%                 0 of 25,683
+recurse                    1.75  1.92   99.98% (1)            98.45%  100% (9,600 returns) 0 of 9,986
+dense                      1.12  1.75   97.75% (294)          100%    100%                 0 of 15,839
+straddle                   2.19  2.22   99.90% (1)            100%    100%                 0 of 2,416
+callret                    0.87  0.87   No conditionals       100%    100%                 0 of 1,031
+qmac                       2.22  2.25   100.00% (1)           100%    100%                 0 of 4,512
 ========================== ===== ====== ===================== ======= ==================== ==============
 
 IPC is the instructions per cycle delivered to decode. ``make perf`` compares the accuracy target
@@ -46,8 +49,10 @@ with every run at ``CTRL`` 0x3FF that has conditional branches after the warmup,
 runs included. A run below it is listed as a target not met, which fails the target only with
 ``PERF_STRICT=1``. ``shortloop`` runs each of its 96 loops once. ``ubtbloop`` delivers 4.00
 instructions per cycle after the warmup, which is the figure compared with the target for loops
-resident in the micro-BTB. ``lockloop`` delivers 4.00 instructions per cycle while the loop
-buffer delivers, and 86.7% of its instructions come from the loop buffer.
+resident in the micro-BTB, and so does ``tenloop``, a loop of a 16-parcel block of nine
+instructions and a block holding only its closing branch. ``lockloop`` and ``tenloop`` deliver
+4.00 instructions per cycle while the loop buffer delivers, and 86.7% and 96.5% of their
+instructions come from the loop buffer.
 
 For each program ``make perf`` also lists the ten conditional branches with the most misses after
 the warmup, with their function and source line.
@@ -121,19 +126,19 @@ filtering off (``CTRL`` 0x27F). Misses are conditional misses after the warmup.
 Program Reads, 0x27F           Reads, 0x3FF           Fewer reads Misses, 0x27F and
                                                                   0x3FF
 ======= ====================== ====================== =========== =================
-qmac    2.374                  0.432                  81.8%       1 and 1
-fir     2.393                  0.992                  58.6%       135 and 133
+qmac    2.384                  0.435                  81.8%       1 and 1
+fir     2.381                  0.990                  58.4%       134 and 136
 ======= ====================== ====================== =========== =================
 
 The target asks for the same misses in both settings. On fir the setting with the loop buffer
-and filtering on has two misses fewer. Replayed blocks leave the tagged tables untrained, which
+and filtering on has two misses more. Replayed blocks leave the tagged tables untrained, which
 is why the counts differ. Two changes were tried. Queuing the updates of replayed blocks was
 measured and not adopted, because reads rose and no miss was saved (finding L9 of the design
 review document gives its figures). Holding off a lock while a back-end redirect is pending is
 built, and it took fir from 138 to 133 misses.
 
-Way prediction lowers the BTB reads per predicted block from 3.963 to 0.008 on ``straight`` and
-from 1.353 to 0.011 on ``dense`` (``CTRL`` 0x1FF against 0x3FF), with no way miss.
+Way prediction lowers the BTB reads per predicted block from 3.983 to 0.016 on ``straight`` and
+from 1.336 to 0.015 on ``dense`` (``CTRL`` 0x1FF against 0x3FF), with no way miss.
 ``make test-filter`` runs 21 programs with lookup filtering on and off, with way prediction off
 and on, and all 42 pairs give the same stream, misses, S1 cycles and training writes.
 

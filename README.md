@@ -140,12 +140,12 @@ and `doc/results.rst` gives the figures of every program and run.
 
 | Target (requirements) | Measured | Make target | Status |
 | --- | --- | --- | --- |
-| At least 3.5 instructions per cycle to decode on straight-line code, with the fetch model hitting | 3.93 on straight (3.94 away from redirects), also with way prediction | `make perf` | met |
-| At least 3.5 instructions per cycle on loops resident in the micro-BTB | ubtbloop with the loop buffer off, 4.00 after the warmup (3.91 over the run). shortloop, whose 96 loops each run once, 3.66 away from redirects. With the loop buffer locked, lockloop 4.00 while the loop buffer delivers | `make perf` | met |
-| Conditional accuracy of at least 96% on each workload after a 50,000-instruction warmup, with misses printed per program | Met on 9 of the 13 programs with conditional branches. Below it are tree 83.70%, sort 83.28%, hash 92.01%, and shortloop 95.36% in its throughput run | `make perf` | not met |
+| At least 3.5 instructions per cycle to decode on straight-line code, with the fetch model hitting | 3.98 on straight (3.99 away from redirects), also with way prediction | `make perf` | met |
+| At least 3.5 instructions per cycle on loops resident in the micro-BTB | With the loop buffer off, ubtbloop 4.00 after the warmup (3.91 over the run), and tenloop, a block of nine instructions and a block of one, 4.00 after the warmup (3.99 over the run). shortloop, whose 96 loops each run once, 3.65 away from redirects. With the loop buffer locked, lockloop and tenloop 4.00 while the loop buffer delivers | `make perf` | met |
+| Conditional accuracy of at least 96% on each workload after a 50,000-instruction warmup, with misses printed per program | Met on 9 of the 13 programs with conditional branches. Below it are tree 83.95%, sort 83.34%, hash 91.98%, and shortloop 95.36% in its throughput run | `make perf` | not met |
 | At least 99% correct return targets on recursion within 32 levels | 100% of 9,600 returns on recurse | `make perf` | met |
-| Array reads per retired instruction at least 30% lower on the fixed-point loop kernels than with the loop buffer and lookup filtering disabled, at unchanged accuracy | qmac 81.8% fewer, with 1 and 1 misses. fir 58.6% fewer, with 133 misses against 135 | `make perf` | met on qmac, not met on fir |
-| Way prediction in the BTB, read as fewer BTB reads per block | straight 3.963 to 0.008, dense 1.353 to 0.011, no way miss | `make perf` | met |
+| Array reads per retired instruction at least 30% lower on the fixed-point loop kernels than with the loop buffer and lookup filtering disabled, at unchanged accuracy | qmac 81.8% fewer, with 1 and 1 misses. fir 58.4% fewer, with 136 misses against 134 | `make perf` | met on qmac, not met on fir |
+| Way prediction in the BTB, read as fewer BTB reads per block | straight 3.983 to 0.016, dense 1.336 to 0.015, no way miss | `make perf` | met |
 | One core clock near 400 MHz, with the full-size design synthesized and timed | 404,963 cells and 80 macros on the RTL of `c4a009a`, timed with 20 ps setup and 10 ps hold uncertainty. WC setup 425.9 ps with no failing endpoint, BC hold -11.9 ps on 533 register-file input pins before clock tree synthesis. The RTL of this revision has not been through `make synth` | `make synth` | setup met, hold not met |
 | About 40 KiB of predictor state | 42.78 KiB (350,419 bits) of trained tables with their valid, tag, counter, useful, hysteresis, pseudo-LRU and confidence bits, 41.40 KiB without the upper tag bits that tagged tables 1 to 5 store as zero. Speculative and queue state adds 8.57 KiB | none, counted in Storage of `doc/microarchitecture.rst` and checked on a Yosys elaboration | 7% above the guide figure |
 | `make pnr` on each block, whole or, past 40,000 cells, at reduced sizes or unit by unit: every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners, with minimum and maximum delays on all ports | One block per unit, each below 50,000 cells, with its own clock gates and SDC. On `d36cb2a`, 54 groups of boundary paths keep less than 375 ps of WC slack in the hierarchical timing (worst -295.1 ps), so every block fails its own SDC before placement (-2.2 to -487.6 ps). The RTL has since been retimed at those boundaries and not yet budgeted again, and no block has been laid out on these budgets. On the earlier flat-netlist budgets, `ol_ittage` met every check and the top ran only as a trial | `make budgets`, `make pnr-synth-<block>`, `make pnr-unit-<unit>`, `make pnr-top` | not met |
@@ -174,10 +174,10 @@ case also stands in `KNOWN_ISSUE_CASES` of `dv/tb/top.mk` with its expected prob
   exit cold, as the trace run does (96.88%), and also iterations 4 and 5, because training at
   commit lands after the next iteration has been predicted. See Accuracy bound in
   `doc/results.rst`.
-- The access target is not met on fir, which has two conditional misses fewer with the loop
+- The access target is not met on fir, which has two conditional misses more with the loop
   buffer and filtering on, because replayed blocks leave the tagged tables untrained. See Array
   reads in `doc/results.rst`.
-- ubtbloop drops 230 of 56,176 updates (0.41%) at the full update queue, because it predicts one
+- ubtbloop drops 237 of 56,176 updates (0.42%) at the full update queue, because it predicts one
   block per cycle for its whole run. See Throughput, accuracy and returns in `doc/results.rst`.
 - `loop_trip` on `loopexit_short` sees 6 conditional misses after the warmup where 2 are allowed,
   because its loop branch runs with trip counts 300 and 37 in turn, which the specified loop
