@@ -336,7 +336,7 @@ TOP_DIRECTED_CASES += \
   throughput/tenloop_short/1/+hit_latency=2/+min_lpbuf_locks=20/+min_locked_ipc_x100=350
 PERF_CASES += perf_ipc/tenloop/1/+ctrl=0x37f/+hit_latency=2 perf_ipc/tenloop/1/+hit_latency=2
 test-top-directed: $(call PROG_OUTPUTS,tenloop_short)
-PERF_PROGRAMS += $(call PROG_OUTPUTS,tenloop)
+perf: $(call PROG_OUTPUTS,tenloop)
 
 # Called loops of 33, 63 and 64 32-bit instructions, whose bodies of 66, 126 and 128 parcels in
 # five and eight blocks must lock and replay
