@@ -51,37 +51,39 @@ and checks. The gate enables from ``ol_ctl`` enter as ordinary inputs (``clk_en_
 ``loop_clk_en_i``, ``sc_clk_en_i`` and ``store_clk_en_i`` in ``ol_sc_loop`` and ``ol_lpbuf``)
 and are budgeted like any other input, and every block's SDC defines one clock, on ``clk_i``.
 
-The figures below come from ``make budgets`` and ``make pnr-synth-<block>`` on ``d36cb2a`` (the
-RTL of ``f23a891``). Cells and macros are those of the block's own synthesis. The Boundary WC
+The figures below come from ``make budgets`` and ``make pnr-synth-<block>`` on the RTL of
+``b891ba5``, the RTL of this revision. Cells and macros are those of the block's own synthesis. The Boundary WC
 column is the worst WC setup slack of any path through a pin of the block in the hierarchical run
 (``make budgets``). The other columns time the block's netlist alone against its own SDC before
 placement (``make pnr-synth-<block>``): the worst WC setup slack, the worst WC setup slack between
-its registers and macros, and the worst BC hold slack. Slacks are in ps.
+its registers and macros, and the worst BC hold slack. Slacks are in ps. The constraint check of
+every block's run found every data port bit with both delays, no port named that the block lacks
+and no unconstrained endpoint.
 
 ============== ====== ====== =========== ======== =========== =======
 Block          Cells  Macros Boundary WC WC setup WC internal BC hold
 ============== ====== ====== =========== ======== =========== =======
-``ol_ittage``  2,571  3      18.5        -278.6   1,838.4     2.2
-``ol_tage``    7,779  14     -256.2      -351.6   2,000.2     4.9
-``ol_ctl``     13,305 0      -295.1      -254.7   1,576.1     3.0
-``ol_lpbuf``   21,086 0      -94.1       -323.6   1,719.3     6.6
-``ol_ubtb``    26,566 0      121.9       -351.6   1,240.2     7.2
-``ol_pred``    26,791 0      -295.1      -212.7   1,594.1     -11.4
-``ol_predec``  29,866 0      -197.9      -243.8   867.4       -5.1
-``ol_hist``    33,125 6      185.9       -222.4   1,399.8     1.4
-``ol_ftq``     33,342 23     -295.1      -402.8   897.2       -4.8
-``ol_ras``     38,624 0      -295.1      -298.6   847.3       4.8
-``ol_sc_loop`` 39,583 1      -292.5      -304.9   1,066.5     2.4
-``ol_ibuf``    40,716 0      627.1       -2.2     1,199.6     20.8
-``ol_btb``     47,923 16     -295.1      -352.6   1,125.7     5.0
-``ol_update``  48,444 18     -295.1      -487.6   1,003.3     -5.0
+``ol_ittage``  2,445  3      464.2       -17.6    1,879.5     7.2
+``ol_tage``    7,426  14     353.8       -64.1    2,020.1     6.1
+``ol_ctl``     15,345 0      178.9       -94.5    1,623.1     2.0
+``ol_ubtb``    25,844 0      276.2       -295.4   1,306.2     20.1
+``ol_pred``    27,854 0      -6.0        -199.6   1,566.4     -16.8
+``ol_hist``    33,119 6      452.9       -101.4   1,399.8     1.4
+``ol_lpbuf``   34,415 0      25.6        -271.1   1,619.3     19.9
+``ol_predec``  35,813 0      -6.0        -123.9   676.3       -2.5
+``ol_ftq``     38,983 23     -6.0        -269.8   728.0       -4.8
+``ol_sc_loop`` 39,859 1      -6.0        -248.7   1,064.3     3.6
+``ol_ras``     40,477 0      280.5       -68.2    829.1       4.2
+``ol_ibuf``    41,897 0      572.4       17.7     1,053.3     41.1
+``ol_update``  45,935 18     349.9       -190.9   1,040.7     -5.0
+``ol_btb``     47,461 16     251.1       -171.9   1,201.7     2.9
 ============== ====== ====== =========== ======== =========== =======
 
-Every block fails its SDC before placement, because every block lies on a boundary path whose slack
-is less than the 150 ps held back for each of its crossings, so that the shares of that path are
-negative. The paths between registers and macros inside every block keep at least 847.3 ps. The
-small negative BC hold slacks are shares of the -11.9 ps of BC hold slack of the hierarchical run,
-which the layouts repair.
+Every block but ``ol_ibuf`` fails its SDC before placement, because it lies on a boundary path
+whose slack is less than the 150 ps held back for each of its crossings, so that the shares of
+that path are negative. ``ol_ibuf`` meets its SDC at both corners. The paths between registers
+and macros inside every block keep at least 676.3 ps. The small negative BC hold slacks are
+shares of the BC hold slack of the hierarchical run, which the layouts repair.
 
 Boundary timing
 ---------------
@@ -132,23 +134,22 @@ slack through the pins of each block. The hierarchical run takes about 3 minutes
 corner. The block syntheses take from about a minute (``ol_ittage``) to 30 minutes on an idle
 machine and 46 minutes on a loaded one (``ol_btb``, most of it in ABC), and about 0.4 GB each.
 
-On ``d36cb2a`` the list holds 54 groups of paths below 375 ps, from -295.1 ps to 371.3 ps. Five
-groups cross one boundary, the commit outputs of ``ol_ftq`` into ``ol_update`` and ``ol_sc_loop``
-(from 46.5 ps). The other 49 cross two to seven boundaries, and most of them are chains of
-same-cycle logic through the S3 override and the flush select:
+On the RTL of ``b891ba5`` the list holds 22 groups of paths below 375 ps, from -6.0 ps to
+374.8 ps. Five groups cross one boundary, among them the commit outputs of ``ol_ftq`` into
+``ol_sc_loop`` (69.2 ps, 1,257 ps of logic in ``ol_ftq`` and 1,201 ps in ``ol_sc_loop``). The
+others cross two to five boundaries, and most of them are chains of same-cycle logic from the
+loop predictor's ``loop_rsp_o`` through the S3 override of ``ol_pred`` (``ovr_s3_o``) and the
+flush select of ``ol_ftq`` (``flush_o``):
 
-- The context ``ctx_o`` of ``ol_ctl`` through the return-stack top of ``ol_ras`` (``top_o``, 364 ps)
-  into the S3 override of ``ol_pred`` (``ovr_s3_o``, 465 ps) and the flush select of ``ol_ftq``
-  (``flush_o``, 299 ps), back into the read launch of ``ol_pred`` (``btb_rd_valid_o``,
-  ``dir_rd_valid_o``), through the BTB and TAGE update responses (``upd_rsp_o``,
-  ``tage_upd_rsp_o``) to the head of the update queue in ``ol_update`` (946 ps to 1,046 ps of
-  logic). It crosses six boundaries and has -295.1 ps of slack. The loop predictor's
-  ``loop_rsp_o`` enters the same override from ``ol_sc_loop`` (-292.5 ps).
-- ``ready_o`` of ``ol_ctl`` and the registered back-end redirect through 1,209 ps to 1,231 ps of
-  logic in ``ol_ftq`` to ``redir_flush_o``, through ``ol_predec`` (``view_next_id_o``) and back
-  into ``ol_ftq`` (from -197.9 ps).
+- ``loop_rsp_o`` of ``ol_sc_loop`` (294 ps of logic) through ``ovr_s3_o`` (716 ps) and
+  ``flush_o`` (358 ps) into the capture of ``ol_predec`` (``cap_valid_o``, 274 ps), the replay
+  read of ``ol_lpbuf`` (``rep_load_data_o``, 840 ps) and back into the replay parcels of
+  ``ol_predec``. It crosses five boundaries and has -6.0 ps of slack over 584 bits.
+- The same chain from ``flush_o`` through ``view_next_id_o`` of ``ol_predec`` (586 ps) back into
+  the view register file of ``ol_ftq`` (-6.0 ps, four boundaries).
 
-``flush_o`` of ``ol_ftq`` lies on 24 of the 54 groups and ``ovr_s3_o`` of ``ol_pred`` on 22.
+``flush_o`` of ``ol_ftq`` lies on 15 of the 22 groups, ``ovr_s3_o`` of ``ol_pred`` on 15 and
+``loop_rsp_o`` of ``ol_sc_loop`` on 12.
 
 ``make hier-netlist`` builds the block and top netlists alone and leaves a copy of each in
 ``build/hier/netlist`` (``ol_bpu.v`` and ``<block>.v``), which together form the hierarchical
@@ -768,22 +769,13 @@ Known limits
   (``RSZ-2008``). Both happened while it rebuffered long nets between the blocks, whose driving
   pins have no buffer in a floorplan block. The top is placed without timing, and the trial top
   passed clock tree synthesis with ``SKIP_CTS_REPAIR_TIMING=1`` and ``SKIP_INCREMENTAL_REPAIR=1``.
-- On ``d36cb2a`` 54 groups of boundary paths have less than 375 ps of WC setup slack in the
-  hierarchical run, so every block has negative shares on some port and fails its SDC before
-  placement (see Partition). The blocks can be laid out to pass only after the RTL changes that
-  shorten these paths, and ``make budgets`` must then run again.
-- The run of ``d36cb2a`` precedes the retiming of ``ol_ftq``, ``ol_loop``, ``ol_pred``,
-  ``ol_ras``, ``ol_ubtb``, ``ol_update``, ``ol_ctl``, ``ol_tage``, ``ol_ittage`` and ``ol_btb``
-  that aims at its short paths (Timing structure in the microarchitecture guide). That retiming
-  was measured as logic delay in each unit's own netlist only, and the SDCs of ``syn/`` are those
-  of ``d36cb2a``, so several of them still name ports that the retiming removed or leave new ports
-  (the separate redirect and override flushes, the local clock enables) without a budget.
-  ``make budgets`` must run again before any layout. Paths known to stay long after the retiming
-  are the redirect flush fields that need a read of the redirected entry in ``ol_ftq`` (about 1.3
-  to 1.46 ns to ``ras_push`` and the history bits), ``loop_rsp_i`` into the S3 override of
-  ``ol_pred`` (714 ps), the commit data into the training ports of ``ol_update`` (1,175 ps), the
-  training inputs of the loop table (1.1 to 1.34 ns), and the outputs of the update queue's
-  trailing head (``ctx_in_use_o`` 1,411 ps from the clock, the drop outputs up to 1,257 ps).
+- On the RTL of ``b891ba5`` 22 groups of boundary paths have less than 375 ps of WC setup slack
+  in the hierarchical run (worst -6.0 ps), so every block but ``ol_ibuf`` has negative shares on
+  some port and fails its SDC before placement (see Partition). The blocks can be laid out to pass
+  only after the RTL changes that shorten these paths, and ``make budgets`` must then run again.
+  The longest are the loop predictor's response through the S3 override and the flush select into
+  the capture and replay read of the loop buffer, and the commit outputs of ``ol_ftq`` into the
+  loop table (1,257 ps and 1,201 ps of logic).
 - Each pin is budgeted from its own worst path. An output that feeds several blocks takes its
   figure from the worst of them, and each receiving input from its own worst path, so the 150 ps
   between the two figures is certain only on the output's worst path.

@@ -45,10 +45,12 @@ does not meet the release check of `make pnr`, and the netlist of the whole desi
 top-level test and the reset check only with the units' own netlists of an earlier revision as
 blocks. Both stand in the known issues with the other missed targets.
 
-The design is now partitioned for layout into one block per unit, each below 50,000 cells, with
-its clock gates inside it and port budgets timed on the block netlists (`make budgets`). The RTL
-of this revision has been retimed at many block boundaries, with no cycle moved, and has not yet
-been through `make synth` or a new `make budgets` run.
+The design is partitioned for layout into one block per unit, each below 50,000 cells, with its
+clock gates inside it and port budgets timed on the block netlists of this revision's RTL
+(`make budgets`). This revision mends the BTB tag, the counting of loop-table writes, a
+loop-buffer assertion, the training of correctly predicted indirect branches, the return-stack
+top that S1 reads, the predecode rate on short blocks and the loop-buffer size. Its RTL has been
+through `make budgets` but not through `make synth` of the whole design.
 
 Each feature below names the tests or runs that show it. Every top-level run also compares each
 prediction, flush and training write with the reference model, bit for bit, and the delivered
@@ -148,7 +150,7 @@ and `doc/results.rst` gives the figures of every program and run.
 | Way prediction in the BTB, read as fewer BTB reads per block | straight 3.983 to 0.016, dense 1.336 to 0.015, no way miss | `make perf` | met |
 | One core clock near 400 MHz, with the full-size design synthesized and timed | 404,963 cells and 80 macros on the RTL of `c4a009a`, timed with 20 ps setup and 10 ps hold uncertainty. WC setup 425.9 ps with no failing endpoint, BC hold -11.9 ps on 533 register-file input pins before clock tree synthesis. The RTL of this revision has not been through `make synth` | `make synth` | setup met, hold not met |
 | About 40 KiB of predictor state | 42.78 KiB (350,419 bits) of trained tables with their valid, tag, counter, useful, hysteresis, pseudo-LRU and confidence bits, 41.40 KiB without the upper tag bits that tagged tables 1 to 5 store as zero. Speculative and queue state adds 8.57 KiB | none, counted in Storage of `doc/microarchitecture.rst` and checked on a Yosys elaboration | 7% above the guide figure |
-| `make pnr` on each block, whole or, past 40,000 cells, at reduced sizes or unit by unit: every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners, with minimum and maximum delays on all ports | One block per unit, each below 50,000 cells, with its own clock gates and SDC. On `d36cb2a`, 54 groups of boundary paths keep less than 375 ps of WC slack in the hierarchical timing (worst -295.1 ps), so every block fails its own SDC before placement (-2.2 to -487.6 ps). The RTL has since been retimed at those boundaries and not yet budgeted again, and no block has been laid out on these budgets. On the earlier flat-netlist budgets, `ol_ittage` met every check and the top ran only as a trial | `make budgets`, `make pnr-synth-<block>`, `make pnr-unit-<unit>`, `make pnr-top` | not met |
+| `make pnr` on each block, whole or, past 40,000 cells, at reduced sizes or unit by unit: every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners, with minimum and maximum delays on all ports | One block per unit, each below 50,000 cells, with its own clock gates and an SDC that `make budgets` wrote from this revision's RTL, with both delays on every data port. 22 groups of boundary paths keep less than 375 ps of WC slack in the hierarchical timing (worst -6.0 ps), so every block but `ol_ibuf` fails its own SDC before placement (-17.6 to -295.4 ps). No block has been laid out on these budgets. On the earlier flat-netlist budgets, `ol_ittage` met every check and the top ran only as a trial | `make budgets`, `make pnr-synth-<block>`, `make pnr-unit-<unit>`, `make pnr-top` | not met |
 | The synthesized netlist passes one top-level test and leaves reset from X in Icarus with every control output known | On a netlist of the whole design with the 14 units' own netlists of `make synth-units` as blocks (393,389 standard cells and 81 macros) under the glue of `ol_bpu`: `random/callret_short/1` passes against the model and prints the same lines as the RTL, and so do the 18 smoke cases. Every control output is known in reset and in each of the 300 cycles after it in Icarus. The layout flow's hierarchical netlist has not run | `make gate-top`, `make gate-bpu` | met on the netlists of `make synth-units` |
 | Lint with Verilator `-Wall` and slang, every waiver with a reason | Pass | `make lint` | met |
 | Self-checking unit and top-level tests, directed and random on fixed seeds | Pass. 68 random runs and 66 of 71 directed runs match the model and reach their minimums, and five directed runs fail as known issues | `make test` | met |
@@ -225,31 +227,18 @@ case also stands in `KNOWN_ISSUE_CASES` of `dv/tb/top.mk` with its expected prob
   (the BTB tag, the S1 return-stack top, the predecode run-on and the 128-parcel loop buffer) were
   each timed only in `make synth-units` of the units they touch, where WC setup is met. See
   Timing structure in `doc/microarchitecture.rst`.
-- The boundary timing of `make budgets` (54 groups of paths below 375 ps, worst -295.1 ps) was
-  measured on `d36cb2a`, before the retiming of `ol_ftq`, `ol_loop`, `ol_pred`, `ol_ras`,
-  `ol_ubtb`, `ol_update`, `ol_ctl`, `ol_tage`, `ol_ittage` and `ol_btb` that aims at those paths.
-  The figures of that retiming are logic delays from each unit's own netlist, not boundary slack.
-  Paths known to stay long: the redirect flush fields that need a read of the redirected entry
-  (`ras_push` and the history bits, about 1.3 to 1.46 ns in `ol_ftq`), `loop_rsp_i` into the S3
-  override of `ol_pred` (714 ps), the commit data into the ports of `ol_update` (1,175 ps), and
-  the training inputs of the loop table (1.1 to 1.34 ns). New late outputs of the update queue's
-  trailing head are `ctx_in_use_o` (1,411 ps from the clock, into the context reclaim of
-  `ol_ctl`) and the drop outputs (up to 1,257 ps). The loop predictor's gate enable still takes the
-  flush broadcast's valid. See Known limits in `doc/physical.rst`.
+- In the hierarchical timing of `make budgets` on this revision's RTL, 22 groups of paths across
+  block boundaries keep less than the 375 ps of WC setup slack that a boundary path must keep
+  (worst -6.0 ps). The longest run from the loop predictor's response through the S3 override of
+  `ol_pred` and the flush select of `ol_ftq` into the capture and replay read of the loop buffer
+  and back into predecode, and from the commit outputs of `ol_ftq` into the loop table (1,257 ps
+  and 1,201 ps of logic). See Known limits in `doc/physical.rst`.
 - The retiming costs area: `ol_hist` grew from 18,116 to 32,696 cells (three next states and a
   second ring rotation), `ol_ftq` from 33.3k to 39.1k and `ol_sc_loop` from 39.6k to 41.9k, while
   `ol_update` fell to 44,867. Every unit stays below 50,000 cells (`make synth-units`).
 - `make synth-units` fails port-to-port paths at WC in `ol_ftq` (-464.5 ps) and `ol_btb`
   (-220.6 ps), because a unit run puts the 750 ps port delays on both ends of a path. No endpoint
   on them fails in `make synth`. See Units in `doc/results.rst`.
-- The committed block SDCs were written by `make budgets` before the last changes of the block
-  ports, and the constraint check of every timing run rejects seven of them
-  (`make pnr-synth-<block>`). `ol_pred` has no delay on `ras_top_value_i` and `ras_top_ctx_i`,
-  `ol_ras` none on `top_value_o` and `top_ctx_o`, and `ol_sc_loop` none on `redir_flush_i`,
-  `ovr_s4_i` and `ovr_s3_i`. The SDCs of `ol_pred`, `ol_ctl`, `ol_btb`, `ol_tage` and `ol_ittage`
-  name ports that are gone (`dir_rd_ckpt_o`, `access_i` and the `wr_*` outputs). The SDCs that
-  `make budgets` writes from the RTL of `c4a009a` pass the check on all 14 blocks. See Running
-  the flow in `doc/physical.rst`.
 - `make pnr` does not pass. Only `ol_ittage` meets every check
   (on `ea7f9fe`). `ol_predec` (on `7372a46`) routes with no unrouted net, no DRC violation and
   positive hold, and misses WC setup by 513.1 ps on its paths from `flush_i`. `ol_tage` and `ol_ctl`
@@ -257,11 +246,10 @@ case also stands in `KNOWN_ISSUE_CASES` of `dv/tb/top.mk` with its expected prob
   `ol_lpbuf` were stopped unfinished (memory or time), and `ol_btb`, `ol_ftq`, `ol_sc_loop` and
   `ol_update` were never laid out. Those layouts ran on budgets from the flattened netlist, which
   `make budgets` no longer writes. The budgets now come from the hierarchical timing of the block
-  netlists under the top, and in that run 54 groups of paths across block boundaries keep less
-  than the 375 ps of WC setup slack that a boundary path must keep (worst -295.1 ps, chains
-  through the S3 override of `ol_pred` and the flush select of `ol_ftq`), so every block fails its
-  own SDC before placement (`make pnr-synth-<block>`, -2.2 ps to -487.6 ps) until the RTL
-  shortens them. See Partition, Boundary timing and Known limits in `doc/physical.rst`.
+  netlists under the top, and in that run on this revision's RTL 22 groups of paths across block
+  boundaries keep less than the 375 ps of WC setup slack that a boundary path must keep (worst
+  -6.0 ps), so every block but `ol_ibuf` fails its own SDC before placement
+  (`make pnr-synth-<block>`, -17.6 ps to -295.4 ps) until the RTL shortens them. See Partition, Boundary timing and Known limits in `doc/physical.rst`.
 - The top has been laid out only as a trial, with blocks made from each unit's floorplan
   (`make pnr-top PNR_BLOCK_STAGE=floorplan`), and only up to global routing, which was stopped
   unfinished: 10,530 standard cells and 13 blocks in a 435,584 um2 core at 55.1%. Its timing says
