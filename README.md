@@ -47,10 +47,8 @@ blocks. Both stand in the known issues with the other missed targets.
 
 The design is partitioned for layout into one block per unit, each below 50,000 cells, with its
 clock gates inside it and port budgets timed on the block netlists of this revision's RTL
-(`make budgets`). This revision mends the BTB tag, the counting of loop-table writes, a
-loop-buffer assertion, the training of correctly predicted indirect branches, the return-stack
-top that S1 reads, the predecode rate on short blocks and the loop-buffer size. Its RTL has been
-through `make budgets` but not through `make synth` of the whole design.
+(`make budgets`). The RTL of this revision has been through `make budgets` but not through
+`make synth` of the whole design, whose figures are those of an earlier revision's RTL.
 
 Each feature below names the tests or runs that show it. Every top-level run also compares each
 prediction, flush and training write with the reference model, bit for bit, and the delivered
