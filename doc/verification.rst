@@ -1209,6 +1209,9 @@ Stage               Result     Time       Longest items
 =================== ========== ========== ===================================================
 
 Lint, test and elab took 520 s, within the ten-minute aim, and the whole run 21 minutes, within
-the half hour. The test stage cannot end before the harness build and one agefill_short case,
+the half hour. On ``3c6854c``, with a whole-design synthesis running beside it, the stages took
+32 s, 546 s, 22 s, 87 s, 899 s and 8 s (1,594 s), and the coverage stage failed on the decode
+rule 5 cover point, which ``dv/coverage/exclusions`` now waives. ``make coverage`` on that run's
+data passes with the waiver. The test stage cannot end before the harness build and one agefill_short case,
 which run one after the other. No run with ``JOBS=2`` on two cores (``taskset -c 0,1``) has been
 made, so the two-core figure, whose aim is 100 minutes, is not known.

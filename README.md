@@ -155,10 +155,10 @@ and `doc/results.rst` gives the figures of every program and run.
 | Yosys finds no unintended latch, combinational loop, undriven or multiply driven net | Pass | `make elab` | met |
 | The delivered stream equals the recorded path, histories, loop counts and the return stack equal the model after every redirect, and every FTQ entry is updated once or discarded | Checked in every top-level run. The FTQ rule is proved complete at 4 entries | `make test`, `make formal` | met |
 | 90% of lines and branches covered, every exclusion with a reason | 97.6% of lines and 98.2% of branches | `make coverage` | met |
-| The test plan's cover points | 38 of 40 hit, 2 excluded with reasons | `make coverage` | met |
+| The test plan's cover points | 37 of 40 hit, 2 excluded as unreachable with reasons, and `DecodeRule5_C` (decode rule 5 at the top level) waived as not reached | `make coverage` | not met |
 | SymbiYosys proofs at small sizes, a bounded proof stating its depth, each property also run as concurrent SVA | 26 tasks pass: 10 complete by induction, 13 bounded and 3 cover tasks | `make formal` | met |
 | 30 one-line RTL faults, half in control logic, each survivor killed by a new test or proved equivalent, at most two waived | 59 rows, 52 of them in control logic: 50 killed and 9 proved equivalent by proofs that every run repeats, none waived or open | `make mutants` | met |
-| CI aims at ten minutes for lint, test and elab, and half an hour with formal, mutants and coverage | 21.1 minutes (1,267 s) over the stages on `8ff6725`, of which lint, test and elab 520 s, on 8 cores with no other work. Not measured on two cores | `.ci/run` | met on 8 cores |
+| CI aims at ten minutes for lint, test and elab, and half an hour with formal, mutants and coverage | 26.6 minutes (1,594 s) over the stages on `3c6854c`, of which lint, test and elab 600 s, on 8 cores with a synthesis run beside it; the coverage stage of that run failed on the cover point waived since. Not measured on two cores | `.ci/run` | met on 8 cores |
 
 ## Known issues
 
@@ -209,6 +209,11 @@ case also stands in `KNOWN_ISSUE_CASES` of `dv/tb/top.mk` with its expected prob
   case sees it. The test does not place such a redirect itself. Expected problem: `decode
   redirects that remove a closing block of an earlier lock in its S3 cycle: *, the test needs 1`.
   See Tests in `doc/verification.rst`.
+- The cover point of decode rule 5 (`DecodeRule5_C`) is not reached by any run of `make test`
+  and is waived in `dv/coverage/exclusions`. The top-level programs reached it through partial-tag
+  aliases before the BTB tag kept address bits 21 to 10, and no program builds a prediction that
+  ends inside the second half of a straddling instruction on purpose. The predecode unit test
+  drives rule 5 in its own cases. See Coverage in `doc/verification.rst`.
 - Review finding L9 is not adopted. A replayed block's update is never queued, so a branch first
   taken inside a replayed block reaches the BTB only after the lock ends. Queuing those updates
   raised reads on fir and saved no miss. See L9 in `doc/design_review.rst`.
