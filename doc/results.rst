@@ -215,9 +215,11 @@ the copy nearest the recorded line (m001 and m003, m009 and m014, m022 and m025,
 Coverage
 ^^^^^^^^
 
-``make coverage`` gives 97.7% of lines (3,450 of 3,530) and 98.2% of branches (1,234 of 1,256),
-against the goal of 90%, with the reason of every exclusion in ``dv/coverage/exclusions``. 38 of
-the 40 cover points are hit. ``StraddlingBranch_C`` is excluded because a 32-bit slot at position
+``make coverage`` gives 97.6% of lines and 98.3% of branches, against the goal of 90%, with the
+reason of every exclusion in ``dv/coverage/exclusions``. 37 of the 40 cover points are hit.
+``DecodeRule5_C`` (decode rule 5 at the top level) is not reached by any run and is waived as a
+known issue, because no top-level program builds a prediction that ends inside the second half
+of a straddling instruction since the BTB tag keeps address bits 21 to 10. ``StraddlingBranch_C`` is excluded because a 32-bit slot at position
 15 is never stored, and ``UbtbS3Inval_C`` (a micro-BTB entry invalidated at S3 on a BTB miss) is
 excluded because a SymbiYosys induction on ``ol_ubtb`` under the micro-BTB's inclusion rules
 proves it unreachable. ``DecodeRule4_C`` is hit by the ``decode_last_parcel`` case on the

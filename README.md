@@ -213,7 +213,7 @@ case also stands in `KNOWN_ISSUE_CASES` of `dv/tb/top.mk` with its expected prob
   and is waived in `dv/coverage/exclusions`. The top-level programs reached it through partial-tag
   aliases before the BTB tag kept address bits 21 to 10, and no program builds a prediction that
   ends inside the second half of a straddling instruction on purpose. The predecode unit test
-  drives rule 5 in its own cases. See Coverage in `doc/verification.rst`.
+  drives rule 5 in its own cases. See Coverage in `doc/results.rst`.
 - Review finding L9 is not adopted. A replayed block's update is never queued, so a branch first
   taken inside a replayed block reaches the BTB only after the lock ends. Queuing those updates
   raised reads on fir and saved no miss. See L9 in `doc/design_review.rst`.
@@ -308,7 +308,7 @@ case also stands in `KNOWN_ISSUE_CASES` of `dv/tb/top.mk` with its expected prob
   about 600 lines of logic. Neither is split yet. `ol_predec` grew with its second delivery stage.
 - `make coverage` counts `ol_pkg` at 33.6% of lines and includes it in the totals as measured,
   because Verilator puts no line counters in a package function that it inlines, so only the
-  testbenches' own calls count. See Coverage in `doc/verification.rst`.
+  testbenches' own calls count. See Coverage in `doc/results.rst`.
 - Predictor state is 42.78 KiB against the requirements' guide figure of about 40 KiB. Every
   tagged table stores a 12-bit tag field, where tables 1 to 5 use 9 to 11 bits (1.38 KiB), and
   the structures at the field widths the design uses come to 41.40 KiB. See Storage in
