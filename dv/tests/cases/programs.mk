@@ -42,6 +42,10 @@ $(PROG_BUILD)/$(1)_short.elf: $(firstword $(wildcard $(PROG_DIR)/$(1).c $(PROG_D
 endef
 $(foreach name,$(PROG_ALL),$(eval $(call PROG_RULES,$(name))))
 
+# Rebuild the loop-body programs when their shared source changes
+$(foreach name,lpbody33 lpbody63 lpbody64,$(PROG_BUILD)/$(name).elf $(PROG_BUILD)/$(name)_short.elf): \
+  $(PROG_DIR)/lpbody.inc
+
 # Dump every loadable section as one image from its lowest address
 $(PROG_BUILD)/%.bin: $(PROG_BUILD)/%.elf
 	$(PROG_PREFIX)objcopy -O binary $< $@
