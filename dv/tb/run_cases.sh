@@ -61,12 +61,9 @@ known_mismatch() {
   # Pair every problem line with one expected pattern, in which * stands for the figure reached
   mapfile -t want <<< "$problems"
   mapfile -t have < <(sed -n 's/^  problem: //p' "$log")
-  found=$(printf '%s; ' "${have[@]}")
-  if [[ ${#have[@]} -ne ${#want[@]} ]]; then
-    echo "problems differ from the expected ones, found: ${found%; }"
-    return
-  fi
+  matched=$([[ ${#have[@]} -eq ${#want[@]} ]] && echo yes)
   for line in "${have[@]}"; do
+    [[ -n $matched ]] || break
     matched=""
     for i in "${!want[@]}"; do
       # shellcheck disable=SC2053
@@ -76,11 +73,11 @@ known_mismatch() {
         break
       fi
     done
-    if [[ -z $matched ]]; then
-      echo "problems differ from the expected ones, found: ${found%; }"
-      return
-    fi
   done
+  if [[ -z $matched ]]; then
+    found=$(printf '%s; ' "${have[@]}")
+    echo "problems differ from the expected ones, found: ${found%; }"
+  fi
 }
 
 # Run one case and print its report in one write, so that parallel reports do not interleave
