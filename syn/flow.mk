@@ -22,6 +22,14 @@ export VERILOG_FILES = $(foreach file,$(RTL_FILES),\
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc -nofsm
 
+# Run Yosys on one thread
+# The threaded OPT_CLEAN pass of this Yosys stopped the synthesis of the whole design with a
+# segmentation fault in one run and spun for more than 15 minutes in another, both in the first
+# optimization passes. Its threaded ABC pass also makes the netlist depend on the order in which
+# the threads finish, while the block budgets need each layout to start from the netlist that
+# they timed.
+export YOSYS_MAX_THREADS = 1
+
 # Memory limit
 # The flow's default of 4,096 bits holds. Every larger array sits behind ol_sram_sp or ol_regfile,
 # and the flop arrays stay below it (the largest, in ol_ibuf, has 3,904 bits).
