@@ -269,7 +269,9 @@ pnr-stage:
 pnr-unit-%: $(FILELIST) flow-home pnr-stage
 	@mkdir -p $(PNR_DIR); unit=$*; log=$(PNR_DIR)/$$unit.log; report=$(PNR_DIR)/$$unit.txt; \
 	test -f syn/$$unit/config.mk || { echo "error: syn/$$unit/config.mk is missing" >&2; exit 1; }; \
-	rm -f $$report $(PNR_DIR)/$$unit.stage $(PNR_DIR)/$${unit}_synth.txt; start=$$(date +%s); \
+	rm -f $$report $(PNR_DIR)/$$unit.stage $(PNR_DIR)/$$unit.result $(PNR_DIR)/$${unit}_synth.txt \
+	  $(call PNR_RESULTS,ol_bpu_$$unit)/$${unit}_typ.lib; \
+	start=$$(date +%s); \
 	echo "pnr: synthesizing $$unit and checking syn/$$unit/constraint.sdc against its netlist, log in $$log"; \
 	$(PNR_FLOW) DESIGN_CONFIG=$(CURDIR)/syn/$$unit/config.mk synth > $$log 2>&1 && \
 	$(PNR_FLOW) DESIGN_CONFIG=$(CURDIR)/syn/$$unit/config.mk $(subst BUDGET_,TIMING_,$(BUDGET_INSERTION)) \
@@ -285,7 +287,7 @@ pnr-unit-%: $(FILELIST) flow-home pnr-stage
 	    ABSTRACT_SOURCE=$(PNR_BLOCK_STEM) >> $$log 2>&1 || \
 	    { tail -n 5 $$log; echo "pnr: $$unit FAILED" >&2; exit 1; }; \
 	  ln -sf $${unit}_WC.lib $(call PNR_RESULTS,ol_bpu_$$unit)/$${unit}_typ.lib; \
-	  echo "$(PNR_BLOCK_STAGE)" > $(PNR_DIR)/$$unit.stage; \
+	  echo "$(PNR_BLOCK_STAGE)" > $(PNR_DIR)/$$unit.stage; echo "$(PNR_BLOCK_STAGE)" > $(PNR_DIR)/$$unit.result; \
 	  echo "pnr: $$unit abstract written in $$(( $$(date +%s) - start )) s, not timed"; \
 	  exit 0; \
 	fi; \
@@ -299,7 +301,9 @@ pnr-unit-%: $(FILELIST) flow-home pnr-stage
 	  TIMING_REPORT=$(abspath $$report) >> $$log 2>&1 || status=1; \
 	echo "Run time $$(( $$(date +%s) - start )) s" >> $$report; \
 	cat $$report; \
-	if [ $$status -ne 0 ]; then tail -n 5 $$log; echo "pnr: $$unit FAILED" >&2; exit 1; fi; \
+	if [ $$status -ne 0 ]; then tail -n 5 $$log; echo FAILED > $(PNR_DIR)/$$unit.result; \
+	  echo "pnr: $$unit FAILED" >&2; exit 1; fi; \
+	echo passed > $(PNR_DIR)/$$unit.result; \
 	echo "pnr: $$unit passed"
 
 # Hierarchical netlist locations
@@ -366,14 +370,36 @@ pnr-top: $(FILELIST) flow-home pnr-stage
 	echo "pnr: ol_bpu passed"
 
 # Harden every unit, keep going past a failure, then lay out the top
+# PNR_PARALLEL units are hardened at a time, each on its share of JOBS, largest first, so that the
+# longest layouts start first. The top is laid out whenever every unit left an abstract, even one
+# whose own timing failed, so that one run lays out every block and the top, and the target fails
+# at the end if any layout failed.
+PNR_PARALLEL ?= 2
+PNR_UNIT_JOBS = $(shell echo $$(( $(JOBS) / $(PNR_PARALLEL) > 0 ? $(JOBS) / $(PNR_PARALLEL) : 1 )))
+PNR_ORDER := ol_btb ol_update ol_ibuf ol_ras ol_sc_loop ol_ftq ol_predec ol_lpbuf ol_hist ol_pred \
+  ol_ubtb ol_ctl ol_tage ol_ittage
+PNR_SCHEDULE = $(filter $(PNR_UNITS),$(PNR_ORDER)) $(filter-out $(PNR_ORDER),$(PNR_UNITS))
+
 pnr: $(FILELIST) flow-home
-	@failed=""; \
+	@$(DRY_RUN) start=$$(date +%s); failed=""; missing=""; \
+	echo "pnr: hardening $(words $(PNR_UNITS)) units, $(PNR_PARALLEL) at a time on $(PNR_UNIT_JOBS) cores each"; \
+	$(MAKE) --no-print-directory -k -j$(PNR_PARALLEL) --output-sync=line JOBS=$(PNR_UNIT_JOBS) \
+	  $(addprefix pnr-unit-,$(PNR_SCHEDULE)) || true; \
 	for unit in $(PNR_UNITS); do \
-	  $(MAKE) --no-print-directory pnr-unit-$$unit || failed="$$failed $$unit"; \
+	  grep -qx $(or $(PNR_BLOCK_STAGE),passed) $(PNR_DIR)/$$unit.result 2>/dev/null || failed="$$failed $$unit"; \
+	  test -f $(call PNR_RESULTS,ol_bpu_$$unit)/$${unit}_typ.lib || missing="$$missing $$unit"; \
 	done; \
-	if [ -n "$$failed" ]; then echo "pnr: failed:$$failed, top not laid out" >&2; exit 1; fi; \
-	$(MAKE) --no-print-directory pnr-top; \
-	$(MAKE) --no-print-directory pnr-table
+	if [ -z "$$missing" ]; then \
+	  $(MAKE) --no-print-directory pnr-top || failed="$$failed ol_bpu"; \
+	else \
+	  echo "pnr: top not laid out, no abstract of$$missing" >&2; failed="$$failed ol_bpu"; \
+	fi; \
+	tabled=""; \
+	for design in $(PNR_UNITS) ol_bpu; do test -f $(PNR_DIR)/$$design.txt && tabled="$$tabled $$design"; done; \
+	test -z "$$tabled" || $(MAKE) --no-print-directory pnr-table PNR_TABLE="$$tabled" || failed="$$failed table"; \
+	echo "pnr: run time $$(( $$(date +%s) - start )) s"; \
+	if [ -n "$$failed" ]; then echo "pnr: FAILED:$$failed" >&2; exit 1; fi; \
+	echo "pnr: every block and the top passed"
 
 # Hierarchical netlist and block budgets
 # Each block of PNR_UNITS is synthesized by its own flow run from syn/<block>/config.mk, and the top
