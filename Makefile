@@ -370,21 +370,32 @@ pnr-top: $(FILELIST) flow-home pnr-stage
 	echo "pnr: ol_bpu passed"
 
 # Harden every unit, keep going past a failure, then lay out the top
-# PNR_PARALLEL units are hardened at a time, each on its share of JOBS, largest first, so that the
-# longest layouts start first. The top is laid out whenever every unit left an abstract, even one
-# whose own timing failed, so that one run lays out every block and the top, and the target fails
-# at the end if any layout failed.
+# The units, largest first, are cut into PNR_PARALLEL queues of neighbouring sizes, and the queues
+# run side by side, each unit on its share of JOBS. A block of 40,000 cells took 12.4 GB in
+# detailed routing, so two of the largest together would not fit in 24 GB, while the first queue
+# beside the second stays within it. The top is laid out whenever every unit left an abstract, even
+# one whose own timing failed, so that one run lays out every block and the top, and the target
+# fails at the end if any layout failed.
 PNR_PARALLEL ?= 2
 PNR_UNIT_JOBS = $(shell echo $$(( $(JOBS) / $(PNR_PARALLEL) > 0 ? $(JOBS) / $(PNR_PARALLEL) : 1 )))
 PNR_ORDER := ol_btb ol_update ol_ibuf ol_ras ol_sc_loop ol_ftq ol_predec ol_lpbuf ol_hist ol_pred \
   ol_ubtb ol_ctl ol_tage ol_ittage
 PNR_SCHEDULE = $(filter $(PNR_UNITS),$(PNR_ORDER)) $(filter-out $(PNR_ORDER),$(PNR_UNITS))
+PNR_QUEUE_LENGTH = $(shell echo $$(( ($(words $(PNR_SCHEDULE)) + $(PNR_PARALLEL) - 1) / $(PNR_PARALLEL) )))
+pnr_queue = $(wordlist $(shell echo $$(( ($(1) - 1) * $(PNR_QUEUE_LENGTH) + 1 ))),\
+  $(shell echo $$(( $(1) * $(PNR_QUEUE_LENGTH) ))),$(PNR_SCHEDULE))
+PNR_QUEUES = $(shell seq $(PNR_PARALLEL))
+
+.PHONY: $(addprefix pnr-queue-,$(PNR_QUEUES))
+$(addprefix pnr-queue-,$(PNR_QUEUES)): pnr-queue-%:
+	@for unit in $(call pnr_queue,$*); do $(MAKE) --no-print-directory pnr-unit-$$unit || true; done
 
 pnr: $(FILELIST) flow-home
 	@$(DRY_RUN) start=$$(date +%s); failed=""; missing=""; \
-	echo "pnr: hardening $(words $(PNR_UNITS)) units, $(PNR_PARALLEL) at a time on $(PNR_UNIT_JOBS) cores each"; \
-	$(MAKE) --no-print-directory -k -j$(PNR_PARALLEL) --output-sync=line JOBS=$(PNR_UNIT_JOBS) \
-	  $(addprefix pnr-unit-,$(PNR_SCHEDULE)) || true; \
+	echo "pnr: hardening $(words $(PNR_UNITS)) units in $(PNR_PARALLEL) queues side by side on $(PNR_UNIT_JOBS) cores each"; \
+	$(foreach queue,$(PNR_QUEUES),echo "pnr: queue $(queue): $(call pnr_queue,$(queue))";) \
+	$(MAKE) --no-print-directory -j$(PNR_PARALLEL) --output-sync=line JOBS=$(PNR_UNIT_JOBS) \
+	  $(addprefix pnr-queue-,$(PNR_QUEUES)) || true; \
 	for unit in $(PNR_UNITS); do \
 	  grep -qx $(or $(PNR_BLOCK_STAGE),passed) $(PNR_DIR)/$$unit.result 2>/dev/null || failed="$$failed $$unit"; \
 	  test -f $(call PNR_RESULTS,ol_bpu_$$unit)/$${unit}_typ.lib || missing="$$missing $$unit"; \
