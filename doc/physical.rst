@@ -212,6 +212,22 @@ Running the flow
 Every target reads ``FLOW_HOME`` and runs each flow step on ``JOBS`` cores. Use ``JOBS=2`` when the
 machine is shared, and run at most two units at a time.
 
+``make pnr`` hardens the units in ``PNR_PARALLEL`` queues (2 by default) that run side by side,
+each unit on ``JOBS`` divided by ``PNR_PARALLEL`` cores. The units are sorted by size, largest
+first, and cut into queues of neighbouring sizes, so that the first queue holds the seven largest
+blocks and the second the seven smallest. A block of 45,000 cells peaked at 13.4 GB in detailed
+routing, so two of the largest would not fit in 24 GB side by side, while one of each does. A unit
+that fails does not stop its queue. When every unit has left an abstract, even one whose own
+timing failed, the top is laid out, so one run lays out every block and the top. The target then
+prints the table of every report and fails if any layout failed, naming each.
+
+Every flow run starts Yosys on one thread (``YOSYS_MAX_THREADS`` in ``syn/flow.mk``). The threaded
+optimization passes of the installed Yosys stopped the synthesis of the whole design with a
+segmentation fault in one run and ran for more than 15 minutes in one pass without finishing in
+another, and its threaded ABC pass makes the netlist depend on the order in which its threads
+finish. On one thread the block netlists of ``make budgets`` and of the layouts are the same
+netlist, which the budgets need.
+
 ============================= ====================================================================
 Command                       What it does
 ============================= ====================================================================

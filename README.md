@@ -327,7 +327,7 @@ case also stands in `KNOWN_ISSUE_CASES` of `dv/tb/top.mk` with its expected prob
 | `make synth-paths` | Worst setup paths from the registers and macros that `PATHS_FROM` names (Tcl regular expressions), on the netlist of `make synth` |
 | `make budgets` | Each block's netlist from its own flow run, the top netlist with the blocks as black boxes, their hierarchical timing at WC and BC, and the SDC of every block, with the list of boundary paths below 375 ps |
 | `make hier-netlist` | The block and top netlists alone, copied to `build/hier/netlist` for the gate-level top-level run |
-| `make pnr` | Stock OpenROAD flow. The design is past 40,000 cells, so each unit is hardened alone from its own configuration and budgets, and then the top is laid out with the units as blocks (hours, outside CI) |
+| `make pnr` | Stock OpenROAD flow. The design is past 40,000 cells, so it is laid out unit by unit: each unit is hardened alone from its own configuration and budgets, in two queues side by side, and then the top is laid out with the units as blocks (hours, outside CI) |
 | `make pnr-synth-<block>` | Timing of a block's netlist of `make budgets` against its SDC at WC and BC, before placement. Like every timing run, it fails when the SDC leaves a port without a minimum or maximum delay, names a port that the netlist lacks, or leaves an endpoint unconstrained |
 | `make pnr-top PNR_BLOCK_STAGE=floorplan` | Trial layout of the top with blocks made from each unit's floorplan or placement, in `build/pnr-trial`, stopped after routing |
 | `make gate` | Reset check from unknown state in Icarus and unit test against the RTL in Verilator, for each synthesized unit (outside CI); `make gate-<unit>` for one unit |
