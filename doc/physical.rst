@@ -223,7 +223,7 @@ prints the table of every report and fails if any layout failed, naming each.
 
 Every flow run starts Yosys on one thread (``YOSYS_MAX_THREADS`` in ``syn/flow.mk``). The threaded
 optimization passes of the installed Yosys stopped the synthesis of the whole design with a
-segmentation fault in one run and ran for more than 15 minutes in one pass without finishing in
+segmentation fault in one run and ran for more than 9 minutes in one pass without finishing in
 another, and its threaded ABC pass makes the netlist depend on the order in which its threads
 finish. On one thread the block netlists of ``make budgets`` and of the layouts are the same
 netlist, which the budgets need.
