@@ -24,10 +24,9 @@ export SYNTH_ARGS = -noabc -nofsm
 
 # Run Yosys on one thread
 # The threaded OPT_CLEAN pass of this Yosys stopped the synthesis of the whole design with a
-# segmentation fault in one run and spun for more than 9 minutes in one pass in another, both in the first
-# optimization passes. Its threaded ABC pass also makes the netlist depend on the order in which
-# the threads finish, while the block budgets need each layout to start from the netlist that
-# they timed.
+# segmentation fault in one run and spun for more than 9 minutes without finishing in another.
+# Its threaded ABC pass also makes the netlist depend on the order in which the threads finish,
+# while the block budgets need each layout to start from the netlist that they timed.
 export YOSYS_MAX_THREADS = 1
 
 # Memory limit
