@@ -289,6 +289,11 @@ flush phase                   tagged entry useful, each ended by a discard and a
 ``near_return``               Returns within two blocks of their call, and a       Pass
                               return straight into a return, all from the
                               micro-BTB, with no S3 override after the warmup
+``loop_meets_decode``         S3 overrides from a loop direction in the cycle of   Pass
+                              a decode redirect, at least 20, with fixed and
+                              random timing
+``loop_clear_retire``         Loop trainings at retire lost to a ``LOOP`` flush    Pass
+                              in their cycle, at least 20
 ``decode_last_parcel``        A partial-tag false hit that predicts a 16-bit jump  Pass
                               at parcel 15 of a block whose parcel 15 starts a
                               32-bit instruction, cut there by predecode rule 4
@@ -426,6 +431,70 @@ allowed (``max_s3_overrides_warm``). The model counts the S1 returns whose top c
 operation still pending in S2 or S3, and a run needs 1,000 of them and 200 with two pops pending
 (``min_s1_returns_pending``, ``min_s1_returns_two_pops``), so a run in which S1 never meets the
 case fails.
+
+The same-cycle paths that cross block boundaries (Physical design, Boundary timing) are
+exercised only when the events at their two ends meet in one cycle. Every run prints a
+``boundary meetings`` line with the counts below, and a test can require each one with the knob
+named. The model counts the events whose state it holds, and the harness counts those that only
+the ports show. Predecode takes a block at a cycle that no port shows, so the harness counts a
+flush in the first cycle in which predecode could take the next block. That is the oldest block
+in flight that was not ready before, where a block is ready from the cycle after it became final
+and, unless it is replayed, after its response was taken.
+
+=================================== ===================================================== =====
+Meeting                             Counted when                                          Knob
+=================================== ===================================================== =====
+S3 override from a loop direction   The S3 prediction differs from S1 and a confident     (1)
+with a redirect                     loop entry gave its direction, in the cycle of a
+                                    back-end or decode redirect
+Flush at a take                     An override or a redirect in the cycle predecode      (2)
+                                    could take a block, a captured or a replayed one
+Loop training with a lookup         A retire changes a loop entry in more than its age    (3)
+                                    in the cycle in which S2 searches it or S3 reads it
+Loop training with a replacement    The change allocates or invalidates such an entry,    (3)
+                                    or allocates the key that S2 searches
+Loop training with a flush          A flush of the same cycle removes or rewrites a       (3)
+                                    record of the entry
+Loop training with a record         S3 writes a record of the entry in the same cycle     (3)
+Loop training with a clear          A ``LOOP`` flush clears the table in the same cycle   (3)
+=================================== ===================================================== =====
+
+The knobs are (1) ``min_s3_loop_with_backend`` and ``min_s3_loop_with_decode``, (2)
+``min_override_at_take``, ``min_redirect_at_take``, ``min_flush_at_capture`` and
+``min_flush_at_replay``, and (3) ``min_loop_train_lookup``, ``min_loop_train_replace``,
+``min_loop_train_flush``, ``min_loop_train_record`` and ``min_loop_train_clear``. The totals over
+every case of ``make test-top`` and ``make test-top-directed`` are these, before and after the
+two tests below were added:
+
+=============================================== ============ ============
+Meeting                                         Before       After
+=============================================== ============ ============
+S3 loop override with a back-end redirect       431          435
+S3 loop override with a decode redirect         9            651
+Override at a take (captured, replayed)         150,302      160,246
+                                                (287, 10,287) (526, 11,275)
+Redirect at a take (captured, replayed)         71,726       74,957
+                                                (693, 13,985) (885, 13,988)
+Loop training with a lookup                     1,274,404    1,277,697
+Loop training with a replacement                2,320        2,583
+Loop training with a flush                      9,060        9,275
+Loop training with a record                     1,073,736    1,076,481
+Loop training with a clear                      2            54
+=============================================== ============ ============
+
+``loop_meets_decode`` runs jumploop, whose six functions start with a jump in one BTB set, so
+called in turn they keep evicting one another and predecode redirects most of the jumps. The
+prediction has meanwhile run on past the jump into a counted loop placed right behind it, and
+the loop of function d exits after d iterations, so the S3 override at its exit comes at a
+different distance behind the jump in each function. The test runs with fetch hitting in one
+cycle, where seeds 1 to 3 each give 494 such overrides in the cycle of the decode redirect, and
+as ``random`` on seed 2, which gives 148. Both need 20. ``loop_clear_retire`` runs randtrip, a
+one-block loop whose trip counts of 1 to 32 are drawn at random, so the tagged tables miss many
+exits and the loop entry is allocated again soon after each clear. The harness writes ``FLUSH``
+with bit 4 every 200 cycles while four blocks in flight hold loop records
+(``loop_flush_every``), with fetch, decode and commit at full rate, and seed 1 gives 52 trainings
+lost to the clear of their cycle, where the test needs 20. The three cases take 16 s, 27 s and
+13 s.
 
 The results are those of ``make test`` on the current sources. Six cases are listed as known
 issues, each in ``KNOWN_ISSUE_CASES`` of ``dv/tb/top.mk`` with the problem lines that its run must

@@ -434,6 +434,7 @@ struct Block {
   // Loop buffer marks
   bool replay = false;
   bool first_replay = false;
+  bool captured = false;
   bool capture_dropped = false;  // the capture was dropped before the block's delivery may start
   bool bim_read = false;
   uint16_t ckpt_head = 0;
@@ -512,6 +513,10 @@ class OlModelImpl {
   bool training_waits(uint64_t cycle, uint64_t cycles) const;
   const LoopTable& loop_table() const { return loop_; }
   uint64_t capture_start() const { return sequencer_ == Sequencer::kCapture ? armed_start_ : 0; }
+  bool captured(uint8_t id) const {
+    const int index = block_index(id);
+    return index >= 0 && blocks_[index].captured;
+  }
   void load_btb(uint16_t set, uint8_t way, const BtbEntry& entry) {
     btb_[set][way] = entry;
     btb_valid_[set] |= uint8_t(1u << way);
@@ -763,6 +768,14 @@ class OlModelImpl {
   size_t run_length_ = 0;
   bool redirect_pending_ = false;
   uint8_t redirect_block_ = 0;
+
+  // Loop entries that this cycle searches at S2 or reads at S3, the keys searched, the entries
+  // whose records its flush removes or rewrites, and those that its S3 gives a record
+  uint32_t loop_looked_up_ = 0;
+  std::vector<uint16_t> loop_keys_searched_;
+  uint32_t loop_flushed_ = 0;
+  uint32_t loop_recorded_ = 0;
+  uint32_t loop_trained_ = 0;
 };
 
 void OlModelImpl::reset(uint64_t reset_pc) {
@@ -1206,6 +1219,7 @@ void OlModelImpl::do_s3(Block& block) {
   if (block.ras_op == kRasPop) ras_ptr_ = uint8_t((ras_ptr_ + kRasEntries - 1) % kRasEntries);
 
   write_loop_record(block, pred.len, pred.hist_cnt, pred.hist_bits);
+  if (block.loop_rec) loop_recorded_ |= 1u << block.meta.loop.idx;
   if ((ctrl_ & kCtrlUbtb) && (ctrl_ & kCtrlBtb) && !block.replay &&
       !set_written_in_flight(block)) {
     do_s3_ubtb(block, pred.dir);
@@ -1321,6 +1335,7 @@ void OlModelImpl::sequencer_s3(Block& block, bool lock, Sequencer at_start) {
   const Pred& pred = block.s3;
   if (lock) {
     recording_.push_back(Recorded{block.start, block.desc, uint8_t(1u << pred.tslot)});
+    block.captured = true;
     sequencer_ = Sequencer::kLocked;
     replay_next_ = 0;
     replay_count_ = block.loop_after;
@@ -1334,6 +1349,7 @@ void OlModelImpl::sequencer_s3(Block& block, bool lock, Sequencer at_start) {
       end_sequencer("ninth block");
     } else {
       recording_.push_back(Recorded{block.start, block.desc, 0});
+      block.captured = true;
       if (pred.taken) end_sequencer("taken block that does not lock");
     }
   } else if (at_start == Sequencer::kIdle && (ctrl_ & kCtrlLpbuf) && !block.replay &&
@@ -2148,10 +2164,12 @@ void OlModelImpl::predictor_reads_s2(Block& block) {
   // filter skips the search for a description with no such slot.
   if ((ctrl_ & kCtrlLoop) && cond_slots != 0) {
     int match = loop_.search(loop_tag_of(block.start));
+    loop_keys_searched_.push_back(loop_tag_of(block.start));
     if (match >= 0 && ((cond_slots >> loop_.entry[match].slot) & 1)) {
       meta.loop.hit = true;
       meta.loop.idx = uint8_t(match);
       meta.loop.slot = loop_.entry[match].slot;
+      loop_looked_up_ |= 1u << match;
     }
   }
 
@@ -2277,8 +2295,33 @@ void OlModelImpl::write_loop_record(Block& block, uint8_t len, uint8_t hist_cnt,
 // threshold stays at its reset value in every cycle of a corrector sweep.
 void OlModelImpl::train_at_retire(const Update& update) {
   if (ctrl_ & kCtrlLoop) {
+    const LoopTable before = loop_;
     loop_.train(update);
     if (update.cond_valid) stats.loop_trainings++;
+
+    // Count the entries that the training changes in more than their age, against the lookups,
+    // S3 records and flush restores of the cycle
+    uint32_t trained = 0;
+    uint32_t replaced = 0;
+    for (int e = 0; e < kLoopEntries; e++) {
+      const LoopEntry& old_entry = before.entry[e];
+      const LoopEntry& new_entry = loop_.entry[e];
+      const bool keyed = old_entry.valid != new_entry.valid || old_entry.tag != new_entry.tag ||
+                         old_entry.slot != new_entry.slot;
+      if (!keyed && old_entry.dir == new_entry.dir && old_entry.trip == new_entry.trip &&
+          old_entry.iter == new_entry.iter && old_entry.conf == new_entry.conf) {
+        continue;
+      }
+      trained |= 1u << e;
+      bool searched = false;
+      for (uint16_t key : loop_keys_searched_) searched |= new_entry.valid && key == new_entry.tag;
+      if (keyed && (((loop_looked_up_ >> e) & 1) || searched)) replaced |= 1u << e;
+    }
+    loop_trained_ = trained;
+    stats.loop_train_lookup += (trained & loop_looked_up_) != 0;
+    stats.loop_train_replace += replaced != 0;
+    stats.loop_train_flush += (trained & loop_flushed_) != 0;
+    stats.loop_train_record += (trained & loop_recorded_) != 0;
   }
   if (!(ctrl_ & kCtrlSc) || cycle_ <= sc_sweep_last_) return;
   const ScMeta& sc = update.meta.sc;
@@ -2596,6 +2639,7 @@ void OlModelImpl::clear_predictor_flops() {
   if (predictor_clear_mask_ & kCtrlLoop) {
     loop_clear_seen_ = true;
     loop_clear_cycle_ = cycle_;
+    stats.loop_train_clear += loop_trained_ != 0;
     loop_.clear();
 
     // Clear every record with its match, so no later flush gives a block a record again
@@ -2812,6 +2856,11 @@ bool OlModelImpl::step(uint64_t cycle, const Inputs& in, const Trace& trace) {
   if (!error.empty()) return false;
   cycle_ = cycle;
   stats.cycles++;
+  loop_looked_up_ = 0;
+  loop_keys_searched_.clear();
+  loop_flushed_ = 0;
+  loop_recorded_ = 0;
+  loop_trained_ = 0;
 
   // Keep the valid bits and tree of the set that S1 reads as they stand at the start of the cycle
   if (trace.s1_valid) {
@@ -2879,8 +2928,10 @@ bool OlModelImpl::step(uint64_t cycle, const Inputs& in, const Trace& trace) {
                  s3_pred.hist_bits != block.s1.hist_bits ||
                  s3_pred.path_push != block.s1.path_push ||
                  s3_pred.path_bits != block.s1.path_bits;
+      if (s3_meta.loop.hit) loop_looked_up_ |= 1u << s3_meta.loop.idx;
     }
   }
+  const bool s3_loop_request = override && s3_meta.loop.used;
 
   // The loop buffer locks as an S3 override of the closing block with its own prediction, unless
   // an older flush removes the block. S3 arms only from the state at the start of the cycle, so
@@ -2943,6 +2994,15 @@ bool OlModelImpl::step(uint64_t cycle, const Inputs& in, const Trace& trace) {
     expected.ras_push = s3_pred.ras_push;
     checks = kCheckCut | kCheckNext;
   }
+  if (s3_loop_request) {
+    switch (source) {
+      case kBackend: stats.s3_loop_with_backend++; break;
+      case kDecode: stats.s3_loop_with_decode++; break;
+      case kS4Override: stats.s3_loop_with_s4++; break;
+      default: break;
+    }
+  }
+  if (source == kOverride && s3_meta.loop.used) stats.s3_loop_overrides++;
   if (trace.flush.valid != expected.valid) {
     std::string context;
     if (s4_id >= 0) context += ", S4 block " + std::to_string(s4_id) + " " + to_string(s4_meta);
@@ -3007,6 +3067,16 @@ bool OlModelImpl::step(uint64_t cycle, const Inputs& in, const Trace& trace) {
     run_length_ = 0;
   }
   if (source == kOverride && !lock && sequencer_ == Sequencer::kLocked) end_sequencer("override");
+
+  // Keep the loop records before the flush, to find the entries whose counts it restores
+  auto loop_records = [this](std::array<int32_t, 64>* records) {
+    records->fill(-1);
+    for (const Block& block : blocks_) {
+      if (block.loop_rec) (*records)[block.id & 63] = int32_t(block.meta.loop.idx) << 16 | block.loop_after;
+    }
+  };
+  std::array<int32_t, 64> records_before;
+  loop_records(&records_before);
 
   // Apply the flush
   std::vector<uint8_t> removed_s4;
@@ -3073,6 +3143,15 @@ bool OlModelImpl::step(uint64_t cycle, const Inputs& in, const Trace& trace) {
     next_id_ = uint8_t((block.id + 1) & 63);
     have_next_id_ = true;
     note("S4 override " + to_string(expected));
+  }
+
+  // Note the entries whose records the flush removed or rewrote
+  std::array<int32_t, 64> records_after;
+  loop_records(&records_after);
+  for (int id = 0; id < 64; id++) {
+    if (records_before[id] == records_after[id]) continue;
+    if (records_before[id] >= 0) loop_flushed_ |= 1u << (records_before[id] >> 16);
+    if (records_after[id] >= 0) loop_flushed_ |= 1u << (records_after[id] >> 16);
   }
 
   // S3 of the surviving block
@@ -3267,6 +3346,8 @@ int OlModel::loop_valid_entries() const {
 }
 
 uint64_t OlModel::capture_start() const { return impl_->capture_start(); }
+
+bool OlModel::captured(uint8_t id) const { return impl_->captured(id); }
 
 bool OlModel::training_waits(uint64_t cycle, uint64_t cycles) const {
   return impl_->training_waits(cycle, cycles);

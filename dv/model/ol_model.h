@@ -391,6 +391,20 @@ struct Stats {
   uint64_t last_lock_cycle = 0;
   uint64_t s1_returns_pending = 0;
   uint64_t s1_returns_two_pops = 0;
+
+  // S3 override requests whose direction came from a confident loop entry, by the flush taken
+  uint64_t s3_loop_overrides = 0;
+  uint64_t s3_loop_with_backend = 0;
+  uint64_t s3_loop_with_decode = 0;
+  uint64_t s3_loop_with_s4 = 0;
+
+  // Retires whose loop training changes an entry that the same cycle searches at S2 or reads at
+  // S3, replaces there, restores by a flush, writes an S3 record of, or clears by a LOOP flush
+  uint64_t loop_train_lookup = 0;
+  uint64_t loop_train_replace = 0;
+  uint64_t loop_train_flush = 0;
+  uint64_t loop_train_record = 0;
+  uint64_t loop_train_clear = 0;
 };
 
 // Check groups, every one on after construction
@@ -442,6 +456,9 @@ class OlModel {
   // sequencer is not capturing)
   int loop_valid_entries() const;
   uint64_t capture_start() const;
+
+  // Whether the block in flight with this ID was recorded by a loop-buffer capture
+  bool captured(uint8_t id) const;
 
   // Whether the oldest queued update of some array reached the queue at least `cycles` cycles
   // before `cycle`, which a training-port starvation hold of S1 needs

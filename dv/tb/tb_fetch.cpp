@@ -113,6 +113,8 @@ void FetchModel::observe(uint64_t cycle, const DutInputs& in, const DutOutputs& 
     const Request& head = queue_.front();
     responses_[head.serial] = std::make_pair(head.err, int(head.err_parcel));
     if (responses_.size() > 4096) responses_.erase(responses_.begin());
+    response_serial_ = head.serial;
+    response_cycle_ = cycle;
     queue_.pop_front();
     stats_.responses++;
   }

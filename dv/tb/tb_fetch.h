@@ -60,6 +60,13 @@ class FetchModel {
     return true;
   }
 
+  // Block serial of the response taken in this cycle, if any
+  bool response_taken(uint64_t cycle, uint64_t* serial) const {
+    if (response_cycle_ != cycle) return false;
+    *serial = response_serial_;
+    return true;
+  }
+
   const FetchStats& stats() const { return stats_; }
   size_t outstanding() const { return queue_.size(); }
 
@@ -89,6 +96,8 @@ class FetchModel {
   std::set<uint64_t> fault_pages_;
   std::vector<uint64_t> killed_;
   std::map<uint64_t, std::pair<bool, int>> responses_;
+  uint64_t response_serial_ = 0;
+  uint64_t response_cycle_ = ~uint64_t(0);
   uint64_t kill_due_ = 0;
   bool kill_pending_ = false;
   bool kill_seen_ = false;

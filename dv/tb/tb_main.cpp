@@ -200,6 +200,22 @@ void default_knobs(Knobs& knobs) {
   knobs.set_default("loop_off_for", 0);
   knobs.set_default("min_restores_at_retire_set", 0);
   knobs.set_default("min_restores_at_retire_clear", 0);
+
+  // Same-cycle meetings on the paths between units: S3 overrides from a loop direction against
+  // the redirects, flushes in the cycle predecode can take a block, and loop training at retire
+  // against the lookups, flushes and replacements of the same entry
+  knobs.set_default("min_s3_loop_with_backend", 0);
+  knobs.set_default("min_s3_loop_with_decode", 0);
+  knobs.set_default("min_override_at_take", 0);
+  knobs.set_default("min_redirect_at_take", 0);
+  knobs.set_default("min_flush_at_capture", 0);
+  knobs.set_default("min_flush_at_replay", 0);
+  knobs.set_default("min_loop_train_lookup", 0);
+  knobs.set_default("min_loop_train_replace", 0);
+  knobs.set_default("min_loop_train_flush", 0);
+  knobs.set_default("min_loop_train_record", 0);
+  knobs.set_default("min_loop_train_clear", 0);
+  knobs.set_default("loop_flush_every", 0);
 }
 
 // Apply a test's own knob values
@@ -342,6 +358,16 @@ bool apply_test(const std::string& test, Knobs& knobs) {
         {"max_s3_overrides_warm", 0},
         {"min_s1_returns_pending", 1000},
         {"min_s1_returns_two_pops", 200}}},
+      {"loop_meets_decode",
+       {{"miss_rate", 0}, {"req_ready", 100}, {"hit_latency", 1}, {"min_s3_loop_with_decode", 20}}},
+      {"loop_clear_retire",
+       {{"miss_rate", 0},
+        {"req_ready", 100},
+        {"dec_ready", 100},
+        {"commit_stall", 0},
+        {"commit_min", 4},
+        {"loop_flush_every", 200},
+        {"min_loop_train_clear", 20}}},
       {"callret_s4",
        {{"miss_rate", 0}, {"req_ready", 100}, {"hit_latency", 1}, {"min_s4_overrides", 50}}},
       {"reset_first_access", {{"first_access", 1}, {"reset_random", 1}, {"min_resets", 1}}},
@@ -589,6 +615,16 @@ struct LockEnd {
   uint64_t lock = 0;
 };
 
+// Flushes in the first cycle in which predecode can take a block, by the flush's source (0 for an
+// S3 or S4 override, 1 for a back-end or decode redirect), and flushes during a capture or a lock
+struct TakeStats {
+  uint64_t any[2] = {};
+  uint64_t captured[2] = {};
+  uint64_t replayed[2] = {};
+  uint64_t while_capturing = 0;
+  uint64_t while_locked = 0;
+};
+
 // Port transfers of one cycle, kept until the trace reports the cycle in which they take effect
 struct Transfers {
   bool valid = false;
@@ -743,6 +779,13 @@ class Harness {
   ol::Pred finals_[64];
   uint64_t cuts_before_cond_ = 0;
   uint64_t straddle_cuts_in_replay_ = 0;
+
+  // Cycles in which each block became final, had its response taken and was first delivered
+  void note_flush_at_take(const ol::Trace& trace);
+  static constexpr uint64_t kNever = ~uint64_t(0);
+  uint64_t final_at_[64] = {};
+  uint64_t response_at_[64] = {};
+  TakeStats take_;
 
   // Starts of the closing blocks that took a lock, and decode redirects that remove one at S3
   std::set<uint64_t> closing_starts_;
@@ -912,6 +955,7 @@ void Harness::start_reset(uint64_t cycle) {
   dec_hold_until_ = 0;
   lpbuf_flush_at_ = 0;
   for (int id = 0; id < 64; id++) replayed_[id] = exit_block_[id] = false;
+  for (int id = 0; id < 64; id++) final_at_[id] = response_at_[id] = kNever;
   for (LoopRecord& record : records_) record = LoopRecord();
   restore_ = RetireRestore();
   ctrl_writes_.clear();
@@ -1214,12 +1258,14 @@ void Harness::observe_trace(const ol::Trace& trace) {
     record.entry = trace.final_meta.loop.idx;
     record.before = trace.final_meta.loop.iter;
     recorded_meta_[trace.final_id & 63] = trace.final_meta;
+    final_at_[trace.final_id & 63] = now;
     finals_[trace.final_id & 63] = pred;
   }
 
   // Apply the flush
   if (trace.flush.valid) {
     if (trace.s1_valid) failure_.fail(now, "pred", "S1 fired in a flush cycle");
+    note_flush_at_take(trace);
     const std::vector<Block> removed = blocks_.flush(now, trace.flush.id, trace.flush.whole, failure_);
     note_restore_at_retire(trace, removed);
 
@@ -1320,6 +1366,7 @@ void Harness::observe_trace(const ol::Trace& trace) {
   if (trace.s1_valid) {
     blocks_.allocate(now, trace.s1_id, from_port(trace.s1_pc), failure_);
     records_[trace.s1_id & 63] = LoopRecord();
+    final_at_[trace.s1_id & 63] = response_at_[trace.s1_id & 63] = kNever;
     observe_replay_s1(trace);
     s1_cycles_[trace.s1_id & 63] = now;
     if (hold_suspected_ && now > hold_from_ + 1) {
@@ -1357,6 +1404,30 @@ void Harness::observe_trace(const ol::Trace& trace) {
       aging_writes_++;
       last_aging_write_ = now;
     }
+  }
+}
+
+// Count a flush in the first cycle in which predecode could take the next block: the oldest live
+// block that was not ready before, ready from the cycle after it became final and, unless it is
+// replayed, after its response was taken. Predecode takes no block in a flush cycle, so the take,
+// the capture write or replay read of the loop buffer and the view pointer all wait for the flush.
+void Harness::note_flush_at_take(const ol::Trace& trace) {
+  const uint64_t now = cycle_ - 1;
+  const int source = trace.flush.src == ol::kSrcS3 || trace.flush.src == ol::kSrcS4 ? 0 : 1;
+  take_.while_capturing += model_.capture_start() != 0;
+  take_.while_locked += replaying_;
+  for (const Block& block : blocks_.live()) {
+    const uint8_t id = block.id & 63;
+    if (final_at_[id] == kNever) return;
+    const uint64_t arrived = replayed_[id] ? final_at_[id] : response_at_[id];
+    if (arrived == kNever) return;
+    const uint64_t ready = std::max(final_at_[id], arrived) + 1;
+    if (ready < now) continue;
+    if (ready > now) return;
+    take_.any[source]++;
+    take_.captured[source] += model_.captured(id);
+    take_.replayed[source] += replayed_[id];
+    return;
   }
 }
 
@@ -1588,8 +1659,25 @@ void Harness::maybe_end_lock() {
   csr_.push(op);
 }
 
-// Flush the loop predictor when every entry is valid, so that the clear changes all of them
+// Flush the loop predictor when every entry is valid, so that the clear changes all of them, or
+// every loop_flush_every cycles while four blocks in flight hold loop records, so that the clear
+// often meets the retire of a block that trains its entry
 void Harness::maybe_loop_flush() {
+  const uint64_t every = uint64_t(knobs_["loop_flush_every"]);
+  int recorded = 0;
+  for (const Block& block : blocks_.live()) recorded += records_[block.id & 63].valid;
+  if (every > 0 && csr_.idle() && !flush_busy_ && cycle_ >= loop_flush_after_ && recorded >= 4) {
+    CsrDriver::Op op;
+    op.write = true;
+    op.addr = kFlush;
+    op.wdata = 0x010;
+    op.done = [this](uint64_t cycle, uint64_t, bool err) {
+      if (err) failure_.fail(cycle, "ctl", "FLUSH write of the loop predictor returned err");
+    };
+    csr_.push(op);
+    loop_flush_after_ = cycle_ + every;
+    return;
+  }
   if (loop_full_flushes_ >= uint64_t(knobs_["loop_flush_full"]) || !csr_.idle() || flush_busy_) return;
   if (cycle_ < loop_flush_after_ || model_.loop_valid_entries() < ol::kLoopEntries) return;
   CsrDriver::Op op;
@@ -2161,6 +2249,12 @@ bool Harness::run() {
       }
 
       fetch_.observe(cycle_, in, out, blocks_);
+      uint64_t response_serial = 0;
+      if (fetch_.response_taken(cycle_, &response_serial)) {
+        for (const Block& block : blocks_.live()) {
+          if (block.serial == response_serial) response_at_[block.id & 63] = cycle_;
+        }
+      }
       if (redirect_fired && in.redir.cause == ol::kCauseBranch) since_.branch_redirects[in.redir.kind & 7]++;
       backend_.observe(cycle_, drive, lanes, lane_count, lane_blocks);
       const bool csr_fired = csr_.observe(cycle_, in, out);
@@ -2455,6 +2549,26 @@ bool Harness::report() {
                            ", the test allows " + std::to_string(knobs_["max_s3_overrides_warm"]));
       }
     }
+    const ol::Stats meetings = model_.stats();
+    require("min_s3_loop_with_backend", meetings.s3_loop_with_backend,
+            "S3 override requests from a loop direction in the cycle of a back-end redirect");
+    require("min_s3_loop_with_decode", meetings.s3_loop_with_decode,
+            "S3 override requests from a loop direction in the cycle of a decode redirect");
+    require("min_override_at_take", take_.any[0], "overrides in the cycle predecode can take a block");
+    require("min_redirect_at_take", take_.any[1], "redirects in the cycle predecode can take a block");
+    require("min_flush_at_capture", take_.captured[0] + take_.captured[1],
+            "flushes in the cycle predecode can take a captured block");
+    require("min_flush_at_replay", take_.replayed[0] + take_.replayed[1],
+            "flushes in the cycle predecode can take a replayed block");
+    require("min_loop_train_lookup", meetings.loop_train_lookup, "loop trainings at retire of an entry looked up in their cycle");
+    require("min_loop_train_replace", meetings.loop_train_replace,
+            "loop trainings at retire that replace an entry looked up in their cycle");
+    require("min_loop_train_flush", meetings.loop_train_flush,
+            "loop trainings at retire of an entry whose counts a flush of their cycle restores");
+    require("min_loop_train_record", meetings.loop_train_record,
+            "loop trainings at retire of an entry that S3 records in their cycle");
+    require("min_loop_train_clear", meetings.loop_train_clear,
+            "loop trainings at retire lost to a LOOP flush of their cycle");
     require("min_s1_returns_pending", model_.stats().s1_returns_pending,
             "S1 returns predicted with a return-stack operation of S2 or S3 pending");
     require("min_s1_returns_two_pops", model_.stats().s1_returns_two_pops,
@@ -2535,6 +2649,19 @@ bool Harness::report() {
        std::to_string(restores_to_retired_count_[0]) + "), interrupts after a block end " +
        std::to_string(stats.interrupts_after_block) + ", aging writes " + std::to_string(aging_writes_) +
        " (tagged-table flushes during a pass " + std::to_string(flushes_in_aging_) + ")");
+  const ol::Stats model_stats = model_.stats();
+  line("  boundary meetings: S3 overrides from a loop direction " + std::to_string(model_stats.s3_loop_overrides) +
+       ", such requests in the cycle of a back-end redirect " + std::to_string(model_stats.s3_loop_with_backend) +
+       ", of a decode redirect " + std::to_string(model_stats.s3_loop_with_decode) + ", of an S4 override " +
+       std::to_string(model_stats.s3_loop_with_s4) + "; flushes when predecode can take a block: overrides " +
+       std::to_string(take_.any[0]) + ", redirects " + std::to_string(take_.any[1]) + " (a captured block " +
+       std::to_string(take_.captured[0]) + " and " + std::to_string(take_.captured[1]) + ", a replayed block " +
+       std::to_string(take_.replayed[0]) + " and " + std::to_string(take_.replayed[1]) + "), flushes while capturing " +
+       std::to_string(take_.while_capturing) + ", while locked " + std::to_string(take_.while_locked) +
+       "; loop trainings at retire meeting a lookup " + std::to_string(model_stats.loop_train_lookup) +
+       ", a replacement " + std::to_string(model_stats.loop_train_replace) + ", a flush restore " +
+       std::to_string(model_stats.loop_train_flush) + ", an S3 record " + std::to_string(model_stats.loop_train_record) +
+       ", a LOOP clear " + std::to_string(model_stats.loop_train_clear));
   line("  after the warmup: decode redirects of blocks that hit " + std::to_string(hit_decode_warm_) + ", BTB writes " +
        std::to_string(btb_writes_warm_) + ", commit updates with an indirect new branch " +
        std::to_string(indirect_new_warm_) + "; cycles that change every loop entry " +

@@ -53,6 +53,7 @@ uint64_t ModelCheck::loop_entry_changes() const { return model_->stats().loop_en
 uint64_t ModelCheck::last_lock_cycle() const { return model_->stats().last_lock_cycle; }
 int ModelCheck::loop_valid_entries() const { return model_->loop_valid_entries(); }
 uint64_t ModelCheck::capture_start() const { return model_->capture_start(); }
+bool ModelCheck::captured(uint8_t id) const { return model_->captured(id); }
 
 #else
 
@@ -74,6 +75,7 @@ uint64_t ModelCheck::loop_entry_changes() const { return 0; }
 uint64_t ModelCheck::last_lock_cycle() const { return 0; }
 int ModelCheck::loop_valid_entries() const { return 0; }
 uint64_t ModelCheck::capture_start() const { return 0; }
+bool ModelCheck::captured(uint8_t) const { return false; }
 
 #endif
 

@@ -33,6 +33,7 @@ class ModelCheck {
   uint64_t last_lock_cycle() const;
   int loop_valid_entries() const;
   uint64_t capture_start() const;
+  bool captured(uint8_t id) const;
 
  private:
 #ifdef OL_HAVE_MODEL

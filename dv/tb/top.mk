@@ -382,3 +382,18 @@ test-top-directed: $(call PROG_OUTPUTS,leafret_short)
 TOP_DIRECTED_CASES += \
   near_return/leafret_short/1 \
   near_return/leafret_short/2
+
+# S3 overrides from a loop direction in the cycle of a decode redirect: jumps that miss the BTB,
+# each followed in address order by a short counted loop that the prediction runs on into
+$(eval $(call PROG_RULES,jumploop))
+.SECONDARY: $(call PROG_OUTPUTS,jumploop jumploop_short)
+test-top-directed: $(call PROG_OUTPUTS,jumploop_short)
+TOP_DIRECTED_CASES += \
+  loop_meets_decode/jumploop_short/1 \
+  random/jumploop_short/2/+min_s3_loop_with_decode=20
+
+# Loop trainings at retire in the cycle in which a FLUSH of the loop predictor clears the table
+$(eval $(call PROG_RULES,randtrip))
+.SECONDARY: $(call PROG_OUTPUTS,randtrip randtrip_short)
+test-top-directed: $(call PROG_OUTPUTS,randtrip_short)
+TOP_DIRECTED_CASES += loop_clear_retire/randtrip_short/1

@@ -79,7 +79,8 @@ stream with the recorded path.
 - A 32-entry loop predictor with 10-bit trip counts and confidence. Its speculative iteration
   counts are kept per block and repaired exactly in one cycle on every flush, including a
   redirect that cuts the block holding a count (`make test-unit-sc-loop`, `loop_break`,
-  `loop_restore_retire`).
+  `loop_restore_retire`, and `loop_meets_decode` and `loop_clear_retire` for its response and
+  training where they meet redirects and clears in one cycle).
 - A statistical corrector of bias counters with an adaptive threshold, which may reverse only a
   low-confidence TAGE direction, at S4 (`sc_reversal`).
 - Three 256-entry tagged indirect-target tables indexed by global and path history, falling back
