@@ -1615,11 +1615,21 @@ inputs, to the last select before a register or output:
   payload is never read. The stale flag compares the offered write's set with the set of the
   selected entry, because the offered write arrives from the update queue after the key compare
   has settled.
+* ``ol_ubtb`` also forms its next tree, fill entry and valid bits both for a cycle with an S1
+  lookup, whose hit touches the tree before a victim is chosen, and for one without. The lookup
+  valid (``lookup_valid_i``), which comes from the flush select, only picks one of them, ahead of
+  the BTB write's invalidation.
+* ``ol_btb`` forms its training grant, macro enables, addresses and write enables and its read
+  count for three outcomes of the S1 read: none, a compared read and a filtered read. The filtered
+  flag and then the S1 valid (``rd_valid_i``) pick one. The valid-bit copies of the S2 and
+  reported sets are formed for each candidate set before the grant is known, and the granted
+  training write is added last.
 
 Assertions check the flush decoded in ``ol_pred`` and in its sequencer against the broadcast, the S4
 pick against one prediction with the final directions, the return-stack compare against the top that
-``ol_ras`` shows, the stale flag against a search of every entry's set, and the registered restore
-address against the search made in the cycle after the redirect.
+``ol_ras`` shows, the stale flag against a search of every entry's set, the micro-BTB fill entry
+against a victim chosen after the lookup's touch, and the registered restore address against the
+search made in the cycle after the redirect.
 
 ``make synth-units`` gives these logic delays at WC behind each port, that is the arrival at the
 endpoint less the 750 ps input delay, before and after these changes.

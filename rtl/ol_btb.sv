@@ -104,6 +104,21 @@ module ol_btb
   typedef logic [$clog2(TreeBits)-1:0] node_t;
   typedef logic [Ways-1:0] way_mask_t;
 
+  // Arbitration and macro ports for one outcome of the S1 read
+  typedef struct packed {
+    logic claim;
+    logic gnt;
+    logic train_read;
+    logic train_write;
+    logic train_bypass;
+    logic [Halves-1:0] pred_half_en;
+    logic [Halves-1:0] train_half_en;
+    logic [Halves-1:0][Ways-1:0] req;
+    logic [Halves-1:0][Ways-1:0] we;
+    sram_row_t [Halves-1:0] addr;
+    logic [ReadCountBits-1:0] read_count;
+  } read_outcome_t;
+
   // Check the build
   if (Sets != BtbSets || Ways != BtbWays || Rows != SramRows || Halves != 2) begin : gen_size_check
     $error("ol_btb is built for two halves of SramRows sets and the package sizes");
@@ -201,13 +216,14 @@ module ol_btb
   logic rd_fire;
   logic rd_compare;
   logic rd_claim;
-  logic rd_filtered_made;
   logic train_any;
   way_mask_t rd_valid_ways;
   logic rd_any_valid;
   btb_way_t rd_mru_way;
   btb_way_t rd_low_way;
   btb_way_t rd_pred_way;
+  way_mask_t rd_unfiltered_ways;
+  way_mask_t rd_filtered_ways;
   way_mask_t rd_read_ways;
   way_mask_t rd_other_ways;
   logic rd_launch;
@@ -217,7 +233,6 @@ module ol_btb
   logic upd_half;
   logic upd_same_set;
   logic upd_second_set;
-  logic pred_refuse;
   logic second_refuse;
   logic train_read;
   logic train_write;
@@ -226,6 +241,7 @@ module ol_btb
   logic [Halves-1:0] second_half_en;
   logic [Halves-1:0] train_half_en;
   btb_entry_t [Halves-1:0][Ways-1:0] read_entry;
+  logic [ReadCountBits-1:0] read_count;
   logic [Halves-1:0][Ways-1:0] sweep_hit;
 
   btb_entry_t [Ways-1:0] s2_entry;
@@ -271,7 +287,7 @@ module ol_btb
 
   // Predict the way from the valid bits and tree at the start of the S1 cycle
   // The choice needs only flops and the set hash, so it settles in parallel with rd_valid_i and
-  // leaves the macro enables one AND gate behind the S1 fire.
+  // leaves the macro enables one multiplexer behind the S1 fire.
   assign rd_any_valid = |rd_valid_ways;
   assign rd_mru_way = tree_mru(rd_tree);
 
@@ -284,38 +300,33 @@ module ol_btb
     end
   end
 
+  assign rd_pred_way = rd_valid_ways[rd_mru_way] ? rd_mru_way : rd_low_way;
+
   // A micro-BTB hit predicts the way it was copied from, which inclusion keeps valid and holding
   // the block's tag, so a filtered read never makes a second read.
   always_comb begin
-    if (rd_filtered_i) begin
-      rd_pred_way = rd_way_i;
-    end else if (rd_valid_ways[rd_mru_way]) begin
-      rd_pred_way = rd_mru_way;
+    if (!waypred_i) begin
+      rd_unfiltered_ways = '1;
+      rd_filtered_ways   = '1;
+      rd_other_ways      = '0;
+    end else if (!rd_any_valid) begin
+      rd_unfiltered_ways = '0;
+      rd_filtered_ways   = '0;
+      rd_other_ways      = '0;
     end else begin
-      rd_pred_way = rd_low_way;
+      rd_unfiltered_ways = way_mask_t'(1) << rd_pred_way;
+      rd_filtered_ways   = way_mask_t'(1) << rd_way_i;
+      rd_other_ways      = rd_valid_ways & ~rd_unfiltered_ways;
     end
   end
 
-  always_comb begin
-    if (!waypred_i) begin
-      rd_read_ways  = '1;
-      rd_other_ways = '0;
-    end else if (!rd_any_valid) begin
-      rd_read_ways  = '0;
-      rd_other_ways = '0;
-    end else begin
-      rd_read_ways  = way_mask_t'(1) << rd_pred_way;
-      rd_other_ways = rd_valid_ways & ~rd_read_ways;
-    end
-  end
+  assign rd_read_ways = rd_filtered_i ? rd_filtered_ways : rd_unfiltered_ways;
 
   // Skip the read of an empty set and report only a read that covers every valid way
   // A filtered read takes no part in arbitration. While CTRL.FILTER is clear it is made only in a
   // cycle in which the BTB grants no training access, so it never meets a training write.
   assign rd_launch = rd_fire && rd_read_ways != '0;
   assign rd_complete = rd_other_ways == '0;
-  assign rd_claim = rd_launch && !rd_filtered_i;
-  assign rd_filtered_made = rd_launch && rd_filtered_i && !filter_i && !train_any;
 
   // Make the second read of a way miss
   // The half is reserved for it from the flops alone, so the tag compare stays off the grant.
@@ -323,43 +334,115 @@ module ol_btb
   assign way_miss = second_may && !s2_hit && enable_i && !sweep_active;
   assign way_hold_o = way_miss;
 
-  // Grant training outside the halves read by prediction, or a write to the set they read
+  // Compare the training set with the sets of both reads
   assign upd_half = upd_req_i.set[BtbSetBits-1];
   assign upd_same_set = upd_req_i.write && upd_req_i.set == rd_set;
   assign upd_second_set = upd_req_i.write && upd_req_i.set == s2_set_q;
-  assign pred_refuse = rd_claim && upd_half == rd_set[BtbSetBits-1] && !upd_same_set;
   assign second_refuse = second_may && upd_half == s2_set_q[BtbSetBits-1] && !upd_second_set;
-  assign upd_rsp_o.gnt = !sweep_active && !pred_refuse && !second_refuse;
-  assign train_read = upd_req_i.valid && !upd_req_i.write && upd_rsp_o.gnt;
-  assign train_write = upd_req_i.valid && upd_req_i.write && upd_rsp_o.gnt;
-  assign train_any = train_read || train_write;
-  assign train_bypass = train_write && ((rd_claim && upd_same_set) || (way_miss && upd_second_set));
 
-  // Drive the macro ports
-  // A write to the set that prediction reads takes its way macro, and the other enabled ways
-  // still read.
+  // Prepare every outcome of the S1 read
+  // The S1 valid comes from the flush select of ol_ftq late in the cycle. Arbitration and the
+  // macro ports are therefore formed for no read, a compared read and a filtered read, and the
+  // filtered flag and then the S1 valid only pick one.
+  localparam int unsigned ReadNone = 0;
+  localparam int unsigned ReadCompared = 1;
+  localparam int unsigned ReadFiltered = 2;
+
+  read_outcome_t [2:0] outcome;
+  read_outcome_t compared_outcome;
+  read_outcome_t filtered_outcome;
+  read_outcome_t picked;
+  logic read_ready;
+  logic filtered_ready;
+
+  for (genvar o = 0; o < 3; o++) begin : gen_outcome
+    way_mask_t read_ways;
+    logic refuse;
+
+    assign read_ways = o == ReadFiltered ? rd_filtered_ways : rd_unfiltered_ways;
+
+    always_comb begin
+      outcome[o] = '0;
+
+      // Grant training outside the halves read by prediction, or a write to the set they read
+      outcome[o].claim = o == ReadCompared;
+      refuse = outcome[o].claim && upd_half == rd_set[BtbSetBits-1] && !upd_same_set;
+      outcome[o].gnt = !sweep_active && !refuse && !second_refuse;
+      outcome[o].train_read = upd_req_i.valid && !upd_req_i.write && outcome[o].gnt;
+      outcome[o].train_write = upd_req_i.valid && upd_req_i.write && outcome[o].gnt;
+      outcome[o].train_bypass = outcome[o].train_write &&
+          ((outcome[o].claim && upd_same_set) || (way_miss && upd_second_set));
+
+      // Drive the macro ports
+      // A write to the set that prediction reads takes its way macro, and the other enabled ways
+      // still read.
+      for (int h = 0; h < Halves; h++) begin
+        outcome[o].pred_half_en[h]  = o != ReadNone && rd_set[BtbSetBits-1] == 1'(h);
+        outcome[o].train_half_en[h] = upd_req_i.valid && outcome[o].gnt && upd_half == 1'(h);
+        if (sweep_active) begin
+          outcome[o].addr[h] = sweep_i.row;
+        end else if (outcome[o].pred_half_en[h]) begin
+          outcome[o].addr[h] = rd_set[SramRowBits-1:0];
+        end else if (second_may && s2_set_q[BtbSetBits-1] == 1'(h)) begin
+          outcome[o].addr[h] = s2_set_q[SramRowBits-1:0];
+        end else begin
+          outcome[o].addr[h] = upd_req_i.set[SramRowBits-1:0];
+        end
+        for (int w = 0; w < Ways; w++) begin
+          outcome[o].we[h][w] = sweep_whole ||
+              (outcome[o].train_half_en[h] && upd_req_i.write && write_way == btb_way_t'(w));
+          outcome[o].req[h][w] = outcome[o].we[h][w] || sweep_read ||
+              (outcome[o].pred_half_en[h] && read_ways[w]) ||
+              (second_half_en[h] && s2_other_ways_q[w]) ||
+              (outcome[o].train_half_en[h] && !upd_req_i.write);
+        end
+      end
+
+      // Count macro reads
+      if (!sweep_active) begin
+        for (int h = 0; h < Halves; h++) begin
+          for (int w = 0; w < Ways; w++) begin
+            outcome[o].read_count += ReadCountBits'(outcome[o].req[h][w] && !outcome[o].we[h][w]);
+          end
+        end
+      end
+    end
+  end
+
+  // Pick the outcome
+  // A compared read needs an enabled, non-empty set, and a filtered read in addition a clear
+  // CTRL.FILTER and no training access granted beside it.
+  assign read_ready = enable_i && !sweep_active && (!waypred_i || rd_any_valid);
+  assign filtered_ready = read_ready && !filter_i && !(upd_req_i.valid && outcome[ReadNone].gnt);
+  assign compared_outcome = read_ready ? outcome[ReadCompared] : outcome[ReadNone];
+  assign filtered_outcome = filtered_ready ? outcome[ReadFiltered] : outcome[ReadNone];
+
+  always_comb begin
+    if (!rd_valid_i) begin
+      picked = outcome[ReadNone];
+    end else if (rd_filtered_i) begin
+      picked = filtered_outcome;
+    end else begin
+      picked = compared_outcome;
+    end
+  end
+
+  assign rd_claim = picked.claim;
+  assign upd_rsp_o.gnt = picked.gnt;
+  assign train_read = picked.train_read;
+  assign train_write = picked.train_write;
+  assign train_any = train_read || train_write;
+  assign train_bypass = picked.train_bypass;
+  assign pred_half_en = picked.pred_half_en;
+  assign train_half_en = picked.train_half_en;
+  assign sram_req = picked.req;
+  assign sram_we = picked.we;
+  assign sram_addr = picked.addr;
+  assign read_count = picked.read_count;
+
   always_comb begin
     for (int h = 0; h < Halves; h++) begin
-      pred_half_en[h]   = (rd_claim || rd_filtered_made) && rd_set[BtbSetBits-1] == 1'(h);
       second_half_en[h] = way_miss && s2_set_q[BtbSetBits-1] == 1'(h);
-      train_half_en[h]  = upd_req_i.valid && upd_rsp_o.gnt && upd_half == 1'(h);
-      if (sweep_active) begin
-        sram_addr[h] = sweep_i.row;
-      end else if (pred_half_en[h]) begin
-        sram_addr[h] = rd_set[SramRowBits-1:0];
-      end else if (second_may && s2_set_q[BtbSetBits-1] == 1'(h)) begin
-        sram_addr[h] = s2_set_q[SramRowBits-1:0];
-      end else begin
-        sram_addr[h] = upd_req_i.set[SramRowBits-1:0];
-      end
-      for (int w = 0; w < Ways; w++) begin
-        sram_we[h][w] = sweep_whole ||
-            (train_half_en[h] && upd_req_i.write && write_way == btb_way_t'(w));
-        sram_req[h][w] = sram_we[h][w] || sweep_read ||
-            (pred_half_en[h] && rd_read_ways[w]) ||
-            (second_half_en[h] && s2_other_ways_q[w]) ||
-            (train_half_en[h] && !upd_req_i.write);
-      end
     end
   end
 
@@ -401,7 +484,7 @@ module ol_btb
         s2_upper_q <= rd_pc_i[VaddrBits-1:OffsetBits+1];
         s2_ctx_q <= rd_ctx_i;
         s2_set_q <= rd_set;
-        s2_read_ways_q <= rd_read_ways;
+        s2_read_ways_q <= rd_unfiltered_ways;
         s2_other_ways_q <= rd_other_ways;
       end
     end
@@ -631,62 +714,57 @@ module ol_btb
   end
 
   // Follow the writes of this cycle in the copies
-  // Each copy takes the same writes as its set in the flops, in the same order.
-  function automatic way_mask_t valid_after(
-      way_mask_t bits, btb_set_t set, logic [Sets-1:0] trained, way_mask_t written,
-      logic [Rows-1:0] swept_rows, way_mask_t [Halves-1:0] swept, logic clear);
+  // Each copy takes the same writes as its set in the flops, in the same order. The copy of every
+  // candidate set is formed before the late grant and read selects pick one, and the training
+  // write is applied last, because its grant follows the S1 valid.
+  function automatic way_mask_t valid_after(way_mask_t bits, btb_set_t set, logic train,
+                                            way_mask_t written, logic [Rows-1:0] swept_rows,
+                                            way_mask_t [Halves-1:0] swept, logic clear);
     way_mask_t next;
     next = bits;
     if (swept_rows[set[SramRowBits-1:0]]) begin
       next = next & ~swept[set[BtbSetBits-1]];
     end
-    if (trained[set]) begin
+    if (train && upd_req_i.set == set) begin
       next = next | written;
     end
     return clear ? '0 : next;
   endfunction
 
   // Load and update the copies
-  way_mask_t s2_valid_base;
-  btb_set_t  s2_valid_set;
-  way_mask_t report_valid_base;
-  btb_set_t  report_valid_set;
+  way_mask_t read_valid_next;
+  way_mask_t second_valid_next;
+  way_mask_t train_valid_next;
+  way_mask_t report_valid_next;
 
-  always_comb begin
-    s2_valid_base = rd_compare ? rd_valid_ways : s2_valid_ways_q;
-    s2_valid_set  = rd_compare ? rd_set : s2_set_q;
-    if (train_read) begin
-      report_valid_base = upd_valid_ways;
-      report_valid_set  = upd_req_i.set;
-    end else if (rd_claim) begin
-      report_valid_base = rd_valid_ways;
-      report_valid_set  = rd_set;
-    end else if (way_miss) begin
-      report_valid_base = s2_valid_ways_q;
-      report_valid_set  = s2_set_q;
-    end else begin
-      report_valid_base = report_valid_q;
-      report_valid_set  = report_set_q;
-    end
-  end
+  assign read_valid_next = valid_after(
+      rd_valid_ways, rd_set, train_write, write_ways, sweep_rows, sweep_hit, clear_i
+  );
+  assign second_valid_next = valid_after(
+      s2_valid_ways_q, s2_set_q, train_write, write_ways, sweep_rows, sweep_hit, clear_i
+  );
+  assign train_valid_next = valid_after(
+      upd_valid_ways, upd_req_i.set, train_write, write_ways, sweep_rows, sweep_hit, clear_i
+  );
+  assign report_valid_next = valid_after(
+      report_valid_q, report_set_q, train_write, write_ways, sweep_rows, sweep_hit, clear_i
+  );
 
   always_ff @(posedge clk_gated or negedge rst_ni) begin
     if (!rst_ni) begin
       s2_valid_ways_q <= '0;
       report_valid_q  <= '0;
     end else begin
-      s2_valid_ways_q <= valid_after(
-          s2_valid_base, s2_valid_set, train_sets, write_ways, sweep_rows, sweep_hit, clear_i
-      );
-      report_valid_q <= valid_after(
-          report_valid_base,
-          report_valid_set,
-          train_sets,
-          write_ways,
-          sweep_rows,
-          sweep_hit,
-          clear_i
-      );
+      s2_valid_ways_q <= rd_compare ? read_valid_next : second_valid_next;
+      if (train_read) begin
+        report_valid_q <= train_valid_next;
+      end else if (rd_claim) begin
+        report_valid_q <= read_valid_next;
+      end else if (way_miss) begin
+        report_valid_q <= second_valid_next;
+      end else begin
+        report_valid_q <= report_valid_next;
+      end
     end
   end
 
@@ -738,20 +816,6 @@ module ol_btb
   // Report the write
   assign region_write_o = train_write && upd_req_i.region_write;
   assign wr_valid_o = train_write;
-
-  // Count macro reads and entry writes
-  logic [ReadCountBits-1:0] read_count;
-
-  always_comb begin
-    read_count = '0;
-    if (!sweep_active) begin
-      for (int h = 0; h < Halves; h++) begin
-        for (int w = 0; w < Ways; w++) begin
-          read_count += ReadCountBits'(sram_req[h][w] && !sram_we[h][w]);
-        end
-      end
-    end
-  end
 
   // Register the written way and the counts, so that the grant and the allocation stay inside
   // the unit. They run on the free clock, because the trace and the counters take them in every

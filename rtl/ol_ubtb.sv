@@ -119,8 +119,7 @@ module ol_ubtb
   entry_mask_t lookup_match;
   ubtb_idx_t lookup_idx;
   ubtb_entry_t lookup_entry;
-  logic lookup_touch;
-  tree_t plru_after_lookup;
+  tree_t plru_after_hit;
 
   entry_mask_t s3_match;
   logic s3_present;
@@ -134,7 +133,6 @@ module ol_ubtb
   entry_mask_t write_sel;
   ubtb_entry_t write_entry;
   logic inval_new_match;
-  entry_mask_t inval_match;
   entry_mask_t ctx_match;
 
   // Search the lookup key
@@ -166,8 +164,7 @@ module ol_ubtb
   assign lookup_entry_o = lookup_entry;
 
   // Touch the S1 hit first
-  assign lookup_touch = lookup_valid_i && lookup_hit_o;
-  assign plru_after_lookup = lookup_touch ? tree_touch(plru_q, lookup_idx) : plru_q;
+  assign plru_after_hit = lookup_hit_o ? tree_touch(plru_q, lookup_idx) : plru_q;
 
   // Search the S3 key
   always_comb begin
@@ -199,17 +196,6 @@ module ol_ubtb
     end
   end
 
-  // Choose the entry to write
-  always_comb begin
-    if (s3_present) begin
-      fill_idx = s3_match_idx;
-    end else if (free_found) begin
-      fill_idx = free_idx;
-    end else begin
-      fill_idx = tree_victim(plru_after_lookup);
-    end
-  end
-
   // Select the written entry without the clear, which empties every entry anyway
   // The clear carries fence.i from the flush broadcast, late in the cycle, so it stays off the
   // payload enables.
@@ -218,11 +204,6 @@ module ol_ubtb
   assign s3_fill  = s3_valid_i && s3_btb_hit_i && enable_i;
   assign s3_write = s3_fill && !clear_i;
   assign s3_drop  = s3_valid_i && !s3_btb_hit_i && s3_present;
-
-  always_comb begin
-    write_sel = '0;
-    write_sel[fill_idx] = s3_fill;
-  end
 
   // Build the written entry
   always_comb begin
@@ -237,17 +218,15 @@ module ol_ubtb
     end
   end
 
-  // Match the coherence invalidation after the S3 write
+  // Match the coherence invalidation
   // Every way of the written set is dropped, because a write can change which way hits first.
+  entry_mask_t inval_old_match;
+
   assign inval_new_match = s3_set_i == inval_set_i;
 
   always_comb begin
     for (int i = 0; i < Entries; i++) begin
-      if (write_sel[i]) begin
-        inval_match[i] = inval_new_match;
-      end else begin
-        inval_match[i] = entry_q[i].set == inval_set_i;
-      end
+      inval_old_match[i] = entry_q[i].set == inval_set_i;
     end
   end
 
@@ -258,39 +237,87 @@ module ol_ubtb
     end
   end
 
-  // Apply S3 write, S3 drop and invalidations in that order
-  // A reclaim holds S1 until S2 to S4 are empty, so no S3 write meets the context match. A region
-  // write drops every entry, since any far slot may name the rewritten region. The BTB write
-  // arrives late from the BTB's grant, so both outcomes are formed first and it only picks one.
-  entry_mask_t valid_kept;
-  entry_mask_t valid_inval;
+  // Prepare the next state with and without the S1 lookup
+  // The lookup valid comes from the flush select of ol_ftq at the end of the S1 loop, so both
+  // outcomes are formed from registers and the search, and it only picks one of them.
+  tree_t [1:0] plru_after_lookup;
+  ubtb_idx_t [1:0] fill_choice;
+  entry_mask_t [1:0] write_choice;
+  entry_mask_t [1:0] inval_choice;
+  entry_mask_t [1:0] valid_kept;
+  entry_mask_t [1:0] valid_inval;
+  tree_t [1:0] plru_choice;
 
-  always_comb begin
-    valid_kept = valid_q | write_sel;
-    if (s3_drop) begin
-      valid_kept = valid_kept & ~s3_match;
+  assign plru_after_lookup[0] = plru_q;
+  assign plru_after_lookup[1] = plru_after_hit;
+
+  for (genvar c = 0; c < 2; c++) begin : gen_lookup_case
+    // Choose the entry to write
+    always_comb begin
+      if (s3_present) begin
+        fill_choice[c] = s3_match_idx;
+      end else if (free_found) begin
+        fill_choice[c] = free_idx;
+      end else begin
+        fill_choice[c] = tree_victim(plru_after_lookup[c]);
+      end
     end
-    valid_kept  = valid_kept & ~ctx_match;
-    valid_inval = valid_kept & ~inval_match;
+
+    always_comb begin
+      write_choice[c] = '0;
+      write_choice[c][fill_choice[c]] = s3_fill;
+    end
+
+    // Take the new set for the entry written
+    always_comb begin
+      for (int i = 0; i < Entries; i++) begin
+        inval_choice[c][i] = write_choice[c][i] ? inval_new_match : inval_old_match[i];
+      end
+    end
+
+    // Apply S3 write, S3 drop and invalidations in that order
+    // A reclaim holds S1 until S2 to S4 are empty, so no S3 write meets the context match.
+    always_comb begin
+      valid_kept[c] = valid_q | write_choice[c];
+      if (s3_drop) begin
+        valid_kept[c] = valid_kept[c] & ~s3_match;
+      end
+      valid_kept[c]  = valid_kept[c] & ~ctx_match;
+      valid_inval[c] = valid_kept[c] & ~inval_choice[c];
+    end
+
+    always_comb begin
+      plru_choice[c] = plru_after_lookup[c];
+      if (s3_write) begin
+        plru_choice[c] = tree_touch(plru_choice[c], fill_choice[c]);
+      end
+      if (clear_i) begin
+        plru_choice[c] = '0;
+      end
+    end
   end
+
+  // Pick the lookup outcome
+  assign fill_idx  = lookup_valid_i ? fill_choice[1] : fill_choice[0];
+  assign write_sel = lookup_valid_i ? write_choice[1] : write_choice[0];
+  assign plru_d    = lookup_valid_i ? plru_choice[1] : plru_choice[0];
+
+  // Pick the invalidation last
+  // A region write drops every entry, since any far slot may name the rewritten region. The BTB
+  // write arrives later than the lookup valid, from the BTB's grant, so it picks last.
+  entry_mask_t valid_kept_picked;
+  entry_mask_t valid_inval_picked;
+
+  assign valid_kept_picked  = lookup_valid_i ? valid_kept[1] : valid_kept[0];
+  assign valid_inval_picked = lookup_valid_i ? valid_inval[1] : valid_inval[0];
 
   always_comb begin
     if (clear_i || !enable_i || region_write_i) begin
       valid_d = '0;
     end else if (inval_valid_i) begin
-      valid_d = valid_inval;
+      valid_d = valid_inval_picked;
     end else begin
-      valid_d = valid_kept;
-    end
-  end
-
-  always_comb begin
-    plru_d = plru_after_lookup;
-    if (s3_write) begin
-      plru_d = tree_touch(plru_d, fill_idx);
-    end
-    if (clear_i) begin
-      plru_d = '0;
+      valid_d = valid_kept_picked;
     end
   end
 
@@ -358,6 +385,20 @@ module ol_ubtb
       pending_match[i] = entry_q[i].set == pending_set_i;
     end
   end
+
+  // The picked outcome equals the lookup applied to the tree first
+  entry_mask_t inval_match;
+  tree_t plru_lookup;
+  ubtb_idx_t fill_expected;
+
+  assign inval_match = lookup_valid_i ? inval_choice[1] : inval_choice[0];
+  assign plru_lookup = (lookup_valid_i && lookup_hit_o) ? tree_touch(plru_q, lookup_idx) : plru_q;
+  assign fill_expected = s3_present ? s3_match_idx : free_found ? free_idx : tree_victim(
+      plru_lookup
+  );
+
+  PickedFillMatches_A :
+  assert property (@(posedge clk_gated) disable iff (!rst_ni) s3_fill |-> fill_idx == fill_expected);
 
   StaleMatchesSearch_A :
   assert property (@(posedge clk_gated) disable iff (!rst_ni) lookup_stale_o == (pending_valid_i &&
