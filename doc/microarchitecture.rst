@@ -1631,6 +1631,13 @@ pick against one prediction with the final directions, the return-stack compare 
 against a victim chosen after the lookup's touch, and the registered restore address against the
 search made in the cycle after the redirect.
 
+Timed alone at WC from an ideal input, the block netlists of ``make budgets`` give the S1 valid
+360.5 ps to the BTB macro enables and 366.2 ps to the training grant, and the micro-BTB lookup
+valid 358.5 ps to its registers. In the hierarchical run before these changes the same ports had
+782 ps, 279 ps and 783 ps of logic behind them. Synthesis merges the outcome picks of ``ol_btb``
+back into one read term ahead of the grant, because it does not know that the S1 valid arrives
+late, so the grant into ``ol_update`` is slower than before.
+
 ``make synth-units`` gives these logic delays at WC behind each port, that is the arrival at the
 endpoint less the 750 ps input delay, before and after these changes.
 
