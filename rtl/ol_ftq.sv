@@ -308,7 +308,12 @@ module ol_ftq
     end
   end
 
-  assign flush_o = !early_take && ovr_s3_i.valid ? ovr_s3_i : early_flush;
+  // The valid output takes its own OR gate, because the select of the fields fans out to every
+  // flush bit and to the pointers, and its buffering took most of the S3 override budget.
+  always_comb begin
+    flush_o = !early_take && ovr_s3_i.valid ? ovr_s3_i : early_flush;
+    flush_o.valid = early_take || ovr_s3_i.valid;
+  end
 
   assign flush_take = flush_o.valid;
   assign flush_tail = flush_o.whole ? flush_o.id : flush_o.id + ftq_id_t'(1);
@@ -329,12 +334,51 @@ module ol_ftq
     end
   end
 
-  // Retire the oldest entry once it is done
+  // Follow the head with a one-hot pointer
+  // The retiring entry is read through this pointer, because the binary head index fans out to
+  // every entry and its buffering took about 900 ps of the cycle.
+  typedef logic [Entries-1:0] entry_mask_t;
+  entry_mask_t head_onehot_q;
   logic retire;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_onehot_q <= entry_mask_t'(1);
+    end else if (retire) begin
+      head_onehot_q <= {head_onehot_q[Entries-2:0], head_onehot_q[Entries-1]};
+    end
+  end
+
+  // Keep the occupancy check in a register
+  logic occupied_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      occupied_q <= 1'b0;
+    end else begin
+      occupied_q <= tail_d != head_d;
+    end
+  end
+
+  // Retire the oldest entry once it is done
   ftq_idx_t head_idx;
+  blk_len_t head_len;
+  logic head_replay;
+
+  always_comb begin
+    retire = 1'b0;
+    head_len = '0;
+    head_replay = 1'b0;
+    for (int e = 0; e < Entries; e++) begin
+      if (head_onehot_q[e]) begin
+        retire |= occupied_q && done[e];
+        head_len |= pred_q[e].len;
+        head_replay |= mark_q[e].replay;
+      end
+    end
+  end
 
   assign head_idx = idx_of(head_q);
-  assign retire   = head_q != tail_q && done[head_idx];
   assign head_d   = head_q + ftq_id_t'(retire);
 
   // Select the entries each event writes
@@ -551,6 +595,19 @@ module ol_ftq
     end
   end
 
+  // Compare the announced block with the viewed one
+  ftq_id_t view_next_id;
+  logic view_stay;
+  logic view_step;
+  logic view_after_near;
+  logic view_second_near;
+
+  assign view_next_id = view_id_i + ftq_id_t'(1);
+  assign view_stay = view_next_id_i == view_id_i;
+  assign view_step = view_next_id_i == view_next_id;
+  assign view_after_near = age_of(view_next_id, head_q) <= used;
+  assign view_second_near = age_of(view_id_i + ftq_id_t'(2), head_q) <= used;
+
   // Copy the block start into one register file per reader that knows its entry a cycle ahead
   // An allocation to the row being read is forwarded, because the file returns the row as it was
   // before the write. The hint is either the held hint pointer or the block two after the fetch
@@ -561,7 +618,6 @@ module ol_ftq
   pc_t alloc_start_q;
   pc_t prev_start_q;
   logic prev_from_file_q;
-  ftq_id_t view_after_age;
   logic view_next_near;
   logic whole_possible;
 
@@ -574,8 +630,7 @@ module ol_ftq
   // Read only where the row can be used in the next cycle
   // The contiguity row is read only for a whole flush, which the offered redirects show before
   // the flush is selected. Every other flush and every allocation supply it directly.
-  assign view_after_age = view_next_id_i + ftq_id_t'(1) - head_q;
-  assign view_next_near = view_after_age <= used;
+  assign view_next_near = view_stay ? view_after_near : !view_step || view_second_near;
   assign whole_possible = (redir_valid_i && redir_i.cut_before && redir_i.off == '0) ||
       (dec_redir_valid_i && dec_redir_i.cut_before && dec_redir_i.off == '0);
   assign start_re[StartFetch] = fetch_read;
@@ -684,14 +739,15 @@ module ol_ftq
       .redir_slot_hit_i(redir_slot_hit),
       .head_i          (head_q),
       .head_next_i     (head_d),
-      .head_len_i      (pred_q[head_idx].len),
+      .head_onehot_i   (head_onehot_q),
+      .head_len_i      (head_len),
       .retire_i        (retire),
       .retire_read_i   (retire_read),
       .upd_valid_o     (upd_valid_o),
       .upd_o           (upd_o)
   );
 
-  assign upd_replay_o = mark_q[head_idx].replay;
+  assign upd_replay_o = head_replay;
   assign retire_valid_o = retire;
   assign retire_id_o = head_q;
 
@@ -713,21 +769,15 @@ module ol_ftq
   assign view_wdata = '{start: final_pred_i.start, slot: final_pred_i.slot};
 
   // Read while the announced block is final
-  // A final write to it in this cycle reaches both view outputs through forwarding. The live final
-  // rows are marked from registers for each wrap bit of an ID, so the announced ID only picks a
-  // mark on its way to the read enable.
-  logic [1:0][Entries-1:0] view_readable;
+  // A final write to it in this cycle reaches both view outputs through forwarding. Predecode
+  // announces the viewed block or the one after it, which are judged from registers, so the
+  // announced ID only selects through two comparisons. Any other block, such as the tail left by
+  // a flush, is read without a check, because its full decode put the late ID in front of a
+  // 64-way select.
+  logic view_step_final;
 
-  always_comb begin
-    for (int e = 0; e < Entries; e++) begin
-      logic wrap;
-      wrap = head_q[FtqIdxBits] ^ (ftq_idx_t'(e) < head_idx);
-      view_readable[0][e] = live_mask[e] && final_q[e] && !wrap;
-      view_readable[1][e] = live_mask[e] && final_q[e] && wrap;
-    end
-  end
-
-  assign view_read = view_readable[view_next_id_i[FtqIdxBits]][idx_of(view_next_id_i)];
+  assign view_step_final = view_next_valid_o && final_q[idx_of(view_next_id)];
+  assign view_read = view_stay ? view_final_o : !view_step || view_step_final;
 
   ol_regfile #(
       .Depth(Entries),
@@ -816,10 +866,8 @@ module ol_ftq
 
   // Entry view for predecode
   ftq_idx_t view_idx;
-  ftq_id_t  view_next_id;
 
   assign view_idx = idx_of(view_id_i);
-  assign view_next_id = view_id_i + ftq_id_t'(1);
   assign view_final_o = age_of(view_id_i, head_q) < used && final_q[view_idx];
   // Show only the fields that predecode takes, valid once the block is final
   always_comb begin
@@ -1026,6 +1074,13 @@ module ol_ftq
       fetch_req_o
   ));
 
+  // The one-hot head and the occupancy flag follow the pointers
+  HeadOneHot_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      head_onehot_q == entry_mask_t'(1) << head_idx);
+  Occupied_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) occupied_q == (head_q != tail_q));
+
   // Retirement takes a final entry
   RetireFinal_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni) retire |-> final_q[head_idx]);
@@ -1083,12 +1138,19 @@ module ol_ftq
   ViewRead_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       view_final_o |-> view_row.start == pred_q[view_idx].start);
+  // The two comparisons agree with a full decode of the announced block
   ViewReadDecode_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) view_read == (age_of(
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      view_stay || view_step |-> view_read == (age_of(
       view_next_id_i, head_q
   ) < used && final_q[idx_of(
       view_next_id_i
   )]));
+  ViewNearDecode_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      view_stay || view_step |-> view_next_near == (age_of(
+      view_next_id_i + ftq_id_t'(1), head_q
+  ) <= used));
   ViewReadEnabled_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       view_final_o && !view_forwarded |-> view_read_q);

@@ -5,7 +5,8 @@ module ol_ftq_outcome
 #(
     parameter ol_cfg_t Cfg = OL_CFG,
     parameter type redirect_t = ol_redirect_t,
-    parameter type resolve_t = ol_resolve_t
+    parameter type resolve_t = ol_resolve_t,
+    localparam int unsigned Entries = Cfg.ftq_entries
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -37,16 +38,15 @@ module ol_ftq_outcome
     input logic      [1:0] redir_slot_hit_i,
 
     // Retirement of the oldest entry
-    input  ftq_id_t    head_i,
-    input  ftq_id_t    head_next_i,
-    input  blk_len_t   head_len_i,
-    input  logic       retire_i,
-    input  logic       retire_read_i,
-    output logic       upd_valid_o,
-    output ol_update_t upd_o
+    input  ftq_id_t                  head_i,
+    input  logic       [Entries-1:0] head_onehot_i,
+    input  ftq_id_t                  head_next_i,
+    input  blk_len_t                 head_len_i,
+    input  logic                     retire_i,
+    input  logic                     retire_read_i,
+    output logic                     upd_valid_o,
+    output ol_update_t               upd_o
 );
-
-  localparam int unsigned Entries = Cfg.ftq_entries;
 
   // Fields read only at retirement, kept in the metadata array
   typedef struct packed {
@@ -232,19 +232,7 @@ module ol_ftq_outcome
     end
   end
 
-  // Follow the head with a one-hot pointer
-  // The retiring entry is read through this pointer, because the binary head index fans out to
-  // every entry of these arrays and its buffering took about 900 ps of the cycle.
   typedef logic [Entries-1:0] entry_mask_t;
-  entry_mask_t head_onehot_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      head_onehot_q <= entry_mask_t'(1);
-    end else if (retire_i) begin
-      head_onehot_q <= {head_onehot_q[Entries-2:0], head_onehot_q[Entries-1]};
-    end
-  end
 
   // Read a target file only while the head or the entry after it names it
   // A resolution of this cycle never meets the next retirement, and a redirect of this cycle is
@@ -253,7 +241,7 @@ module ol_ftq_outcome
   logic [ResolvePorts-1:0] resolve_wanted;
   logic redirect_wanted;
 
-  assign head_near = head_onehot_q | {head_onehot_q[Entries-2:0], head_onehot_q[Entries-1]};
+  assign head_near = head_onehot_i | {head_onehot_i[Entries-2:0], head_onehot_i[Entries-1]};
 
   always_comb begin
     resolve_wanted  = '0;
@@ -414,7 +402,7 @@ module ol_ftq_outcome
     head_target_source = '0;
     head_new_valid = 1'b0;
     for (int e = 0; e < Entries; e++) begin
-      if (head_onehot_q[e]) begin
+      if (head_onehot_i[e]) begin
         head_cond_valid |= cond_valid_q[e];
         head_cond_taken |= cond_taken_q[e];
         head_target_valid |= target_valid_q[e];
@@ -520,8 +508,6 @@ module ol_ftq_outcome
   ) == head_idx));
   RetireReadEnabled_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni) retire_i |-> $past(retire_read_i));
-  HeadOneHot_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) head_onehot_q == entry_mask_t'(1) << head_idx);
   UpdateOnRetire_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni) upd_valid_o |-> retire_i);
 

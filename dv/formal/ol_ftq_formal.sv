@@ -359,6 +359,13 @@ module ol_ftq_formal
   HeadMatches_A :
   assert property (@(posedge clk_i) !rst_ni || dut.head_q == oldest);
 
+  HeadOneHotMatches_A :
+  assert property (@(posedge clk_i) !rst_ni ||
+                   dut.head_onehot_q == Entries'(1) << oldest[FtqIdxBits-1:0]);
+
+  OccupiedMatches_A :
+  assert property (@(posedge clk_i) !rst_ni || dut.occupied_q == (count != '0));
+
   TailMatches_A :
   assert property (@(posedge clk_i) !rst_ni || dut.tail_q == dut.u_checker.next_q);
 
