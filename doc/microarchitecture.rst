@@ -339,12 +339,14 @@ Start, fetch        Next fetch pointer            A block from the oldest unansw
 Start, hint and     Next hint pointer, and the    As for the fetch file, with at least two
 hint ahead          block two after the next      blocks from the oldest unanswered request to
                     fetch pointer                 the tail, or a hint waits for the port
-Start, view next    The block after               That block is in flight or is the tail
-                    ``view_next_id_i``
+Start, view next    The block after               That block is in flight or is the tail, or
+                    ``view_next_id_i``            ``view_next_id_i`` is neither the viewed block
+                                                  nor the one after it
 Start, previous     Entry before the next tail    A back-end or decode redirect that removes
                                                   its block whole is offered
 View, next address  ``view_next_id_i``            That block is final (a final write to it is
-                                                  forwarded)
+                                                  forwarded), or it is neither the viewed block
+                                                  nor the one after it
 Resolution lanes,   Next head                     The head or the entry after it names the
 redirect                                          file in its flags, and the entry after the
                                                   head is done or a commit lane, back-end
@@ -1494,16 +1496,27 @@ outrank the overrides directly.
   from its own redirect and its own read of the named entry, and ``ready_i`` only picks one of
   the two. It offers the picked flush on its own (``redir_flush``, valid when the redirect is
   taken). The flush broadcast takes the S3 override valid last, as the select between the S3
-  flush and the flush of the earlier sources, which is empty when none of them is taken.
+  flush and the flush of the earlier sources, which is empty when none of them is taken. Its
+  valid bit is a separate OR of the S3 override valid and the earlier takes, so that it does not
+  wait for the buffering of the field select.
   ``ol_predec``, ``ol_hist`` and ``ol_sc_loop`` pick among it, the S4 override and the S3
   override in the FTQ's order themselves, and read the flush broadcast only in assertions that
   check the pick against it. Assertions in ``ol_ftq`` check the picked flush against one formed
   from the picked redirect, and the broadcast against the flush priority.
 * The fetch pointers of ``ol_ftq`` prepare the kill and the request valid without the S3
-  override, and its valid then only adds the S3 kill or masks the request. The read enable of the
-  next-address and view register files marks every live final row for each wrap bit from
-  registers, so the announced block ID from predecode only picks a mark. An assertion checks the
-  pick against the age compare it replaces.
+  override, and its valid then only adds the S3 kill or masks the request. The read enables of
+  the next-address, view and view-next start files are judged from registers for the viewed block
+  and the block after it, so the announced block ID from predecode only passes through two
+  comparisons with ``view_id_i``. Any other announced block, which predecode gives only after a
+  flush that removes the viewed block, is read without a check. Assertions check both enables
+  against the full decode of the announced ID.
+* The retirement of ``ol_ftq`` reads the done flag, length and replay mark of the oldest entry
+  through a one-hot head pointer, and the occupancy check comes from a register loaded with the
+  next head and tail, so ``retire_valid_o`` is a 32-way AND-OR of registers. The target source of
+  the next head is registered as one-hot selects of the three target files, taken after the
+  writes of the cycle, so the target compare of the commit update starts at the file outputs.
+  Assertions check the one-hot head, the occupancy flag and the registered source against the
+  binary head and the source flags.
 * ``ol_predec`` compares every held block ID (response queue, view, latched block, both delivery
   stages, carry, fault hold) with the ID of each of the three sources, and the override valids
   only pick a result. A response on the port is written behind the queued ones whether or not a

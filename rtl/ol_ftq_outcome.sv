@@ -178,6 +178,22 @@ module ol_ftq_outcome
   logic [Entries-1:0] target_valid_q;
   logic [Entries-1:0] target_slot_q;
   target_source_t target_source_q[Entries];
+  target_source_t next_source[Entries];
+
+  // Name the last writer of each target after this cycle
+  always_comb begin
+    for (int e = 0; e < Entries; e++) begin
+      next_source[e] = target_source_q[e];
+      for (int l = 0; l < ResolvePorts; l++) begin
+        if (resolve_sel[l][e] && resolve_target_hit[l] != 2'b00) begin
+          next_source[e] = target_source_t'(l);
+        end
+      end
+      if (redir_sel[e] && redir_target_hit != 2'b00) begin
+        next_source[e] = target_source_t'(RedirectSource);
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -203,14 +219,13 @@ module ol_ftq_outcome
     for (int e = 0; e < Entries; e++) begin
       for (int l = 0; l < ResolvePorts; l++) begin
         if (resolve_sel[l][e] && resolve_target_hit[l] != 2'b00) begin
-          target_slot_q[e]   <= resolve_target_hit[l][1];
-          target_source_q[e] <= target_source_t'(l);
+          target_slot_q[e] <= resolve_target_hit[l][1];
         end
       end
       if (redir_sel[e] && redir_target_hit != 2'b00) begin
-        target_slot_q[e]   <= redir_target_hit[1];
-        target_source_q[e] <= target_source_t'(RedirectSource);
+        target_slot_q[e] <= redir_target_hit[1];
       end
+      target_source_q[e] <= next_source[e];
     end
   end
 
@@ -413,15 +428,47 @@ module ol_ftq_outcome
     end
   end
 
+  // Register the target source of the next head as one-hot selects
+  // The source is taken after this cycle's writes, so the target compare of the retirement starts
+  // at the file outputs instead of behind a 32-way select of the source flags.
+  typedef logic [TargetSources-1:0] source_mask_t;
+  entry_mask_t  head_next_onehot;
+  source_mask_t head_source_d;
+  source_mask_t head_source_q;
+
+  assign head_next_onehot = retire_i ? {head_onehot_i[Entries-2:0], head_onehot_i[Entries-1]} :
+      head_onehot_i;
+
+  always_comb begin
+    head_source_d = '0;
+    for (int e = 0; e < Entries; e++) begin
+      if (head_next_onehot[e]) begin
+        head_source_d |= source_mask_t'(1) << next_source[e];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_source_q <= '0;
+    end else begin
+      head_source_q <= head_source_d;
+    end
+  end
+
   // Take the target from the file its last writer used
   always_comb begin
-    head_target_rvc = redir_row.rvc;
-    head_target = redir_row.target;
+    head_target_rvc = 1'b0;
+    head_target = '0;
     for (int l = 0; l < ResolvePorts; l++) begin
-      if (head_target_source == target_source_t'(l)) begin
-        head_target_rvc = resolve_row[l].rvc;
-        head_target = resolve_row[l].target;
+      if (head_source_q[l]) begin
+        head_target_rvc |= resolve_row[l].rvc;
+        head_target |= resolve_row[l].target;
       end
+    end
+    if (head_source_q[RedirectSource]) begin
+      head_target_rvc |= redir_row.rvc;
+      head_target |= redir_row.target;
     end
   end
   assign head_new = redir_row;
@@ -508,6 +555,9 @@ module ol_ftq_outcome
   ) == head_idx));
   RetireReadEnabled_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni) retire_i |-> $past(retire_read_i));
+  HeadSourceRegistered_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      head_target_valid |-> head_source_q == source_mask_t'(1) << head_target_source);
   UpdateOnRetire_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni) upd_valid_o |-> retire_i);
 
