@@ -854,7 +854,9 @@ module ol_bpu
   );
 
   // Hold predecode in a flush cycle here, so the flush does not pass through the buffer
-  assign predec_ready = ibuf_space && !flush.valid;
+  // The flush valid is formed here from the terms the FTQ ORs, so the late S3 override valid
+  // reaches predecode without crossing the FTQ block.
+  assign predec_ready = ibuf_space && !flush_front && !ovr_s4.valid && !ovr_s3.valid;
 
   // Instruction buffer and decode port
   ol_ibuf #(
@@ -1055,6 +1057,9 @@ module ol_bpu
       ftq_alloc_ready |-> trace_s1_valid && trace_s1_pc == $past(
       flush.next
   ));
+  FlushValidAround_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      flush.valid == (flush_front || ovr_s4.valid || ovr_s3.valid));
 `endif
 
 endmodule
