@@ -1498,7 +1498,10 @@ outrank the overrides directly.
   taken). The flush broadcast takes the S3 override valid last, as the select between the S3
   flush and the flush of the earlier sources, which is empty when none of them is taken. Its
   valid bit is a separate OR of the S3 override valid and the earlier takes, so that it does not
-  wait for the buffering of the field select.
+  wait for the buffering of the field select. The top holds predecode in a flush cycle from the
+  same terms (the redirect take and both override valids) rather than from the broadcast, so the
+  S3 override valid reaches predecode without crossing ``ol_ftq``, and an assertion checks the
+  two against each other.
   ``ol_predec``, ``ol_hist`` and ``ol_sc_loop`` pick among it, the S4 override and the S3
   override in the FTQ's order themselves, and read the flush broadcast only in assertions that
   check the pick against it. Assertions in ``ol_ftq`` check the picked flush against one formed
