@@ -5,7 +5,8 @@ module ol_ftq_outcome
 #(
     parameter ol_cfg_t Cfg = OL_CFG,
     parameter type redirect_t = ol_redirect_t,
-    parameter type resolve_t = ol_resolve_t
+    parameter type resolve_t = ol_resolve_t,
+    localparam int unsigned Entries = Cfg.ftq_entries
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -37,16 +38,15 @@ module ol_ftq_outcome
     input logic      [1:0] redir_slot_hit_i,
 
     // Retirement of the oldest entry
-    input  ftq_id_t    head_i,
-    input  ftq_id_t    head_next_i,
-    input  blk_len_t   head_len_i,
-    input  logic       retire_i,
-    input  logic       retire_read_i,
-    output logic       upd_valid_o,
-    output ol_update_t upd_o
+    input  ftq_id_t                  head_i,
+    input  logic       [Entries-1:0] head_onehot_i,
+    input  ftq_id_t                  head_next_i,
+    input  blk_len_t                 head_len_i,
+    input  logic                     retire_i,
+    input  logic                     retire_read_i,
+    output logic                     upd_valid_o,
+    output ol_update_t               upd_o
 );
-
-  localparam int unsigned Entries = Cfg.ftq_entries;
 
   // Fields read only at retirement, kept in the metadata array
   typedef struct packed {
@@ -178,6 +178,22 @@ module ol_ftq_outcome
   logic [Entries-1:0] target_valid_q;
   logic [Entries-1:0] target_slot_q;
   target_source_t target_source_q[Entries];
+  target_source_t next_source[Entries];
+
+  // Name the last writer of each target after this cycle
+  always_comb begin
+    for (int e = 0; e < Entries; e++) begin
+      next_source[e] = target_source_q[e];
+      for (int l = 0; l < ResolvePorts; l++) begin
+        if (resolve_sel[l][e] && resolve_target_hit[l] != 2'b00) begin
+          next_source[e] = target_source_t'(l);
+        end
+      end
+      if (redir_sel[e] && redir_target_hit != 2'b00) begin
+        next_source[e] = target_source_t'(RedirectSource);
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -203,14 +219,13 @@ module ol_ftq_outcome
     for (int e = 0; e < Entries; e++) begin
       for (int l = 0; l < ResolvePorts; l++) begin
         if (resolve_sel[l][e] && resolve_target_hit[l] != 2'b00) begin
-          target_slot_q[e]   <= resolve_target_hit[l][1];
-          target_source_q[e] <= target_source_t'(l);
+          target_slot_q[e] <= resolve_target_hit[l][1];
         end
       end
       if (redir_sel[e] && redir_target_hit != 2'b00) begin
-        target_slot_q[e]   <= redir_target_hit[1];
-        target_source_q[e] <= target_source_t'(RedirectSource);
+        target_slot_q[e] <= redir_target_hit[1];
       end
+      target_source_q[e] <= next_source[e];
     end
   end
 
@@ -232,19 +247,7 @@ module ol_ftq_outcome
     end
   end
 
-  // Follow the head with a one-hot pointer
-  // The retiring entry is read through this pointer, because the binary head index fans out to
-  // every entry of these arrays and its buffering took about 900 ps of the cycle.
   typedef logic [Entries-1:0] entry_mask_t;
-  entry_mask_t head_onehot_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      head_onehot_q <= entry_mask_t'(1);
-    end else if (retire_i) begin
-      head_onehot_q <= {head_onehot_q[Entries-2:0], head_onehot_q[Entries-1]};
-    end
-  end
 
   // Read a target file only while the head or the entry after it names it
   // A resolution of this cycle never meets the next retirement, and a redirect of this cycle is
@@ -253,7 +256,7 @@ module ol_ftq_outcome
   logic [ResolvePorts-1:0] resolve_wanted;
   logic redirect_wanted;
 
-  assign head_near = head_onehot_q | {head_onehot_q[Entries-2:0], head_onehot_q[Entries-1]};
+  assign head_near = head_onehot_i | {head_onehot_i[Entries-2:0], head_onehot_i[Entries-1]};
 
   always_comb begin
     resolve_wanted  = '0;
@@ -414,7 +417,7 @@ module ol_ftq_outcome
     head_target_source = '0;
     head_new_valid = 1'b0;
     for (int e = 0; e < Entries; e++) begin
-      if (head_onehot_q[e]) begin
+      if (head_onehot_i[e]) begin
         head_cond_valid |= cond_valid_q[e];
         head_cond_taken |= cond_taken_q[e];
         head_target_valid |= target_valid_q[e];
@@ -425,15 +428,47 @@ module ol_ftq_outcome
     end
   end
 
+  // Register the target source of the next head as one-hot selects
+  // The source is taken after this cycle's writes, so the target compare of the retirement starts
+  // at the file outputs instead of behind a 32-way select of the source flags.
+  typedef logic [TargetSources-1:0] source_mask_t;
+  entry_mask_t  head_next_onehot;
+  source_mask_t head_source_d;
+  source_mask_t head_source_q;
+
+  assign head_next_onehot = retire_i ? {head_onehot_i[Entries-2:0], head_onehot_i[Entries-1]} :
+      head_onehot_i;
+
+  always_comb begin
+    head_source_d = '0;
+    for (int e = 0; e < Entries; e++) begin
+      if (head_next_onehot[e]) begin
+        head_source_d |= source_mask_t'(1) << next_source[e];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      head_source_q <= '0;
+    end else begin
+      head_source_q <= head_source_d;
+    end
+  end
+
   // Take the target from the file its last writer used
   always_comb begin
-    head_target_rvc = redir_row.rvc;
-    head_target = redir_row.target;
+    head_target_rvc = 1'b0;
+    head_target = '0;
     for (int l = 0; l < ResolvePorts; l++) begin
-      if (head_target_source == target_source_t'(l)) begin
-        head_target_rvc = resolve_row[l].rvc;
-        head_target = resolve_row[l].target;
+      if (head_source_q[l]) begin
+        head_target_rvc |= resolve_row[l].rvc;
+        head_target |= resolve_row[l].target;
       end
+    end
+    if (head_source_q[RedirectSource]) begin
+      head_target_rvc |= redir_row.rvc;
+      head_target |= redir_row.target;
     end
   end
   assign head_new = redir_row;
@@ -520,8 +555,9 @@ module ol_ftq_outcome
   ) == head_idx));
   RetireReadEnabled_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni) retire_i |-> $past(retire_read_i));
-  HeadOneHot_A :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) head_onehot_q == entry_mask_t'(1) << head_idx);
+  HeadSourceRegistered_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      head_target_valid |-> head_source_q == source_mask_t'(1) << head_target_source);
   UpdateOnRetire_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni) upd_valid_o |-> retire_i);
 
