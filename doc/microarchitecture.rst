@@ -1471,13 +1471,30 @@ outrank the overrides directly.
   the end of S2, where the description is final, and the return-stack top is compared in S3.
   The fall-through sum is checked without a carry chain, because ``a + b`` equals ``c`` exactly
   when no carry enters bit 0 and every bit of ``a ^ b ^ c`` is the carry out of the bit below.
+* The loop predictor's response arrives late in the S3 cycle. S3 therefore predicts the block
+  from its registers for each of the three endings (fall-through, slot 1 taken, slot 0 taken) and
+  prepares the prediction and the override decision (without the return-stack compare) for the
+  TAGE directions and for each slot and direction that a loop entry can give. The slot and
+  direction of the response pick one of the loop candidates, and a confident hit is the last
+  select. The return-stack top is taken from ``ras_top_value_i`` and ``ras_top_ctx_i`` with the
+  context check against the block's own context ID, which equals ``ctx_i`` while the block is in
+  S3. Assertions check the pick against one prediction with the final directions, and the
+  decision against the full compare.
+* S4 prepares the prediction of each pair of corrector compare outcomes, and the compares with
+  ``sc_thr_i`` drive one one-hot select.
 * S4 requests an override when the corrector reverses a conditional slot that the S3 prediction
   reached, or when the S3 prediction ends in a taken indirect slot and an indirect table hits
   with a target other than the S3 ``next``. Reversing a reached slot always flips its history
   bit, and reversing any other slot changes no compared field, so this is the comparison of S4
   prediction and override.
 * The loop buffer checks the body start, the body length and the armed address for both slots
-  in parallel, and the taken slot picks the result.
+  in parallel. A lock needs a taken conditional slot that is the only conditional slot the
+  prediction reaches, which is slot 0, or slot 1 when slot 0 is empty. Each slot's lock condition
+  is therefore formed from the description, and the loop response's slot picks one. An assertion
+  checks this against the lock condition on the S3 prediction.
+* S1 launches its lookups and allocates its block under the flush decoded in ``ol_pred`` from the
+  front flush and both override requests, not under the flush broadcast of ``ol_ftq``. The two are
+  equal, which an assertion checks.
 * A block at S3 survives unless a back-end redirect, a decode redirect or the S4 override is
   taken. ``ol_bpu`` forms the redirect term from the registered back-end redirect and the decode
   redirect, ahead of the flush select.

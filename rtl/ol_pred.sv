@@ -155,10 +155,10 @@ module ol_pred
   assign flush_s4 = flush_i.valid && flush_i.src == SRC_S4;
   assign flush_s3 = flush_i.valid && flush_i.src == SRC_S3;
 
-  // Decode the flush for the registers of this unit
+  // Decode the flush for this unit
   // The broadcast comes back late from the FTQ's flush select, which takes the front flush, then
-  // the S4 request, then the S3 request. The stage, sequencer and start registers therefore take
-  // the same decision from those three terms. The outputs of S1 still follow the broadcast.
+  // the S4 request, then the S3 request. The stage, sequencer and start registers and the S1
+  // launches therefore take the same decision from those three terms.
   logic flush_other;
   logic flush_valid;
 
@@ -187,10 +187,10 @@ module ol_pred
 
   // Fire condition, kept off the lookup path
   // A way miss in S2 holds S1, which puts the S2 tag compare on this path. The S2, start and
-  // sequencer registers load without the flush term, which arrives late from the FTQ, and take
-  // the flush decoded above instead.
+  // sequencer registers load without the flush term, and every S1 launch takes the flush decoded
+  // above, because the broadcast arrives late from the FTQ.
   assign s1_load = !boot_q && !hold_i && ftq_alloc_ready_i && !restart_wait_q && !btb_way_hold_i;
-  assign s1_fire = s1_load && !flush_i.valid;
+  assign s1_fire = s1_load && !flush_valid;
 
   // Predict from the loop buffer recording, the micro-BTB entry or sequentially
   // A replayed block makes no lookup, so the hit output is ignored for it.
@@ -452,8 +452,103 @@ module ol_pred
     end
   end
 
-  // Form the main prediction
-  assign s3_pred = predict_block(s3_q.start, s3_q.desc, s3_dir, ras_top_i);
+  // Predict every way the block can end
+  // The loop result comes from another unit late in the cycle, so each ending (fall-through, slot
+  // 1 taken, slot 0 taken) is formed from the stage registers, and the direction pair that the
+  // loop result gives only picks one of four prepared predictions at the end. A return takes the
+  // stack top checked against the block's own context ID, which equals the current one.
+  localparam logic [1:0] EndDirs[3] = '{2'b00, 2'b10, 2'b01};
+
+  pc_t s3_ras_top;
+  ol_pred_t [2:0] end_pred;
+  logic [2:0] end_return;
+  logic [2:0] end_static_differs;
+
+  assign s3_ras_top = ras_top_ctx_i == s3_q.ctx ? ras_top_value_i : '0;
+
+  always_comb begin
+    logic same;
+    for (int e = 0; e < 3; e++) begin
+      end_pred[e] = predict_block(s3_q.start, s3_q.desc, EndDirs[e], s3_ras_top);
+      end_return[e] = end_pred[e].taken && is_ret(s3_q.desc.slot[end_pred[e].tslot].kind);
+      same = end_pred[e].taken ? s3_target_same[end_pred[e].tslot] : s3_fall_same;
+      end_static_differs[e] = (!end_return[e] && !same) ||
+          end_pred[e].hist_cnt != s3_q.s1.hist_cnt ||
+          end_pred[e].hist_bits != s3_q.s1.hist_bits ||
+          end_pred[e].path_push != s3_q.s1.path_push ||
+          end_pred[e].path_bits != s3_q.s1.path_bits;
+    end
+  end
+
+  // Prepare the result of each direction pair
+  ol_pred_t [3:0] pair_pred;
+  logic [3:0] pair_return;
+  logic [3:0] pair_static_differs;
+
+  always_comb begin
+    logic [1:0] slot_taken;
+    logic [1:0] pick;
+    for (int d = 0; d < 4; d++) begin
+      for (int s = 0; s < 2; s++) begin
+        slot_taken[s] = s3_q.desc.slot[s].valid && (s3_q.desc.slot[s].kind != BR_COND || d[s]);
+      end
+      pick = slot_taken[0] ? 2'd2 : slot_taken[1] ? 2'd1 : 2'd0;
+      pair_pred[d] = end_pred[pick];
+      pair_pred[d].dir = 2'(d);
+      pair_return[d] = end_return[pick];
+      pair_static_differs[d] = end_static_differs[pick];
+    end
+  end
+
+  // Prepare the candidate of each loop result
+  // The kept candidate has the TAGE directions. The candidate of a loop result ({slot, dir})
+  // gives that direction to that slot, or keeps the TAGE directions where the slot is not
+  // conditional, because the loop entry is then not used.
+  ol_pred_t keep_pred;
+  logic keep_return;
+  logic keep_static_differs;
+  ol_pred_t [3:0] loop_pred;
+  logic [3:0] loop_return;
+  logic [3:0] loop_static_differs;
+
+  assign keep_pred = pair_pred[s3_q.tage_dir];
+  assign keep_return = pair_return[s3_q.tage_dir];
+  assign keep_static_differs = pair_static_differs[s3_q.tage_dir];
+
+  always_comb begin
+    logic [1:0] pair;
+    for (int c = 0; c < 4; c++) begin
+      pair = c[1] ? {c[0], s3_q.tage_dir[0]} : {s3_q.tage_dir[1], c[0]};
+      if (s3_cond[c[1]]) begin
+        loop_pred[c] = pair_pred[pair];
+        loop_return[c] = pair_return[pair];
+        loop_static_differs[c] = pair_static_differs[pair];
+      end else begin
+        loop_pred[c] = keep_pred;
+        loop_return[c] = keep_return;
+        loop_static_differs[c] = keep_static_differs;
+      end
+    end
+  end
+
+  // Pick by the loop result
+  // The slot and direction pick a loop candidate, and a confident hit is the last select. The
+  // start and slots are taken from the registers.
+  logic loop_confident;
+  logic [1:0] loop_pick;
+  logic s3_pair_return;
+  logic s3_pair_static_differs;
+
+  assign loop_confident = s3_q.loop_read && loop_rsp_i.hit && loop_rsp_i.confident;
+  assign loop_pick = {loop_rsp_i.slot, loop_rsp_i.dir};
+
+  always_comb begin
+    s3_pred = loop_confident ? loop_pred[loop_pick] : keep_pred;
+    s3_pred.start = s3_q.start;
+    s3_pred.slot = s3_q.desc.slot;
+    s3_pair_return = loop_confident ? loop_return[loop_pick] : keep_return;
+    s3_pair_static_differs = loop_confident ? loop_static_differs[loop_pick] : keep_static_differs;
+  end
 
   // Form the corrector sum of each low-confidence slot
   // The sum 2c + 1 is odd, so its magnitude is the counter's one's complement magnitude, doubled
@@ -473,37 +568,20 @@ module ol_pred
     end
   end
 
-  // Compare each candidate next address with S1's
-  // The fall-through and target compares were made in S2, and the return-stack top is compared
-  // here in parallel with the direction logic. The taken slot only picks a compare result, which
-  // keeps the 38-bit compare off the override. The top is compared as stored, with its context
-  // check done here as the last select, because the top that ol_ras shows waits for that check.
-  // A top pushed under another context ID reads as zero.
+  // Compare the return-stack top with S1's next address
+  // The fall-through and target compares were made in S2, and the top is compared here in
+  // parallel with the direction logic. A top pushed under another context ID reads as zero, and
+  // its context check is the last select, because the top that ol_ras shows waits for that check.
   logic s3_ras_value_same;
   logic s3_next_zero;
   logic s3_ras_same;
-  logic s3_next_same;
 
   assign s3_ras_value_same = ras_top_value_i == s3_q.s1.next;
   assign s3_next_zero = s3_q.s1.next == '0;
-  assign s3_ras_same = ras_top_ctx_i == ctx_i ? s3_ras_value_same : s3_next_zero;
-
-  always_comb begin
-    if (!s3_pred.taken) begin
-      s3_next_same = s3_fall_same;
-    end else if (is_ret(s3_q.desc.slot[s3_pred.tslot].kind)) begin
-      s3_next_same = s3_ras_same;
-    end else begin
-      s3_next_same = s3_target_same[s3_pred.tslot];
-    end
-  end
+  assign s3_ras_same = ras_top_ctx_i == s3_q.ctx ? s3_ras_value_same : s3_next_zero;
 
   // Compare with S1
-  assign s3_differs = !s3_next_same ||
-                      s3_pred.hist_cnt != s3_q.s1.hist_cnt ||
-                      s3_pred.hist_bits != s3_q.s1.hist_bits ||
-                      s3_pred.path_push != s3_q.s1.path_push ||
-                      s3_pred.path_bits != s3_q.s1.path_bits;
+  assign s3_differs = s3_pair_static_differs || (s3_pair_return && !s3_ras_same);
 
   // Request the override
   // It does not look at flush_i, because ol_ftq builds flush_i from it in the same cycle. The
@@ -770,9 +848,24 @@ module ol_pred
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       s3_valid_q |-> s3_ras_same == (ras_top_i == s3_q.s1.next));
 
-  S3EarlyCompareExact_A :
+  RasTopVisible_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s3_valid_q |-> s3_ras_top == ras_top_i);
+
+  // The picked ending equals one prediction with the final directions
+  ol_pred_t s3_direct_pred;
+  logic s3_full_differs;
+
+  assign s3_direct_pred = predict_block(s3_q.start, s3_q.desc, s3_dir, ras_top_i);
+  assign s3_full_differs = s3_direct_pred.next != s3_q.s1.next ||
+      s3_direct_pred.hist_cnt != s3_q.s1.hist_cnt || s3_direct_pred.hist_bits != s3_q.s1.hist_bits ||
+      s3_direct_pred.path_push != s3_q.s1.path_push || s3_direct_pred.path_bits != s3_q.s1.path_bits;
+
+  S3PickedEndingExact_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) s3_valid_q |-> s3_pred == s3_direct_pred);
+
+  S3EarlyDiffersExact_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-      s3_valid_q |-> s3_next_same == (s3_pred.next == s3_q.s1.next));
+      s3_valid_q |-> s3_differs == s3_full_differs);
 
   S3AliveMatches_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

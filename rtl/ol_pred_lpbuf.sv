@@ -104,7 +104,6 @@ module ol_pred_lpbuf
   pc_t run_start;
   block_count_t run_blocks;
   logic [ParcelCountBits:0] run_parcels;
-  br_kind_t taken_kind;
   logic closing;
   logic eligible;
 
@@ -117,11 +116,17 @@ module ol_pred_lpbuf
 
   // Find a closing branch kept taken by a confident loop entry
   // The entry continues the loop on taken only when its count has not reached the trip count,
-  // because the loop direction is reversed on the exit iteration.
-  assign taken_kind = s3_pred_i.slot[s3_pred_i.tslot].kind;
-  assign closing = s3_pred_i.taken && taken_kind == BR_COND && s3_loop_used_i &&
-      s3_loop_i.slot == s3_pred_i.tslot && s3_loop_i.dir && s3_loop_i.iter != s3_loop_i.trip &&
-      s3_pred_i.hist_cnt == 2'd1;
+  // because the loop direction is reversed on the exit iteration. The loop result arrives late, so
+  // it only picks the slot. A taken loop slot is the one conditional reached when it is slot 0, or
+  // slot 1 behind an empty slot 0, and S3's prediction then ends the block at that slot.
+  logic [1:0] slot_closes;
+  logic loop_continues;
+
+  assign slot_closes[0] = s3_pred_i.slot[0].valid && s3_pred_i.slot[0].kind == BR_COND;
+  assign slot_closes[1] = !s3_pred_i.slot[0].valid && s3_pred_i.slot[1].valid &&
+      s3_pred_i.slot[1].kind == BR_COND;
+  assign loop_continues = s3_loop_used_i && s3_loop_i.dir && s3_loop_i.iter != s3_loop_i.trip;
+  assign closing = loop_continues && slot_closes[s3_loop_i.slot];
 
   // Check the loop body against each slot as the closing branch
   // A closing branch is a taken conditional slot, so the next address is that slot's target and
@@ -144,8 +149,8 @@ module ol_pred_lpbuf
 
   // The body runs from the target through contiguous blocks, so its span is the run length
   assign eligible = enable_i && !redirect_pending_q && closing && run_clean_before &&
-      slot_body_start[s3_pred_i.tslot] && run_blocks <= block_count_t'(Blocks) &&
-      slot_body_fits[s3_pred_i.tslot];
+      slot_body_start[s3_loop_i.slot] && run_blocks <= block_count_t'(Blocks) &&
+      slot_body_fits[s3_loop_i.slot];
 
   // Start a new run after a flush
   // The run fields load from every S3 block, because a new run ignores them. That keeps the late
@@ -215,7 +220,7 @@ module ol_pred_lpbuf
     end
   end
 
-  assign s3_lock_o = s3_valid_i && recording && eligible && slot_armed[s3_pred_i.tslot];
+  assign s3_lock_o = s3_valid_i && recording && eligible && slot_armed[s3_loop_i.slot];
 
   assign s3_mark_o = '{capture: recording, replay: 1'b0, index: lpbuf_blk_t'(count_q)};
 
@@ -352,6 +357,13 @@ module ol_pred_lpbuf
   CaptureBounded_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       state_q == LP_CAPTURE |-> count_q <= block_count_t'(Blocks));
+  // A closing slot is the taken slot of S3's prediction
+  ClosingExact_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      s3_valid_i |-> closing == (s3_pred_i.taken &&
+      s3_pred_i.slot[s3_pred_i.tslot].kind == BR_COND && s3_loop_used_i &&
+      s3_loop_i.slot == s3_pred_i.tslot && s3_loop_i.dir && s3_loop_i.iter != s3_loop_i.trip &&
+      s3_pred_i.hist_cnt == 2'd1));
   LockIsClosing_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       s3_lock_o |-> s3_pred_i.taken && s3_pred_i.hist_cnt == 2'd1);

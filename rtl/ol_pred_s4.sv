@@ -163,18 +163,31 @@ module ol_pred_s4
   end
 
   // Pick by the compare results
+  // The pick is written as a one-hot select, so that the threshold passes only its decode and one
+  // and-or level.
   ol_pred_t final_pred;
   logic itt_used;
+  pc_t itt_target;
 
-  assign final_pred = over_pred[over_thr];
-  assign itt_used   = over_itt_used[over_thr];
+  always_comb begin
+    final_pred = '0;
+    itt_used   = 1'b0;
+    itt_target = '0;
+    for (int o = 0; o < 4; o++) begin
+      if (over_thr == 2'(o)) begin
+        final_pred = final_pred | over_pred[o];
+        itt_used   = itt_used | over_itt_used[o];
+        itt_target = itt_target | over_itt_target[o];
+      end
+    end
+  end
 
   // Complete the metadata
   always_comb begin
     final_meta_o             = s4_q.meta;
     final_meta_o.sc.reversed = reversed;
     final_meta_o.itt.used    = itt_used;
-    final_meta_o.itt.target  = over_itt_target[over_thr];
+    final_meta_o.itt.target  = itt_target;
   end
 
   // Find the conditional slots that S3's prediction reached
