@@ -1516,6 +1516,16 @@ outrank the overrides directly.
   select between them comes from the same registers, so only one 2:1 select per lane bit follows
   the packers. The finish of each stage is formed from the counts, not from the packed lanes,
   which keeps the packers off the path to the FTQ view.
+* ``ol_predec`` takes the next block for delivery on the space of ``ol_ibuf`` (``out_space_i``)
+  and not on its ready input, which ``ol_bpu`` masks with the flush broadcast. The two differ only
+  in a flush cycle, where the local flush pick masks every use of the take. The capture into the
+  loop storage therefore waits only for the valids of the three flush sources, with the S3
+  override valid as its last gate, and the step of the FTQ view waits only for the view's final
+  flag, which picks between the next ID, kept in a register of its own, and the current one. The
+  take counts on lane 0 of stage 0 from the registered count and hold terms, because stage 0 offers
+  that lane whenever it has an instruction left that it does not hold back. Assertions check the
+  ready input against the space and the local pick, the finish against the packed lanes, and the
+  capture against the flush-masked take.
 * ``ol_hist`` forms three next states (ring, head, path and folds) and picks one last: the state
   of the cases that do not depend on an override (S1 push, back-end restore, decode restore, no
   change) and the state of an S4 and of an S3 override. The back-end and decode restores rotate
@@ -1541,7 +1551,7 @@ outrank the overrides directly.
   ``ol_backend_reg`` and ``backend_take``), and prepares the next occupancy and shown lanes both
   for a flush and for a cycle without one. Its ready output leaves the flush out, and
   ``ol_bpu`` masks it with the flush on the way to predecode, so the flush does not pass through
-  the buffer. A beat offered in a flush cycle is still written behind the occupancy, where it is
+  the buffer. Predecode also takes the unmasked output as its buffer space. A beat offered in a flush cycle is still written behind the occupancy, where it is
   never shown and is written over by the next beat. Assertions check that the registered
   redirect is the flush of its cycle and that the instructions it removes are those that the
   flush itself names.

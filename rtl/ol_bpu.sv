@@ -828,6 +828,7 @@ module ol_bpu
       .rep_load_data_i  (lpbuf_rep_load_data),
       .out_valid_o      (predec_valid),
       .out_ready_i      (predec_ready),
+      .out_space_i      (ibuf_space),
       .out_o            (predec_out),
       .out_replay_o     (predec_replay)
   );

@@ -63,6 +63,7 @@ module ol_predec
     // Instructions to the buffer
     output logic    [PredecWidth-1:0] out_valid_o,
     input  logic                      out_ready_i,
+    input  logic                      out_space_i,
     output decode_t [PredecWidth-1:0] out_o,
     output logic    [PredecWidth-1:0] out_replay_o
 );
@@ -219,6 +220,7 @@ module ol_predec
   // Final prediction capture
 
   ftq_id_t load_id_q;
+  ftq_id_t load_after_q;
   ftq_id_t load_id_d;
   logic b_valid_q;
   ftq_id_t b_id_q;
@@ -229,35 +231,45 @@ module ol_predec
   logic b_load_early;
   logic b_to_c;
   logic b_to_c_early;
-  logic c_free;
+  logic b_to_c_idle;
+  logic b_to_c_fire;
   ftq_id_t [Sources-1:0] load_restart;
+  ftq_id_t load_hold;
+  ftq_id_t load_step;
 
   assign view_id_o = load_id_q;
   assign b_load_early = view_final_i && (!b_valid_q || b_to_c_early);
   assign b_load = b_load_early && !flush_valid;
 
-  // Step to the next block, or back to the first one a flush keeps
+  // Prepare the next block and the first one a flush keeps, so that the late view_final_i
+  // only picks one. The next ID is kept in a register of its own to keep the increment off
+  // that select.
   always_comb begin
-    load_id_d = b_load_early ? load_id_q + ftq_id_t'(1) : load_id_q;
+    load_hold = load_id_q;
+    load_step = load_after_q;
     for (int s = 0; s < Sources; s++) begin
       load_restart[s] = load_id_q;
       if (removed(load_id_q, 1'b1, source[s].id, source[s].whole)) begin
         load_restart[s] = source[s].whole ? source[s].id : source[s].id + ftq_id_t'(1);
       end
       if (pick[s]) begin
-        load_id_d = load_restart[s];
+        load_hold = load_restart[s];
+        load_step = load_restart[s];
       end
     end
   end
 
   // The FTQ reads the view one cycle ahead
+  assign load_id_d = b_load_early ? load_step : load_hold;
   assign view_next_id_o = load_id_d;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      load_id_q <= '0;
+      load_id_q    <= '0;
+      load_after_q <= ftq_id_t'(1);
     end else begin
-      load_id_q <= load_id_d;
+      load_id_q    <= load_id_d;
+      load_after_q <= load_id_d + ftq_id_t'(1);
     end
   end
 
@@ -535,6 +547,11 @@ module ol_predec
 
   logic out_fire;
   logic c_finish;
+  logic c_finish_idle;
+  logic c_finish_fire;
+  logic c_free_idle;
+  logic b_take;
+  logic cap_early;
   logic n_finish;
   logic c_advance;
   logic c_move;
@@ -554,22 +571,33 @@ module ol_predec
   )) : c_q[1].count;
 
   // Finish a stage when its last lanes go, counted from registers to keep the packers off the
-  // path to the FTQ view
-  assign c_finish = c_q[0].valid && redir_idle && (c_q[0].rem == '0 ||
-      (out_fire && !hold_last[0] && rem_count[0] <= blk_len_t'(PredecWidth)));
+  // path to the FTQ view. The terms with and without a transfer are formed apart, because the
+  // take of the next block pairs them with the buffer space instead of out_ready_i. The transfer
+  // term leaves out the lane 0 valid: stage 0 offers lane 0 whenever it has instructions left and
+  // holds none back, and with none left it finishes without a transfer.
+  assign c_finish_idle = c_q[0].valid && redir_idle && c_q[0].rem == '0;
+  assign c_finish_fire = c_q[0].valid && redir_idle && !hold_last[0] &&
+      rem_count[0] <= blk_len_t'(PredecWidth);
+  assign c_finish = c_finish_idle || (out_ready_i && c_finish_fire);
   assign n_finish = c_q[1].valid && c_finish && !hold_last[1] && (c_q[1].rem == '0 ||
       (out_fire && run_on && rem_count[0] + rem_count[1] <= blk_len_t'(PredecWidth)));
 
   // Take the next block into stage 0 when both stages empty, else into stage 1
-  assign c_free = !c_q[0].valid || !c_q[1].valid || c_finish;
+  assign c_free_idle = !c_q[0].valid || !c_q[1].valid || c_finish_idle;
   assign b_to_current = !c_q[0].valid || (c_finish && (!c_q[1].valid || n_finish));
 
   // Wait while the straddling instruction of stage 0 faults in the response at the head, because
   // the next block is younger than the fault
   assign strad_fault_wait = c_q[0].valid && c_q[0].strad_wait && !c_q[1].valid && head_err;
 
-  assign b_to_c_early = b_valid_q && (rsp_head_valid || b_mark_q.replay) && c_free &&
-      !fault_hold_q && !strad_fault_wait;
+  assign b_take = b_valid_q && (rsp_head_valid || b_mark_q.replay) && !fault_hold_q &&
+      !strad_fault_wait;
+  assign b_to_c_idle = b_take && c_free_idle;
+  assign b_to_c_fire = b_take && c_finish_fire;
+
+  // Take the next block on the buffer space rather than on out_ready_i, which waits for the flush
+  // broadcast. The two differ only in a flush cycle, where every use of the early terms is masked.
+  assign b_to_c_early = b_to_c_idle || (out_space_i && b_to_c_fire);
   assign b_to_c = b_to_c_early && !flush_valid;
   assign rsp_pop_early = b_to_c_early && !b_mark_q.replay;
   assign rsp_pop = b_to_c && !b_mark_q.replay;
@@ -581,7 +609,8 @@ module ol_predec
 
   // Write a captured block into the loop storage as it is taken for delivery
   // A capture is not kept when a block of it is cut or faults.
-  assign cap_valid_o = b_to_c && b_mark_q.capture;
+  assign cap_early = b_to_c_early && b_mark_q.capture && !redir_flush_i.valid && !ovr_s4_i.valid;
+  assign cap_valid_o = cap_early && !ovr_s3_i.valid;
   assign cap_index_o = b_mark_q.index;
   assign cap_len_o = b_blk_q.len;
   assign cap_ok_o = !scan_named && !scan_fault_kept;
@@ -889,6 +918,22 @@ module ol_predec
       if (pick[s]) flush_picked = source[s];
     end
   end
+
+  // The next load ID and the capture follow the flush pick
+  LoadAfter_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) load_after_q == load_id_q + ftq_id_t'(1));
+  CaptureFlush_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      cap_valid_o == (b_to_c && b_mark_q.capture));
+
+  // The buffer space and the local flush pick give the ready input
+  ReadyDecode_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      out_ready_i == (out_space_i && !flush_valid));
+  FinishPrepared_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      c_finish == (c_q[0].valid && redir_idle && (c_q[0].rem == '0 ||
+      (out_fire && !hold_last[0] && rem_count[0] <= blk_len_t'(PredecWidth)))));
 
   FlushPickAgrees_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni) flush_picked == flush_i);

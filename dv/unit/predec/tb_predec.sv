@@ -135,6 +135,7 @@ module tb_predec;
       .rep_load_data_i  (rep_load_data),
       .out_valid_o      (pd_valid),
       .out_ready_i      (pd_ready),
+      .out_space_i      (ibuf_space),
       .out_o            (pd_out),
       .out_replay_o     (pd_replay)
   );
