@@ -1407,7 +1407,7 @@ gives these figures.
 Unit           Cells  Macros WC setup, all paths WC setup, registers and macros BC hold
 ============== ====== ====== =================== ============================== ==========
 ``ol_ibuf``    41,897 0      407.9 ps            1,073.3 ps                     51.1 ps
-``ol_lpbuf``   34,415 0      145.2 ps            1,639.3 ps                     38.8 ps
+``ol_lpbuf``   37,818 0      146.0 ps            1,650.2 ps                     29.9 ps
 ============== ====== ====== =================== ============================== ==========
 
 No path runs between the two units. The logic behind ``flush_i``, read from these netlists
@@ -1545,6 +1545,14 @@ outrank the overrides directly.
   never shown and is written over by the next beat. Assertions check that the registered
   redirect is the flush of its cycle and that the instructions it removes are those that the
   flush itself names.
+* ``ol_lpbuf`` forms two reads of the replayed block without the capture valid
+  (``cap_valid_i``), which comes from the flush through predecode and only picks one of them at
+  the output. One read takes the parcels at the block's stored offset, and the other forwards the
+  parcels of the block captured in the same cycle. A capture beside a replay load of its own
+  index is always block 0 of a one-block loop, because a replay of block 0 follows the last
+  captured block. It forwards its parcels and reads the rest of the window from the start of the
+  body. For any other index the rest is read at the stored offset instead of the fill point,
+  which saves a second set of body multiplexers, and predecode never takes such a load.
 * ``ol_update`` keeps its queue as a tail pointer and a head register that trails the queue head
   by one step. Each cycle a search of the registered pending masks finds the leading entries
   whose work was done by the last clock, and the queue head and count follow from it. A

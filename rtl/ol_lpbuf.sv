@@ -104,29 +104,53 @@ module ol_lpbuf
   // Read the parcels of the replayed block that predecode loads, and the parcel after them
   // The first replay of a loop loads in the cycle its last captured block is written. That block
   // is the replayed one in a one-block loop and holds the second half of a straddling
-  // instruction in a two-block loop, so the write data is forwarded by body position.
+  // instruction in a two-block loop, so the write data is forwarded by body position. Both
+  // reads are prepared without the capture valid, which arrives late and only picks at the end.
   body_idx_t load_off;
+  logic load_same;
+  logic [Parcels:0][15:0] load_stored;
+  logic [Parcels:0][15:0] load_beside;
+  logic [Parcels:0][15:0] load_after;
+  logic [Parcels:0][15:0] load_written;
 
-  always_comb begin
-    load_off = block_off_q[rep_load_idx_i];
-    if (cap_valid_i && cap_index_i == rep_load_idx_i) begin
-      load_off = body_idx_t'(cap_base);
-    end
-  end
+  assign load_off  = block_off_q[rep_load_idx_i];
+  assign load_same = cap_index_i == rep_load_idx_i;
 
   always_comb begin
     for (int unsigned k = 0; k <= Parcels; k++) begin
       body_idx_t position;
       body_idx_t distance;
+
+      // Read the stored block
       position = load_off + body_idx_t'(k);
+      load_stored[k] = body_q[position];
+
+      // Forward a capture beside the replayed block
       distance = position - body_idx_t'(cap_base);
-      if (cap_valid_i && {1'b0, distance} < (BodyBits + 1)'(cap_len_i)) begin
-        rep_load_data_o[k] = cap_parcels_i[distance[ParcelBits-1:0]];
+      if ({1'b0, distance} < (BodyBits + 1)'(cap_len_i)) begin
+        load_beside[k] = cap_parcels_i[distance[ParcelBits-1:0]];
       end else begin
-        rep_load_data_o[k] = body_q[position];
+        load_beside[k] = load_stored[k];
       end
+
+      // Forward a capture of the replayed block itself
+      // Only block 0 is captured beside its own replay, in a one-block loop, and its place is
+      // fixed. Other blocks read the stored place past the captured length, because a second
+      // read at the fill point would add a full set of body multiplexers.
+      if (blk_len_t'(k) < cap_len_i) begin
+        load_after[k] = cap_parcels_i[ParcelBits'(k)];
+      end else if (cap_index_i == '0) begin
+        load_after[k] = body_q[k];
+      end else begin
+        load_after[k] = load_stored[k];
+      end
+
+      load_written[k] = load_same ? load_after[k] : load_beside[k];
     end
   end
+
+  // Pick with the capture valid last
+  assign rep_load_data_o = cap_valid_i ? load_written : load_stored;
 
   // Assertions
 `ifndef SYNTHESIS
