@@ -167,6 +167,30 @@ module ol_lpbuf
       kept_q && {1'b0, rep_load_idx_i} + 1'b1 < written_q |->
       block_off_q[rep_load_idx_i] + body_idx_t'(block_len_q[rep_load_idx_i]) ==
       block_off_q[rep_load_idx_i + 1'b1]);
+
+  // Read the window with the forwarding in front of the body read, as the pick must give it
+  logic [Parcels:0][15:0] load_reference;
+
+  always_comb begin
+    body_idx_t reference_off;
+    reference_off = cap_valid_i && load_same ? body_idx_t'(cap_base) : load_off;
+    for (int unsigned k = 0; k <= Parcels; k++) begin
+      body_idx_t position;
+      body_idx_t distance;
+      position = reference_off + body_idx_t'(k);
+      distance = position - body_idx_t'(cap_base);
+      if (cap_valid_i && {1'b0, distance} < (BodyBits + 1)'(cap_len_i)) begin
+        load_reference[k] = cap_parcels_i[distance[ParcelBits-1:0]];
+      end else begin
+        load_reference[k] = body_q[position];
+      end
+    end
+  end
+
+  // Only a capture beside a load of its own nonzero index may read past its length elsewhere
+  LoadPickAgrees_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      !(cap_valid_i && load_same && cap_index_i != '0) |-> rep_load_data_o == load_reference);
 `endif
 
 endmodule
