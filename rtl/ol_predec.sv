@@ -926,6 +926,12 @@ module ol_predec
   assert property (@(posedge clk_i) disable iff (!rst_ni)
       cap_valid_o == (b_to_c && b_mark_q.capture));
 
+  // Load a replay beside its own capture only for block 0, which the loop buffer forwards exactly
+  ReplayBesideCapture_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+      b_load && view_mark_i.replay && cap_valid_o && cap_index_o == rep_load_idx_o |->
+      rep_load_idx_o == '0);
+
   // The buffer space and the local flush pick give the ready input
   ReadyDecode_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
