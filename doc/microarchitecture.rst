@@ -767,6 +767,15 @@ instead (saturating at 0).
 A ``LOOP`` flush in the cycle of a retire clears the entries after that retire's training, so
 the training is lost. ``LOOP_WRITES`` counts, in each cycle, the entries whose contents change.
 
+The commit update, the retire and the flushes reach ``ol_sc_loop`` late in their cycle, so the
+loop predictor uses them only to pick among values formed from its own flops. The S2 match is read
+from the entries as they stand. Beside it, every state that the training of the same cycle can
+leave in the entry (unchanged, counted, exited, newly allocated or cleared) is formed, and each
+count that the S3 ``spec`` can take is compared with the trip count of each of those states.
+Training decodes the entry index, compares the key in every entry and forms both outcomes of every
+entry, so that no late field selects a whole entry. The S3 response has flops of its own, which
+hold zero without a match, and ``loop_rsp_o`` is driven from them with no logic in between.
+
 Statistical corrector
 ^^^^^^^^^^^^^^^^^^^^^
 

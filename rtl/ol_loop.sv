@@ -72,12 +72,14 @@ module ol_loop
   // Slot fate and count after a block
   typedef struct packed {
     logic        kept;
+    logic        matched;
     loop_count_t count;
   } settled_t;
 
   typedef loop_record_t [Records-1:0] record_array_t;
   typedef logic [Records-1:0] record_mask_t;
   typedef loop_entry_t [Entries-1:0] table_array_t;
+  typedef logic [Entries-1:0] table_mask_t;
   typedef loop_count_t [Entries-1:0] count_array_t;
 
   // Count one more iteration, saturating
@@ -93,7 +95,8 @@ module ol_loop
     logic outcome;
     settled.kept = blk_len_t'(pos) < len && 2'(conds_before) < hist_cnt;
     outcome = hist_bits[conds_before];
-    settled.count = outcome == dir ? count_next : '0;
+    settled.matched = outcome == dir;
+    settled.count = settled.matched ? count_next : '0;
     return settled;
   endfunction
 
@@ -153,62 +156,57 @@ module ol_loop
   end
 
   // Carry the match to S3
-  // The matched entry's fields are taken from the next table and counts, so that S3 starts from
-  // flops with the values that the entry holds at the start of the S3 cycle. The predicted
-  // direction, flipped at the trip count, is registered whole because the S3 override follows it.
+  // The matched entry's fields are taken as the entry holds them at the start of the S3 cycle. The
+  // response has its own flops, zero without a hit, so that loop_rsp_o leaves the block straight
+  // from them. The S3 record reads separate copies, and its copy of the hit is inverted to keep
+  // synthesis from merging it with the response flop.
   loop_idx_t rd_idx;
+  logic rd_hit;
   logic rd_confident;
   logic rd_dir;
   loop_count_t rd_trip;
   loop_count_t rd_spec;
   logic rd_at_trip;
-  logic s3_hit_q;
+  ol_loop_rsp_t rsp_q;
+  logic s3_miss_q;
   loop_idx_t s3_idx_q;
   logic s3_slot_q;
-  logic s3_confident_q;
   logic s3_dir_q;
-  logic s3_rsp_dir_q;
   loop_count_t s3_spec_q;
-  loop_count_t s3_trip_q;
 
   assign rd_idx = encode(rd_pick);
+  assign rd_hit = rd_pick != '0;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      s3_hit_q       <= 1'b0;
-      s3_idx_q       <= '0;
-      s3_slot_q      <= 1'b0;
-      s3_confident_q <= 1'b0;
-      s3_dir_q       <= 1'b0;
-      s3_rsp_dir_q   <= 1'b0;
-      s3_spec_q      <= '0;
-      s3_trip_q      <= '0;
+      rsp_q     <= '0;
+      s3_miss_q <= 1'b1;
+      s3_idx_q  <= '0;
+      s3_slot_q <= 1'b0;
+      s3_dir_q  <= 1'b0;
+      s3_spec_q <= '0;
     end else begin
-      s3_hit_q <= rd_fire && rd_pick != '0 && !clear_i;
+      rsp_q <= '0;
+      s3_miss_q <= !(rd_fire && rd_hit && !clear_i);
+      if (rd_fire && rd_hit && !clear_i) begin
+        rsp_q.hit       <= 1'b1;
+        rsp_q.idx       <= rd_idx;
+        rsp_q.slot      <= rd_match[0] == '0;
+        rsp_q.confident <= rd_confident;
+        rsp_q.dir       <= rd_at_trip ? !rd_dir : rd_dir;
+        rsp_q.iter      <= rd_spec;
+        rsp_q.trip      <= rd_trip;
+      end
       if (rd_fire) begin
-        s3_idx_q       <= rd_idx;
-        s3_slot_q      <= rd_match[0] == '0;
-        s3_confident_q <= rd_confident;
-        s3_dir_q       <= rd_dir;
-        s3_rsp_dir_q   <= rd_at_trip ? !rd_dir : rd_dir;
-        s3_spec_q      <= rd_spec;
-        s3_trip_q      <= rd_trip;
+        s3_idx_q  <= rd_idx;
+        s3_slot_q <= rd_match[0] == '0;
+        s3_dir_q  <= rd_dir;
+        s3_spec_q <= rd_spec;
       end
     end
   end
 
-  always_comb begin
-    rsp_o = '0;
-    if (s3_hit_q) begin
-      rsp_o.hit = 1'b1;
-      rsp_o.idx = s3_idx_q;
-      rsp_o.slot = s3_slot_q;
-      rsp_o.confident = s3_confident_q;
-      rsp_o.dir = s3_rsp_dir_q;
-      rsp_o.iter = s3_spec_q;
-      rsp_o.trip = s3_trip_q;
-    end
-  end
+  assign rsp_o = rsp_q;
 
   // Pick the flush of the sources ahead of the S3 override
   // An S3 override names the block in S3, which is younger than every record and has none of its
@@ -339,7 +337,7 @@ module ol_loop
 
   always_comb begin
     s3_record = '0;
-    s3_record.valid = s3_hit_q && s3_slot_valid && s3_slot_kind == BR_COND;
+    s3_record.valid = !s3_miss_q && s3_slot_valid && s3_slot_kind == BR_COND;
     s3_record.wrap = s3_id_i[FtqIdxBits];
     s3_record.idx = s3_idx_q;
     s3_record.pos = s3_slot_pos;
@@ -440,19 +438,25 @@ module ol_loop
   logic write_kept;
   loop_idx_t write_entry;
   loop_count_t write_after;
+  loop_count_t write_next;
+  logic write_matched;
 
   always_comb begin
-    write_valid = 1'b0;
-    write_idx   = flush_idx;
-    write_kept  = flush_valid_record && flush_settled.kept;
-    write_entry = flush_entry;
-    write_after = flush_settled.count;
+    write_valid   = 1'b0;
+    write_idx     = flush_idx;
+    write_kept    = flush_valid_record && flush_settled.kept;
+    write_entry   = flush_entry;
+    write_after   = flush_settled.count;
+    write_next    = flush_next;
+    write_matched = flush_settled.matched;
     if (s3_fire) begin
-      write_valid = 1'b1;
-      write_idx   = s3_id_i[FtqIdxBits-1:0];
-      write_kept  = s3_record.valid && s3_record.kept;
-      write_entry = s3_record.idx;
-      write_after = s3_settled.count;
+      write_valid   = 1'b1;
+      write_idx     = s3_id_i[FtqIdxBits-1:0];
+      write_kept    = s3_record.valid && s3_record.kept;
+      write_entry   = s3_record.idx;
+      write_after   = s3_settled.count;
+      write_next    = count_up(s3_spec_q);
+      write_matched = s3_settled.matched;
     end else if (flush_keeps) begin
       write_valid = 1'b1;
     end
@@ -506,10 +510,10 @@ module ol_loop
   logic train_hit;
   loop_idx_t train_idx;
   logic train_slot;
-  loop_entry_t train_entry;
-  loop_entry_t train_next;
-  logic train_same;
   logic train_outcome;
+  logic [Entries-1:0] train_at;
+  logic [Entries-1:0] train_holds;
+  logic train_same;
   logic [1:0] alloc_want;
   logic alloc_slot;
   logic alloc_outcome;
@@ -522,10 +526,21 @@ module ol_loop
   assign train_hit = upd_i.meta.loop.hit;
   assign train_idx = upd_i.meta.loop.idx;
   assign train_slot = upd_i.meta.loop.slot;
-  assign train_entry = table_q[train_idx];
-  assign train_same = train_hit && train_entry.valid && train_entry.tag == train_key &&
-      train_entry.slot == train_slot && upd_i.cond_valid[train_slot];
   assign train_outcome = upd_i.cond_taken[train_slot];
+
+  // Find the trained entry
+  // The index is decoded and each entry compares its own tag, so that no late field selects a
+  // whole entry.
+  assign train_at = table_mask_t'(1) << train_idx;
+
+  always_comb begin
+    for (int e = 0; e < Entries; e++) begin
+      train_holds[e] = train_at[e] && table_q[e].valid && table_q[e].tag == train_key &&
+          table_q[e].slot == train_slot;
+    end
+  end
+
+  assign train_same = train_hit && train_holds != '0 && upd_i.cond_valid[train_slot];
 
   // Pick the slot and entry of an allocation
   always_comb begin
@@ -542,27 +557,32 @@ module ol_loop
     victim = invalid_entries != '0 ? lowest_bit(invalid_entries) : lowest_bit(old_entries);
   end
 
-  // Count an iteration or settle an exit
-  // An exit with no iteration drops the entry, because its dir does not continue a loop.
+  // Count an iteration or settle an exit in every entry
+  // An exit with no iteration drops the entry, because its dir does not continue a loop. Both
+  // outcomes are formed for every entry, so that the late index and outcome only pick one.
+  table_array_t continue_next;
+  table_array_t exit_next;
+
   always_comb begin
-    train_next = train_entry;
-    if (train_outcome == train_entry.dir) begin
-      if (train_entry.iter == CountMax) begin
-        train_next.valid = 1'b0;
+    for (int e = 0; e < Entries; e++) begin
+      continue_next[e] = table_q[e];
+      if (table_q[e].iter == CountMax) begin
+        continue_next[e].valid = 1'b0;
       end else begin
-        train_next.iter = train_entry.iter + loop_count_t'(1);
+        continue_next[e].iter = table_q[e].iter + loop_count_t'(1);
       end
-    end else begin
-      if (train_entry.iter == '0) begin
-        train_next.valid = 1'b0;
-      end else if (train_entry.iter == train_entry.trip) begin
-        train_next.conf = train_entry.conf == ConfMax ? ConfMax : train_entry.conf + 2'd1;
-        train_next.age  = AgeMax;
+
+      exit_next[e] = table_q[e];
+      if (table_q[e].iter == '0) begin
+        exit_next[e].valid = 1'b0;
+      end else if (table_q[e].iter == table_q[e].trip) begin
+        exit_next[e].conf = table_q[e].conf == ConfMax ? ConfMax : table_q[e].conf + 2'd1;
+        exit_next[e].age  = AgeMax;
       end else begin
-        train_next.trip = train_entry.iter;
-        train_next.conf = '0;
+        exit_next[e].trip = table_q[e].iter;
+        exit_next[e].conf = '0;
       end
-      train_next.iter = '0;
+      exit_next[e].iter = '0;
     end
   end
 
@@ -572,7 +592,11 @@ module ol_loop
     if (clear_i) begin
       table_d = '0;
     end else if (train_fire && train_same) begin
-      table_d[train_idx] = train_next;
+      for (int e = 0; e < Entries; e++) begin
+        if (train_at[e]) begin
+          table_d[e] = train_outcome == table_q[e].dir ? continue_next[e] : exit_next[e];
+        end
+      end
     end else if (train_fire && alloc_want != 2'b00) begin
       if (victim != '0) begin
         for (int e = 0; e < Entries; e++) begin
@@ -658,65 +682,178 @@ module ol_loop
     end
   end
 
-  // Read the S2 match from the next table
-  loop_count_t rd_iter;
+  // Read the S2 match from the current table
+  loop_entry_t rd_entry;
   loop_count_t rd_spec_kept;
+  logic [Records-1:0] rd_records;
   logic rd_named;
 
   always_comb begin
-    rd_confident = 1'b0;
-    rd_dir = 1'b0;
-    rd_trip = '0;
-    rd_iter = '0;
+    rd_entry = '0;
     rd_spec_kept = '0;
-    rd_named = 1'b0;
     for (int e = 0; e < Entries; e++) begin
-      rd_confident = rd_confident | (rd_pick[e] && table_d[e].valid && table_d[e].conf == ConfMax);
-      rd_dir = rd_dir | (rd_pick[e] && table_d[e].dir);
-      rd_trip = rd_trip | (rd_pick[e] ? table_d[e].trip : '0);
-      rd_iter = rd_iter | (rd_pick[e] ? table_d[e].iter : '0);
+      rd_entry = rd_entry | (rd_pick[e] ? table_q[e] : '0);
       rd_spec_kept = rd_spec_kept | (rd_pick[e] ? spec_q[e] : '0);
-      rd_named = rd_named | (rd_pick[e] && named[e]);
+    end
+    for (int i = 0; i < Records; i++) begin
+      rd_records[i] = rd_hit && record_q[i].idx == rd_idx;
+    end
+    rd_named = |(live & rd_records);
+  end
+
+  // Find what training does to the S2 match
+  // Every state that this cycle's training can leave in the matched entry is prepared from the
+  // current table, and the commit update only picks one. Matching the lookup key stands in for
+  // reading the trained entry's tag, because a matched entry holds that key.
+  typedef enum logic [2:0] {
+    RD_KEEP,
+    RD_CONTINUE,
+    RD_EXIT,
+    RD_ALLOC,
+    RD_CLEAR
+  } rd_change_t;
+
+  localparam int unsigned RdChanges = 5;
+
+  logic rd_trained;
+  logic [RdChanges-1:0] rd_change;
+
+  assign rd_trained = train_fire && train_hit && rd_hit && train_idx == rd_idx &&
+      train_key == rd_key && train_slot == rd_entry.slot && upd_i.cond_valid[train_slot];
+
+  always_comb begin
+    rd_change = '0;
+    if (clear_i) begin
+      rd_change[RD_CLEAR] = 1'b1;
+    end else if (rd_trained) begin
+      rd_change[RD_CONTINUE] = train_outcome == rd_entry.dir;
+      rd_change[RD_EXIT] = train_outcome != rd_entry.dir;
+    end else if (train_fire && alloc_want != 2'b00 && (victim & rd_pick) != '0) begin
+      rd_change[RD_ALLOC] = 1'b1;
+    end else begin
+      rd_change[RD_KEEP] = 1'b1;
     end
   end
 
-  // Form the S2 match's next count and its trip compare
-  // The restore is formed once more for the matched entry alone, with each record's count compared
-  // with the trip count ahead of the flush. Taking the count from the next counts instead would put
-  // a 32-way select and the compare after the flush, which arrives late.
-  logic [Records-1:0] rd_records;
-  logic [Records-1:0] rd_records_at_trip;
+  // Prepare the matched entry after each change
+  // An exit at count zero drops the entry and an exit at the trip count raises its confidence, and
+  // both keep the trip count.
+  loop_count_t [RdChanges-1:0] change_iter;
+  loop_count_t [RdChanges-1:0] change_trip;
+  logic [RdChanges-1:0] change_dir;
+  logic [RdChanges-1:0] change_confident;
+
+  always_comb begin
+    change_iter = '0;
+    change_trip = '0;
+    change_dir = '0;
+    change_confident = '0;
+
+    change_iter[RD_KEEP] = rd_entry.iter;
+    change_trip[RD_KEEP] = rd_entry.trip;
+    change_dir[RD_KEEP] = rd_entry.dir;
+    change_confident[RD_KEEP] = rd_entry.valid && rd_entry.conf == ConfMax;
+
+    change_iter[RD_CONTINUE] = count_up(rd_entry.iter);
+    change_trip[RD_CONTINUE] = rd_entry.trip;
+    change_dir[RD_CONTINUE] = rd_entry.dir;
+    change_confident[RD_CONTINUE] = change_confident[RD_KEEP] && rd_entry.iter != CountMax;
+
+    change_trip[RD_EXIT] = rd_entry.iter == '0 ? rd_entry.trip : rd_entry.iter;
+    change_dir[RD_EXIT] = rd_entry.dir;
+    change_confident[RD_EXIT] = rd_entry.valid && rd_entry.iter != '0 &&
+        rd_entry.iter == rd_entry.trip && rd_entry.conf >= ConfMax - 2'd1;
+
+    change_dir[RD_ALLOC] = !alloc_outcome;
+  end
+
+  // Compare every count source with the trip count after each change
+  // Records are compared one by one ahead of the flush, so that the flush and the retire only pick
+  // the result.
+  logic [Records-1:0][RdChanges-1:0] record_at_trip;
+  logic [RdChanges-1:0] kept_at_trip;
+  logic [RdChanges-1:0] iter_at_trip;
+
+  always_comb begin
+    for (int c = 0; c < RdChanges; c++) begin
+      for (int i = 0; i < Records; i++) begin
+        record_at_trip[i][c] = record_q[i].count_before == change_trip[c];
+      end
+      kept_at_trip[c] = rd_spec_kept == change_trip[c];
+      iter_at_trip[c] = change_iter[c] == change_trip[c];
+    end
+  end
+
+  // Restore the S2 match at a flush
+  // The restore is formed once more for the matched entry alone, with no select of the next counts.
+  logic [Records-1:0] rd_restores;
   logic rd_restored;
   logic rd_restored_prior;
   loop_count_t rd_restored_count;
-  logic rd_restored_at_trip;
 
   always_comb begin
-    for (int i = 0; i < Records; i++) begin
-      rd_records[i] = record_q[i].idx == rd_idx;
-      rd_records_at_trip[i] = record_q[i].count_before == rd_trip;
-    end
-    rd_restored = |(restores & rd_records);
-    rd_restored_prior = |(restores & prior_live & rd_records);
-    rd_restored_at_trip = |(restores & prior_live & rd_records & rd_records_at_trip);
+    rd_restores = restores & rd_records;
+    rd_restored = flush.valid && rd_restores != '0;
+    rd_restored_prior = |(rd_restores & prior_live);
     rd_restored_count = '0;
     for (int i = 0; i < Records; i++) begin
       rd_restored_count = rd_restored_count |
-          (restores[i] && prior_live[i] && rd_records[i] ? record_q[i].count_before : '0);
+          (rd_restores[i] && prior_live[i] ? record_q[i].count_before : '0);
     end
-    if (write_counts && write_entry == rd_idx) begin
-      rd_spec = write_after;
-      rd_at_trip = write_after == rd_trip;
-    end else if (flush.valid && rd_restored) begin
-      rd_spec = rd_restored_prior ? rd_restored_count : rd_iter;
-      rd_at_trip = rd_restored_prior ? rd_restored_at_trip : rd_iter == rd_trip;
-    end else if (rd_named) begin
-      rd_spec = rd_spec_kept;
-      rd_at_trip = rd_spec_kept == rd_trip;
-    end else begin
-      rd_spec = rd_iter;
-      rd_at_trip = rd_iter == rd_trip;
+  end
+
+  // Pick every count source but the record write
+  logic [RdChanges-1:0] other_at_trip;
+  loop_count_t [RdChanges-1:0] other_spec;
+
+  always_comb begin
+    for (int c = 0; c < RdChanges; c++) begin
+      other_at_trip[c] = 1'b0;
+      for (int i = 0; i < Records; i++) begin
+        other_at_trip[c] = other_at_trip[c] |
+            (rd_restores[i] && prior_live[i] && record_at_trip[i][c]);
+      end
+      if (rd_restored) begin
+        other_spec[c] = rd_restored_prior ? rd_restored_count : change_iter[c];
+        other_at_trip[c] = rd_restored_prior ? other_at_trip[c] : iter_at_trip[c];
+      end else if (rd_named) begin
+        other_spec[c] = rd_spec_kept;
+        other_at_trip[c] = kept_at_trip[c];
+      end else begin
+        other_spec[c] = change_iter[c];
+        other_at_trip[c] = iter_at_trip[c];
+      end
     end
+  end
+
+  // Pick the change, then the record write
+  // A record write is decided by the length and history bits of the flush, which arrive last, so
+  // its count and compare are picked after the others.
+  logic rd_from_write;
+  loop_count_t rd_other_spec;
+  logic rd_other_at_trip;
+  logic [1:0] rd_write_at_trip;
+
+  assign rd_from_write = write_counts && write_entry == rd_idx;
+
+  always_comb begin
+    rd_other_spec = '0;
+    rd_other_at_trip = 1'b0;
+    rd_write_at_trip = '0;
+    rd_trip = '0;
+    rd_dir = 1'b0;
+    rd_confident = 1'b0;
+    for (int c = 0; c < RdChanges; c++) begin
+      rd_other_spec = rd_other_spec | (rd_change[c] ? other_spec[c] : '0);
+      rd_other_at_trip = rd_other_at_trip | (rd_change[c] && other_at_trip[c]);
+      rd_write_at_trip[0] = rd_write_at_trip[0] | (rd_change[c] && change_trip[c] == '0);
+      rd_write_at_trip[1] = rd_write_at_trip[1] | (rd_change[c] && write_next == change_trip[c]);
+      rd_trip = rd_trip | (rd_change[c] ? change_trip[c] : '0);
+      rd_dir = rd_dir | (rd_change[c] && change_dir[c]);
+      rd_confident = rd_confident | (rd_change[c] && change_confident[c]);
+    end
+    rd_spec = rd_from_write ? write_after : rd_other_spec;
+    rd_at_trip = rd_from_write ? rd_write_at_trip[write_matched] : rd_other_at_trip;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -918,13 +1055,17 @@ module ol_loop
                    record_q[retire_idx].wrap == retire_id_i[FtqIdxBits]);
   UpdateWithRetire_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni) upd_valid_i |-> retire_valid_i);
+  S3HitCopy_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_q.hit == !s3_miss_q);
   S3FieldsCurrent_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-                   s3_hit_q |-> s3_spec_q == spec_q[s3_idx_q] &&
-                   s3_dir_q == table_q[s3_idx_q].dir && s3_trip_q == table_q[s3_idx_q].trip &&
-                   s3_rsp_dir_q == (spec_q[s3_idx_q] == table_q[s3_idx_q].trip ?
-                                    !table_q[s3_idx_q].dir : table_q[s3_idx_q].dir) &&
-                   s3_confident_q == (table_q[s3_idx_q].valid && table_q[s3_idx_q].conf == ConfMax));
+                   rsp_q.hit |-> s3_spec_q == spec_q[s3_idx_q] && rsp_q.iter == s3_spec_q &&
+                   rsp_q.idx == s3_idx_q && rsp_q.slot == s3_slot_q &&
+                   s3_dir_q == table_q[s3_idx_q].dir && rsp_q.trip == table_q[s3_idx_q].trip &&
+                   rsp_q.dir == (spec_q[s3_idx_q] == table_q[s3_idx_q].trip ?
+                                 !table_q[s3_idx_q].dir : table_q[s3_idx_q].dir) &&
+                   rsp_q.confident == (table_q[s3_idx_q].valid &&
+                                       table_q[s3_idx_q].conf == ConfMax));
   WriteCountChanged_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni) write_count_o == changed_entries(
       table_q, table_d

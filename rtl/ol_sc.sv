@@ -172,7 +172,22 @@ module ol_sc
     end
   end
 
-  assign thr_o = thr_q;
+  // Drive the threshold port from flops of its own
+  // The copy holds the complement of the threshold, which keeps synthesis from merging it with
+  // thr_q, so that the port flops carry no load of the training logic.
+  sc_thr_t thr_inverse_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      thr_inverse_q <= ~ThrReset;
+    end else if (clear_i || sweep_write) begin
+      thr_inverse_q <= ~ThrReset;
+    end else begin
+      thr_inverse_q <= ~thr_d;
+    end
+  end
+
+  assign thr_o = ~thr_inverse_q;
 
   // Trace and counted events, macro operations as performed
   assign wr_valid_o = train_write;
@@ -224,6 +239,8 @@ module ol_sc
                    !upd_rsp_o.rdata_valid);
   ThresholdInRange_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni) thr_q >= ThrMin);
+  ThresholdCopy_A :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) thr_o == thr_q);
   UpdateWithRetire_A :
   assert property (@(posedge clk_i) disable iff (!rst_ni) upd_valid_i |-> retire_valid_i);
 `endif
