@@ -371,7 +371,7 @@ pnr-top: $(FILELIST) flow-home pnr-stage
 
 # Harden every unit, keep going past a failure, then lay out the top
 # The units, largest first, are cut into PNR_PARALLEL queues of neighbouring sizes, and the queues
-# run side by side, each unit on its share of JOBS. A block of 40,000 cells took 12.4 GB in
+# run side by side, each unit on its share of JOBS. A block of 45,000 cells took 12.8 GB in
 # detailed routing, so two of the largest together would not fit in 24 GB, while the first queue
 # beside the second stays within it. The top is laid out whenever every unit left an abstract, even
 # one whose own timing failed, so that one run lays out every block and the top, and the target

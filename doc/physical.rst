@@ -215,7 +215,7 @@ machine is shared, and run at most two units at a time.
 ``make pnr`` hardens the units in ``PNR_PARALLEL`` queues (2 by default) that run side by side,
 each unit on ``JOBS`` divided by ``PNR_PARALLEL`` cores. The units are sorted by size, largest
 first, and cut into queues of neighbouring sizes, so that the first queue holds the seven largest
-blocks and the second the seven smallest. A block of 45,000 cells peaked at 13.4 GB in detailed
+blocks and the second the seven smallest. A block of 45,000 cells peaked at 12.8 GB in detailed
 routing, so two of the largest would not fit in 24 GB side by side, while one of each does. A unit
 that fails does not stop its queue. When every unit has left an abstract, even one whose own
 timing failed, the top is laid out, so one run lays out every block and the top. The target then

@@ -11,6 +11,10 @@ from pathlib import Path
 REPORT_LINES = [
     ("design", r"Design \S+, clock clk_i at \d+ ps, final stage"),
     ("notes", r"Propagated clocks and extracted parasitics"),
+    ("constraints", r"Constraints of \S+"),
+    ("port_bits", r"\d+ data port bits, \d+ untimed by the SDC, \d+ held constant"),
+    ("constraint_count", r"(Port bits without a minimum or maximum delay|"
+     r"Port bits named in the SDC that the design lacks|Unconstrained endpoints)\s+\d+"),
     ("corner", r"Corner (?P<corner>WC|BC)"),
     ("setup", r"worst setup slack\s+(?P<setup>-?[\d.]+) ps"),
     ("tns", r"setup TNS\s+(?P<tns>-?[\d.]+) ps over (?P<failing>\d+) failing endpoints"),
@@ -33,7 +37,8 @@ REPORT_LINES = [
     ("trial", r"Trial with (?P<trial>floorplan|place) blocks, stopped before the GDS merge"),
     ("time", r"Run time (?P<time>\d+) s"),
 ]
-REQUIRED = ["design", "setup", "tns", "hold", "cells", "route", "result", "time"]
+REQUIRED = ["design", "constraints", "port_bits", "constraint_count", "setup", "tns", "hold", "cells",
+            "route", "result", "time"]
 PEAK_MEMORY = re.compile(r"Peak memory: (\d+)KB")
 
 
@@ -49,16 +54,23 @@ def read_report(path):
     fields = {}
     corner = None
     found = set()
+    last = None
     for number, line in enumerate(path.read_text().splitlines(), 1):
         text = line.strip()
         if not text:
+            last = None
             continue
         for name, pattern in REPORT_LINES:
             match = re.fullmatch(pattern, text)
             if match:
                 break
         else:
+            # Take a missed port or endpoint group below its count in the constraints section
+            if last == "constraint_count" or last == "constraint_group":
+                last = "constraint_group"
+                continue
             fail(f"{path}:{number}: unparsed line: {text}")
+        last = name
         found.add(name)
         values = match.groupdict()
         if name == "corner":
