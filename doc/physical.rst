@@ -417,6 +417,44 @@ reads those valid bits in every cycle against the model.
 Results
 -------
 
+Layouts on the hierarchical budgets
+^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^^
+
+The layouts below ran ``make pnr-unit-<unit>`` on the RTL of ``9ec9744`` (``af000dd`` changes only
+the flow settings) with the SDCs that ``make budgets`` wrote from that RTL, which the hierarchical
+run of ``af000dd`` wrote again unchanged. Two or three ran side by side with ``JOBS`` of 2 or 3, on
+a machine that also ran synthesis and tests. The figures are those of ``make pnr-table``. The
+boundary changes that came after them (see Boundary timing) were not laid out, so these are the
+figures of the RTL before those changes.
+
+============= =========== ====== ====== ======== ====== ======== ========== ======= ======= ======== === ======= ======
+Unit          Revision    Cells  Macros Core um2 Util % WC WNS   WC TNS     WC hold BC hold Unrouted DRC Peak GB Time s
+============= =========== ====== ====== ======== ====== ======== ========== ======= ======= ======== === ======= ======
+``ol_ittage`` ``af000dd`` 4,044  3      8,108    32.2   -17.9    -73.8      -129.9  -25.2   0        0   3.7     1,839
+``ol_ctl``    ``af000dd`` 17,898 0      5,525    44.0   -120.1   -2,208.4   30.7    10.4    0        0   5.8     7,285
+``ol_ibuf``   ``9ec9744`` 45,377 0      13,013   38.8   -42.3    -35,379.0  53.7    41.7    0        0   12.8    7,896
+============= =========== ====== ====== ======== ====== ======== ========== ======= ======= ======== === ======= ======
+
+Each of them routed with no unrouted net and no DRC violation, and each misses on paths that
+start at an input port, where its budget leaves it less time than the routed wires and buffers
+take:
+
+- ``ol_ittage`` misses setup at WC by 17.9 ps on 9 endpoints from ``upd_req_i`` into the write
+  data of its macros and on one from ``rd_filtered_i`` to ``upd_rsp_o``, and hold at WC by
+  129.9 ps on 208 endpoints from ``upd_req_i`` into the macro write data and ``bypass_q``
+  (-25.2 ps on 89 endpoints at BC). The SDC has one minimum input delay per port, taken from the
+  BC run, and the layout checks hold against it at both corners, although at WC the block's own
+  clock tree is slower. The hold repair left these endpoints because the same paths fail setup.
+- ``ol_ctl`` misses setup at WC by 120.1 ps on 43 endpoints, 39 of them from ``events_i`` into
+  the event counters (``count_low_q``, ``carry_q``) and 2 from ``pred_idle_i`` to ``discard_o``,
+  and at BC by 31.9 ps on 9 endpoints of the same groups.
+- ``ol_ibuf``, which met its SDC before placement (17.7 ps), misses setup at WC by 42.3 ps on
+  2,258 endpoints from ``in_i`` into the 24 buffer entries (``entry_q``). Its BC setup and both
+  hold figures are met.
+
+The earlier layouts
+^^^^^^^^^^^^^^^^^^^
+
 Each figure below comes from ``make pnr-unit-<unit>`` with ``JOBS=2`` on a machine shared with
 other jobs (wall times are long for that reason), read by ``make pnr-table``, and names the
 revision it ran on. Cells are standard cells without fill and tap cells, slacks are in
