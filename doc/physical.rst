@@ -444,7 +444,7 @@ take:
   129.9 ps on 208 endpoints from ``upd_req_i`` into the macro write data and ``bypass_q``
   (-25.2 ps on 89 endpoints at BC). The SDC has one minimum input delay per port, taken from the
   BC run, and the layout checks hold against it at both corners, although at WC the block's own
-  clock tree is slower. The hold repair left these endpoints because the same paths fail setup.
+  clock tree is slower. Paths from the same input also fail setup at WC.
 - ``ol_ctl`` misses setup at WC by 120.1 ps on 43 endpoints, 39 of them from ``events_i`` into
   the event counters (``count_low_q``, ``carry_q``) and 2 from ``pred_idle_i`` to ``discard_o``,
   and at BC by 31.9 ps on 9 endpoints of the same groups.
