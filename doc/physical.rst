@@ -134,22 +134,38 @@ slack through the pins of each block. The hierarchical run takes about 3 minutes
 corner. The block syntheses take from about a minute (``ol_ittage``) to 30 minutes on an idle
 machine and 46 minutes on a loaded one (``ol_btb``, most of it in ABC), and about 0.4 GB each.
 
-On the RTL of ``b891ba5`` the list holds 22 groups of paths below 375 ps, from -6.0 ps to
-374.8 ps. Five groups cross one boundary, among them the commit outputs of ``ol_ftq`` into
-``ol_sc_loop`` (69.2 ps, 1,257 ps of logic in ``ol_ftq`` and 1,201 ps in ``ol_sc_loop``). The
-others cross two to five boundaries, and most of them are chains of same-cycle logic from the
-loop predictor's ``loop_rsp_o`` through the S3 override of ``ol_pred`` (``ovr_s3_o``) and the
-flush select of ``ol_ftq`` (``flush_o``):
+On the RTL of ``b891ba5`` the list held 22 groups of paths below 375 ps, from -6.0 ps to
+374.8 ps. Most of them were chains of same-cycle logic from the loop predictor's response
+(``loop_rsp_o`` of ``ol_sc_loop``, 294 ps of logic) through the S3 override of ``ol_pred``
+(``ovr_s3_o``, 716 ps) and the flush select of ``ol_ftq`` (``flush_o``, 358 ps) into the capture
+of ``ol_predec`` (274 ps) and the replay read of ``ol_lpbuf`` (840 ps), crossing up to five
+boundaries, and the commit outputs of ``ol_ftq`` into the loop table (1,257 ps and 1,201 ps of
+logic, one crossing). The RTL was then changed in six units so that a late input only makes the
+last pick between values that the unit prepares from its registers, with no cycle moved:
 
-- ``loop_rsp_o`` of ``ol_sc_loop`` (294 ps of logic) through ``ovr_s3_o`` (716 ps) and
-  ``flush_o`` (358 ps) into the capture of ``ol_predec`` (``cap_valid_o``, 274 ps), the replay
-  read of ``ol_lpbuf`` (``rep_load_data_o``, 840 ps) and back into the replay parcels of
-  ``ol_predec``. It crosses five boundaries and has -6.0 ps of slack over 584 bits.
-- The same chain from ``flush_o`` through ``view_next_id_o`` of ``ol_predec`` (586 ps) back into
-  the view register file of ``ol_ftq`` (-6.0 ps, four boundaries).
+- ``ol_sc_loop`` drives ``loop_rsp_o`` and ``sc_thr_o`` straight from registers and prepares
+  every state that training can leave in the looked-up loop entry, so the commit, retire and
+  flush inputs only pick one.
+- ``ol_pred`` prepares its S3 prediction and override for each direction that the loop entry can
+  give, and the loop response picks one. S1 lookups start under the flush that ``ol_pred``
+  decodes itself.
+- ``ol_ftq`` gives the flush valid its own gate, reads the retiring entry through a one-hot head
+  and registers the target source of the next head.
+- ``ol_predec`` takes the buffer space before the flush mask for its take, capture and view step,
+  and keeps the next load ID in a register.
+- ``ol_lpbuf`` reads the replay window with and without the captured parcels, and the capture
+  valid picks one at the output.
+- ``ol_ubtb`` forms its next replacement tree, fill entry and valid bits with and without an S1
+  lookup, and ``ol_btb`` its training grant, macro enables and read count for each outcome of the
+  S1 read, and the S1 valid picks one. Synthesis merges the picks of ``ol_btb`` back ahead of
+  the grant, so its grant into ``ol_update`` became slower (254.9 ps in a run with this change
+  alone, 349.9 ps before).
 
-``flush_o`` of ``ol_ftq`` lies on 15 of the 22 groups, ``ovr_s3_o`` of ``ol_pred`` on 15 and
-``loop_rsp_o`` of ``ol_sc_loop`` on 12.
+Assertions check most of the prepared picks against the former formula. On the RTL of ``af8785d`` the list
+holds 2 groups, both from a redirect (``redir_i`` and ``dec_redir_i``) through 1,048 ps to 1,098 ps
+of logic in ``ol_ftq`` to its fetch kill and the top's ``fetch_rsp_ready_o`` (240.8 ps and
+308.4 ps, two crossings). The worst WC slack through the pins of each block is now 240.8 ps
+(``ol_ftq``) to 821.8 ps (``ol_lpbuf``), against -6.0 ps to 572.4 ps before.
 
 ``make hier-netlist`` builds the block and top netlists alone and leaves a copy of each in
 ``build/hier/netlist`` (``ol_bpu.v`` and ``<block>.v``), which together form the hierarchical
