@@ -52,38 +52,41 @@ and checks. The gate enables from ``ol_ctl`` enter as ordinary inputs (``clk_en_
 and are budgeted like any other input, and every block's SDC defines one clock, on ``clk_i``.
 
 The figures below come from ``make budgets`` and ``make pnr-synth-<block>`` on the RTL of
-``b891ba5``, the RTL of this revision. Cells and macros are those of the block's own synthesis. The Boundary WC
-column is the worst WC setup slack of any path through a pin of the block in the hierarchical run
-(``make budgets``). The other columns time the block's netlist alone against its own SDC before
-placement (``make pnr-synth-<block>``): the worst WC setup slack, the worst WC setup slack between
-its registers and macros, and the worst BC hold slack. Slacks are in ps. The constraint check of
-every block's run found every data port bit with both delays, no port named that the block lacks
-and no unconstrained endpoint.
+``af8785d``, the RTL of this revision. Cells and macros are those of the block's own synthesis. The
+Boundary WC column is the worst WC setup slack of any path through a pin of the block in the
+hierarchical run (``make budgets``). The next columns time the block's netlist alone against its
+own SDC before placement (``make pnr-synth-<block>``): the worst setup slack at WC and at BC, the
+worst WC setup slack between its registers and macros, and the worst BC hold slack. The last
+column is the WC setup slack of the same run on the RTL of ``b891ba5``, before the boundary
+changes described below. Slacks are in ps. The constraint check of every block's run found every
+data port bit with both delays, no port named that the block lacks and no unconstrained endpoint.
 
-============== ====== ====== =========== ======== =========== =======
-Block          Cells  Macros Boundary WC WC setup WC internal BC hold
-============== ====== ====== =========== ======== =========== =======
-``ol_ittage``  2,445  3      464.2       -17.6    1,879.5     7.2
-``ol_tage``    7,426  14     353.8       -64.1    2,020.1     6.1
-``ol_ctl``     15,345 0      178.9       -94.5    1,623.1     2.0
-``ol_ubtb``    25,844 0      276.2       -295.4   1,306.2     20.1
-``ol_pred``    27,854 0      -6.0        -199.6   1,566.4     -16.8
-``ol_hist``    33,119 6      452.9       -101.4   1,399.8     1.4
-``ol_lpbuf``   34,415 0      25.6        -271.1   1,619.3     19.9
-``ol_predec``  35,813 0      -6.0        -123.9   676.3       -2.5
-``ol_ftq``     38,983 23     -6.0        -269.8   728.0       -4.8
-``ol_sc_loop`` 39,859 1      -6.0        -248.7   1,064.3     3.6
-``ol_ras``     40,477 0      280.5       -68.2    829.1       4.2
-``ol_ibuf``    41,897 0      572.4       17.7     1,053.3     41.1
-``ol_update``  45,935 18     349.9       -190.9   1,040.7     -5.0
-``ol_btb``     47,461 16     251.1       -171.9   1,201.7     2.9
-============== ====== ====== =========== ======== =========== =======
+============== ====== ====== =========== ======== ======== =========== ======= ======
+Block          Cells  Macros Boundary WC WC setup BC setup WC internal BC hold Before
+============== ====== ====== =========== ======== ======== =========== ======= ======
+``ol_ittage``  2,445  3      508.2       -10.6    -11.6    1,879.5     6.2     -17.6
+``ol_tage``    7,426  14     609.4       -84.2    -55.6    2,020.1     5.8     -64.1
+``ol_ctl``     15,345 0      521.9       -44.6    3.4      1,623.1     9.1     -94.5
+``ol_ubtb``    26,031 0      571.7       -173.6   -58.5    1,294.9     16.7    -295.4
+``ol_pred``    29,485 0      405.1       -49.7    -94.1    1,569.3     -16.8   -199.6
+``ol_hist``    33,119 6      636.3       2.1      28.4     1,399.8     1.4     -101.4
+``ol_predec``  35,588 0      308.4       -74.7    -133.2   617.9       1.4     -123.9
+``ol_lpbuf``   37,818 0      821.8       37.9     10.1     1,650.2     5.9     -271.1
+``ol_ftq``     39,081 23     240.8       -77.3    -84.7    812.8       -4.8    -269.8
+``ol_ras``     40,477 0      539.7       -17.0    40.1     829.1       5.2     -68.2
+``ol_ibuf``    41,897 0      533.4       34.3     67.6     1,053.3     24.2    17.7
+``ol_sc_loop`` 43,609 1      452.4       -117.6   -31.0    1,070.0     3.6     -248.7
+``ol_update``  45,935 18     432.0       -140.5   -89.8    1,040.7     -5.0    -190.9
+``ol_btb``     48,116 16     432.0       -45.4    -92.7    1,178.1     4.5     -171.9
+============== ====== ====== =========== ======== ======== =========== ======= ======
 
-Every block but ``ol_ibuf`` fails its SDC before placement, because it lies on a boundary path
-whose slack is less than the 150 ps held back for each of its crossings, so that the shares of
-that path are negative. ``ol_ibuf`` meets its SDC at both corners. The paths between registers
-and macros inside every block keep at least 676.3 ps. The small negative BC hold slacks are
-shares of the BC hold slack of the hierarchical run, which the layouts repair.
+``ol_hist``, ``ol_lpbuf`` and ``ol_ibuf`` meet their SDCs before placement at both corners. Every
+other block still fails its SDC before placement. A path that crosses several boundaries must keep
+150 ps of slack for each of them before its blocks get positive shares, and the paths through
+these blocks keep less than that, although every path across a boundary but two now keeps more
+than the 375 ps that the architecture asks of the RTL (see Boundary timing). The paths between
+registers and macros inside every block keep at least 617.9 ps. The small negative BC hold slacks
+are shares of the BC hold slack of the hierarchical run, which the layouts repair.
 
 Boundary timing
 ---------------
