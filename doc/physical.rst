@@ -83,7 +83,7 @@ Block          Cells  Macros Boundary WC WC setup BC setup WC internal BC hold B
 ``ol_hist``, ``ol_lpbuf`` and ``ol_ibuf`` meet their SDCs before placement at both corners. Every
 other block still fails its SDC before placement. A path that crosses several boundaries must keep
 150 ps of slack for each of them before its blocks get positive shares, and the paths through
-these blocks keep less than that, although every path across a boundary but two now keeps more
+these blocks keep less than that, although every path across a boundary outside two groups keeps more
 than the 375 ps that the architecture asks of the RTL (see Boundary timing). The paths between
 registers and macros inside every block keep at least 617.9 ps. The small negative BC hold slacks
 are shares of the BC hold slack of the hierarchical run, which the layouts repair.
@@ -834,21 +834,25 @@ Known limits
 - The top has been laid out only with trial blocks from the units' floorplans (see Top trial).
   Its synthesis with the blocks as Liberty cells, the block placement, its power grid and its
   placement ran, but routing across the blocks on M6 and M7, pin access at the block edges and
-  timing between the blocks have not. ``ol_update``, ``ol_ftq`` and ``ol_btb`` are above the
-  size that one block of this flow routes, and the units that are being retimed will be hardened
-  again after that work, so ``make pnr-top`` has not run with routed blocks.
+  timing between the blocks have not. ``make pnr-top`` has not run with routed blocks, because
+  no run of ``make pnr`` has hardened every unit: ``ol_update``, ``ol_ftq``, ``ol_sc_loop``,
+  ``ol_ras``, ``ol_predec``, ``ol_lpbuf``, ``ol_hist``, ``ol_pred``, ``ol_ubtb`` and ``ol_tage``
+  have no routed block on the current budgets.
 - The setup repair of OpenROAD stops with an internal error on the top with floorplan blocks, in
   timing-driven global placement (a logger error) and after clock tree synthesis
   (``RSZ-2008``). Both happened while it rebuffered long nets between the blocks, whose driving
   pins have no buffer in a floorplan block. The top is placed without timing, and the trial top
   passed clock tree synthesis with ``SKIP_CTS_REPAIR_TIMING=1`` and ``SKIP_INCREMENTAL_REPAIR=1``.
-- On the RTL of ``b891ba5`` 22 groups of boundary paths have less than 375 ps of WC setup slack
-  in the hierarchical run (worst -6.0 ps), so every block but ``ol_ibuf`` has negative shares on
-  some port and fails its SDC before placement (see Partition). The blocks can be laid out to pass
-  only after the RTL changes that shorten these paths, and ``make budgets`` must then run again.
-  The longest are the loop predictor's response through the S3 override and the flush select into
-  the capture and replay read of the loop buffer, and the commit outputs of ``ol_ftq`` into the
-  loop table (1,257 ps and 1,201 ps of logic).
+- On the RTL of ``af8785d`` 2 groups of boundary paths keep less than 375 ps of WC setup slack
+  in the hierarchical run (240.8 ps and 308.4 ps, from a redirect through the fetch kill of
+  ``ol_ftq`` to ``fetch_rsp_ready_o``), and 11 of the 14 blocks still fail their SDCs before
+  placement (-10.6 ps to -173.6 ps at WC), because paths that cross three to five boundaries keep
+  less than 150 ps per crossing (see Partition). The blocks can be laid out to pass only after
+  further RTL changes on those chains, followed by ``make budgets``.
+- The SDC of a block has one minimum delay per port, taken from the BC run, and a routed layout
+  is checked for hold against it at WC as well, where the block's clock tree is slower. The
+  ``ol_ittage`` layout fails hold at WC by 129.9 ps on its update request inputs for this reason
+  (see Results).
 - Each pin is budgeted from its own worst path. An output that feeds several blocks takes its
   figure from the worst of them, and each receiving input from its own worst path, so the 150 ps
   between the two figures is certain only on the output's worst path.
