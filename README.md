@@ -47,8 +47,9 @@ blocks. Both stand in the known issues with the other missed targets.
 
 The design is partitioned for layout into one block per unit, each below 50,000 cells, with its
 clock gates inside it and port budgets timed on the block netlists of this revision's RTL
-(`make budgets`). The RTL of this revision has been through `make budgets` but not through
-`make synth` of the whole design, whose figures are those of an earlier revision's RTL.
+(`make budgets`). `make synth` of the whole design and `make budgets` ran on this revision's RTL.
+The block layouts that ran this time used the RTL from before the boundary changes, and no layout
+ran on this revision's RTL but `ol_ittage`'s.
 
 Each feature below names the tests or runs that show it. Every top-level run also compares each
 prediction, flush and training write with the reference model, bit for bit, and the delivered
@@ -149,7 +150,7 @@ and `doc/results.rst` gives the figures of every program and run.
 | Way prediction in the BTB, read as fewer BTB reads per block | straight 3.983 to 0.016, dense 1.336 to 0.015, no way miss | `make perf` | met |
 | One core clock near 400 MHz, with the full-size design synthesized and timed | 404,963 cells and 80 macros on the RTL of `c4a009a`, timed with 20 ps setup and 10 ps hold uncertainty. WC setup 425.9 ps with no failing endpoint, BC hold -11.9 ps on 533 register-file input pins before clock tree synthesis. The RTL of this revision has not been through `make synth` | `make synth` | setup met, hold not met |
 | About 40 KiB of predictor state | 42.78 KiB (350,419 bits) of trained tables with their valid, tag, counter, useful, hysteresis, pseudo-LRU and confidence bits, 41.40 KiB without the upper tag bits that tagged tables 1 to 5 store as zero. Speculative and queue state adds 8.57 KiB | none, counted in Storage of `doc/microarchitecture.rst` and checked on a Yosys elaboration | 7% above the guide figure |
-| `make pnr` on each block, whole or, past 40,000 cells, at reduced sizes or unit by unit: every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners, with minimum and maximum delays on all ports | One block per unit, each below 50,000 cells, with its own clock gates and an SDC that `make budgets` wrote from this revision's RTL, with both delays on every data port. 22 groups of boundary paths keep less than 375 ps of WC slack in the hierarchical timing (worst -6.0 ps), so every block but `ol_ibuf` fails its own SDC before placement (-17.6 to -295.4 ps). No block has been laid out on these budgets. On the earlier flat-netlist budgets, `ol_ittage` met every check and the top ran only as a trial | `make budgets`, `make pnr-synth-<block>`, `make pnr-unit-<unit>`, `make pnr-top` | not met |
+| `make pnr` on each block, whole or, past 40,000 cells, at reduced sizes or unit by unit: every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners, with minimum and maximum delays on all ports | One block per unit, each below 50,000 cells, with its own clock gates and an SDC that `make budgets` wrote from this revision's RTL, with both delays on every data port. Two groups of boundary paths keep less than 375 ps of WC slack in the hierarchical timing (240.8 ps and 308.4 ps, against 22 groups down to -6.0 ps before the boundary changes), and 11 of the 14 blocks still fail their own SDC before placement (-10.6 to -173.6 ps). Layouts on the RTL before the boundary changes: `ol_ittage`, `ol_ctl` and `ol_ibuf` route with no unrouted net and no DRC violation and miss setup by 17.9, 120.1 and 42.3 ps at WC, and `ol_ittage` also hold at WC by 129.9 ps. No full `make pnr` and no top with routed blocks has run | `make budgets`, `make pnr-synth-<block>`, `make pnr-unit-<unit>`, `make pnr-top` | not met |
 | The synthesized netlist passes one top-level test and leaves reset from X in Icarus with every control output known | On a netlist of the whole design with the 14 units' own netlists of `make synth-units` as blocks (393,389 standard cells and 81 macros) under the glue of `ol_bpu`: `random/callret_short/1` passes against the model and prints the same lines as the RTL, and so do the 18 smoke cases. Every control output is known in reset and in each of the 300 cycles after it in Icarus. The layout flow's hierarchical netlist has not run | `make gate-top`, `make gate-bpu` | met on the netlists of `make synth-units` |
 | Lint with Verilator `-Wall` and slang, every waiver with a reason | Pass | `make lint` | met |
 | Self-checking unit and top-level tests, directed and random on fixed seeds | Pass. 68 random runs and 66 of 71 directed runs match the model and reach their minimums, and five directed runs fail as known issues | `make test` | met |
@@ -227,33 +228,36 @@ case also stands in `KNOWN_ISSUE_CASES` of `dv/tb/top.mk` with its expected prob
   the RTL, because the margin depends on the clock arrival at the macro, and the hold of these
   pins is left to the flow's repair after clock tree synthesis, which `make pnr` checks. See Whole
   design in `doc/results.rst`.
-- The clock figures of `make synth` were measured on the RTL of `c4a009a`. This revision's changes
-  (the BTB tag, the S1 return-stack top, the predecode run-on and the 128-parcel loop buffer) were
-  each timed only in `make synth-units` of the units they touch, where WC setup is met. See
-  Timing structure in `doc/microarchitecture.rst`.
-- In the hierarchical timing of `make budgets` on this revision's RTL, 22 groups of paths across
-  block boundaries keep less than the 375 ps of WC setup slack that a boundary path must keep
-  (worst -6.0 ps). The longest run from the loop predictor's response through the S3 override of
-  `ol_pred` and the flush select of `ol_ftq` into the capture and replay read of the loop buffer
-  and back into predecode, and from the commit outputs of `ol_ftq` into the loop table (1,257 ps
-  and 1,201 ps of logic). See Known limits in `doc/physical.rst`.
+- In the hierarchical timing of `make budgets` on this revision's RTL, 2 groups of paths across
+  block boundaries keep less than the 375 ps of WC setup slack that a boundary path must keep,
+  both from a redirect through 1,048 to 1,098 ps of logic in `ol_ftq` to its fetch kill and the
+  top's `fetch_rsp_ready_o` (240.8 ps and 308.4 ps). See Boundary timing in `doc/physical.rst`.
+- The boundary changes add cells: `ol_sc_loop` grew from 39,859 to 43,609 cells, `ol_lpbuf` from
+  34,415 to 37,818, `ol_pred` from 27,854 to 29,485 and `ol_btb` from 47,461 to 48,116. The
+  `ol_btb` change made its training grant into `ol_update` slower, because synthesis merges its
+  prepared picks back ahead of the grant. The loop buffer's replay read no longer forwards a
+  capture beside a replay of the same block other than block 0, which predecode's
+  `ReplayBesideCapture_A` shows never happens in the tests but no proof covers. See Boundary
+  timing in `doc/physical.rst`.
 - The retiming costs area: `ol_hist` grew from 18,116 to 32,696 cells (three next states and a
   second ring rotation), `ol_ftq` from 33.3k to 39.1k and `ol_sc_loop` from 39.6k to 41.9k, while
   `ol_update` fell to 44,867. Every unit stays below 50,000 cells (`make synth-units`).
 - `make synth-units` fails port-to-port paths at WC in `ol_ftq` (-464.5 ps) and `ol_btb`
   (-220.6 ps), because a unit run puts the 750 ps port delays on both ends of a path. No endpoint
   on them fails in `make synth`. See Units in `doc/results.rst`.
-- `make pnr` does not pass. Only `ol_ittage` meets every check
-  (on `ea7f9fe`). `ol_predec` (on `7372a46`) routes with no unrouted net, no DRC violation and
-  positive hold, and misses WC setup by 513.1 ps on its paths from `flush_i`. `ol_tage` and `ol_ctl`
-  route cleanly and miss setup on port-to-port paths. `ol_pred`, `ol_hist`, `ol_ubtb`, `ol_ras` and
-  `ol_lpbuf` were stopped unfinished (memory or time), and `ol_btb`, `ol_ftq`, `ol_sc_loop` and
-  `ol_update` were never laid out. Those layouts ran on budgets from the flattened netlist, which
-  `make budgets` no longer writes. The budgets now come from the hierarchical timing of the block
-  netlists under the top, and in that run on this revision's RTL 22 groups of paths across block
-  boundaries keep less than the 375 ps of WC setup slack that a boundary path must keep (worst
-  -6.0 ps), so every block but `ol_ibuf` fails its own SDC before placement
-  (`make pnr-synth-<block>`, -17.6 ps to -295.4 ps) until the RTL shortens them. See Partition, Boundary timing and Known limits in `doc/physical.rst`.
+- `make pnr` does not pass, and no run of it has finished. Measured on this revision's budgets,
+  11 of the 14 blocks fail their own SDC before placement (`make pnr-synth-<block>`, -10.6 ps to
+  -173.6 ps at WC), because paths that cross three to five boundaries keep less than the 150 ps
+  per crossing that the budgets hold back. Only `ol_hist`, `ol_lpbuf` and `ol_ibuf` meet theirs.
+  Layouts on the RTL before the boundary changes, with its budgets: `ol_ittage`, `ol_ctl` and
+  `ol_ibuf` routed with no unrouted net and no DRC violation and missed WC setup by 17.9 ps,
+  120.1 ps and 42.3 ps on paths from input ports, `ol_ittage` also missed hold at WC by 129.9 ps
+  and `ol_ctl` setup at BC by 31.9 ps, and `ol_btb` was stopped in global routing after 3.3 hours
+  to free the machine. The other ten units have not been laid out on the hierarchical budgets.
+  The block SDCs give one minimum input delay per port, from the BC run, against which a layout
+  is also checked for hold at WC. Hardening the seven largest blocks one after another takes
+  about two hours each on two or three cores, so a whole `make pnr` runs far longer than a
+  working day. See Results and Known limits in `doc/physical.rst`.
 - The top has been laid out only as a trial, with blocks made from each unit's floorplan
   (`make pnr-top PNR_BLOCK_STAGE=floorplan`), and only up to global routing, which was stopped
   unfinished: 10,530 standard cells and 13 blocks in a 435,584 um2 core at 55.1%. Its timing says
