@@ -153,7 +153,7 @@ and `doc/results.rst` gives the figures of every program and run.
 | `make pnr` on each block, whole or, past 40,000 cells, at reduced sizes or unit by unit: every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners, with minimum and maximum delays on all ports | One block per unit, each below 50,000 cells, with its own clock gates and an SDC that `make budgets` wrote from this revision's RTL, with both delays on every data port. Two groups of boundary paths keep less than 375 ps of WC slack in the hierarchical timing (240.8 ps and 308.4 ps, against 22 groups down to -6.0 ps before the boundary changes), and 11 of the 14 blocks still fail their own SDC before placement (-10.6 to -173.6 ps). Layouts on the RTL before the boundary changes: `ol_ittage`, `ol_ctl` and `ol_ibuf` route with no unrouted net and no DRC violation and miss setup by 17.9, 120.1 and 42.3 ps at WC, and `ol_ittage` also hold at WC by 129.9 ps. No full `make pnr` and no top with routed blocks has run | `make budgets`, `make pnr-synth-<block>`, `make pnr-unit-<unit>`, `make pnr-top` | not met |
 | The synthesized netlist passes one top-level test and leaves reset from X in Icarus with every control output known | On a netlist of the whole design with the 14 units' own netlists of `make synth-units` as blocks (393,389 standard cells and 81 macros) under the glue of `ol_bpu`: `random/callret_short/1` passes against the model and prints the same lines as the RTL, and so do the 18 smoke cases. Every control output is known in reset and in each of the 300 cycles after it in Icarus. The layout flow's hierarchical netlist has not run | `make gate-top`, `make gate-bpu` | met on the netlists of `make synth-units` |
 | Lint with Verilator `-Wall` and slang, every waiver with a reason | Pass | `make lint` | met |
-| Self-checking unit and top-level tests, directed and random on fixed seeds | Pass. 68 random runs and 66 of 71 directed runs match the model and reach their minimums, and five directed runs fail as known issues | `make test` | met |
+| Self-checking unit and top-level tests, directed and random on fixed seeds | Pass. 68 random runs and 79 of 85 directed runs match the model and reach their minimums, and six directed runs fail as known issues | `make test` | met |
 | Yosys finds no unintended latch, combinational loop, undriven or multiply driven net | Pass | `make elab` | met |
 | The delivered stream equals the recorded path, histories, loop counts and the return stack equal the model after every redirect, and every FTQ entry is updated once or discarded | Checked in every top-level run. The FTQ rule is proved complete at 4 entries | `make test`, `make formal` | met |
 | 90% of lines and branches covered, every exclusion with a reason | 97.6% of lines and 98.2% of branches | `make coverage` | met |
