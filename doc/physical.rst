@@ -444,7 +444,9 @@ the flow settings) with the SDCs that ``make budgets`` wrote from that RTL, whic
 run of ``af000dd`` wrote again unchanged. Two or three ran side by side with ``JOBS`` of 2 or 3, on
 a machine that also ran synthesis and tests. The figures are those of ``make pnr-table``. The
 boundary changes that came after them (see Boundary timing) were not laid out, so these are the
-figures of the RTL before those changes.
+figures of the RTL before those changes, but for the last row. That one ran ``ol_ittage``, whose
+RTL did not change, on this revision's SDC. ``ol_btb`` on ``af000dd`` was stopped in global
+routing after 3.3 hours, to leave the machine to the runs of this revision.
 
 ============= =========== ====== ====== ======== ====== ======== ========== ======= ======= ======== === ======= ======
 Unit          Revision    Cells  Macros Core um2 Util % WC WNS   WC TNS     WC hold BC hold Unrouted DRC Peak GB Time s
@@ -452,18 +454,21 @@ Unit          Revision    Cells  Macros Core um2 Util % WC WNS   WC TNS     WC h
 ``ol_ittage`` ``af000dd`` 4,044  3      8,108    32.2   -17.9    -73.8      -129.9  -25.2   0        0   3.7     1,839
 ``ol_ctl``    ``af000dd`` 17,898 0      5,525    44.0   -120.1   -2,208.4   30.7    10.4    0        0   5.8     7,285
 ``ol_ibuf``   ``9ec9744`` 45,377 0      13,013   38.8   -42.3    -35,379.0  53.7    41.7    0        0   12.8    7,896
+``ol_ittage`` ``af8785d`` 4,030  3      8,108    32.2   -15.4    -40.2      -125.9  -24.0   0        0   3.5     2,802
 ============= =========== ====== ====== ======== ====== ======== ========== ======= ======= ======== === ======= ======
 
 Each of them routed with no unrouted net and no DRC violation, and each misses on paths that
 start at an input port, where its budget leaves it less time than the routed wires and buffers
 take:
 
-- ``ol_ittage`` misses setup at WC by 17.9 ps on 9 endpoints from ``upd_req_i`` into the write
+- ``ol_ittage`` on ``af000dd`` misses setup at WC by 17.9 ps on 9 endpoints from ``upd_req_i`` into the write
   data of its macros and on one from ``rd_filtered_i`` to ``upd_rsp_o``, and hold at WC by
   129.9 ps on 208 endpoints from ``upd_req_i`` into the macro write data and ``bypass_q``
   (-25.2 ps on 89 endpoints at BC). The SDC has one minimum input delay per port, taken from the
   BC run, and the layout checks hold against it at both corners, although at WC the block's own
-  clock tree is slower. Paths from the same input also fail setup at WC.
+  clock tree is slower. Paths from the same input also fail setup at WC. On this revision's SDC
+  the same groups fail by -15.4 ps of setup on 7 endpoints and by -125.9 ps of WC hold and
+  -24.0 ps of BC hold.
 - ``ol_ctl`` misses setup at WC by 120.1 ps on 43 endpoints, 39 of them from ``events_i`` into
   the event counters (``count_low_q``, ``carry_q``) and 2 from ``pred_idle_i`` to ``discard_o``,
   and at BC by 31.9 ps on 9 endpoints of the same groups.
