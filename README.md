@@ -156,11 +156,11 @@ and `doc/results.rst` gives the figures of every program and run.
 | Self-checking unit and top-level tests, directed and random on fixed seeds | Pass. 68 random runs and 79 of 85 directed runs match the model and reach their minimums, and six directed runs fail as known issues | `make test` | met |
 | Yosys finds no unintended latch, combinational loop, undriven or multiply driven net | Pass | `make elab` | met |
 | The delivered stream equals the recorded path, histories, loop counts and the return stack equal the model after every redirect, and every FTQ entry is updated once or discarded | Checked in every top-level run. The FTQ rule is proved complete at 4 entries | `make test`, `make formal` | met |
-| 90% of lines and branches covered, every exclusion with a reason | 97.6% of lines and 98.2% of branches | `make coverage` | met |
+| 90% of lines and branches covered, every exclusion with a reason | 97.7% of lines and 98.4% of branches | `make coverage` | met |
 | The test plan's cover points | 37 of 40 hit, 2 excluded as unreachable with reasons, and `DecodeRule5_C` (decode rule 5 at the top level) waived as not reached | `make coverage` | not met |
 | SymbiYosys proofs at small sizes, a bounded proof stating its depth, each property also run as concurrent SVA | 26 tasks pass: 10 complete by induction, 13 bounded and 3 cover tasks | `make formal` | met |
 | 30 one-line RTL faults, half in control logic, each survivor killed by a new test or proved equivalent, at most two waived | 59 rows, 52 of them in control logic: 50 killed and 9 proved equivalent by proofs that every run repeats, none waived or open | `make mutants` | met |
-| CI aims at ten minutes for lint, test and elab, and half an hour with formal, mutants and coverage | 26.6 minutes (1,594 s) over the stages on `3c6854c`, of which lint, test and elab 600 s, on 8 cores with a synthesis run beside it; the coverage stage of that run failed on the cover point waived since. Not measured on two cores | `.ci/run` | met on 8 cores |
+| CI aims at ten minutes for lint, test and elab, and half an hour with formal, mutants and coverage | 49.7 minutes (2,981 s) over the stages on `9680a1c`, of which lint, test and elab 1,311 s, on 8 cores with a synthesis of the whole design and a block layout running beside it. Not measured on an idle machine or on two cores | `.ci/run` | not met |
 
 ## Known issues
 
@@ -300,8 +300,11 @@ case also stands in `KNOWN_ISSUE_CASES` of `dv/tb/top.mk` with its expected prob
   the copy nearest the recorded line, and m062's proof rests on `S3SlotFree_A`, which is proved
   only under order rules that the top-level tests assert. See Planted test bugs in
   `doc/verification.rst`.
-- The two-core CI aim is unmeasured. `.ci/run` has not been run with `JOBS=2` on two cores, where
-  the aim is 100 minutes. See Continuous integration in `doc/verification.rst`.
+- The CI time aims are not shown to be met. The last `.ci/run`, on `9680a1c` on 8 cores with a
+  synthesis of the whole design and a block layout beside it, took 49.7 minutes, of which lint,
+  test and elab 21.9 minutes, and mutants 25.6 minutes. It has not been timed on an idle machine
+  since the boundary changes, nor with `JOBS=2` on two cores, where the aim is 100 minutes. See
+  Continuous integration in `doc/verification.rst`.
 - `ol_bpu` has 988 lines without comments and blank lines, past the split at about 600 lines of
   logic, and is not split, because nearly all of them are declarations and one port connection per
   line.
