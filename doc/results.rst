@@ -273,23 +273,25 @@ and by a loop-record restore that needs no search of the surviving records.
 Whole design
 ^^^^^^^^^^^^
 
-``make synth`` of the whole design on the RTL of revision ``c4a009a``, with the clock uncertainty
-of the block SDCs (20 ps for setup, 10 ps for hold) in ``syn/constraint.sdc``, gives 404,963
-standard cells and 80 macros. The run took 3,550 s. The RTL of this revision differs from it in the
-BTB tag, the S1 return-stack top, the predecode run-on and the loop-buffer size, which have been
-synthesized only unit by unit. The earlier run on ``f473bb0``, before the boundary retiming and
-without clock uncertainty, gave 381,488 cells, 294.6 ps of WC setup slack and -1.9 ps of BC hold
-slack on 380 endpoints.
+``make synth`` of the whole design on the RTL of revision ``9ec9744``, with the clock uncertainty
+of the block SDCs (20 ps for setup, 10 ps for hold) in ``syn/constraint.sdc`` and Yosys on one
+thread, gives 428,774 standard cells and 80 macros. The run took 6,719 s with a peak of 1.6 GB.
+The RTL of this revision differs from it in the boundary changes of ``ol_sc_loop``, ``ol_pred``,
+``ol_ftq``, ``ol_predec``, ``ol_lpbuf``, ``ol_ubtb`` and ``ol_btb`` (see Boundary timing in
+``doc/physical.rst``), which have been synthesized only block by block in ``make budgets``. A
+``make synth`` of this revision's RTL was still in ABC after 2.5 hours on a loaded machine when
+the revision was made. The earlier run on ``c4a009a`` gave 404,963 cells and 425.9 ps of WC setup
+slack.
 
 ========================= ========= ===============================================================
 Check                     Slack     Worst path
 ========================= ========= ===============================================================
-WC setup                  425.9 ps  A CSR counter read of ``ol_ctl``, with no failing endpoint. Next
-                                    come the predecode redirect register into the read enables of
-                                    the FTQ view and next-start register files (435.1 ps)
-BC hold                   -11.9 ps  533 endpoints, every one an input pin of a register file driven
-                                    straight by a register: 383 in the FTQ, 146 in the history
-                                    checkpoints and 4 in the update queue
+WC setup                  316.6 ps  The FTQ's metadata register file read into the loop
+                                    predictor's S3 direction register (``s3_rsp_dir_q``), with
+                                    no failing endpoint
+BC hold                   -11.9 ps  534 endpoints, every one an input pin of a register file driven
+                                    straight by a register: 383 in the FTQ, 148 in the history
+                                    checkpoints and 3 in the update queue
 ========================= ========= ===============================================================
 
 The macro models give a flat hold time of 50 ps, against the register's clock-to-output delay of
