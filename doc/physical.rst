@@ -2,7 +2,7 @@ Olifants-BPU physical design
 ============================
 
 Olifants-BPU is laid out hierarchically on ASAP7 with the stock OpenROAD flow, at the 2,500 ps
-core clock. The whole design synthesizes to 428,774 standard cells and 80 macros (``make synth``),
+core clock. The whole design synthesizes to 433,049 standard cells and 80 macros (``make synth``),
 more than one layout can take in the memory of one machine (about 60,000 cells need 18 GB, and
 about 30,000 cells route in an hour). Every unit of ``ol_bpu`` except ``ol_backend_reg`` is
 therefore hardened alone into a block of at most 50,000 cells, with its SRAM and register-file

@@ -273,25 +273,22 @@ and by a loop-record restore that needs no search of the surviving records.
 Whole design
 ^^^^^^^^^^^^
 
-``make synth`` of the whole design on the RTL of revision ``9ec9744``, with the clock uncertainty
-of the block SDCs (20 ps for setup, 10 ps for hold) in ``syn/constraint.sdc`` and Yosys on one
-thread, gives 428,774 standard cells and 80 macros. The run took 6,719 s with a peak of 1.6 GB.
-The RTL of this revision differs from it in the boundary changes of ``ol_sc_loop``, ``ol_pred``,
-``ol_ftq``, ``ol_predec``, ``ol_lpbuf``, ``ol_ubtb`` and ``ol_btb`` (see Boundary timing in
-``doc/physical.rst``), which have been synthesized only block by block in ``make budgets``. A
-``make synth`` of this revision's RTL was still in ABC after 2.5 hours on a loaded machine when
-the revision was made. The earlier run on ``c4a009a`` gave 404,963 cells and 425.9 ps of WC setup
-slack.
+``make synth`` of the whole design on the RTL of this revision (run on ``a7ff396``, whose RTL it
+is), with the clock uncertainty of the block SDCs (20 ps for setup, 10 ps for hold) in
+``syn/constraint.sdc`` and Yosys on one thread, gives 433,049 standard cells and 80 macros. The run
+took 9,582 s, with a peak of 1.6 GB, on a machine that also ran tests and a layout. The same run on the RTL of ``9ec9744``,
+before the boundary changes, gave 428,774 cells, 316.6 ps of WC setup slack (from the FTQ's
+metadata register file into the loop predictor) and the same BC hold figure on 534 pins, in
+6,719 s.
 
 ========================= ========= ===============================================================
 Check                     Slack     Worst path
 ========================= ========= ===============================================================
-WC setup                  316.6 ps  The FTQ's metadata register file read into the loop
-                                    predictor's S3 direction register (``s3_rsp_dir_q``), with
-                                    no failing endpoint
-BC hold                   -11.9 ps  534 endpoints, every one an input pin of a register file driven
-                                    straight by a register: 383 in the FTQ, 148 in the history
-                                    checkpoints and 3 in the update queue
+WC setup                  429.2 ps  The registered back-end redirect into the return stack's
+                                    ``below_q``, with no failing endpoint
+BC hold                   -11.9 ps  593 endpoints, every one an input pin of a register file driven
+                                    straight by a register: 383 in the FTQ, 205 in the history
+                                    checkpoints and 5 in the update queue
 ========================= ========= ===============================================================
 
 The macro models give a flat hold time of 50 ps, against the register's clock-to-output delay of

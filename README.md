@@ -47,8 +47,8 @@ blocks. Both stand in the known issues with the other missed targets.
 
 The design is partitioned for layout into one block per unit, each below 50,000 cells, with its
 clock gates inside it and port budgets timed on the block netlists of this revision's RTL
-(`make budgets`). `make budgets` ran on this revision's RTL, and `make synth` of the whole design
-finished only on the RTL before the boundary changes of six units. The block layouts that ran this time used the RTL from before the boundary changes, and no layout
+(`make budgets`). `make budgets` and `make synth` of the whole design ran on this revision's RTL.
+The block layouts that ran this time used the RTL from before the boundary changes, and no layout
 ran on this revision's RTL but `ol_ittage`'s.
 
 Each feature below names the tests or runs that show it. Every top-level run also compares each
@@ -148,7 +148,7 @@ and `doc/results.rst` gives the figures of every program and run.
 | At least 99% correct return targets on recursion within 32 levels | 100% of 9,600 returns on recurse | `make perf` | met |
 | Array reads per retired instruction at least 30% lower on the fixed-point loop kernels than with the loop buffer and lookup filtering disabled, at unchanged accuracy | qmac 81.8% fewer, with 1 and 1 misses. fir 58.4% fewer, with 136 misses against 134 | `make perf` | met on qmac, not met on fir |
 | Way prediction in the BTB, read as fewer BTB reads per block | straight 3.983 to 0.016, dense 1.336 to 0.015, no way miss | `make perf` | met |
-| One core clock near 400 MHz, with the full-size design synthesized and timed | 428,774 cells and 80 macros on the RTL of `9ec9744`, before the boundary changes, timed with 20 ps setup and 10 ps hold uncertainty. WC setup 316.6 ps with no failing endpoint, BC hold -11.9 ps on 534 register-file input pins before clock tree synthesis. The RTL of this revision has not finished `make synth` | `make synth` | setup met, hold not met |
+| One core clock near 400 MHz, with the full-size design synthesized and timed | 433,049 cells and 80 macros, timed with 20 ps setup and 10 ps hold uncertainty. WC setup 429.2 ps with no failing endpoint, BC hold -11.9 ps on 593 register-file input pins before clock tree synthesis | `make synth` | setup met, hold not met |
 | About 40 KiB of predictor state | 42.78 KiB (350,419 bits) of trained tables with their valid, tag, counter, useful, hysteresis, pseudo-LRU and confidence bits, 41.40 KiB without the upper tag bits that tagged tables 1 to 5 store as zero. Speculative and queue state adds 8.57 KiB | none, counted in Storage of `doc/microarchitecture.rst` and checked on a Yosys elaboration | 7% above the guide figure |
 | `make pnr` on each block, whole or, past 40,000 cells, at reduced sizes or unit by unit: every net routed, no router DRC violation, no negative setup or hold slack at the slow and fast corners, with minimum and maximum delays on all ports | One block per unit, each below 50,000 cells, with its own clock gates and an SDC that `make budgets` wrote from this revision's RTL, with both delays on every data port. Two groups of boundary paths keep less than 375 ps of WC slack in the hierarchical timing (240.8 ps and 308.4 ps, against 22 groups down to -6.0 ps before the boundary changes), and 11 of the 14 blocks still fail their own SDC before placement (-10.6 to -173.6 ps). Layouts on the RTL before the boundary changes: `ol_ittage`, `ol_ctl` and `ol_ibuf` route with no unrouted net and no DRC violation and miss setup by 17.9, 120.1 and 42.3 ps at WC, and `ol_ittage` also hold at WC by 129.9 ps. No full `make pnr` and no top with routed blocks has run | `make budgets`, `make pnr-synth-<block>`, `make pnr-unit-<unit>`, `make pnr-top` | not met |
 | The synthesized netlist passes one top-level test and leaves reset from X in Icarus with every control output known | On a netlist of the whole design with the 14 units' own netlists of `make synth-units` as blocks (393,389 standard cells and 81 macros) under the glue of `ol_bpu`: `random/callret_short/1` passes against the model and prints the same lines as the RTL, and so do the 18 smoke cases. Every control output is known in reset and in each of the 300 cycles after it in Icarus. The layout flow's hierarchical netlist has not run | `make gate-top`, `make gate-bpu` | met on the netlists of `make synth-units` |
@@ -223,14 +223,11 @@ case also stands in `KNOWN_ISSUE_CASES` of `dv/tb/top.mk` with its expected prob
   because the reference model takes the drop decisions from the trace instead of making them. See
   Reference model in `doc/verification.rst`.
 - `make synth` misses hold at BC by 11.9 ps before clock tree synthesis, with the 10 ps hold
-  uncertainty of the block SDCs, on 534 input pins of register files driven straight by a register
-  (383 in the FTQ, 148 in the history checkpoints, 3 in the update queue), on the RTL of
-  `9ec9744`. No delay is added in the RTL, because the margin depends on the clock arrival at the
-  macro, and the hold of these pins is left to the flow's repair after clock tree synthesis, which
-  `make pnr` checks. See Whole design in `doc/results.rst`.
-- The figures of `make synth` are those of the RTL of `9ec9744`, before the boundary changes of
-  six units. A run on this revision's RTL was still in ABC after 2.5 hours on a loaded machine
-  when this revision was made. See Whole design in `doc/results.rst`.
+  uncertainty of the block SDCs, on 593 input pins of register files driven straight by a register
+  (383 in the FTQ, 205 in the history checkpoints, 5 in the update queue). No delay is added in
+  the RTL, because the margin depends on the clock arrival at the macro, and the hold of these
+  pins is left to the flow's repair after clock tree synthesis, which `make pnr` checks. See Whole
+  design in `doc/results.rst`.
 - In the hierarchical timing of `make budgets` on this revision's RTL, 2 groups of paths across
   block boundaries keep less than the 375 ps of WC setup slack that a boundary path must keep,
   both from a redirect through 1,048 to 1,098 ps of logic in `ol_ftq` to its fetch kill and the
