@@ -1663,10 +1663,7 @@ void Harness::maybe_end_lock() {
 // every loop_flush_every cycles while four blocks in flight hold loop records, so that the clear
 // often meets the retire of a block that trains its entry
 void Harness::maybe_loop_flush() {
-  const uint64_t every = uint64_t(knobs_["loop_flush_every"]);
-  int recorded = 0;
-  for (const Block& block : blocks_.live()) recorded += records_[block.id & 63].valid;
-  if (every > 0 && csr_.idle() && !flush_busy_ && cycle_ >= loop_flush_after_ && recorded >= 4) {
+  const auto push_loop_flush = [this] {
     CsrDriver::Op op;
     op.write = true;
     op.addr = kFlush;
@@ -1675,19 +1672,19 @@ void Harness::maybe_loop_flush() {
       if (err) failure_.fail(cycle, "ctl", "FLUSH write of the loop predictor returned err");
     };
     csr_.push(op);
+  };
+
+  const uint64_t every = uint64_t(knobs_["loop_flush_every"]);
+  int recorded = 0;
+  for (const Block& block : blocks_.live()) recorded += records_[block.id & 63].valid;
+  if (every > 0 && csr_.idle() && !flush_busy_ && cycle_ >= loop_flush_after_ && recorded >= 4) {
+    push_loop_flush();
     loop_flush_after_ = cycle_ + every;
     return;
   }
   if (loop_full_flushes_ >= uint64_t(knobs_["loop_flush_full"]) || !csr_.idle() || flush_busy_) return;
   if (cycle_ < loop_flush_after_ || model_.loop_valid_entries() < ol::kLoopEntries) return;
-  CsrDriver::Op op;
-  op.write = true;
-  op.addr = kFlush;
-  op.wdata = 0x010;
-  op.done = [this](uint64_t cycle, uint64_t, bool err) {
-    if (err) failure_.fail(cycle, "ctl", "FLUSH write of the loop predictor returned err");
-  };
-  csr_.push(op);
+  push_loop_flush();
   loop_full_flushes_++;
   loop_flush_after_ = cycle_ + 2000;
   line("harness: cycle " + std::to_string(cycle_) + ": FLUSH of the loop predictor with every entry valid");
